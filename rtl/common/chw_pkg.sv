@@ -1,0 +1,430 @@
+// Shared widths, formats and address map of the Cahow-SNN array.
+
+package chw_pkg;
+
+  // Mesh geometry
+  localparam int unsigned COORD_W = 4;
+  localparam int unsigned MESH_MAX = 16;
+  localparam int unsigned TILE_INDEX_W = 2 * COORD_W;
+
+  // Core dimensions
+  localparam int unsigned NEURONS = 1024;
+  localparam int unsigned NEURON_W = 10;
+  localparam int unsigned AXONS = 4096;
+  localparam int unsigned AXON_W = 12;
+  localparam int unsigned LANES = 8;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned LANE_NEURONS = NEURONS / LANES;
+  localparam int unsigned LANE_NEURON_W = NEURON_W - LANE_W;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned TARGETS = 4;
+  localparam int unsigned PROFILES = 16;
+  localparam int unsigned PROFILE_W = 4;
+
+  // Spike payload: 0 to 255 graded, 256 binary
+  localparam int unsigned PAYLOAD_W = 9;
+  localparam logic [PAYLOAD_W-1:0] PAYLOAD_BINARY = 9'd256;
+
+  // Destination count, zero meaning no target
+  localparam int unsigned DCOUNT_W = 9;
+
+  // Barrier counts and step numbers
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned STEP_W = 32;
+
+  // Arithmetic widths
+  localparam int unsigned STATE_W = 24;
+  localparam int unsigned ACC_W = 16;
+  localparam int unsigned DECAY_W = 12;
+  localparam int unsigned REFRACT_W = 8;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned WEIGHT_MAX_W = 8;
+  localparam int unsigned EXP_W = 3;
+  localparam int unsigned DELAY_MAX_W = 4;
+
+  // Synapse memory: 128 KiB, 64-bit words, 256-bit rows
+  localparam int unsigned SYN_WORDS = 16384;
+  localparam int unsigned SYN_WORD_W = 64;
+  localparam int unsigned SYN_ROW_W = 256;
+  localparam int unsigned SYN_ROWS = 4096;
+  localparam int unsigned SYN_BIT_ADDR_W = 20;
+  localparam int unsigned SYN_WORD_ADDR_W = 14;
+  localparam int unsigned SYN_ROW_ADDR_W = 12;
+
+  // Network ports, mask bit i is port i
+  localparam int unsigned PORTS = 5;
+  localparam int unsigned PORT_SEL_W = 3;
+  typedef enum logic [PORT_SEL_W-1:0] {
+    PORT_L = 3'd0,
+    PORT_N = 3'd1,
+    PORT_E = 3'd2,
+    PORT_S = 3'd3,
+    PORT_W = 3'd4
+  } chw_port_e;
+  typedef logic [PORTS-1:0] chw_port_mask_t;
+
+  // Virtual channels, one per message class
+  localparam int unsigned VCS = 3;
+  localparam int unsigned VC_W = 2;
+  typedef enum logic [VC_W-1:0] {
+    VC_SPIKE = 2'd0,
+    VC_REQ   = 2'd1,
+    VC_RSP   = 2'd2
+  } chw_vc_e;
+
+  // Router buffering
+  localparam int unsigned SPIKE_FIFO_DEPTH = 4;
+  localparam int unsigned MGMT_FIFO_DEPTH = 2;
+
+  // Network interface crossings
+  localparam int unsigned NI_SPIKE_FIFO_DEPTH = 16;
+  localparam int unsigned NI_MGMT_FIFO_DEPTH = 4;
+
+  // Multicast table: 1,024 groups in 128 rows of eight entries
+  localparam int unsigned GROUP_W = 10;
+  localparam int unsigned GROUPS = 1024;
+  localparam int unsigned MCAST_ROWS = 128;
+  localparam int unsigned MCAST_ROW_ADDR_W = 7;
+  localparam int unsigned MCAST_ROW_ENTRIES = 8;
+
+  typedef struct packed {
+    logic           valid;
+    chw_port_mask_t mask;
+  } chw_mcast_entry_t;
+
+  typedef chw_mcast_entry_t [MCAST_ROW_ENTRIES-1:0] chw_mcast_row_t;
+
+  // Unicast destination, x grows east and y grows north
+  typedef struct packed {
+    logic               spare;
+    logic               host;
+    logic [COORD_W-1:0] y;
+    logic [COORD_W-1:0] x;
+  } chw_dest_t;
+
+  // Route of every flit: a group, or a chw_dest_t when mcast is clear
+  typedef struct packed {
+    logic               mcast;
+    logic [GROUP_W-1:0] id;
+  } chw_route_t;
+
+  // Spike class body
+  typedef struct packed {
+    logic                 parity;
+    logic [AXON_W-1:0]    axon;
+    logic [PAYLOAD_W-1:0] payload;
+  } chw_spike_t;
+
+  // Management
+  localparam int unsigned TAG_W = 3;
+  localparam int unsigned MGMT_TAGS = 8;
+  localparam int unsigned MGMT_ADDR_W = 17;
+  localparam int unsigned MGMT_DATA_W = 64;
+  localparam int unsigned MGMT_STRB_W = MGMT_DATA_W / 8;
+
+  typedef enum logic [1:0] {
+    MGMT_READ  = 2'd0,
+    MGMT_WRITE = 2'd1
+  } chw_mgmt_op_e;
+
+  typedef enum logic [1:0] {
+    MGMT_OK        = 2'd0,
+    MGMT_ERR_ADDR  = 2'd1,
+    MGMT_ERR_CORE  = 2'd2,
+    MGMT_ERR_ABORT = 2'd3
+  } chw_mgmt_status_e;
+
+  typedef struct packed {
+    logic                   generation;
+    logic [TAG_W-1:0]       tag;
+    chw_mgmt_op_e           op;
+    logic [MGMT_ADDR_W-1:0] addr;
+    logic [MGMT_STRB_W-1:0] strobe;
+    logic [MGMT_DATA_W-1:0] data;
+  } chw_mgmt_req_t;
+
+  typedef struct packed {
+    logic                   generation;
+    logic [TAG_W-1:0]       tag;
+    chw_mgmt_status_e       status;
+    logic [COORD_W-1:0]     src_y;
+    logic [COORD_W-1:0]     src_x;
+    logic [MGMT_DATA_W-1:0] data;
+  } chw_mgmt_rsp_t;
+
+  // Flit: route plus the widest class body, class given by its VC
+  localparam int unsigned FLIT_BODY_W = $bits(chw_mgmt_req_t);
+  localparam int unsigned FLIT_W = $bits(chw_route_t) + FLIT_BODY_W;
+
+  typedef struct packed {
+    chw_route_t             route;
+    logic [FLIT_BODY_W-1:0] body;
+  } chw_flit_t;
+
+  // Outbound spike at a network interface: the count stays on the mesh side
+  typedef struct packed {
+    logic [DCOUNT_W-1:0] dcount;
+    chw_route_t          route;
+    chw_spike_t          spike;
+  } chw_out_spike_t;
+
+  // Barrier leaf record and release
+  typedef struct packed {
+    logic [STEP_W-1:0]  step;
+    logic               done;
+    logic [COUNT_W-1:0] sent;
+  } chw_leaf_rec_t;
+
+  typedef enum logic [1:0] {
+    REL_RELEASE = 2'd0,
+    REL_STOP    = 2'd1,
+    REL_ABORT   = 2'd2
+  } chw_release_kind_e;
+
+  typedef struct packed {
+    chw_release_kind_e  kind;
+    logic [STEP_W-1:0]  step;
+    logic [COUNT_W-1:0] delivered;
+    logic               enabled;
+  } chw_release_t;
+
+  // Synapse group descriptor, first field in the stream at the LSB
+  typedef struct packed {
+    logic [10:0]            count;
+    logic [2:0]             weight_w_m1;
+    logic [2:0]             delay_w;
+    logic                   is_signed;
+    logic [EXP_W-1:0]       exponent;
+    logic [DELAY_MAX_W-1:0] base_delay;
+  } chw_group_desc_t;
+
+  localparam int unsigned GROUP_DESC_W = $bits(chw_group_desc_t);
+  localparam int unsigned GROUP_COUNT_W = 8;
+  localparam int unsigned ENTRY_MAX_W = NEURON_W + DELAY_MAX_W + WEIGHT_MAX_W;
+
+  // Synapse event handed from the synapse engine to the accumulators
+  typedef struct packed {
+    logic [NEURON_W-1:0]     neuron;
+    logic [SLOT_W-1:0]       slot;
+    logic signed [ACC_W-1:0] value;
+  } chw_syn_event_t;
+
+  localparam int unsigned UNPACK_WIDTH = 4;
+
+  // Input axon table entry, one 64-bit word per axon
+  typedef struct packed {
+    logic [9:0]                spare;
+    logic                      valid;
+    logic [GROUP_COUNT_W-1:0]  groups;
+    logic [SYN_BIT_ADDR_W-1:0] start;
+    chw_group_desc_t           desc;
+  } chw_axon_entry_t;
+
+  // Output axon target, four per neuron
+  typedef struct packed {
+    logic [DCOUNT_W-1:0] dcount;
+    logic                unicast;
+    logic [GROUP_W-1:0]  dest;
+    logic [AXON_W-1:0]   axon;
+  } chw_target_t;
+
+  typedef chw_target_t [TARGETS-1:0] chw_target_row_t;
+
+  // Neuron state word, identical in both builds
+  typedef struct packed {
+    logic [3:0]                spare;
+    logic [PROFILE_W-1:0]      profile;
+    logic [REFRACT_W-1:0]      refractory;
+    logic signed [STATE_W-1:0] voltage;
+    logic signed [STATE_W-1:0] current;
+  } chw_neuron_state_t;
+
+  typedef enum logic [1:0] {
+    RESET_ZERO     = 2'd0,
+    RESET_SUBTRACT = 2'd1,
+    RESET_NONE     = 2'd2,
+    RESET_ZERO_ALT = 2'd3
+  } chw_reset_mode_e;
+
+  // Neuron profile, two 64-bit words
+  typedef struct packed {
+    logic [DECAY_W-1:0]        decay_current;
+    logic [DECAY_W-1:0]        decay_voltage;
+    logic signed [STATE_W-1:0] bias;
+    logic [REFRACT_W-1:0]      refractory_period;
+    chw_reset_mode_e           reset_mode;
+    logic                      graded;
+    logic [SHIFT_W-1:0]        payload_shift;
+  } chw_profile_lo_t;
+
+  typedef struct packed {
+    logic [39:0]               spare;
+    logic signed [STATE_W-1:0] threshold;
+  } chw_profile_hi_t;
+
+  typedef struct packed {
+    chw_profile_hi_t hi;
+    chw_profile_lo_t lo;
+  } chw_profile_t;
+
+  // Host stream beats
+  typedef enum logic [1:0] {
+    BEAT_SPIKE       = 2'd0,
+    BEAT_END_OF_STEP = 2'd1
+  } chw_beat_kind_e;
+
+  typedef struct packed {
+    chw_beat_kind_e       kind;
+    logic [20:0]          spare;
+    logic [DCOUNT_W-1:0]  dcount;
+    chw_route_t           route;
+    logic [AXON_W-1:0]    axon;
+    logic [PAYLOAD_W-1:0] payload;
+  } chw_in_beat_t;
+
+  typedef struct packed {
+    chw_beat_kind_e       kind;
+    logic [40:0]          spare;
+    logic [AXON_W-1:0]    axon;
+    logic [PAYLOAD_W-1:0] payload;
+  } chw_out_spike_beat_t;
+
+  typedef struct packed {
+    chw_beat_kind_e     kind;
+    logic [29:0]        count;
+    logic [STEP_W-1:0]  step;
+  } chw_out_eos_beat_t;
+
+  // AXI
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  // Address map: global registers, then one 1 MiB window per tile
+  localparam logic [AXI_ADDR_W-1:0] GLOBAL_BASE = 32'h0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] GLOBAL_SIZE = 32'h0000_1000;
+  localparam logic [AXI_ADDR_W-1:0] TILE_BASE = 32'h1000_0000;
+  localparam int unsigned TILE_WINDOW_W = 20;
+
+  // Global registers, byte offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_RUN = 12'h008;
+  localparam logic [11:0] REG_STOP = 12'h010;
+  localparam logic [11:0] REG_STATUS = 12'h018;
+  localparam logic [11:0] REG_STEP = 12'h020;
+  localparam logic [11:0] REG_INPUT_GATING = 12'h028;
+  localparam logic [11:0] REG_WATCHDOG = 12'h030;
+  localparam logic [11:0] REG_ARRAY_RESET = 12'h038;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h040;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h048;
+  localparam logic [11:0] REG_ERROR_COUNT = 12'h050;
+  localparam logic [11:0] REG_LEARN_EPOCH = 12'h058;
+  localparam logic [11:0] REG_LEARN_REWARD = 12'h060;
+  localparam logic [11:0] REG_STEPS_LEFT = 12'h068;
+
+  localparam int unsigned IRQ_RUN_DONE = 0;
+  localparam int unsigned IRQ_ERROR = 1;
+  localparam int unsigned IRQ_TIMEOUT = 2;
+  localparam int unsigned IRQ_ABORT = 3;
+  localparam int unsigned IRQ_W = 4;
+
+  // Tile window, word offsets (byte offset divided by 8)
+  localparam logic [MGMT_ADDR_W-1:0] WIN_SYNAPSE = 17'h00000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_AXON_IN = 17'h04000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_AXON_OUT = 17'h05000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_STATE = 17'h06000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_PROFILE = 17'h06400;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_CORE_REG = 17'h06600;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_FIRED = 17'h06800;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_FIRED_PAYLOAD = 17'h06880;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_ACC = 17'h08000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_INBOX = 17'h0C000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_PRE_TRACE = 17'h0E000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_POST_TRACE = 17'h0F000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_ROUTER = 17'h1E000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_MCAST = 17'h1E000;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_ROUTER_COUNT = 17'h1E200;
+  localparam logic [MGMT_ADDR_W-1:0] WIN_TILE_CTRL = 17'h1E400;
+
+  localparam int unsigned WIN_SYNAPSE_WORDS = SYN_WORDS;
+  localparam int unsigned WIN_AXON_IN_WORDS = AXONS;
+  localparam int unsigned WIN_AXON_OUT_WORDS = 2 * NEURONS;
+  localparam int unsigned WIN_STATE_WORDS = NEURONS;
+  localparam int unsigned WIN_PROFILE_WORDS = 2 * PROFILES;
+  localparam int unsigned WIN_CORE_REG_WORDS = 32;
+  localparam int unsigned WIN_FIRED_WORDS = NEURONS / 64;
+  localparam int unsigned WIN_FIRED_PAYLOAD_WORDS = NEURONS;
+  localparam int unsigned WIN_ACC_WORDS = NEURONS * SLOTS / 4;
+  localparam int unsigned WIN_INBOX_WORDS = 2 * AXONS;
+  localparam int unsigned WIN_PRE_TRACE_WORDS = AXONS;
+  localparam int unsigned WIN_POST_TRACE_WORDS = NEURONS;
+  localparam int unsigned WIN_MCAST_WORDS = MCAST_ROWS;
+  localparam int unsigned WIN_ROUTER_COUNT_WORDS = 16;
+  localparam int unsigned WIN_TILE_CTRL_WORDS = 8;
+
+  // Core registers, word index inside WIN_CORE_REG
+  localparam int unsigned CREG_COMMAND = 0;
+  localparam int unsigned CREG_STATUS = 1;
+  localparam int unsigned CREG_LEARN_CONFIG = 2;
+  localparam int unsigned CREG_STEP_COUNT = 8;
+  localparam int unsigned CREG_TOTAL_COUNT = 16;
+  localparam int unsigned CORE_COUNTERS = 6;
+  localparam int unsigned CCNT_SPIKES_IN = 0;
+  localparam int unsigned CCNT_SYN_EVENTS = 1;
+  localparam int unsigned CCNT_FIRED = 2;
+  localparam int unsigned CCNT_FLITS_OUT = 3;
+  localparam int unsigned CCNT_STALLS = 4;
+  localparam int unsigned CCNT_COLLISIONS = 5;
+
+  // Router counters, word index inside WIN_ROUTER_COUNT
+  localparam int unsigned RCNT_ILLEGAL_MASK = 0;
+  localparam int unsigned RCNT_UNPROGRAMMED = 1;
+  localparam int unsigned RCNT_OFF_MESH = 2;
+  localparam int unsigned RCNT_FLITS_IN = 3;
+  localparam int unsigned RCNT_FLITS_OUT = 4;
+  localparam int unsigned ROUTER_ERROR_COUNTERS = 3;
+
+  // Tile control, word index inside WIN_TILE_CTRL
+  localparam int unsigned TCTL_CORE_ENABLE = 0;
+  localparam int unsigned TCTL_DROP_SPIKES = 1;
+  localparam int unsigned TCTL_DROP_REQUESTS = 2;
+  localparam int unsigned TCTL_STATUS = 3;
+
+  // Signed saturation of a wide value to a narrower width
+  function automatic logic signed [STATE_W-1:0] sat_state(input logic signed [STATE_W+1:0] value);
+    if (value > $signed({{3{1'b0}}, {(STATE_W - 1) {1'b1}}})) begin
+      return {1'b0, {(STATE_W - 1) {1'b1}}};
+    end else if (value < $signed({{3{1'b1}}, {(STATE_W - 1) {1'b0}}})) begin
+      return {1'b1, {(STATE_W - 1) {1'b0}}};
+    end
+    return value[STATE_W-1:0];
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] sat_acc(input logic signed [ACC_W+1:0] value);
+    if (value > $signed({{3{1'b0}}, {(ACC_W - 1) {1'b1}}})) begin
+      return {1'b0, {(ACC_W - 1) {1'b1}}};
+    end else if (value < $signed({{3{1'b1}}, {(ACC_W - 1) {1'b0}}})) begin
+      return {1'b1, {(ACC_W - 1) {1'b0}}};
+    end
+    return value[ACC_W-1:0];
+  endfunction
+
+  // Unicast route helpers
+  function automatic chw_route_t unicast_route(input logic [COORD_W-1:0] x, input logic [COORD_W-1:0] y,
+                                               input logic host);
+    chw_dest_t dest;
+    dest = '{spare: 1'b0, host: host, y: y, x: x};
+    return '{mcast: 1'b0, id: dest};
+  endfunction
+
+  function automatic chw_dest_t route_dest(input chw_route_t route);
+    return chw_dest_t'(route.id);
+  endfunction
+
+endpackage
