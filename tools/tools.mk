@@ -1,0 +1,21 @@
+# Command lines of the team's simulator and synthesis tools
+
+# Simulator
+SIM_TAG     := poppy
+SIM         ?= poppy
+SIM_THREADS ?= 1
+
+# $(call SIM_RUN,file list,top,seed,parameters,plusargs,work folder)
+SIM_RUN = $(SIM) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --cache $(6)/cache \
+	$(addprefix -f ,$(1)) --top $(2) --seed $(3) $(addprefix -G ,$(4)) $(5)
+
+# Report lines of the simulator that fail a test (extended regular expression)
+SIM_ERROR_RE := ^(ERROR|FATAL):
+
+# Synthesis lint (make elab)
+SYN            ?= gatesyn
+SYN_CLOCK_GATE ?= chw_clock_gate
+
+# $(call SYN_LINT,file list,top,parameters,macro folder,work folder)
+SYN_LINT = SYN="$(SYN)" tools/elab.sh --top $(2) --files "$(1)" --params "$(3)" \
+	--macros $(4) --clock-gate $(SYN_CLOCK_GATE) --out $(5)
