@@ -1,0 +1,160 @@
+# Cahow-SNN build, lint and test targets (tool command lines: tools/tools.mk)
+
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+JOBS  ?= $(shell nproc)
+space := $(subst x, ,x)
+
+# Shipped builds
+# A build is one or more file lists, its tops and their parameters. Until the
+# array top is complete, lint and elab take the units on their own tops.
+inference_FILES  := rtl/chw_inference.f
+inference_TOPS   := chw_top
+inference_PARAMS := LEARNING=0
+
+learning_FILES  := rtl/chw_inference.f
+learning_TOPS   := chw_top
+learning_PARAMS := LEARNING=1
+
+common_FILES  := rtl/common.f rtl/macros.f
+common_TOPS   := chw_sync2 chw_reset_sync chw_clock_gate chw_ram_sp chw_ram_1r1w chw_async_fifo chw_hs_cross
+common_PARAMS :=
+
+LINT_BUILDS ?= common
+ELAB_BUILDS ?= $(LINT_BUILDS)
+MACRO_DIR   := rtl/macros
+
+# Lint
+VERILATOR      ?= verilator
+SLANG          ?= slang
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --quiet --timescale 1ns/1ps lint/verilator.vlt
+SLANG_LINT     := $(SLANG) -f lint/slang.f
+
+# Tests
+# Every dv/<area>/tests.mk appends its tests to TESTS, and TESTS=name runs one.
+TEST_FRAGMENTS  ?= $(wildcard dv/*/tests.mk)
+KNOWN_FAILURES  ?= dv/known_failures.txt
+TEST_TIMEOUT    ?= 600
+BUILD_TIMEOUT   ?= 900
+TEST_SIMULATORS := verilator $(SIM_TAG)
+
+include $(TEST_FRAGMENTS)
+
+# Verilator test builds
+# We keep -march=native out and the C++ at -O1, because the generated code
+# compiles far faster and these tests are short.
+VERILATOR_BUILD_JOBS ?= $(if $(word 2,$(VERILATOR_BUILDS)),1,$(JOBS))
+VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
+	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
+	-CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+
+export TEST_ERROR_RE := $(SIM_ERROR_RE)|%(Error|Fatal)|(^|[^[:alnum:]_])FAIL([^[:alnum:]_]|$$)|[Aa]ssertion failed
+
+test_seed     = $(or $($(1)_SEED),1)
+test_plusargs = +seed=$(call test_seed,$(1)) +test=$(1) $($(1)_ARGS)
+test_timeout  = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+
+TEST_RESULTS := $(foreach sim,$(TEST_SIMULATORS),$(foreach test,$(TESTS),$(BUILD)/test/$(sim)/$(test)/result))
+TEST_MAKE_JOBS := $(if $(findstring -j,$(MAKEFLAGS)),,-j$(JOBS))
+
+# $(call check_build,build,target): every file list is there and a top is named
+check_build = test -n "$($(1)_FILES)" -a -n "$($(1)_TOPS)" || { echo "$(2): FAIL $(1): unknown build"; exit 1; }; \
+	for list in $($(1)_FILES); do \
+	  test -f $$list || { echo "$(2): FAIL $(1): file list $$list is missing"; exit 1; }; \
+	done
+
+.PHONY: all check-tools lint elab test test-results model clean FORCE
+
+all: lint test elab
+
+check-tools:
+	@for tool in $(firstword $(SIM)) $(firstword $(SYN)) $(VERILATOR) $(SLANG); do \
+	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
+	  echo "$$tool: $$(command -v $$tool)"; \
+	done
+
+# Lint
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-%: FORCE
+	@$(call check_build,$*,lint)
+	@status=0; \
+	for top in $($*_TOPS); do \
+	  echo "$(VERILATOR_LINT) $(addprefix -f ,$($*_FILES)) --top-module $$top $(addprefix -G,$($*_PARAMS))"; \
+	  $(VERILATOR_LINT) $(addprefix -f ,$($*_FILES)) --top-module $$top $(addprefix -G,$($*_PARAMS)) || status=1; \
+	done; \
+	echo "$(SLANG_LINT) $(addprefix -f ,$($*_FILES)) $(addprefix --top ,$($*_TOPS)) $(addprefix -G ,$($*_PARAMS))"; \
+	$(SLANG_LINT) $(addprefix -f ,$($*_FILES)) $(addprefix --top ,$($*_TOPS)) $(addprefix -G ,$($*_PARAMS)) || status=1; \
+	if [ $$status -ne 0 ]; then echo "lint: FAIL $*"; exit 1; fi; \
+	echo "lint: PASS $*"
+
+# Synthesis lint
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+# The clock gate is the one intended latch, and synthesis keeps it as a black box.
+elab-%: FORCE
+	@$(call check_build,$*,elab)
+	@status=0; \
+	for top in $(filter-out $(SYN_CLOCK_GATE),$($*_TOPS)); do \
+	  echo "elab: $* $$top $($*_PARAMS)"; \
+	  $(call SYN_LINT,$($*_FILES),$$top,$($*_PARAMS),$(MACRO_DIR),$(BUILD)/elab/$*/$$top) || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "elab: FAIL $*"; exit 1; fi; \
+	echo "elab: PASS $*"
+
+# Tests
+# A result that could not be made is counted as a failure by the summary.
+test:
+	@$(MAKE) --no-print-directory -k $(TEST_MAKE_JOBS) test-results || echo "test: some results could not be made"
+	@dv/run_tests.sh summary --dir $(BUILD)/test --sims "$(TEST_SIMULATORS)" --tests "$(TESTS)" \
+	  --known $(KNOWN_FAILURES)
+
+test-results: $(TEST_RESULTS)
+
+# One Verilator build serves every test of the same file list, top and parameters
+verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst =,_,$(addprefix -,$($(1)_PARAMS)))
+verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
+
+define verilator_build
+$(call verilator_dir,$(1))/status: FORCE
+	@dv/run_tests.sh build --dir $$(@D) --files "$($(1)_FILES)" --top "$($(1)_TOP)" --timeout $(BUILD_TIMEOUT) \
+	  --command "$(VERILATOR_TEST) -Mdir $$(@D)/obj -o sim --top-module $($(1)_TOP) $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
+
+endef
+
+define verilator_test
+$(BUILD)/test/verilator/$(1)/result: $(call verilator_dir,$(1))/status
+
+endef
+
+VERILATOR_BUILDS := $(sort $(foreach test,$(TESTS),$(call verilator_key,$(test))))
+$(foreach key,$(VERILATOR_BUILDS),$(eval $(call verilator_build,$(firstword $(foreach test,$(TESTS),$(if $(filter $(key),$(call verilator_key,$(test))),$(test)))))))
+$(foreach test,$(TESTS),$(eval $(call verilator_test,$(test))))
+
+$(BUILD)/test/verilator/%/result: FORCE
+	@dv/run_tests.sh run --name $* --sim verilator --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
+	  --timeout $(call test_timeout,$*) --built $(call verilator_dir,$*) \
+	  --command "$(call verilator_dir,$*)/obj/sim +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 $(call test_plusargs,$*)"
+
+$(BUILD)/test/$(SIM_TAG)/%/result: FORCE
+	@dv/run_tests.sh run --name $* --sim $(SIM_TAG) --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
+	  --timeout $(call test_timeout,$*) \
+	  --command "$(call SIM_RUN,$($*_FILES),$($*_TOP),$(call test_seed,$*),$($*_PARAMS),$(call test_plusargs,$*),$(@D))"
+
+# Protocol model, outside CI
+ifneq ($(wildcard dv/protocol/model.mk),)
+include dv/protocol/model.mk
+else
+model:
+	@echo "model: FAIL: dv/protocol/model.mk is missing"; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/model
+
+FORCE:

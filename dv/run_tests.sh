@@ -1,0 +1,188 @@
+#!/usr/bin/env bash
+# Test runner behind make test: builds, runs one test, or sums up the results
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 build --dir D --files F --top T --timeout SECONDS --command CMD" >&2
+  echo "       $0 run --name N --sim S --dir D --files F --top T --timeout SECONDS [--built D] --command CMD" >&2
+  echo "       $0 summary --dir D --sims 'S..' --tests 'N..' --known FILE" >&2
+  exit 2
+}
+
+[ $# -ge 1 ] || usage
+mode=$1
+shift
+
+name= sim= dir= files= top= timeout_s= built= command= sims= tests= known=
+while [ $# -gt 0 ]; do
+  [ $# -ge 2 ] || usage
+  case $1 in
+    --name) name=$2 ;;
+    --sim) sim=$2 ;;
+    --dir) dir=$2 ;;
+    --files) files=$2 ;;
+    --top) top=$2 ;;
+    --timeout) timeout_s=$2 ;;
+    --built) built=$2 ;;
+    --command) command=$2 ;;
+    --sims) sims=$2 ;;
+    --tests) tests=$2 ;;
+    --known) known=$2 ;;
+    *) usage ;;
+  esac
+  shift 2
+done
+
+error_re=${TEST_ERROR_RE:?TEST_ERROR_RE must hold the error lines of the simulators}
+
+check_registration() {
+  local list
+  if [ -z "$files" ] || [ -z "$top" ]; then
+    echo "not registered (no _FILES or _TOP)"
+    return
+  fi
+  for list in $files; do
+    if [ ! -f "$list" ]; then
+      echo "file list $list is missing"
+      return
+    fi
+  done
+}
+
+first_error() {
+  grep -m 1 -E "$error_re" "$1" | tr '\t' ' ' | cut -c 1-100
+}
+
+# One build shared by the tests of one file list, top and parameters
+# The status file holds OK, or FAIL and the reason.
+build_one() {
+  mkdir -p "$dir"
+  rm -f "$dir/status"
+  local start=$SECONDS problem rc=0
+  problem=$(check_registration)
+  if [ -n "$problem" ]; then
+    echo "FAIL $problem" > "$dir/status"
+    return
+  fi
+  timeout "$timeout_s" bash -c "$command" > "$dir/build.log" 2>&1 < /dev/null || rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "FAIL build timed out after $timeout_s s ($dir/build.log)" > "$dir/status"
+  elif [ "$rc" -ne 0 ]; then
+    echo "FAIL build failed with exit code $rc ($dir/build.log)" > "$dir/status"
+  else
+    echo OK > "$dir/status"
+  fi
+  echo "built $top from $files in $((SECONDS - start)) s: $(cat "$dir/status")"
+}
+
+# One test on one simulator
+# The result file holds one line: status, simulator, test, seconds, reason.
+run_one() {
+  mkdir -p "$dir"
+  rm -f "$dir/result" "$dir/run.log"
+  local start=$SECONDS status=PASS reason rc=0
+  reason=$(check_registration)
+  [ -z "$reason" ] || status=FAIL
+
+  if [ "$status" = PASS ] && [ -n "$built" ]; then
+    if [ ! -f "$built/status" ]; then
+      status=FAIL reason="no build status in $built"
+    elif [ "$(cat "$built/status")" != OK ]; then
+      status=FAIL reason=$(sed 's/^FAIL //' "$built/status")
+    fi
+  fi
+
+  if [ "$status" = PASS ]; then
+    timeout "$timeout_s" bash -c "$command" > "$dir/run.log" 2>&1 < /dev/null || rc=$?
+    if [ "$rc" -eq 124 ]; then
+      status=FAIL reason="timed out after $timeout_s s"
+    elif [ "$rc" -ne 0 ]; then
+      status=FAIL reason="exit code $rc"
+      if grep -q -E "$error_re" "$dir/run.log"; then
+        reason="$reason, $(first_error "$dir/run.log")"
+      elif [ -s "$dir/run.log" ]; then
+        reason="$reason, $(tail -n 1 "$dir/run.log" | tr '\t' ' ' | cut -c 1-100)"
+      fi
+    elif ! grep -q -E "^PASS $name([[:space:]]|$)" "$dir/run.log"; then
+      status=FAIL reason="no 'PASS $name' line"
+    elif grep -q -E "$error_re" "$dir/run.log"; then
+      status=FAIL reason="error line: $(first_error "$dir/run.log")"
+    fi
+  fi
+
+  printf '%s\t%s\t%s\t%s\t%s\n' "$status" "$sim" "$name" "$((SECONDS - start))" "$reason" > "$dir/result"
+  printf '%-5s %-10s %s (%s s) %s\n' "$status" "$sim" "$name" "$((SECONDS - start))" "$reason"
+}
+
+# All results, figures and the totals
+summarize() {
+  if [ ! -f "$known" ]; then
+    echo "test: known-failure list $known is missing"
+    echo "test: 0 passed, 1 failed"
+    return 1
+  fi
+  if [ -z "$tests" ]; then
+    echo "test: no test is registered"
+    echo "test: 0 passed, 1 failed"
+    return 1
+  fi
+
+  local known_names passed=0 failed=0 known_failed=0 figures="$dir/figures.txt"
+  known_names=$(sed -e 's/#.*//' "$known" | awk 'NF { print $1 }')
+  : > "$figures"
+
+  echo
+  echo "Test results"
+  local test_name sim_name result status seconds reason listed
+  for test_name in $tests; do
+    listed=no
+    if grep -q -x -F "$test_name" <<< "$known_names"; then
+      listed=yes
+    fi
+    for sim_name in $sims; do
+      result=$dir/$sim_name/$test_name/result
+      if [ -f "$result" ]; then
+        IFS=$'\t' read -r status _ _ seconds reason < "$result"
+      else
+        status=FAIL seconds=- reason="no result"
+      fi
+      if [ -f "$dir/$sim_name/$test_name/run.log" ]; then
+        grep -E '^FIGURE ' "$dir/$sim_name/$test_name/run.log" | sed "s|^|$sim_name $test_name |" >> "$figures" || true
+      fi
+      if [ "$status" = PASS ]; then
+        passed=$((passed + 1))
+        [ "$listed" = yes ] && reason="passes but is listed as a known failure"
+      elif [ "$listed" = yes ]; then
+        status=KNOWN
+        known_failed=$((known_failed + 1))
+      else
+        failed=$((failed + 1))
+      fi
+      printf '  %-5s %-10s %-32s %5s s  %s\n' "$status" "$sim_name" "$test_name" "$seconds" "$reason"
+    done
+  done
+
+  echo
+  echo "Figures ($figures)"
+  if [ -s "$figures" ]; then
+    sed 's/^/  /' "$figures"
+  else
+    echo "  none"
+  fi
+  if grep -q -w MISS "$figures"; then
+    echo "Missed targets"
+    grep -w MISS "$figures" | sed 's/^/  /'
+  fi
+
+  echo
+  echo "known failures: $known_failed"
+  echo "test: $passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+}
+
+case $mode in
+  build) build_one ;;
+  run) run_one ;;
+  summary) summarize ;;
+  *) usage ;;
+esac
