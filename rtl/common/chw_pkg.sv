@@ -190,13 +190,16 @@ package chw_pkg;
   } chw_release_t;
 
   // Synapse group descriptor, first field in the stream at the LSB
+  localparam int unsigned GROUP_ENTRIES_W = 11;
+  localparam int unsigned WIDTH_CODE_W = 3;
+
   typedef struct packed {
-    logic [10:0]            count;
-    logic [2:0]             weight_w_m1;
-    logic [2:0]             delay_w;
-    logic                   is_signed;
-    logic [EXP_W-1:0]       exponent;
-    logic [DELAY_MAX_W-1:0] base_delay;
+    logic [GROUP_ENTRIES_W-1:0] count;
+    logic [WIDTH_CODE_W-1:0]    weight_w_m1;
+    logic [WIDTH_CODE_W-1:0]    delay_w;
+    logic                       is_signed;
+    logic [EXP_W-1:0]           exponent;
+    logic [DELAY_MAX_W-1:0]     base_delay;
   } chw_group_desc_t;
 
   localparam int unsigned GROUP_DESC_W = $bits(chw_group_desc_t);

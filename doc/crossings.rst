@@ -1,0 +1,223 @@
+Clock-domain crossings and RAM wrappers
+=======================================
+
+Every signal that leaves one of the mesh, core and host clock domains goes through one of two crossings.
+Flits use ``chw_async_fifo``, a dual-clock FIFO with Gray-coded pointers. Barrier records, releases and
+run control use ``chw_hs_cross``, a four-phase handshake with bundled data. Both sit on ``chw_sync2``, a
+two-flop synchronizer, and each domain makes its own reset with ``chw_reset_sync`` (asserted
+asynchronously, released on the second clock edge). Clocks are never compared, so any ratio works.
+
+Asynchronous FIFO
+-----------------
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+The write side stores an entry in a flop array and advances its pointer. The pointer is one bit wider
+than the address and goes to the read side as a Gray code through ``chw_sync2``, and the read pointer
+comes back the same way. The read side shows the entry at the head of the array whenever its own pointer
+differs from the synchronized write pointer. The write side is full when the synchronized read pointer
+differs from its own in exactly the two top bits.
+
+An entry written at a write-clock edge is valid on the read side two or three read-clock edges later,
+and a slot freed by a read is seen by the write side two or three write-clock edges later. A slot thus
+comes round in about six cycles of the slower clock, so by this count a depth of 8 keeps up one entry
+per cycle and smaller depths throttle the stream. The tests do not measure this rate.
+``DEPTH`` must be a power of two of at least 2, and elaboration stops otherwise. The network interface uses 16 for spikes and 4 for management.
+
+.. list-table:: chw_async_fifo ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Clock
+     - Meaning
+   * - ``wr_clk``, ``wr_rst_n``
+     - in
+     - write
+     - write clock and its reset (asynchronous assertion, synchronous release)
+   * - ``wr_valid``, ``wr_data[WIDTH-1:0]``
+     - in
+     - write
+     - entry offered
+   * - ``wr_ready``
+     - out
+     - write
+     - the entry is taken at this edge when ``wr_valid`` is high
+   * - ``wr_in_reset``
+     - out
+     - write
+     - the FIFO is stopped or flushing because one of the two sides was reset
+   * - ``rd_clk``, ``rd_rst_n``
+     - in
+     - read
+     - read clock and its reset
+   * - ``rd_valid``, ``rd_data[WIDTH-1:0]``
+     - out
+     - read
+     - head entry
+   * - ``rd_ready``
+     - in
+     - read
+     - the head is taken at this edge when ``rd_valid`` is high
+   * - ``rd_in_reset``
+     - out
+     - read
+     - the FIFO is stopped or flushing because one of the two sides was reset
+
+The read side holds ``rd_valid`` and ``rd_data`` until the entry is taken, unless a reset of either side
+stops it first.
+
+Reset of one side
+~~~~~~~~~~~~~~~~~
+
+A reset of either side empties the FIFO, and afterwards both sides start again from empty. Each side
+has a flush request and a flush acknowledgement, both flops that cross to the other side through the
+pointer synchronizer. A side raises its request when it is reset and keeps it up until it sees the other
+side's acknowledgement. A side raises its acknowledgement when it sees the other side's request, and
+drops it when the request drops. A side is stopped (``wr_ready`` or ``rd_valid`` low, ``*_in_reset``
+high) while any of the four is up as seen from that side.
+
+Each side clears its own pointer only while it is stopped and sees the other side's request or
+acknowledgement, which means the other side has stopped too and ignores the pointer. We never clear the
+pointers with the local reset, because an asynchronous clear changes several Gray bits at once under the
+other side's synchronizer while that side may still be running. For the same reason a side that restarts
+uses the other side's pointer only after its own acknowledgement flop has dropped, one clock after the
+change is first seen, so a Gray bit that settles late is already stable.
+
+The rules below are what a user of either side can rely on. The test benches check each of them.
+
+.. list-table:: Reset behaviour of chw_async_fifo
+   :header-rows: 1
+
+   * - Event
+     - Write side
+     - Read side
+   * - write side in reset
+     - ``wr_ready`` low and ``wr_in_reset`` high from the assertion on
+     - keeps delivering entries written before the reset for at most 3 read-clock edges, then stops
+   * - read side in reset
+     - keeps accepting for at most 3 write-clock edges, then stops. Entries taken in that window are
+       discarded
+     - ``rd_valid`` low and ``rd_in_reset`` high from the assertion on
+   * - after the flush
+     - every entry in the FIFO at the reset is gone, and no entry written before the reset is ever
+       delivered after those 3 read-clock edges
+     - nothing is delivered twice, and entries come out in write order
+   * - restart
+     - runs again at most 6 of its own cycles plus 4 read cycles after the later release
+     - runs again at most 6 of its own cycles plus 4 write cycles after the later release
+
+A side that was not reset runs again at most 4 of its own cycles plus 3 of the other side's after the
+release. Each bound assumes a synchronizer output that settles within its cycle, and a late one adds at
+most one cycle per crossing. The tests print the measured restart times in their ``INFO restart`` lines
+(``make test``, tests ``fifo_out_ratio_*`` and ``fifo_in_ratio_*``). At 1:1 they are 7 to 8 cycles for
+either side after a reset of one side.
+
+Note that the 3-edge window is the synchronizer latency. A side cannot learn of the other side's reset
+faster without sampling an asynchronous event directly, which would let a consumer's flops see a ready
+or valid that falls in the middle of a cycle.
+
+Four-phase handshake crossing
+-----------------------------
+
+The source takes a record when ``src_valid`` and ``src_ready`` are both high, stores it in a holding
+register and raises a request. The destination sees the request through ``chw_sync2``, copies the held
+record into its output register, raises ``dst_valid`` and acknowledges. The source drops the request when
+it sees the acknowledgement, the destination drops the acknowledgement when it sees the request fall,
+and the source takes the next record once the acknowledgement has fallen. The held record does not change
+while the request is up, which is the bundled-data timing constraint for synthesis: the holding register
+to the destination's output register must be faster than two destination cycles.
+
+A record appears at the destination three or four destination cycles after it is taken, and the source
+can take the next record about six source cycles and six destination cycles after the previous one. The
+destination keeps ``dst_valid`` and ``dst_data`` until ``dst_ready``, and it can hold one record while the
+next one crosses.
+
+.. list-table:: chw_hs_cross ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Clock
+     - Meaning
+   * - ``src_clk``, ``src_rst_n``
+     - in
+     - source
+     - source clock and its reset
+   * - ``src_valid``, ``src_data[WIDTH-1:0]``
+     - in
+     - source
+     - record offered
+   * - ``src_ready``
+     - out
+     - source
+     - the record is taken at this edge when ``src_valid`` is high
+   * - ``dst_clk``, ``dst_rst_n``
+     - in
+     - destination
+     - destination clock and its reset
+   * - ``dst_valid``, ``dst_data[WIDTH-1:0]``
+     - out
+     - destination
+     - record delivered
+   * - ``dst_ready``
+     - in
+     - destination
+     - the record is taken at this edge when ``dst_valid`` is high
+
+A reset of either side returns both to idle. A record is never delivered twice and never in part.
+
+* Source reset. The request falls at once and ``src_ready`` stays low until the acknowledgement has been
+  seen low. A record whose request the destination had already seen is delivered once, and a record
+  whose request it had not seen is lost. The holding register is not reset, so a request caught just
+  before the reset still carries the whole record.
+* Destination reset. ``dst_valid`` falls at once and a held record is lost. The destination publishes a
+  live flag that falls with its reset, so the source stops taking records within 3 source-clock edges.
+  When the destination leaves reset it acknowledges, without delivering, a request that is already up,
+  because that record may have been delivered before the reset. The source takes records again 2 or 3
+  source cycles after the destination's live flag rises, which is 2 destination cycles after its release.
+
+RAM wrappers
+------------
+
+``chw_ram_sp`` (one port) and ``chw_ram_1r1w`` (one read and one write port on one clock) return read
+data one cycle after the read and hold it until the next read. An array of at most 4,096 bits is built
+from flops, which are not reset. Larger arrays are tiled from ASAP7 macros in width slices and depth
+banks. Only the addressed bank is enabled, and a registered bank select steers the read data.
+``chw_ram_sp`` picks the macro whose tiling takes the least area from the LEF outlines, and the fewest
+macros on a tie. ``chw_ram_1r1w`` uses ``fakeregfile_128x64`` and packs narrow words several to a row,
+written through the macro's bit mask, using the fewest words a row that reach the smallest macro count.
+A read and a write of the same address in one cycle return the old word.
+
+.. list-table:: Macro tilings of the core's memories
+   :header-rows: 1
+
+   * - Array
+     - Wrapper
+     - Macros
+   * - synapse SRAM, 4,096 x 256
+     - ``chw_ram_sp``
+     - 16 x ``fakeram7_256x256``
+   * - input axon table, 4,096 x 48
+     - ``chw_ram_sp``
+     - 16 x ``fakeram_256x64``
+   * - output axon table, 1,024 x 128
+     - ``chw_ram_sp``
+     - 4 x ``fakeram_256x128``
+   * - inbox payloads, 4,096 x 9
+     - ``chw_ram_sp``
+     - 2 x ``fakeram7_2048x39``
+   * - accumulator bank, 2,048 x 16
+     - ``chw_ram_1r1w``
+     - 4 x ``fakeregfile_128x64``, four words a row
+   * - neuron state bank, 128 x 64
+     - ``chw_ram_1r1w``
+     - 1 x ``fakeregfile_128x64``
+   * - multicast table copy, 128 x 40
+     - ``chw_ram_1r1w``
+     - 1 x ``fakeregfile_128x64``, 24 bits unused
+
+The macro models in ``rtl/macros`` are our own and serve simulation and lint only. Synthesis treats the
+macros as black boxes. The models update read data only on a read, so the wrappers rely on each macro
+holding its output through writes and idle cycles.

@@ -1,0 +1,122 @@
+// Assertions for chw_hs_cross, bound into every instance.
+
+module chw_hs_cross_checker #(
+    parameter int unsigned WIDTH = 8
+) (
+    input logic             src_clk,
+    input logic             src_rst_n,
+    input logic             src_valid,
+    input logic             src_ready,
+    input logic             src_dst_req_q,
+    input logic [WIDTH-1:0] src_dst_data_q,
+    input logic             dst_src_ack_s2,
+    input logic             dst_clk,
+    input logic             dst_rst_n,
+    input logic             dst_valid,
+    input logic             dst_ready,
+    input logic [WIDTH-1:0] dst_data,
+    input logic             dst_src_ack_q,
+    input logic             src_dst_req_s2,
+    input logic             dst_settled
+);
+
+  logic src_accept;
+  logic dst_take;
+
+  // Checks start once each side has been through a reset, since the state before that is arbitrary
+  bit   src_was_reset = 1'b0;
+  bit   dst_was_reset = 1'b0;
+  logic checks_off;
+
+  always @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) src_was_reset <= 1'b1;
+  end
+
+  always @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) dst_was_reset <= 1'b1;
+  end
+
+  assign checks_off = !src_was_reset || !dst_was_reset;
+
+  assign src_accept = src_valid && src_ready;
+  assign dst_take   = dst_valid && dst_ready;
+
+  // Counts since time zero, never reset, for simulation only
+  int unsigned accepted = 0;
+  int unsigned delivered = 0;
+
+  always @(posedge src_clk) begin
+    if (src_rst_n && src_accept) begin
+      accepted <= accepted + 1;
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    if (dst_rst_n && dst_take) begin
+      delivered <= delivered + 1;
+    end
+  end
+
+  // Four-phase protocol
+  req_holds_until_ack :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || checks_off) src_dst_req_q && !dst_src_ack_s2 |=> src_dst_req_q);
+
+  req_rises_on_accept :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || checks_off) $rose(
+      src_dst_req_q
+  ) |-> $past(
+      src_accept
+  ));
+
+  data_stable_while_req :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || checks_off) src_dst_req_q |=> !src_dst_req_q || $stable(
+      src_dst_data_q
+  ));
+
+  no_accept_during_handshake :
+  assert property (@(posedge src_clk) disable iff (checks_off) src_dst_req_q || dst_src_ack_s2 || !src_rst_n |-> !src_ready);
+
+  ack_rises_on_req :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) $rose(
+      dst_src_ack_q
+  ) |-> $past(
+      src_dst_req_s2 && dst_settled
+  ));
+
+  ack_holds_until_req_drops :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_src_ack_q && src_dst_req_s2 |=> dst_src_ack_q);
+
+  // Destination output
+  dst_valid_holds :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_valid && !dst_ready |=> dst_valid && $stable(
+      dst_data
+  ));
+
+  dst_quiet_in_reset :
+  assert property (@(posedge dst_clk) disable iff (checks_off) !dst_rst_n |-> !dst_valid);
+
+  never_more_delivered :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_take |-> delivered < accepted)
+  else $error("chw_hs_cross: delivery %0d with only %0d accepted", delivered + 1, accepted);
+
+endmodule
+
+bind chw_hs_cross chw_hs_cross_checker #(
+    .WIDTH(WIDTH)
+) u_chw_hs_cross_checker (
+    .src_clk       (src_clk),
+    .src_rst_n     (src_rst_n),
+    .src_valid     (src_valid),
+    .src_ready     (src_ready),
+    .src_dst_req_q (src_dst_req_q),
+    .src_dst_data_q(src_dst_data_q),
+    .dst_src_ack_s2(dst_src_ack_s2),
+    .dst_clk       (dst_clk),
+    .dst_rst_n     (dst_rst_n),
+    .dst_valid     (dst_valid),
+    .dst_ready     (dst_ready),
+    .dst_data      (dst_data),
+    .dst_src_ack_q (dst_src_ack_q),
+    .src_dst_req_s2(src_dst_req_s2),
+    .dst_settled   (dst_settled)
+);

@@ -1,0 +1,3 @@
+-f rtl/common.f
+dv/bind/chw_async_fifo_checker.sv
+dv/common/async_fifo/tb_async_fifo.sv

@@ -1,0 +1,3 @@
+-f rtl/common.f
+dv/bind/chw_hs_cross_checker.sv
+dv/common/hs_cross/tb_hs_cross.sv

@@ -1,0 +1,41 @@
+# Crossing and RAM wrapper tests
+# Ratios are core clock period to mesh clock period, with the mesh at 1.667 ns. The core clock starts
+# 0.37 ns late and both clocks jitter by up to 20 ps, so the sampling phase wanders.
+
+COMMON_MESH := +mesh_period=1.667
+COMMON_CORE_1_4 := +core_period=6.667
+COMMON_CORE_1_3 := +core_period=5.0
+COMMON_CORE_2_3 := +core_period=2.5
+COMMON_CORE_1_1 := +core_period=1.667
+
+# Async FIFO, core writing (outbound) and core reading (inbound)
+define common_fifo_test
+TESTS += fifo_$(1)_ratio_$(2)
+fifo_$(1)_ratio_$(2)_FILES := dv/common/async_fifo/tb_async_fifo.f
+fifo_$(1)_ratio_$(2)_TOP   := tb_async_fifo
+fifo_$(1)_ratio_$(2)_ARGS  := $$(COMMON_CORE_$(2)) $$(COMMON_MESH) +core_writes=$(3)
+fifo_$(1)_ratio_$(2)_SEED  := 1
+endef
+
+$(foreach ratio,1_4 1_3 2_3 1_1,$(eval $(call common_fifo_test,out,$(ratio),1)))
+$(foreach ratio,1_4 1_3 2_3 1_1,$(eval $(call common_fifo_test,in,$(ratio),0)))
+
+# Four-phase crossing, the core sending at two ratios and receiving at the other two
+define common_hs_test
+TESTS += hs_cross_ratio_$(1)
+hs_cross_ratio_$(1)_FILES := dv/common/hs_cross/tb_hs_cross.f
+hs_cross_ratio_$(1)_TOP   := tb_hs_cross
+hs_cross_ratio_$(1)_ARGS  := $$(COMMON_CORE_$(1)) $$(COMMON_MESH) +core_sends=$(2)
+hs_cross_ratio_$(1)_SEED  := 1
+endef
+
+$(eval $(call common_hs_test,1_4,1))
+$(eval $(call common_hs_test,1_3,0))
+$(eval $(call common_hs_test,2_3,1))
+$(eval $(call common_hs_test,1_1,0))
+
+# RAM wrappers, every macro mapping in one run
+TESTS += ram_wrappers
+ram_wrappers_FILES := dv/common/ram/tb_ram.f
+ram_wrappers_TOP   := tb_ram
+ram_wrappers_SEED  := 1

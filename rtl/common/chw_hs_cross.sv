@@ -1,0 +1,120 @@
+// Four-phase bundled-data crossing for low-rate records. The source registers the data with the request
+// and holds both until the acknowledgement returns, and the destination captures the held data once the
+// synchronized request is up. A destination leaving reset acknowledges, without delivering, any request
+// it finds already up, because that request may have been delivered before its reset.
+
+module chw_hs_cross #(
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic             src_clk,
+    input  logic             src_rst_n,
+    input  logic             src_valid,
+    output logic             src_ready,
+    input  logic [WIDTH-1:0] src_data,
+
+    input  logic             dst_clk,
+    input  logic             dst_rst_n,
+    output logic             dst_valid,
+    input  logic             dst_ready,
+    output logic [WIDTH-1:0] dst_data
+);
+
+  logic src_dst_req_q;
+  logic [WIDTH-1:0] src_dst_data_q;
+  logic dst_src_ack_q;
+  logic dst_src_live;
+
+  // Source side
+  // The live bit rides in the same synchronizer as the acknowledgement and reads low while that
+  // synchronizer restarts from reset, so the source never trusts a reset value of the acknowledgement.
+  logic dst_src_ack_s2;
+  logic dst_src_live_s2;
+  logic src_accept;
+
+  chw_sync2 #(
+      .WIDTH(2)
+  ) u_dst_to_src_sync (
+      .clk     (src_clk),
+      .rst_n   (src_rst_n),
+      .in_async({dst_src_ack_q, dst_src_live}),
+      .out_sync({dst_src_ack_s2, dst_src_live_s2})
+  );
+
+  assign src_ready  = dst_src_live_s2 && !src_dst_req_q && !dst_src_ack_s2;
+  assign src_accept = src_valid && src_ready;
+
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      src_dst_req_q <= 1'b0;
+    end else if (src_accept) begin
+      src_dst_req_q <= 1'b1;
+    end else if (dst_src_ack_s2) begin
+      src_dst_req_q <= 1'b0;
+    end
+  end
+
+  // Held data is not reset, so a request caught just before a source reset still carries a whole record
+  always_ff @(posedge src_clk) begin
+    if (src_accept) begin
+      src_dst_data_q <= src_data;
+    end
+  end
+
+  // Destination side
+  logic src_dst_req_s2;
+  logic dst_settled;
+  logic dst_discard_q;
+  logic dst_valid_q;
+  logic [WIDTH-1:0] dst_data_q;
+  logic dst_request;
+  logic dst_capture;
+  logic dst_answer;
+
+  chw_sync2 #(
+      .WIDTH(2)
+  ) u_src_to_dst_sync (
+      .clk     (dst_clk),
+      .rst_n   (dst_rst_n),
+      .in_async({src_dst_req_q, 1'b1}),
+      .out_sync({src_dst_req_s2, dst_settled})
+  );
+
+  assign dst_src_live = dst_settled;
+  assign dst_request  = dst_settled && src_dst_req_s2 && !dst_src_ack_q;
+  assign dst_answer   = dst_request && (dst_discard_q || !dst_valid_q || dst_ready);
+  assign dst_capture  = dst_answer && !dst_discard_q;
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_src_ack_q <= 1'b0;
+      dst_discard_q <= 1'b1;
+      dst_valid_q   <= 1'b0;
+    end else begin
+      if (dst_answer) begin
+        dst_src_ack_q <= 1'b1;
+      end else if (dst_settled && !src_dst_req_s2) begin
+        dst_src_ack_q <= 1'b0;
+      end
+
+      if (dst_settled && !src_dst_req_s2) begin
+        dst_discard_q <= 1'b0;
+      end
+
+      if (dst_capture) begin
+        dst_valid_q <= 1'b1;
+      end else if (dst_ready) begin
+        dst_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (dst_capture) begin
+      dst_data_q <= src_dst_data_q;
+    end
+  end
+
+  assign dst_valid = dst_valid_q;
+  assign dst_data  = dst_data_q;
+
+endmodule
