@@ -1,0 +1,231 @@
+=============
+Design review
+=============
+
+Before design work started, the architecture plan was reviewed by reviewers
+who had no part in it and saw only the requirements and the plan. They worked
+concrete cases through it (ordinary operation, limits, errors, resets in
+mid-operation and the budgets) and reported only faults they could show with a
+failing case. A second review later worked four more cases. Every case below
+held for the plan, and the plan was fixed before the affected units were
+written. The `Specification <spec.rst>`_ carries each fix.
+
+The last column names the test or run that covers the case. "Planned" marks a
+test that does not exist yet, and the entry is updated as tests land.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With input gating off, or with a beat right after the end-of-step
+       marker, the host injects a flit of step s after two rounds saw it done.
+       Step s+1 is released, the flit's count is lost, and it is taken two
+       steps late or the barrier hangs.
+     - critical
+     - No participant injects after it reports done. The host holds
+       ``s_axis_tready`` low from done until the next release, and with gating
+       off the input stream is not read.
+     - ``top_gating_eos`` at every clock ratio (planned). Host injection in the
+       termination model (``make model``).
+   * - 2
+     - A core resets in mid-step. A flit counted as received sits in its
+       inbound FIFO and is flushed, or a flit counted as sent is flushed
+       outbound, so the sums never match and the barrier hangs. Separately,
+       done and the last flit cross through different synchronizers, so done
+       can be seen before the flit is counted.
+     - critical
+     - The counts are kept on the mesh side of the NI. The leaf publishes
+       {step, done, sent}, and a tile is done only when its mesh side has
+       drained ``sent`` flits. A core in reset counts as done, flits to it are
+       dropped and counted, the release carries the delivered count and
+       integrate waits for it.
+     - ``top_core_reset_integrate`` and ``top_core_reset_emit`` on 2x2 at 1:3
+       (planned). Participant reset and the done/flit race in the termination
+       model.
+   * - 3
+     - A core resets with management reads queued in it. Their responses never
+       come, responses are in order, and after eight the AXI slave blocks
+       everything. After a host reset, an old tag-0 response matches a new
+       tag-0 read and returns wrong data as OKAY.
+     - critical
+     - The tile management agent tracks requests outstanding at the core and
+       answers each with an error when the core resets, and likewise for
+       requests to a core in reset or disabled. Requests and responses carry a
+       generation bit that toggles at each host reset (see also case 4 of the
+       second review).
+     - ``ni_mgmt_core_reset`` (planned), ``top_mgmt_core_reset_8reads`` and
+       ``top_host_reset_reads`` with a read in the first cycle after reset
+       (planned).
+   * - 4
+     - A multicast table in flops read in the allocation cycle takes about
+       1.8 ns plus 1.2 ns of allocation against a 1.67 ns mesh cycle, and
+       about 31,000 cells per router.
+     - critical
+     - One copy of the table per input in a 1R1W register-file macro, read in
+       its own stage as the flit arrives, with the mask stored beside the flit.
+       Unicast keeps two cycles per hop and multicast takes three.
+     - Router synthesis and timing at 600 MHz (``make synth``, planned).
+       ``router_mesh_4x4`` reports both zero-load latencies (planned).
+   * - 5
+     - A graded spike with payload 0 and a binary spike cannot be told apart,
+       because neither the flit nor the inbox nor the axon entry carries a
+       mode. One of them contributes wrongly, and a collision between them is
+       undefined.
+     - major
+     - The payload is 9 bits with 256 meaning binary. A spike contributes the
+       weight value times the payload shifted right by 8, and a collision
+       keeps the larger payload.
+     - ``inbox_collision`` (planned) and ``top_payload_mix`` with payloads 0,
+       255 and 256 into one axon (planned).
+   * - 6
+     - An 8-bit destination count wraps on a 16x16 mesh (257 destinations with
+       the host), so expected is wrong and the step closes early or never.
+     - major
+     - The count is 9 bits, with 0 meaning no target, so a target still fits
+       32 bits. An elaboration assertion checks the width against the mesh
+       size.
+     - Elaboration at 16x16 (``make elab``, planned). ``top_broadcast`` at the
+       largest mesh the testbench runs (planned).
+   * - 7
+     - The host reuses the core's NI, whose management classes point the
+       wrong way, so the first AXI read has no request path and its response
+       no credit.
+     - major
+     - The NI has a role parameter. The host's instance sends requests toward
+       the mesh, takes responses, and has no tile management agent.
+     - ``top_axi_first_cycle``: an AXI read and write on 2x2 in the first
+       cycle after reset (planned).
+   * - 8
+     - A management write to neuron state or an accumulator word lands between
+       a pipeline's read and its write-back, is overwritten and is still
+       answered as done.
+     - major
+     - Memories that a running phase reads and writes back are accessed only
+       between phases. The others are served on free cycles with a bounded
+       wait that stalls the datapath but never reorders it.
+     - ``core_mgmt_phases`` and ``top_mgmt_all_memories``, with management
+       during integrate and update (planned). Outcomes in the Interface
+       document under Where requests meet.
+   * - 9
+     - Measured from release to release, the synapse rate is capped near 2.84
+       per cycle, because integrate cannot overlap delivery and the fixed
+       order needs the whole step's input first.
+     - major
+     - The target is the synapse engine's own rate: the synapse events of a
+       step over the core cycles of its integrate phase. The
+       release-to-release rate is reported beside it.
+     - ``synapse_bench`` reports both (planned).
+   * - 10
+     - The credit loop at the local port crosses the clock boundary twice and
+       takes 8 to 11 mesh cycles, so a 4-deep buffer starves the port.
+     - major
+     - NI spike FIFOs are 16 deep. The router target is measured on a 4x4
+       mesh of routers with sources and sinks in the mesh clock.
+     - ``router_mesh_4x4`` (planned). ``ni_ratio_1_1``, a core taking one flit
+       per core cycle at 1:1 (planned).
+   * - 11
+     - The learning state does not fit the planned memories, and keeping it in
+       the state word would shrink the refractory counter in one build only.
+     - major
+     - Pre traces and their history take a 4,096 x 16 memory of their own, and
+       post traces a 128 x 16 bank per lane. The state word is the same in
+       both builds.
+     - Lint and elaboration of both builds (``make lint``, ``make elab``).
+       Learning tests against the reference model (planned, learning engine
+       not built).
+   * - 12
+     - Lists share synapse rows. The learning sweep rewrites a row from a stale
+       copy and loses the previous list's update.
+     - major
+     - The sweep forwards a row it has changed but not yet written to any
+       later read of that row.
+     - ``learn_sweep_shared_rows`` against the reference model (planned,
+       learning engine not built).
+   * - 13
+     - After a watchdog timeout or an abort, flits of the old step stay in the
+       network and are taken as spikes of a later run. After a mesh reset,
+       cores inject flits of the old step.
+     - major
+     - An array reset clears the mesh and every core. Cores drop their
+       outbound flits on a mesh reset and wait for a release.
+     - ``top_watchdog_array_reset``: an illegal mask, the watchdog, an array
+       reset, then a clean run matching the model (planned).
+   * - 14
+     - The order of spikes within one step on the output stream depends on
+       the clock ratio and stalls.
+     - minor
+     - No change. The order within a step is declared free, while the set and
+       the end-of-step boundary are exact. A fixed order would need a
+       4,096-axon sort buffer at the host and would limit the host to 4,096
+       sources per step.
+     - The output checker of the top-level tests compares per-step sets across
+       clock ratios (``top_ratios``, planned).
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - The end-of-epoch rule had the wrong sign. With fired-in-epoch flags and
+       final traces, the later spike always has the larger trace at the sweep,
+       so a pre spike at step 2 and a post spike at step 4 (bump 128, decay
+       one half) potentiate by 2 and depress by 8, and every causal pair
+       weakens its synapse. A model written from the same rule would agree.
+     - critical
+     - Each axon and neuron keeps an 8-step spike history and its trace at the
+       start of the epoch. The sweep rebuilds the traces step by step and
+       applies the pre trace as it stood at each post spike and the post trace
+       as it stood at each pre spike.
+     - ``learn_stdp_pairs`` with the example both ways round, against a model
+       written from the specification (planned, learning engine not built).
+   * - 16
+     - A core is reset while the array is stopped after a step in which its
+       mesh side delivered five spikes. The next release carries 5, the reset
+       cleared the core's count, and those flits never come again, so
+       integrate never starts and no done and no timeout follow. A host reset
+       in mid-step stalls the output stream in the same way.
+     - critical
+     - The delivered count restarts at 0 when a participant's crossing
+       reopens, and counts only flits written after that. A core reset also
+       clears its needed count. The received count used for termination is
+       unchanged. The watchdog counts from the release, not from all done.
+     - ``top_reset_stopped_core`` and ``top_host_reset_mid_step`` (planned).
+       Reset while stopped in the termination model.
+   * - 17
+     - The host disables a core while it integrates. The barrier counts it
+       done at once and releases the next step, and the core then emits flits
+       of the old parity that count toward the new step, are held as early and
+       hang the array.
+     - critical
+     - A core-enable change during a run takes effect only at a release or
+       stop, at the same boundary in the barrier node, the NI mesh side and
+       the sequencer. A core reset still disables at once.
+     - ``barrier_enable_boundary`` (planned) and ``top_disable_mid_step``
+       (planned).
+   * - 18
+     - A read waits in a busy core for over 12,000 cycles while the host is
+       reset twice, so the generation bit returns to its old value. A new read
+       with the same tag to the same core then takes the old response as
+       OKAY. A mesh reset does not toggle the bit at all.
+     - critical
+     - The mesh side of the host's NI counts requests outstanding in the
+       array, and after a host reset no new request is issued until that
+       count is zero. On a mesh reset the cores drop the requests they hold.
+     - ``top_host_double_reset`` and ``top_mesh_reset_mgmt`` (planned).

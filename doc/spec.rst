@@ -1,0 +1,1204 @@
+=========================
+Cahow-SNN specification
+=========================
+
+Cahow-SNN is a spiking neural network array built as a mesh of tiles. Each tile
+holds one neuromorphic core with 1,024 leaky integrate-and-fire neurons, and a
+router that moves single-flit packets between the tiles. The product is an 8x8
+mesh, so 64 cores and 65,536 neurons. The mesh dimensions are the top-level
+parameters ``MESH_X`` and ``MESH_Y`` (2 to 16 each), and ``LEARNING`` selects
+the learning build, which adds trace state and the learning engine and changes
+nothing else.
+
+Time advances in global timesteps. In every step each core integrates the
+spikes delivered to it, updates its neurons and emits new spikes, and the next
+step starts only when every spike of the step has landed. Results are
+bit-exact and do not depend on clock ratios, network timing or backpressure.
+What is seen at the ports and registers is specified in the
+`Interface <interface.rst>`_ document, and the asynchronous crossings in
+`Clock-domain crossings <crossings.rst>`_.
+
+All formats come from the shared package ``chw_pkg``. Bit ranges below are
+given for the packed structs as declared there, with the first declared field
+at the most significant end.
+
+Architecture
+============
+
+Block diagram
+-------------
+
+::
+
+   host clock           mesh clock (~600 MHz)                    core clock i (~400 MHz)
+  +------------+      +----------------------------------+      +---------------------------+
+  | AXI4 slave |      | tile (x, y)                      |      | core                      |
+  | AXI-S in   |==NI==| router (0,0) W    router <--L--> NI=====| inbox -> synapse engine   |
+  | AXI-S out  |      |   N E S W links to neighbours    |      |  -> dendritic accumulators|
+  | registers  |      |   barrier node -- tree wires     |-hs---|  -> 8 LIF lanes -> emitter|
+  | run, irq   |-hs---|   barrier root at (0,0)          |      | sequencer, mgmt engine    |
+  +------------+      +----------------------------------+      +---------------------------+
+   == asynchronous FIFO (Gray pointers)        -hs- four-phase bundled-data handshake
+
+Each tile has a router, the mesh side of its network interface (NI) with the
+tile management agent, and a barrier node, all in the mesh clock. The core and
+the core side of its NI run in the core's own clock. The host interface has its
+own clock and is attached to the west port of router (0,0), which would
+otherwise face the edge of the mesh.
+
+Units
+-----
+
+================================  ==============================================  ========================
+Unit                              Modules                                         Clock domain
+================================  ==============================================  ========================
+Router                            ``chw_router``                                  mesh
+Network interface                 ``chw_ni`` (core and host roles)                mesh and core, or host
+Tile management agent             ``chw_tile_mgmt``                               mesh
+Timestep barrier                  ``chw_barrier_node``, ``_root``, ``_leaf``      mesh, leaf on both sides
+Inbox                             ``chw_inbox``                                   core
+Synapse engine                    ``chw_synapse_engine`` and its submodules       core
+Dendritic accumulators            ``chw_dendrite_acc``                            core
+Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``          core
+Spike emitter                     ``chw_spike_emitter``                           core
+Core sequencer                    ``chw_core_seq``                                core
+Management engine                 ``chw_mgmt_engine``                             core
+Host interface                    ``chw_host_if``                                 host
+Learning engine                   ``chw_learning_engine`` (learning build)        core
+Integration                       ``chw_core``, ``chw_tile``, ``chw_mesh``,       all
+                                  ``chw_top``
+================================  ==============================================  ========================
+
+Coordinates and numbering
+-------------------------
+
+Tile (x, y) has x growing east and y growing north, so tile (0,0) is the
+south-west corner and the host sits on its west port. Port E of a router leads
+to x+1 and port N to y+1. Core index ``i = y * MESH_X + x`` selects
+``clk_core[i]`` and ``rst_core_n[i]`` at the top. Inside a core, neuron n lives
+in lane and accumulator bank ``n mod 8``, at row ``n div 8`` of that bank.
+
+Router ports are numbered L=0, N=1, E=2, S=3, W=4 (``chw_port_e``), and bit i
+of every port mask is port i.
+
+
+Timestep semantics
+==================
+
+Steps and runs
+--------------
+
+After an array reset the step counter is 0 and no step has run. The host
+starts a run of N steps, and the barrier root releases steps s0+1 to s0+N in
+turn, where s0 is the last step completed (0 at first). The run ends when the
+last of them closes: the root then sends a stop instead of a release. A run
+can also be stopped early by the host, and it is aborted by a reset of the mesh.
+
+Phases
+------
+
+Step s at a core has three phases, always in this order:
+
+1. Integrate. The spikes delivered during step s-1 are taken from the inbox
+   in ascending axon order and pushed through the synapse engine into the
+   dendritic accumulators, at slot ``(s + delay) mod 16``.
+2. Update. The eight lanes sweep all 1,024 neurons. Each lane reads and clears
+   slot ``s mod 16`` of its neuron and records a spike if the neuron fires.
+3. Emit. This runs alongside update. The emitter turns each fired neuron into
+   up to four flits.
+
+In the learning build an end-of-epoch sweep follows emit in the last step of
+each epoch (see `Learning engine`_).
+
+A core reports done for step s when update and emit have finished and every
+flit it emitted has been taken by its NI. Step s closes when every participant
+is done and every spike flit of step s has been accepted by its destination.
+The root then releases step s+1. Spikes injected by the host during step s
+behave exactly like spikes emitted by a core in step s.
+
+Parity
+------
+
+Every spike flit carries the parity of the step in which it was emitted (or
+injected), ``s[0]``. The mesh side of each destination NI takes from the router
+only spike flits of the step its tile's barrier node is in. A flit of step s+1
+can exist only after the root released s+1, which happens only after every
+step-s flit was taken, so a flit of the other parity is always early. It waits
+in the router input until the release reaches that tile. Early flits hold the
+spike channel at that one input only until then.
+
+The inbox has two buffers, selected by the flit's parity. Integrate of step s
+reads the buffer of parity ``(s-1)[0]``, which holds the spikes emitted in step
+s-1, and clears it behind the walk. It starts only after the inbox has accepted
+as many flits of that parity as the mesh side delivered, a number that arrives
+with the release, so a flit still inside the crossing when the release arrives
+is never missed.
+
+Delay slots
+-----------
+
+Each neuron has a ring of 16 accumulator slots of 16 bits. A synapse event of a
+spike integrated at step s with delay d (0 to 15) is added into slot
+``(s + d) mod 16``, and update of step t reads and clears slot ``t mod 16``.
+Because integrate of step s finishes before update of step s starts, a delay of
+0 takes effect in the same step it is integrated, and a delay-15 spike
+integrated at step s and a delay-0 spike integrated at step s+15 land in the
+same slot and are both summed before update reads it at step s+15.
+
+For example, a spike emitted by a core in step 7 is delivered during step 7,
+integrated at step 8, and with delay 2 it reaches the target's membrane in the
+update of step 10.
+
+Inbox order and the collision rule
+----------------------------------
+
+The accumulators saturate, and saturating addition is not associative, so the
+order of adds into one slot must never depend on timing. It is fixed by
+construction:
+
+* The inbox is walked in ascending axon order.
+* Each axon's synapse list is produced in list order.
+* Each accumulator bank applies its events in the order the synapse engine
+  produced them.
+
+No timing-dependent arbitration sits on this path, and management accesses can
+delay it but never reorder it.
+
+An axon receives at most one spike per step. A second flit to the same axon
+and parity buffer before that buffer is walked is a collision. It is counted in
+the core's collision counter (``CCNT_COLLISIONS``), and the inbox keeps the
+larger of the two payloads. A binary spike (payload 256) therefore beats any
+graded one, and the result does not depend on the arrival order. Note that the
+larger payload wins even for signed weights, where it may give the smaller
+contribution.
+
+
+Formats
+=======
+
+Flit
+----
+
+Every packet is one flit of 106 bits (``chw_flit_t``). The message class is the
+virtual channel the flit travels on, never a field.
+
+=========  ==========  =============================================================
+Bits       Field       Meaning
+=========  ==========  =============================================================
+105:95     ``route``   ``chw_route_t``
+94:0       ``body``    class body, zero-extended to 95 bits
+=========  ==========  =============================================================
+
+====  ==============================  =================================================
+VC    Class                           Body
+====  ==============================  =================================================
+0     spike                           ``chw_spike_t`` in bits 21:0
+1     management request              ``chw_mgmt_req_t`` in bits 94:0
+2     management response             ``chw_mgmt_rsp_t`` in bits 77:0
+====  ==============================  =================================================
+
+Route (``chw_route_t``, 11 bits):
+
+=====  =========  ==================================================================
+Bits   Field      Meaning
+=====  =========  ==================================================================
+10     ``mcast``  1: ``id`` is a multicast group. 0: ``id`` is a ``chw_dest_t``
+9:0    ``id``     group (0 to 1,023) or unicast destination
+=====  =========  ==================================================================
+
+Unicast destination (``chw_dest_t``, 10 bits):
+
+=====  =========  ==================================================================
+Bits   Field      Meaning
+=====  =========  ==================================================================
+9      ``spare``  written 0, ignored by the routers
+8      ``host``   1: the host port, which exists only at (0,0) west
+7:4    ``y``      tile row
+3:0    ``x``      tile column
+=====  =========  ==================================================================
+
+Spike body (``chw_spike_t``, 22 bits):
+
+======  ===========  ===============================================================
+Bits    Field        Meaning
+======  ===========  ===============================================================
+21      ``parity``   ``s[0]`` of the step the spike was emitted in
+20:9    ``axon``     input axon at the destination core (0 to 4,095)
+8:0     ``payload``  0 to 255 graded, 256 binary, 257 to 511 not produced
+======  ===========  ===============================================================
+
+A payload above 256 is never produced by the array. One injected by the host
+is integrated as given (the contribution rule below covers it).
+
+Management request (``chw_mgmt_req_t``, 95 bits):
+
+======  ==============  ============================================================
+Bits    Field           Meaning
+======  ==============  ============================================================
+94      ``generation``  host generation, toggles at each host reset
+93:91   ``tag``         transaction tag (eight in flight)
+90:89   ``op``          0 read, 1 write, 2 and 3 reserved (answered as an address error)
+88:72   ``addr``        64-bit word address inside the tile's 1 MiB window
+71:64   ``strobe``      byte enables of a write, bit k for data bits 8k+7:8k
+63:0    ``data``        write data
+======  ==============  ============================================================
+
+Management response (``chw_mgmt_rsp_t``, 78 bits):
+
+======  ==============  ============================================================
+Bits    Field           Meaning
+======  ==============  ============================================================
+77      ``generation``  copied from the request
+76:74   ``tag``         copied from the request
+73:72   ``status``      ``chw_mgmt_status_e``, see below
+71:68   ``src_y``       tile that answered, filled in by the NI mesh side
+67:64   ``src_x``
+63:0    ``data``        read data, 0 for a write or an error
+======  ==============  ============================================================
+
+=====  ==================  ==========================================================
+Code   Status              Meaning
+=====  ==================  ==========================================================
+0      ``MGMT_OK``         done
+1      ``MGMT_ERR_ADDR``   the word address names nothing in this build, or op is reserved
+2      ``MGMT_ERR_CORE``   the core is in reset or disabled, or reset while holding the request
+3      ``MGMT_ERR_ABORT``  made by the host interface for a request cut off by a mesh reset
+=====  ==================  ==========================================================
+
+Management requests go only from the host to tiles, with route
+``{mcast 0, dest {host 0, x, y}}``. Responses go only to the host, with route
+``{mcast 0, dest {host 1, x 0, y 0}}``.
+
+Router link
+-----------
+
+A link between two routers, or between a router and an NI mesh side, carries
+``valid``, ``vc`` (2 bits) and a flit each cycle, and a credit return per VC as
+one pulse per freed buffer slot. A sender holds one credit counter per VC,
+initialized to the depth of the receiver's buffer for that VC, and sends only
+with a credit. Router input buffers are 4 deep for spikes and 2 deep for each
+management class. NI buffers toward the core are 16 deep for spikes and 4 deep
+for management.
+
+Outbound spike at the core side of an NI
+----------------------------------------
+
+The emitter hands the NI a ``chw_out_spike_t`` (42 bits). The destination count
+travels with the flit through the outbound crossing but not into the network.
+
+======  ==========  ================================================================
+Bits    Field       Meaning
+======  ==========  ================================================================
+41:33   ``dcount``  destinations this flit will reach (1 for a unicast)
+32:22   ``route``   ``chw_route_t``
+21:0    ``spike``   ``chw_spike_t``
+======  ==========  ================================================================
+
+Barrier leaf record and release
+-------------------------------
+
+Leaf record (``chw_leaf_rec_t``, 65 bits), published by a participant:
+
+======  ========  ==================================================================
+Bits    Field     Meaning
+======  ========  ==================================================================
+64:33   ``step``  the step the participant is in
+32      ``done``  the participant has finished that step
+31:0    ``sent``  spike flits the participant handed to its NI in that step
+======  ========  ==================================================================
+
+Release (``chw_release_t``, 67 bits), handed by a barrier node to its leaf:
+
+======  =============  =============================================================
+Bits    Field          Meaning
+======  =============  =============================================================
+66:65   ``kind``       0 release, 1 stop, 2 and 3 reserved (never sent)
+64:33   ``step``       release: the new step s+1. Stop: the step s just completed
+32:1    ``delivered``  spike flits of step s written into this participant's FIFO
+0       ``enabled``    the core enable in force from this boundary on
+======  =============  =============================================================
+
+Synapse memory
+--------------
+
+The synapse SRAM holds 128 KiB as 16,384 words of 64 bits, built as 4,096
+rows of 256 bits. Row r holds words 4r to 4r+3, with word 4r at bits 63:0. The
+memory is a bitstream: synapse bit address b (20 bits) is bit ``b mod 64`` of
+word ``b div 64``. A field of width w at bit address b has its bit i at
+address b+i, so fields are stored least significant bit first and may cross
+word and row boundaries.
+
+Input axon entry (``chw_axon_entry_t``, one 64-bit word per axon):
+
+======  ==========  ================================================================
+Bits    Field       Meaning
+======  ==========  ================================================================
+63:54   ``spare``   written 0, ignored
+53      ``valid``   0: a spike to this axon has no effect
+52:45   ``groups``  groups in the list, 0 to 255, 0 meaning an empty list
+44:25   ``start``   bit address of the list in the synapse memory
+24:0    ``desc``    descriptor of the first group (``chw_group_desc_t``)
+======  ==========  ================================================================
+
+Group descriptor (``chw_group_desc_t``, 25 bits):
+
+======  ===============  ===========================================================
+Bits    Field            Meaning
+======  ===============  ===========================================================
+24:14   ``count``        entries in the group, 0 to 2,047
+13:11   ``weight_w_m1``  weight field width minus 1 (width 1 to 8)
+10:8    ``delay_w``      delay field width, 0 to 4. Codes 5 to 7 are reserved and act as 4
+7       ``is_signed``    1: the weight field is two's complement
+6:4     ``exponent``     left shift of the weight, 0 to 7
+3:0     ``base_delay``   delay added to every entry's delay field
+======  ===============  ===========================================================
+
+A list is its groups back to back, starting at ``start``. The first group's
+descriptor is in the axon entry and is not in the stream. Every later group
+starts with its 25-bit descriptor in the stream, followed by its entries. A
+group may have a count of 0, in which case the next descriptor follows at once.
+Lists need not start on any boundary, and a list may share words and rows with
+its neighbours.
+
+An entry is one number of ``10 + delay_w + weight_w`` bits (11 to 22), stored
+LSB first:
+
+=========================================  ==========  ============================
+Bits of the entry                          Field       Meaning
+=========================================  ==========  ============================
+9:0                                        ``target``  neuron in this core
+``9+dw`` : 10                              ``delay``   absent when ``delay_w`` is 0
+``9+dw+ww`` : ``10+dw``                    ``weight``  weight field
+=========================================  ==========  ============================
+
+Here ``dw`` is the effective delay width and ``ww = weight_w_m1 + 1``.
+
+As an example, take an axon entry with ``start`` = 100 and a first group of
+two entries with 3-bit unsigned weights, 2-bit delays, exponent 1 and base
+delay 4. Each entry takes 15 bits, so the entries sit at bit addresses 100 and
+115, and the list ends at bit 130, inside word 2 of row 0. An entry holding
+target 5, delay field 3 and weight field 6 has the value
+``5 | 3 << 10 | 6 << 12`` = 0x6C05, its weight value is 12 and its delay 7.
+
+Weight and delay decode
+-----------------------
+
+The weight value is the field, sign-extended when ``is_signed`` is set and
+zero-extended otherwise, to 16 bits, then shifted left by ``exponent``. It
+always fits 16 bits signed (the extremes are -128 x 128 = -16,384 and
+255 x 128 = 32,640).
+
+A spike with payload p (9 bits, 256 for binary) contributes
+
+  ``contribution = sat16(trunc0(value * p / 256))``
+
+where the product is kept at full width and divided by 256 truncating toward
+zero (for a negative product, ``-((-product) >> 8)``). A binary spike therefore
+contributes exactly the weight value.
+
+The delay is ``min(base_delay + delay_field, 15)``, and the event goes to slot
+``(s + delay) mod 16`` of the target neuron when the spike is integrated at step
+s.
+
+Synapse event
+-------------
+
+The synapse engine hands the accumulators up to four ``chw_syn_event_t`` per
+cycle (30 bits each): ``neuron`` at 29:20, ``slot`` at 19:16, and the signed
+16-bit contribution ``value`` at 15:0.
+
+Output axon target
+------------------
+
+Each neuron has four targets (``chw_target_t``, 32 bits each):
+
+======  ===========  ===============================================================
+Bits    Field        Meaning
+======  ===========  ===============================================================
+31:23   ``dcount``   destinations of this target, 0 meaning no target
+22      ``unicast``  1: ``dest`` is a ``chw_dest_t``. 0: ``dest`` is a multicast group
+21:12   ``dest``     group or destination
+11:0    ``axon``     axon at every destination core
+======  ===========  ===============================================================
+
+For a multicast target, ``dcount`` must equal the number of destinations the
+group's tree reaches (cores and the host port). For a unicast target any
+non-zero ``dcount`` means one destination and is counted as 1.
+
+Neuron state
+------------
+
+One 64-bit word per neuron (``chw_neuron_state_t``), the same in both builds:
+
+======  ==============  ============================================================
+Bits    Field           Meaning
+======  ==============  ============================================================
+63:60   ``spare``       written 0, kept 0 by update
+59:56   ``profile``     profile number, never changed by update
+55:48   ``refractory``  steps of refractory period left
+47:24   ``voltage``     membrane voltage v, signed 24 bits
+23:0    ``current``     synaptic current u, signed 24 bits
+======  ==============  ============================================================
+
+Profile
+-------
+
+Sixteen profiles per core, two words each (``chw_profile_lo_t``, then
+``chw_profile_hi_t``):
+
+====  ======  =======================  ===============================================
+Word  Bits    Field                    Meaning
+====  ======  =======================  ===============================================
+lo    63:52   ``decay_current``        du, 0 to 4,095
+lo    51:40   ``decay_voltage``        dv, 0 to 4,095
+lo    39:16   ``bias``                 signed 24 bits, added to v every active step
+lo    15:8    ``refractory_period``    steps held after a spike, 0 to 255
+lo    7:6     ``reset_mode``           0 zero, 1 subtract, 2 none, 3 zero (same as 0)
+lo    5       ``graded``               1: graded payload. 0: binary (256)
+lo    4:0     ``payload_shift``        right shift of the graded payload, 0 to 31
+hi    63:24   ``spare``                written 0, ignored
+hi    23:0    ``threshold``            signed 24 bits
+====  ======  =======================  ===============================================
+
+Multicast table
+---------------
+
+Each router has a 1,024-entry table of ``chw_mcast_entry_t`` (6 bits:
+``valid`` at bit 5, ``mask`` at 4:0), kept as 128 rows of eight entries. Group g
+is entry ``g mod 8`` of row ``g div 8``, at bits ``6k+5 : 6k`` of the row.
+
+Host stream beats
+-----------------
+
+The host's AXI4-Stream beats are 64 bits, with the beat kind at 63:62 (0 spike,
+1 end of step, 2 and 3 reserved). Their fields are listed in the
+`Interface <interface.rst>`_ document.
+
+
+Network
+=======
+
+Router
+------
+
+The router has five ports (L, N, E, S, W) and three virtual channels, one per
+class, and a flit never changes channel. All packets are single flits, so VC
+allocation is only a credit check on the same channel downstream. Each input
+has one FIFO per VC.
+
+A unicast hop takes two cycles at zero load. In the first cycle the head
+flit's route is computed and switch allocation runs, and in the second the flit
+crosses the switch and the link into the next input FIFO. A multicast flit
+looks its group up in its input's own copy of the table in a stage of its own
+as it arrives, and the mask is stored beside the flit, so a multicast hop takes
+three cycles at zero load.
+
+Switch allocation is separable and input-first, with a rotating-priority
+arbiter at each stage. Each input picks one VC among those whose head flit has
+a credit for at least one of its requested outputs, and each output then picks
+one input among those requesting it. A multicast flit keeps a residual mask.
+Each granted output is cleared from it, one input can drive several outputs in
+the same cycle, and the flit leaves its FIFO when the residual mask is empty.
+A credit returns one cycle after a dequeue.
+
+Unicast routing
+~~~~~~~~~~~~~~~
+
+At router (cx, cy), a unicast flit to ``dest {host, y, x}`` leaves on:
+
+* E if x > cx, W if x < cx,
+* otherwise N if y > cy, S if y < cy,
+* otherwise W when ``host`` is 1 (the host port, only at (0,0)), else L.
+
+A unicast flit whose destination is outside the mesh (x >= ``MESH_X`` or
+y >= ``MESH_Y``, or ``host`` = 1 with a tile other than (0,0)) is off-mesh. It is
+dropped whole by the first router it enters and counted in ``RCNT_OFF_MESH``.
+So is a unicast flit that enters router (0,0) from the host port addressed to
+the host port, because it would turn back on itself.
+
+Multicast routing
+~~~~~~~~~~~~~~~~~
+
+The table entry of the flit's group gives the output mask at this router. An
+entry with ``valid`` = 0 is an unprogrammed group: the flit is dropped whole and
+counted in ``RCNT_UNPROGRAMMED``. Trees follow X then Y, and a mask is legal at
+router (cx, cy) for a flit that arrived on port p only when all of these hold:
+
+* The mask is not empty.
+* It has no output back on the mesh port the flit arrived on (no U-turn). A
+  flit from L may include L, so a tree may deliver to the source core itself.
+* A flit that arrived on N or S requests neither E nor W, except W at (0,0),
+  which is the host port and may be requested from any input.
+* It requests no port toward a missing neighbour. These are W at x = 0 except
+  at (0,0), E at x = ``MESH_X`` - 1, S at y = 0 and N at y = ``MESH_Y`` - 1.
+
+A flit with an illegal mask is dropped whole and counted in
+``RCNT_ILLEGAL_MASK``. No copy of it leaves the router.
+
+The destination count of a multicast target is the number of L outputs in its
+tree plus 1 if the tree reaches the host port.
+
+Drops and the barrier
+~~~~~~~~~~~~~~~~~~~~~
+
+A dropped flit's expected deliveries never arrive, so its step cannot close.
+The barrier watchdog reports the hang, and the host recovers with an array
+reset. Every drop also increments the array's error count and raises the error
+interrupt (see the `Interface <interface.rst>`_ document).
+
+Deadlock freedom
+~~~~~~~~~~~~~~~~
+
+The network is free of deadlock because packets are single flits, routes and
+trees follow X then Y, each class has its own channel and every sink drains.
+The host always accepts responses because it never has more requests
+outstanding than response slots, and a management engine takes a request only
+when it has room to queue the response. Early spikes block VC 0 at one input
+only until the release reaches that tile.
+
+Network interface
+-----------------
+
+Each core's NI has one asynchronous FIFO per class and direction: spikes and
+requests toward the core, spikes and responses toward the mesh. The spike FIFOs
+are 16 deep, because the credit loop through a crossing is 8 to 11 mesh cycles,
+and the management FIFOs 4 deep. The host's NI is the same module with a role
+parameter: requests go toward the mesh and responses toward the host, and it has
+no tile management agent. The FIFOs and their reset rules are described in
+`Clock-domain crossings <crossings.rst>`_.
+
+The mesh side speaks credits to its router. It takes a spike flit from the
+router only when the flit's parity equals that of its tile's current step,
+holding other flits in the router's buffer without returning their credit. It
+keeps the barrier counts of its participant (see `Counts`_). While its
+participant is in reset or disabled, it still takes spike flits of the current
+parity from the router, drops them and counts them as received and in the tile's
+drop counter (``TCTL_DROP_SPIKES``).
+
+The mesh side writes its own tile coordinates into ``src_x`` and ``src_y`` of
+every response it sends.
+
+Tile management agent
+---------------------
+
+The tile management agent sits on the mesh side of each core's NI. A request
+whose word address is ``WIN_ROUTER`` (0x1E000) or above is served by the agent
+in the mesh clock: the multicast table, the router counters and the tile
+control words. Any other request goes to the core, unless the core is in reset
+or disabled, in which case the agent answers it with ``MGMT_ERR_CORE`` and
+counts it in ``TCTL_DROP_REQUESTS``.
+
+The agent tracks the requests outstanding at the core. When the core resets,
+it answers each of them with ``MGMT_ERR_CORE``, and a response the core would
+have sent for them can no longer arrive because the crossing is flushed. The
+agent merges its own responses into VC 2 with the core's.
+
+A table write whose strobe covers bytes 5:0 (the 48 used bits of the row)
+replaces the row in all five input copies at once. A write with a partial
+strobe is a read-modify-write of the row that takes one read cycle from the
+local input's copy, during which a multicast flit arriving on L waits for its
+lookup.
+
+
+Timestep barrier and termination
+================================
+
+The barrier decides when a step has ended. It is a reduction tree on dedicated
+wires in the mesh clock with one register per hop: node (x, y) with x > 0
+reports to (x-1, y), node (0, y) with y > 0 reports to (0, y-1), and the root
+is at (0,0), where the host's leaf also joins. The tree is
+``(MESH_X - 1) + (MESH_Y - 1)`` hops deep.
+
+The protocol is model-checked on a 2x2 mesh with the host. The model, what it
+leaves out and what it found are described in
+`Termination model <termination_model.rst>`_.
+
+Counts
+------
+
+The counts live on the mesh side of each NI in 32-bit counters, cleared when a
+release or stop reaches that tile:
+
+=============  =====================================================================
+Count          Increments by
+=============  =====================================================================
+expected       the destination count of each spike flit that leaves the outbound FIFO toward the router in this step
+drained        1 for each spike flit that leaves the outbound FIFO toward the router in this step
+received       1 for each spike flit of the tile's current parity taken from the router, whether written into the inbound FIFO or dropped because the participant is in reset or disabled
+delivered      1 for each of those written into the inbound FIFO since the participant's crossing last reopened
+=============  =====================================================================
+
+Emitted flits carry their target's 9-bit destination count, a unicast counts 1,
+and a host spike beat carries its own count.
+
+Leaves
+------
+
+Each participant (each core, and the host) publishes its leaf record
+``{step, done, sent}`` across a four-phase handshake continuously: as soon as
+one transfer completes, the next starts with the current values. The barrier
+node counts its tile as done at step s when the participant is in reset or
+disabled, or when the latest record it holds has ``step`` = s, ``done`` set and
+``drained`` equal to ``sent``. The drained check closes the race between the
+last flit and the done flag, which cross through different synchronizers.
+
+Rounds
+------
+
+The root runs rounds without pause: a new round starts as soon as the previous
+one returns. A round sends a sample token down the tree. Each node latches
+``{done, expected, received}`` of its tile as the token passes, waits for its
+children's sums, adds its own and passes the result up. The root closes step s
+when two consecutive rounds both show every participant done at step s, the sum
+of expected equal to the sum of received, and the same sums in both rounds.
+
+Once every participant is done, nobody injects again in step s, so the
+expected sum is final. Received counts only step-s flits because of the parity
+rule, so a sampled received sum never exceeds the true one, and equality means
+every flit has landed. The second round guards against stale samples taken
+before the last participant became done.
+
+Release and stop
+----------------
+
+When step s closes, the root broadcasts a release of step s+1, or a stop when
+the run count is used up or the host asked for a stop. At each node the release
+does the following, in this order:
+
+1. The tile switches to step s+1, and with it the accepted parity.
+2. A pending core-enable change takes effect.
+3. The node latches the delivered count of step s for its leaf and clears the
+   tile's counters.
+4. The node hands ``{kind, step, delivered, enabled}`` to its leaf by four-phase
+   handshake. For a release, ``step`` is s+1. For a stop it is s.
+
+The tile's mesh side accepts flits of the new parity from the first of these steps on.
+
+A core on a release first has its inbox accept ``delivered`` flits of the
+previous step's parity from its FIFO, then starts integrate. The core keeps a
+"needed" count for the previous-parity buffer: it adds the delivered count of
+every release and stop, and integrate waits until the buffer has accepted that
+many since the count was last cleared. A core reset clears it. After a reset a
+core waits for the next release and adopts its step number.
+
+Host leaf
+---------
+
+With input gating on, the host is done for the step after it takes the
+end-of-step marker from its input stream. With gating off the input stream is
+not read and the host is done at each release. ``s_axis_tready`` is low from
+the moment the host is done until the next release reaches the host, so no
+participant injects after it reported done.
+
+Core enable
+-----------
+
+The core enable of each tile is set by the host in the tile control words.
+While a run is active at the tile's node, a change takes effect only at the
+next release or stop, at the same boundary in the barrier node, the NI mesh
+side and the core sequencer, which learns it from the ``enabled`` bit of the
+release. While the node is idle (after a mesh reset or a stop, before the next
+release), a change takes effect at once, because no step is running.
+
+A core reset disables its core at once and clears the enable, and a core
+leaving reset stays disabled until the host enables it. A mesh reset clears
+every enable.
+
+A disabled core takes part in no phase. At each release or stop that finds it
+disabled, its inbox still accepts the delivered count, it then clears its
+previous-parity buffer without producing synapse events, and the sequencer
+reports done with zero counts. Its mesh side drops the spike flits sent to it
+while it is disabled, so nothing reaches the inbox afterwards. Note that its
+accumulators keep whatever they held: a core disabled and enabled again within a
+run will see events scheduled before it was disabled land up to 15 steps late.
+For a clean restart, stop the array, enable the core (which takes effect at
+once), write the init command and start a new run.
+
+Watchdog
+--------
+
+The root counts mesh cycles since the release of the current step. When a
+non-zero limit set by the host (``REG_WATCHDOG``) is exceeded before the step
+closes, the barrier-timeout interrupt is raised, once per step. The count
+restarts at each release. This catches a participant that never reports done
+as well as sums that never match. The run is not stopped: the host decides, and
+an array reset is the way out of a step that cannot close.
+
+Latency target
+--------------
+
+From the last delivered spike to every core starting the next step, the barrier
+takes at most ``6 (MESH_X + MESH_Y) + 80`` mesh cycles. This is measured on a
+4x4 mesh at core:mesh clock ratios 2:3 and 1:3 (128 cycles allowed), by the
+barrier test in ``make test``.
+
+
+Core
+====
+
+Inbox
+-----
+
+The inbox has two buffers selected by parity, each a 4,096-bit valid bitmap
+and 4,096 payloads of 9 bits. An arriving flit sets its axon's bit in the
+buffer of its parity and writes its payload. If the bit is already set, the
+flit is a collision: it is counted, and the stored payload becomes the larger
+of the two.
+
+Integrate walks the buffer of the previous step 64 bits at a time, issues the
+set axons in ascending order to the synapse engine and clears each word behind
+it. The walk starts only when the buffer has accepted the needed count. Flits of
+the other parity keep arriving into the other buffer during the walk. The inbox
+counts the flits it accepts in the step (``CCNT_SPIKES_IN``) and the collisions
+(``CCNT_COLLISIONS``).
+
+Synapse engine
+--------------
+
+For each spike the synapse engine reads the axon's input table entry. An entry
+with ``valid`` = 0, or with ``groups`` = 0, consumes the spike with no other
+effect. Otherwise the engine parses the list from ``start``: the first group
+with the descriptor from the entry, then each later group with its in-stream
+descriptor, until ``groups`` groups have been parsed. Every entry becomes one
+synapse event ``{neuron, slot, value}`` as given in `Weight and delay decode`_,
+in list order.
+
+Fetch runs ahead of unpack: it reads the next spike's axon entry while the
+current list is unpacked, and streams 256-bit rows into a small buffer. The
+unpacker extracts up to four entries a cycle. The end of one list and the start
+of the next can share a cycle, because the next list's first format comes from
+the axon table. An in-stream group descriptor ends the cycle and is decoded for
+the next one.
+
+A list that runs past the end of the synapse memory (bit address 2^20) wraps
+to bit 0. The engine does not check a list for sense: a list that overlaps
+another one is parsed as written.
+
+Handoff to the accumulators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine offers up to four events a cycle, always a contiguous prefix with
+entry 0 oldest. The accumulators take a prefix of 0 to 4 of them, and the
+untaken ones are offered again first in the next cycle, so the stream order is
+never changed.
+
+Throughput target
+~~~~~~~~~~~~~~~~~
+
+The engine produces 3.2 or more synapse events per core cycle, averaged over
+the integrate phase of a step (events of the step divided by the core cycles of
+its integrate phase). It is measured with a full synapse memory of single-group
+lists with 8-bit weights and 4-bit delays, every axon spiking and random
+targets, by the synapse benchmark in ``make test``. The benchmark also reports
+the release-to-release rate, which has no target because integrate cannot
+overlap delivery.
+
+Dendritic accumulators
+----------------------
+
+The accumulators hold 1,024 neurons by 16 slots by 16 bits in eight banks,
+neuron n in bank ``n mod 8``. The events from the synapse engine are steered
+into per-bank FIFOs in stream order. A bank FIFO takes up to two events a
+cycle, and the synapse engine stalls when a bank would get more or its FIFO is
+full. Each bank runs a read-modify-write pipeline at one event per cycle,
+forwards results in flight to a read of the same word, and adds with 16-bit
+saturation: ``slot' = sat16(slot + value)``, in the order the events were
+produced.
+
+During update, lane i reads slot ``s mod 16`` of its neurons in bank i and
+clears it. Update never overlaps integrate.
+
+Neuron lanes
+------------
+
+Eight lanes update the 1,024 neurons, lane i taking the neurons with
+``n mod 8 = i`` one per cycle from its own 128 x 64-bit state bank. The sixteen
+profiles are shared by the lanes. Update of all 1,024 neurons takes at most 140
+core cycles from the start of the phase to its end, measured by the lane test in
+``make test``.
+
+LIF update
+~~~~~~~~~~
+
+Neuron n at step s, with profile p = ``state.profile`` and x the value of slot
+``s mod 16`` sign-extended (the slot is cleared), is updated as follows. Every
+intermediate is exact unless a step says otherwise.
+
+1. ``refractory = (state.refractory != 0)``, and
+   ``r_next = refractory ? state.refractory - 1 : 0``.
+2. ``u_decayed = trunc0(u * (4096 - p.decay_current) / 4096)``. The 24-bit
+   signed u times the 13-bit unsigned factor is kept at 37 bits and divided by
+   4,096 truncating toward zero, which for a negative product is
+   ``-((-product) >> 12)``.
+3. ``u' = sat24(u_decayed + x)``.
+4. If refractory, ``v' = v`` (held: no decay and no input), the neuron does not
+   fire, and ``r' = r_next``.
+5. Otherwise:
+
+   a. ``v_decayed = trunc0(v * (4096 - p.decay_voltage) / 4096)``, computed like
+      step 2.
+   b. ``v' = sat24(v_decayed + u' + p.bias)``, one saturation of the three-term
+      sum.
+   c. ``fire = (v' >= p.threshold)``, a signed compare.
+   d. If the neuron fires, its payload is
+      ``p.graded ? sat_u8((v' - p.threshold) >> p.payload_shift) : 256``, with
+      the difference computed at 25 bits (it is not negative) and shifted
+      logically. Then v' is reset: to 0 for ``RESET_ZERO`` and
+      ``RESET_ZERO_ALT``, to ``sat24(v' - p.threshold)`` for
+      ``RESET_SUBTRACT``, and left as is for ``RESET_NONE``. Finally
+      ``r' = p.refractory_period``.
+   e. If it does not fire, ``r' = r_next``, which is 0.
+
+6. The new state is ``{spare 0, profile unchanged, r', v', u'}``.
+
+``sat24`` saturates to [-2^23, 2^23 - 1], ``sat16`` to [-2^15, 2^15 - 1] and
+``sat_u8`` to [0, 255].
+
+Note that the current still decays and integrates its input while the neuron
+is refractory, so the input of a held step is not lost. It reaches v through u
+from the first active step. A neuron with ``refractory`` = 1 at the start of
+step s holds v in step s and is active again from step s+1. A neuron with
+``refractory_period`` = 0 can fire in consecutive steps.
+
+A worked example: with du = 1,024, u = -1,001 and x = 0, the product is
+-1,001 x 3,072 = -3,075,072, and ``-(3,075,072 >> 12)`` = -750, not the floor
+-751.
+
+Fired state
+~~~~~~~~~~~
+
+Each update writes a 1,024-bit fired bitmap and a payload memory of 128 rows
+by 72 bits, one row per update cycle (row r holds neurons 8r to 8r+7, 9 bits
+each at bits ``9j+8 : 9j`` for neuron 8r+j). A neuron that does not fire has its
+bit cleared and payload 0. Both hold the last update's result until the next
+update or an init command.
+
+Spike emitter
+-------------
+
+The emitter runs alongside update. It takes fired neurons from the lanes with
+rotating priority, reads each one's four targets from the output axon table,
+and for every target with ``dcount`` != 0 makes one flit:
+
+* route ``{mcast = !unicast, id = dest}``,
+* spike ``{parity = s[0], axon = target.axon, payload}``,
+* destination count ``dcount`` for a multicast target and 1 for a unicast one.
+
+It hands one flit per cycle to the NI under backpressure, and counts the flits
+the NI accepts (``CCNT_FLITS_OUT``, the leaf's ``sent``). The order of the
+flits is free: results never depend on it. The lanes never stall on the
+emitter, because the fired bitmap holds every possible spike.
+
+When the NI's mesh side is in reset, the emitter drops the flits it still has
+for the step (they are never counted as sent).
+
+Core sequencer
+--------------
+
+The sequencer waits for a release, runs integrate, then update with emit, and
+reports done. It then waits for the next release or stop. It publishes the
+leaf record ``{step, done, sent}``, with ``sent`` the flits accepted by the NI in
+the step.
+
+The sequencer keeps two sets of six counters, for the current step (cleared at
+each release) and totals since the core's reset (wrapping at 2^32):
+
+=====  =====================  ===================================================
+Index  Counter                Counts
+=====  =====================  ===================================================
+0      ``CCNT_SPIKES_IN``     spike flits accepted by the inbox
+1      ``CCNT_SYN_EVENTS``    synapse events produced by integrate
+2      ``CCNT_FIRED``         neurons fired in update
+3      ``CCNT_FLITS_OUT``     flits accepted by the NI
+4      ``CCNT_STALLS``        integrate cycles in which an offered synapse event was not taken
+5      ``CCNT_COLLISIONS``    inbox collisions
+=====  =====================  ===================================================
+
+A disabled core runs no phase (see `Core enable`_). On a mesh reset, the core
+drops its queued outbound flits and the management requests it holds, abandons
+the current step at the next phase boundary (an integrate waiting for flits
+stops waiting), and waits for a release.
+
+Management engine
+-----------------
+
+The management engine is the core side of management. It takes a request only
+when it has room to queue the response, and answers every request it takes with
+exactly one response. It serves one request at a time, in arrival order.
+
+Writes are whole 64-bit words inside the core: a write with a partial strobe is
+a read-modify-write of the word, and a synapse word write is a read-modify-write
+of its 256-bit row inside the synapse engine.
+
+Memories that a running phase reads and writes back (accumulators, neuron
+state, inbox, fired state, and in the learning build the traces and the
+synapse memory during a sweep) are accessed only between phases, so a
+management write is never lost under a pipeline's write-back. The profiles,
+which every update cycle reads, are also accessed only between phases, so one
+update never mixes two versions of a profile. A request to one
+of them waits until the phase in progress ends. The other memories (synapse
+memory outside a sweep, input and output axon tables, core registers) are
+served within 16 core cycles even while a phase runs, taking a cycle from the
+datapath, which stalls but never reorders it.
+
+Word layouts seen by management are given in the `Interface <interface.rst>`_
+document. An address in a window the build does not have, or between windows,
+is answered with ``MGMT_ERR_ADDR``.
+
+The init command (bit 0 of ``CREG_COMMAND``) clears the accumulators, both
+inbox buffers and their accepted counts, the needed count, the fired state and,
+in the learning build, the traces, histories and epoch position. It is answered
+when the clearing is complete. Configuration (synapse memory, axon tables,
+neuron state and profiles) is kept.
+
+Learning engine
+---------------
+
+The learning build adds pair-based STDP with a reward factor, applied by an
+end-of-epoch sweep over the synapse memory. It is not built yet, and the rule
+below is the one it will implement and the reference model will check.
+
+Each axon and each neuron keeps 16 bits: an 8-bit trace value ``start`` (the
+trace at the start of the epoch) and an 8-bit spike history ``h``, where bit k
+is set when the axon's spike was integrated, or the neuron fired, in step k of
+the epoch (k = 0 to E-1, E the epoch length of 1 to 8 steps). Axons keep these
+in a 4,096 x 16 memory, updated by a walk alongside integrate, and neurons in a
+128 x 16 bank per lane, updated by the lanes.
+
+From ``start`` and ``h`` the sweep rebuilds the trace at each step of the epoch:
+
+  ``T(-1) = start``,
+  ``T(k) = min(255, trunc0(T(k-1) * (256 - decay) / 256) + (h[k] ? bump : 0))``
+
+with ``decay`` and ``bump`` from the core's learning configuration (separate
+decays for pre and post traces). Write P for the pre trace of the axon and Q
+for the post trace of the neuron. For every synapse (axon a, neuron n) the
+sweep forms
+
+* the potentiation ``LTP = sum over k with h_n[k] of P_a(k)``, which is the pre
+  trace as it stood when the neuron fired, including a pre spike in the same
+  step (causal, because integrate precedes update),
+* the depression
+  ``LTD = sum over k with h_a[k] of trunc0(Q_n(k-1) * (256 - decay_post) / 256)``,
+  which is the post trace decayed to the step of the pre spike, not counting a
+  post spike in that same step,
+
+and changes the weight field f of width w to
+``clamp(f + trunc0(reward * (LTP - LTD) / 2^shift))``, clamped to
+[-2^(w-1), 2^(w-1) - 1] when the group is signed and [0, 2^w - 1] otherwise.
+Target, delay, exponent and descriptors are unchanged. After the sweep,
+``start`` becomes ``T(E-1)`` and ``h`` is cleared for every axon and neuron.
+
+Worked example (the case that showed the earlier rule wrong): bump 128, decay
+128 (one half per step), an axon spiking at epoch step 2 and its target firing
+at step 4. P(4) = 32, so LTP = 32, and the post trace before step 2 is 0, so
+LTD = 0. The synapse is strengthened. With the order reversed, LTP = 0 and
+LTD = 32, and it is weakened.
+
+The sweep runs after emit in the step that completes an epoch, and the core
+reports done after it. The epoch position counter counts updates and is
+cleared by the init command and by a core reset, so cores initialized together
+stay in step. The sweep parses lists with the synapse engine's unpacker and
+rewrites synapse rows in place. Lists share rows, so the sweep forwards a row
+it has changed but not yet written to any later read of that row.
+
+
+Host interface
+==============
+
+The host interface is a 64-bit AXI4 slave with a 32-bit address for
+registers and memories, a 64-bit AXI4-Stream spike input, a 64-bit AXI4-Stream
+spike output, run control and a level-sensitive interrupt. Its ports, register
+map, beat formats and ordering rules are in the `Interface <interface.rst>`_
+document. This section gives its part in the step.
+
+A tile access is one management request per AXI beat, with at most eight in
+the array at a time, and the AXI responses return in request order. The host
+side matches each response to its request by tag, generation and source tile.
+
+A spike beat taken from the input stream becomes a spike flit with the parity
+of the host's current step and the beat's route, axon and payload, and the
+beat's destination count is added to expected. Spike flits routed to the host
+port leave on the output stream. When the record that closes their step (the
+next release, or the stop) has reached the host and as many spikes as it
+reports have gone out, an end-of-step word carrying the step number follows.
+
+
+Clocks and resets
+=================
+
+Clock domains
+-------------
+
+============  =================  ======================================================
+Domain        Clock              Contents
+============  =================  ======================================================
+mesh          ``clk_mesh``       routers, NI mesh sides and tile management agents, barrier nodes and root
+core i        ``clk_core[i]``    the core and the core side of its NI and leaf
+host          ``clk_host``       AXI4 slave, stream ports, registers, run control, interrupt, host side of the host NI and leaf
+============  =================  ======================================================
+
+The clocks are mutually asynchronous, with the mesh near 600 MHz and the cores
+and host near 400 MHz in ASAP7. Results are identical for any ratio. The
+crossings are Gray-pointer asynchronous FIFOs for flits and four-phase
+bundled-data handshakes for leaf records, releases and run control, as
+described in `Clock-domain crossings <crossings.rst>`_.
+
+Resets
+------
+
+Each domain has its own active-low reset (``rst_mesh_n``, ``rst_core_n[i]``,
+``rst_host_n``), asserted asynchronously and released synchronously to its
+clock inside the array. A domain in reset looks to the others like an absent
+participant: its crossings are held empty and not ready on both sides, and no
+port accepts a transfer while the logic behind it is in reset. Memories and
+profiles are not reset and keep their contents through every reset.
+
+Reset of one core
+~~~~~~~~~~~~~~~~~
+
+While ``rst_core_n[i]`` is low:
+
+* The core and the core side of its NI and leaf are in reset, and the NI's
+  crossings are empty and closed on both sides. Flits inside them are lost.
+* The core is disabled at once and its enable is cleared.
+* The tile's barrier node counts the tile as done, so the rest of the array
+  keeps running.
+* Spike flits of the current parity addressed to the core are taken by its
+  mesh side, dropped, and counted as received and in ``TCTL_DROP_SPIKES``.
+  Flits that were in the outbound FIFO were never counted as drained, so no
+  count is left unmatched.
+* Management requests outstanding at the core, and requests to the core that
+  arrive, are answered by the tile management agent with ``MGMT_ERR_CORE``.
+  Requests to the router window are served as usual.
+
+When the reset ends, the crossings reopen empty, the delivered count restarts
+at 0, and the core's counters, needed count and sequencer are cleared. The
+contents of its inbox, accumulators and fired state are undefined until an
+init command. The core waits for the next release and adopts its step number.
+It stays disabled until the host enables it, so it takes part in no step until
+then.
+
+Reset of the mesh
+~~~~~~~~~~~~~~~~~
+
+While ``rst_mesh_n`` is low, every router, NI mesh side, tile management agent
+and barrier node is in reset. Every flit in the network and in every crossing
+is lost. The multicast tables keep their contents. When the reset ends:
+
+* A run that was active is aborted. The host sees it in ``REG_STATUS`` and the
+  abort interrupt.
+* The step counter is 0, so the next run releases step 1.
+* Every core enable is cleared, and every router and tile counter is 0.
+* Each core has dropped its outbound flits and held management requests, and
+  waits for a release. Its neuron state and accumulators are those of a partly
+  run step, so a bit-exact restart needs an init and a reload of the state.
+* Every management transaction outstanding at the host ends with an error
+  response (SLVERR) made by the host interface.
+
+Reset of the host
+~~~~~~~~~~~~~~~~~
+
+While ``rst_host_n`` is low, the AXI4 slave, the stream ports, the registers
+and the host side of the host NI and leaf are in reset. Every ready and valid
+output of the host interface is low and ``irq`` is low. A run in progress goes
+on: the host counts as done at every step, and spike flits to the host port are
+dropped and counted as received.
+
+When the reset ends:
+
+* The registers hold their reset values, and the run state, step counter and
+  steps left are read from the root again.
+* The generation bit has toggled, and no new tile request is issued until
+  every request still outstanding in the array has been answered. Responses
+  that arrive meanwhile are discarded. An AXI access to a tile window in the
+  first cycle after reset is therefore held, not refused.
+* The delivered count of the host's NI restarts at 0, so the first end-of-step
+  word after the reset counts only the spikes delivered since the crossing
+  reopened.
+
+Array reset
+~~~~~~~~~~~
+
+The host can reset the mesh and every core together through ``REG_ARRAY_RESET``.
+This is the way to recover after a run that cannot close or that was aborted
+with flits in flight. Its effect is that of a mesh reset and a reset of every
+core at once, held until every domain has seen it: the run is aborted, the step
+counter is 0, every core is disabled, and every count, counter and crossing is
+cleared. Configuration memories keep their contents. A clean run after an array
+reset needs the cores enabled, an init command per core and the neuron state
+reloaded, and then gives results equal to the reference model.
+
+
+Rounding bound of the LIF update
+================================
+
+A floating-point model of the lane, in double precision, follows sub-threshold
+trajectories for 1,000 steps and checks that the fixed-point voltage stays
+within a bound of the real-valued one. This section derives the bound.
+
+The real-valued model uses exact factors ``a_u = (4096 - du) / 4096`` and
+``a_v = (4096 - dv) / 4096``:
+
+  ``u_f(t+1) = a_u u_f(t) + x(t+1)``,
+  ``v_f(t+1) = a_v v_f(t) + u_f(t+1) + bias``
+
+with the same integer inputs x(t), the same bias and the same start values as
+the fixed-point lane. The comparison holds while the neuron never fires, is
+never refractory, and neither model saturates.
+
+Each fixed-point decay is the exact product truncated toward zero, so it
+differs from the exact value by less than 1. When the decay is 0 the factor is
+exactly 1 and there is no truncation, so write ``c_u = 0`` if du = 0 and 1
+otherwise, and ``c_v`` likewise for dv. The errors ``e_u = u - u_f`` and
+``e_v = v - v_f`` start at 0 and obey
+
+  ``|e_u(t+1)| <= a_u |e_u(t)| + c_u``,
+  ``|e_v(t+1)| <= a_v |e_v(t)| + c_v + |e_u(t+1)|``.
+
+Solving the first gives the current bound
+
+  ``E_u(t) = c_u (1 - a_u^t) / (1 - a_u)``, or ``c_u t`` when ``a_u = 1``,
+
+which never exceeds ``4096 / du``. Summing the second,
+
+  ``E_v(t) = sum for j = 1..t of a_v^(t-j) (c_v + E_u(j))``
+  ``= c_v G_v(t) + c_u (G_v(t) - S(t)) / (1 - a_u)``
+
+with ``G_v(t) = (1 - a_v^t) / (1 - a_v)`` (or t when ``a_v = 1``) and
+
+  ``S(t) = a_u (a_v^t - a_u^t) / (a_v - a_u)`` when ``a_u != a_v``,
+  ``S(t) = t a_u^t`` when ``a_u = a_v``.
+
+The last term is dropped when du = 0. For large t the bound tends to
+``(c_v + c_u 4096 / du) 4096 / dv``.
+
+The model computes the real-valued trajectory in double precision. Its own
+rounding is below 2^-27 of the bound above, so the test checks, at every step
+t from 1 to 1,000,
+
+  ``|v(t) - v_f(t)| <= E_v(t) (1 + 2^-20) + 2^-20``
+
+and likewise ``|u(t) - u_f(t)| <= E_u(t) (1 + 2^-20) + 2^-20``. The bounds at
+t = 1,000 for the decays the test uses are:
+
+==========  ==========  ================  ================
+du          dv          E_u(1000)         E_v(1000)
+==========  ==========  ================  ================
+0           0           0                 0
+0           256         0                 16.0
+0           4,095       0                 1.0002
+256         256         16.0              272.0
+256         1,024       16.0              68.0
+1,024       256         4.0               80.0
+2,048       2,048       2.0               6.0
+4,095       4,095       1.0002            2.0007
+64          64          64.0              4,160.0
+4,095       0           1.0002            1,000.24
+1           1           887.38            426,983.75
+==========  ==========  ================  ================
+
+With du = dv = 0 both models are exact and must agree exactly. Note that
+truncation toward zero always moves a value toward zero, so a trajectory that
+keeps one sign drifts toward zero and the error is one-sided. The bound does
+not use this.

@@ -1,0 +1,375 @@
+=================
+Verification plan
+=================
+
+We verify Cahow-SNN against one transaction-level reference model, written in
+C from the `Specification <spec.rst>`_ and the `Interface <interface.rst>`_ by
+people who have not read the RTL. Where the model and the RTL disagree, the
+specification decides which one is fixed. Only the hardest units get a
+testbench of their own. Everything else is checked at the top level, where the
+model predicts every step.
+
+Every test is self-checking, runs on a fixed seed with assertions on, prints
+``PASS <name>`` or ``FAIL <name>: <reason>``, and has a cycle watchdog that fails
+it. Every test runs in the simulator and in Verilator. A test that measures a
+target prints a ``FIGURE`` line with the target beside the value, and fails if
+it cannot produce it. A test that fails stays in the list and is recorded in
+the `Known issues <known_issues.rst>`_ list until it passes.
+
+Expected values come from the reference model or from an independent model in
+the testbench, never from the design. All tests below are planned until the
+test exists, and the status column is updated as they land.
+
+
+Reference model
+===============
+
+The reference model is timestep-exact and is called from the testbench over
+DPI. It holds an image of every tile window and computes, for each step:
+
+* the inbox contents after delivery, with the collision rule;
+* the synapse events of every spike, in stream order, from the bitstream
+  decode, the weight and delay decode and the contribution rule;
+* the accumulator slots with 16-bit saturation in stream order;
+* the LIF update of every neuron, to the bit;
+* the fired set and payloads, and the flits each fired neuron emits;
+* the delivery set of every flit at every router, from the unicast rule and
+  the multicast tables, with drops for illegal masks, unprogrammed groups and
+  off-mesh destinations;
+* the spikes reaching the host port, as a set per step, with the end-of-step
+  count;
+* the per-step core counters that do not depend on timing
+  (``CCNT_SPIKES_IN``, ``CCNT_SYN_EVENTS``, ``CCNT_FIRED``, ``CCNT_FLITS_OUT``,
+  ``CCNT_COLLISIONS``) and the router counters.
+
+It does not model timing, the order of flits within a step, the stall counter,
+or the contents of crossings during a reset. A test that resets a domain in
+mid-traffic checks the rules that do not depend on timing (the run ends, no
+step hangs, the counts and error responses are as specified) and then an
+array reset and a clean run that the model checks bit-exactly.
+
+A random network generator in C, a test aid and not a mapping tool, builds
+configurations (tables, lists in every format, profiles, states) and writes
+them through the AXI slave. A NumPy floating-point model of the LIF update
+checks sub-threshold trajectories over 1,000 steps against the rounding bound
+in the specification.
+
+
+Unit tests
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 20 10
+
+   * - Test
+     - Checks
+     - Requirement
+     - Status
+   * - ``fifo_ratio_1_4``, ``fifo_ratio_1_3``, ``fifo_ratio_2_3``, ``fifo_ratio_1_1``
+     - Asynchronous FIFO at each core:mesh ratio with random stalls on both
+       sides, a reset of each side in mid-traffic and an access in the first
+       cycle after each reset. Order, no loss outside a reset, no duplicate.
+     - Clock-crossing NI, resets
+     - planned
+   * - ``hs_cross_ratio_*``
+     - Four-phase crossing at the same ratios, with stalls and resets. No
+       transfer delivered twice or half.
+     - Barrier handshakes, resets
+     - planned
+   * - ``ram_wrappers``
+     - Each macro mapping of the RAM wrappers against a plain array, random
+       traffic, read-during-write returning old data.
+     - Wrappers
+     - planned
+   * - ``router_unit``
+     - One router against an independent routing model: per-flit delivery
+       sets, every illegal-mask kind, unprogrammed groups, off-mesh unicasts,
+       trees including L and the host port, random backpressure.
+     - Router
+     - planned
+   * - ``router_mesh_4x4``
+     - 4x4 mesh of routers with sources and sinks in the mesh clock. Uniform
+       random unicast at rising load with nothing lost
+       (``FIGURE router_throughput_4x4``, target >= 0.4 flits/node/cycle), and
+       zero-load latency per hop (target 2 cycles unicast, 3 multicast).
+     - Router targets
+     - planned
+   * - ``ni_ratio_1_4`` to ``ni_ratio_1_1``
+     - NI in both roles at each ratio: credits, parity acceptance, the four
+       counts against a scoreboard, drops to a core in reset or disabled, a
+       reset of each side in mid-traffic, a first-cycle access.
+     - Clock-crossing NI, barrier counts
+     - planned
+   * - ``ni_mgmt_core_reset``
+     - Core reset with requests outstanding: each answered with
+       ``MGMT_ERR_CORE`` exactly once, later requests likewise.
+     - Management, resets
+     - planned
+   * - ``barrier_4x4_r2_3``, ``barrier_4x4_r1_3``
+     - Barrier with stub leaves: no release while a flit is undelivered, and
+       the latency from the last delivered flit to the last release handshake
+       (``FIGURE barrier_latency_4x4_r2_3`` and ``_r1_3``, target <= 128 mesh
+       cycles).
+     - Barrier target
+     - planned
+   * - ``barrier_enable_boundary``, ``barrier_watchdog``, ``barrier_participant_reset``
+     - Enable change in mid-step lands at the boundary, the watchdog fires once
+       per step, a participant reset mid-step lets the run finish.
+     - Barrier
+     - planned
+   * - ``syn_unpack_random``
+     - Synapse fetch and unpack against an independent bitstream model: every
+       format, format changes inside a word, empty groups, lists sharing rows
+       and cycles, invalid and empty axons, random acceptance stalls.
+     - Synapse engine
+     - planned
+   * - ``inbox_collision``, ``inbox_needed``
+     - Collisions with payloads 0, 255 and 256 in both orders, walk order, the
+       walk waiting for the needed count, both parities.
+     - Semantics, payload encoding
+     - planned
+   * - ``synapse_bench``
+     - Full memory of 8-bit weights and 4-bit delays, every axon spiking,
+       random targets (``FIGURE synapse_events_per_cycle``, target >= 3.2), and
+       the release-to-release rate beside it.
+     - Synapse target
+     - planned
+   * - ``acc_hazards``
+     - Same-word hazards back to back, saturation at both rails, all four
+       events to one bank, order under random stalls, read-and-clear.
+     - Accumulators
+     - planned
+   * - ``lif_lanes``
+     - Random states and profiles, decays 0 and 4,095, all 16 profiles, every
+       reset mode, graded and binary, refractory expiry with saturation at
+       both rails in the same step (``FIGURE neuron_update_cycles``, target
+       <= 140).
+     - Neuron lanes, update target
+     - planned
+   * - ``lif_rounding_bound``
+     - Sub-threshold trajectories of 1,000 steps for the decay pairs of the
+       specification's table, checked by the floating-point model against the
+       bound.
+     - Floating-point model
+     - planned
+   * - ``emitter_backpressure``
+     - All four targets, unicast and multicast, random NI backpressure,
+       counts, drop on a mesh-side reset.
+     - Spike emitter
+     - planned
+   * - ``core_mgmt_phases``
+     - Management to every core block during integrate and update: the
+       between-phases blocks wait, the others are served within 16 cycles,
+       the datapath result is unchanged, one response per request.
+     - Management engine
+     - planned
+   * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
+     - Causal and anti-causal pairs (the second review's example both ways
+       round), reward sign, clamping at both ends of every width, lists
+       sharing rows.
+     - Learning engine
+     - planned, not built
+
+
+Top-level tests
+===============
+
+All run on a 2x2 mesh unless noted, against the reference model, with random
+AXI-Stream stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 20 10
+
+   * - Test
+     - Checks
+     - Requirement
+     - Status
+   * - ``top_main_path``
+     - Host stream through router (0,0), inboxes, synapse engines,
+       accumulators, all lanes, emitters and the barrier, back to the host
+       stream. Rasters, state dumps, delivery sets, output sets.
+     - Build order, semantics
+     - planned
+   * - ``top_multicast``
+     - Trees including the source's local port and the host port.
+     - Router, corner cases
+     - planned
+   * - ``top_ratios``
+     - The same network at ratios 1:4, 1:3, 2:3 and 1:1 with random stalls.
+       Identical rasters and output sets.
+     - Bit-exact across ratios
+     - planned
+   * - ``top_formats``
+     - Weight widths 1 to 8 signed and unsigned, exponents 0 to 7, delays 0 to
+       15 with delay 0 and 15 in one slot, a width change inside one synapse
+       word, an axon with no synapses.
+     - Range, corner cases
+     - planned
+   * - ``top_mgmt_all_memories``
+     - Read and write of every block of the tile window, strobes, bursts of
+       every type, DECERR and SLVERR cases, eight outstanding.
+     - Management, interface
+     - planned
+   * - ``top_gating_eos``
+     - Gating on and off, beats queued behind each end-of-step marker, at
+       every ratio. Review case 1.
+     - Barrier, host stream
+     - planned
+   * - ``top_core_reset_integrate``, ``top_core_reset_emit``
+     - Core reset during integrate and during emit on 2x2 at 1:3, run
+       completes. Review case 2.
+     - Resets
+     - planned
+   * - ``top_mgmt_core_reset_8reads``, ``top_host_reset_reads``
+     - Core reset with eight reads outstanding. Host reset with reads
+       outstanding, then a read in the first cycle after reset. Review case 3.
+     - Resets, management
+     - planned
+   * - ``top_axi_first_cycle``
+     - AXI read and write in the first cycle after each reset. Review case 7.
+     - Resets
+     - planned
+   * - ``top_payload_mix``
+     - Binary and graded sources into one axon with payloads 0, 255 and 256.
+       Review case 5.
+     - Payload encoding
+     - planned
+   * - ``top_broadcast``
+     - A tree to every core and the host at the largest mesh the testbench
+       runs. Review case 6.
+     - Destination count
+     - planned
+   * - ``top_watchdog_array_reset``
+     - Illegal mask, watchdog, array reset, then a clean run. Review case 13.
+     - Errors, recovery
+     - planned
+   * - ``top_reset_stopped_core``, ``top_host_reset_mid_step``
+     - Core reset while stopped, then a new run. Host reset in mid-step, output
+       stream continues. Second review case 2.
+     - Resets
+     - planned
+   * - ``top_disable_mid_step``
+     - Enable cleared during integrate, no hang, change at the boundary.
+       Second review case 3.
+     - Core enable
+     - planned
+   * - ``top_host_double_reset``, ``top_mesh_reset_mgmt``
+     - Two host resets with a read held in a busy core, then a read with the
+       same tag. Mesh reset with requests held in cores. Second review case 4.
+     - Resets, management
+     - planned
+   * - ``top_stop_during_run``
+     - Stop written at random points, the run ends at one of the two allowed
+       boundaries, a new run continues bit-exactly.
+     - Run control
+     - planned
+   * - ``top_barrier_mgmt``
+     - The barrier closing while management traffic is in flight.
+     - Corner cases
+     - planned
+   * - ``top_saturation_refractory``
+     - Saturation at both rails with refractory expiry in the same step, at
+       the top level.
+     - Corner cases
+     - planned
+   * - ``top_netlist_smoke``
+     - One top-level test on the synthesized netlist, started from X, every
+       control output known after reset.
+     - Sign-off
+     - planned
+
+
+Invariants
+==========
+
+These are concurrent assertions in bound checker modules, and run in every
+test that contains the unit.
+
+* Every spike reaches each destination of its tree exactly once, before its
+  step's barrier completes.
+* No step is released while a flit of the step is in flight (received sum
+  below expected sum).
+* No flit is accepted in the wrong step.
+* Credits stay within the receiver's depth, and no FIFO is written full or
+  read empty.
+* Handshakes: valid holds until ready, data is stable while valid or req is
+  high.
+* Mesh-side counts never decrease within a step.
+* The synapse stream is never reordered, and an untaken event is offered again
+  first.
+* Every management request gets exactly one response.
+
+
+Cover points
+============
+
+Each is a covergroup bin or a cover property, and the coverage target counts
+them.
+
+============================  =======================================================
+Group                         Bins
+============================  =======================================================
+weight format                 widths 1 to 8, crossed with signed and unsigned
+exponent                      0 to 7
+delay                         delay widths 0 to 4, base delays 0 and 15, saturation at 15
+slots                         delay 0 and 15 landing in one slot
+list shape                    invalid axon, zero groups, zero-count group, descriptor in a word, width change in a word, list sharing a row, lists sharing a cycle
+payload                       0, 1 to 254, 255, 256, collision in each order
+decay                         du and dv each at 0, 4,095 and between
+profile                       all 16 in use, every reset mode, graded and binary, shift 0 and 31
+saturation                    u and v at each rail, accumulator at each rail, refractory expiry in the same step
+multicast mask                legal, empty, U-turn, E or W after N or S, each missing neighbour, W at (0,0) from N
+route                         unprogrammed group, off-mesh x, off-mesh y, host bit away from (0,0)
+clock ratio                   1:4, 1:3, 2:3, 1:1
+reset                         each domain in mid-traffic, first-cycle access after each
+barrier                       a round with unequal sums, a round with changed sums, a participant in reset, a disabled participant, the watchdog
+AXI                           each burst type, each size, partial strobes, 8 outstanding, DECERR, SLVERR
+streams                       TREADY low after marker with a beat waiting, output backpressure, step with no output spikes
+run control                   stop in mid-step, run refused, array reset during traffic
+============================  =======================================================
+
+
+Formal proofs and model checking
+================================
+
+SymbiYosys proves at small sizes, with one-expression assertions that are also
+written as concurrent SVA in the checkers:
+
+* the router: no flit lost or duplicated, credit counters in bounds, on a
+  router with small buffers and a small table;
+* the asynchronous FIFO: order, no overflow and no underflow;
+* the four-phase crossing: nothing delivered twice.
+
+A bounded proof states its depth next to its result.
+
+The termination protocol is model-checked with rumur on a 2x2 mesh with the
+host by ``make model``, outside CI. Its contents, what it leaves out and its
+results are in `Termination model <termination_model.rst>`_. Each counterexample
+it found becomes a directed test in the list above.
+
+
+Coverage
+========
+
+Verilator measures line and branch coverage over the test list. The target is
+90% of the RTL's lines and branches, with every exclusion listed with its
+reason, and every cover point above hit.
+
+
+Mutants
+=======
+
+Thirty one-line faults are drawn once with ``shuf`` from the RTL lines across
+the units, half of them in control logic. A script draws the lines and picks
+each one's fault from a fixed list of operators (invert a condition, swap a
+comparison, change a constant by one, drop a term of an enable, tie a bit, swap
+mux inputs, change a logical operator). The table of old text, new text and the
+test that should catch each one is committed before any run, a row leaves it
+only if it does not build or its line is gone, and later draws only add rows.
+
+Each mutant is applied to a copy of the RTL and run against its test. A
+survivor gets a new test, or is shown equivalent with eqy or mcy, and at most
+two are waived, each with its reason. A unit's share of the thirty joins CI in
+the landing where its own tests first pass.
