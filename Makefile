@@ -25,7 +25,16 @@ common_FILES  := rtl/common.f rtl/macros.f
 common_TOPS   := chw_sync2 chw_reset_sync chw_clock_gate chw_ram_sp chw_ram_1r1w chw_async_fifo chw_hs_cross
 common_PARAMS :=
 
-LINT_BUILDS ?= common
+neuron_FILES  := rtl/common.f rtl/macros.f rtl/core/neuron.f
+neuron_TOPS   := chw_dendrite_acc chw_neuron_lanes chw_spike_emitter
+neuron_PARAMS :=
+
+# A unit build reads the shared file lists, whose other modules it leaves unused.
+UNIT_SLANG_FLAGS := -Wno-unused-def
+common_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
+neuron_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
+
+LINT_BUILDS ?= common neuron
 ELAB_BUILDS ?= $(LINT_BUILDS)
 MACRO_DIR   := rtl/macros
 
@@ -36,8 +45,9 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --quiet --timescale 1ns/1ps lin
 SLANG_LINT     := $(SLANG) -f lint/slang.f
 
 # Tests
-# Every dv/<area>/tests.mk appends its tests to TESTS, and TESTS=name runs one.
-TEST_FRAGMENTS  ?= $(wildcard dv/*/tests.mk)
+# Every dv/<area>/tests.mk and dv/<area>/<unit>.tests.mk appends its tests to TESTS,
+# and TESTS=name runs one.
+TEST_FRAGMENTS  ?= $(wildcard dv/*/tests.mk dv/*/*.tests.mk)
 KNOWN_FAILURES  ?= dv/known_failures.txt
 TEST_TIMEOUT    ?= 600
 BUILD_TIMEOUT   ?= 900
@@ -59,7 +69,11 @@ test_seed     = $(or $($(1)_SEED),1)
 test_plusargs = +seed=$(call test_seed,$(1)) +test=$(1) $($(1)_ARGS)
 test_timeout  = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 
-TEST_RESULTS := $(foreach sim,$(TEST_SIMULATORS),$(foreach test,$(TESTS),$(BUILD)/test/$(sim)/$(test)/result))
+# A test runs in both simulators unless it names its own (native: a program run as it is)
+test_sims    = $(or $($(1)_SIMS),$(TEST_SIMULATORS))
+TEST_PAIRS   := $(foreach test,$(TESTS),$(foreach sim,$(call test_sims,$(test)),$(sim)/$(test)))
+TEST_RESULTS := $(foreach pair,$(TEST_PAIRS),$(BUILD)/test/$(pair)/result)
+VERILATOR_TESTS := $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sims,$(test))),$(test)))
 TEST_MAKE_JOBS := $(if $(findstring -j,$(MAKEFLAGS)),,-j$(JOBS))
 
 # $(call check_build,build,target): every file list is there and a top is named
@@ -88,8 +102,8 @@ lint-%: FORCE
 	  echo "$(VERILATOR_LINT) $(addprefix -f ,$($*_FILES)) --top-module $$top $(addprefix -G,$($*_PARAMS))"; \
 	  $(VERILATOR_LINT) $(addprefix -f ,$($*_FILES)) --top-module $$top $(addprefix -G,$($*_PARAMS)) || status=1; \
 	done; \
-	echo "$(SLANG_LINT) $(addprefix -f ,$($*_FILES)) $(addprefix --top ,$($*_TOPS)) $(addprefix -G ,$($*_PARAMS))"; \
-	$(SLANG_LINT) $(addprefix -f ,$($*_FILES)) $(addprefix --top ,$($*_TOPS)) $(addprefix -G ,$($*_PARAMS)) || status=1; \
+	echo "$(SLANG_LINT) $($*_SLANG_FLAGS) $(addprefix -f ,$($*_FILES)) $(addprefix --top ,$($*_TOPS)) $(addprefix -G ,$($*_PARAMS))"; \
+	$(SLANG_LINT) $($*_SLANG_FLAGS) $(addprefix -f ,$($*_FILES)) $(addprefix --top ,$($*_TOPS)) $(addprefix -G ,$($*_PARAMS)) || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAIL $*"; exit 1; fi; \
 	echo "lint: PASS $*"
 
@@ -111,7 +125,7 @@ elab-%: FORCE
 # A result that could not be made is counted as a failure by the summary.
 test:
 	@$(MAKE) --no-print-directory -k $(TEST_MAKE_JOBS) test-results || echo "test: some results could not be made"
-	@dv/run_tests.sh summary --dir $(BUILD)/test --sims "$(TEST_SIMULATORS)" --tests "$(TESTS)" \
+	@dv/run_tests.sh summary --dir $(BUILD)/test --pairs "$(TEST_PAIRS)" --tests "$(TESTS)" \
 	  --known $(KNOWN_FAILURES)
 
 test-results: $(TEST_RESULTS)
@@ -132,9 +146,9 @@ $(BUILD)/test/verilator/$(1)/result: $(call verilator_dir,$(1))/status
 
 endef
 
-VERILATOR_BUILDS := $(sort $(foreach test,$(TESTS),$(call verilator_key,$(test))))
-$(foreach key,$(VERILATOR_BUILDS),$(eval $(call verilator_build,$(firstword $(foreach test,$(TESTS),$(if $(filter $(key),$(call verilator_key,$(test))),$(test)))))))
-$(foreach test,$(TESTS),$(eval $(call verilator_test,$(test))))
+VERILATOR_BUILDS := $(sort $(foreach test,$(VERILATOR_TESTS),$(call verilator_key,$(test))))
+$(foreach key,$(VERILATOR_BUILDS),$(eval $(call verilator_build,$(firstword $(foreach test,$(VERILATOR_TESTS),$(if $(filter $(key),$(call verilator_key,$(test))),$(test)))))))
+$(foreach test,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(test))))
 
 $(BUILD)/test/verilator/%/result: FORCE
 	@dv/run_tests.sh run --name $* --sim verilator --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
@@ -145,6 +159,10 @@ $(BUILD)/test/$(SIM_TAG)/%/result: FORCE
 	@dv/run_tests.sh run --name $* --sim $(SIM_TAG) --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
 	  --timeout $(call test_timeout,$*) \
 	  --command "$(call SIM_RUN,$($*_FILES),$($*_TOP),$(call test_seed,$*),$($*_PARAMS),$(call test_plusargs,$*),$(@D))"
+
+$(BUILD)/test/native/%/result: FORCE
+	@dv/run_tests.sh run --name $* --sim native --dir $(@D) --files "$($*_FILES)" --top native \
+	  --timeout $(call test_timeout,$*) --command "$($*_COMMAND)"
 
 # Protocol model, outside CI
 ifneq ($(wildcard dv/protocol/model.mk),)

@@ -5,7 +5,7 @@ set -euo pipefail
 usage() {
   echo "usage: $0 build --dir D --files F --top T --timeout SECONDS --command CMD" >&2
   echo "       $0 run --name N --sim S --dir D --files F --top T --timeout SECONDS [--built D] --command CMD" >&2
-  echo "       $0 summary --dir D --sims 'S..' --tests 'N..' --known FILE" >&2
+  echo "       $0 summary --dir D --pairs 'SIM/NAME..' --tests 'N..' --known FILE" >&2
   exit 2
 }
 
@@ -13,7 +13,7 @@ usage() {
 mode=$1
 shift
 
-name= sim= dir= files= top= timeout_s= built= command= sims= tests= known=
+name= sim= dir= files= top= timeout_s= built= command= pairs= tests= known=
 while [ $# -gt 0 ]; do
   [ $# -ge 2 ] || usage
   case $1 in
@@ -25,7 +25,7 @@ while [ $# -gt 0 ]; do
     --timeout) timeout_s=$2 ;;
     --built) built=$2 ;;
     --command) command=$2 ;;
-    --sims) sims=$2 ;;
+    --pairs) pairs=$2 ;;
     --tests) tests=$2 ;;
     --known) known=$2 ;;
     *) usage ;;
@@ -133,13 +133,15 @@ summarize() {
 
   echo
   echo "Test results"
-  local test_name sim_name result status seconds reason listed
+  local test_name sim_name result status seconds reason listed pair
   for test_name in $tests; do
     listed=no
     if grep -q -x -F "$test_name" <<< "$known_names"; then
       listed=yes
     fi
-    for sim_name in $sims; do
+    for pair in $pairs; do
+      [ "${pair#*/}" = "$test_name" ] || continue
+      sim_name=${pair%%/*}
       result=$dir/$sim_name/$test_name/result
       if [ -f "$result" ]; then
         IFS=$'\t' read -r status _ _ seconds reason < "$result"

@@ -24,3 +24,9 @@
 // reported as a sign change. Signed datapaths are checked against the
 // reference model instead.
 -Wno-sign-conversion
+
+// Bits a unit does not need (spare fields, upper bits of a management word,
+// dropped product bits) are collected into signals named unused_*, as
+// Verilator's UNUSEDSIGNAL rule expects, and never read. Verilator still
+// checks every other signal for being set and not used.
+-Wno-unused-but-set-variable
