@@ -1,0 +1,162 @@
+// Assertions on the dendritic accumulators
+
+module chw_dendrite_acc_checker
+  import chw_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [UNPACK_WIDTH-1:0] syn_acc_valid,
+    input chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
+    input logic [2:0] acc_syn_taken,
+    input logic syn_seq_done,
+    input logic acc_seq_idle,
+    input logic lanes_acc_read_valid,
+    input logic acc_lanes_read_valid,
+    input logic mgmt_acc_valid,
+    input logic mgmt_acc_write,
+    input logic [$clog2(WIN_ACC_WORDS)-1:0] mgmt_acc_addr,
+    input logic [MGMT_DATA_W-1:0] mgmt_acc_wdata,
+    input logic acc_mgmt_ready,
+    input logic acc_mgmt_rvalid,
+    input logic acc_mgmt_init_busy,
+    input logic integrating_q,
+    input logic [LANES-1:0][$clog2(FIFO_DEPTH):0] bank_free
+);
+
+  // Longest prefix with at most two entries and at most the free room per bank
+  function automatic int rule_taken(logic [UNPACK_WIDTH-1:0] valid,
+                                    chw_syn_event_t [UNPACK_WIDTH-1:0] entries,
+                                    logic [LANES-1:0][$clog2(FIFO_DEPTH):0] free);
+    int used [LANES];
+    int bank;
+    foreach (used[b]) used[b] = 0;
+    for (int j = 0; j < UNPACK_WIDTH; j++) begin
+      if (!valid[j]) return j;
+      bank = int'(entries[j].neuron) % LANES;
+      if (used[bank] == 2 || used[bank] == int'(free[bank])) return j;
+      used[bank]++;
+    end
+    return UNPACK_WIDTH;
+  endfunction
+
+  logic fifos_empty;
+
+  always_comb begin
+    fifos_empty = 1'b1;
+    for (int b = 0; b < LANES; b++) begin
+      if (bank_free[b] != ($clog2(FIFO_DEPTH) + 1)'(FIFO_DEPTH)) fifos_empty = 1'b0;
+    end
+  end
+
+  // Event handshake
+  // Untaken entries come back next cycle, first and unchanged.
+  logic [UNPACK_WIDTH-1:0] prev_valid_q;
+  chw_syn_event_t [UNPACK_WIDTH-1:0] prev_event_q;
+  logic [2:0] prev_taken_q;
+  logic replay_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= '0;
+      prev_event_q <= '0;
+      prev_taken_q <= '0;
+    end else begin
+      prev_valid_q <= syn_acc_valid;
+      prev_event_q <= syn_acc_event;
+      prev_taken_q <= acc_syn_taken;
+    end
+  end
+
+  always_comb begin
+    replay_ok = 1'b1;
+    for (int j = 0; j < UNPACK_WIDTH; j++) begin
+      if (prev_valid_q[j] && (j >= int'(prev_taken_q))) begin
+        if (!syn_acc_valid[j-int'(prev_taken_q)] ||
+            (syn_acc_event[j-int'(prev_taken_q)] != prev_event_q[j])) begin
+          replay_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_valid_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((syn_acc_valid + 1'b1) & syn_acc_valid) == '0)
+  else $error("syn_acc_valid is not a contiguous prefix");
+
+  a_taken_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(acc_syn_taken) == rule_taken(
+      syn_acc_valid, syn_acc_event, bank_free
+  ))
+  else $error("acc_syn_taken %0d breaks the steering rule", acc_syn_taken);
+
+  a_untaken_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_ok)
+  else $error("an untaken entry was not presented again first");
+
+  // FIFOs
+  for (genvar b = 0; b < LANES; b++) begin : g_fifo
+    a_fifo_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_free[b] <= ($clog2(
+        FIFO_DEPTH
+    ) + 1)'(FIFO_DEPTH))
+    else $error("bank %0d FIFO count out of range", b);
+  end
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_seq_idle |-> fifos_empty)
+  else $error("idle with a FIFO entry left");
+
+  a_done_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_seq_done |-> integrating_q)
+  else $error("syn_seq_done outside integrate");
+
+  // Lane read-and-clear never overlaps integrate
+  a_lane_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lanes_acc_read_valid |-> !integrating_q && (syn_acc_valid == '0) && fifos_empty && !acc_mgmt_init_busy)
+  else $error("lane read during integrate");
+
+  a_lane_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_acc_read_valid |-> ##2 acc_lanes_read_valid)
+  else $error("lane read not answered two cycles later");
+
+  a_lane_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_lanes_read_valid |-> $past(
+      lanes_acc_read_valid, 2
+  ))
+  else $error("lane value without a read");
+
+  // Management mini-port
+  a_mgmt_between_phases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_mgmt_ready |-> !integrating_q && fifos_empty && !acc_mgmt_init_busy)
+  else $error("management accepted during a phase");
+
+  a_mgmt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mgmt_acc_valid && !acc_mgmt_ready) |=>
+      mgmt_acc_valid && $stable(
+      mgmt_acc_write
+  ) && $stable(
+      mgmt_acc_addr
+  ) && $stable(
+      mgmt_acc_wdata
+  ))
+  else $error("management request withdrawn before it was accepted");
+
+  a_mgmt_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_acc_valid && acc_mgmt_ready) |-> ##2 acc_mgmt_rvalid)
+  else $error("management access not answered");
+
+  a_mgmt_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_mgmt_rvalid |-> $past(
+      mgmt_acc_valid && acc_mgmt_ready, 2
+  ))
+  else $error("management response without an access");
+
+endmodule
+
+bind chw_dendrite_acc chw_dendrite_acc_checker #(.FIFO_DEPTH(FIFO_DEPTH)) u_checker (.*);

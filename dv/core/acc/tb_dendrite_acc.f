@@ -1,0 +1,5 @@
+-f rtl/common.f
+-f rtl/macros.f
+-f rtl/core/neuron.f
+dv/bind/chw_dendrite_acc_checker.sv
+dv/core/acc/tb_dendrite_acc.sv

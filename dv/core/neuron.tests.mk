@@ -1,0 +1,42 @@
+# Accumulator, lane and emitter tests
+
+# Accumulators: event stream against a sat16 array model
+TESTS += dendrite_acc
+dendrite_acc_FILES := dv/core/acc/tb_dendrite_acc.f
+dendrite_acc_TOP   := tb_dendrite_acc
+dendrite_acc_ARGS  := +stall=30
+dendrite_acc_SEED  := 1
+
+# Heavy random stalls of the synapse engine
+TESTS += dendrite_acc_stalls
+dendrite_acc_stalls_FILES := dv/core/acc/tb_dendrite_acc.f
+dendrite_acc_stalls_TOP   := tb_dendrite_acc
+dendrite_acc_stalls_ARGS  := +stall=80
+dendrite_acc_stalls_SEED  := 2
+
+# Four entries every cycle, so every stall is a bank conflict
+TESTS += dendrite_acc_no_gaps
+dendrite_acc_no_gaps_FILES := dv/core/acc/tb_dendrite_acc.f
+dendrite_acc_no_gaps_TOP   := tb_dendrite_acc
+dendrite_acc_no_gaps_ARGS  := +stall=0
+dendrite_acc_no_gaps_SEED  := 3
+
+# Lanes and emitter against the testbench LIF model, with the update cycle figure
+TESTS += neuron_lanes
+neuron_lanes_FILES := dv/core/lanes/tb_neuron_lanes.f
+neuron_lanes_TOP   := tb_neuron_lanes
+neuron_lanes_ARGS  := +ready=70 +steps=12
+neuron_lanes_SEED  := 1
+
+# One target per neuron and no backpressure, so axon table accesses wait the full bound
+TESTS += spike_emitter_full_rate
+spike_emitter_full_rate_FILES := dv/core/lanes/tb_neuron_lanes.f
+spike_emitter_full_rate_TOP   := tb_neuron_lanes
+spike_emitter_full_rate_ARGS  := +ready=100 +one_target=1 +min_wait=15 +steps=6
+spike_emitter_full_rate_SEED  := 2
+
+TESTS += spike_emitter_backpressure
+spike_emitter_backpressure_FILES := dv/core/lanes/tb_neuron_lanes.f
+spike_emitter_backpressure_TOP   := tb_neuron_lanes
+spike_emitter_backpressure_ARGS  := +ready=15 +steps=6
+spike_emitter_backpressure_SEED  := 3

@@ -1,0 +1,263 @@
+// One dendritic accumulator bank: 128 neurons by 16 slots, four slots per 64-bit word.
+// Events wait in a FIFO that takes up to two entries a cycle, and a three-stage pipeline
+// reads the word, adds with 16-bit saturation and writes it back at one event per cycle.
+// Results still in flight are forwarded to a younger read of the same word, so back to back
+// events to one neuron need no stall. Lane read-and-clear, management and the init sweep
+// use the same pipeline, and the owner only issues them while the FIFO is empty.
+
+module chw_acc_bank
+  import chw_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Event pushes, the second only with the first
+    input  logic                               steer_bank_push0_valid,
+    input  logic        [   LANE_NEURON_W-1:0] steer_bank_push0_index,
+    input  logic        [          SLOT_W-1:0] steer_bank_push0_slot,
+    input  logic signed [           ACC_W-1:0] steer_bank_push0_value,
+    input  logic                               steer_bank_push1_valid,
+    input  logic        [   LANE_NEURON_W-1:0] steer_bank_push1_index,
+    input  logic        [          SLOT_W-1:0] steer_bank_push1_slot,
+    input  logic signed [           ACC_W-1:0] steer_bank_push1_value,
+    output logic        [$clog2(FIFO_DEPTH):0] bank_steer_free,
+
+    // Lane read-and-clear
+    input  logic                            lane_bank_valid,
+    input  logic        [LANE_NEURON_W-1:0] lane_bank_index,
+    input  logic        [       SLOT_W-1:0] lane_bank_slot,
+    output logic                            bank_lane_valid,
+    output logic signed [        ACC_W-1:0] bank_lane_value,
+
+    // Whole-word access for management and the init sweep
+    input  logic                     word_bank_valid,
+    input  logic                     word_bank_write,
+    input  logic [LANE_NEURON_W+1:0] word_bank_addr,
+    input  logic [  MGMT_DATA_W-1:0] word_bank_wdata,
+    output logic                     bank_word_rvalid,
+    output logic [  MGMT_DATA_W-1:0] bank_word_rdata,
+
+    output logic bank_idle
+);
+
+  localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + 2;
+  localparam int unsigned WORDS = LANE_NEURONS * SLOTS / 4;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned WORD_W = 4 * ACC_W;
+
+  typedef struct packed {
+    logic [LANE_NEURON_W-1:0] index;
+    logic [SLOT_W-1:0]        slot;
+    logic signed [ACC_W-1:0]  value;
+  } fifo_entry_t;
+
+  typedef enum logic [1:0] {
+    OP_ADD   = 2'd0,
+    OP_CLEAR = 2'd1,
+    OP_WRITE = 2'd2,
+    OP_READ  = 2'd3
+  } op_kind_e;
+
+  // Event FIFO
+  fifo_entry_t fifo_mem_q[FIFO_DEPTH];
+  logic [PTR_W-1:0] fifo_write_ptr_q;
+  logic [PTR_W-1:0] fifo_read_ptr_q;
+  logic [PTR_W:0] fifo_count_q;
+  logic fifo_pop;
+  logic [1:0] push_count;
+
+  assign push_count = {1'b0, steer_bank_push0_valid} + {1'b0, steer_bank_push1_valid};
+  assign bank_steer_free = FIFO_DEPTH[PTR_W:0] - fifo_count_q;
+
+  always_ff @(posedge clk) begin
+    if (steer_bank_push0_valid) begin
+      fifo_mem_q[fifo_write_ptr_q] <= '{
+          index: steer_bank_push0_index,
+          slot: steer_bank_push0_slot,
+          value: steer_bank_push0_value
+      };
+    end
+    if (steer_bank_push1_valid) begin
+      fifo_mem_q[PTR_W'(fifo_write_ptr_q+1'b1)] <= '{
+          index: steer_bank_push1_index,
+          slot: steer_bank_push1_slot,
+          value: steer_bank_push1_value
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_write_ptr_q <= '0;
+      fifo_read_ptr_q <= '0;
+      fifo_count_q <= '0;
+    end else begin
+      if (steer_bank_push0_valid) begin
+        fifo_write_ptr_q <= PTR_W'(fifo_write_ptr_q + push_count);
+      end
+      if (fifo_pop) begin
+        fifo_read_ptr_q <= PTR_W'(fifo_read_ptr_q + 1'b1);
+      end
+      if (steer_bank_push0_valid || fifo_pop) begin
+        fifo_count_q <= fifo_count_q + (PTR_W + 1)'(push_count) - (PTR_W + 1)'(fifo_pop);
+      end
+    end
+  end
+
+  // Stage 0: pick the operation and read its word
+  fifo_entry_t fifo_head;
+  logic op_valid_s0;
+  op_kind_e op_kind_s0;
+  logic [WORD_ADDR_W-1:0] op_addr_s0;
+  logic [1:0] op_lane_s0;
+  logic signed [ACC_W-1:0] op_value_s0;
+
+  assign fifo_head = fifo_mem_q[fifo_read_ptr_q];
+  assign fifo_pop  = !lane_bank_valid && !word_bank_valid && (fifo_count_q != '0);
+
+  always_comb begin
+    op_valid_s0 = 1'b1;
+    op_kind_s0  = OP_ADD;
+    op_addr_s0  = {fifo_head.index, fifo_head.slot[SLOT_W-1:2]};
+    op_lane_s0  = fifo_head.slot[1:0];
+    op_value_s0 = fifo_head.value;
+    if (lane_bank_valid) begin
+      op_kind_s0 = OP_CLEAR;
+      op_addr_s0 = {lane_bank_index, lane_bank_slot[SLOT_W-1:2]};
+      op_lane_s0 = lane_bank_slot[1:0];
+    end else if (word_bank_valid) begin
+      op_kind_s0 = word_bank_write ? OP_WRITE : OP_READ;
+      op_addr_s0 = word_bank_addr;
+    end else if (!fifo_pop) begin
+      op_valid_s0 = 1'b0;
+    end
+  end
+
+  logic ram_read_en;
+  logic [WORD_W-1:0] ram_read_data;
+  logic ram_write_en;
+  logic [WORD_ADDR_W-1:0] ram_write_addr;
+  logic [WORD_W-1:0] ram_write_data;
+
+  assign ram_read_en = op_valid_s0 && (op_kind_s0 != OP_WRITE);
+
+  chw_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk(clk),
+      .read_en(ram_read_en),
+      .read_addr(op_addr_s0),
+      .read_data(ram_read_data),
+      .write_en(ram_write_en),
+      .write_addr(ram_write_addr),
+      .write_data(ram_write_data)
+  );
+
+  // Stage 1 registers
+  logic op_valid_s1;
+  op_kind_e op_kind_s1;
+  logic [WORD_ADDR_W-1:0] op_addr_s1;
+  logic [1:0] op_lane_s1;
+  logic signed [ACC_W-1:0] op_value_s1;
+  logic [WORD_W-1:0] op_wdata_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s1 <= 1'b0;
+    end else begin
+      op_valid_s1 <= op_valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid_s0) begin
+      op_kind_s1  <= op_kind_s0;
+      op_addr_s1  <= op_addr_s0;
+      op_lane_s1  <= op_lane_s0;
+      op_value_s1 <= op_value_s0;
+      op_wdata_s1 <= word_bank_wdata;
+    end
+  end
+
+  // Stage 2 holds the word written this cycle, stage 3 the word written last cycle
+  logic write_valid_s2;
+  logic [WORD_ADDR_W-1:0] write_addr_s2;
+  logic [WORD_W-1:0] write_data_s2;
+  logic write_valid_s3;
+  logic [WORD_ADDR_W-1:0] write_addr_s3;
+  logic [WORD_W-1:0] write_data_s3;
+
+  // Stage 1: forward, then modify
+  // The RAM returns old data for a word written in the cycle of the read, so both the
+  // write under way now and the one of the previous cycle are forwarded.
+  logic [WORD_W-1:0] word_base_s1;
+  logic signed [ACC_W-1:0] slot_old_s1;
+  logic signed [ACC_W-1:0] slot_new_s1;
+  logic [WORD_W-1:0] word_new_s1;
+
+  always_comb begin
+    if (write_valid_s2 && (write_addr_s2 == op_addr_s1)) begin
+      word_base_s1 = write_data_s2;
+    end else if (write_valid_s3 && (write_addr_s3 == op_addr_s1)) begin
+      word_base_s1 = write_data_s3;
+    end else begin
+      word_base_s1 = ram_read_data;
+    end
+  end
+
+  assign slot_old_s1 = word_base_s1[ACC_W*op_lane_s1+:ACC_W];
+
+  always_comb begin
+    slot_new_s1 = sat_acc((ACC_W + 2)'(slot_old_s1) + (ACC_W + 2)'(op_value_s1));
+    if (op_kind_s1 == OP_CLEAR) begin
+      slot_new_s1 = '0;
+    end
+    word_new_s1 = word_base_s1;
+    word_new_s1[ACC_W*op_lane_s1+:ACC_W] = slot_new_s1;
+    if (op_kind_s1 == OP_WRITE) begin
+      word_new_s1 = op_wdata_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_s2   <= 1'b0;
+      write_valid_s3   <= 1'b0;
+      bank_lane_valid  <= 1'b0;
+      bank_word_rvalid <= 1'b0;
+    end else begin
+      write_valid_s2   <= op_valid_s1 && (op_kind_s1 != OP_READ);
+      write_valid_s3   <= write_valid_s2;
+      bank_lane_valid  <= op_valid_s1 && (op_kind_s1 == OP_CLEAR);
+      bank_word_rvalid <= op_valid_s1 && ((op_kind_s1 == OP_READ) || (op_kind_s1 == OP_WRITE));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid_s1 && (op_kind_s1 != OP_READ)) begin
+      write_addr_s2 <= op_addr_s1;
+      write_data_s2 <= word_new_s1;
+    end
+    if (write_valid_s2) begin
+      write_addr_s3 <= write_addr_s2;
+      write_data_s3 <= write_data_s2;
+    end
+    if (op_valid_s1 && (op_kind_s1 == OP_CLEAR)) begin
+      bank_lane_value <= slot_old_s1;
+    end
+    if (op_valid_s1 && (op_kind_s1 == OP_READ)) begin
+      bank_word_rdata <= word_base_s1;
+    end
+  end
+
+  // Stage 2: write back
+  assign ram_write_en = write_valid_s2;
+  assign ram_write_addr = write_addr_s2;
+  assign ram_write_data = write_data_s2;
+
+  assign bank_idle = (fifo_count_q == '0) && !op_valid_s1 && !write_valid_s2;
+
+endmodule

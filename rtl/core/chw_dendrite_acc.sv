@@ -1,0 +1,236 @@
+// Dendritic accumulators: eight banks, neuron n in bank n mod 8.
+// Up to four synapse events a cycle are steered into the bank FIFOs in stream order. We take
+// the longest prefix in which no bank gets more than two entries or more than its free room,
+// so the order of the adds into one slot never depends on timing. During update, lane i
+// reads and clears its slot in bank i. Management and the init sweep reach the banks only
+// while no phase is running.
+
+module chw_dendrite_acc
+  import chw_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Synapse events
+    input  logic           [UNPACK_WIDTH-1:0] syn_acc_valid,
+    input  chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
+    output logic           [             2:0] acc_syn_taken,
+
+    // Phase tracking
+    input  logic seq_syn_start,
+    input  logic syn_seq_done,
+    output logic acc_seq_idle,
+
+    // Lane read-and-clear, the values return two cycles after the request
+    input  logic                                lanes_acc_read_valid,
+    input  logic [LANE_NEURON_W-1:0]            lanes_acc_read_index,
+    input  logic [       SLOT_W-1:0]            lanes_acc_read_slot,
+    output logic                                acc_lanes_read_valid,
+    output logic [        LANES-1:0][ACC_W-1:0] acc_lanes_read_value,
+
+    // Management window WIN_ACC
+    input  logic                             mgmt_acc_valid,
+    input  logic                             mgmt_acc_write,
+    input  logic [$clog2(WIN_ACC_WORDS)-1:0] mgmt_acc_addr,
+    input  logic [          MGMT_DATA_W-1:0] mgmt_acc_wdata,
+    output logic                             acc_mgmt_ready,
+    output logic                             acc_mgmt_rvalid,
+    output logic [          MGMT_DATA_W-1:0] acc_mgmt_rdata,
+
+    // Init command: every word cleared
+    input  logic mgmt_acc_init,
+    output logic acc_mgmt_init_busy
+);
+
+  localparam int unsigned ACC_MGMT_ADDR_W = $clog2(WIN_ACC_WORDS);
+  localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + 2;
+  localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1;
+
+  // Bank of each entry and its rank among the entries of that bank
+  logic [UNPACK_WIDTH-1:0][LANE_W-1:0] entry_bank;
+  logic [UNPACK_WIDTH-1:0][2:0] entry_rank;
+  logic [LANES-1:0][FREE_W-1:0] bank_free;
+  logic [UNPACK_WIDTH-1:0] entry_fits;
+
+  always_comb begin
+    for (int j = 0; j < UNPACK_WIDTH; j++) begin
+      entry_bank[j] = syn_acc_event[j].neuron[LANE_W-1:0];
+    end
+    for (int j = 0; j < UNPACK_WIDTH; j++) begin
+      entry_rank[j] = 3'd1;
+      for (int i = 0; i < j; i++) begin
+        if (entry_bank[i] == entry_bank[j]) begin
+          entry_rank[j] = entry_rank[j] + 3'd1;
+        end
+      end
+      entry_fits[j] = syn_acc_valid[j] && (entry_rank[j] <= 3'd2) &&
+          (FREE_W'(entry_rank[j]) <= bank_free[entry_bank[j]]);
+    end
+  end
+
+  // Taken prefix
+  always_comb begin
+    acc_syn_taken = 3'd0;
+    if (entry_fits[0]) begin
+      acc_syn_taken = 3'd1;
+      if (entry_fits[1]) begin
+        acc_syn_taken = 3'd2;
+        if (entry_fits[2]) begin
+          acc_syn_taken = 3'd3;
+          if (entry_fits[3]) begin
+            acc_syn_taken = 3'd4;
+          end
+        end
+      end
+    end
+  end
+
+  // Steering into two push ports per bank
+  logic [LANES-1:0] push0_valid;
+  logic [LANES-1:0] push1_valid;
+  chw_syn_event_t [LANES-1:0] push0_event;
+  chw_syn_event_t [LANES-1:0] push1_event;
+
+  always_comb begin
+    for (int b = 0; b < LANES; b++) begin
+      push0_valid[b] = 1'b0;
+      push1_valid[b] = 1'b0;
+      push0_event[b] = syn_acc_event[0];
+      push1_event[b] = syn_acc_event[1];
+      for (int j = UNPACK_WIDTH - 1; j >= 0; j--) begin
+        if ((3'(j) < acc_syn_taken) && (entry_bank[j] == LANE_W'(b))) begin
+          if (entry_rank[j] == 3'd1) begin
+            push0_valid[b] = 1'b1;
+            push0_event[b] = syn_acc_event[j];
+          end else begin
+            push1_valid[b] = 1'b1;
+            push1_event[b] = syn_acc_event[j];
+          end
+        end
+      end
+    end
+  end
+
+  // Phase tracking
+  logic integrating_q;
+  logic [LANES-1:0] bank_idle;
+  logic banks_idle;
+
+  assign banks_idle = &bank_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integrating_q <= 1'b0;
+    end else if (seq_syn_start || syn_seq_done) begin
+      integrating_q <= seq_syn_start;
+    end
+  end
+
+  // Init sweep
+  logic init_busy_q;
+  logic [WORD_ADDR_W-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b0;
+      init_addr_q <= '0;
+    end else if (mgmt_acc_init && !init_busy_q) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == '1) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign acc_mgmt_init_busy = init_busy_q;
+  assign acc_seq_idle = banks_idle && !init_busy_q;
+
+  // Management decode: word 4n + k is slots 4k..4k+3 of neuron n
+  logic [LANE_W-1:0] mgmt_bank;
+  logic [WORD_ADDR_W-1:0] mgmt_word;
+  logic mgmt_accept;
+
+  assign mgmt_bank = mgmt_acc_addr[2+:LANE_W];
+  assign mgmt_word = {mgmt_acc_addr[ACC_MGMT_ADDR_W-1:2+LANE_W], mgmt_acc_addr[1:0]};
+  assign acc_mgmt_ready = !integrating_q && !seq_syn_start && !init_busy_q &&
+      !lanes_acc_read_valid && banks_idle;
+  assign mgmt_accept = mgmt_acc_valid && acc_mgmt_ready;
+
+  // Banks
+  logic [LANES-1:0] bank_lane_valid;
+  logic [LANES-1:0] bank_word_rvalid;
+  logic [LANES-1:0][MGMT_DATA_W-1:0] bank_word_rdata;
+
+  for (genvar b = 0; b < LANES; b++) begin : g_bank
+    logic word_valid;
+    logic word_write;
+    logic [WORD_ADDR_W-1:0] word_addr;
+
+    assign word_valid = init_busy_q || (mgmt_accept && (mgmt_bank == LANE_W'(b)));
+    assign word_write = init_busy_q || mgmt_acc_write;
+    assign word_addr  = init_busy_q ? init_addr_q : mgmt_word;
+
+    chw_acc_bank #(
+        .FIFO_DEPTH(FIFO_DEPTH)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .steer_bank_push0_valid(push0_valid[b]),
+        .steer_bank_push0_index(push0_event[b].neuron[NEURON_W-1:LANE_W]),
+        .steer_bank_push0_slot(push0_event[b].slot),
+        .steer_bank_push0_value(push0_event[b].value),
+        .steer_bank_push1_valid(push1_valid[b]),
+        .steer_bank_push1_index(push1_event[b].neuron[NEURON_W-1:LANE_W]),
+        .steer_bank_push1_slot(push1_event[b].slot),
+        .steer_bank_push1_value(push1_event[b].value),
+        .bank_steer_free(bank_free[b]),
+        .lane_bank_valid(lanes_acc_read_valid),
+        .lane_bank_index(lanes_acc_read_index),
+        .lane_bank_slot(lanes_acc_read_slot),
+        .bank_lane_valid(bank_lane_valid[b]),
+        .bank_lane_value(acc_lanes_read_value[b]),
+        .word_bank_valid(word_valid),
+        .word_bank_write(word_write),
+        .word_bank_addr(word_addr),
+        .word_bank_wdata(init_busy_q ? '0 : mgmt_acc_wdata),
+        .bank_word_rvalid(bank_word_rvalid[b]),
+        .bank_word_rdata(bank_word_rdata[b]),
+        .bank_idle(bank_idle[b])
+    );
+  end
+
+  assign acc_lanes_read_valid = &bank_lane_valid;
+
+  // Management response
+  // The init sweep also answers through the banks, so its pulses are masked here.
+  logic init_answer_q;
+  logic init_answer_s2;
+  logic [LANE_W-1:0] mgmt_bank_q;
+  logic [LANE_W-1:0] mgmt_bank_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_answer_q  <= 1'b0;
+      init_answer_s2 <= 1'b0;
+    end else begin
+      init_answer_q  <= init_busy_q;
+      init_answer_s2 <= init_answer_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mgmt_accept) begin
+      mgmt_bank_q <= mgmt_bank;
+    end
+    mgmt_bank_s2 <= mgmt_bank_q;
+  end
+
+  assign acc_mgmt_rvalid = (|bank_word_rvalid) && !init_answer_s2;
+  assign acc_mgmt_rdata  = bank_word_rdata[mgmt_bank_s2];
+
+endmodule

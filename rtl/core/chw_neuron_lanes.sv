@@ -1,0 +1,448 @@
+// Neuron update: eight LIF lanes sweep the 1,024 neurons in lockstep, lane i taking neuron
+// 8j + i in the cycle of index j. Each lane has its own state bank, reads and clears the
+// current slot in its accumulator bank, and writes the new state back seven cycles after the
+// read, along with its fired bit and payload. The lanes never stall: the fired bitmap and the
+// payload memory hold every spike of the step for the emitter.
+
+module chw_neuron_lanes
+  import chw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencer
+    input  logic               seq_lane_start,
+    input  logic [ STEP_W-1:0] seq_lane_step,
+    output logic               lanes_seq_done,
+    output logic [COUNT_W-1:0] lanes_seq_fired,
+
+    // Accumulator read-and-clear
+    output logic                                lanes_acc_read_valid,
+    output logic [LANE_NEURON_W-1:0]            lanes_acc_read_index,
+    output logic [       SLOT_W-1:0]            lanes_acc_read_slot,
+    input  logic [        LANES-1:0][ACC_W-1:0] acc_lanes_read_value,
+
+    // Fired rows to the emitter
+    output logic                                    lanes_emit_valid,
+    output logic [LANE_NEURON_W-1:0]                lanes_emit_row,
+    output logic [        LANES-1:0]                lanes_emit_fired,
+    output logic                                    lanes_emit_done,
+    input  logic                                    emit_lanes_payload_read_en,
+    input  logic [LANE_NEURON_W-1:0]                emit_lanes_payload_read_row,
+    output logic [        LANES-1:0][PAYLOAD_W-1:0] lanes_emit_payload_row,
+    input  logic                                    emit_lanes_busy,
+
+    // Management window WIN_STATE
+    input  logic                               mgmt_state_valid,
+    input  logic                               mgmt_state_write,
+    input  logic [$clog2(WIN_STATE_WORDS)-1:0] mgmt_state_addr,
+    input  logic [            MGMT_DATA_W-1:0] mgmt_state_wdata,
+    output logic                               state_mgmt_ready,
+    output logic                               state_mgmt_rvalid,
+    output logic [            MGMT_DATA_W-1:0] state_mgmt_rdata,
+
+    // Management window WIN_PROFILE
+    input  logic                                 mgmt_profile_valid,
+    input  logic                                 mgmt_profile_write,
+    input  logic [$clog2(WIN_PROFILE_WORDS)-1:0] mgmt_profile_addr,
+    input  logic [              MGMT_DATA_W-1:0] mgmt_profile_wdata,
+    output logic                                 profile_mgmt_ready,
+    output logic                                 profile_mgmt_rvalid,
+    output logic [              MGMT_DATA_W-1:0] profile_mgmt_rdata,
+
+    // Management window WIN_FIRED
+    input  logic                               mgmt_fired_valid,
+    input  logic                               mgmt_fired_write,
+    input  logic [$clog2(WIN_FIRED_WORDS)-1:0] mgmt_fired_addr,
+    input  logic [            MGMT_DATA_W-1:0] mgmt_fired_wdata,
+    output logic                               fired_mgmt_ready,
+    output logic                               fired_mgmt_rvalid,
+    output logic [            MGMT_DATA_W-1:0] fired_mgmt_rdata,
+
+    // Management window WIN_FIRED_PAYLOAD
+    input  logic                                       mgmt_payload_valid,
+    input  logic                                       mgmt_payload_write,
+    input  logic [$clog2(WIN_FIRED_PAYLOAD_WORDS)-1:0] mgmt_payload_addr,
+    input  logic [                    MGMT_DATA_W-1:0] mgmt_payload_wdata,
+    output logic                                       payload_mgmt_ready,
+    output logic                                       payload_mgmt_rvalid,
+    output logic [                    MGMT_DATA_W-1:0] payload_mgmt_rdata,
+
+    // Init command: fired bitmap and payloads cleared
+    input  logic mgmt_lanes_init,
+    output logic lanes_mgmt_init_busy
+);
+
+  localparam int unsigned LATENCY = 7;
+  localparam int unsigned ROW_W = LANES * PAYLOAD_W;
+  localparam int unsigned STATE_WORD_W = $bits(chw_neuron_state_t);
+  localparam int unsigned FIRED_WORD_W = 64;
+
+  typedef logic [LANES-1:0][PAYLOAD_W-1:0] payload_row_t;
+
+  // Sweep
+  logic update_busy_q;
+  logic issuing_q;
+  logic [LANE_NEURON_W-1:0] issue_index_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic start_accept;
+  logic issue_valid;
+  logic [LANE_NEURON_W-1:0] issue_index;
+
+  assign start_accept = seq_lane_start && !update_busy_q;
+  assign issue_valid  = start_accept || issuing_q;
+  assign issue_index  = issuing_q ? issue_index_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issuing_q <= 1'b0;
+      issue_index_q <= '0;
+      slot_q <= '0;
+    end else if (start_accept) begin
+      issuing_q <= 1'b1;
+      issue_index_q <= LANE_NEURON_W'(1);
+      slot_q <= seq_lane_step[SLOT_W-1:0];
+    end else if (issuing_q) begin
+      issue_index_q <= issue_index_q + 1'b1;
+      if (issue_index_q == '1) begin
+        issuing_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lanes_acc_read_valid = issue_valid;
+  assign lanes_acc_read_index = issue_index;
+  assign lanes_acc_read_slot  = issuing_q ? slot_q : seq_lane_step[SLOT_W-1:0];
+
+  // Row index alongside the lanes
+  logic [LATENCY:1] valid_pipe_q;
+  logic [LATENCY:1][LANE_NEURON_W-1:0] index_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe_q <= '0;
+    end else begin
+      valid_pipe_q <= {valid_pipe_q[LATENCY-1:1], issue_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_pipe_q[1] <= issue_index;
+    for (int k = 2; k <= LATENCY; k++) begin
+      index_pipe_q[k] <= index_pipe_q[k-1];
+    end
+  end
+
+  // Profiles
+  chw_profile_t [PROFILES-1:0] profile_q;
+
+  // Lanes with their state banks
+  logic [LANES-1:0][STATE_WORD_W-1:0] state_read_data;
+  logic state_read_en;
+  logic [LANE_NEURON_W-1:0] state_read_addr;
+  logic [LANES-1:0] state_write_en;
+  logic [LANES-1:0][LANE_NEURON_W-1:0] state_write_addr;
+  logic [LANES-1:0][STATE_WORD_W-1:0] state_write_data;
+  logic [LANES-1:0] lane_valid;
+  chw_neuron_state_t [LANES-1:0] lane_state;
+  logic [LANES-1:0] lane_fire;
+  logic [LANES-1:0][PAYLOAD_W-1:0] lane_payload;
+
+  logic state_accept;
+  logic [LANE_W-1:0] state_lane;
+  logic [LANE_NEURON_W-1:0] state_index;
+
+  assign state_lane = mgmt_state_addr[LANE_W-1:0];
+  assign state_index = mgmt_state_addr[$clog2(WIN_STATE_WORDS)-1:LANE_W];
+  assign state_read_en = issue_valid || (state_accept && !mgmt_state_write);
+  assign state_read_addr = issue_valid ? issue_index : state_index;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    assign state_write_en[i] = lane_valid[i] ||
+        (state_accept && mgmt_state_write && (state_lane == LANE_W'(i)));
+    assign state_write_addr[i] = lane_valid[i] ? index_pipe_q[LATENCY] : state_index;
+    assign state_write_data[i] = lane_valid[i] ? lane_state[i] : mgmt_state_wdata;
+
+    chw_ram_1r1w #(
+        .DEPTH(LANE_NEURONS),
+        .WIDTH(STATE_WORD_W)
+    ) u_state (
+        .clk(clk),
+        .read_en(state_read_en),
+        .read_addr(state_read_addr),
+        .read_data(state_read_data[i]),
+        .write_en(state_write_en[i]),
+        .write_addr(state_write_addr[i]),
+        .write_data(state_write_data[i])
+    );
+
+    chw_lif_lane u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .lanes_lane_valid(valid_pipe_q[1]),
+        .lanes_lane_state(chw_neuron_state_t'(state_read_data[i])),
+        .lanes_lane_profiles(profile_q),
+        .acc_lane_value(acc_lanes_read_value[i]),
+        .lane_lanes_valid(lane_valid[i]),
+        .lane_lanes_state(lane_state[i]),
+        .lane_lanes_fire(lane_fire[i]),
+        .lane_lanes_payload(lane_payload[i])
+    );
+  end
+
+  // Completion and fired count
+  logic row_valid;
+  logic last_row;
+  logic [COUNT_W-1:0] fired_count_q;
+  logic done_q;
+  logic [$clog2(LANES+1)-1:0] row_fired_count;
+
+  assign row_valid = valid_pipe_q[LATENCY];
+  assign last_row  = row_valid && (index_pipe_q[LATENCY] == '1);
+
+  always_comb begin
+    row_fired_count = '0;
+    for (int i = 0; i < LANES; i++) begin
+      row_fired_count = row_fired_count + $bits(row_fired_count)'(lane_fire[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_busy_q <= 1'b0;
+      fired_count_q <= '0;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= last_row;
+      if (start_accept) begin
+        update_busy_q <= 1'b1;
+        fired_count_q <= '0;
+      end else begin
+        if (last_row) begin
+          update_busy_q <= 1'b0;
+        end
+        if (row_valid) begin
+          fired_count_q <= fired_count_q + COUNT_W'(row_fired_count);
+        end
+      end
+    end
+  end
+
+  assign lanes_seq_done   = done_q;
+  assign lanes_seq_fired  = fired_count_q;
+  assign lanes_emit_valid = row_valid;
+  assign lanes_emit_row   = index_pipe_q[LATENCY];
+  assign lanes_emit_fired = lane_fire;
+  assign lanes_emit_done  = done_q;
+
+  // Init sweep of the payload rows
+  logic init_busy_q;
+  logic [LANE_NEURON_W-1:0] init_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b0;
+      init_row_q  <= '0;
+    end else if (mgmt_lanes_init && !init_busy_q) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == '1) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lanes_mgmt_init_busy = init_busy_q;
+
+  // Management of state and profiles, only outside update
+  logic state_pending_q;
+  logic [LANE_W-1:0] state_lane_q;
+  logic state_read_q;
+
+  assign state_mgmt_ready = !update_busy_q && !seq_lane_start && !state_pending_q &&
+      !state_mgmt_rvalid;
+  assign state_accept = mgmt_state_valid && state_mgmt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_pending_q   <= 1'b0;
+      state_mgmt_rvalid <= 1'b0;
+    end else begin
+      state_pending_q   <= state_accept;
+      state_mgmt_rvalid <= state_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_accept) begin
+      state_lane_q <= state_lane;
+      state_read_q <= !mgmt_state_write;
+    end
+    if (state_pending_q) begin
+      state_mgmt_rdata <= state_read_q ? MGMT_DATA_W'(state_read_data[state_lane_q]) : '0;
+    end
+  end
+
+  logic profile_accept;
+  logic [PROFILE_W-1:0] profile_index;
+
+  assign profile_index = mgmt_profile_addr[$clog2(WIN_PROFILE_WORDS)-1:1];
+  assign profile_mgmt_ready = !update_busy_q && !seq_lane_start;
+  assign profile_accept = mgmt_profile_valid && profile_mgmt_ready;
+
+  // Profiles are configuration and keep their contents through a reset, like the memories
+  always_ff @(posedge clk) begin
+    if (profile_accept && mgmt_profile_write && mgmt_profile_addr[0]) begin
+      profile_q[profile_index].hi <= '{spare: '0, threshold: mgmt_profile_wdata[STATE_W-1:0]};
+    end
+    if (profile_accept && mgmt_profile_write && !mgmt_profile_addr[0]) begin
+      profile_q[profile_index].lo <= chw_profile_lo_t'(mgmt_profile_wdata);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_mgmt_rvalid <= 1'b0;
+      profile_mgmt_rdata  <= '0;
+    end else begin
+      profile_mgmt_rvalid <= profile_accept;
+      if (profile_accept) begin
+        if (mgmt_profile_write) begin
+          profile_mgmt_rdata <= '0;
+        end else if (mgmt_profile_addr[0]) begin
+          profile_mgmt_rdata <= MGMT_DATA_W'(profile_q[profile_index].hi);
+        end else begin
+          profile_mgmt_rdata <= MGMT_DATA_W'(profile_q[profile_index].lo);
+        end
+      end
+    end
+  end
+
+  // Fired bitmap
+  // Management of the fired state and payloads also waits for the emitter, which reads
+  // the payloads until every fired neuron is out.
+  logic [NEURONS-1:0] fired_q;
+  logic fired_accept;
+  logic outputs_quiet;
+
+  assign outputs_quiet = !update_busy_q && !seq_lane_start && !emit_lanes_busy && !init_busy_q;
+  assign fired_mgmt_ready = outputs_quiet;
+  assign fired_accept = mgmt_fired_valid && fired_mgmt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fired_q <= '0;
+      fired_mgmt_rvalid <= 1'b0;
+      fired_mgmt_rdata <= '0;
+    end else begin
+      fired_mgmt_rvalid <= fired_accept;
+      if (mgmt_lanes_init && !init_busy_q) begin
+        fired_q <= '0;
+      end else if (row_valid) begin
+        for (int i = 0; i < LANES; i++) begin
+          fired_q[LANES*index_pipe_q[LATENCY]+i] <= lane_fire[i];
+        end
+      end else if (fired_accept && mgmt_fired_write) begin
+        fired_q[FIRED_WORD_W*mgmt_fired_addr+:FIRED_WORD_W] <= mgmt_fired_wdata;
+      end
+      if (fired_accept) begin
+        fired_mgmt_rdata <= mgmt_fired_write ? '0 :
+            MGMT_DATA_W'(fired_q[FIRED_WORD_W*mgmt_fired_addr+:FIRED_WORD_W]);
+      end
+    end
+  end
+
+  // Payload memory, one row of eight 9-bit payloads per update cycle
+  // A management write is a read-modify-write of its row, so the port takes one access
+  // at a time.
+  logic [ROW_W-1:0] payload_read_data;
+  logic payload_read_en;
+  logic [LANE_NEURON_W-1:0] payload_read_addr;
+  logic payload_write_en;
+  logic [LANE_NEURON_W-1:0] payload_write_addr;
+  logic [ROW_W-1:0] payload_write_data;
+  logic [ROW_W-1:0] payload_row_new;
+
+  logic payload_accept;
+  logic payload_pending_q;
+  logic payload_write_q;
+  logic [LANE_W-1:0] payload_lane_q;
+  logic [LANE_NEURON_W-1:0] payload_row_q;
+  logic [PAYLOAD_W-1:0] payload_wdata_q;
+
+  // Upper bits of a payload word and of the step are not kept
+  logic unused_bits;
+  assign unused_bits = ^{mgmt_payload_wdata[MGMT_DATA_W-1:PAYLOAD_W], seq_lane_step[STEP_W-1:SLOT_W]};
+
+  assign payload_mgmt_ready = outputs_quiet && !payload_pending_q && !payload_mgmt_rvalid;
+  assign payload_accept = mgmt_payload_valid && payload_mgmt_ready;
+
+  assign payload_read_en = emit_lanes_payload_read_en || payload_accept;
+  assign payload_read_addr = emit_lanes_payload_read_en ? emit_lanes_payload_read_row :
+      mgmt_payload_addr[$clog2(
+      WIN_FIRED_PAYLOAD_WORDS
+  )-1:LANE_W];
+
+  always_comb begin
+    payload_row_new = payload_read_data;
+    payload_row_new[PAYLOAD_W*payload_lane_q+:PAYLOAD_W] = payload_wdata_q;
+  end
+
+  always_comb begin
+    payload_write_en   = 1'b0;
+    payload_write_addr = index_pipe_q[LATENCY];
+    payload_write_data = ROW_W'(lane_payload);
+    if (row_valid) begin
+      payload_write_en = 1'b1;
+    end else if (init_busy_q) begin
+      payload_write_en   = 1'b1;
+      payload_write_addr = init_row_q;
+      payload_write_data = '0;
+    end else if (payload_pending_q && payload_write_q) begin
+      payload_write_en   = 1'b1;
+      payload_write_addr = payload_row_q;
+      payload_write_data = payload_row_new;
+    end
+  end
+
+  chw_ram_1r1w #(
+      .DEPTH(LANE_NEURONS),
+      .WIDTH(ROW_W)
+  ) u_payload (
+      .clk(clk),
+      .read_en(payload_read_en),
+      .read_addr(payload_read_addr),
+      .read_data(payload_read_data),
+      .write_en(payload_write_en),
+      .write_addr(payload_write_addr),
+      .write_data(payload_write_data)
+  );
+
+  assign lanes_emit_payload_row = payload_row_t'(payload_read_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_pending_q   <= 1'b0;
+      payload_mgmt_rvalid <= 1'b0;
+    end else begin
+      payload_pending_q   <= payload_accept;
+      payload_mgmt_rvalid <= payload_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (payload_accept) begin
+      payload_write_q <= mgmt_payload_write;
+      payload_lane_q  <= mgmt_payload_addr[LANE_W-1:0];
+      payload_row_q   <= mgmt_payload_addr[$clog2(WIN_FIRED_PAYLOAD_WORDS)-1:LANE_W];
+      payload_wdata_q <= mgmt_payload_wdata[PAYLOAD_W-1:0];
+    end
+    if (payload_pending_q) begin
+      payload_mgmt_rdata <= payload_write_q ? '0 :
+          MGMT_DATA_W'(payload_read_data[PAYLOAD_W*payload_lane_q+:PAYLOAD_W]);
+    end
+  end
+
+endmodule

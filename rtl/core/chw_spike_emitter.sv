@@ -1,0 +1,388 @@
+// Spike emitter: turns every fired neuron of the step into one flit per target.
+// Fired rows from the lanes set bits in a pending map. Each cycle the lowest pending neuron of
+// every lane is a candidate and a rotating-priority arbiter picks one lane, whose neuron then
+// has its target row and payload read. Rows wait in a small buffer and leave one flit a cycle
+// through a registered output that holds under backpressure.
+
+module chw_spike_emitter
+  import chw_pkg::*;
+#(
+    parameter int unsigned BUFFER_DEPTH  = 4,
+    parameter int unsigned MGMT_WAIT_MAX = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencer
+    input  logic               seq_lane_start,
+    input  logic [ STEP_W-1:0] seq_lane_step,
+    output logic               emit_seq_done,
+    output logic [COUNT_W-1:0] emit_seq_flits,
+
+    // Fired rows and payloads from the lanes
+    input  logic                                    lanes_emit_valid,
+    input  logic [LANE_NEURON_W-1:0]                lanes_emit_row,
+    input  logic [        LANES-1:0]                lanes_emit_fired,
+    input  logic                                    lanes_emit_done,
+    output logic                                    emit_lanes_payload_read_en,
+    output logic [LANE_NEURON_W-1:0]                emit_lanes_payload_read_row,
+    input  logic [        LANES-1:0][PAYLOAD_W-1:0] lanes_emit_payload_row,
+    output logic                                    emit_lanes_busy,
+
+    // Network interface
+    output logic           core_ni_spike_valid,
+    output chw_out_spike_t core_ni_spike,
+    input  logic           ni_core_spike_ready,
+    input  logic           ni_core_mesh_in_reset,
+
+    // Management window WIN_AXON_OUT
+    input  logic                                  mgmt_axon_out_valid,
+    input  logic                                  mgmt_axon_out_write,
+    input  logic [$clog2(WIN_AXON_OUT_WORDS)-1:0] mgmt_axon_out_addr,
+    input  logic [               MGMT_DATA_W-1:0] mgmt_axon_out_wdata,
+    output logic                                  axon_out_mgmt_ready,
+    output logic                                  axon_out_mgmt_rvalid,
+    output logic [               MGMT_DATA_W-1:0] axon_out_mgmt_rdata
+);
+
+  localparam int unsigned COUNT_PTR_W = $clog2(BUFFER_DEPTH);
+  localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX);
+  localparam int unsigned HALF_W = 2 * $bits(chw_target_t);
+
+  typedef struct packed {
+    chw_target_row_t      targets;
+    logic [PAYLOAD_W-1:0] payload;
+    logic [TARGETS-1:0]   remaining;
+  } row_entry_t;
+
+  // Step state and the drop rule
+  // After the mesh side has been in reset we drop everything until the next step, because
+  // its flits would carry the parity of an aborted step.
+  logic parity_q;
+  logic drop_q;
+  logic dropping;
+  logic lanes_done_q;
+  logic done_given_q;
+
+  assign dropping = drop_q || ni_core_mesh_in_reset;
+
+  logic unused_step_bits;
+  assign unused_step_bits = ^seq_lane_step[STEP_W-1:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_q <= 1'b0;
+      drop_q   <= 1'b0;
+    end else begin
+      if (seq_lane_start) begin
+        parity_q <= seq_lane_step[0];
+      end
+      if (ni_core_mesh_in_reset) begin
+        drop_q <= 1'b1;
+      end else if (seq_lane_start) begin
+        drop_q <= 1'b0;
+      end
+    end
+  end
+
+  // Pending map and per-lane candidates
+  logic [NEURONS-1:0] pending_q;
+  logic [LANES-1:0] lane_has;
+  logic [LANES-1:0][LANE_NEURON_W-1:0] lane_first;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      lane_has[i]   = 1'b0;
+      lane_first[i] = '0;
+      for (int j = LANE_NEURONS - 1; j >= 0; j--) begin
+        if (pending_q[LANES*j+i]) begin
+          lane_has[i]   = 1'b1;
+          lane_first[i] = LANE_NEURON_W'(j);
+        end
+      end
+    end
+  end
+
+  // Rotating priority across lanes
+  logic [LANE_W-1:0] priority_q;
+  logic [LANE_W-1:0] grant_lane;
+  logic grant_any;
+
+  always_comb begin
+    grant_any  = 1'b0;
+    grant_lane = priority_q;
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (lane_has[LANE_W'(priority_q+LANE_W'(k))]) begin
+        grant_any  = 1'b1;
+        grant_lane = LANE_W'(priority_q + LANE_W'(k));
+      end
+    end
+  end
+
+  // Row buffer room, counting the read in flight
+  row_entry_t buffer_q[BUFFER_DEPTH];
+  logic [COUNT_PTR_W-1:0] buffer_write_ptr_q;
+  logic [COUNT_PTR_W-1:0] buffer_read_ptr_q;
+  logic [COUNT_PTR_W:0] buffer_count_q;
+  logic fetch_valid_q;
+  logic [LANE_W-1:0] fetch_lane_q;
+  logic room;
+  logic pick_wanted;
+  logic pick;
+  logic mgmt_accept;
+
+  assign room = (buffer_count_q + (COUNT_PTR_W + 1)'(fetch_valid_q)) < (COUNT_PTR_W + 1)'(BUFFER_DEPTH);
+  assign pick_wanted = grant_any && room && !dropping;
+  assign pick = pick_wanted && !mgmt_accept;
+
+  logic [NEURON_W-1:0] pick_neuron;
+
+  assign pick_neuron = {lane_first[grant_lane], grant_lane};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q  <= '0;
+      priority_q <= '0;
+    end else if (dropping) begin
+      pending_q <= '0;
+    end else begin
+      if (lanes_emit_valid) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (lanes_emit_fired[i]) begin
+            pending_q[LANES*lanes_emit_row+i] <= 1'b1;
+          end
+        end
+      end
+      if (pick) begin
+        pending_q[pick_neuron] <= 1'b0;
+        priority_q <= grant_lane + 1'b1;
+      end
+    end
+  end
+
+  // Output axon table, two halves of two targets so a management word is a whole entry
+  logic [1:0] table_req;
+  logic [1:0] table_write;
+  logic [NEURON_W-1:0] table_addr;
+  logic [1:0][HALF_W-1:0] table_read_data;
+  logic mgmt_half;
+  logic [NEURON_W-1:0] mgmt_neuron;
+
+  assign mgmt_half   = mgmt_axon_out_addr[0];
+  assign mgmt_neuron = mgmt_axon_out_addr[$clog2(WIN_AXON_OUT_WORDS)-1:1];
+  assign table_addr  = mgmt_accept ? mgmt_neuron : pick_neuron;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    assign table_req[h]   = pick || (mgmt_accept && (mgmt_half == 1'(h)));
+    assign table_write[h] = mgmt_accept && mgmt_axon_out_write;
+
+    chw_ram_sp #(
+        .DEPTH(NEURONS),
+        .WIDTH(HALF_W)
+    ) u_table (
+        .clk(clk),
+        .req_en(table_req[h]),
+        .write_en(table_write[h]),
+        .addr(table_addr),
+        .write_data(mgmt_axon_out_wdata),
+        .read_data(table_read_data[h])
+    );
+  end
+
+  assign emit_lanes_payload_read_en  = pick;
+  assign emit_lanes_payload_read_row = lane_first[grant_lane];
+
+  // Fetched row into the buffer
+  chw_target_row_t fetch_targets;
+  logic [TARGETS-1:0] fetch_remaining;
+  logic fetch_push;
+
+  assign fetch_targets = chw_target_row_t'({table_read_data[1], table_read_data[0]});
+
+  always_comb begin
+    for (int k = 0; k < TARGETS; k++) begin
+      fetch_remaining[k] = (fetch_targets[k].dcount != '0);
+    end
+  end
+
+  assign fetch_push = fetch_valid_q && !dropping && (fetch_remaining != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+    end else begin
+      fetch_valid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      fetch_lane_q <= grant_lane;
+    end
+  end
+
+  // Head of the buffer to the output register, lowest remaining target first
+  row_entry_t head;
+  logic head_valid;
+  logic [$clog2(TARGETS)-1:0] head_target;
+  logic [TARGETS-1:0] head_remaining_next;
+  logic out_valid_q;
+  chw_out_spike_t out_spike_q;
+  logic out_load;
+  logic head_pop;
+
+  assign head = buffer_q[buffer_read_ptr_q];
+  assign head_valid = (buffer_count_q != '0);
+
+  always_comb begin
+    head_target = '0;
+    for (int k = TARGETS - 1; k >= 0; k--) begin
+      if (head.remaining[k]) begin
+        head_target = $clog2(TARGETS)'(k);
+      end
+    end
+    head_remaining_next = head.remaining;
+    head_remaining_next[head_target] = 1'b0;
+  end
+
+  assign out_load = head_valid && !dropping && (!out_valid_q || ni_core_spike_ready);
+  assign head_pop = out_load && (head_remaining_next == '0);
+
+  always_ff @(posedge clk) begin
+    if (fetch_push) begin
+      buffer_q[buffer_write_ptr_q] <= '{
+          targets: fetch_targets,
+          payload: lanes_emit_payload_row[fetch_lane_q],
+          remaining: fetch_remaining
+      };
+    end
+    if (out_load && !head_pop) begin
+      buffer_q[buffer_read_ptr_q].remaining <= head_remaining_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_write_ptr_q <= '0;
+      buffer_read_ptr_q <= '0;
+      buffer_count_q <= '0;
+    end else if (dropping) begin
+      buffer_write_ptr_q <= '0;
+      buffer_read_ptr_q <= '0;
+      buffer_count_q <= '0;
+    end else begin
+      if (fetch_push) begin
+        buffer_write_ptr_q <= COUNT_PTR_W'(buffer_write_ptr_q + 1'b1);
+      end
+      if (head_pop) begin
+        buffer_read_ptr_q <= COUNT_PTR_W'(buffer_read_ptr_q + 1'b1);
+      end
+      if (fetch_push != head_pop) begin
+        buffer_count_q <= fetch_push ? buffer_count_q + 1'b1 : buffer_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Output register
+  chw_target_t head_selected;
+
+  assign head_selected = head.targets[head_target];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (dropping) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b1;
+    end else if (ni_core_spike_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_spike_q <= '{
+          dcount: head_selected.unicast ? DCOUNT_W'(1) : head_selected.dcount,
+          route: '{mcast: !head_selected.unicast, id: head_selected.dest},
+          spike: '{parity: parity_q, axon: head_selected.axon, payload: head.payload}
+      };
+    end
+  end
+
+  assign core_ni_spike_valid = out_valid_q && !ni_core_mesh_in_reset;
+  assign core_ni_spike = out_spike_q;
+
+  // Flit count and completion
+  logic [COUNT_W-1:0] flits_q;
+  logic drained;
+
+  assign drained = !(|pending_q) && !fetch_valid_q && (buffer_count_q == '0) && !out_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flits_q <= '0;
+      lanes_done_q <= 1'b0;
+      done_given_q <= 1'b0;
+      emit_seq_done <= 1'b0;
+    end else begin
+      emit_seq_done <= 1'b0;
+      if (seq_lane_start) begin
+        flits_q <= '0;
+        lanes_done_q <= 1'b0;
+        done_given_q <= 1'b0;
+      end else begin
+        if (core_ni_spike_valid && ni_core_spike_ready) begin
+          flits_q <= flits_q + 1'b1;
+        end
+        if (lanes_emit_done) begin
+          lanes_done_q <= 1'b1;
+        end
+        if (lanes_done_q && drained && !done_given_q) begin
+          done_given_q  <= 1'b1;
+          emit_seq_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign emit_seq_flits  = flits_q;
+  assign emit_lanes_busy = (|pending_q) || fetch_valid_q || (buffer_count_q != '0);
+
+  // Management on free cycles, forced after MGMT_WAIT_MAX - 1 cycles of waiting
+  logic [WAIT_W-1:0] mgmt_wait_q;
+  logic mgmt_pending_q;
+  logic mgmt_read_q;
+  logic mgmt_half_q;
+
+  assign axon_out_mgmt_ready = !mgmt_pending_q &&
+      (!pick_wanted || (mgmt_wait_q == WAIT_W'(MGMT_WAIT_MAX - 1)));
+  assign mgmt_accept = mgmt_axon_out_valid && axon_out_mgmt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mgmt_wait_q <= '0;
+      mgmt_pending_q <= 1'b0;
+      axon_out_mgmt_rvalid <= 1'b0;
+    end else begin
+      mgmt_pending_q <= mgmt_accept;
+      axon_out_mgmt_rvalid <= mgmt_pending_q;
+      if (mgmt_accept || !mgmt_axon_out_valid) begin
+        mgmt_wait_q <= '0;
+      end else if (mgmt_wait_q != WAIT_W'(MGMT_WAIT_MAX - 1)) begin
+        mgmt_wait_q <= mgmt_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mgmt_accept) begin
+      mgmt_read_q <= !mgmt_axon_out_write;
+      mgmt_half_q <= mgmt_half;
+    end
+    if (mgmt_pending_q) begin
+      axon_out_mgmt_rdata <= mgmt_read_q ? table_read_data[mgmt_half_q] : '0;
+    end
+  end
+
+endmodule
