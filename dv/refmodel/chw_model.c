@@ -1,0 +1,1167 @@
+/* Cahow-SNN reference model: timestep-exact, one call per management request, input beat or step */
+
+#include "chw_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Core dimensions */
+#define NEURONS 1024
+#define AXONS 4096
+#define SLOTS 16
+#define TARGETS 4
+#define PROFILES 16
+#define SYN_WORDS 16384
+#define SYN_BITS (SYN_WORDS * 64)
+#define MCAST_ROWS 128
+#define PAYLOAD_BINARY 256
+
+/* Ports */
+#define PORT_L 0
+#define PORT_N 1
+#define PORT_E 2
+#define PORT_S 3
+#define PORT_W 4
+#define PORTS 5
+
+/* Tile window, word offsets */
+#define WIN_SYNAPSE 0x00000
+#define WIN_AXON_IN 0x04000
+#define WIN_AXON_OUT 0x05000
+#define WIN_STATE 0x06000
+#define WIN_PROFILE 0x06400
+#define WIN_CORE_REG 0x06600
+#define WIN_FIRED 0x06800
+#define WIN_FIRED_PAYLOAD 0x06880
+#define WIN_ACC 0x08000
+#define WIN_INBOX 0x0C000
+#define WIN_PRE_TRACE 0x0E000
+#define WIN_POST_TRACE 0x0F000
+#define WIN_ROUTER 0x1E000
+#define WIN_MCAST 0x1E000
+#define WIN_ROUTER_COUNT 0x1E200
+#define WIN_TILE_CTRL 0x1E400
+
+/* Core registers and counters */
+#define CREG_COMMAND 0
+#define CREG_STATUS 1
+#define CREG_LEARN_CONFIG 2
+#define CREG_STEP_COUNT 8
+#define CREG_TOTAL_COUNT 16
+#define CORE_COUNTERS 6
+#define CCNT_SPIKES_IN 0
+#define CCNT_SYN_EVENTS 1
+#define CCNT_FIRED 2
+#define CCNT_FLITS_OUT 3
+#define CCNT_STALLS 4
+#define CCNT_COLLISIONS 5
+
+/* Router counters and tile control */
+#define RCNT_ILLEGAL_MASK 0
+#define RCNT_UNPROGRAMMED 1
+#define RCNT_OFF_MESH 2
+#define RCNT_FLITS_IN 3
+#define RCNT_FLITS_OUT 4
+#define ROUTER_COUNTERS 5
+#define TCTL_CORE_ENABLE 0
+#define TCTL_DROP_SPIKES 1
+#define TCTL_DROP_REQUESTS 2
+#define TCTL_STATUS 3
+
+/* Global registers, byte offsets */
+#define REG_ID 0x000
+#define REG_STATUS 0x018
+#define REG_STEP 0x020
+#define REG_ERROR_COUNT 0x050
+#define REG_STEPS_LEFT 0x068
+
+typedef struct {
+  uint64_t *items;
+  int count;
+  int capacity;
+} key_list_t;
+
+typedef struct {
+  int x;
+  int y;
+
+  /* Configuration memories, with a flag per word once written whole */
+  uint64_t syn[SYN_WORDS];
+  uint8_t syn_known[SYN_WORDS];
+  uint64_t axon_in[AXONS];
+  uint8_t axon_in_known[AXONS];
+  uint64_t axon_out[2 * NEURONS];
+  uint8_t axon_out_known[2 * NEURONS];
+  uint64_t state[NEURONS];
+  uint8_t state_known[NEURONS];
+  uint64_t profile[2 * PROFILES];
+  uint8_t profile_known[2 * PROFILES];
+
+  /* Run-time memories, unknown after a core reset until an init command */
+  int16_t acc[NEURONS][SLOTS];
+  uint8_t fired[NEURONS];
+  uint16_t fired_payload[NEURONS];
+  uint8_t inbox_valid[2][AXONS];
+  uint16_t inbox_payload[2][AXONS];
+  int scratch_unknown;
+
+  /* Learning build */
+  uint16_t pre_trace[AXONS];
+  uint16_t post_trace[NEURONS];
+  uint64_t learn_config;
+
+  /* Sequencer */
+  uint32_t step_count[CORE_COUNTERS];
+  uint32_t total_count[CORE_COUNTERS];
+  uint32_t core_step;
+  int core_released;
+  int core_enabled;
+  int fired_in_step;
+
+  /* Mesh side */
+  int enable_written;
+  int enable_force;
+  uint64_t mcast[MCAST_ROWS];
+  uint8_t mcast_known[MCAST_ROWS];
+  uint32_t rcnt[ROUTER_COUNTERS];
+  uint32_t drop_spikes;
+  uint32_t drop_requests;
+  uint32_t node_step;
+  int node_active;
+
+  /* Delivery sets of the active checking window, by parity */
+  key_list_t expected[2];
+  key_list_t observed[2];
+  int monitored;
+} tile_t;
+
+typedef struct {
+  key_list_t beats;
+  int closed;
+} step_output_t;
+
+static struct {
+  int mesh_x;
+  int mesh_y;
+  int learning;
+  tile_t *tiles;
+  int verbose;
+
+  uint32_t step;
+  int run_active;
+  uint32_t steps_left;
+  uint32_t run_length;
+  int gating;
+
+  uint64_t *input;
+  int input_head;
+  int input_count;
+  int input_capacity;
+
+  uint32_t error_count;
+  int step_status;
+  int reached;
+
+  step_output_t *outputs;
+  uint32_t output_capacity;
+  key_list_t observed_output;
+  uint32_t next_eos_step;
+  int eos_started;
+} model;
+
+/* Lists and helpers */
+static void list_push(key_list_t *list, uint64_t key) {
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 64;
+    list->items = (uint64_t *)realloc(list->items, sizeof(uint64_t) * (size_t)list->capacity);
+    if (!list->items) {
+      fprintf(stderr, "model: out of memory\n");
+      exit(1);
+    }
+  }
+  list->items[list->count++] = key;
+}
+
+static void list_free(key_list_t *list) {
+  free(list->items);
+  list->items = NULL;
+  list->count = 0;
+  list->capacity = 0;
+}
+
+static int compare_keys(const void *a, const void *b) {
+  uint64_t ka = *(const uint64_t *)a;
+  uint64_t kb = *(const uint64_t *)b;
+  return ka < kb ? -1 : ka > kb ? 1 : 0;
+}
+
+/* Compare two multisets, print up to a few differences under a label; returns the mismatches */
+static int compare_multisets(key_list_t *expected, key_list_t *observed, const char *label) {
+  int i = 0;
+  int j = 0;
+  int mismatches = 0;
+  qsort(expected->items, (size_t)expected->count, sizeof(uint64_t), compare_keys);
+  qsort(observed->items, (size_t)observed->count, sizeof(uint64_t), compare_keys);
+  while (i < expected->count || j < observed->count) {
+    if (j >= observed->count || (i < expected->count && expected->items[i] < observed->items[j])) {
+      if (mismatches < 8) printf("model: %s: missing %#llx\n", label, (unsigned long long)expected->items[i]);
+      mismatches++;
+      i++;
+    } else if (i >= expected->count || observed->items[j] < expected->items[i]) {
+      if (mismatches < 8) printf("model: %s: unexpected %#llx\n", label, (unsigned long long)observed->items[j]);
+      mismatches++;
+      j++;
+    } else {
+      i++;
+      j++;
+    }
+  }
+  return mismatches;
+}
+
+static int64_t sext(uint64_t value, int width) {
+  uint64_t sign = 1ULL << (width - 1);
+  value &= (sign << 1) - 1;
+  return (int64_t)(value ^ sign) - (int64_t)sign;
+}
+
+static int64_t saturate(int64_t value, int width) {
+  int64_t high = (1LL << (width - 1)) - 1;
+  int64_t low = -(1LL << (width - 1));
+  return value > high ? high : value < low ? low : value;
+}
+
+static uint64_t merge_strobe(uint64_t old_value, uint64_t new_value, int strobe) {
+  uint64_t mask = 0;
+  int k;
+  for (k = 0; k < 8; k++) {
+    if (strobe & (1 << k)) mask |= 0xFFULL << (8 * k);
+  }
+  return (old_value & ~mask) | (new_value & mask);
+}
+
+static tile_t *tile_at(int x, int y) {
+  if (!model.tiles || x < 0 || y < 0 || x >= model.mesh_x || y >= model.mesh_y) return NULL;
+  return &model.tiles[y * model.mesh_x + x];
+}
+
+static int tile_count(void) { return model.mesh_x * model.mesh_y; }
+
+/* Arithmetic */
+int model_contribution(int weight_value, int payload) {
+  /* C division truncates toward zero, which is the rule for the product */
+  int64_t product = (int64_t)weight_value * (int64_t)payload;
+  return (int)saturate(product / 256, 16);
+}
+
+static int64_t decay(int64_t value, int factor_sub) {
+  int64_t product = value * (int64_t)(4096 - factor_sub);
+  return product / 4096;
+}
+
+uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value, int *fired,
+                          int *payload) {
+  int64_t u = sext(state, 24);
+  int64_t v = sext(state >> 24, 24);
+  int refractory = (int)((state >> 48) & 0xFF);
+  int profile = (int)((state >> 56) & 0xF);
+  int decay_current = (int)((profile_lo >> 52) & 0xFFF);
+  int decay_voltage = (int)((profile_lo >> 40) & 0xFFF);
+  int64_t bias = sext(profile_lo >> 16, 24);
+  int refractory_period = (int)((profile_lo >> 8) & 0xFF);
+  int reset_mode = (int)((profile_lo >> 6) & 3);
+  int graded = (int)((profile_lo >> 5) & 1);
+  int payload_shift = (int)(profile_lo & 31);
+  int64_t threshold = sext(profile_hi, 24);
+  int r_next = refractory ? refractory - 1 : 0;
+  int r_new;
+  int64_t u_new;
+  int64_t v_new;
+
+  *fired = 0;
+  *payload = 0;
+  u_new = saturate(decay(u, decay_current) + (int64_t)slot_value, 24);
+  if (refractory) {
+    v_new = v;
+    r_new = r_next;
+  } else {
+    v_new = saturate(decay(v, decay_voltage) + u_new + bias, 24);
+    if (v_new >= threshold) {
+      uint64_t excess = (uint64_t)(v_new - threshold) & 0x1FFFFFFULL;
+      *fired = 1;
+      if (graded) {
+        excess >>= payload_shift;
+        *payload = excess > 255 ? 255 : (int)excess;
+      } else {
+        *payload = PAYLOAD_BINARY;
+      }
+      if (reset_mode == 0 || reset_mode == 3) {
+        v_new = 0;
+      } else if (reset_mode == 1) {
+        v_new = saturate(v_new - threshold, 24);
+      }
+      r_new = refractory_period;
+    } else {
+      r_new = r_next;
+    }
+  }
+  return ((uint64_t)profile << 56) | ((uint64_t)(r_new & 0xFF) << 48) | (((uint64_t)v_new & 0xFFFFFF) << 24) |
+         ((uint64_t)u_new & 0xFFFFFF);
+}
+
+/* Synapse bitstream */
+static uint64_t syn_bits(tile_t *tile, uint32_t bit_addr, int width) {
+  uint64_t value = 0;
+  int i;
+  for (i = 0; i < width; i++) {
+    uint32_t b = (bit_addr + (uint32_t)i) & (SYN_BITS - 1);
+    if (!tile->syn_known[b >> 6]) model.step_status |= MODEL_STEP_UNINIT;
+    value |= ((tile->syn[b >> 6] >> (b & 63)) & 1ULL) << i;
+  }
+  return value;
+}
+
+static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
+  uint64_t entry = tile->axon_in[axon];
+  uint32_t position;
+  uint32_t desc;
+  int groups;
+  int g;
+
+  if (!tile->axon_in_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
+  if (!((entry >> 53) & 1)) return;
+  groups = (int)((entry >> 45) & 0xFF);
+  position = (uint32_t)((entry >> 25) & 0xFFFFF);
+  desc = (uint32_t)(entry & 0x1FFFFFF);
+
+  for (g = 0; g < groups; g++) {
+    int count;
+    int weight_w;
+    int delay_w;
+    int is_signed;
+    int exponent;
+    int base_delay;
+    int i;
+    if (g > 0) {
+      desc = (uint32_t)syn_bits(tile, position, 25);
+      position = (position + 25) & (SYN_BITS - 1);
+    }
+    count = (int)((desc >> 14) & 0x7FF);
+    weight_w = (int)((desc >> 11) & 7) + 1;
+    delay_w = (int)((desc >> 8) & 7);
+    if (delay_w > 4) delay_w = 4;
+    is_signed = (int)((desc >> 7) & 1);
+    exponent = (int)((desc >> 4) & 7);
+    base_delay = (int)(desc & 15);
+
+    for (i = 0; i < count; i++) {
+      int entry_w = 10 + delay_w + weight_w;
+      uint64_t bits = syn_bits(tile, position, entry_w);
+      int target = (int)(bits & 0x3FF);
+      int delay_field = (int)((bits >> 10) & ((1u << delay_w) - 1));
+      uint64_t weight_field = (bits >> (10 + delay_w)) & ((1u << weight_w) - 1);
+      int value = is_signed ? (int)sext(weight_field, weight_w) : (int)weight_field;
+      int delay = base_delay + delay_field;
+      int slot;
+      position = (position + (uint32_t)entry_w) & (SYN_BITS - 1);
+      value *= 1 << exponent;
+      if (delay > 15) delay = 15;
+      slot = (int)((step + (uint32_t)delay) & 15);
+      tile->acc[target][slot] =
+          (int16_t)saturate((int64_t)tile->acc[target][slot] + model_contribution(value, payload), 16);
+      tile->step_count[CCNT_SYN_EVENTS]++;
+      tile->total_count[CCNT_SYN_EVENTS]++;
+    }
+  }
+}
+
+static void integrate(tile_t *tile, uint32_t step) {
+  int buffer = (int)((step - 1) & 1);
+  int axon;
+  for (axon = 0; axon < AXONS; axon++) {
+    if (tile->inbox_valid[buffer][axon]) {
+      int payload = tile->inbox_payload[buffer][axon];
+      tile->inbox_valid[buffer][axon] = 0;
+      tile->inbox_payload[buffer][axon] = 0;
+      integrate_axon(tile, axon, payload, step);
+    }
+  }
+}
+
+static void update(tile_t *tile, uint32_t step) {
+  int slot = (int)(step & 15);
+  int n;
+  tile->fired_in_step = 0;
+  for (n = 0; n < NEURONS; n++) {
+    uint64_t state = tile->state[n];
+    int profile = (int)((state >> 56) & 0xF);
+    int fired;
+    int payload;
+    if (!tile->state_known[n] || !tile->profile_known[2 * profile] || !tile->profile_known[2 * profile + 1]) {
+      model.step_status |= MODEL_STEP_UNINIT;
+    }
+    tile->state[n] = model_lif_update(state & 0x0FFFFFFFFFFFFFFFULL, tile->profile[2 * profile],
+                                      tile->profile[2 * profile + 1], tile->acc[n][slot], &fired, &payload);
+    tile->acc[n][slot] = 0;
+    tile->fired[n] = (uint8_t)fired;
+    tile->fired_payload[n] = (uint16_t)(fired ? payload : 0);
+    if (fired) {
+      tile->fired_in_step++;
+      tile->step_count[CCNT_FIRED]++;
+      tile->total_count[CCNT_FIRED]++;
+    }
+  }
+}
+
+/* Network */
+static int mask_legal(int x, int y, int in_port, int mask) {
+  int vertical = in_port == PORT_N || in_port == PORT_S;
+  int origin = x == 0 && y == 0;
+  if (mask == 0) return 0;
+  if (in_port != PORT_L && (mask & (1 << in_port))) return 0;
+  if (vertical && (mask & (1 << PORT_E))) return 0;
+  if (vertical && (mask & (1 << PORT_W)) && !origin) return 0;
+  if ((mask & (1 << PORT_W)) && x == 0 && !origin) return 0;
+  if ((mask & (1 << PORT_E)) && x == model.mesh_x - 1) return 0;
+  if ((mask & (1 << PORT_S)) && y == 0) return 0;
+  if ((mask & (1 << PORT_N)) && y == model.mesh_y - 1) return 0;
+  return 1;
+}
+
+static uint64_t delivery_key(int port, int route, int spike) {
+  return ((uint64_t)port << 40) | ((uint64_t)(route & 0x7FF) << 22) | (uint64_t)(spike & 0x3FFFFF);
+}
+
+static void deliver_core(tile_t *tile, int spike) {
+  int parity = (spike >> 21) & 1;
+  int axon = (spike >> 9) & 0xFFF;
+  int payload = spike & 0x1FF;
+  if (!tile->enable_force) {
+    tile->drop_spikes++;
+    return;
+  }
+  if (tile->inbox_valid[parity][axon]) {
+    tile->step_count[CCNT_COLLISIONS]++;
+    tile->total_count[CCNT_COLLISIONS]++;
+    if (payload > tile->inbox_payload[parity][axon]) tile->inbox_payload[parity][axon] = (uint16_t)payload;
+  } else {
+    tile->inbox_valid[parity][axon] = 1;
+    tile->inbox_payload[parity][axon] = (uint16_t)payload;
+  }
+  tile->step_count[CCNT_SPIKES_IN]++;
+  tile->total_count[CCNT_SPIKES_IN]++;
+}
+
+static void deliver_host(int spike) {
+  step_output_t *out = &model.outputs[model.step];
+  list_push(&out->beats, (uint64_t)(spike & 0x1FFFFF));
+}
+
+static void route_flit(int x, int y, int in_port, int route, int spike);
+
+static void send_flit(int x, int y, int port, int route, int spike) {
+  tile_t *tile = tile_at(x, y);
+  tile->rcnt[RCNT_FLITS_OUT]++;
+  list_push(&tile->expected[(spike >> 21) & 1], delivery_key(port, route, spike));
+  if (model.verbose > 1) printf("model: flit %#x %#x leaves (%d,%d) on port %d\n", route, spike, x, y, port);
+  switch (port) {
+    case PORT_L:
+      model.reached++;
+      deliver_core(tile, spike);
+      break;
+    case PORT_N:
+      route_flit(x, y + 1, PORT_S, route, spike);
+      break;
+    case PORT_E:
+      route_flit(x + 1, y, PORT_W, route, spike);
+      break;
+    case PORT_S:
+      route_flit(x, y - 1, PORT_N, route, spike);
+      break;
+    default:
+      if (x == 0 && y == 0) {
+        model.reached++;
+        deliver_host(spike);
+      } else {
+        route_flit(x - 1, y, PORT_E, route, spike);
+      }
+      break;
+  }
+}
+
+static void drop_flit(tile_t *tile, int counter) {
+  tile->rcnt[counter]++;
+  if (model.error_count != 0xFFFFFFFFu) model.error_count++;
+  model.step_status |= MODEL_STEP_DROP;
+  if (model.verbose) printf("model: drop at (%d,%d), counter %d\n", tile->x, tile->y, counter);
+}
+
+static void route_flit(int x, int y, int in_port, int route, int spike) {
+  tile_t *tile = tile_at(x, y);
+  if (!tile) {
+    printf("model: internal error, flit left the mesh at (%d,%d)\n", x, y);
+    exit(1);
+  }
+  tile->rcnt[RCNT_FLITS_IN]++;
+
+  if (route & 0x400) {
+    int group = route & 0x3FF;
+    int row = group >> 3;
+    int entry = (int)((tile->mcast[row] >> (6 * (group & 7))) & 0x3F);
+    int mask = entry & 0x1F;
+    int port;
+    if (!tile->mcast_known[row]) model.step_status |= MODEL_STEP_UNINIT;
+    if (!(entry & 0x20)) {
+      drop_flit(tile, RCNT_UNPROGRAMMED);
+      return;
+    }
+    if (!mask_legal(x, y, in_port, mask)) {
+      drop_flit(tile, RCNT_ILLEGAL_MASK);
+      return;
+    }
+    for (port = 0; port < PORTS; port++) {
+      if (mask & (1 << port)) send_flit(x, y, port, route, spike);
+    }
+  } else {
+    int dest_x = route & 0xF;
+    int dest_y = (route >> 4) & 0xF;
+    int host = (route >> 8) & 1;
+    int port;
+    if (dest_x >= model.mesh_x || dest_y >= model.mesh_y || (host && (dest_x || dest_y)) ||
+        (host && x == 0 && y == 0 && in_port == PORT_W)) {
+      drop_flit(tile, RCNT_OFF_MESH);
+      return;
+    }
+    if (dest_x > x) {
+      port = PORT_E;
+    } else if (dest_x < x) {
+      port = PORT_W;
+    } else if (dest_y > y) {
+      port = PORT_N;
+    } else if (dest_y < y) {
+      port = PORT_S;
+    } else {
+      port = host ? PORT_W : PORT_L;
+    }
+    send_flit(x, y, port, route, spike);
+  }
+}
+
+/* One injected spike flit with its destination count */
+static void inject(int x, int y, int in_port, int route, int spike, int dcount) {
+  int before = model.step_status;
+  model.reached = 0;
+  route_flit(x, y, in_port, route, spike);
+  if (!((model.step_status & ~before) & MODEL_STEP_DROP) && model.reached != dcount) {
+    model.step_status |= MODEL_STEP_DCOUNT;
+    if (model.verbose) {
+      printf("model: flit %#x from (%d,%d) reaches %d destinations, count says %d\n", route, x, y, model.reached,
+             dcount);
+    }
+  }
+}
+
+static void emit(tile_t *tile, uint32_t step) {
+  int n;
+  int k;
+  for (n = 0; n < NEURONS; n++) {
+    if (!tile->fired[n]) continue;
+    for (k = 0; k < TARGETS; k++) {
+      int word = 2 * n + k / 2;
+      uint32_t target = (uint32_t)(tile->axon_out[word] >> (32 * (k & 1)));
+      int dcount = (int)((target >> 23) & 0x1FF);
+      int unicast = (int)((target >> 22) & 1);
+      int dest = (int)((target >> 12) & 0x3FF);
+      int axon = (int)(target & 0xFFF);
+      int route;
+      int spike;
+      if (!tile->axon_out_known[word]) model.step_status |= MODEL_STEP_UNINIT;
+      if (dcount == 0) continue;
+      route = (unicast ? 0 : 0x400) | dest;
+      spike = (int)((step & 1) << 21) | (axon << 9) | tile->fired_payload[n];
+      tile->step_count[CCNT_FLITS_OUT]++;
+      tile->total_count[CCNT_FLITS_OUT]++;
+      inject(tile->x, tile->y, PORT_L, route, spike, unicast ? 1 : dcount);
+    }
+  }
+}
+
+static void host_inputs(uint32_t step) {
+  while (model.input_head < model.input_count) {
+    uint64_t beat = model.input[model.input_head++];
+    int kind = (int)(beat >> 62);
+    if (kind == 1) break;
+    if (kind == 0) {
+      int dcount = (int)((beat >> 32) & 0x1FF);
+      int route = (int)((beat >> 21) & 0x7FF);
+      int spike = (int)((step & 1) << 21) | (int)(beat & 0x1FFFFF);
+      inject(0, 0, PORT_W, route, spike, dcount);
+    }
+  }
+}
+
+/* Array state */
+static void clear_scratch(tile_t *tile) {
+  memset(tile->acc, 0, sizeof(tile->acc));
+  memset(tile->fired, 0, sizeof(tile->fired));
+  memset(tile->fired_payload, 0, sizeof(tile->fired_payload));
+  memset(tile->inbox_valid, 0, sizeof(tile->inbox_valid));
+  memset(tile->inbox_payload, 0, sizeof(tile->inbox_payload));
+  memset(tile->pre_trace, 0, sizeof(tile->pre_trace));
+  memset(tile->post_trace, 0, sizeof(tile->post_trace));
+  tile->scratch_unknown = 0;
+}
+
+static void reset_core(tile_t *tile) {
+  memset(tile->step_count, 0, sizeof(tile->step_count));
+  memset(tile->total_count, 0, sizeof(tile->total_count));
+  tile->core_step = 0;
+  tile->core_released = 0;
+  tile->core_enabled = 0;
+  tile->fired_in_step = 0;
+  tile->enable_written = 0;
+  tile->enable_force = 0;
+  tile->scratch_unknown = 1;
+}
+
+static void reset_mesh_side(tile_t *tile) {
+  memset(tile->rcnt, 0, sizeof(tile->rcnt));
+  tile->drop_spikes = 0;
+  tile->drop_requests = 0;
+  tile->node_step = 0;
+  tile->node_active = 0;
+  tile->enable_written = 0;
+  tile->enable_force = 0;
+  list_free(&tile->expected[0]);
+  list_free(&tile->expected[1]);
+  list_free(&tile->observed[0]);
+  list_free(&tile->observed[1]);
+}
+
+static void free_outputs(void) {
+  uint32_t s;
+  for (s = 0; s < model.output_capacity; s++) list_free(&model.outputs[s].beats);
+  free(model.outputs);
+  model.outputs = NULL;
+  model.output_capacity = 0;
+  list_free(&model.observed_output);
+}
+
+static void ensure_output(uint32_t step) {
+  if (step >= model.output_capacity) {
+    uint32_t capacity = model.output_capacity ? model.output_capacity : 64;
+    while (capacity <= step) capacity *= 2;
+    model.outputs = (step_output_t *)realloc(model.outputs, sizeof(step_output_t) * capacity);
+    if (!model.outputs) {
+      fprintf(stderr, "model: out of memory\n");
+      exit(1);
+    }
+    memset(&model.outputs[model.output_capacity], 0,
+           sizeof(step_output_t) * (capacity - model.output_capacity));
+    model.output_capacity = capacity;
+  }
+}
+
+/* The array reset: the mesh and every core, with configuration memories kept */
+void model_array_reset(void) {
+  int i;
+  for (i = 0; i < tile_count(); i++) {
+    reset_mesh_side(&model.tiles[i]);
+    reset_core(&model.tiles[i]);
+  }
+  model.step = 0;
+  model.run_active = 0;
+  model.steps_left = 0;
+  model.run_length = 0;
+  model.error_count = 0;
+  model.step_status = 0;
+  model.input_head = 0;
+  model.input_count = 0;
+  model.eos_started = 0;
+  free_outputs();
+  ensure_output(0);
+}
+
+void model_reset(int mesh_x, int mesh_y, int learning) {
+  int x;
+  int y;
+  if (model.tiles) {
+    for (x = 0; x < tile_count(); x++) reset_mesh_side(&model.tiles[x]);
+    free(model.tiles);
+  }
+  model.mesh_x = mesh_x;
+  model.mesh_y = mesh_y;
+  model.learning = learning;
+  model.tiles = (tile_t *)calloc((size_t)(mesh_x * mesh_y), sizeof(tile_t));
+  if (!model.tiles) {
+    fprintf(stderr, "model: out of memory\n");
+    exit(1);
+  }
+  for (y = 0; y < mesh_y; y++) {
+    for (x = 0; x < mesh_x; x++) {
+      tile_at(x, y)->x = x;
+      tile_at(x, y)->y = y;
+    }
+  }
+  model_array_reset();
+}
+
+void model_core_reset(int tile_x, int tile_y) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  if (tile) reset_core(tile);
+}
+
+void model_set_verbose(int level) { model.verbose = level; }
+
+/* Management */
+static int core_window_valid(int addr) {
+  if (addr < WIN_SYNAPSE + SYN_WORDS) return 1;
+  if (addr >= WIN_AXON_IN && addr < WIN_AXON_IN + AXONS) return 1;
+  if (addr >= WIN_AXON_OUT && addr < WIN_AXON_OUT + 2 * NEURONS) return 1;
+  if (addr >= WIN_STATE && addr < WIN_STATE + NEURONS) return 1;
+  if (addr >= WIN_PROFILE && addr < WIN_PROFILE + 2 * PROFILES) return 1;
+  if (addr >= WIN_CORE_REG && addr < WIN_CORE_REG + 32) {
+    int reg = addr - WIN_CORE_REG;
+    if (reg == CREG_COMMAND || reg == CREG_STATUS) return 1;
+    if (reg == CREG_LEARN_CONFIG) return model.learning;
+    if (reg >= CREG_STEP_COUNT && reg < CREG_STEP_COUNT + CORE_COUNTERS) return 1;
+    if (reg >= CREG_TOTAL_COUNT && reg < CREG_TOTAL_COUNT + CORE_COUNTERS) return 1;
+    return 0;
+  }
+  if (addr >= WIN_FIRED && addr < WIN_FIRED + NEURONS / 64) return 1;
+  if (addr >= WIN_FIRED_PAYLOAD && addr < WIN_FIRED_PAYLOAD + NEURONS) return 1;
+  if (addr >= WIN_ACC && addr < WIN_ACC + NEURONS * SLOTS / 4) return 1;
+  if (addr >= WIN_INBOX && addr < WIN_INBOX + 2 * AXONS) return 1;
+  if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) return model.learning;
+  if (addr >= WIN_POST_TRACE && addr < WIN_POST_TRACE + NEURONS) return model.learning;
+  return 0;
+}
+
+static int agent_window_valid(int addr) {
+  if (addr >= WIN_MCAST && addr < WIN_MCAST + MCAST_ROWS) return 1;
+  if (addr >= WIN_ROUTER_COUNT && addr < WIN_ROUTER_COUNT + ROUTER_COUNTERS) return 1;
+  if (addr >= WIN_TILE_CTRL && addr <= WIN_TILE_CTRL + TCTL_STATUS) return 1;
+  return 0;
+}
+
+static uint64_t fired_word(tile_t *tile, int w) {
+  uint64_t value = 0;
+  int i;
+  for (i = 0; i < 64; i++) value |= (uint64_t)tile->fired[64 * w + i] << i;
+  return value;
+}
+
+static uint64_t acc_word(tile_t *tile, int w) {
+  int n = w >> 2;
+  int k = w & 3;
+  uint64_t value = 0;
+  int j;
+  for (j = 0; j < 4; j++) value |= (uint64_t)(uint16_t)tile->acc[n][4 * k + j] << (16 * j);
+  return value;
+}
+
+static uint64_t inbox_word(tile_t *tile, int w) {
+  int buffer = w >> 12;
+  int axon = w & 0xFFF;
+  return ((uint64_t)tile->inbox_valid[buffer][axon] << 9) | tile->inbox_payload[buffer][axon];
+}
+
+/* Current value of a word the model keeps, with a flag when it cannot be predicted */
+static uint64_t peek(tile_t *tile, int addr, int *unknown) {
+  *unknown = 0;
+  if (addr >= WIN_ROUTER) {
+    if (addr < WIN_MCAST + MCAST_ROWS) {
+      *unknown = !tile->mcast_known[addr - WIN_MCAST];
+      return tile->mcast[addr - WIN_MCAST];
+    }
+    if (addr >= WIN_ROUTER_COUNT && addr < WIN_ROUTER_COUNT + ROUTER_COUNTERS) {
+      int counter = addr - WIN_ROUTER_COUNT;
+      /* Management flits are counted too, so the flit totals depend on the traffic in flight */
+      *unknown = counter == RCNT_FLITS_IN || counter == RCNT_FLITS_OUT;
+      return tile->rcnt[counter];
+    }
+    switch (addr - WIN_TILE_CTRL) {
+      case TCTL_CORE_ENABLE:
+        return (uint64_t)tile->enable_written | ((uint64_t)tile->enable_force << 1);
+      case TCTL_DROP_SPIKES:
+        return tile->drop_spikes;
+      case TCTL_DROP_REQUESTS:
+        return tile->drop_requests;
+      default:
+        return (uint64_t)tile->node_step | ((uint64_t)tile->node_active << 33);
+    }
+  }
+  if (addr < WIN_SYNAPSE + SYN_WORDS) {
+    *unknown = !tile->syn_known[addr];
+    return tile->syn[addr];
+  }
+  if (addr >= WIN_AXON_IN && addr < WIN_AXON_IN + AXONS) {
+    *unknown = !tile->axon_in_known[addr - WIN_AXON_IN];
+    return tile->axon_in[addr - WIN_AXON_IN];
+  }
+  if (addr >= WIN_AXON_OUT && addr < WIN_AXON_OUT + 2 * NEURONS) {
+    *unknown = !tile->axon_out_known[addr - WIN_AXON_OUT];
+    return tile->axon_out[addr - WIN_AXON_OUT];
+  }
+  if (addr >= WIN_STATE && addr < WIN_STATE + NEURONS) {
+    *unknown = !tile->state_known[addr - WIN_STATE];
+    return tile->state[addr - WIN_STATE];
+  }
+  if (addr >= WIN_PROFILE && addr < WIN_PROFILE + 2 * PROFILES) {
+    int word = addr - WIN_PROFILE;
+    *unknown = !tile->profile_known[word];
+    return (word & 1) ? tile->profile[word] & 0xFFFFFF : tile->profile[word];
+  }
+  if (addr >= WIN_CORE_REG && addr < WIN_CORE_REG + 32) {
+    int reg = addr - WIN_CORE_REG;
+    if (reg == CREG_COMMAND) return 0;
+    if (reg == CREG_STATUS) {
+      /* Phase 0 and done: the model is read only between runs */
+      *unknown = !tile->core_released;
+      return (uint64_t)tile->core_step | ((uint64_t)tile->core_enabled << 32) |
+             ((uint64_t)(tile->core_released ? 1 : 0) << 35);
+    }
+    if (reg == CREG_LEARN_CONFIG) return tile->learn_config;
+    if (reg >= CREG_TOTAL_COUNT) {
+      int counter = reg - CREG_TOTAL_COUNT;
+      *unknown = counter == CCNT_STALLS;
+      return tile->total_count[counter];
+    }
+    /* A flit accepted after the next release counts in that step, so only totals are exact for these */
+    {
+      int counter = reg - CREG_STEP_COUNT;
+      *unknown = counter == CCNT_STALLS || counter == CCNT_SPIKES_IN || counter == CCNT_COLLISIONS;
+      return tile->step_count[counter];
+    }
+  }
+  if (addr >= WIN_FIRED && addr < WIN_FIRED + NEURONS / 64) {
+    *unknown = tile->scratch_unknown;
+    return fired_word(tile, addr - WIN_FIRED);
+  }
+  if (addr >= WIN_FIRED_PAYLOAD && addr < WIN_FIRED_PAYLOAD + NEURONS) {
+    *unknown = tile->scratch_unknown;
+    return tile->fired_payload[addr - WIN_FIRED_PAYLOAD];
+  }
+  if (addr >= WIN_ACC && addr < WIN_ACC + NEURONS * SLOTS / 4) {
+    *unknown = tile->scratch_unknown;
+    return acc_word(tile, addr - WIN_ACC);
+  }
+  if (addr >= WIN_INBOX && addr < WIN_INBOX + 2 * AXONS) {
+    *unknown = tile->scratch_unknown;
+    return inbox_word(tile, addr - WIN_INBOX);
+  }
+  /* Traces: the learning engine is not modelled yet */
+  *unknown = 1;
+  if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) return tile->pre_trace[addr - WIN_PRE_TRACE];
+  return tile->post_trace[addr - WIN_POST_TRACE];
+}
+
+static void init_command(tile_t *tile) { clear_scratch(tile); }
+
+static void poke(tile_t *tile, int addr, uint64_t data, int strobe) {
+  int unknown;
+  uint64_t old_value = peek(tile, addr, &unknown);
+  uint64_t value = merge_strobe(old_value, data, strobe);
+  int whole = (strobe & 0xFF) == 0xFF;
+
+  if (addr >= WIN_ROUTER) {
+    if (addr < WIN_MCAST + MCAST_ROWS) {
+      int row = addr - WIN_MCAST;
+      tile->mcast[row] = value & 0xFFFFFFFFFFFFULL;
+      tile->mcast_known[row] |= (uint8_t)((strobe & 0x3F) == 0x3F);
+    } else if (addr == WIN_TILE_CTRL + TCTL_CORE_ENABLE) {
+      tile->enable_written = (int)(value & 1);
+      if (!tile->node_active) tile->enable_force = tile->enable_written;
+    }
+    return;
+  }
+  if (addr < WIN_SYNAPSE + SYN_WORDS) {
+    tile->syn[addr] = value;
+    tile->syn_known[addr] |= (uint8_t)whole;
+  } else if (addr >= WIN_AXON_IN && addr < WIN_AXON_IN + AXONS) {
+    tile->axon_in[addr - WIN_AXON_IN] = value;
+    tile->axon_in_known[addr - WIN_AXON_IN] |= (uint8_t)whole;
+  } else if (addr >= WIN_AXON_OUT && addr < WIN_AXON_OUT + 2 * NEURONS) {
+    tile->axon_out[addr - WIN_AXON_OUT] = value;
+    tile->axon_out_known[addr - WIN_AXON_OUT] |= (uint8_t)whole;
+  } else if (addr >= WIN_STATE && addr < WIN_STATE + NEURONS) {
+    tile->state[addr - WIN_STATE] = value;
+    tile->state_known[addr - WIN_STATE] |= (uint8_t)whole;
+  } else if (addr >= WIN_PROFILE && addr < WIN_PROFILE + 2 * PROFILES) {
+    int word = addr - WIN_PROFILE;
+    tile->profile[word] = (word & 1) ? value & 0xFFFFFF : value;
+    tile->profile_known[word] |= (uint8_t)((word & 1) ? (strobe & 7) == 7 : whole);
+  } else if (addr >= WIN_CORE_REG && addr < WIN_CORE_REG + 32) {
+    int reg = addr - WIN_CORE_REG;
+    if (reg == CREG_COMMAND && (merge_strobe(0, data, strobe) & 1)) init_command(tile);
+    if (reg == CREG_LEARN_CONFIG) tile->learn_config = value & 0x0FFFFFFF;
+  } else if (addr >= WIN_FIRED && addr < WIN_FIRED + NEURONS / 64) {
+    int i;
+    for (i = 0; i < 64; i++) tile->fired[64 * (addr - WIN_FIRED) + i] = (uint8_t)((value >> i) & 1);
+  } else if (addr >= WIN_FIRED_PAYLOAD && addr < WIN_FIRED_PAYLOAD + NEURONS) {
+    tile->fired_payload[addr - WIN_FIRED_PAYLOAD] = (uint16_t)(value & 0x1FF);
+  } else if (addr >= WIN_ACC && addr < WIN_ACC + NEURONS * SLOTS / 4) {
+    int w = addr - WIN_ACC;
+    int j;
+    for (j = 0; j < 4; j++) tile->acc[w >> 2][4 * (w & 3) + j] = (int16_t)(uint16_t)(value >> (16 * j));
+  } else if (addr >= WIN_INBOX && addr < WIN_INBOX + 2 * AXONS) {
+    int w = addr - WIN_INBOX;
+    tile->inbox_valid[w >> 12][w & 0xFFF] = (uint8_t)((value >> 9) & 1);
+    tile->inbox_payload[w >> 12][w & 0xFFF] = (uint16_t)(value & 0x1FF);
+  } else if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) {
+    tile->pre_trace[addr - WIN_PRE_TRACE] = (uint16_t)value;
+  } else if (addr >= WIN_POST_TRACE && addr < WIN_POST_TRACE + NEURONS) {
+    tile->post_trace[addr - WIN_POST_TRACE] = (uint16_t)value;
+  }
+}
+
+/* Route, status and side effects shared by reads and writes */
+static int access_status(tile_t *tile, int addr) {
+  if (!tile || addr < 0 || addr >= (1 << 17)) return MODEL_ERR_ADDR;
+  if (addr >= WIN_ROUTER) return agent_window_valid(addr) ? MODEL_OK : MODEL_ERR_ADDR;
+  if (!tile->enable_force) {
+    tile->drop_requests++;
+    return MODEL_ERR_CORE;
+  }
+  return core_window_valid(addr) ? MODEL_OK : MODEL_ERR_ADDR;
+}
+
+int model_write(int tile_x, int tile_y, int word_addr, long long data, int strobe) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  int status = access_status(tile, word_addr);
+  if (status == MODEL_OK) poke(tile, word_addr, (uint64_t)data, strobe);
+  return status;
+}
+
+int model_read(int tile_x, int tile_y, int word_addr, long long *data) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  int status = access_status(tile, word_addr);
+  int unknown = 0;
+  *data = 0;
+  if (status == MODEL_OK) *data = (long long)peek(tile, word_addr, &unknown);
+  return status | (unknown ? MODEL_UNKNOWN : 0);
+}
+
+long long model_reg_read(int offset) {
+  switch (offset) {
+    case REG_ID:
+      return (long long)(model.mesh_x | (model.mesh_y << 8) | (model.learning << 16));
+    case REG_STATUS:
+      return model.run_active;
+    case REG_STEP:
+      return (long long)model.step;
+    case REG_ERROR_COUNT:
+      return (long long)model.error_count;
+    case REG_STEPS_LEFT:
+      return (long long)model.steps_left;
+    default:
+      return 0;
+  }
+}
+
+/* Runs and steps */
+int model_run_start(int steps, int gating) {
+  int i;
+  if (model.run_active || steps <= 0) return 0;
+  model.run_active = 1;
+  model.steps_left = (uint32_t)steps;
+  model.run_length = (uint32_t)steps;
+  model.gating = gating;
+  for (i = 0; i < tile_count(); i++) model.tiles[i].node_active = 1;
+  return 1;
+}
+
+void model_input_beat(long long beat) {
+  if (model.input_count == model.input_capacity) {
+    model.input_capacity = model.input_capacity ? 2 * model.input_capacity : 1024;
+    model.input = (uint64_t *)realloc(model.input, sizeof(uint64_t) * (size_t)model.input_capacity);
+    if (!model.input) {
+      fprintf(stderr, "model: out of memory\n");
+      exit(1);
+    }
+  }
+  model.input[model.input_count++] = (uint64_t)beat;
+}
+
+static void release_tiles(uint32_t step, int stop) {
+  int i;
+  for (i = 0; i < tile_count(); i++) {
+    tile_t *tile = &model.tiles[i];
+    tile->node_step = step;
+    tile->node_active = !stop;
+    tile->enable_force = tile->enable_written;
+    tile->core_step = step;
+    tile->core_released = 1;
+    tile->core_enabled = tile->enable_force;
+    if (!stop) memset(tile->step_count, 0, sizeof(tile->step_count));
+  }
+}
+
+int model_run_step(void) {
+  uint32_t step;
+  int i;
+  if (!model.run_active || model.steps_left == 0) return -1;
+  step = model.step + 1;
+  model.step = step;
+  model.step_status = 0;
+  ensure_output(step);
+  list_free(&model.outputs[step].beats);
+  release_tiles(step, 0);
+
+  for (i = 0; i < tile_count(); i++) {
+    tile_t *tile = &model.tiles[i];
+    tile->fired_in_step = 0;
+    if (tile->enable_force) {
+      if (tile->scratch_unknown) model.step_status |= MODEL_STEP_UNINIT;
+      integrate(tile, step);
+      update(tile, step);
+    } else {
+      int buffer = (int)((step - 1) & 1);
+      memset(tile->inbox_valid[buffer], 0, sizeof(tile->inbox_valid[buffer]));
+      memset(tile->inbox_payload[buffer], 0, sizeof(tile->inbox_payload[buffer]));
+    }
+  }
+  for (i = 0; i < tile_count(); i++) {
+    if (model.tiles[i].enable_force) emit(&model.tiles[i], step);
+  }
+  if (model.gating) host_inputs(step);
+
+  model.steps_left--;
+  if (model.steps_left == 0) {
+    model.run_active = 0;
+    release_tiles(step, 1);
+  }
+  if (model.verbose) printf("model: step %u done, status %d\n", step, model.step_status);
+  return (int)step;
+}
+
+int model_step(void) { return (int)model.step; }
+
+int model_run_active(void) { return model.run_active; }
+
+int model_step_status(void) { return model.step_status; }
+
+int model_step_fired(int tile_x, int tile_y) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  return tile ? tile->fired_in_step : 0;
+}
+
+int model_get_fired(int tile_x, int tile_y, int neuron) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  if (!tile || neuron < 0 || neuron >= NEURONS || !tile->fired[neuron]) return -1;
+  return tile->fired_payload[neuron];
+}
+
+int model_output_count(int step) {
+  if (step < 0 || (uint32_t)step >= model.output_capacity) return 0;
+  return model.outputs[step].beats.count;
+}
+
+/* Output stream */
+void model_observe_output(long long beat) { list_push(&model.observed_output, (uint64_t)beat); }
+
+int model_check_output(long long eos_beat) {
+  uint32_t step = (uint32_t)((uint64_t)eos_beat & 0xFFFFFFFFu);
+  int count = (int)(((uint64_t)eos_beat >> 32) & 0x3FFFFFFF);
+  int kind = (int)((uint64_t)eos_beat >> 62);
+  int mismatches = 0;
+  char label[64];
+  int i;
+  key_list_t expected = {NULL, 0, 0};
+
+  if (kind != 1) {
+    printf("model: end-of-step word %#llx has kind %d\n", (unsigned long long)eos_beat, kind);
+    mismatches++;
+  }
+  if (model.eos_started && step != model.next_eos_step) {
+    printf("model: end-of-step word for step %u, step %u expected\n", step, model.next_eos_step);
+    mismatches++;
+  }
+  if (step == 0 || step > model.step) {
+    printf("model: end-of-step word for step %u, which has not run\n", step);
+    list_free(&model.observed_output);
+    return mismatches + 1;
+  }
+  model.eos_started = 1;
+  model.next_eos_step = step + 1;
+
+  for (i = 0; i < model.observed_output.count; i++) {
+    if (model.observed_output.items[i] >> 21) {
+      printf("model: output beat %#llx has kind or spare bits set\n",
+             (unsigned long long)model.observed_output.items[i]);
+      mismatches++;
+    }
+  }
+  for (i = 0; i < model.outputs[step].beats.count; i++) list_push(&expected, model.outputs[step].beats.items[i]);
+  if (count != expected.count) {
+    printf("model: end-of-step word of step %u counts %d spikes, %d expected\n", step, count, expected.count);
+    mismatches++;
+  }
+  snprintf(label, sizeof(label), "output of step %u", step);
+  mismatches += compare_multisets(&expected, &model.observed_output, label);
+  list_free(&expected);
+  list_free(&model.observed_output);
+  model.outputs[step].closed = 1;
+  return mismatches;
+}
+
+/* Router delivery sets */
+void model_monitor_register(int tile_x, int tile_y) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  if (tile) tile->monitored = 1;
+}
+
+void model_observe_flit(int tile_x, int tile_y, int port, int route, int spike, int upper_nonzero) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  if (!tile) {
+    printf("model: flit observed at router (%d,%d), outside the mesh\n", tile_x, tile_y);
+    return;
+  }
+  /* Body bits above the spike must be zero, so such a flit is kept apart from every expected key */
+  list_push(&tile->observed[(spike >> 21) & 1],
+            delivery_key(port, route, spike) | (upper_nonzero ? 1ULL << 60 : 0));
+}
+
+int model_check_deliveries(void) {
+  int mismatches = 0;
+  int i;
+  int parity;
+  char label[64];
+  for (i = 0; i < tile_count(); i++) {
+    tile_t *tile = &model.tiles[i];
+    if (!tile->monitored) {
+      printf("model: router (%d,%d) has no delivery monitor\n", tile->x, tile->y);
+      mismatches++;
+      continue;
+    }
+    for (parity = 0; parity < 2; parity++) {
+      snprintf(label, sizeof(label), "router (%d,%d) parity %d", tile->x, tile->y, parity);
+      mismatches += compare_multisets(&tile->expected[parity], &tile->observed[parity], label);
+      list_free(&tile->expected[parity]);
+      list_free(&tile->observed[parity]);
+    }
+  }
+  return mismatches;
+}
+
+int model_get_delivery(int step, int tile_x, int tile_y, int port) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  int parity = step & 1;
+  int count = 0;
+  int i;
+  if (!tile) return 0;
+  for (i = 0; i < tile->expected[parity].count; i++) {
+    uint64_t key = tile->expected[parity].items[i];
+    if ((int)(key >> 40) == port) count++;
+  }
+  return count;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,72 @@
+/* Cahow-SNN transaction-level reference model, called from the testbenches over DPI-C */
+
+#ifndef CHW_MODEL_H
+#define CHW_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Management status, as chw_mgmt_status_e */
+#define MODEL_OK 0
+#define MODEL_ERR_ADDR 1
+#define MODEL_ERR_CORE 2
+#define MODEL_ERR_ABORT 3
+
+/* Flag in the value returned by model_read: the data cannot be predicted */
+#define MODEL_UNKNOWN 4
+
+/* Flags of model_step_status */
+#define MODEL_STEP_DROP 1
+#define MODEL_STEP_DCOUNT 2
+#define MODEL_STEP_UNINIT 4
+
+/* Array */
+void model_reset(int mesh_x, int mesh_y, int learning);
+void model_array_reset(void);
+void model_core_reset(int tile_x, int tile_y);
+void model_set_verbose(int level);
+
+/* Management transactions on a tile window, one call per request */
+int model_write(int tile_x, int tile_y, int word_addr, long long data, int strobe);
+int model_read(int tile_x, int tile_y, int word_addr, long long *data);
+
+/* Global registers the model follows */
+long long model_reg_read(int offset);
+
+/* Runs and steps */
+int model_run_start(int steps, int gating);
+void model_input_beat(long long beat);
+int model_run_step(void);
+int model_step(void);
+int model_run_active(void);
+int model_step_status(void);
+int model_step_fired(int tile_x, int tile_y);
+int model_get_fired(int tile_x, int tile_y, int neuron);
+int model_output_count(int step);
+
+/* Output stream, compared per step as a multiset */
+void model_observe_output(long long beat);
+int model_check_output(long long eos_beat);
+
+/* Router delivery sets, observed by monitors at the router outputs */
+void model_monitor_register(int tile_x, int tile_y);
+void model_observe_flit(int tile_x, int tile_y, int port, int route, int spike, int upper_nonzero);
+int model_check_deliveries(void);
+int model_get_delivery(int step, int tile_x, int tile_y, int port);
+
+/* Directed self-test of the model, returns the number of failures */
+int model_selftest(void);
+
+/* Arithmetic, shared with the floating-point check */
+uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value, int *fired,
+                          int *payload);
+int model_contribution(int weight_value, int payload);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,508 @@
+/* Directed corner cases of the reference model, with expected values worked by hand */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "chw_gen.h"
+#include "chw_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FULL 0xFF
+
+#define WIN_SYNAPSE 0x00000
+#define WIN_AXON_IN 0x04000
+#define WIN_AXON_OUT 0x05000
+#define WIN_STATE 0x06000
+#define WIN_PROFILE 0x06400
+#define WIN_CORE_REG 0x06600
+#define WIN_FIRED 0x06800
+#define WIN_FIRED_PAYLOAD 0x06880
+#define WIN_ACC 0x08000
+#define WIN_INBOX 0x0C000
+#define WIN_MCAST 0x1E000
+#define WIN_ROUTER_COUNT 0x1E200
+#define WIN_TILE_CTRL 0x1E400
+
+#define CREG_STEP_COUNT 8
+#define CREG_TOTAL_COUNT 16
+
+#define BEAT_EOS (1ULL << 62)
+
+static int failures;
+static const char *current_case;
+
+static void expect(long long got, long long want, const char *what) {
+  if (got != want) {
+    printf("selftest %s: %s is %lld (%#llx), expected %lld (%#llx)\n", current_case, what, got,
+           (unsigned long long)got, want, (unsigned long long)want);
+    failures++;
+  }
+}
+
+static long long peek(int x, int y, int addr) {
+  long long data;
+  int status = model_read(x, y, addr, &data) & 3;
+  if (status != 0) {
+    printf("selftest %s: read of %#x at (%d,%d) answers status %d\n", current_case, addr, x, y, status);
+    failures++;
+  }
+  return data;
+}
+
+static void poke(int x, int y, int addr, unsigned long long data) {
+  int status = model_write(x, y, addr, (long long)data, FULL);
+  if (status != 0) {
+    printf("selftest %s: write of %#x at (%d,%d) answers status %d\n", current_case, addr, x, y, status);
+    failures++;
+  }
+}
+
+/* Formats */
+static unsigned long long group_desc(int count, int weight_w, int delay_w, int is_signed, int exponent,
+                                     int base_delay) {
+  return ((unsigned long long)count << 14) | ((unsigned long long)(weight_w - 1) << 11) |
+         ((unsigned long long)delay_w << 8) | ((unsigned long long)is_signed << 7) |
+         ((unsigned long long)exponent << 4) | (unsigned long long)base_delay;
+}
+
+static unsigned long long axon_entry(int valid, int groups, int start, unsigned long long desc) {
+  return ((unsigned long long)valid << 53) | ((unsigned long long)groups << 45) | ((unsigned long long)start << 25) |
+         desc;
+}
+
+static unsigned long long profile_lo(int du, int dv, int bias, int refractory_period, int reset_mode, int graded,
+                                     int shift) {
+  return ((unsigned long long)du << 52) | ((unsigned long long)dv << 40) |
+         ((unsigned long long)(bias & 0xFFFFFF) << 16) | ((unsigned long long)refractory_period << 8) |
+         ((unsigned long long)reset_mode << 6) | ((unsigned long long)graded << 5) | (unsigned long long)shift;
+}
+
+static unsigned long long neuron_state(int profile, int refractory, int v, int u) {
+  return ((unsigned long long)profile << 56) | ((unsigned long long)refractory << 48) |
+         ((unsigned long long)(v & 0xFFFFFF) << 24) | (unsigned long long)(u & 0xFFFFFF);
+}
+
+static unsigned long long target(int dcount, int unicast, int dest, int axon) {
+  return ((unsigned long long)dcount << 23) | ((unsigned long long)unicast << 22) | ((unsigned long long)dest << 12) |
+         (unsigned long long)axon;
+}
+
+static unsigned long long spike_beat(int dcount, int route, int axon, int payload) {
+  return ((unsigned long long)dcount << 32) | ((unsigned long long)route << 21) | ((unsigned long long)axon << 9) |
+         (unsigned long long)payload;
+}
+
+static int unicast_route(int x, int y, int host) { return (host << 8) | (y << 4) | x; }
+
+/* Quiet array: every core enabled and initialized, profile 0 never fires, no targets, no lists */
+static void quiet_array(void) {
+  int x;
+  int y;
+  int i;
+  model_reset(2, 2, 0);
+  for (y = 0; y < 2; y++) {
+    for (x = 0; x < 2; x++) {
+      poke(x, y, WIN_TILE_CTRL, 1);
+      for (i = 0; i < 4096; i++) poke(x, y, WIN_AXON_IN + i, 0);
+      for (i = 0; i < 2048; i++) poke(x, y, WIN_AXON_OUT + i, 0);
+      for (i = 0; i < 1024; i++) poke(x, y, WIN_STATE + i, 0);
+      for (i = 0; i < 16; i++) {
+        poke(x, y, WIN_PROFILE + 2 * i, 0);
+        poke(x, y, WIN_PROFILE + 2 * i + 1, 1000000);
+      }
+      for (i = 0; i < 128; i++) poke(x, y, WIN_MCAST + i, 0);
+      poke(x, y, WIN_CORE_REG, 1);
+    }
+  }
+}
+
+/* A run of steps with gating on and the given spike beats in its first step */
+static void run(int steps, const unsigned long long *beats, int count) {
+  int i;
+  for (i = 0; i < count; i++) model_input_beat((long long)beats[i]);
+  for (i = 0; i < steps; i++) model_input_beat((long long)BEAT_EOS);
+  model_run_start(steps, 1);
+  for (i = 0; i < steps; i++) {
+    model_run_step();
+    if (model_step_status() != 0) {
+      printf("selftest %s: step %d status %d\n", current_case, model_step(), model_step_status());
+      failures++;
+    }
+  }
+}
+
+/* Write a field into a synapse memory image, LSB first from bit address b */
+static void put_bits(unsigned long long *image, int b, unsigned long long value, int width) {
+  int i;
+  for (i = 0; i < width; i++) {
+    int bit = b + i;
+    if ((value >> i) & 1) image[bit >> 6] |= 1ULL << (bit & 63);
+  }
+}
+
+/* An axon entry with valid set and no groups, and one with valid clear, each take a spike with no effect */
+static void case_empty_axon(void) {
+  unsigned long long beats[4];
+  int n;
+  int nonzero = 0;
+  current_case = "empty_axon";
+  quiet_array();
+  poke(0, 0, WIN_AXON_IN + 5, axon_entry(1, 0, 123, group_desc(7, 8, 4, 0, 0, 0)));
+  poke(0, 0, WIN_AXON_IN + 6, axon_entry(0, 1, 123, group_desc(7, 8, 4, 0, 0, 0)));
+  beats[0] = spike_beat(1, unicast_route(0, 0, 0), 5, 256);
+  beats[1] = spike_beat(1, unicast_route(0, 0, 0), 6, 100);
+  beats[2] = spike_beat(1, unicast_route(0, 0, 0), 6, 200);
+  beats[3] = spike_beat(1, unicast_route(0, 0, 0), 5, 30);
+
+  /* Step 1: the flits land in the parity-1 buffer, two collide and the larger payloads stay */
+  run(1, beats, 4);
+  expect(peek(0, 0, WIN_INBOX + 4096 + 5), 0x200 | 256, "inbox axon 5 after step 1");
+  expect(peek(0, 0, WIN_INBOX + 4096 + 6), 0x200 | 200, "inbox axon 6 after step 1");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 0), 4, "spikes in");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 5), 2, "collisions");
+
+  /* Step 2: integrate consumes both, no events, no accumulator changes */
+  run(1, NULL, 0);
+  expect(peek(0, 0, WIN_INBOX + 4096 + 5), 0, "inbox axon 5 after step 2");
+  expect(peek(0, 0, WIN_INBOX + 4096 + 6), 0, "inbox axon 6 after step 2");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_STEP_COUNT + 1), 0, "synapse events");
+  for (n = 0; n < 4096; n++) nonzero |= peek(0, 0, WIN_ACC + n) != 0;
+  expect(nonzero, 0, "any accumulator word");
+}
+
+/* Neuron 0 of (1,0) fires in step 1 into group 3: L and N and W at (1,0), L at (1,1), L and the host at (0,0) */
+static void case_local_tree(void) {
+  current_case = "local_tree";
+  quiet_array();
+  poke(1, 0, WIN_PROFILE + 2, profile_lo(0, 0, 10, 0, 0, 0, 0));
+  poke(1, 0, WIN_PROFILE + 3, 5);
+  poke(1, 0, WIN_STATE + 0, neuron_state(1, 0, 0, 0));
+  poke(1, 0, WIN_AXON_OUT + 0, target(4, 0, 3, 7));
+
+  /* Group 3 is entry 3 of row 0, bits 23:18, valid at bit 23 */
+  poke(1, 0, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01 | 0x02 | 0x10) << 18);
+  poke(1, 1, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01) << 18);
+  poke(0, 0, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01 | 0x10) << 18);
+
+  /* v' = 0 + 0 + 10 >= 5, binary; four destinations, one of them the host */
+  run(1, NULL, 0);
+  expect(model_get_fired(1, 0, 0), 256, "payload of neuron 0");
+  expect(peek(1, 0, WIN_FIRED), 1, "fired word 0 of (1,0)");
+  expect(peek(1, 0, WIN_FIRED_PAYLOAD), 256, "fired payload 0 of (1,0)");
+  expect(model_output_count(1), 1, "host spikes of step 1");
+  expect(model_get_delivery(1, 1, 0, 0) + model_get_delivery(1, 1, 0, 1) + model_get_delivery(1, 1, 0, 4), 3,
+         "copies leaving (1,0) on L, N and W");
+  expect(model_get_delivery(1, 1, 0, 2) + model_get_delivery(1, 1, 0, 3), 0, "copies leaving (1,0) on E and S");
+  expect(model_get_delivery(1, 1, 1, 0), 1, "copies leaving (1,1) on L");
+  expect(model_get_delivery(1, 0, 0, 0), 1, "copies leaving (0,0) on L");
+  expect(model_get_delivery(1, 0, 0, 4), 1, "copies leaving (0,0) on W");
+  expect(model_get_delivery(1, 0, 1, 0), 0, "copies leaving (0,1) on L");
+  expect(peek(1, 0, WIN_INBOX + 4096 + 7), 0x300, "inbox of (1,0), axon 7");
+  expect(peek(1, 1, WIN_INBOX + 4096 + 7), 0x300, "inbox of (1,1), axon 7");
+  expect(peek(0, 0, WIN_INBOX + 4096 + 7), 0x300, "inbox of (0,0), axon 7");
+  expect(peek(0, 1, WIN_INBOX + 4096 + 7), 0, "inbox of (0,1), axon 7");
+  expect(peek(1, 0, WIN_ROUTER_COUNT + 4), 3, "flits out of (1,0)");
+  expect(peek(0, 0, WIN_ROUTER_COUNT + 3), 1, "flits into (0,0)");
+
+  /* The same flit with a count of 3 cannot close its step */
+  quiet_array();
+  poke(1, 0, WIN_PROFILE + 2, profile_lo(0, 0, 10, 0, 0, 0, 0));
+  poke(1, 0, WIN_PROFILE + 3, 5);
+  poke(1, 0, WIN_STATE + 0, neuron_state(1, 0, 0, 0));
+  poke(1, 0, WIN_AXON_OUT + 0, target(3, 0, 3, 7));
+  poke(1, 0, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01 | 0x02 | 0x10) << 18);
+  poke(1, 1, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01) << 18);
+  poke(0, 0, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01 | 0x10) << 18);
+  model_input_beat((long long)BEAT_EOS);
+  model_run_start(1, 1);
+  model_run_step();
+  expect(model_step_status(), 2, "step status with a wrong count");
+
+  /* At (1,1), arriving from S, a mask with E or W is illegal and drops the whole flit */
+  quiet_array();
+  poke(1, 0, WIN_PROFILE + 2, profile_lo(0, 0, 10, 0, 0, 0, 0));
+  poke(1, 0, WIN_PROFILE + 3, 5);
+  poke(1, 0, WIN_STATE + 0, neuron_state(1, 0, 0, 0));
+  poke(1, 0, WIN_AXON_OUT + 0, target(2, 0, 3, 7));
+  poke(1, 0, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01 | 0x02) << 18);
+  poke(1, 1, WIN_MCAST + 0, (unsigned long long)(0x20 | 0x01 | 0x10) << 18);
+  model_input_beat((long long)BEAT_EOS);
+  model_run_start(1, 1);
+  model_run_step();
+  expect(model_step_status(), 1, "step status with an illegal mask");
+  expect(peek(1, 1, WIN_ROUTER_COUNT + 0), 1, "illegal-mask drops at (1,1)");
+  expect(peek(1, 1, WIN_INBOX + 4096 + 7), 0, "inbox of (1,1) after the drop");
+  expect(peek(1, 0, WIN_INBOX + 4096 + 7), 0x300, "inbox of (1,0) after the drop");
+  expect(model_reg_read(0x050), 1, "array error count");
+
+  /* At (0,0), arriving from N, E is illegal even though the neighbour exists */
+  quiet_array();
+  poke(0, 1, WIN_PROFILE + 2, profile_lo(0, 0, 10, 0, 0, 0, 0));
+  poke(0, 1, WIN_PROFILE + 3, 5);
+  poke(0, 1, WIN_STATE + 0, neuron_state(1, 0, 0, 0));
+  poke(0, 1, WIN_AXON_OUT + 0, target(2, 0, 9, 7));
+  poke(0, 1, WIN_MCAST + 1, (unsigned long long)(0x20 | 0x08) << 6);
+  poke(0, 0, WIN_MCAST + 1, (unsigned long long)(0x20 | 0x01 | 0x04) << 6);
+  model_input_beat((long long)BEAT_EOS);
+  model_run_start(1, 1);
+  model_run_step();
+  expect(model_step_status(), 1, "step status with E requested from N");
+  expect(peek(0, 0, WIN_ROUTER_COUNT + 0), 1, "illegal-mask drops at (0,0)");
+}
+
+/* Axon 10 has delay 15 and weight 100, axon 11 delay 0 and weight 50, both to neuron 20 */
+static void case_delay_ring(void) {
+  unsigned long long beats[2];
+  unsigned long long beat;
+  int step;
+  int i;
+  current_case = "delay_ring";
+  quiet_array();
+
+  /* One 22-bit entry each at bit 0 and bit 64: target 20, 4-bit delay, 8-bit unsigned weight */
+  poke(0, 0, WIN_SYNAPSE + 0, 20 | (15 << 10) | (100 << 14));
+  poke(0, 0, WIN_SYNAPSE + 1, 20 | (0 << 10) | (50 << 14));
+  poke(0, 0, WIN_AXON_IN + 10, axon_entry(1, 1, 0, group_desc(1, 8, 4, 0, 0, 0)));
+  poke(0, 0, WIN_AXON_IN + 11, axon_entry(1, 1, 64, group_desc(1, 8, 4, 0, 0, 0)));
+
+  /* Axon 13: base delay 12 plus field 9 is capped at 15, weight 1 to neuron 21 */
+  poke(0, 0, WIN_SYNAPSE + 2, 21 | (9 << 10) | (1 << 14));
+  poke(0, 0, WIN_AXON_IN + 13, axon_entry(1, 1, 128, group_desc(1, 8, 4, 0, 0, 12)));
+
+  /* Injected in step 1, integrated at step 2 into slot (2 + 15) mod 16 = 1 */
+  beats[0] = spike_beat(1, unicast_route(0, 0, 0), 10, 256);
+  beats[1] = spike_beat(1, unicast_route(0, 0, 0), 13, 256);
+  run(1, beats, 2);
+  run(1, NULL, 0);
+  expect(peek(0, 0, WIN_ACC + 4 * 20), 100LL << 16, "slots 0-3 of neuron 20 after step 2");
+  expect(peek(0, 0, WIN_ACC + 4 * 21), 1LL << 16, "slots 0-3 of neuron 21 after step 2");
+
+  /* Steps 3 to 15 read slots 3 to 15, so slot 1 waits */
+  for (step = 3; step <= 15; step++) run(1, NULL, 0);
+  expect(peek(0, 0, WIN_ACC + 4 * 20), 100LL << 16, "slots 0-3 of neuron 20 after step 15");
+
+  /* Injected in step 16, integrated at step 17 into slot 17 mod 16 = 1, then update of 17 reads 150 */
+  beat = spike_beat(1, unicast_route(0, 0, 0), 11, 256);
+  run(1, &beat, 1);
+  expect(peek(0, 0, WIN_STATE + 20), 0, "state of neuron 20 after step 16");
+  run(1, NULL, 0);
+  expect(model_step(), 17, "step");
+  expect(peek(0, 0, WIN_ACC + 4 * 20), 0, "slots 0-3 of neuron 20 after step 17");
+  expect(peek(0, 0, WIN_STATE + 20), (long long)neuron_state(0, 0, 150, 150), "state of neuron 20 after step 17");
+  for (i = 0; i < 1024; i++) {
+    if (i != 20 && i != 21 && peek(0, 0, WIN_STATE + i) != 0) {
+      expect(peek(0, 0, WIN_STATE + i), 0, "state of another neuron");
+      break;
+    }
+  }
+}
+
+/* Axon 12: two 3-bit entries and an 8-bit signed group, all starting in synapse word 10 */
+static void case_width_change(void) {
+  unsigned long long image[16];
+  unsigned long long beat;
+  int start = 64 * 10 + 3;
+  int w;
+  current_case = "width_change";
+  quiet_array();
+  memset(image, 0, sizeof(image));
+
+  /* Group A from the axon entry: 15-bit entries at 643 and 658 */
+  put_bits(image, start, 0x6C05, 15);
+  put_bits(image, start + 15, 6 | (0 << 10) | (7 << 12), 15);
+
+  /* Group B: descriptor at 673, one 18-bit entry at 698 crossing into word 11 */
+  put_bits(image, start + 30, group_desc(1, 8, 0, 1, 0, 2), 25);
+  put_bits(image, start + 55, 7 | (0xF0 << 10), 18);
+  for (w = 0; w < 16; w++) poke(0, 0, WIN_SYNAPSE + w, image[w]);
+  poke(0, 0, WIN_AXON_IN + 12, axon_entry(1, 2, start, group_desc(2, 3, 2, 0, 1, 4)));
+
+  /* Payload 128 halves each weight value: 12 -> 6 at delay 7, 14 -> 7 at delay 4, -16 -> -8 at delay 2 */
+  beat = spike_beat(1, unicast_route(0, 0, 0), 12, 128);
+  run(1, &beat, 1);
+  run(1, NULL, 0);
+  expect(peek(0, 0, WIN_CORE_REG + CREG_STEP_COUNT + 1), 3, "synapse events");
+  expect(peek(0, 0, WIN_ACC + 4 * 5 + 2), 6LL << 16, "neuron 5 slots 8-11, slot 9 = 6");
+  expect(peek(0, 0, WIN_ACC + 4 * 6 + 1), 7LL << 32, "neuron 6 slots 4-7, slot 6 = 7");
+  expect(peek(0, 0, WIN_ACC + 4 * 7 + 1), 0xFFF8, "neuron 7 slots 4-7, slot 4 = -8");
+
+  /* Contribution rounding and saturation */
+  expect(model_contribution(-16, 100), -6, "contribution of -16 at payload 100");
+  expect(model_contribution(12, 256), 12, "contribution of 12 binary");
+  expect(model_contribution(32640, 511), 32767, "contribution of 32640 at payload 511");
+  expect(model_contribution(-16384, 511), -32704, "contribution of -16384 at payload 511");
+  expect(model_contribution(-16384, 0), 0, "contribution at payload 0");
+}
+
+/* Neurons leave refractory in the same step their current hits a rail */
+static void case_rails(void) {
+  long long state;
+  current_case = "rails";
+  quiet_array();
+
+  /* Profile 3: no decay, no bias, threshold at the top rail, reset none, refractory period 2 */
+  poke(0, 0, WIN_PROFILE + 6, profile_lo(0, 0, 0, 2, 2, 0, 0));
+  poke(0, 0, WIN_PROFILE + 7, 0x7FFFFF);
+
+  /* Profile 4: current decay 1024 */
+  poke(0, 0, WIN_PROFILE + 8, profile_lo(1024, 0, 0, 0, 0, 0, 0));
+  poke(0, 0, WIN_PROFILE + 9, 1000000);
+
+  /* Profile 5: graded, shift 2, bias 2000, threshold 1000, subtract, refractory period 3 */
+  poke(0, 0, WIN_PROFILE + 10, profile_lo(0, 0, 2000, 3, 1, 1, 2));
+  poke(0, 0, WIN_PROFILE + 11, 1000);
+
+  /* Profile 6: as profile 5 with shift 0 */
+  poke(0, 0, WIN_PROFILE + 12, profile_lo(0, 0, 2000, 3, 1, 1, 0));
+  poke(0, 0, WIN_PROFILE + 13, 1000);
+
+  poke(0, 0, WIN_STATE + 0, neuron_state(3, 1, 100, 8388000));
+  poke(0, 0, WIN_STATE + 1, neuron_state(3, 1, -5, -8388000));
+  poke(0, 0, WIN_STATE + 2, neuron_state(4, 0, 0, -1001));
+  poke(0, 0, WIN_STATE + 3, neuron_state(5, 0, 0, 0));
+  poke(0, 0, WIN_STATE + 4, neuron_state(6, 0, 0, 0));
+
+  /* Slot 1, read by the update of step 1: +32767 and -32768 */
+  poke(0, 0, WIN_ACC + 4 * 0, 0x7FFFULL << 16);
+  poke(0, 0, WIN_ACC + 4 * 1, 0x8000ULL << 16);
+
+  /* Step 1: r 1 -> 0 with v held, u saturates: 8388000 + 32767 -> 8388607, -8388000 - 32768 -> -8388608 */
+  run(1, NULL, 0);
+  expect(peek(0, 0, WIN_STATE + 0), (long long)neuron_state(3, 0, 100, 8388607), "neuron 0 after step 1");
+  expect(peek(0, 0, WIN_STATE + 1), (long long)neuron_state(3, 0, -5, -8388608), "neuron 1 after step 1");
+  expect(model_get_fired(0, 0, 0), -1, "neuron 0 fired in step 1");
+
+  /* -1001 * 3072 = -3075072, truncated toward zero to -750, and v = 0 + (-750) */
+  expect(peek(0, 0, WIN_STATE + 2), (long long)neuron_state(4, 0, -750, -750), "neuron 2 after step 1");
+
+  /* v' = 2000, payload (2000 - 1000) >> 2 = 250 and v -> 1000; with shift 0, 1000 saturates to 255 */
+  expect(model_get_fired(0, 0, 3), 250, "payload of neuron 3");
+  expect(model_get_fired(0, 0, 4), 255, "payload of neuron 4");
+  expect(peek(0, 0, WIN_STATE + 3), (long long)neuron_state(5, 3, 1000, 0), "neuron 3 after step 1");
+  expect(peek(0, 0, WIN_FIRED), 0x18, "fired word 0 after step 1");
+  expect(peek(0, 0, WIN_FIRED_PAYLOAD + 3), 250, "fired payload of neuron 3");
+  expect(peek(0, 0, WIN_FIRED_PAYLOAD + 0), 0, "fired payload of neuron 0");
+
+  /* Step 2: v = sat24(100 + 8388607) = 8388607 >= threshold, fires binary, reset none keeps v, r = 2 */
+  run(1, NULL, 0);
+  expect(peek(0, 0, WIN_STATE + 0), (long long)neuron_state(3, 2, 8388607, 8388607), "neuron 0 after step 2");
+  expect(model_get_fired(0, 0, 0), 256, "payload of neuron 0");
+  expect(peek(0, 0, WIN_STATE + 1), (long long)neuron_state(3, 0, -8388608, -8388608), "neuron 1 after step 2");
+  expect(model_get_fired(0, 0, 1), -1, "neuron 1 fired in step 2");
+
+  /* Neuron 3 is refractory (3 -> 2) and holds v = 1000 */
+  state = peek(0, 0, WIN_STATE + 3);
+  expect(state, (long long)neuron_state(5, 2, 1000, 0), "neuron 3 after step 2");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_STEP_COUNT + 2), 1, "neurons fired in step 2");
+}
+
+/* Every management address the interface names, and the holes between */
+static void case_addresses(void) {
+  long long data;
+  current_case = "addresses";
+  model_reset(2, 2, 0);
+  expect(model_read(0, 0, WIN_STATE, &data) & 3, 2, "read of a disabled core");
+  expect(model_read(0, 0, 0x1E400 + 2, &data), 0, "drop count read");
+  expect(data, 1, "requests dropped at a disabled core");
+  expect(model_write(0, 0, WIN_TILE_CTRL, 1, FULL), 0, "enable write");
+  expect(model_read(0, 0, WIN_TILE_CTRL, &data), 0, "enable read");
+  expect(data, 3, "enable written and in force");
+  expect(model_read(0, 0, 0x6420, &data) & 3, 1, "hole after the profiles");
+  expect(model_read(0, 0, 0x6602, &data) & 3, 1, "learning configuration in the inference build");
+  expect(model_read(0, 0, 0x660E, &data) & 3, 1, "core register word 14");
+  expect(model_read(0, 0, 0xE000, &data) & 3, 1, "pre traces in the inference build");
+  expect(model_read(0, 0, 0x1E205, &data) & 3, 1, "router counter word 5");
+  expect(model_read(0, 0, 0x1E404, &data) & 3, 1, "tile control word 4");
+  expect(model_read(0, 0, 0x1E080, &data) & 3, 1, "after the multicast table");
+  expect(model_write(0, 0, WIN_PROFILE + 1, -1, FULL), 0, "profile high write");
+  expect(model_read(0, 0, WIN_PROFILE + 1, &data), 0, "profile high read");
+  expect(data, 0xFFFFFF, "profile high keeps the threshold only");
+  expect(model_write(0, 0, WIN_MCAST + 3, -1, 0x0F), 0, "partial table write");
+  expect(model_read(0, 0, WIN_MCAST + 3, &data) & 4, 4, "table row after a partial write of an unknown row");
+}
+
+/* Generated networks keep every step closable: no drop, exact counts, nothing read before it was written */
+static void case_random_networks(void) {
+  static const int sizes[3][2] = {{2, 2}, {3, 2}, {4, 4}};
+  int seed;
+  current_case = "random_networks";
+  for (seed = 1; seed <= 3; seed++) {
+    int mesh_x = sizes[seed - 1][0];
+    int mesh_y = sizes[seed - 1][1];
+    int steps = 6;
+    int fired = 0;
+    int outputs = 0;
+    int writes;
+    int i;
+    int x;
+    int y;
+    model_reset(mesh_x, mesh_y, 0);
+    writes = gen_build(seed, mesh_x, mesh_y, steps);
+    for (y = 0; y < mesh_y; y++) {
+      for (x = 0; x < mesh_x; x++) model_write(x, y, WIN_TILE_CTRL, gen_core_enabled(x, y), FULL);
+    }
+    for (i = 0; i < writes; i++) {
+      int addr;
+      long long data;
+      gen_get_write(i, &x, &y, &addr, &data);
+      if (model_write(x, y, addr, data, FULL) != 0 && gen_core_enabled(x, y)) {
+        printf("selftest %s: generated write %#x at (%d,%d) refused\n", current_case, addr, x, y);
+        failures++;
+      }
+    }
+    for (y = 0; y < mesh_y; y++) {
+      for (x = 0; x < mesh_x; x++) model_write(x, y, WIN_CORE_REG, 1, FULL);
+    }
+    for (i = 0; i < steps; i++) {
+      int k;
+      for (k = 0; k < gen_beat_count(i); k++) model_input_beat(gen_get_beat(i, k));
+      model_input_beat((long long)BEAT_EOS);
+    }
+    model_run_start(steps, 1);
+    for (i = 0; i < steps; i++) {
+      int step = model_run_step();
+      if (model_step_status() != 0) {
+        printf("selftest %s: seed %d step %d status %d\n", current_case, seed, step, model_step_status());
+        failures++;
+      }
+      outputs += model_output_count(step);
+      for (y = 0; y < mesh_y; y++) {
+        for (x = 0; x < mesh_x; x++) fired += model_step_fired(x, y);
+      }
+    }
+    printf("selftest %s: seed %d, %dx%d, %d writes, %d fired, %d output spikes\n", current_case, seed, mesh_x, mesh_y,
+           writes, fired, outputs);
+    if (fired == 0 || outputs == 0) {
+      printf("selftest %s: seed %d gives no activity\n", current_case, seed);
+      failures++;
+    }
+  }
+}
+
+int model_selftest(void) {
+  failures = 0;
+  case_empty_axon();
+  case_local_tree();
+  case_delay_ring();
+  case_width_change();
+  case_rails();
+  case_addresses();
+  case_random_networks();
+  model_reset(2, 2, 0);
+  return failures;
+}
+
+#ifdef CHW_MODEL_SELFTEST_MAIN
+int main(void) {
+  int result = model_selftest();
+  printf("%s refmodel_selftest: %d failures\n", result ? "FAIL" : "PASS", result);
+  return result ? 1 : 0;
+}
+#endif
+
+#ifdef __cplusplus
+}
+#endif
