@@ -134,7 +134,7 @@ module chw_async_fifo_checker #(
   // Gray pointers
   // A jump of more than one bit is safe only while the sampling side is stopped and ignores it.
   wr_gray_single_steps :
-  assert property (@(posedge wr_clk) disable iff (wr_off) $countones(
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) $countones(
       wr_rd_gray_q ^ $past(wr_rd_gray_q)
   ) > 1 |-> $past(
       rd_in_reset
@@ -142,7 +142,7 @@ module chw_async_fifo_checker #(
   else $error("chw_async_fifo: write pointer jumped while the read side ran");
 
   rd_gray_single_steps :
-  assert property (@(posedge rd_clk) disable iff (rd_off) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) $countones(
       rd_wr_gray_q ^ $past(rd_wr_gray_q)
   ) > 1 |-> $past(
       wr_in_reset

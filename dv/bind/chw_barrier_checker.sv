@@ -1,0 +1,67 @@
+// Assertions on a barrier node: message order, release handshake and the core-enable boundary.
+
+module chw_barrier_checker
+  import chw_pkg::*;
+(
+    input logic              clk_mesh,
+    input logic              rst_mesh_n,
+    input logic              parent_node_sample,
+    input logic              parent_node_release,
+    input chw_release_kind_e parent_node_kind,
+    input logic              own_wait_q,
+    input logic              enable_q,
+    input logic              running_q,
+    input logic              ni_node_part_in_reset,
+    input logic              node_leaf_release_valid,
+    input chw_release_t      node_leaf_release,
+    input logic              leaf_node_release_ready,
+    input logic              leaf_node_record_valid,
+    input logic              east_node_valid,
+    input logic              east_wait_q,
+    input logic              north_node_valid,
+    input logic              north_wait_q
+);
+
+  // Tree messages
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      !(parent_node_sample && parent_node_release))
+  else $error("barrier checker: sample and release in one cycle");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) parent_node_sample |-> !own_wait_q)
+  else $error("barrier checker: sample arrived while a round is open at this node");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      parent_node_release |-> (parent_node_kind == REL_RELEASE) || (parent_node_kind == REL_STOP))
+  else $error("barrier checker: release of an unknown kind");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) east_node_valid |-> east_wait_q)
+  else $error("barrier checker: east answer without a round");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) north_node_valid |-> north_wait_q)
+  else $error("barrier checker: north answer without a round");
+
+  // Core enable changes only at a release, a stop, a reset of the participant, or while no run
+  // is active at the node
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) (enable_q != $past(
+      enable_q
+  )) |-> $past(
+      parent_node_release || ni_node_part_in_reset || !running_q
+  ))
+  else $error("barrier checker: core enable changed inside a step");
+
+  // Release handshake toward the leaf
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      node_leaf_release_valid && !leaf_node_release_ready && !ni_node_part_in_reset |=>
+          node_leaf_release_valid && $stable(
+      node_leaf_release
+  ))
+  else $error("barrier checker: release withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      parent_node_release |-> !node_leaf_release_valid || leaf_node_release_ready ||
+          ni_node_part_in_reset)
+  else $error("barrier checker: a release arrived while the previous one waits for the leaf");
+
+endmodule
+
+bind chw_barrier_node chw_barrier_checker u_barrier_checker (.*);

@@ -1,0 +1,64 @@
+// Assertions on the barrier root: rounds, releases, run count and the status handshake.
+
+module chw_barrier_root_checker
+  import chw_pkg::*;
+(
+    input logic                           clk_mesh,
+    input logic                           rst_mesh_n,
+    input logic                           root_node_sample,
+    input logic                           root_node_release,
+    input chw_release_kind_e              root_node_kind,
+    input logic              [STEP_W-1:0] root_node_step,
+    input logic                           round_busy_q,
+    input logic                           send_sample,
+    input logic                           running_q,
+    input logic              [STEP_W-1:0] step_q,
+    input logic                           tile_root_valid,
+    input logic                           host_root_valid,
+    input logic                           tile_seen_q,
+    input logic                           host_seen_q,
+    input logic                           root_host_status_valid,
+    input logic                           host_root_status_ready,
+    input logic              [STEP_W-1:0] root_host_status_step,
+    input logic              [STEP_W-1:0] root_host_status_steps_left
+);
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      !(root_node_sample && root_node_release))
+  else $error("root checker: sample and release in one cycle");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      tile_root_valid |-> round_busy_q && !tile_seen_q)
+  else $error("root checker: answer of tile (0,0) outside a round");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      host_root_valid |-> round_busy_q && !host_seen_q)
+  else $error("root checker: answer of the host outside a round");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) root_node_sample |-> $past(
+      running_q
+  ))
+  else $error("root checker: sample while no run is active");
+
+  // Each release names the step after the last one, and a stop names the last one
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      root_node_release && root_node_kind == REL_RELEASE |-> root_node_step == step_q)
+  else $error("root checker: release does not name the next step");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      root_node_release && root_node_kind == REL_STOP |-> root_node_step == step_q && !running_q)
+  else $error("root checker: stop does not name the last step");
+
+  // Status handshake
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      root_host_status_valid && !host_root_status_ready |=> root_host_status_valid &&
+          $stable(
+      root_host_status_step
+  ) && $stable(
+      root_host_status_steps_left
+  ))
+  else $error("root checker: status changed before it was taken");
+
+endmodule
+
+bind chw_barrier_root chw_barrier_root_checker u_root_checker (.*);

@@ -1,0 +1,154 @@
+// Assertions on the network interface: credits, parity acceptance, barrier counts and management.
+
+module chw_ni_checker
+  import chw_pkg::*;
+#(
+    parameter bit HOST_ROLE = 1'b0,
+    parameter int unsigned ROUTER_SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
+    parameter int unsigned ROUTER_MGMT_DEPTH = MGMT_FIFO_DEPTH,
+    parameter int unsigned INPUT_SPIKE_DEPTH = 4,
+    parameter int unsigned INPUT_MGMT_DEPTH = 2
+) (
+    input logic                     clk_mesh,
+    input logic                     rst_mesh_n,
+    input logic                     router_ni_valid,
+    input logic       [   VC_W-1:0] router_ni_vc,
+    input logic       [    VCS-1:0] ni_router_credit,
+    input logic                     ni_router_valid,
+    input logic       [   VC_W-1:0] ni_router_vc,
+    input logic       [    VCS-1:0] router_ni_credit,
+    input logic                     node_ni_parity,
+    input logic                     node_ni_clear,
+    input logic       [COUNT_W-1:0] expected_q,
+    input logic       [COUNT_W-1:0] drained_q,
+    input logic       [COUNT_W-1:0] received_q,
+    input logic       [COUNT_W-1:0] delivered_q,
+    input logic                     spike_in_peer_reset,
+    input logic                     spike_take,
+    input logic                     spike_out_take,
+    input chw_spike_t               in_spike,
+    input logic                     req_out_take,
+    input logic       [    VCS-1:0] in_pop
+);
+
+  localparam int unsigned LEVEL_W = 8;
+
+  // Credits seen at the link
+  // Both directions are tracked from the link alone: flits sent less credits returned must
+  // stay within the depth of the buffer on the far side.
+  logic [VCS-1:0][LEVEL_W-1:0] toward_router_q;
+  logic [VCS-1:0][LEVEL_W-1:0] toward_ni_q;
+  logic [LEVEL_W-1:0] outstanding_q;
+
+  function automatic int unsigned router_depth(int unsigned vc);
+    return (vc == VC_SPIKE) ? ROUTER_SPIKE_DEPTH : ROUTER_MGMT_DEPTH;
+  endfunction
+
+  function automatic int unsigned input_depth(int unsigned vc);
+    return (vc == VC_SPIKE) ? INPUT_SPIKE_DEPTH : INPUT_MGMT_DEPTH;
+  endfunction
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+    logic sent;
+    logic arrived;
+    assign sent = ni_router_valid && (ni_router_vc == VC_W'(vc));
+    assign arrived = router_ni_valid && (router_ni_vc == VC_W'(vc));
+
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        toward_router_q[vc] <= '0;
+        toward_ni_q[vc] <= '0;
+      end else begin
+        toward_router_q[vc] <= toward_router_q[vc] + LEVEL_W'(sent) - LEVEL_W'(router_ni_credit[vc]);
+        toward_ni_q[vc] <= toward_ni_q[vc] + LEVEL_W'(arrived) - LEVEL_W'(ni_router_credit[vc]);
+      end
+    end
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        toward_router_q[vc] <= LEVEL_W'(router_depth(
+        vc
+    )))
+    else $error("ni checker: more flits sent on VC %0d than the router has room for", vc);
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        !(router_ni_credit[vc] && toward_router_q[vc] == '0 && !sent))
+    else $error("ni checker: credit on VC %0d returned with none outstanding", vc);
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        toward_ni_q[vc] <= LEVEL_W'(input_depth(
+        vc
+    )))
+    else $error("ni checker: input buffer of VC %0d overflows", vc);
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        !(ni_router_credit[vc] && toward_ni_q[vc] == '0 && !arrived))
+    else $error("ni checker: NI returned a credit on VC %0d for no flit", vc);
+  end
+
+  // Parity acceptance
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      spike_take |-> (in_spike.parity == node_ni_parity))
+  else $error("ni checker: spike of the other parity taken from the router");
+
+  // Counts
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      node_ni_clear |-> !spike_take && !spike_out_take)
+  else $error("ni checker: a flit was counted in the cycle of a release");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      !node_ni_clear |=> (expected_q >= $past(
+      expected_q
+  )) && (drained_q >= $past(
+      drained_q
+  )) && (received_q >= $past(
+      received_q
+  )))
+  else $error("ni checker: a barrier count decreased within a step");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      !node_ni_clear && !spike_in_peer_reset |=> delivered_q >= $past(
+      delivered_q
+  ))
+  else $error("ni checker: delivered decreased within a step");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) delivered_q <= received_q)
+  else $error("ni checker: delivered exceeds received");
+
+  // Management direction
+  if (HOST_ROLE) begin : g_host
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + LEVEL_W'(req_out_take) - LEVEL_W'(in_pop[VC_RSP]);
+      end
+    end
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        in_pop[VC_RSP] |-> (outstanding_q != '0) || req_out_take)
+    else $error("ni checker: response taken with no request outstanding");
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        !(router_ni_valid && router_ni_vc == VC_W'(VC_REQ)))
+    else $error("ni checker: request sent toward the host");
+  end else begin : g_core
+    assign outstanding_q = '0;
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        !(router_ni_valid && router_ni_vc == VC_W'(VC_RSP)))
+    else $error("ni checker: response sent toward a tile");
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        !(ni_router_valid && ni_router_vc == VC_W'(VC_REQ)))
+    else $error("ni checker: request sent by a tile");
+  end
+
+endmodule
+
+bind chw_ni chw_ni_checker #(
+    .HOST_ROLE(HOST_ROLE),
+    .ROUTER_SPIKE_DEPTH(ROUTER_SPIKE_DEPTH),
+    .ROUTER_MGMT_DEPTH(ROUTER_MGMT_DEPTH),
+    .INPUT_SPIKE_DEPTH(INPUT_SPIKE_DEPTH),
+    .INPUT_MGMT_DEPTH(INPUT_MGMT_DEPTH)
+) u_ni_checker (.*);

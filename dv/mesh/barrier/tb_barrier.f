@@ -1,0 +1,5 @@
+-f rtl/common.f
+-f rtl/mesh/ni_barrier.f
+dv/bind/chw_barrier_checker.sv
+dv/bind/chw_barrier_root_checker.sv
+dv/mesh/barrier/tb_barrier.sv

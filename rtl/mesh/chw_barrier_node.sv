@@ -1,0 +1,284 @@
+// Barrier node of one participant: a hop of the reduction tree and the step state of its tile.
+// A sample passing down latches the participant's done flag and counts, and the node answers
+// upward once its children have. A release or stop switches the tile's step and parity, applies
+// a pending core enable, clears the counts and hands the release with its delivered count to
+// the leaf. Messages go down and up through one register per hop.
+
+module chw_barrier_node
+  import chw_pkg::*;
+#(
+    parameter bit HAS_EAST = 1'b0,
+    parameter bit HAS_NORTH = 1'b0,
+    parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1
+) (
+    input logic clk_mesh,
+    input logic rst_mesh_n,
+
+    // From the parent
+    input logic                           parent_node_sample,
+    input logic                           parent_node_release,
+    input chw_release_kind_e              parent_node_kind,
+    input logic              [STEP_W-1:0] parent_node_step,
+
+    // To the parent
+    output logic             node_parent_valid,
+    output logic             node_parent_done,
+    output logic [SUM_W-1:0] node_parent_expected,
+    output logic [SUM_W-1:0] node_parent_received,
+
+    // To the children
+    output logic                           node_child_sample,
+    output logic                           node_child_release,
+    output chw_release_kind_e              node_child_kind,
+    output logic              [STEP_W-1:0] node_child_step,
+
+    // From the east child
+    input logic             east_node_valid,
+    input logic             east_node_done,
+    input logic [SUM_W-1:0] east_node_expected,
+    input logic [SUM_W-1:0] east_node_received,
+
+    // From the north child
+    input logic             north_node_valid,
+    input logic             north_node_done,
+    input logic [SUM_W-1:0] north_node_expected,
+    input logic [SUM_W-1:0] north_node_received,
+
+    // Network interface of the tile
+    input  logic [COUNT_W-1:0] ni_node_expected,
+    input  logic [COUNT_W-1:0] ni_node_drained,
+    input  logic [COUNT_W-1:0] ni_node_received,
+    input  logic [COUNT_W-1:0] ni_node_delivered,
+    input  logic               ni_node_part_in_reset,
+    input  logic               ni_node_enable,
+    output logic               node_ni_parity,
+    output logic               node_ni_clear,
+    output logic               node_ni_enable,
+    output logic [ STEP_W-1:0] node_ni_step,
+    output logic               node_ni_running,
+
+    // Leaf of the participant
+    input  logic          leaf_node_record_valid,
+    input  chw_leaf_rec_t leaf_node_record,
+    output logic          node_leaf_release_valid,
+    output chw_release_t  node_leaf_release,
+    input  logic          leaf_node_release_ready
+);
+
+  // Tile state
+  logic [STEP_W-1:0] step_q;
+  logic running_q;
+  logic enable_q;
+  logic enable_next;
+  logic record_valid_q;
+  chw_leaf_rec_t record_q;
+  logic release_valid_q;
+  chw_release_t release_q;
+  logic tile_done;
+
+  // Round state
+  logic own_done_q;
+  logic [COUNT_W-1:0] own_expected_q;
+  logic [COUNT_W-1:0] own_received_q;
+  logic own_wait_q;
+  logic east_wait_q;
+  logic north_wait_q;
+  logic east_done_q;
+  logic north_done_q;
+  logic [SUM_W-1:0] east_expected_q;
+  logic [SUM_W-1:0] east_received_q;
+  logic [SUM_W-1:0] north_expected_q;
+  logic [SUM_W-1:0] north_received_q;
+  logic round_complete;
+
+  // Latest record of the leaf
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      record_valid_q <= 1'b0;
+    end else if (ni_node_part_in_reset) begin
+      record_valid_q <= 1'b0;
+    end else if (leaf_node_record_valid) begin
+      record_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (leaf_node_record_valid) begin
+      record_q <= leaf_node_record;
+    end
+  end
+
+  // Done at the current step
+  // A release still waiting for the leaf keeps the tile from being done, so a participant that
+  // counts as done while disabled never has a second release queued behind the first.
+  assign tile_done = !release_valid_q && (ni_node_part_in_reset || !enable_q ||
+      (record_valid_q && (record_q.step == step_q) && record_q.done &&
+       (ni_node_drained == record_q.sent)));
+
+  // Step, parity and core enable
+  assign enable_next = ni_node_enable && !ni_node_part_in_reset;
+
+  // While no run is active at the node, a written enable is in force at once, because no step
+  // is running that it could split.
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      step_q    <= '0;
+      running_q <= 1'b0;
+      enable_q  <= 1'b0;
+    end else begin
+      if (parent_node_release) begin
+        step_q    <= parent_node_step;
+        running_q <= (parent_node_kind == REL_RELEASE);
+      end
+      if (ni_node_part_in_reset) begin
+        enable_q <= 1'b0;
+      end else if (parent_node_release || !running_q) begin
+        enable_q <= enable_next;
+      end
+    end
+  end
+
+  assign node_ni_parity = step_q[0];
+  assign node_ni_step = step_q;
+  assign node_ni_enable = enable_q;
+  assign node_ni_running = running_q;
+  assign node_ni_clear = parent_node_release;
+
+  // Release toward the leaf
+  // A participant in reset gets no release: it waits for the next one after its crossing has
+  // reopened, and the delivered count of that one starts from zero.
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      release_valid_q <= 1'b0;
+    end else if (ni_node_part_in_reset) begin
+      release_valid_q <= 1'b0;
+    end else if (parent_node_release) begin
+      release_valid_q <= 1'b1;
+    end else if (leaf_node_release_ready) begin
+      release_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (parent_node_release) begin
+      release_q <= '{
+          kind: parent_node_kind,
+          step: parent_node_step,
+          delivered: ni_node_delivered,
+          enabled: enable_next
+      };
+    end
+  end
+
+  assign node_leaf_release_valid = release_valid_q;
+  assign node_leaf_release = release_q;
+
+  // Messages toward the children
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      node_child_sample  <= 1'b0;
+      node_child_release <= 1'b0;
+    end else begin
+      node_child_sample  <= parent_node_sample && (HAS_EAST || HAS_NORTH);
+      node_child_release <= parent_node_release && (HAS_EAST || HAS_NORTH);
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (parent_node_sample || parent_node_release) begin
+      node_child_kind <= parent_node_kind;
+      node_child_step <= parent_node_step;
+    end
+  end
+
+  // Own sample
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      own_wait_q   <= 1'b0;
+      east_wait_q  <= 1'b0;
+      north_wait_q <= 1'b0;
+    end else if (parent_node_sample) begin
+      own_wait_q   <= 1'b1;
+      east_wait_q  <= HAS_EAST;
+      north_wait_q <= HAS_NORTH;
+    end else begin
+      if (round_complete) begin
+        own_wait_q <= 1'b0;
+      end
+      if (east_node_valid) begin
+        east_wait_q <= 1'b0;
+      end
+      if (north_node_valid) begin
+        north_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (parent_node_sample) begin
+      own_done_q     <= tile_done;
+      own_expected_q <= ni_node_expected;
+      own_received_q <= ni_node_received;
+    end
+  end
+
+  // Children answers
+  always_ff @(posedge clk_mesh) begin
+    if (parent_node_sample) begin
+      east_done_q      <= 1'b1;
+      east_expected_q  <= '0;
+      east_received_q  <= '0;
+      north_done_q     <= 1'b1;
+      north_expected_q <= '0;
+      north_received_q <= '0;
+    end else begin
+      if (east_node_valid) begin
+        east_done_q     <= east_node_done;
+        east_expected_q <= east_node_expected;
+        east_received_q <= east_node_received;
+      end
+      if (north_node_valid) begin
+        north_done_q     <= north_node_done;
+        north_expected_q <= north_node_expected;
+        north_received_q <= north_node_received;
+      end
+    end
+  end
+
+  // Answer upward
+  // An answer arriving from a child is added in the same cycle, so a round costs one cycle per
+  // hop in each direction.
+  logic east_done;
+  logic north_done;
+  logic [SUM_W-1:0] east_expected;
+  logic [SUM_W-1:0] east_received;
+  logic [SUM_W-1:0] north_expected;
+  logic [SUM_W-1:0] north_received;
+
+  assign round_complete = own_wait_q && (!east_wait_q || east_node_valid) &&
+      (!north_wait_q || north_node_valid);
+
+  assign east_done = east_node_valid ? east_node_done : east_done_q;
+  assign east_expected = east_node_valid ? east_node_expected : east_expected_q;
+  assign east_received = east_node_valid ? east_node_received : east_received_q;
+  assign north_done = north_node_valid ? north_node_done : north_done_q;
+  assign north_expected = north_node_valid ? north_node_expected : north_expected_q;
+  assign north_received = north_node_valid ? north_node_received : north_received_q;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      node_parent_valid <= 1'b0;
+    end else begin
+      node_parent_valid <= round_complete;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_complete) begin
+      node_parent_done     <= own_done_q && east_done && north_done;
+      node_parent_expected <= SUM_W'(own_expected_q) + east_expected + north_expected;
+      node_parent_received <= SUM_W'(own_received_q) + east_received + north_received;
+    end
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+// Root of the barrier tree at tile (0,0), with run control from the host.
+// While a run is active it sends one sample round at a time down the tree, through the node of
+// tile (0,0) and the host's node. Step s closes after two consecutive rounds in which every
+// participant is done, the expected and received sums are equal, and both sums are the same in
+// both rounds. It then releases step s+1, or sends a stop once the run count is used up.
+// A watchdog counts mesh cycles since the last release against a limit set by the host.
+
+module chw_barrier_root
+  import chw_pkg::*;
+#(
+    parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
+    localparam int unsigned ROOT_CMD_W = 2,
+    localparam int unsigned EVENT_COUNT_W = 8
+) (
+    input logic clk_mesh,
+    input logic rst_mesh_n,
+
+    // Down the tree
+    output logic                           root_node_sample,
+    output logic                           root_node_release,
+    output chw_release_kind_e              root_node_kind,
+    output logic              [STEP_W-1:0] root_node_step,
+
+    // Answer of the node of tile (0,0)
+    input logic             tile_root_valid,
+    input logic             tile_root_done,
+    input logic [SUM_W-1:0] tile_root_expected,
+    input logic [SUM_W-1:0] tile_root_received,
+
+    // Answer of the host's node
+    input logic             host_root_valid,
+    input logic             host_root_done,
+    input logic [SUM_W-1:0] host_root_expected,
+    input logic [SUM_W-1:0] host_root_received,
+
+    // Run commands from the host
+    input  logic                  host_root_cmd_valid,
+    input  logic [ROOT_CMD_W-1:0] host_root_cmd_kind,
+    input  logic [    STEP_W-1:0] host_root_cmd_value,
+    output logic                  root_host_cmd_ready,
+
+    // Run status toward the host, published continuously
+    output logic                     root_host_status_valid,
+    output logic                     root_host_status_running,
+    output logic [       STEP_W-1:0] root_host_status_step,
+    output logic [       STEP_W-1:0] root_host_status_steps_left,
+    output logic [EVENT_COUNT_W-1:0] root_host_status_runs,
+    output logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    input  logic                     host_root_status_ready,
+
+    // Watchdog expired in the current step
+    output logic root_timeout
+);
+
+  localparam logic [ROOT_CMD_W-1:0] CMD_RUN = 2'd0;
+  localparam logic [ROOT_CMD_W-1:0] CMD_STOP = 2'd1;
+  localparam logic [ROOT_CMD_W-1:0] CMD_WATCHDOG = 2'd2;
+
+  // Run state
+  logic running_q;
+  logic [STEP_W-1:0] step_q;
+  logic [STEP_W-1:0] steps_left_q;
+  logic [STEP_W-1:0] watchdog_limit_q;
+  logic [STEP_W-1:0] watchdog_count_q;
+  logic timeout_q;
+  logic [EVENT_COUNT_W-1:0] runs_q;
+  logic [EVENT_COUNT_W-1:0] timeouts_q;
+
+  // Round state
+  logic round_busy_q;
+  logic tile_seen_q;
+  logic host_seen_q;
+  logic tile_done_q;
+  logic host_done_q;
+  logic [SUM_W-1:0] tile_expected_q;
+  logic [SUM_W-1:0] tile_received_q;
+  logic [SUM_W-1:0] host_expected_q;
+  logic [SUM_W-1:0] host_received_q;
+  logic previous_good_q;
+  logic [SUM_W-1:0] previous_expected_q;
+  logic [SUM_W-1:0] previous_received_q;
+
+  logic round_answered;
+  logic round_end;
+  logic round_done_q;
+  logic [SUM_W-1:0] round_expected_q;
+  logic [SUM_W-1:0] round_received_q;
+  logic round_good;
+  logic step_close;
+  logic run_start;
+  logic send_release;
+  logic send_stop;
+  logic send_sample;
+
+  // Commands
+  // A command waits out the cycle in which a step closes, so a run is never started or changed
+  // in the middle of a stop.
+  logic command;
+  assign root_host_cmd_ready = !step_close;
+  assign command = host_root_cmd_valid && root_host_cmd_ready;
+  assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q &&
+      (host_root_cmd_value != '0);
+
+  // Round results
+  // The answers are registered, added in the next cycle and compared in the one after, so the
+  // 41-bit sums and comparisons each get a cycle of their own.
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      tile_seen_q <= 1'b0;
+      host_seen_q <= 1'b0;
+    end else if (round_answered) begin
+      tile_seen_q <= 1'b0;
+      host_seen_q <= 1'b0;
+    end else begin
+      if (tile_root_valid) begin
+        tile_seen_q <= 1'b1;
+      end
+      if (host_root_valid) begin
+        host_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (tile_root_valid) begin
+      tile_done_q     <= tile_root_done;
+      tile_expected_q <= tile_root_expected;
+      tile_received_q <= tile_root_received;
+    end
+    if (host_root_valid) begin
+      host_done_q     <= host_root_done;
+      host_expected_q <= host_root_expected;
+      host_received_q <= host_root_received;
+    end
+  end
+
+  assign round_answered = tile_seen_q && host_seen_q;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      round_end <= 1'b0;
+    end else begin
+      round_end <= round_answered;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_answered) begin
+      round_done_q     <= tile_done_q && host_done_q;
+      round_expected_q <= tile_expected_q + host_expected_q;
+      round_received_q <= tile_received_q + host_received_q;
+    end
+  end
+
+  assign round_good = round_done_q && (round_expected_q == round_received_q);
+  assign step_close = round_end && running_q && round_good && previous_good_q &&
+      (round_expected_q == previous_expected_q) && (round_received_q == previous_received_q);
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      previous_good_q <= 1'b0;
+    end else if (step_close || run_start) begin
+      previous_good_q <= 1'b0;
+    end else if (round_end) begin
+      previous_good_q <= round_good;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_end) begin
+      previous_expected_q <= round_expected_q;
+      previous_received_q <= round_received_q;
+    end
+  end
+
+  // Release, stop and sample
+  assign send_release = run_start || (step_close && (steps_left_q != '0));
+  assign send_stop = step_close && (steps_left_q == '0);
+  assign send_sample = running_q && (!round_busy_q || round_end) && !step_close;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      round_busy_q <= 1'b0;
+    end else if (send_sample) begin
+      round_busy_q <= 1'b1;
+    end else if (round_end) begin
+      round_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      running_q    <= 1'b0;
+      step_q       <= '0;
+      steps_left_q <= '0;
+      runs_q       <= '0;
+    end else begin
+      if (run_start) begin
+        running_q    <= 1'b1;
+        step_q       <= step_q + 1'b1;
+        steps_left_q <= host_root_cmd_value - 1'b1;
+      end else if (send_release) begin
+        step_q       <= step_q + 1'b1;
+        steps_left_q <= steps_left_q - 1'b1;
+      end else if (send_stop) begin
+        running_q <= 1'b0;
+        runs_q    <= runs_q + 1'b1;
+      end
+
+      // A command in the cycle of a release acts on the count left after it.
+      if (command && running_q) begin
+        if (host_root_cmd_kind == CMD_RUN) begin
+          steps_left_q <= host_root_cmd_value;
+        end else if (host_root_cmd_kind == CMD_STOP) begin
+          steps_left_q <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      root_node_sample  <= 1'b0;
+      root_node_release <= 1'b0;
+      root_node_kind    <= REL_RELEASE;
+      root_node_step    <= '0;
+    end else begin
+      root_node_sample  <= send_sample;
+      root_node_release <= send_release || send_stop;
+      if (send_release) begin
+        root_node_kind <= REL_RELEASE;
+        root_node_step <= step_q + 1'b1;
+      end else if (send_stop) begin
+        root_node_kind <= REL_STOP;
+        root_node_step <= step_q;
+      end
+    end
+  end
+
+  // Watchdog
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      watchdog_limit_q <= '0;
+    end else if (command && (host_root_cmd_kind == CMD_WATCHDOG)) begin
+      watchdog_limit_q <= host_root_cmd_value;
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      watchdog_count_q <= '0;
+      timeout_q        <= 1'b0;
+      timeouts_q       <= '0;
+    end else if (send_release || send_stop) begin
+      watchdog_count_q <= '0;
+      timeout_q        <= 1'b0;
+    end else if (running_q) begin
+      if (watchdog_count_q != '1) begin
+        watchdog_count_q <= watchdog_count_q + 1'b1;
+      end
+      if (!timeout_q && (watchdog_limit_q != '0) && (watchdog_count_q >= watchdog_limit_q)) begin
+        timeout_q  <= 1'b1;
+        timeouts_q <= timeouts_q + 1'b1;
+      end
+    end
+  end
+
+  assign root_timeout = timeout_q;
+
+  // Status publication
+  // A snapshot is offered, held until taken, and refreshed in the cycle after.
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      root_host_status_valid <= 1'b0;
+    end else if (root_host_status_valid) begin
+      root_host_status_valid <= !host_root_status_ready;
+    end else begin
+      root_host_status_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      root_host_status_running    <= 1'b0;
+      root_host_status_step       <= '0;
+      root_host_status_steps_left <= '0;
+      root_host_status_runs       <= '0;
+      root_host_status_timeouts   <= '0;
+    end else if (!root_host_status_valid) begin
+      root_host_status_running    <= running_q;
+      root_host_status_step       <= step_q;
+      root_host_status_steps_left <= steps_left_q;
+      root_host_status_runs       <= runs_q;
+      root_host_status_timeouts   <= timeouts_q;
+    end
+  end
+
+endmodule
