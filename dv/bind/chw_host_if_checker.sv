@@ -1,0 +1,239 @@
+// Protocol checks of the host interface: AXI and AXI4-Stream handshakes, ports in reset, the
+// management request path, the input-stream ready rule and the registered interrupt.
+
+module chw_host_if_checker
+  import chw_pkg::*;
+(
+    input logic clk_host,
+    input logic rst_host_n,
+
+    // AXI4 slave
+    input logic [  AXI_ID_W-1:0] s_axi_awid,
+    input logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input logic [           7:0] s_axi_awlen,
+    input logic [           2:0] s_axi_awsize,
+    input logic [           1:0] s_axi_awburst,
+    input logic                  s_axi_awvalid,
+    input logic                  s_axi_awready,
+    input logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input logic                  s_axi_wlast,
+    input logic                  s_axi_wvalid,
+    input logic                  s_axi_wready,
+    input logic [  AXI_ID_W-1:0] s_axi_bid,
+    input logic [           1:0] s_axi_bresp,
+    input logic                  s_axi_bvalid,
+    input logic                  s_axi_bready,
+    input logic [  AXI_ID_W-1:0] s_axi_arid,
+    input logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input logic [           7:0] s_axi_arlen,
+    input logic [           2:0] s_axi_arsize,
+    input logic [           1:0] s_axi_arburst,
+    input logic                  s_axi_arvalid,
+    input logic                  s_axi_arready,
+    input logic [  AXI_ID_W-1:0] s_axi_rid,
+    input logic [AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [           1:0] s_axi_rresp,
+    input logic                  s_axi_rlast,
+    input logic                  s_axi_rvalid,
+    input logic                  s_axi_rready,
+
+    // Streams
+    input logic [AXI_DATA_W-1:0] s_axis_tdata,
+    input logic                  s_axis_tvalid,
+    input logic                  s_axis_tready,
+    input logic [AXI_DATA_W-1:0] m_axis_tdata,
+    input logic                  m_axis_tvalid,
+    input logic                  m_axis_tlast,
+    input logic                  m_axis_tready,
+    input logic                  irq,
+
+    // Host network interface
+    input logic           host_ni_spike_valid,
+    input chw_out_spike_t host_ni_spike,
+    input logic           ni_host_spike_ready,
+    input logic           host_ni_req_valid,
+    input chw_mgmt_req_t  host_ni_req,
+    input chw_dest_t      host_ni_req_dest,
+    input logic           ni_host_req_ready,
+
+    // Internal state
+    input logic                 mesh_up,
+    input logic [MGMT_TAGS-1:0] tag_busy,
+    input logic                 in_step,
+    input logic                 gating,
+    input logic                 host_done,
+    input logic [    IRQ_W-1:0] irq_status,
+    input logic [    IRQ_W-1:0] irq_enable,
+    input logic                 read_burst_active,
+    input logic                 write_burst_active,
+    input logic [          7:0] write_beats_left
+);
+
+  // Master side held stable until taken
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid &&
+      $stable(
+      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
+  ))
+  else $error("host_if checker: AR changed before it was taken");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid &&
+      $stable(
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
+  ))
+  else $error("host_if checker: AW changed before it was taken");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid &&
+      $stable(
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  ))
+  else $error("host_if checker: W changed before it was taken");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      s_axis_tdata
+  ))
+  else $error("host_if checker: input beat changed before it was taken");
+
+  // Slave side held stable until taken
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid &&
+      $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ))
+  else $error("host_if checker: R changed before it was taken");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ))
+  else $error("host_if checker: B changed before it was taken");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      {m_axis_tdata, m_axis_tlast}
+  ))
+  else $error("host_if checker: output beat changed before it was taken");
+
+  // Beat kinds on the output stream
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      m_axis_tvalid |-> (m_axis_tlast == (m_axis_tdata[AXI_DATA_W-1-:2] == BEAT_END_OF_STEP)) &&
+      (m_axis_tlast || (m_axis_tdata[AXI_DATA_W-1-:2] == BEAT_SPIKE)))
+  else $error("host_if checker: output beat kind and TLAST disagree");
+
+  // Bursts
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_wready |-> write_burst_active)
+  else $error("host_if checker: write data taken with no burst");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_wvalid && s_axi_wready |-> s_axi_wlast == (write_beats_left == '0))
+  else $error("host_if checker: WLAST does not match the burst length");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axi_arready |-> !read_burst_active)
+  else $error("host_if checker: read address taken in the middle of a burst");
+
+  // Ports in reset
+  assert property (@(posedge clk_host)
+      !rst_host_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_rvalid &&
+      !s_axi_bvalid && !s_axis_tready && !m_axis_tvalid && !irq && !host_ni_req_valid &&
+      !host_ni_spike_valid)
+  else $error("host_if checker: a ready or valid output is high in reset");
+
+  // Management requests
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      host_ni_req_valid |-> tag_busy[host_ni_req.tag] && !host_ni_req_dest.host &&
+      (host_ni_req.op == MGMT_WRITE || host_ni_req.strobe == '0))
+  else $error("host_if checker: malformed management request");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      host_ni_req_valid && !ni_host_req_ready |=> !mesh_up ||
+      (host_ni_req_valid && $stable(
+      {host_ni_req, host_ni_req_dest}
+  )))
+  else $error("host_if checker: management request changed before it was taken");
+
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      host_ni_spike_valid && !ni_host_spike_ready |=> !mesh_up ||
+      (host_ni_spike_valid && $stable(
+      host_ni_spike
+  )))
+  else $error("host_if checker: outbound spike changed before it was taken");
+
+  // Input stream: read only in a gated step the host has not finished
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      s_axis_tready |-> in_step && gating && !host_done && mesh_up)
+  else $error("host_if checker: TREADY high outside an open gated step");
+
+  // Interrupt, registered from the enabled causes
+  assert property (@(posedge clk_host) disable iff (!rst_host_n) $past(
+      rst_host_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ))
+  else $error("host_if checker: irq does not follow the enabled causes");
+
+endmodule
+
+bind chw_host_if chw_host_if_checker u_host_if_checker (
+    .clk_host           (clk_host),
+    .rst_host_n         (rst_host_n),
+    .s_axi_awid         (s_axi_awid),
+    .s_axi_awaddr       (s_axi_awaddr),
+    .s_axi_awlen        (s_axi_awlen),
+    .s_axi_awsize       (s_axi_awsize),
+    .s_axi_awburst      (s_axi_awburst),
+    .s_axi_awvalid      (s_axi_awvalid),
+    .s_axi_awready      (s_axi_awready),
+    .s_axi_wdata        (s_axi_wdata),
+    .s_axi_wstrb        (s_axi_wstrb),
+    .s_axi_wlast        (s_axi_wlast),
+    .s_axi_wvalid       (s_axi_wvalid),
+    .s_axi_wready       (s_axi_wready),
+    .s_axi_bid          (s_axi_bid),
+    .s_axi_bresp        (s_axi_bresp),
+    .s_axi_bvalid       (s_axi_bvalid),
+    .s_axi_bready       (s_axi_bready),
+    .s_axi_arid         (s_axi_arid),
+    .s_axi_araddr       (s_axi_araddr),
+    .s_axi_arlen        (s_axi_arlen),
+    .s_axi_arsize       (s_axi_arsize),
+    .s_axi_arburst      (s_axi_arburst),
+    .s_axi_arvalid      (s_axi_arvalid),
+    .s_axi_arready      (s_axi_arready),
+    .s_axi_rid          (s_axi_rid),
+    .s_axi_rdata        (s_axi_rdata),
+    .s_axi_rresp        (s_axi_rresp),
+    .s_axi_rlast        (s_axi_rlast),
+    .s_axi_rvalid       (s_axi_rvalid),
+    .s_axi_rready       (s_axi_rready),
+    .s_axis_tdata       (s_axis_tdata),
+    .s_axis_tvalid      (s_axis_tvalid),
+    .s_axis_tready      (s_axis_tready),
+    .m_axis_tdata       (m_axis_tdata),
+    .m_axis_tvalid      (m_axis_tvalid),
+    .m_axis_tlast       (m_axis_tlast),
+    .m_axis_tready      (m_axis_tready),
+    .irq                (irq),
+    .host_ni_spike_valid(host_ni_spike_valid),
+    .host_ni_spike      (host_ni_spike),
+    .ni_host_spike_ready(ni_host_spike_ready),
+    .host_ni_req_valid  (host_ni_req_valid),
+    .host_ni_req        (host_ni_req),
+    .host_ni_req_dest   (host_ni_req_dest),
+    .ni_host_req_ready  (ni_host_req_ready),
+    .mesh_up            (u_regs.regs_host_mesh_up),
+    .tag_busy           (u_axi.tag_busy_q),
+    .in_step            (u_stream_in.in_step_q),
+    .gating             (u_regs.regs_host_gating),
+    .host_done          (u_stream_in.done_q),
+    .irq_status         (u_regs.irq_status_q),
+    .irq_enable         (u_regs.irq_enable_q),
+    .read_burst_active  (u_axi.read_active_q),
+    .write_burst_active (u_axi.write_active_q),
+    .write_beats_left   (u_axi.write_burst_q.left)
+);

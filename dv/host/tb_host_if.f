@@ -1,0 +1,4 @@
+-f rtl/common.f
+-f rtl/host/host.f
+dv/bind/chw_host_if_checker.sv
+dv/host/tb_host_if.sv

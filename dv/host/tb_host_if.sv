@@ -1,0 +1,1414 @@
+`timescale 1ns / 1ps
+
+// Host interface testbench: the host interface alone, with models of the host network interface,
+// the barrier root and the host leaf. Expected values follow the interface document: AXI beats
+// are checked against a shadow memory kept by AXI address rules, register values against the
+// register map, and the streams against the beats and spikes the models produced.
+
+module tb_host_if;
+  import chw_pkg::*;
+
+  localparam int unsigned MESH_X = 2;
+  localparam int unsigned MESH_Y = 2;
+  localparam int unsigned ERROR_INC_W = 9;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam logic [MGMT_ADDR_W-1:0] ERR_ADDR_FIRST = 17'h1F000;
+  localparam logic [1:0] CMD_RUN = 2'd0;
+  localparam logic [1:0] CMD_STOP = 2'd1;
+  localparam logic [1:0] CMD_WATCHDOG = 2'd2;
+
+  // Knobs
+  int unsigned seed;
+  real mesh_period;
+  real host_period;
+  string test_name;
+  int unsigned errors = 0;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "host_if";
+    if (!$value$plusargs("mesh_period=%f", mesh_period)) mesh_period = 1.667;
+    if (!$value$plusargs("host_period=%f", host_period)) host_period = 2.5;
+    void'($urandom(seed));
+  end
+
+  // Clocks and resets
+  logic clk_mesh = 1'b0;
+  logic clk_host = 1'b0;
+  logic rst_host_n = 1'b1;
+  logic ext_mesh_rst_n = 1'b1;
+  logic array_mesh_rst_n = 1'b1;
+  logic rst_mesh_n;
+
+  initial begin
+    #0.1;
+    forever #(mesh_period / 2.0) clk_mesh = ~clk_mesh;
+  end
+  initial begin
+    #0.73;
+    forever #(host_period / 2.0) clk_host = ~clk_host;
+  end
+
+  assign rst_mesh_n = ext_mesh_rst_n && array_mesh_rst_n;
+
+  // Resets are asserted by an edge, so the asynchronous resets act before the first clock.
+  initial begin
+    #0.01;
+    rst_host_n = 1'b0;
+    ext_mesh_rst_n = 1'b0;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("FAIL %s: %s", test_name, message);
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk_host);
+    $fatal(1, "FAIL %s: watchdog expired", test_name);
+  end
+
+  // DUT
+  logic [AXI_ID_W-1:0] awid, arid, bid, rid;
+  logic [AXI_ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid = 1'b0, awready, wvalid = 1'b0, wready, wlast, bvalid, bready;
+  logic arvalid = 1'b0, arready, rvalid, rready, rlast;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic [AXI_DATA_W-1:0] s_axis_tdata;
+  logic s_axis_tvalid = 1'b0, s_axis_tready;
+  logic [AXI_DATA_W-1:0] m_axis_tdata;
+  logic m_axis_tvalid, m_axis_tlast, m_axis_tready;
+  logic irq;
+
+  logic host_ni_spike_valid, ni_host_spike_ready;
+  chw_out_spike_t host_ni_spike;
+  logic ni_host_spike_valid = 1'b0, host_ni_spike_ready;
+  chw_spike_t ni_host_spike;
+  logic host_ni_req_valid, ni_host_req_ready;
+  chw_dest_t host_ni_req_dest;
+  chw_mgmt_req_t host_ni_req;
+  logic ni_host_rsp_valid = 1'b0, host_ni_rsp_ready;
+  chw_mgmt_rsp_t ni_host_rsp;
+  logic ni_host_draining = 1'b0;
+  chw_leaf_rec_t host_leaf_record;
+  logic leaf_host_release_valid = 1'b0, host_leaf_release_ready;
+  chw_release_t leaf_host_release;
+  logic host_array_reset;
+  logic array_host_all_in_reset = 1'b0;
+  logic array_host_all_running = 1'b1;
+  logic [3:0] host_learn_epoch;
+  logic [7:0] host_learn_reward;
+  logic host_root_cmd_valid, root_host_cmd_ready;
+  logic [1:0] host_root_cmd_kind;
+  logic [STEP_W-1:0] host_root_cmd_value;
+  logic root_host_status_valid = 1'b0, host_root_status_ready;
+  logic root_host_status_running;
+  logic [STEP_W-1:0] root_host_status_step, root_host_status_steps_left;
+  logic [7:0] root_host_status_runs, root_host_status_timeouts;
+  logic root_host_timeout;
+  logic [ERROR_INC_W-1:0] mesh_host_errors = '0;
+
+  chw_host_if #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .LEARNING(1'b0),
+      .ERROR_INC_W(ERROR_INC_W)
+  ) dut (
+      .clk_host(clk_host),
+      .rst_host_n(rst_host_n),
+      .s_axi_awid(awid),
+      .s_axi_awaddr(awaddr),
+      .s_axi_awlen(awlen),
+      .s_axi_awsize(awsize),
+      .s_axi_awburst(awburst),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_wdata(wdata),
+      .s_axi_wstrb(wstrb),
+      .s_axi_wlast(wlast),
+      .s_axi_wvalid(wvalid),
+      .s_axi_wready(wready),
+      .s_axi_bid(bid),
+      .s_axi_bresp(bresp),
+      .s_axi_bvalid(bvalid),
+      .s_axi_bready(bready),
+      .s_axi_arid(arid),
+      .s_axi_araddr(araddr),
+      .s_axi_arlen(arlen),
+      .s_axi_arsize(arsize),
+      .s_axi_arburst(arburst),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_rid(rid),
+      .s_axi_rdata(rdata),
+      .s_axi_rresp(rresp),
+      .s_axi_rlast(rlast),
+      .s_axi_rvalid(rvalid),
+      .s_axi_rready(rready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tready(m_axis_tready),
+      .irq(irq),
+      .host_ni_spike_valid(host_ni_spike_valid),
+      .host_ni_spike(host_ni_spike),
+      .ni_host_spike_ready(ni_host_spike_ready),
+      .ni_host_spike_valid(ni_host_spike_valid),
+      .ni_host_spike(ni_host_spike),
+      .host_ni_spike_ready(host_ni_spike_ready),
+      .host_ni_req_valid(host_ni_req_valid),
+      .host_ni_req_dest(host_ni_req_dest),
+      .host_ni_req(host_ni_req),
+      .ni_host_req_ready(ni_host_req_ready),
+      .ni_host_rsp_valid(ni_host_rsp_valid),
+      .ni_host_rsp(ni_host_rsp),
+      .host_ni_rsp_ready(host_ni_rsp_ready),
+      .ni_host_draining(ni_host_draining),
+      .host_leaf_record(host_leaf_record),
+      .leaf_host_release_valid(leaf_host_release_valid),
+      .leaf_host_release(leaf_host_release),
+      .host_leaf_release_ready(host_leaf_release_ready),
+      .host_array_reset(host_array_reset),
+      .array_host_all_in_reset(array_host_all_in_reset),
+      .array_host_all_running(array_host_all_running),
+      .host_learn_epoch(host_learn_epoch),
+      .host_learn_reward(host_learn_reward),
+      .clk_mesh(clk_mesh),
+      .rst_mesh_n(rst_mesh_n),
+      .host_root_cmd_valid(host_root_cmd_valid),
+      .host_root_cmd_kind(host_root_cmd_kind),
+      .host_root_cmd_value(host_root_cmd_value),
+      .root_host_cmd_ready(root_host_cmd_ready),
+      .root_host_status_valid(root_host_status_valid),
+      .root_host_status_running(root_host_status_running),
+      .root_host_status_steps_left(root_host_status_steps_left),
+      .root_host_status_step(root_host_status_step),
+      .root_host_status_runs(root_host_status_runs),
+      .root_host_status_timeouts(root_host_status_timeouts),
+      .host_root_status_ready(host_root_status_ready),
+      .root_host_timeout(root_host_timeout),
+      .mesh_host_errors(mesh_host_errors)
+  );
+
+  // Array contents as the tiles hold them
+  // Words never written read as a hash of their address, so every read has a known value.
+  function automatic logic [63:0] initial_word(input logic [3:0] x, input logic [3:0] y,
+                                               input logic [MGMT_ADDR_W-1:0] addr);
+    logic [63:0] value;
+    value = {8'hA5, 4'(x), 4'(y), 15'(0), addr, 16'h3C00} ^ (64'(addr) * 64'h9E37_79B9_7F4A_7C15);
+    return value;
+  endfunction
+
+  function automatic logic [31:0] word_key(input logic [3:0] x, input logic [3:0] y,
+                                           input logic [MGMT_ADDR_W-1:0] addr);
+    return {7'd0, x, y, addr};
+  endfunction
+
+  logic [63:0] ni_memory[logic [31:0]];
+  logic [63:0] shadow[logic [31:0]];
+
+  function automatic logic [63:0] ni_read(input logic [31:0] key);
+    if (ni_memory.exists(key)) return ni_memory[key];
+    return initial_word(key[24:21], key[20:17], key[16:0]);
+  endfunction
+
+  function automatic logic [63:0] shadow_read(input logic [31:0] key);
+    if (shadow.exists(key)) return shadow[key];
+    return initial_word(key[24:21], key[20:17], key[16:0]);
+  endfunction
+
+  // Status a tile gives for a word: tile (1,1) has its core in reset, and the top of each window
+  // names nothing.
+  function automatic chw_mgmt_status_e tile_status(input logic [3:0] x, input logic [3:0] y,
+                                                   input logic [MGMT_ADDR_W-1:0] addr);
+    if (addr >= ERR_ADDR_FIRST) return MGMT_ERR_ADDR;
+    if ((x == 4'd1) && (y == 4'd1) && (addr < WIN_ROUTER)) return MGMT_ERR_CORE;
+    return MGMT_OK;
+  endfunction
+
+  // Host network interface model: requests and responses
+  typedef struct {
+    chw_mgmt_req_t req;
+    chw_dest_t dest;
+    longint ready_time;
+  } pending_t;
+
+  pending_t pending[$];
+  chw_mgmt_rsp_t stale_responses[$];
+  bit stale_hold = 1'b0;
+  int unsigned in_flight = 0;
+  int unsigned max_in_flight = 0;
+  int unsigned latency_max = 30;
+  int unsigned latency_min = 0;
+  bit drop_responses = 1'b0;
+  longint host_cycle = 0;
+  int unsigned ni_req_ready_percent = 80;
+  bit [MGMT_TAGS-1:0] tags_in_array = '0;
+
+  always @(posedge clk_host) host_cycle <= host_cycle + 1;
+
+  always @(posedge clk_host) begin
+    ni_host_req_ready <= rst_host_n && !ni_host_draining && (($urandom % 100) < ni_req_ready_percent);
+  end
+
+  // Requests
+  always @(posedge clk_host) begin
+    if (rst_host_n && host_ni_req_valid && ni_host_req_ready) begin
+      pending_t entry;
+      if (tags_in_array[host_ni_req.tag])
+        fail($sformatf("tag %0d reused while in the array", host_ni_req.tag));
+      tags_in_array[host_ni_req.tag] = 1'b1;
+      if ($test$plusargs("trace"))
+        $display(
+            "%t request tag %0d op %0d dest %h addr %h in flight %0d",
+            $time,
+            host_ni_req.tag,
+            host_ni_req.op,
+            host_ni_req_dest,
+            host_ni_req.addr,
+            in_flight
+        );
+      entry.req = host_ni_req;
+      entry.dest = host_ni_req_dest;
+      entry.ready_time = host_cycle + 1 + latency_min + ($urandom % latency_max);
+      pending.push_back(entry);
+      in_flight++;
+      if (in_flight > max_in_flight) max_in_flight = in_flight;
+      if (in_flight > MGMT_TAGS)
+        fail($sformatf(
+             "more than eight management requests in the array (tag %0d addr %h)",
+             host_ni_req.tag,
+             host_ni_req.addr
+             ));
+      if (host_ni_req_dest.host || host_ni_req_dest.spare)
+        fail("request destination names the host");
+      if (host_ni_req.op == MGMT_READ && host_ni_req.strobe != '0) fail("read with strobes");
+    end
+  end
+
+  // Responses, once their latency has passed
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      ni_host_rsp_valid <= 1'b0;
+    end else if (!ni_host_rsp_valid || host_ni_rsp_ready) begin
+      ni_host_rsp_valid <= 1'b0;
+      if (stale_responses.size() > 0 && !stale_hold && ($urandom % 2 == 0)) begin
+        ni_host_rsp <= stale_responses.pop_front();
+        ni_host_rsp_valid <= 1'b1;
+      end else if (!drop_responses && pending.size() > 0) begin
+        int candidates[$];
+        candidates.delete();
+        // Each tile answers in arrival order, and tiles in any order among themselves.
+        for (int i = 0; i < pending.size(); i++) begin
+          bit older_same_tile;
+          older_same_tile = 1'b0;
+          for (int j = 0; j < i; j++) begin
+            if (pending[j].dest == pending[i].dest) older_same_tile = 1'b1;
+          end
+          if (pending[i].ready_time <= host_cycle && !older_same_tile) candidates.push_back(i);
+        end
+        if (candidates.size() > 0) begin
+          int pick;
+          pending_t entry;
+          chw_mgmt_rsp_t rsp;
+          chw_mgmt_status_e status;
+          logic [31:0] key;
+          pick  = candidates[$urandom%candidates.size()];
+          entry = pending[pick];
+          pending.delete(pick);
+          key = word_key(entry.dest.x, entry.dest.y, entry.req.addr);
+          status = tile_status(entry.dest.x, entry.dest.y, entry.req.addr);
+          rsp = '0;
+          rsp.generation = entry.req.generation;
+          rsp.tag = entry.req.tag;
+          rsp.status = status;
+          rsp.src_x = entry.dest.x;
+          rsp.src_y = entry.dest.y;
+          if (status == MGMT_OK) begin
+            if (entry.req.op == MGMT_WRITE) begin
+              logic [63:0] word;
+              word = ni_read(key);
+              for (int b = 0; b < 8; b++) begin
+                if (entry.req.strobe[b]) word[8*b+:8] = entry.req.data[8*b+:8];
+              end
+              ni_memory[key] = word;
+            end else begin
+              rsp.data = ni_read(key);
+            end
+          end
+          tags_in_array[entry.req.tag] = 1'b0;
+          in_flight--;
+          ni_host_rsp <= rsp;
+          ni_host_rsp_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A mesh reset loses every request and response in the array.
+  always @(negedge rst_mesh_n) begin
+    pending.delete();
+    in_flight = 0;
+    tags_in_array = '0;
+  end
+
+  // Root model
+  logic root_running = 1'b0;
+  logic [STEP_W-1:0] root_step = '0;
+  logic [STEP_W-1:0] root_steps_left = '0;
+  logic [7:0] root_runs = '0;
+  logic [7:0] root_timeouts = '0;
+  logic [STEP_W-1:0] root_watchdog = '0;
+  logic root_timed_out = 1'b0;
+  logic [STEP_W-1:0] run_request = '0;
+  int unsigned watchdog_count = 0;
+  logic [STEP_W-1:0] commands_seen[$];
+
+  assign root_host_timeout = root_timed_out;
+
+  always @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      root_host_cmd_ready <= 1'b0;
+      root_running <= 1'b0;
+      root_step <= '0;
+      root_steps_left <= '0;
+      root_runs <= '0;
+      root_timeouts <= '0;
+      root_watchdog <= '0;
+      root_timed_out <= 1'b0;
+      run_request <= '0;
+    end else begin
+      root_host_cmd_ready <= ($urandom % 4) != 0;
+      if (host_root_cmd_valid && root_host_cmd_ready) begin
+        case (host_root_cmd_kind)
+          CMD_RUN: begin
+            if (root_running || run_request != 0) fail("run command while a run is active");
+            else if (host_root_cmd_value == 0) fail("run command of zero steps");
+            else run_request <= host_root_cmd_value;
+            commands_seen.push_back(host_root_cmd_value);
+          end
+          CMD_STOP: root_steps_left <= '0;
+          CMD_WATCHDOG: root_watchdog <= host_root_cmd_value;
+          default: fail("reserved command");
+        endcase
+      end
+    end
+  end
+
+  // Status publication, a snapshot held until taken
+  always @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      root_host_status_valid <= 1'b0;
+    end else if (root_host_status_valid && !host_root_status_ready) begin
+      root_host_status_valid <= 1'b1;
+    end else if (root_host_status_valid) begin
+      root_host_status_valid <= 1'b0;
+    end else begin
+      root_host_status_valid <= 1'b1;
+      root_host_status_running <= root_running;
+      root_host_status_step <= root_step;
+      root_host_status_steps_left <= root_steps_left;
+      root_host_status_runs <= root_runs;
+      root_host_status_timeouts <= root_timeouts;
+    end
+  end
+
+  // Barrier model
+  // The step closes when the host's record is done at the step with every spike it sent seen,
+  // and the spikes planned for the host in the step were delivered.
+  chw_release_t release_queue[$];
+  int unsigned step_sent = 0;
+  int unsigned step_delivered = 0;
+  int unsigned spikes_per_step = 4;
+  chw_spike_t inbound_queue[$];
+  typedef struct {
+    logic [STEP_W-1:0] step;
+    int unsigned count;
+    logic [AXON_W+PAYLOAD_W-1:0] spikes[$];
+  } out_step_t;
+  out_step_t expected_out[$];
+  int unsigned eos_words = 0;
+  chw_out_spike_t expected_in[$];
+
+  task automatic root_release(input chw_release_kind_e kind, input logic [STEP_W-1:0] step);
+    chw_release_t release_record;
+    release_record.kind = kind;
+    release_record.step = step;
+    release_record.delivered = step_delivered;
+    release_record.enabled = 1'b1;
+    release_queue.push_back(release_record);
+    if ($test$plusargs("trace"))
+      $display("%t release kind %0d step %0d delivered %0d", $time, kind, step, step_delivered);
+    step_delivered = 0;
+    step_sent = 0;
+  endtask
+
+  // Spikes toward the host for the step: the output checker expects exactly these.
+  task automatic inject_spikes(input logic [STEP_W-1:0] step);
+    out_step_t   planned;
+    int unsigned count;
+    planned.step = step;
+    count = $urandom % (spikes_per_step + 1);
+    planned.count = count;
+    for (int i = 0; i < count; i++) begin
+      chw_spike_t spike;
+      spike.parity = step[0];
+      spike.axon = AXON_W'($urandom);
+      spike.payload = PAYLOAD_W'($urandom % 257);
+      inbound_queue.push_back(spike);
+      planned.spikes.push_back({spike.axon, spike.payload});
+      step_delivered++;
+    end
+    expected_out.push_back(planned);
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk_mesh);
+      if (rst_mesh_n && run_request != 0) begin
+        root_running = 1'b1;
+        root_steps_left = run_request - 1;
+        run_request = '0;
+        root_step = root_step + 1;
+        root_release(REL_RELEASE, root_step);
+        inject_spikes(root_step);
+        watchdog_count = 0;
+        root_timed_out = 1'b0;
+        while (root_running && rst_mesh_n) begin
+          @(posedge clk_mesh);
+          watchdog_count++;
+          if (root_watchdog != 0 && watchdog_count > root_watchdog && !root_timed_out) begin
+            root_timed_out = 1'b1;
+            root_timeouts  = root_timeouts + 1;
+          end
+          if (release_queue.size() == 0 && host_leaf_record.step == root_step &&
+              host_leaf_record.done && host_leaf_record.sent == step_sent) begin
+            repeat (4) @(posedge clk_mesh);
+            if (!rst_mesh_n) break;
+            if (host_leaf_record.sent != step_sent) fail("host sent a spike after reporting done");
+            watchdog_count = 0;
+            root_timed_out = 1'b0;
+            if (root_steps_left != 0) begin
+              root_steps_left = root_steps_left - 1;
+              root_step = root_step + 1;
+              root_release(REL_RELEASE, root_step);
+              inject_spikes(root_step);
+            end else begin
+              root_release(REL_STOP, root_step);
+              root_running = 1'b0;
+              root_runs = root_runs + 1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge rst_mesh_n) begin
+    release_queue.delete();
+    inbound_queue.delete();
+    step_delivered = 0;
+    step_sent = 0;
+  end
+
+  // Host leaf model: releases in the host clock
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      leaf_host_release_valid <= 1'b0;
+    end else if (leaf_host_release_valid && host_leaf_release_ready) begin
+      leaf_host_release_valid <= 1'b0;
+    end else if (!leaf_host_release_valid && release_queue.size() > 0 && ($urandom % 3 == 0)) begin
+      leaf_host_release <= release_queue.pop_front();
+      leaf_host_release_valid <= 1'b1;
+    end
+  end
+
+  // Spikes into the host's inbound port
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      ni_host_spike_valid <= 1'b0;
+    end else if (!ni_host_spike_valid || host_ni_spike_ready) begin
+      ni_host_spike_valid <= 1'b0;
+      if (inbound_queue.size() > 0 && ($urandom % 4 != 0)) begin
+        ni_host_spike <= inbound_queue.pop_front();
+        ni_host_spike_valid <= 1'b1;
+      end
+    end
+  end
+
+  // Spikes from the host's input stream
+  always @(posedge clk_host) begin
+    ni_host_spike_ready <= ($urandom % 3) != 0;
+    if (rst_host_n && host_ni_spike_valid && ni_host_spike_ready) begin
+      chw_out_spike_t expected;
+      if (expected_in.size() == 0) begin
+        fail("spike from the input stream that was never sent");
+      end else begin
+        expected = expected_in.pop_front();
+        expected.spike.parity = root_step[0];
+        if (host_ni_spike !== expected) begin
+          fail($sformatf("input spike %h, expected %h", host_ni_spike, expected));
+        end
+      end
+      step_sent++;
+    end
+  end
+
+  // Output stream checker
+  bit out_stall_enable = 1'b1;
+  bit out_check_enable = 1'b1;
+
+  always @(posedge clk_host) begin
+    m_axis_tready <= !out_stall_enable || (($urandom % 4) != 0);
+    if (rst_host_n && out_check_enable && m_axis_tvalid && m_axis_tready) begin
+      if (expected_out.size() == 0) begin
+        fail($sformatf("output beat %h with nothing expected", m_axis_tdata));
+      end else if (m_axis_tdata[63:62] == 2'd1) begin
+        chw_out_eos_beat_t eos;
+        eos = chw_out_eos_beat_t'(m_axis_tdata);
+        if (!m_axis_tlast) fail("end-of-step word without TLAST");
+        if (eos.step != expected_out[0].step)
+          fail($sformatf(
+               "end-of-step word for step %0d, expected %0d", eos.step, expected_out[0].step));
+        if (expected_out[0].spikes.size() != 0)
+          fail($sformatf(
+               "end-of-step word for step %0d with %0d spikes missing",
+               eos.step,
+               expected_out[0].spikes.size()
+               ));
+        if (eos.count != 30'(expected_out[0].count))
+          fail($sformatf("end-of-step count %0d for step %0d", eos.count, eos.step));
+        void'(expected_out.pop_front());
+        eos_words++;
+        if ($test$plusargs("trace"))
+          $display("%t end of step %0d count %0d", $time, eos.step, eos.count);
+      end else begin
+        chw_out_spike_beat_t beat;
+        int found;
+        beat  = chw_out_spike_beat_t'(m_axis_tdata);
+        found = -1;
+        if (m_axis_tlast) fail("spike beat with TLAST");
+        if (beat.kind != BEAT_SPIKE || beat.spare != '0)
+          fail($sformatf("malformed spike beat %h", m_axis_tdata));
+        foreach (expected_out[0].spikes[i]) begin
+          if (found < 0 && expected_out[0].spikes[i] == {beat.axon, beat.payload}) found = i;
+        end
+        if (found < 0)
+          fail($sformatf("spike beat %h is not one of step %0d", m_axis_tdata, expected_out[0].step
+               ));
+        else expected_out[0].spikes.delete(found);
+      end
+    end
+  end
+
+  // Input stream TREADY rule: low from the end-of-step beat until the next release
+  bit host_done_seen = 1'b0;
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      host_done_seen <= 1'b0;
+    end else begin
+      if (s_axis_tready && host_done_seen) fail("TREADY high after the end-of-step beat");
+      if (s_axis_tvalid && s_axis_tready && s_axis_tdata[63:62] == 2'd1) host_done_seen <= 1'b1;
+      else if (leaf_host_release_valid && host_leaf_release_ready) host_done_seen <= 1'b0;
+    end
+  end
+
+  bit gating_off_run = 1'b0;
+  always @(posedge clk_host) begin
+    if (gating_off_run && s_axis_tready) fail("TREADY high with input gating off");
+  end
+
+  // AXI master
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [AXI_DATA_W-1:0] data[$];
+    logic [AXI_STRB_W-1:0] strb[$];
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+    bit check_data;
+  } read_beat_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0] resp;
+  } write_reply_t;
+
+  burst_t ar_queue[$];
+  burst_t aw_queue[$];
+  burst_t w_queue[$];
+  read_beat_t r_expected[$];
+  write_reply_t b_expected[$];
+  bit axi_stall_enable = 1'b1;
+  read_beat_t r_log[$];
+  write_reply_t b_log[$];
+
+  // Beat addresses by the AXI rules
+  function automatic logic [AXI_ADDR_W-1:0] beat_address(input burst_t burst, input int n);
+    logic [AXI_ADDR_W-1:0] bytes;
+    logic [AXI_ADDR_W-1:0] aligned;
+    logic [AXI_ADDR_W-1:0] total;
+    logic [AXI_ADDR_W-1:0] lower;
+    logic [AXI_ADDR_W-1:0] address;
+    bytes   = 1 << burst.size;
+    aligned = (burst.addr / bytes) * bytes;
+    if (n == 0 || burst.burst == 2'b00) return burst.addr;
+    if (burst.burst == 2'b10) begin
+      total   = bytes * (burst.len + 1);
+      lower   = (burst.addr / total) * total;
+      address = aligned + n * bytes;
+      if (address >= lower + total) address = address - total;
+      return address;
+    end
+    return aligned + n * bytes;
+  endfunction
+
+  // Expected outcome of one beat on a tile or unmapped address
+  function automatic logic [1:0] beat_outcome(input logic [AXI_ADDR_W-1:0] address,
+                                              input burst_t burst, output logic [31:0] key);
+    logic [3:0] x;
+    logic [3:0] y;
+    chw_mgmt_status_e status;
+    key = '0;
+    if (burst.burst == 2'b11 || burst.size > 3) return AXI_RESP_SLVERR;
+    if (address[31:28] != 4'h1) return AXI_RESP_DECERR;
+    x = address[23:20];
+    y = address[27:24];
+    if (x >= MESH_X || y >= MESH_Y) return AXI_RESP_DECERR;
+    key = word_key(x, y, address[19:3]);
+    status = tile_status(x, y, address[19:3]);
+    if (status == MGMT_OK) return AXI_RESP_OKAY;
+    if (status == MGMT_ERR_ADDR) return AXI_RESP_DECERR;
+    return AXI_RESP_SLVERR;
+  endfunction
+
+  // Queue a read burst and its expected beats
+  task automatic queue_read(input burst_t burst);
+    for (int n = 0; n <= burst.len; n++) begin
+      read_beat_t beat;
+      logic [31:0] key;
+      beat.id = burst.id;
+      beat.resp = beat_outcome(beat_address(burst, n), burst, key);
+      beat.data = (beat.resp == AXI_RESP_OKAY) ? shadow_read(key) : '0;
+      beat.last = (n == burst.len);
+      beat.check_data = 1'b1;
+      r_expected.push_back(beat);
+    end
+    ar_queue.push_back(burst);
+  endtask
+
+  // Queue a write burst, update the shadow and expect the worst response of its beats
+  task automatic queue_write(input burst_t burst);
+    write_reply_t reply;
+    reply.id   = burst.id;
+    reply.resp = AXI_RESP_OKAY;
+    for (int n = 0; n <= burst.len; n++) begin
+      logic [31:0] key;
+      logic [ 1:0] resp;
+      resp = beat_outcome(beat_address(burst, n), burst, key);
+      if (resp > reply.resp) reply.resp = resp;
+      if (resp == AXI_RESP_OKAY) begin
+        logic [63:0] word;
+        word = shadow_read(key);
+        for (int b = 0; b < 8; b++) begin
+          if (burst.strb[n][b]) word[8*b+:8] = burst.data[n][8*b+:8];
+        end
+        shadow[key] = word;
+      end
+    end
+    b_expected.push_back(reply);
+    aw_queue.push_back(burst);
+    w_queue.push_back(burst);
+  endtask
+
+  // Channel drivers
+  always @(posedge clk_host) begin
+    if (arvalid && arready) arvalid <= 1'b0;
+    if ((!arvalid || arready) && ar_queue.size() > 0 && (!axi_stall_enable || $urandom % 3 != 0)) begin
+      burst_t burst;
+      burst = ar_queue.pop_front();
+      arid <= burst.id;
+      araddr <= burst.addr;
+      arlen <= burst.len;
+      arsize <= burst.size;
+      arburst <= burst.burst;
+      arvalid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk_host) begin
+    if (awvalid && awready) awvalid <= 1'b0;
+    if ((!awvalid || awready) && aw_queue.size() > 0 && (!axi_stall_enable || $urandom % 3 != 0)) begin
+      burst_t burst;
+      burst = aw_queue.pop_front();
+      awid <= burst.id;
+      awaddr <= burst.addr;
+      awlen <= burst.len;
+      awsize <= burst.size;
+      awburst <= burst.burst;
+      awvalid <= 1'b1;
+    end
+  end
+
+  int unsigned w_beat = 0;
+  always @(posedge clk_host) begin
+    if (wvalid && wready) begin
+      wvalid <= 1'b0;
+      if (wlast) begin
+        void'(w_queue.pop_front());
+        w_beat = 0;
+      end else begin
+        w_beat++;
+      end
+    end
+    if ((!wvalid || wready) && w_queue.size() > 0 && (!axi_stall_enable || $urandom % 3 != 0)) begin
+      if (!(wvalid && wready && wlast && w_queue.size() == 0)) begin
+        wdata  <= w_queue[0].data[w_beat];
+        wstrb  <= w_queue[0].strb[w_beat];
+        wlast  <= (w_beat == w_queue[0].len);
+        wvalid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_host) begin
+    rready <= !axi_stall_enable || ($urandom % 4 != 0);
+    bready <= !axi_stall_enable || ($urandom % 4 != 0);
+    if (rst_host_n && rvalid && rready) begin
+      read_beat_t beat;
+      beat.id   = rid;
+      beat.data = rdata;
+      beat.resp = rresp;
+      beat.last = rlast;
+      r_log.push_back(beat);
+    end
+    if (rst_host_n && bvalid && bready) begin
+      write_reply_t reply;
+      reply.id   = bid;
+      reply.resp = bresp;
+      b_log.push_back(reply);
+    end
+  end
+
+  // Compare what came back with what was expected, in order
+  task automatic check_replies(input string what);
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while ((r_log.size() < r_expected.size() || b_log.size() < b_expected.size()) &&
+           wait_cycles < 200000) begin
+      @(posedge clk_host);
+      wait_cycles++;
+    end
+    if (r_log.size() != r_expected.size())
+      fail($sformatf("%s: %0d read beats, expected %0d", what, r_log.size(), r_expected.size()));
+    if (b_log.size() != b_expected.size())
+      fail($sformatf("%s: %0d write responses, expected %0d", what, b_log.size(), b_expected.size()
+           ));
+    for (int i = 0; i < r_log.size() && i < r_expected.size(); i++) begin
+      if (r_log[i].id != r_expected[i].id || r_log[i].resp != r_expected[i].resp ||
+          r_log[i].last != r_expected[i].last ||
+          (r_expected[i].check_data && r_log[i].data != r_expected[i].data)) begin
+        fail($sformatf(
+             "%s: read beat %0d id %0d resp %0d last %0d data %h, expected id %0d resp %0d last %0d data %h",
+             what,
+             i,
+             r_log[i].id,
+             r_log[i].resp,
+             r_log[i].last,
+             r_log[i].data,
+             r_expected[i].id,
+             r_expected[i].resp,
+             r_expected[i].last,
+             r_expected[i].data
+             ));
+      end
+    end
+    for (int i = 0; i < b_log.size() && i < b_expected.size(); i++) begin
+      if (b_log[i].id != b_expected[i].id || b_log[i].resp != b_expected[i].resp) begin
+        fail($sformatf(
+             "%s: write response %0d id %0d resp %0d, expected id %0d resp %0d",
+             what,
+             i,
+             b_log[i].id,
+             b_log[i].resp,
+             b_expected[i].id,
+             b_expected[i].resp
+             ));
+      end
+    end
+    r_log.delete();
+    r_expected.delete();
+    b_log.delete();
+    b_expected.delete();
+  endtask
+
+  // Single-beat register access
+  task automatic reg_write(input logic [11:0] offset, input logic [63:0] data,
+                           input logic [7:0] strb, input logic [1:0] resp);
+    burst_t burst;
+    write_reply_t reply;
+    burst.id = 4'(offset >> 3);
+    burst.addr = 32'(offset);
+    burst.len = 0;
+    burst.size = 3;
+    burst.burst = AXI_BURST_INCR;
+    burst.data = {data};
+    burst.strb = {strb};
+    reply.id = burst.id;
+    reply.resp = resp;
+    b_expected.push_back(reply);
+    aw_queue.push_back(burst);
+    w_queue.push_back(burst);
+    check_replies($sformatf("register write %h", offset));
+  endtask
+
+  task automatic reg_read(input logic [11:0] offset, output logic [63:0] data,
+                          input logic [1:0] resp);
+    burst_t burst;
+    read_beat_t beat;
+    burst.id = 4'(offset >> 3);
+    burst.addr = 32'(offset);
+    burst.len = 0;
+    burst.size = 3;
+    burst.burst = AXI_BURST_INCR;
+    beat.id = burst.id;
+    beat.resp = resp;
+    beat.last = 1'b1;
+    beat.data = '0;
+    beat.check_data = 1'b0;
+    r_expected.push_back(beat);
+    ar_queue.push_back(burst);
+    data = '0;
+    while (r_log.size() == 0) @(posedge clk_host);
+    data = r_log[0].data;
+    if (resp != AXI_RESP_OKAY && data != '0) fail("failed read returned data");
+    check_replies($sformatf("register read %h", offset));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] offset, input logic [63:0] mask,
+                            input logic [63:0] value, input string what);
+    logic [63:0] data;
+    reg_read(offset, data, AXI_RESP_OKAY);
+    if ((data & mask) != value)
+      fail($sformatf(
+           "%s: register %h reads %h, expected %h under mask %h", what, offset, data, value, mask));
+  endtask
+
+  // Random tile burst
+  function automatic burst_t random_burst(input bit write, input bit legal_only);
+    burst_t burst;
+    logic [3:0] x;
+    logic [3:0] y;
+    logic [MGMT_ADDR_W-1:0] word;
+    int unsigned lens[] = '{0, 1, 3, 7, 15};
+    burst.id = AXI_ID_W'($urandom);
+    burst.size = 3'($urandom % 4);
+    burst.burst = ($urandom % 4 == 0) ? 2'b00 : (($urandom % 3 == 0) ? 2'b10 : 2'b01);
+    burst.len = 8'(lens[$urandom%lens.size()]);
+    if (burst.burst == 2'b10 && burst.len == 0) burst.len = 1;
+    x = 4'($urandom % (legal_only ? MESH_X : MESH_X + 1));
+    y = 4'($urandom % MESH_Y);
+    case ($urandom % 5)
+      0: word = ERR_ADDR_FIRST - 17'($urandom % 4);
+      1: word = WIN_ROUTER + 17'($urandom % 64);
+      2: word = WIN_ROUTER - 17'($urandom % 4);
+      default: word = 17'($urandom % 2048);
+    endcase
+    burst.addr = 32'h1000_0000 + {y, x, 20'd0} + {word, 3'd0};
+    burst.addr = (burst.addr >> burst.size) << burst.size;
+    if (burst.burst == 2'b01) burst.addr = burst.addr + 32'($urandom % 8);
+    if (!legal_only && $urandom % 16 == 0) burst.burst = 2'b11;
+    if (!legal_only && $urandom % 16 == 0) burst.size = 3'd4;
+    if (write) begin
+      for (int n = 0; n <= burst.len; n++) begin
+        burst.data.push_back({$urandom, $urandom});
+        burst.strb.push_back(($urandom % 4 == 0) ? 8'hFF : 8'($urandom));
+      end
+    end
+    return burst;
+  endfunction
+
+  // Input stream driver: beats for each step, an end-of-step marker, and beats of the next
+  // step queued straight behind it.
+  logic [AXI_DATA_W-1:0] in_stream[$];
+  int unsigned planned_in_per_step = 3;
+
+  task automatic push_spike_beat();
+    chw_in_beat_t   beat;
+    chw_out_spike_t expected;
+    beat = '0;
+    beat.kind = BEAT_SPIKE;
+    beat.dcount = DCOUNT_W'(1 + $urandom % 300);
+    beat.route = chw_route_t'($urandom);
+    beat.axon = AXON_W'($urandom);
+    beat.payload = PAYLOAD_W'($urandom);
+    beat.spare = 21'($urandom);
+    in_stream.push_back(beat);
+    expected.dcount = beat.dcount;
+    expected.route = beat.route;
+    expected.spike.parity = 1'b0;
+    expected.spike.axon = beat.axon;
+    expected.spike.payload = beat.payload;
+    expected_in.push_back(expected);
+  endtask
+
+  task automatic plan_input_steps(input int unsigned steps);
+    for (int s = 0; s < steps; s++) begin
+      int unsigned count;
+      count = $urandom % (planned_in_per_step + 1);
+      for (int i = 0; i < count; i++) begin
+        push_spike_beat();
+        if ($urandom % 4 == 0) begin
+          chw_in_beat_t reserved;
+          reserved = chw_in_beat_t'({$urandom, $urandom});
+          reserved.kind = chw_beat_kind_e'(2 + $urandom % 2);
+          in_stream.push_back(reserved);
+        end
+      end
+      begin
+        chw_in_beat_t marker;
+        marker = chw_in_beat_t'({$urandom, $urandom});
+        marker.kind = BEAT_END_OF_STEP;
+        in_stream.push_back(marker);
+      end
+    end
+  endtask
+
+  always @(posedge clk_host) begin
+    if (s_axis_tvalid && s_axis_tready) begin
+      s_axis_tvalid <= 1'b0;
+      void'(in_stream.pop_front());
+    end
+    if ((!s_axis_tvalid || s_axis_tready) && in_stream.size() > 0 && ($urandom % 3 != 0)) begin
+      s_axis_tdata  <= in_stream[0];
+      s_axis_tvalid <= 1'b1;
+    end
+  end
+
+  // Run helpers
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge clk_host);
+  endtask
+
+  task automatic wait_run_end(input string what);
+    logic [63:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      wait_cycles(50);
+      reg_read(REG_STATUS, status, AXI_RESP_OKAY);
+      polls++;
+    end while (status[0] && polls < 2000);
+    if (status[0]) fail($sformatf("%s: run did not end", what));
+  endtask
+
+  // Tests
+  logic [63:0] value;
+
+  initial begin
+    // Reset
+    wait_cycles(5);
+    ext_mesh_rst_n = 1'b1;
+    repeat (4) @(posedge clk_mesh);
+    @(posedge clk_host);
+    rst_host_n = 1'b1;
+
+    // Identification and plain registers
+    $display("INFO %0t %s", $time, "identification and plain registers");
+    reg_expect(REG_ID, '1, 64'h0202, "REG_ID");
+    reg_expect(REG_STATUS, '1, '0, "status after reset");
+    reg_expect(REG_STEP, '1, '0, "step after reset");
+    reg_write(REG_IRQ_ENABLE, 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF, AXI_RESP_OKAY);
+    reg_expect(REG_IRQ_ENABLE, '1, 64'hF, "interrupt enables");
+    reg_write(REG_INPUT_GATING, 64'h3, 8'h01, AXI_RESP_OKAY);
+    reg_expect(REG_INPUT_GATING, '1, 64'h1, "input gating");
+    reg_write(REG_WATCHDOG, 64'h1122_3344_5566_7788, 8'b0000_0101, AXI_RESP_OKAY);
+    reg_expect(REG_WATCHDOG, '1, 64'h0066_0088, "watchdog, two strobed bytes");
+    reg_write(REG_WATCHDOG, 64'h0, 8'hFF, AXI_RESP_OKAY);
+    reg_expect(REG_WATCHDOG, '1, 64'h0, "watchdog cleared");
+    reg_write(REG_STATUS, 64'hFF, 8'hFF, AXI_RESP_OKAY);
+    reg_expect(REG_STATUS, '1, '0, "status ignores writes");
+    reg_expect(REG_STOP, '1, '0, "stop reads 0");
+
+    // Holes, learning registers of the inference build, unmapped space
+    $display("INFO %0t %s", $time, "holes");
+    reg_read(12'h070, value, AXI_RESP_DECERR);
+    reg_read(12'hFF8, value, AXI_RESP_DECERR);
+    reg_read(REG_LEARN_EPOCH, value, AXI_RESP_DECERR);
+    reg_write(REG_LEARN_REWARD, 64'h5, 8'hFF, AXI_RESP_DECERR);
+    reg_write(12'h078, 64'h5, 8'hFF, AXI_RESP_DECERR);
+    begin
+      burst_t burst;
+      burst.id = 4'd3;
+      burst.len = 0;
+      burst.size = 3;
+      burst.burst = AXI_BURST_INCR;
+      burst.data = {64'h1};
+      burst.strb = {8'hFF};
+      burst.addr = 32'h0000_1000;
+      queue_read(burst);
+      queue_write(burst);
+      burst.addr = 32'h2000_0000;
+      queue_read(burst);
+      burst.addr = 32'h1020_0000;
+      queue_read(burst);
+      queue_write(burst);
+      burst.addr = 32'h1200_0008;
+      queue_read(burst);
+      check_replies("unmapped");
+    end
+
+    // Bursts with every type and size, reads and writes together
+    // Reads go to row 0 and writes to row 1, so no beat depends on the order of the channels.
+    $display("INFO %0t %s", $time, "bursts with every type and size");
+    for (int i = 0; i < 120; i++) begin
+      burst_t burst;
+      burst = random_burst($urandom % 2, 1'b0);
+      burst.addr[27:24] = (burst.data.size() > 0) ? 4'd1 : 4'd0;
+      if (burst.data.size() > 0) queue_write(burst);
+      else queue_read(burst);
+      if (i % 10 == 9) check_replies("random bursts");
+    end
+    check_replies("random bursts");
+
+    // Eight in flight: slow tiles, a long burst and many single reads of different IDs
+    $display("INFO %0t %s", $time, "eight in flight");
+    latency_max   = 400;
+    max_in_flight = 0;
+    for (int i = 0; i < 20; i++) begin
+      burst_t burst;
+      burst = random_burst(1'b0, 1'b1);
+      burst.id = AXI_ID_W'(i);
+      burst.burst = AXI_BURST_INCR;
+      burst.size = 3;
+      burst.len = (i == 0) ? 8'd31 : 8'd0;
+      burst.addr = 32'h1000_0000 + {4'(0), 4'(i % 2), 20'd0} + 32'(i * 8);
+      queue_read(burst);
+    end
+    check_replies("eight in flight");
+    if (max_in_flight != MGMT_TAGS)
+      fail($sformatf("%0d management requests in flight at most, expected 8", max_in_flight));
+    latency_max = 30;
+
+    // Write then read back through narrow and wrapping bursts
+    $display("INFO %0t %s", $time, "write then read back");
+    for (int i = 0; i < 40; i++) begin
+      burst_t burst;
+      burst = random_burst(1'b1, 1'b1);
+      queue_write(burst);
+      check_replies("write");
+      burst.data.delete();
+      burst.strb.delete();
+      burst.id = ~burst.id;
+      queue_read(burst);
+      check_replies("read back");
+    end
+
+    // A write burst whose failing beats come first still answers with the worst response.
+    begin
+      burst_t burst;
+      burst.id = 4'd9;
+      burst.addr = 32'h1110_0000 + {WIN_ROUTER - 17'd2, 3'd0};
+      burst.len = 3;
+      burst.size = 3;
+      burst.burst = AXI_BURST_INCR;
+      burst.data = {64'h1, 64'h2, 64'h3, 64'h4};
+      burst.strb = {8'hFF, 8'hFF, 8'hFF, 8'hFF};
+      queue_write(burst);
+      if (b_expected[0].resp != AXI_RESP_SLVERR) fail("directed burst is not mixed");
+      check_replies("burst with failing beats first");
+    end
+
+    // Run with input gating on, spikes both ways, a stop mid-run refused and accepted
+    $display("INFO %0t %s", $time, "run with input gating on");
+    reg_write(REG_INPUT_GATING, 64'h1, 8'hFF, AXI_RESP_OKAY);
+    plan_input_steps(6);
+    reg_write(REG_RUN, 64'd6, 8'hFF, AXI_RESP_OKAY);
+    reg_write(REG_RUN, 64'd2, 8'hFF, AXI_RESP_SLVERR);
+    reg_expect(REG_STATUS, 64'h81, 64'h81, "running with gating");
+    wait_run_end("gated run");
+    reg_expect(REG_STEP, '1, 64'd6, "step after the gated run");
+    reg_expect(REG_STEPS_LEFT, '1, 64'd0, "steps left after the run");
+    reg_expect(REG_RUN, '1, 64'd6, "run reads the last N");
+    wait_cycles(200);
+    if (in_stream.size() != 0)
+      fail($sformatf("%0d input beats left after the run", in_stream.size()));
+    if (expected_in.size() != 0) fail("input spikes missing");
+    if (expected_out.size() != 0) fail($sformatf("%0d output steps missing", expected_out.size()));
+    if (eos_words != 6) fail($sformatf("%0d end-of-step words, expected 6", eos_words));
+    reg_expect(REG_IRQ_STATUS, 64'h1, 64'h1, "run done interrupt");
+    if (!irq) fail("irq low with run done enabled");
+    reg_write(REG_IRQ_STATUS, 64'h1, 8'hFF, AXI_RESP_OKAY);
+    reg_expect(REG_IRQ_STATUS, 64'h1, 64'h0, "run done cleared");
+    wait_cycles(3);
+    if (irq) fail("irq high after the clear");
+
+    // Run with input gating off: the stream is never read
+    $display("INFO %0t %s", $time, "run with input gating off");
+    reg_write(REG_INPUT_GATING, 64'h0, 8'hFF, AXI_RESP_OKAY);
+    // One spike beat waits on the stream through the ungated runs, and a gated run takes it later.
+    push_spike_beat();
+    gating_off_run = 1'b1;
+    eos_words = 0;
+    reg_write(REG_RUN, 64'd4, 8'h0F, AXI_RESP_OKAY);
+    wait_run_end("ungated run");
+    wait_cycles(200);
+    gating_off_run = 1'b0;
+    if (eos_words != 4)
+      fail($sformatf("%0d end-of-step words in the ungated run, expected 4", eos_words));
+    reg_expect(REG_STEP, '1, 64'd10, "step after the ungated run");
+
+    // Stop: a long run ended early
+    $display("INFO %0t %s", $time, "stop");
+    reg_write(REG_INPUT_GATING, 64'h0, 8'hFF, AXI_RESP_OKAY);
+    reg_write(REG_RUN, 64'd100000, 8'hFF, AXI_RESP_OKAY);
+    wait_cycles(300);
+    reg_write(REG_STOP, 64'h1, 8'h01, AXI_RESP_OKAY);
+    wait_run_end("stopped run");
+    reg_read(REG_STEP, value, AXI_RESP_OKAY);
+    if (value <= 10 || value >= 100010) fail($sformatf("step %0d after the stop", value));
+    reg_expect(REG_STATUS, 64'h3, 64'h0, "no stop pending after the run");
+    wait_cycles(200);
+    if (expected_out.size() != 0) fail("output steps missing after the stop");
+
+    // Watchdog: a gated step whose marker comes late
+    $display("INFO %0t %s", $time, "watchdog");
+    reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+    reg_write(REG_WATCHDOG, 64'd300, 8'hFF, AXI_RESP_OKAY);
+    reg_write(REG_INPUT_GATING, 64'h1, 8'hFF, AXI_RESP_OKAY);
+    reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_OKAY);
+    wait_cycles(1500);
+    reg_expect(REG_STATUS, 64'h8, 64'h8, "timeout in the stalled step");
+    reg_expect(REG_IRQ_STATUS, 64'h4, 64'h4, "timeout interrupt");
+    plan_input_steps(1);
+    wait_run_end("watchdog run");
+    wait_cycles(100);
+    if (in_stream.size() != 0 || expected_in.size() != 0)
+      fail("input beats left after the watchdog run");
+    reg_write(REG_WATCHDOG, 64'd0, 8'hFF, AXI_RESP_OKAY);
+
+    // Error count from the routers
+    $display("INFO %0t %s", $time, "error count from the routers");
+    begin
+      int unsigned total;
+      total = 0;
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      for (int i = 0; i < 200; i++) begin
+        int unsigned drops;
+        drops = ($urandom % 5 == 0) ? $urandom % 6 : 0;
+        @(posedge clk_mesh);
+        mesh_host_errors <= ERROR_INC_W'(drops);
+        total += drops;
+      end
+      @(posedge clk_mesh);
+      mesh_host_errors <= '0;
+      wait_cycles(100);
+      reg_expect(REG_ERROR_COUNT, '1, 64'(total), "error count");
+      reg_expect(REG_IRQ_STATUS, 64'h2, 64'h2, "error interrupt");
+    end
+
+    // Host reset with reads outstanding, then a read in the first cycle after the reset
+    $display("INFO %0t %s", $time, "host reset with reads outstanding");
+    begin
+      burst_t burst;
+      chw_mgmt_rsp_t old_rsp;
+      latency_min = 100000;
+      for (int i = 0; i < 6; i++) begin
+        burst = random_burst(1'b0, 1'b1);
+        burst.len = 0;
+        burst.burst = AXI_BURST_INCR;
+        burst.size = 3;
+        queue_read(burst);
+      end
+      wait_cycles(200);
+      if (in_flight == 0) fail("no reads outstanding before the host reset");
+      // The old responses come back after the reset with their old generation.
+      foreach (pending[i]) begin
+        old_rsp = '0;
+        old_rsp.generation = pending[i].req.generation;
+        old_rsp.tag = pending[i].req.tag;
+        old_rsp.src_x = pending[i].dest.x;
+        old_rsp.src_y = pending[i].dest.y;
+        old_rsp.data = 64'hDEAD_BEEF_0BAD_F00D;
+        stale_responses.push_back(old_rsp);
+      end
+      // One old response carries the tag and tile that the first read after the reset will get,
+      // so only its generation tells it apart.
+      old_rsp = '0;
+      old_rsp.generation = pending[0].req.generation;
+      old_rsp.tag = '0;
+      old_rsp.src_x = 4'd1;
+      old_rsp.src_y = 4'd0;
+      old_rsp.data = 64'h0BAD_0BAD_0BAD_0BAD;
+      stale_responses.push_back(old_rsp);
+      stale_hold = 1'b1;
+      pending.delete();
+      in_flight = 0;
+      tags_in_array = '0;
+      @(negedge clk_host);
+      rst_host_n = 1'b0;
+      ni_host_draining = 1'b1;
+      ar_queue.delete();
+      r_expected.delete();
+      r_log.delete();
+      arvalid = 1'b0;
+      latency_min = 0;
+      wait_cycles(4);
+      @(negedge clk_host);
+      rst_host_n = 1'b1;
+      burst = random_burst(1'b0, 1'b1);
+      burst.len = 0;
+      burst.burst = AXI_BURST_INCR;
+      burst.size = 3;
+      burst.addr = 32'h1010_0040;
+      queue_read(burst);
+      // Drive the address in the first cycle after the reset, ahead of the queue driver.
+      arid = burst.id;
+      araddr = burst.addr;
+      arlen = 0;
+      arsize = 3;
+      arburst = AXI_BURST_INCR;
+      arvalid = 1'b1;
+      void'(ar_queue.pop_front());
+      // The read is held while old requests drain, and only then leaves.
+      wait_cycles(10);
+      stale_hold = 1'b0;
+      wait_cycles(30);
+      if (pending.size() != 0) fail("tile request left while old requests were draining");
+      if (r_log.size() != 0) fail("read answered while old requests were draining");
+      ni_host_draining = 1'b0;
+      check_replies("read after the host reset");
+      if (stale_responses.size() != 0) fail("old responses not all delivered");
+      ni_host_draining = 1'b1;
+      wait_cycles(2);
+      reg_expect(REG_STATUS, 64'h40, 64'h40, "draining shown");
+      ni_host_draining = 1'b0;
+      wait_cycles(2);
+      reg_expect(REG_STATUS, 64'h40, 64'h0, "draining over");
+      reg_write(REG_IRQ_ENABLE, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      reg_expect(REG_ERROR_COUNT, '1, 64'd0, "error count cleared by the host reset");
+    end
+
+    // The array was stopped at the host reset, so the first release sends a word of count 0
+    // for the last step of the previous run.
+    $display("INFO %0t %s", $time, "the array was stopped at the host reset");
+    begin
+      logic [63:0] step_before;
+      out_step_t previous;
+      reg_read(REG_STEP, step_before, AXI_RESP_OKAY);
+      previous.step = step_before;
+      expected_out.push_front(previous);
+      previous.count = 0;
+      reg_write(REG_INPUT_GATING, 64'h0, 8'hFF, AXI_RESP_OKAY);
+      eos_words = 0;
+      reg_write(REG_RUN, 64'd2, 8'hFF, AXI_RESP_OKAY);
+      wait_run_end("run after the host reset");
+      wait_cycles(200);
+      if (eos_words != 3)
+        fail($sformatf("%0d end-of-step words after the host reset, expected 3", eos_words));
+    end
+
+    // Mesh reset with tile reads outstanding and a run active
+    $display("INFO %0t %s", $time, "mesh reset with tile reads");
+    begin
+      burst_t burst;
+      latency_min = 100000;
+      out_check_enable = 1'b0;
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      reg_write(REG_RUN, 64'd100000, 8'hFF, AXI_RESP_OKAY);
+      for (int i = 0; i < 4; i++) begin
+        burst = random_burst(1'b0, 1'b1);
+        burst.len = 1;
+        burst.burst = AXI_BURST_INCR;
+        burst.size = 3;
+        burst.addr = 32'h1000_0100 + 32'(i * 16);
+        queue_read(burst);
+      end
+      wait_cycles(300);
+      foreach (r_expected[i]) begin
+        r_expected[i].resp = AXI_RESP_SLVERR;
+        r_expected[i].data = '0;
+      end
+      @(negedge clk_mesh);
+      ext_mesh_rst_n = 1'b0;
+      wait_cycles(10);
+      check_replies("tile reads cut off by the mesh reset");
+      reg_expect(REG_STATUS, 64'h15, 64'h14, "aborted, mesh in reset");
+      burst = random_burst(1'b0, 1'b1);
+      burst.len = 0;
+      burst.burst = AXI_BURST_INCR;
+      burst.size = 3;
+      queue_read(burst);
+      r_expected[0].resp = AXI_RESP_SLVERR;
+      r_expected[0].data = '0;
+      check_replies("tile read during the mesh reset");
+      reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_SLVERR);
+      @(negedge clk_mesh);
+      ext_mesh_rst_n = 1'b1;
+      latency_min = 0;
+      wait_cycles(20);
+      expected_out.delete();
+      out_check_enable = 1'b1;
+      reg_expect(REG_STATUS, 64'h15, 64'h04, "aborted, mesh back");
+      reg_expect(REG_STEP, '1, 64'd0, "step after the mesh reset");
+      reg_expect(REG_IRQ_STATUS, 64'h8, 64'h8, "abort interrupt");
+      burst = random_burst(1'b0, 1'b1);
+      queue_read(burst);
+      check_replies("tile read after the mesh reset");
+    end
+
+    // Array reset
+    $display("INFO %0t %s", $time, "array reset");
+    begin
+      reg_write(REG_ARRAY_RESET, 64'h1, 8'h01, AXI_RESP_OKAY);
+      reg_expect(REG_ARRAY_RESET, 64'h1, 64'h1, "array reset in progress");
+      reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_SLVERR);
+      wait_cycles(800);
+      reg_expect(REG_ARRAY_RESET, 64'h1, 64'h0, "array reset over");
+      reg_expect(REG_ERROR_COUNT, '1, 64'd0, "error count after the array reset");
+    end
+
+    wait_cycles(50);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    end
+  end
+
+  // Array reset model: every domain enters reset, then leaves it
+  always @(posedge clk_host) begin
+    if (rst_host_n && host_array_reset && array_mesh_rst_n) begin
+      repeat (3) @(posedge clk_mesh);
+      array_mesh_rst_n <= 1'b0;
+      array_host_all_running <= 1'b0;
+      repeat (2) @(posedge clk_mesh);
+      array_host_all_in_reset <= 1'b1;
+      wait (!host_array_reset);
+      repeat (3) @(posedge clk_mesh);
+      array_mesh_rst_n <= 1'b1;
+      array_host_all_in_reset <= 1'b0;
+      // The slowest core clock leaves reset long after the mesh.
+      repeat (150) @(posedge clk_mesh);
+      array_host_all_running <= 1'b1;
+    end
+  end
+
+endmodule

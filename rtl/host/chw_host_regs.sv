@@ -1,0 +1,674 @@
+// Global registers of the host interface, with run control and the interrupt. Run, stop and
+// watchdog commands cross to the barrier root by a four-phase handshake, and the root's status
+// and the array's drop total come back the same way as snapshots, which we mirror and turn into
+// interrupt causes. The array reset is sequenced here, and a small part runs in the mesh clock.
+
+module chw_host_regs
+  import chw_pkg::*;
+#(
+    parameter int unsigned MESH_X = 2,
+    parameter int unsigned MESH_Y = 2,
+    parameter bit LEARNING = 1'b0,
+    parameter int unsigned ERROR_INC_W = 9,
+    localparam int unsigned REG_INDEX_W = 9,
+    localparam int unsigned ROOT_CMD_W = 2,
+    localparam int unsigned EVENT_COUNT_W = 8
+) (
+    input logic clk_host,
+    input logic rst_host_n,
+
+    // Register read port
+    input  logic [REG_INDEX_W-1:0] axi_regs_read_index,
+    output logic [ AXI_DATA_W-1:0] regs_axi_read_data,
+    output logic [            1:0] regs_axi_read_resp,
+
+    // Register write port
+    input  logic                   axi_regs_write_valid,
+    input  logic [REG_INDEX_W-1:0] axi_regs_write_index,
+    input  logic [ AXI_DATA_W-1:0] axi_regs_write_data,
+    input  logic [ AXI_STRB_W-1:0] axi_regs_write_strobe,
+    output logic                   regs_axi_write_ready,
+    output logic [            1:0] regs_axi_write_resp,
+
+    // Host-clock state for the other units
+    output logic regs_host_settled,
+    output logic regs_host_mesh_up,
+    output logic regs_host_gating,
+
+    // Old responses still owed after a host reset, from the host network interface
+    input logic ni_host_draining,
+
+    // Array reset: the request, and whether every domain is in reset or out of it (asynchronous)
+    output logic host_array_reset,
+    input  logic array_host_all_in_reset,
+    input  logic array_host_all_running,
+
+    // Learning registers
+    output logic [3:0] host_learn_epoch,
+    output logic [7:0] host_learn_reward,
+
+    output logic irq,
+
+    // Mesh clock domain
+    input logic clk_mesh,
+    input logic rst_mesh_n,
+
+    // Run commands toward the barrier root
+    output logic                  host_root_cmd_valid,
+    output logic [ROOT_CMD_W-1:0] host_root_cmd_kind,
+    output logic [    STEP_W-1:0] host_root_cmd_value,
+    input  logic                  root_host_cmd_ready,
+
+    // Run status from the barrier root
+    input  logic                     root_host_status_valid,
+    input  logic                     root_host_status_running,
+    input  logic [       STEP_W-1:0] root_host_status_step,
+    input  logic [       STEP_W-1:0] root_host_status_steps_left,
+    input  logic [EVENT_COUNT_W-1:0] root_host_status_runs,
+    input  logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    output logic                     host_root_status_ready,
+    input  logic                     root_host_timeout,
+
+    // Flits dropped by the routers of the array in this mesh cycle
+    input logic [ERROR_INC_W-1:0] mesh_host_errors
+);
+
+  localparam logic [ROOT_CMD_W-1:0] CMD_RUN = 2'd0;
+  localparam logic [ROOT_CMD_W-1:0] CMD_STOP = 2'd1;
+  localparam logic [ROOT_CMD_W-1:0] CMD_WATCHDOG = 2'd2;
+  localparam int unsigned CMD_W = ROOT_CMD_W + STEP_W;
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned SETTLE_W = 2;
+  localparam int unsigned EPOCH_MAX = 8;
+
+  typedef struct packed {
+    logic                     running;
+    logic [STEP_W-1:0]        step;
+    logic [STEP_W-1:0]        steps_left;
+    logic [EVENT_COUNT_W-1:0] runs;
+    logic [EVENT_COUNT_W-1:0] timeouts;
+  } status_t;
+
+  typedef enum logic [1:0] {
+    ARRAY_IDLE,
+    ARRAY_ASSERT,
+    ARRAY_RELEASE
+  } array_state_e;
+
+  localparam int unsigned STATUS_W = $bits(status_t);
+
+  function automatic logic [AXI_DATA_W-1:0] merge_bytes(input logic [AXI_DATA_W-1:0] old_value,
+                                                        input logic [AXI_DATA_W-1:0] new_value,
+                                                        input logic [AXI_STRB_W-1:0] strobe);
+    logic [AXI_DATA_W-1:0] merged;
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      merged[8*i+:8] = strobe[i] ? new_value[8*i+:8] : old_value[8*i+:8];
+    end
+    return merged;
+  endfunction
+
+  // Mesh side: liveness and the drop total
+  logic mesh_alive_q;
+  logic [COUNT_W-1:0] mesh_errors_q;
+  logic error_offer_q;
+  logic [COUNT_W-1:0] error_offer_total_q;
+  logic error_offer_ready;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      mesh_alive_q  <= 1'b0;
+      mesh_errors_q <= '0;
+    end else begin
+      mesh_alive_q  <= 1'b1;
+      mesh_errors_q <= mesh_errors_q + COUNT_W'(mesh_host_errors);
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      error_offer_q <= 1'b0;
+    end else if (error_offer_q) begin
+      error_offer_q <= !error_offer_ready;
+    end else begin
+      error_offer_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (!error_offer_q) begin
+      error_offer_total_q <= mesh_errors_q;
+    end
+  end
+
+  // Crossings
+  logic mesh_alive_sync;
+  logic timeout_sync;
+  logic all_in_reset_sync;
+  logic all_running_sync;
+  logic cmd_valid;
+  logic cmd_ready;
+  logic [ROOT_CMD_W-1:0] cmd_kind;
+  logic [STEP_W-1:0] cmd_value;
+  logic status_valid;
+  status_t status_in;
+  status_t status_snapshot;
+  logic error_valid;
+  logic [COUNT_W-1:0] error_total;
+
+  chw_sync2 #(
+      .WIDTH(4)
+  ) u_sync (
+      .clk(clk_host),
+      .rst_n(rst_host_n),
+      .in_async({mesh_alive_q, root_host_timeout, array_host_all_in_reset, array_host_all_running}),
+      .out_sync({mesh_alive_sync, timeout_sync, all_in_reset_sync, all_running_sync})
+  );
+
+  chw_hs_cross #(
+      .WIDTH(CMD_W)
+  ) u_command (
+      .src_clk  (clk_host),
+      .src_rst_n(rst_host_n),
+      .src_valid(cmd_valid),
+      .src_ready(cmd_ready),
+      .src_data ({cmd_kind, cmd_value}),
+      .dst_clk  (clk_mesh),
+      .dst_rst_n(rst_mesh_n),
+      .dst_valid(host_root_cmd_valid),
+      .dst_ready(root_host_cmd_ready),
+      .dst_data ({host_root_cmd_kind, host_root_cmd_value})
+  );
+
+  assign status_in = '{
+          running: root_host_status_running,
+          step: root_host_status_step,
+          steps_left: root_host_status_steps_left,
+          runs: root_host_status_runs,
+          timeouts: root_host_status_timeouts
+      };
+
+  chw_hs_cross #(
+      .WIDTH(STATUS_W)
+  ) u_status (
+      .src_clk  (clk_mesh),
+      .src_rst_n(rst_mesh_n),
+      .src_valid(root_host_status_valid),
+      .src_ready(host_root_status_ready),
+      .src_data (status_in),
+      .dst_clk  (clk_host),
+      .dst_rst_n(rst_host_n),
+      .dst_valid(status_valid),
+      .dst_ready(1'b1),
+      .dst_data (status_snapshot)
+  );
+
+  chw_hs_cross #(
+      .WIDTH(COUNT_W)
+  ) u_errors (
+      .src_clk  (clk_mesh),
+      .src_rst_n(rst_mesh_n),
+      .src_valid(error_offer_q),
+      .src_ready(error_offer_ready),
+      .src_data (error_offer_total_q),
+      .dst_clk  (clk_host),
+      .dst_rst_n(rst_host_n),
+      .dst_valid(error_valid),
+      .dst_ready(1'b1),
+      .dst_data (error_total)
+  );
+
+  // Settling after the host reset
+  // The synchronized mesh state is stale for the first cycles after the host reset, so tile
+  // accesses and run commands wait this long rather than see a mesh reset that is not there.
+  logic [SETTLE_W-1:0] settle_q;
+  logic settled;
+  logic mesh_up;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign settled = (settle_q == SETTLE_W'(SETTLE_CYCLES));
+  assign mesh_up = settled && mesh_alive_sync;
+  assign regs_host_settled = settled;
+  assign regs_host_mesh_up = mesh_up;
+
+  // Register write decode
+  logic write_take;
+  logic [AXI_DATA_W-1:0] write_data;
+  logic [AXI_STRB_W-1:0] write_strobe;
+  logic write_run;
+  logic write_stop;
+  logic write_gating;
+  logic write_watchdog;
+  logic write_array_reset;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_defined;
+
+  assign write_data   = axi_regs_write_data;
+  assign write_strobe = axi_regs_write_strobe;
+
+  always_comb begin
+    write_run = 1'b0;
+    write_stop = 1'b0;
+    write_gating = 1'b0;
+    write_watchdog = 1'b0;
+    write_array_reset = 1'b0;
+    write_irq_status = 1'b0;
+    write_irq_enable = 1'b0;
+    write_defined = 1'b1;
+    case ({
+      axi_regs_write_index, 3'b000
+    })
+      REG_ID, REG_STATUS, REG_STEP, REG_ERROR_COUNT, REG_STEPS_LEFT: write_defined = 1'b1;
+      REG_RUN:                                                       write_run = 1'b1;
+      REG_STOP:                                                      write_stop = 1'b1;
+      REG_INPUT_GATING:                                              write_gating = 1'b1;
+      REG_WATCHDOG:                                                  write_watchdog = 1'b1;
+      REG_ARRAY_RESET:                                               write_array_reset = 1'b1;
+      REG_IRQ_STATUS:                                                write_irq_status = 1'b1;
+      REG_IRQ_ENABLE:                                                write_irq_enable = 1'b1;
+      REG_LEARN_EPOCH, REG_LEARN_REWARD:                             write_defined = LEARNING;
+      default:                                                       write_defined = 1'b0;
+    endcase
+  end
+
+  // Run state
+  logic status_known_q;
+  logic status_running_q;
+  logic [STEP_W-1:0] status_step_q;
+  logic [STEP_W-1:0] status_steps_left_q;
+  logic [EVENT_COUNT_W-1:0] runs_seen_q;
+  logic [EVENT_COUNT_W-1:0] runs_at_start_q;
+  logic [EVENT_COUNT_W-1:0] timeouts_seen_q;
+  logic run_pending_q;
+  logic running;
+  logic status_take;
+  logic array_busy;
+  logic run_refused;
+  logic run_hold;
+  logic [STEP_W-1:0] run_value;
+  logic run_start;
+  logic stop_request;
+
+  assign status_take = status_valid && mesh_up;
+  assign running = status_running_q || run_pending_q;
+
+  assign run_value = merge_bytes('0, write_data, write_strobe) [STEP_W-1:0];
+  assign run_refused = running || !mesh_up || array_busy;
+  assign run_hold = !settled || (mesh_up && !status_known_q);
+  assign run_start = write_take && write_run && !run_refused && (run_value != '0);
+  assign stop_request = write_take && write_stop && write_strobe[0] && write_data[0] && running;
+
+  assign regs_axi_write_ready = !(write_run && run_hold);
+  assign write_take = axi_regs_write_valid && regs_axi_write_ready;
+
+  always_comb begin
+    if (!write_defined) begin
+      regs_axi_write_resp = AXI_RESP_DECERR;
+    end else if (write_run && run_refused) begin
+      regs_axi_write_resp = AXI_RESP_SLVERR;
+    end else begin
+      regs_axi_write_resp = AXI_RESP_OKAY;
+    end
+  end
+
+  // Status mirror
+  // While the mesh is down the root is in reset, so its state is known to be zero. After a host
+  // reset the first snapshot only sets the counts that later snapshots are compared against.
+  logic run_done_event;
+  logic timeout_event;
+
+  assign run_done_event = status_take && status_known_q && (status_snapshot.runs != runs_seen_q);
+  assign timeout_event = status_take && status_known_q &&
+      (status_snapshot.timeouts != timeouts_seen_q);
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      status_known_q      <= 1'b0;
+      status_running_q    <= 1'b0;
+      status_step_q       <= '0;
+      status_steps_left_q <= '0;
+      runs_seen_q         <= '0;
+      timeouts_seen_q     <= '0;
+    end else if (settled && !mesh_up) begin
+      status_known_q      <= 1'b1;
+      status_running_q    <= 1'b0;
+      status_step_q       <= '0;
+      status_steps_left_q <= '0;
+      runs_seen_q         <= '0;
+      timeouts_seen_q     <= '0;
+    end else if (status_take) begin
+      status_known_q      <= 1'b1;
+      status_running_q    <= status_snapshot.running;
+      status_step_q       <= status_snapshot.step;
+      status_steps_left_q <= status_snapshot.steps_left;
+      runs_seen_q         <= status_snapshot.runs;
+      timeouts_seen_q     <= status_snapshot.timeouts;
+    end
+  end
+
+  // A run counts as active from the write that starts it until a snapshot shows the root
+  // running it or done with it, so a second write in that window is refused too.
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      run_pending_q <= 1'b0;
+    end else if (!mesh_up) begin
+      run_pending_q <= 1'b0;
+    end else if (run_start) begin
+      run_pending_q <= 1'b1;
+    end else if (status_take &&
+                 (status_snapshot.running || (status_snapshot.runs != runs_at_start_q))) begin
+      run_pending_q <= 1'b0;
+    end
+  end
+
+  // Registers
+  logic [STEP_W-1:0] run_value_q;
+  logic gating_q;
+  logic gating_run_q;
+  logic [STEP_W-1:0] watchdog_q;
+  logic stop_pending_q;
+  logic aborted_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [3:0] learn_epoch_q;
+  logic [7:0] learn_reward_q;
+  logic running_seen_q;
+  logic abort_event;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      run_value_q     <= '0;
+      runs_at_start_q <= '0;
+      gating_q        <= 1'b0;
+      gating_run_q    <= 1'b0;
+      watchdog_q      <= '0;
+      irq_enable_q    <= '0;
+    end else begin
+      if (run_start) begin
+        run_value_q     <= run_value;
+        runs_at_start_q <= runs_seen_q;
+        gating_run_q    <= gating_q;
+      end
+      if (write_take && write_gating && write_strobe[0]) begin
+        gating_q <= write_data[0];
+      end
+      if (write_take && write_watchdog) begin
+        watchdog_q <= merge_bytes(AXI_DATA_W'(watchdog_q), write_data, write_strobe) [STEP_W-1:0];
+      end
+      if (write_take && write_irq_enable && write_strobe[0]) begin
+        irq_enable_q <= write_data[IRQ_W-1:0];
+      end
+    end
+  end
+
+  if (LEARNING) begin : g_learning
+    logic [3:0] epoch_written;
+    logic write_learn_epoch;
+    logic write_learn_reward;
+
+    assign epoch_written = write_data[3:0];
+    assign write_learn_epoch = ({axi_regs_write_index, 3'b000} == REG_LEARN_EPOCH);
+    assign write_learn_reward = ({axi_regs_write_index, 3'b000} == REG_LEARN_REWARD);
+
+    always_ff @(posedge clk_host or negedge rst_host_n) begin
+      if (!rst_host_n) begin
+        learn_epoch_q  <= '0;
+        learn_reward_q <= '0;
+      end else begin
+        if (write_take && write_learn_epoch && write_strobe[0]) begin
+          learn_epoch_q <= (epoch_written > 4'(EPOCH_MAX)) ? 4'(EPOCH_MAX) : epoch_written;
+        end
+        if (write_take && write_learn_reward && write_strobe[0]) begin
+          learn_reward_q <= write_data[7:0];
+        end
+      end
+    end
+  end else begin : g_inference
+    assign learn_epoch_q  = '0;
+    assign learn_reward_q = '0;
+  end
+
+  assign host_learn_epoch  = learn_epoch_q;
+  assign host_learn_reward = learn_reward_q;
+
+  // Stop, abort
+  // A run that was active when the mesh went down is aborted. Running is sampled a cycle late
+  // because the mirror clears itself on the same edge that sees the mesh go down.
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      running_seen_q <= 1'b0;
+    end else begin
+      running_seen_q <= running && mesh_up;
+    end
+  end
+
+  assign abort_event = running_seen_q && settled && !mesh_up;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      stop_pending_q <= 1'b0;
+      aborted_q      <= 1'b0;
+    end else begin
+      if (stop_request) begin
+        stop_pending_q <= 1'b1;
+      end else if (!running) begin
+        stop_pending_q <= 1'b0;
+      end
+      if (abort_event) begin
+        aborted_q <= 1'b1;
+      end else if (run_start) begin
+        aborted_q <= 1'b0;
+      end
+    end
+  end
+
+  // Commands to the root
+  // A run goes before a stop written after it. The watchdog limit is sent again after every
+  // reset of either side, so the root always holds the value the register shows.
+  logic run_cmd_q;
+  logic stop_cmd_q;
+  logic watchdog_cmd_q;
+  logic cmd_take;
+
+  assign cmd_valid = mesh_up && (run_cmd_q || stop_cmd_q || watchdog_cmd_q);
+  assign cmd_take  = cmd_valid && cmd_ready;
+
+  always_comb begin
+    if (run_cmd_q) begin
+      cmd_kind  = CMD_RUN;
+      cmd_value = run_value_q;
+    end else if (stop_cmd_q) begin
+      cmd_kind  = CMD_STOP;
+      cmd_value = '0;
+    end else begin
+      cmd_kind  = CMD_WATCHDOG;
+      cmd_value = watchdog_q;
+    end
+  end
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      run_cmd_q      <= 1'b0;
+      stop_cmd_q     <= 1'b0;
+      watchdog_cmd_q <= 1'b1;
+    end else if (settled && !mesh_up) begin
+      run_cmd_q      <= 1'b0;
+      stop_cmd_q     <= 1'b0;
+      watchdog_cmd_q <= 1'b1;
+    end else begin
+      if (run_start) begin
+        run_cmd_q <= 1'b1;
+      end else if (cmd_take && run_cmd_q) begin
+        run_cmd_q <= 1'b0;
+      end
+      if (stop_request) begin
+        stop_cmd_q <= 1'b1;
+      end else if (cmd_take && !run_cmd_q && stop_cmd_q) begin
+        stop_cmd_q <= 1'b0;
+      end
+      if (write_take && write_watchdog) begin
+        watchdog_cmd_q <= 1'b1;
+      end else if (cmd_take && !run_cmd_q && !stop_cmd_q) begin
+        watchdog_cmd_q <= 1'b0;
+      end
+    end
+  end
+
+  // Array reset
+  array_state_e array_state_q;
+
+  assign array_busy = (array_state_q != ARRAY_IDLE);
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      array_state_q <= ARRAY_IDLE;
+    end else begin
+      case (array_state_q)
+        ARRAY_IDLE: begin
+          if (write_take && write_array_reset && write_strobe[0] && write_data[0]) begin
+            array_state_q <= ARRAY_ASSERT;
+          end
+        end
+        ARRAY_ASSERT: begin
+          if (all_in_reset_sync) begin
+            array_state_q <= ARRAY_RELEASE;
+          end
+        end
+        default: begin
+          if (all_running_sync && mesh_up) begin
+            array_state_q <= ARRAY_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      host_array_reset <= 1'b0;
+    end else begin
+      host_array_reset <= (array_state_q == ARRAY_IDLE) ?
+          (write_take && write_array_reset && write_strobe[0] && write_data[0]) :
+          ((array_state_q == ARRAY_ASSERT) && !all_in_reset_sync);
+    end
+  end
+
+  // Error count
+  // The mesh keeps a wrapping total. We add each change of it to a saturating count, and the
+  // total restarts from zero whenever the mesh is reset.
+  logic [COUNT_W-1:0] error_count_q;
+  logic [COUNT_W-1:0] error_base_q;
+  logic error_known_q;
+  logic error_take;
+  logic [COUNT_W:0] error_sum;
+  logic [COUNT_W-1:0] error_next;
+  logic error_event;
+
+  assign error_take  = error_valid && mesh_up;
+  assign error_sum   = {1'b0, error_count_q} + {1'b0, error_total - error_base_q};
+  assign error_next  = error_sum[COUNT_W] ? '1 : error_sum[COUNT_W-1:0];
+  assign error_event = error_take && error_known_q && (error_next != error_count_q);
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      error_count_q <= '0;
+      error_base_q  <= '0;
+      error_known_q <= 1'b0;
+    end else begin
+      if (array_state_q == ARRAY_ASSERT) begin
+        error_count_q <= '0;
+      end else if (error_event) begin
+        error_count_q <= error_next;
+      end
+      if (settled && !mesh_up) begin
+        error_base_q  <= '0;
+        error_known_q <= 1'b1;
+      end else if (error_take) begin
+        error_base_q  <= error_total;
+        error_known_q <= 1'b1;
+      end
+    end
+  end
+
+  // Interrupt
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_RUN_DONE] = run_done_event;
+    irq_set[IRQ_ERROR] = error_event;
+    irq_set[IRQ_TIMEOUT] = timeout_event;
+    irq_set[IRQ_ABORT] = abort_event;
+    irq_clear = (write_take && write_irq_status && write_strobe[0]) ? write_data[IRQ_W-1:0] : '0;
+  end
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      irq_status_q <= '0;
+      irq          <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq          <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // Register read
+  logic [AXI_DATA_W-1:0] status_word;
+
+  always_comb begin
+    status_word = '0;
+    status_word[0] = running;
+    status_word[1] = stop_pending_q;
+    status_word[2] = aborted_q;
+    status_word[3] = timeout_sync && mesh_up;
+    status_word[4] = !mesh_up;
+    status_word[5] = array_busy;
+    status_word[6] = ni_host_draining;
+    status_word[7] = gating_run_q && running;
+  end
+
+  always_comb begin
+    regs_axi_read_data = '0;
+    regs_axi_read_resp = AXI_RESP_OKAY;
+    case ({
+      axi_regs_read_index, 3'b000
+    })
+      REG_ID: begin
+        regs_axi_read_data[7:0]  = 8'(MESH_X);
+        regs_axi_read_data[15:8] = 8'(MESH_Y);
+        regs_axi_read_data[16]   = LEARNING;
+      end
+      REG_RUN:          regs_axi_read_data[STEP_W-1:0] = run_value_q;
+      REG_STOP:         regs_axi_read_data = '0;
+      REG_STATUS:       regs_axi_read_data = status_word;
+      REG_STEP:         regs_axi_read_data[STEP_W-1:0] = status_step_q;
+      REG_INPUT_GATING: regs_axi_read_data[0] = gating_q;
+      REG_WATCHDOG:     regs_axi_read_data[STEP_W-1:0] = watchdog_q;
+      REG_ARRAY_RESET:  regs_axi_read_data[0] = array_busy;
+      REG_IRQ_STATUS:   regs_axi_read_data[IRQ_W-1:0] = irq_status_q;
+      REG_IRQ_ENABLE:   regs_axi_read_data[IRQ_W-1:0] = irq_enable_q;
+      REG_ERROR_COUNT:  regs_axi_read_data[COUNT_W-1:0] = error_count_q;
+      REG_LEARN_EPOCH: begin
+        regs_axi_read_data[3:0] = learn_epoch_q;
+        regs_axi_read_resp = LEARNING ? AXI_RESP_OKAY : AXI_RESP_DECERR;
+      end
+      REG_LEARN_REWARD: begin
+        regs_axi_read_data[7:0] = learn_reward_q;
+        regs_axi_read_resp = LEARNING ? AXI_RESP_OKAY : AXI_RESP_DECERR;
+      end
+      REG_STEPS_LEFT:   regs_axi_read_data[STEP_W-1:0] = status_steps_left_q;
+      default:          regs_axi_read_resp = AXI_RESP_DECERR;
+    endcase
+  end
+
+  assign regs_host_gating = gating_run_q;
+
+endmodule

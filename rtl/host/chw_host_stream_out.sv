@@ -1,0 +1,176 @@
+// Spike output stream. Spike flits that reach the host port leave as spike beats, and each
+// release or stop that closes a step queues an end-of-step word with the step's delivered
+// count, sent once that many spikes of the step have gone out. A spike of the other parity
+// belongs to the next step and waits behind the word.
+
+module chw_host_stream_out
+  import chw_pkg::*;
+#(
+    parameter int unsigned EOS_DEPTH = 4
+) (
+    input logic clk_host,
+    input logic rst_host_n,
+
+    input logic regs_host_mesh_up,
+
+    // Inbound spikes from the host network interface
+    input  logic       ni_host_spike_valid,
+    input  chw_spike_t ni_host_spike,
+    output logic       host_ni_spike_ready,
+
+    // Releases and stops from the leaf
+    input  logic                            leaf_host_release_valid,
+    input  chw_release_kind_e               release_kind,
+    input  logic              [ STEP_W-1:0] release_step,
+    input  logic              [COUNT_W-1:0] release_delivered,
+    output logic                            host_leaf_release_ready,
+
+    // AXI4-Stream output
+    output logic [AXI_DATA_W-1:0] m_axis_tdata,
+    output logic                  m_axis_tvalid,
+    output logic                  m_axis_tlast,
+    input  logic                  m_axis_tready
+);
+
+  localparam int unsigned EOS_PTR_W = $clog2(EOS_DEPTH);
+  localparam int unsigned EOS_COUNT_W = EOS_PTR_W + 1;
+
+  typedef struct packed {
+    logic [STEP_W-1:0]  step;
+    logic [COUNT_W-1:0] count;
+  } eos_t;
+
+  // Words waiting for their spikes
+  eos_t eos_queue_q[EOS_DEPTH];
+  logic [EOS_PTR_W-1:0] eos_head_q;
+  logic [EOS_PTR_W-1:0] eos_tail_q;
+  logic [EOS_COUNT_W-1:0] eos_count_q;
+  eos_t eos_head;
+  logic eos_pending;
+  logic eos_push;
+  logic eos_pop;
+  logic release_take;
+  logic stopped_q;
+  logic closes_step;
+
+  assign host_leaf_release_ready = (eos_count_q != EOS_COUNT_W'(EOS_DEPTH));
+  assign release_take = leaf_host_release_valid && host_leaf_release_ready;
+  assign eos_pending = (eos_count_q != '0);
+  assign eos_head = eos_queue_q[eos_head_q];
+
+  // The first release of a run follows a stop that already closed its step, and step 0 is
+  // never reported.
+  assign closes_step = (release_kind != REL_RELEASE) ||
+      (!stopped_q && (release_step != STEP_W'(1)));
+  assign eos_push = release_take && closes_step;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      eos_head_q  <= '0;
+      eos_tail_q  <= '0;
+      eos_count_q <= '0;
+      stopped_q   <= 1'b0;
+    end else if (!regs_host_mesh_up) begin
+      eos_head_q  <= '0;
+      eos_tail_q  <= '0;
+      eos_count_q <= '0;
+      stopped_q   <= 1'b0;
+    end else begin
+      if (eos_push) begin
+        eos_tail_q <= eos_tail_q + 1'b1;
+      end
+      if (eos_pop) begin
+        eos_head_q <= eos_head_q + 1'b1;
+      end
+      if (eos_push != eos_pop) begin
+        eos_count_q <= eos_push ? eos_count_q + 1'b1 : eos_count_q - 1'b1;
+      end
+      if (release_take) begin
+        stopped_q <= (release_kind != REL_RELEASE);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_host) begin
+    if (eos_push) begin
+      eos_queue_q[eos_tail_q] <= '{
+          step: (release_kind == REL_RELEASE) ? release_step - 1'b1 : release_step,
+          count: release_delivered
+      };
+    end
+  end
+
+  // Parity of the step being streamed
+  // After a reset of either side it is unknown, and spikes wait for the first release. This
+  // cannot hang, because the host NI drops spikes until a release enables the host again, and
+  // the step of that release cannot close before its record has reached us.
+  logic parity_known_q;
+  logic parity_q;
+  logic [COUNT_W-1:0] spikes_q;
+  logic slot_free;
+  logic send_eos;
+  logic send_spike;
+
+  assign slot_free = !m_axis_tvalid || m_axis_tready;
+  assign send_eos = slot_free && eos_pending && (spikes_q >= eos_head.count);
+  assign send_spike = slot_free && !send_eos && ni_host_spike_valid &&
+      (eos_pending || (parity_known_q && (ni_host_spike.parity == parity_q)));
+  assign eos_pop = send_eos;
+  assign host_ni_spike_ready = send_spike;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      parity_known_q <= 1'b0;
+      parity_q       <= 1'b0;
+      spikes_q       <= '0;
+    end else if (!regs_host_mesh_up) begin
+      parity_known_q <= 1'b0;
+      spikes_q       <= '0;
+    end else if (send_eos) begin
+      parity_known_q <= 1'b1;
+      parity_q       <= !eos_head.step[0];
+      spikes_q       <= '0;
+    end else begin
+      if (release_take && !eos_pending && (!closes_step || !parity_known_q)) begin
+        parity_known_q <= 1'b1;
+        parity_q       <= release_step[0];
+      end
+      if (send_spike) begin
+        spikes_q <= spikes_q + 1'b1;
+      end
+    end
+  end
+
+  // Output register
+  chw_out_spike_beat_t spike_beat;
+  chw_out_eos_beat_t   eos_beat;
+
+  assign spike_beat = '{
+          kind: BEAT_SPIKE,
+          spare: '0,
+          axon: ni_host_spike.axon,
+          payload: ni_host_spike.payload
+      };
+  assign eos_beat = '{kind: BEAT_END_OF_STEP, count: eos_head.count[29:0], step: eos_head.step};
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      m_axis_tvalid <= 1'b0;
+      m_axis_tlast  <= 1'b0;
+    end else if (send_eos || send_spike) begin
+      m_axis_tvalid <= 1'b1;
+      m_axis_tlast  <= send_eos;
+    end else if (m_axis_tready) begin
+      m_axis_tvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_host) begin
+    if (send_eos) begin
+      m_axis_tdata <= AXI_DATA_W'(eos_beat);
+    end else if (send_spike) begin
+      m_axis_tdata <= AXI_DATA_W'(spike_beat);
+    end
+  end
+
+endmodule
