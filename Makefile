@@ -176,3 +176,6 @@ clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/model
 
 FORCE:
+
+# Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
+include dv/mutants/mutants.mk

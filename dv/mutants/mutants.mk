@@ -1,0 +1,39 @@
+# Mutants: deliberate one-line faults, each run on its own copy of the work tree
+
+MUTANT_TABLE   ?= dv/mutants/mutants.tsv
+MUTANT_WAIVERS ?= dv/mutants/waivers.tsv
+MUTANT_DIR     ?= $(BUILD)/mutants
+MUTANT_SIM     ?= $(SIM_TAG)
+MUTANT_TIMEOUT ?= 900
+# Units whose own tests pass, and whose rows therefore run
+MUTANT_UNITS   ?=
+
+# A fault that breaks elaboration is caught here, so that it is never taken for a kill.
+MUTANT_BUILD_CHECK := $(VERILATOR) --lint-only --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps
+
+MUTANT_RUN = dv/mutants/run.sh mutant --table $(MUTANT_TABLE) --sim $(MUTANT_SIM) \
+	--timeout $(MUTANT_TIMEOUT) --build-check "$(MUTANT_BUILD_CHECK)"
+MUTANT_IDS   = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" 2> /dev/null)
+MUTANT_TESTS = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --tests 1 2> /dev/null)
+
+.PHONY: mutants mutant-outcomes
+
+# The summary fails on a missing table, a survivor that is not waived, or a row that was not decided
+mutants:
+	+@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_MAKE_JOBS) mutant-outcomes || echo "mutants: some outcomes could not be made"
+	@dv/mutants/run.sh summary --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVERS) --units "$(MUTANT_UNITS)" \
+	  --dir $(MUTANT_DIR)
+
+mutant-outcomes: $(MUTANT_DIR)/base/outcome $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome)
+
+# The unmutated copy must pass every test that the rows name
+$(MUTANT_DIR)/base/outcome: FORCE
+	+@$(MUTANT_RUN) --id base --dir $(@D) --tests "$(MUTANT_TESTS)"
+
+$(MUTANT_DIR)/%/outcome: FORCE
+	+@$(MUTANT_RUN) --id $* --dir $(@D)
+
+# One row by hand, keeping its copy for a closer look (make mutant-m07)
+mutant-%: FORCE
+	+@$(MUTANT_RUN) --id $* --dir $(MUTANT_DIR)/$* --keep 1
