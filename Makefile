@@ -131,7 +131,7 @@ test:
 test-results: $(TEST_RESULTS)
 
 # One Verilator build serves every test of the same file list, top and parameters
-verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst =,_,$(addprefix -,$($(1)_PARAMS)))
+verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst $(space),,$(subst =,_,$(addprefix -,$($(1)_PARAMS))))
 verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
 
 define verilator_build
