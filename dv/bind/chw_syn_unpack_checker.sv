@@ -1,0 +1,63 @@
+// Assertions for chw_syn_unpack: list queue pops, descriptor return and the extracted lanes.
+
+module chw_syn_unpack_checker
+  import chw_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    syn_unpack_advance,
+    input logic                    fetch_unpack_valid,
+    input logic                    unpack_fetch_pop,
+    input logic                    desc_wait_q,
+    input logic                    desc_valid_q,
+    input logic                    list_active_q,
+    input logic [UNPACK_WIDTH-1:0] unpack_weight_valid
+);
+
+  localparam int unsigned DESC_WAIT_LIMIT = 1;
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) unpack_fetch_pop |-> fetch_unpack_valid);
+
+  a_pop_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) unpack_fetch_pop |-> syn_unpack_advance);
+
+  a_desc_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid_q |-> desc_wait_q);
+
+  a_desc_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wait_q |-> list_active_q);
+
+  a_lanes_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((unpack_weight_valid + 1'b1) & unpack_weight_valid) == '0);
+
+  // A descriptor comes back after one advancing cycle
+  int unsigned desc_wait_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_wait_cycles_q <= 0;
+    end else if (!desc_wait_q || (desc_valid_q && syn_unpack_advance)) begin
+      desc_wait_cycles_q <= 0;
+    end else if (syn_unpack_advance) begin
+      desc_wait_cycles_q <= desc_wait_cycles_q + 1;
+    end
+  end
+
+  a_desc_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wait_cycles_q <= DESC_WAIT_LIMIT);
+
+endmodule
+
+bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .syn_unpack_advance (syn_unpack_advance),
+    .fetch_unpack_valid (fetch_unpack_valid),
+    .unpack_fetch_pop   (unpack_fetch_pop),
+    .desc_wait_q        (desc_wait_q),
+    .desc_valid_q       (desc_valid_q),
+    .list_active_q      (list_active_q),
+    .unpack_weight_valid(unpack_weight_valid)
+);

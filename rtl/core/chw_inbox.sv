@@ -1,0 +1,327 @@
+// Inbox: two spike buffers selected by flit parity, each a valid bitmap in flops and a payload RAM.
+// A flit to an axon that is already valid in its buffer is a collision, and we keep the larger
+// payload by a read-compare-write that holds the network interface for one cycle. Integrate walks
+// the previous step's bitmap a word at a time, clears each word as it is loaded and hands the set
+// axons to the synapse fetch in ascending order, once the buffer holds the flits the sequencer asks for.
+
+module chw_inbox
+  import chw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Inbound spikes
+    input  logic       ni_core_spike_valid,
+    input  chw_spike_t ni_core_spike,
+    output logic       core_ni_spike_ready,
+
+    // Walk control
+    input  logic               seq_syn_start,
+    input  logic               syn_inbox_phase,
+    input  logic               syn_inbox_parity,
+    input  logic [COUNT_W-1:0] seq_syn_needed,
+    output logic               inbox_syn_busy,
+    output logic               inbox_syn_walk_done,
+    output logic [COUNT_W-1:0] inbox_syn_spikes,
+    output logic [COUNT_W-1:0] inbox_syn_collisions,
+
+    // Walked spikes
+    output logic                 inbox_fetch_valid,
+    output logic [   AXON_W-1:0] inbox_fetch_axon,
+    output logic [PAYLOAD_W-1:0] inbox_fetch_payload,
+    input  logic                 fetch_inbox_ready,
+
+    // Management window WIN_INBOX
+    input  logic                   mgmt_inbox_valid,
+    input  logic                   mgmt_inbox_write,
+    input  logic [       AXON_W:0] mgmt_inbox_addr,
+    input  logic [MGMT_DATA_W-1:0] mgmt_inbox_wdata,
+    output logic                   inbox_mgmt_ready,
+    output logic                   inbox_mgmt_rvalid,
+    output logic [MGMT_DATA_W-1:0] inbox_mgmt_rdata,
+    input  logic                   mgmt_inbox_clear
+);
+
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned WORD_BITS = 64;
+  localparam int unsigned WORD_SEL_W = 6;
+  localparam int unsigned WORDS = AXONS / WORD_BITS;
+
+  // Bitmaps and counters
+  logic [BUFFERS-1:0][WORDS-1:0][WORD_BITS-1:0] valid_q;
+  logic [BUFFERS-1:0][COUNT_W-1:0] accepted_q;
+  logic [BUFFERS-1:0][COUNT_W-1:0] collisions_q;
+
+  // Payload RAM ports
+  logic [BUFFERS-1:0] ram_req;
+  logic [BUFFERS-1:0] ram_write;
+  logic [BUFFERS-1:0][AXON_W-1:0] ram_addr;
+  logic [BUFFERS-1:0][PAYLOAD_W-1:0] ram_write_data;
+  logic [BUFFERS-1:0][PAYLOAD_W-1:0] ram_read_data;
+
+  // Walk state
+  logic walk_wait_q;
+  logic walking_q;
+  logic walk_parity_q;
+  logic [WORD_SEL_W-1:0] walk_next_word_q;
+  logic [WORD_SEL_W-1:0] walk_word_q;
+  logic walk_loaded_all_q;
+  logic [WORD_BITS-1:0] walk_bits_q;
+  logic out_valid_q;
+  logic [AXON_W-1:0] out_axon_q;
+
+  // Collision read-compare-write
+  logic collide_q;
+  logic collide_parity_q;
+  logic [AXON_W-1:0] collide_axon_q;
+  logic [PAYLOAD_W-1:0] collide_payload_q;
+
+  // Management
+  logic mgmt_take;
+  logic mgmt_read_q;
+  logic mgmt_buffer_q;
+  logic mgmt_valid_bit_q;
+
+  // Arrivals
+  logic arrive_parity;
+  logic arrive_bit;
+  logic arrive_take;
+  logic arrive_collides;
+  logic walk_ready;
+
+  // No port takes a transfer until the first cycle after reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign inbox_mgmt_ready = live_q && !syn_inbox_phase && !inbox_syn_busy && !collide_q &&
+      !mgmt_inbox_clear;
+  assign mgmt_take = mgmt_inbox_valid && inbox_mgmt_ready;
+
+  assign arrive_parity = ni_core_spike.parity;
+  assign arrive_bit = valid_q[arrive_parity][ni_core_spike.axon[AXON_W-1-:WORD_SEL_W]]
+      [ni_core_spike.axon[WORD_SEL_W-1:0]];
+
+  // The walked buffer takes no flit from the moment it holds the needed count until its walk is
+  // over, so an extra flit can never slip behind the walk. The other parity goes on meanwhile.
+  assign walk_ready = walk_wait_q && (accepted_q[walk_parity_q] >= seq_syn_needed);
+  assign core_ni_spike_ready = live_q && !collide_q && !mgmt_take && !mgmt_inbox_clear &&
+      !((walking_q || walk_ready) && (arrive_parity == walk_parity_q));
+  assign arrive_take = ni_core_spike_valid && core_ni_spike_ready;
+  assign arrive_collides = arrive_take && arrive_bit;
+
+  // Walk issue
+  logic walk_start;
+  logic issue_ok;
+  logic issue;
+  logic [WORD_SEL_W-1:0] issue_bit;
+  logic [WORD_BITS-1:0] walk_bits_after;
+  logic walk_load;
+  logic walk_finish;
+
+  assign walk_start = walk_ready && !collide_q;
+  assign issue_ok   = !out_valid_q || fetch_inbox_ready;
+
+  always_comb begin
+    issue_bit = '0;
+    for (int i = WORD_BITS - 1; i >= 0; i--) begin
+      if (walk_bits_q[i]) begin
+        issue_bit = WORD_SEL_W'(i);
+      end
+    end
+  end
+
+  assign issue = walking_q && issue_ok && (walk_bits_q != '0);
+  assign walk_bits_after = issue ? (walk_bits_q & (walk_bits_q - WORD_BITS'(1))) : walk_bits_q;
+  assign walk_load = walking_q && (walk_bits_after == '0) && !walk_loaded_all_q;
+  assign walk_finish = walking_q && walk_loaded_all_q && (walk_bits_q == '0) &&
+      (!out_valid_q || fetch_inbox_ready);
+
+  // Payload RAM requests
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      ram_req[b] = 1'b0;
+      ram_write[b] = 1'b0;
+      ram_addr[b] = ni_core_spike.axon;
+      ram_write_data[b] = ni_core_spike.payload;
+
+      if (collide_q && (collide_parity_q == b[0])) begin
+        ram_req[b] = ram_read_data[b] < collide_payload_q;
+        ram_write[b] = 1'b1;
+        ram_addr[b] = collide_axon_q;
+        ram_write_data[b] = collide_payload_q;
+      end else if (mgmt_take && (mgmt_inbox_addr[AXON_W] == b[0])) begin
+        ram_req[b] = 1'b1;
+        ram_write[b] = mgmt_inbox_write;
+        ram_addr[b] = mgmt_inbox_addr[AXON_W-1:0];
+        ram_write_data[b] = mgmt_inbox_wdata[PAYLOAD_W-1:0];
+      end else if (issue && (walk_parity_q == b[0])) begin
+        ram_req[b]  = 1'b1;
+        ram_addr[b] = {walk_word_q, issue_bit};
+      end else if (arrive_take && (arrive_parity == b[0])) begin
+        ram_req[b]   = 1'b1;
+        ram_write[b] = !arrive_bit;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_payload
+    chw_ram_sp #(
+        .DEPTH(AXONS),
+        .WIDTH(PAYLOAD_W)
+    ) u_payload_ram (
+        .clk       (clk),
+        .req_en    (ram_req[b]),
+        .write_en  (ram_write[b]),
+        .addr      (ram_addr[b]),
+        .write_data(ram_write_data[b]),
+        .read_data (ram_read_data[b])
+    );
+  end
+
+  // Bitmaps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (mgmt_inbox_clear) begin
+      valid_q <= '0;
+    end else begin
+      if (walk_load) begin
+        valid_q[walk_parity_q][walk_next_word_q] <= '0;
+      end
+      if (arrive_take) begin
+        valid_q[arrive_parity][ni_core_spike.axon[AXON_W-1-:WORD_SEL_W]]
+            [ni_core_spike.axon[WORD_SEL_W-1:0]] <= 1'b1;
+      end
+      if (mgmt_take && mgmt_inbox_write) begin
+        valid_q[mgmt_inbox_addr[AXON_W]][mgmt_inbox_addr[AXON_W-1-:WORD_SEL_W]]
+            [mgmt_inbox_addr[WORD_SEL_W-1:0]] <= mgmt_inbox_wdata[PAYLOAD_W];
+      end
+    end
+  end
+
+  // Buffer counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+      collisions_q <= '0;
+      inbox_syn_spikes <= '0;
+      inbox_syn_collisions <= '0;
+    end else if (mgmt_inbox_clear) begin
+      accepted_q   <= '0;
+      collisions_q <= '0;
+    end else begin
+      if (walk_start) begin
+        inbox_syn_spikes <= accepted_q[walk_parity_q];
+        inbox_syn_collisions <= collisions_q[walk_parity_q];
+        accepted_q[walk_parity_q] <= '0;
+        collisions_q[walk_parity_q] <= '0;
+      end
+      if (arrive_take) begin
+        accepted_q[arrive_parity] <= accepted_q[arrive_parity] + COUNT_W'(1);
+      end
+      if (arrive_collides) begin
+        collisions_q[arrive_parity] <= collisions_q[arrive_parity] + COUNT_W'(1);
+      end
+    end
+  end
+
+  // Collision stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collide_q <= 1'b0;
+    end else begin
+      collide_q <= arrive_collides;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_collides) begin
+      collide_parity_q <= arrive_parity;
+      collide_axon_q <= ni_core_spike.axon;
+      collide_payload_q <= ni_core_spike.payload;
+    end
+  end
+
+  // Walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_wait_q <= 1'b0;
+      walking_q <= 1'b0;
+      walk_parity_q <= 1'b0;
+      walk_next_word_q <= '0;
+      walk_word_q <= '0;
+      walk_loaded_all_q <= 1'b0;
+      walk_bits_q <= '0;
+    end else begin
+      if (seq_syn_start) begin
+        walk_wait_q   <= 1'b1;
+        walk_parity_q <= syn_inbox_parity;
+      end else if (walk_start) begin
+        walk_wait_q <= 1'b0;
+        walking_q <= 1'b1;
+        walk_next_word_q <= '0;
+        walk_loaded_all_q <= 1'b0;
+        walk_bits_q <= '0;
+      end else if (walk_finish) begin
+        walking_q <= 1'b0;
+      end else if (walking_q) begin
+        walk_bits_q <= walk_bits_after;
+        if (walk_load) begin
+          walk_bits_q <= valid_q[walk_parity_q][walk_next_word_q];
+          walk_word_q <= walk_next_word_q;
+          walk_next_word_q <= walk_next_word_q + WORD_SEL_W'(1);
+          walk_loaded_all_q <= (walk_next_word_q == WORD_SEL_W'(WORDS - 1));
+        end
+      end
+    end
+  end
+
+  // Walk output, the payload comes straight from the RAM and holds until the next read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_axon_q  <= '0;
+    end else if (issue_ok) begin
+      out_valid_q <= issue;
+      if (issue) begin
+        out_axon_q <= {walk_word_q, issue_bit};
+      end
+    end
+  end
+
+  assign inbox_fetch_valid = out_valid_q;
+  assign inbox_fetch_axon = out_axon_q;
+  assign inbox_fetch_payload = ram_read_data[walk_parity_q];
+  assign inbox_syn_busy = walk_wait_q || walking_q;
+  assign inbox_syn_walk_done = walk_finish;
+
+  // Management response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inbox_mgmt_rvalid <= 1'b0;
+      mgmt_read_q <= 1'b0;
+      mgmt_buffer_q <= 1'b0;
+      mgmt_valid_bit_q <= 1'b0;
+    end else begin
+      inbox_mgmt_rvalid <= mgmt_take;
+      mgmt_read_q <= mgmt_take && !mgmt_inbox_write;
+      if (mgmt_take) begin
+        mgmt_buffer_q <= mgmt_inbox_addr[AXON_W];
+        mgmt_valid_bit_q <= valid_q[mgmt_inbox_addr[AXON_W]][mgmt_inbox_addr[AXON_W-1-:WORD_SEL_W]]
+            [mgmt_inbox_addr[WORD_SEL_W-1:0]];
+      end
+    end
+  end
+
+  // The walk clears only the valid bits, so a payload whose bit is clear reads as 0.
+  assign inbox_mgmt_rdata = (mgmt_read_q && mgmt_valid_bit_q) ?
+      MGMT_DATA_W'({1'b1, ram_read_data[mgmt_buffer_q]}) : '0;
+
+endmodule

@@ -1,0 +1,174 @@
+// Axon fetch: reads the input axon table for each walked spike and queues its list for the unpacker.
+// It runs ahead of the unpacker by up to LIST_DEPTH lists. An invalid axon or a list of no groups is
+// dropped here, which consumes the spike. Management shares the table port and wins it once it has
+// waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle.
+
+module chw_syn_fetch
+  import chw_pkg::*;
+#(
+    parameter int unsigned LIST_DEPTH = 4,
+    parameter int unsigned MGMT_WAIT_MAX = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Walked spikes
+    input  logic                 inbox_fetch_valid,
+    input  logic [   AXON_W-1:0] inbox_fetch_axon,
+    input  logic [PAYLOAD_W-1:0] inbox_fetch_payload,
+    output logic                 fetch_inbox_ready,
+
+    // Head of the list queue
+    output logic                                 fetch_unpack_valid,
+    output logic            [SYN_BIT_ADDR_W-1:0] fetch_unpack_start,
+    output logic            [ GROUP_COUNT_W-1:0] fetch_unpack_groups,
+    output chw_group_desc_t                      fetch_unpack_desc,
+    output logic            [     PAYLOAD_W-1:0] fetch_unpack_payload,
+    input  logic                                 unpack_fetch_pop,
+    output logic                                 fetch_syn_idle,
+
+    // Management window WIN_AXON_IN
+    input  logic                   mgmt_axon_in_valid,
+    input  logic                   mgmt_axon_in_write,
+    input  logic [     AXON_W-1:0] mgmt_axon_in_addr,
+    input  logic [MGMT_DATA_W-1:0] mgmt_axon_in_wdata,
+    output logic                   axon_in_mgmt_ready,
+    output logic                   axon_in_mgmt_rvalid,
+    output logic [MGMT_DATA_W-1:0] axon_in_mgmt_rdata
+);
+
+  localparam int unsigned LIST_INDEX_W = $clog2(LIST_DEPTH);
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
+  localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX + 1);
+
+  typedef struct packed {
+    logic [SYN_BIT_ADDR_W-1:0] start;
+    logic [GROUP_COUNT_W-1:0]  groups;
+    chw_group_desc_t           desc;
+    logic [PAYLOAD_W-1:0]      payload;
+  } list_t;
+
+  // Table port
+  logic table_req;
+  logic table_write;
+  logic [AXON_W-1:0] table_addr;
+  chw_axon_entry_t table_read_data;
+
+  // Queue state
+  list_t [LIST_DEPTH-1:0] queue_q;
+  logic [LIST_INDEX_W-1:0] head_q;
+  logic [LIST_INDEX_W-1:0] tail_q;
+  logic [LIST_COUNT_W-1:0] count_q;
+
+  // Read stage
+  logic read_valid_q;
+  logic [PAYLOAD_W-1:0] read_payload_q;
+  logic mgmt_read_q;
+  logic [WAIT_W-1:0] mgmt_wait_q;
+
+  logic room;
+  logic fetch_wants;
+  logic mgmt_take;
+  logic fetch_take;
+  logic push;
+
+  // Room counts the read in flight, so a taken spike always finds a slot
+  assign room = (LIST_COUNT_W'(count_q) + LIST_COUNT_W'(read_valid_q)) < LIST_COUNT_W'(LIST_DEPTH);
+  assign fetch_wants = inbox_fetch_valid && room;
+  // No port takes a transfer until the first cycle after reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign axon_in_mgmt_ready = live_q && (!fetch_wants || (mgmt_wait_q >= WAIT_W'(MGMT_WAIT_MAX)));
+  assign mgmt_take = mgmt_axon_in_valid && axon_in_mgmt_ready;
+  assign fetch_inbox_ready = room && !mgmt_take;
+  assign fetch_take = inbox_fetch_valid && fetch_inbox_ready;
+
+  assign table_req = mgmt_take || fetch_take;
+  assign table_write = mgmt_take && mgmt_axon_in_write;
+  assign table_addr = mgmt_take ? mgmt_axon_in_addr : inbox_fetch_axon;
+
+  chw_ram_sp #(
+      .DEPTH(AXONS),
+      .WIDTH(SYN_WORD_W)
+  ) u_axon_table (
+      .clk       (clk),
+      .req_en    (table_req),
+      .write_en  (table_write),
+      .addr      (table_addr),
+      .write_data(mgmt_axon_in_wdata),
+      .read_data (table_read_data)
+  );
+
+  // Read stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      mgmt_read_q <= 1'b0;
+      axon_in_mgmt_rvalid <= 1'b0;
+      mgmt_wait_q <= '0;
+    end else begin
+      read_valid_q <= fetch_take;
+      mgmt_read_q <= mgmt_take && !mgmt_axon_in_write;
+      axon_in_mgmt_rvalid <= mgmt_take;
+      if (mgmt_take || !mgmt_axon_in_valid) begin
+        mgmt_wait_q <= '0;
+      end else if (mgmt_wait_q < WAIT_W'(MGMT_WAIT_MAX)) begin
+        mgmt_wait_q <= mgmt_wait_q + WAIT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_take) begin
+      read_payload_q <= inbox_fetch_payload;
+    end
+  end
+
+  assign axon_in_mgmt_rdata = mgmt_read_q ? table_read_data : '0;
+
+  // List queue
+  assign push = read_valid_q && table_read_data.valid && (table_read_data.groups != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= (tail_q == LIST_INDEX_W'(LIST_DEPTH - 1)) ? '0 : tail_q + LIST_INDEX_W'(1);
+      end
+      if (unpack_fetch_pop) begin
+        head_q <= (head_q == LIST_INDEX_W'(LIST_DEPTH - 1)) ? '0 : head_q + LIST_INDEX_W'(1);
+      end
+      count_q <= count_q + LIST_COUNT_W'(push) - LIST_COUNT_W'(unpack_fetch_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[tail_q] <= '{
+          start: table_read_data.start,
+          groups: table_read_data.groups,
+          desc: table_read_data.desc,
+          payload: read_payload_q
+      };
+    end
+  end
+
+  assign fetch_unpack_valid = count_q != '0;
+  assign fetch_unpack_start = queue_q[head_q].start;
+  assign fetch_unpack_groups = queue_q[head_q].groups;
+  assign fetch_unpack_desc = queue_q[head_q].desc;
+  assign fetch_unpack_payload = queue_q[head_q].payload;
+  assign fetch_syn_idle = !read_valid_q && (count_q == '0);
+
+endmodule

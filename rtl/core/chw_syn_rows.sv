@@ -1,0 +1,215 @@
+// Synapse SRAM and the row buffer that feeds the unpacker.
+// The buffer holds up to ROW_SLOTS consecutive rows from head_q on, row r in slot r mod ROW_SLOTS,
+// and prefetches the next row whenever a slot is free. The unpacker moves the head as its cursor
+// advances, or restarts the buffer at another row when a list starts outside it. A management word
+// write is a read-modify-write of its row, and the new row is also written into a buffered copy.
+
+module chw_syn_rows
+  import chw_pkg::*;
+#(
+    parameter  int unsigned MGMT_WAIT_MAX = 8,
+    localparam int unsigned ROW_SLOTS     = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Stream control
+    input logic syn_rows_restart,
+    input logic syn_rows_active,
+
+    // Unpacker
+    input  logic                                     unpack_rows_move,
+    input  logic                                     unpack_rows_jump,
+    input  logic                                     unpack_rows_jump_wanted,
+    input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_head,
+    output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
+    output logic [               2:0]                rows_unpack_count,
+    output logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
+
+    // Management window WIN_SYNAPSE
+    input  logic                       mgmt_synapse_valid,
+    input  logic                       mgmt_synapse_write,
+    input  logic [SYN_WORD_ADDR_W-1:0] mgmt_synapse_addr,
+    input  logic [    MGMT_DATA_W-1:0] mgmt_synapse_wdata,
+    output logic                       synapse_mgmt_ready,
+    output logic                       synapse_mgmt_rvalid,
+    output logic [    MGMT_DATA_W-1:0] synapse_mgmt_rdata
+);
+
+  localparam int unsigned SLOT_SEL_W = 2;
+  localparam int unsigned WORD_SEL_W = 2;
+  localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX + 1);
+
+  // SRAM port
+  logic sram_req;
+  logic sram_write;
+  logic [SYN_ROW_ADDR_W-1:0] sram_addr;
+  logic [SYN_ROW_W-1:0] sram_write_data;
+  logic [SYN_ROW_W-1:0] sram_read_data;
+
+  // Buffer state, count includes a read issued last cycle whose row lands now
+  logic [SYN_ROW_ADDR_W-1:0] head_q;
+  logic [2:0] count_q;
+  logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] slot_q;
+  logic land_q;
+  logic [SLOT_SEL_W-1:0] land_slot_q;
+
+  // Management read-modify-write
+  logic mgmt_take;
+  logic rmw_q;
+  logic mgmt_read_q;
+  logic [WORD_SEL_W-1:0] mgmt_word_q;
+  logic [MGMT_DATA_W-1:0] mgmt_wdata_q;
+  logic [WAIT_W-1:0] mgmt_wait_q;
+  logic [SYN_ROW_W-1:0] merged_row;
+  logic [SYN_ROW_ADDR_W-1:0] mgmt_row_q;
+  logic [SYN_ROW_ADDR_W-1:0] mgmt_row_offset;
+  logic mgmt_row_buffered;
+  logic prefetch_wants;
+  logic prefetch;
+  logic [SYN_ROW_ADDR_W-1:0] prefetch_row;
+  logic jump_read;
+  logic jump_landing;
+  assign prefetch_wants = syn_rows_active && (count_q < 3'(ROW_SLOTS));
+  // No port takes a transfer until the first cycle after reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign synapse_mgmt_ready = live_q && !rmw_q &&
+      (!prefetch_wants || (mgmt_wait_q >= WAIT_W'(MGMT_WAIT_MAX)));
+  assign mgmt_take = mgmt_synapse_valid && synapse_mgmt_ready;  // A list outside the buffer has its first row read in the cycle the unpacker asks for it,
+  // before the pipeline is known to move. The row lands only if the jump is taken.
+  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !mgmt_take && !rmw_q;
+  assign jump_landing = jump_read && unpack_rows_jump;
+  assign prefetch = prefetch_wants && !mgmt_take && !rmw_q && !unpack_rows_jump_wanted;
+  assign prefetch_row = head_q + SYN_ROW_ADDR_W'(count_q);
+
+  always_comb begin
+    merged_row = sram_read_data;
+    merged_row[mgmt_word_q*SYN_WORD_W+:SYN_WORD_W] = mgmt_wdata_q;
+  end
+
+  always_comb begin
+    sram_req = 1'b0;
+    sram_write = 1'b0;
+    sram_addr = prefetch_row;
+    sram_write_data = merged_row;
+    if (rmw_q) begin
+      sram_req   = 1'b1;
+      sram_write = 1'b1;
+      sram_addr  = mgmt_row_q;
+    end else if (mgmt_take) begin
+      sram_req  = 1'b1;
+      sram_addr = mgmt_synapse_addr[SYN_WORD_ADDR_W-1:WORD_SEL_W];
+    end else if (jump_read) begin
+      sram_req  = 1'b1;
+      sram_addr = unpack_rows_head;
+    end else if (prefetch) begin
+      sram_req = 1'b1;
+    end
+  end
+
+  chw_ram_sp #(
+      .DEPTH(SYN_ROWS),
+      .WIDTH(SYN_ROW_W)
+  ) u_synapse_sram (
+      .clk       (clk),
+      .req_en    (sram_req),
+      .write_en  (sram_write),
+      .addr      (sram_addr),
+      .write_data(sram_write_data),
+      .read_data (sram_read_data)
+  );
+
+  // Head and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else if (syn_rows_restart) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else if (unpack_rows_jump) begin
+      head_q  <= unpack_rows_head;
+      count_q <= 3'(jump_landing);
+    end else if (unpack_rows_move) begin
+      head_q  <= unpack_rows_head;
+      count_q <= count_q - 3'(unpack_rows_head - head_q) + 3'(prefetch);
+    end else begin
+      count_q <= count_q + 3'(prefetch);
+    end
+  end
+
+  // Row landing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_q <= 1'b0;
+    end else begin
+      land_q <= prefetch || jump_landing;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (jump_landing) begin
+      land_slot_q <= unpack_rows_head[SLOT_SEL_W-1:0];
+    end else if (prefetch) begin
+      land_slot_q <= prefetch_row[SLOT_SEL_W-1:0];
+    end
+  end
+
+  // A row written by management is copied into its buffered slot, so a later list in this
+  // stream reads the new data. The copy needs no landing check, because the port was busy
+  // with the management read in the cycle before.
+  assign mgmt_row_offset   = mgmt_row_q - head_q;
+  assign mgmt_row_buffered = mgmt_row_offset < SYN_ROW_ADDR_W'(count_q);
+
+  always_ff @(posedge clk) begin
+    if (land_q) begin
+      slot_q[land_slot_q] <= sram_read_data;
+    end
+    if (rmw_q && mgmt_row_buffered) begin
+      slot_q[mgmt_row_q[SLOT_SEL_W-1:0]] <= merged_row;
+    end
+  end
+
+  assign rows_unpack_head  = head_q;
+  assign rows_unpack_count = count_q;
+  assign rows_unpack_data  = slot_q;
+
+  // Management
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_q <= 1'b0;
+      mgmt_read_q <= 1'b0;
+      synapse_mgmt_rvalid <= 1'b0;
+      mgmt_wait_q <= '0;
+    end else begin
+      rmw_q <= mgmt_take && mgmt_synapse_write;
+      mgmt_read_q <= mgmt_take && !mgmt_synapse_write;
+      synapse_mgmt_rvalid <= (mgmt_take && !mgmt_synapse_write) || rmw_q;
+      if (mgmt_take || !mgmt_synapse_valid) begin
+        mgmt_wait_q <= '0;
+      end else if (mgmt_wait_q < WAIT_W'(MGMT_WAIT_MAX)) begin
+        mgmt_wait_q <= mgmt_wait_q + WAIT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mgmt_take) begin
+      mgmt_word_q  <= mgmt_synapse_addr[WORD_SEL_W-1:0];
+      mgmt_wdata_q <= mgmt_synapse_wdata;
+      mgmt_row_q   <= mgmt_synapse_addr[SYN_WORD_ADDR_W-1:WORD_SEL_W];
+    end
+  end
+
+  assign synapse_mgmt_rdata = mgmt_read_q ? sram_read_data[mgmt_word_q*SYN_WORD_W+:SYN_WORD_W] : '0;
+
+endmodule

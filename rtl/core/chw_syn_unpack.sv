@@ -1,0 +1,400 @@
+// Synapse list unpacker: plans up to four entries a cycle and cuts them out of the row buffer.
+// The plan stage keeps the bit cursor and the current group's format. Entries of one group have
+// equal width, so entry k of a plan starts at a multiple of that width, and a list that ends is
+// followed in the same plan by the next one when it starts exactly where the first ends. The
+// window stage aligns 128 bits at the plan's first bit, and the extract stage cuts the fields out.
+// An in-stream group descriptor ends its plan, and the next plan takes the descriptor from the
+// window stage, which leaves one empty cycle.
+
+module chw_syn_unpack
+  import chw_pkg::*;
+#(
+    localparam int unsigned ROW_SLOTS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pipeline enable
+    input logic syn_unpack_advance,
+
+    // Head of the list queue
+    input  logic                                 fetch_unpack_valid,
+    input  logic            [SYN_BIT_ADDR_W-1:0] fetch_unpack_start,
+    input  logic            [ GROUP_COUNT_W-1:0] fetch_unpack_groups,
+    input  chw_group_desc_t                      fetch_unpack_desc,
+    input  logic            [     PAYLOAD_W-1:0] fetch_unpack_payload,
+    output logic                                 unpack_fetch_pop,
+
+    // Row buffer
+    output logic                                     unpack_rows_move,
+    output logic                                     unpack_rows_jump,
+    output logic                                     unpack_rows_jump_wanted,
+    output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_head,
+    input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
+    input  logic [               2:0]                rows_unpack_count,
+    input  logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
+
+    // Extracted entries
+    output logic [UNPACK_WIDTH-1:0]                   unpack_weight_valid,
+    output logic [UNPACK_WIDTH-1:0][    NEURON_W-1:0] unpack_weight_target,
+    output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_delay,
+    output logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_weight_field,
+    output logic [UNPACK_WIDTH-1:0][             2:0] unpack_weight_width_m1,
+    output logic [UNPACK_WIDTH-1:0]                   unpack_weight_signed,
+    output logic [UNPACK_WIDTH-1:0][       EXP_W-1:0] unpack_weight_exponent,
+    output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_base,
+    output logic [UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_weight_payload,
+    output logic                                      unpack_syn_idle
+);
+
+  localparam int unsigned WINDOW_W = 128;
+  localparam int unsigned OFFSET_W = 7;
+  localparam int unsigned ENTRY_LEN_W = 5;
+  localparam int unsigned COUNT_FIELD_W = 11;
+  localparam int unsigned ROW_BIT_W = SYN_BIT_ADDR_W - SYN_ROW_ADDR_W;
+  localparam int unsigned SLOT_SEL_W = $clog2(ROW_SLOTS);
+  localparam int unsigned LANE_SEL_W = $clog2(UNPACK_WIDTH + 1);
+  localparam int unsigned OFFSETS = 2 ** LANE_SEL_W;
+
+  // Per-entry format carried down the pipeline
+  typedef struct packed {
+    logic [2:0]             weight_w_m1;
+    logic [2:0]             delay_w;
+    logic                   is_signed;
+    logic [EXP_W-1:0]       exponent;
+    logic [DELAY_MAX_W-1:0] base_delay;
+  } format_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [OFFSET_W-1:0]  offset;
+    format_t              format;
+    logic [PAYLOAD_W-1:0] payload;
+  } lane_t;
+
+  localparam int unsigned FORMAT_W = $bits(format_t);
+
+  // The format fields sit below the count in a descriptor, in the same order. Reserved delay
+  // widths 5 to 7 act as 4.
+  function automatic format_t format_of(input logic [FORMAT_W-1:0] fields);
+    format_t format;
+    format = format_t'(fields);
+    if (format.delay_w > 3'd4) begin
+      format.delay_w = 3'd4;
+    end
+    return format;
+  endfunction
+
+  function automatic logic [ENTRY_LEN_W-1:0] entry_length(input logic [2:0] delay_w,
+                                                          input logic [2:0] weight_w_m1);
+    return ENTRY_LEN_W'(NEURON_W) + ENTRY_LEN_W'(delay_w) + ENTRY_LEN_W'(weight_w_m1) +
+        ENTRY_LEN_W'(1);
+  endfunction
+
+  // List state
+  logic list_active_q;
+  logic desc_wait_q;
+  logic [SYN_BIT_ADDR_W-1:0] cursor_q;
+  chw_group_desc_t format_q;
+  logic [COUNT_FIELD_W-1:0] group_left_q;
+  logic [GROUP_COUNT_W-1:0] groups_left_q;
+  logic [PAYLOAD_W-1:0] payload_q;
+
+  // Descriptor returned by the extract stage
+  logic desc_valid_q;
+  chw_group_desc_t desc_q;
+
+  // Plan stage registers
+  logic plan_valid_q;
+  logic [SLOT_SEL_W-1:0] plan_slot_q;
+  logic [ROW_BIT_W-1:0] plan_bit_q;
+  lane_t [UNPACK_WIDTH-1:0] plan_lane_q;
+  logic plan_desc_q;
+  logic [OFFSET_W-1:0] plan_desc_offset_q;
+
+  // Window stage registers
+  logic window_valid_q;
+  logic [WINDOW_W-1:0] window_q;
+  lane_t [UNPACK_WIDTH-1:0] window_lane_q;
+
+  // Current group, with a descriptor that arrives this cycle applied
+  logic desc_arrive;
+  logic can_plan;
+  chw_group_desc_t current_format;
+  logic [COUNT_FIELD_W-1:0] current_left;
+  logic [GROUP_COUNT_W-1:0] current_groups_left;
+
+  assign desc_arrive = desc_wait_q && desc_valid_q;
+  assign can_plan = !desc_wait_q || desc_arrive;
+  assign current_format = desc_arrive ? desc_q : format_q;
+  assign current_left = desc_arrive ? desc_q.count : group_left_q;
+  assign current_groups_left = desc_arrive ? groups_left_q - GROUP_COUNT_W'(1) : groups_left_q;
+
+  // First segment: the current list, or a new list from the queue
+  logic fresh;
+  logic have_first;
+  chw_group_desc_t first_format;
+  logic [COUNT_FIELD_W-1:0] first_count;
+  logic [GROUP_COUNT_W-1:0] first_groups_left;
+  logic [PAYLOAD_W-1:0] first_payload;
+  logic [SYN_BIT_ADDR_W-1:0] origin;
+  format_t first_format_fields;
+  logic [ENTRY_LEN_W-1:0] first_length;
+  logic [LANE_SEL_W-1:0] first_entries;
+  logic first_group_end;
+  logic first_desc;
+  logic first_list_end;
+  logic [OFFSETS-1:0][OFFSET_W-1:0] first_offset;
+
+  assign fresh = !list_active_q;
+  assign have_first = can_plan && (list_active_q || fetch_unpack_valid);
+  assign first_format = fresh ? fetch_unpack_desc : current_format;
+  assign first_count = fresh ? fetch_unpack_desc.count : current_left;
+  assign first_groups_left = fresh ? fetch_unpack_groups - GROUP_COUNT_W'(1) : current_groups_left;
+  assign first_payload = fresh ? fetch_unpack_payload : payload_q;
+  assign origin = fresh ? fetch_unpack_start : cursor_q;
+  assign first_format_fields = format_of(first_format[FORMAT_W-1:0]);
+  assign first_length = entry_length(first_format_fields.delay_w, first_format_fields.weight_w_m1);
+  assign first_group_end = first_count <= COUNT_FIELD_W'(UNPACK_WIDTH);
+  assign first_entries = first_group_end ? LANE_SEL_W'(first_count) : LANE_SEL_W'(UNPACK_WIDTH);
+  assign first_desc = first_group_end && (first_groups_left != '0);
+  assign first_list_end = first_group_end && (first_groups_left == '0);
+
+  always_comb begin
+    for (int k = 0; k < OFFSETS; k++) begin
+      first_offset[k] = OFFSET_W'(k) * OFFSET_W'(first_length);
+    end
+  end
+
+  // Second segment: the next list, when it starts where the current one ends
+  logic [SYN_BIT_ADDR_W-1:0] start_distance;
+  logic join_next;
+  format_t second_format_fields;
+  logic [ENTRY_LEN_W-1:0] second_length;
+  logic [COUNT_FIELD_W-1:0] second_count;
+  logic [LANE_SEL_W-1:0] second_room;
+  logic [LANE_SEL_W-1:0] second_entries;
+  logic second_group_end;
+  logic second_desc;
+  logic second_list_end;
+  logic [OFFSETS-1:0][OFFSET_W-1:0] second_offset;
+
+  // The next list joins when its start lies exactly past the first segment. We compare the
+  // distance to the queued start instead of adding first, which keeps a 20-bit add off this path.
+  assign start_distance = fetch_unpack_start - cursor_q;
+  assign join_next = list_active_q && first_list_end &&
+      (first_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
+      (start_distance == SYN_BIT_ADDR_W'(first_offset[first_entries]));
+  assign second_format_fields = format_of(fetch_unpack_desc[FORMAT_W-1:0]);
+  assign second_length = entry_length(
+      second_format_fields.delay_w, second_format_fields.weight_w_m1
+  );
+  assign second_count = fetch_unpack_desc.count;
+  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - first_entries;
+  assign second_group_end = second_count <= COUNT_FIELD_W'(second_room);
+  assign second_entries = second_group_end ? LANE_SEL_W'(second_count) : second_room;
+  assign second_desc = second_group_end && (fetch_unpack_groups > GROUP_COUNT_W'(1));
+  assign second_list_end = second_group_end && (fetch_unpack_groups == GROUP_COUNT_W'(1));
+
+  always_comb begin
+    for (int k = 0; k < OFFSETS; k++) begin
+      second_offset[k] = OFFSET_W'(k) * OFFSET_W'(second_length);
+    end
+  end
+
+  // Plan layout
+  logic plan_desc;
+  logic [OFFSET_W-1:0] plan_desc_offset;
+  logic [OFFSET_W-1:0] plan_bits;
+  lane_t [UNPACK_WIDTH-1:0] plan_lane;
+
+  assign plan_desc = join_next ? second_desc : first_desc;
+  assign plan_desc_offset = first_offset[first_entries] +
+      (join_next ? second_offset[second_entries] : OFFSET_W'(0));
+  assign plan_bits = plan_desc_offset + (plan_desc ? OFFSET_W'(GROUP_DESC_W) : OFFSET_W'(0));
+
+  always_comb begin
+    for (int k = 0; k < UNPACK_WIDTH; k++) begin
+      if (LANE_SEL_W'(k) < first_entries) begin
+        plan_lane[k] = '{
+            valid: 1'b1,
+            offset: first_offset[k],
+            format: first_format_fields,
+            payload: first_payload
+        };
+      end else begin
+        plan_lane[k] = '{
+            valid: join_next && (LANE_SEL_W'(k) < first_entries + second_entries),
+            offset: first_offset[first_entries] + second_offset[LANE_SEL_W'(k)-first_entries],
+            format: second_format_fields,
+            payload: fetch_unpack_payload
+        };
+      end
+    end
+  end
+
+  // Row residency of the 128-bit window at the origin
+  logic [SYN_ROW_ADDR_W-1:0] origin_row;
+  logic [SYN_ROW_ADDR_W-1:0] row_offset;
+  logic need_next_row;
+  logic origin_buffered;
+  logic resident;
+  logic plan;
+
+  assign origin_row = origin[SYN_BIT_ADDR_W-1:ROW_BIT_W];
+  assign row_offset = origin_row - rows_unpack_head;
+  assign need_next_row = origin[ROW_BIT_W-1:0] > ROW_BIT_W'(SYN_ROW_W - WINDOW_W);
+  assign origin_buffered = row_offset < SYN_ROW_ADDR_W'(rows_unpack_count);
+  assign resident = origin_buffered &&
+      (!need_next_row || (row_offset + SYN_ROW_ADDR_W'(1) < SYN_ROW_ADDR_W'(rows_unpack_count)));
+  assign plan = syn_unpack_advance && have_first && resident;
+
+  // Rows behind the origin are released even when the plan must wait for the next row, because
+  // that row may need their slot. An origin row that is not buffered restarts the buffer there,
+  // which is never slower than fetching the rows in between.
+  assign unpack_rows_move = syn_unpack_advance && have_first && origin_buffered;
+  assign unpack_rows_jump_wanted = have_first && !origin_buffered;
+  assign unpack_rows_jump = syn_unpack_advance && unpack_rows_jump_wanted;
+  assign unpack_rows_head = origin_row;
+  assign unpack_fetch_pop = plan && (fresh || join_next);
+
+  // List state update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_active_q <= 1'b0;
+      desc_wait_q <= 1'b0;
+      cursor_q <= '0;
+      format_q <= '0;
+      group_left_q <= '0;
+      groups_left_q <= '0;
+      payload_q <= '0;
+    end else if (plan) begin
+      cursor_q <= origin + SYN_BIT_ADDR_W'(plan_bits);
+      if (join_next) begin
+        list_active_q <= !second_list_end;
+        desc_wait_q <= second_desc;
+        format_q <= fetch_unpack_desc;
+        group_left_q <= second_count - COUNT_FIELD_W'(second_entries);
+        groups_left_q <= fetch_unpack_groups - GROUP_COUNT_W'(1);
+        payload_q <= fetch_unpack_payload;
+      end else begin
+        list_active_q <= !first_list_end;
+        desc_wait_q <= first_desc;
+        format_q <= first_format;
+        group_left_q <= first_count - COUNT_FIELD_W'(first_entries);
+        groups_left_q <= first_groups_left;
+        payload_q <= first_payload;
+      end
+    end else if (syn_unpack_advance && desc_arrive) begin
+      desc_wait_q <= 1'b0;
+      format_q <= desc_q;
+      group_left_q <= desc_q.count;
+      groups_left_q <= current_groups_left;
+    end
+  end
+
+  // Plan register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_valid_q <= 1'b0;
+    end else if (syn_unpack_advance) begin
+      plan_valid_q <= plan;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (syn_unpack_advance) begin
+      plan_slot_q <= origin_row[SLOT_SEL_W-1:0];
+      plan_bit_q <= origin[ROW_BIT_W-1:0];
+      plan_desc_q <= plan && plan_desc;
+      plan_desc_offset_q <= plan_desc_offset;
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        plan_lane_q[k] <= plan_lane[k];
+        plan_lane_q[k].valid <= plan && plan_lane[k].valid;
+      end
+    end
+  end
+
+  // Window stage
+  logic [ SLOT_SEL_W-1:0] plan_slot;
+  logic [ SLOT_SEL_W-1:0] plan_next_slot;
+  logic [2*SYN_ROW_W-1:0] row_pair;
+  logic [   WINDOW_W-1:0] window;
+
+  assign plan_slot = plan_slot_q;
+  assign plan_next_slot = plan_slot + SLOT_SEL_W'(1);
+  assign row_pair = {rows_unpack_data[plan_next_slot], rows_unpack_data[plan_slot]};
+  assign window = WINDOW_W'(row_pair >> plan_bit_q);
+
+  // The descriptor is cut from the window in this stage already, so the next plan waits for it
+  // one cycle only. It is a single extract behind the alignment shift.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_q <= 1'b0;
+      desc_valid_q   <= 1'b0;
+    end else if (syn_unpack_advance) begin
+      window_valid_q <= plan_valid_q;
+      desc_valid_q   <= plan_valid_q && plan_desc_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (syn_unpack_advance) begin
+      window_q <= window;
+      desc_q   <= GROUP_DESC_W'(window >> plan_desc_offset_q);
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        window_lane_q[k] <= plan_lane_q[k];
+        window_lane_q[k].valid <= plan_valid_q && plan_lane_q[k].valid;
+      end
+    end
+  end
+
+  // Extract stage
+  logic [UNPACK_WIDTH-1:0][ ENTRY_MAX_W-1:0] entry_bits;
+  logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] entry_delay;
+  logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] entry_weight;
+
+  always_comb begin
+    for (int k = 0; k < UNPACK_WIDTH; k++) begin
+      logic [ENTRY_MAX_W-NEURON_W-1:0] upper;
+      logic [2:0] delay_w;
+      logic [2:0] weight_w_m1;
+      delay_w = window_lane_q[k].format.delay_w;
+      weight_w_m1 = window_lane_q[k].format.weight_w_m1;
+      entry_bits[k] = ENTRY_MAX_W'(window_q >> window_lane_q[k].offset);
+      upper = entry_bits[k][ENTRY_MAX_W-1:NEURON_W];
+      entry_delay[k] = DELAY_MAX_W'(upper) & ~({DELAY_MAX_W{1'b1}} << delay_w);
+      entry_weight[k] = WEIGHT_MAX_W'(upper >> delay_w) &
+          ({WEIGHT_MAX_W{1'b1}} >> (3'd7 - weight_w_m1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpack_weight_valid <= '0;
+    end else if (syn_unpack_advance) begin
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        unpack_weight_valid[k] <= window_valid_q && window_lane_q[k].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (syn_unpack_advance) begin
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        unpack_weight_target[k] <= entry_bits[k][NEURON_W-1:0];
+        unpack_weight_delay[k] <= entry_delay[k];
+        unpack_weight_field[k] <= entry_weight[k];
+        unpack_weight_width_m1[k] <= window_lane_q[k].format.weight_w_m1;
+        unpack_weight_signed[k] <= window_lane_q[k].format.is_signed;
+        unpack_weight_exponent[k] <= window_lane_q[k].format.exponent;
+        unpack_weight_base[k] <= window_lane_q[k].format.base_delay;
+        unpack_weight_payload[k] <= window_lane_q[k].payload;
+      end
+    end
+  end
+
+  assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid_q &&
+      !desc_valid_q && (unpack_weight_valid == '0);
+
+endmodule

@@ -1,0 +1,328 @@
+// Synapse engine: inbox, axon fetch, row buffer, unpacker and contribution stages of one core.
+// Integrate walks the inbox, fetches each spike's list from the input axon table and unpacks the
+// lists from the synapse SRAM into up to four events a cycle for the accumulators. The whole
+// pipeline behind the fetch moves in lock step and holds while the accumulators leave an event
+// untaken, so the stream order never depends on timing.
+
+module chw_synapse_engine
+  import chw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Inbound spikes
+    input  logic       ni_core_spike_valid,
+    input  chw_spike_t ni_core_spike,
+    output logic       core_ni_spike_ready,
+
+    // Sequencer
+    input  logic               seq_syn_start,
+    // Only the slot base and the parity are taken from the step number
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ STEP_W-1:0] seq_syn_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [COUNT_W-1:0] seq_syn_needed,
+    output logic               syn_seq_done,
+    output logic [COUNT_W-1:0] syn_seq_spikes,
+    output logic [COUNT_W-1:0] syn_seq_collisions,
+    output logic [COUNT_W-1:0] syn_seq_events,
+    output logic [COUNT_W-1:0] syn_seq_stalls,
+
+    // Accumulators
+    output logic           [UNPACK_WIDTH-1:0] syn_acc_valid,
+    output chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
+    input  logic           [             2:0] acc_syn_taken,
+
+    // Management window WIN_SYNAPSE
+    input  logic                       mgmt_synapse_valid,
+    input  logic                       mgmt_synapse_write,
+    input  logic [SYN_WORD_ADDR_W-1:0] mgmt_synapse_addr,
+    input  logic [    MGMT_DATA_W-1:0] mgmt_synapse_wdata,
+    output logic                       synapse_mgmt_ready,
+    output logic                       synapse_mgmt_rvalid,
+    output logic [    MGMT_DATA_W-1:0] synapse_mgmt_rdata,
+
+    // Management window WIN_AXON_IN
+    input  logic                   mgmt_axon_in_valid,
+    input  logic                   mgmt_axon_in_write,
+    input  logic [     AXON_W-1:0] mgmt_axon_in_addr,
+    input  logic [MGMT_DATA_W-1:0] mgmt_axon_in_wdata,
+    output logic                   axon_in_mgmt_ready,
+    output logic                   axon_in_mgmt_rvalid,
+    output logic [MGMT_DATA_W-1:0] axon_in_mgmt_rdata,
+
+    // Management window WIN_INBOX, and the init clear
+    input  logic                   mgmt_inbox_valid,
+    input  logic                   mgmt_inbox_write,
+    input  logic [       AXON_W:0] mgmt_inbox_addr,
+    input  logic [MGMT_DATA_W-1:0] mgmt_inbox_wdata,
+    output logic                   inbox_mgmt_ready,
+    output logic                   inbox_mgmt_rvalid,
+    output logic [MGMT_DATA_W-1:0] inbox_mgmt_rdata,
+    input  logic                   mgmt_inbox_clear
+);
+
+  localparam int unsigned ROW_SLOTS = 4;
+  localparam int unsigned TAKEN_W = 3;
+
+  // Phase state
+  logic active_q;
+  logic walk_done_q;
+  logic [SLOT_W-1:0] slot_base_q;
+  logic advance;
+  logic finish;
+  logic walk_parity;
+
+  // Integrate of step s walks the buffer of step s-1
+  assign walk_parity = !seq_syn_step[0];
+
+  // Inbox to fetch
+  logic inbox_busy;
+  logic inbox_walk_done;
+  logic inbox_fetch_valid;
+  logic [AXON_W-1:0] inbox_fetch_axon;
+  logic [PAYLOAD_W-1:0] inbox_fetch_payload;
+  logic fetch_inbox_ready;
+
+  // Fetch to unpacker
+  logic fetch_unpack_valid;
+  logic [SYN_BIT_ADDR_W-1:0] fetch_unpack_start;
+  logic [GROUP_COUNT_W-1:0] fetch_unpack_groups;
+  chw_group_desc_t fetch_unpack_desc;
+  logic [PAYLOAD_W-1:0] fetch_unpack_payload;
+  logic unpack_fetch_pop;
+  logic fetch_idle;
+
+  // Row buffer
+  logic unpack_rows_move;
+  logic unpack_rows_jump;
+  logic unpack_rows_jump_wanted;
+  logic [SYN_ROW_ADDR_W-1:0] unpack_rows_head;
+  logic [SYN_ROW_ADDR_W-1:0] rows_unpack_head;
+  logic [2:0] rows_unpack_count;
+  logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data;
+
+  // Unpacker to contribution stages
+  logic [UNPACK_WIDTH-1:0] unpack_weight_valid;
+  logic [UNPACK_WIDTH-1:0][NEURON_W-1:0] unpack_weight_target;
+  logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] unpack_weight_delay;
+  logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_weight_field;
+  logic [UNPACK_WIDTH-1:0][2:0] unpack_weight_width_m1;
+  logic [UNPACK_WIDTH-1:0] unpack_weight_signed;
+  logic [UNPACK_WIDTH-1:0][EXP_W-1:0] unpack_weight_exponent;
+  logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] unpack_weight_base;
+  logic [UNPACK_WIDTH-1:0][PAYLOAD_W-1:0] unpack_weight_payload;
+  logic unpack_idle;
+
+  logic [UNPACK_WIDTH-1:0] weight_syn_valid;
+  chw_syn_event_t [UNPACK_WIDTH-1:0] weight_syn_event;
+  logic [UNPACK_WIDTH-1:0] product_valid;
+
+  chw_inbox u_inbox (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ni_core_spike_valid (ni_core_spike_valid),
+      .ni_core_spike       (ni_core_spike),
+      .core_ni_spike_ready (core_ni_spike_ready),
+      .seq_syn_start       (seq_syn_start),
+      .syn_inbox_phase     (active_q),
+      .syn_inbox_parity    (walk_parity),
+      .seq_syn_needed      (seq_syn_needed),
+      .inbox_syn_busy      (inbox_busy),
+      .inbox_syn_walk_done (inbox_walk_done),
+      .inbox_syn_spikes    (syn_seq_spikes),
+      .inbox_syn_collisions(syn_seq_collisions),
+      .inbox_fetch_valid   (inbox_fetch_valid),
+      .inbox_fetch_axon    (inbox_fetch_axon),
+      .inbox_fetch_payload (inbox_fetch_payload),
+      .fetch_inbox_ready   (fetch_inbox_ready),
+      .mgmt_inbox_valid    (mgmt_inbox_valid),
+      .mgmt_inbox_write    (mgmt_inbox_write),
+      .mgmt_inbox_addr     (mgmt_inbox_addr),
+      .mgmt_inbox_wdata    (mgmt_inbox_wdata),
+      .inbox_mgmt_ready    (inbox_mgmt_ready),
+      .inbox_mgmt_rvalid   (inbox_mgmt_rvalid),
+      .inbox_mgmt_rdata    (inbox_mgmt_rdata),
+      .mgmt_inbox_clear    (mgmt_inbox_clear)
+  );
+
+  chw_syn_fetch u_fetch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .inbox_fetch_valid   (inbox_fetch_valid),
+      .inbox_fetch_axon    (inbox_fetch_axon),
+      .inbox_fetch_payload (inbox_fetch_payload),
+      .fetch_inbox_ready   (fetch_inbox_ready),
+      .fetch_unpack_valid  (fetch_unpack_valid),
+      .fetch_unpack_start  (fetch_unpack_start),
+      .fetch_unpack_groups (fetch_unpack_groups),
+      .fetch_unpack_desc   (fetch_unpack_desc),
+      .fetch_unpack_payload(fetch_unpack_payload),
+      .unpack_fetch_pop    (unpack_fetch_pop),
+      .fetch_syn_idle      (fetch_idle),
+      .mgmt_axon_in_valid  (mgmt_axon_in_valid),
+      .mgmt_axon_in_write  (mgmt_axon_in_write),
+      .mgmt_axon_in_addr   (mgmt_axon_in_addr),
+      .mgmt_axon_in_wdata  (mgmt_axon_in_wdata),
+      .axon_in_mgmt_ready  (axon_in_mgmt_ready),
+      .axon_in_mgmt_rvalid (axon_in_mgmt_rvalid),
+      .axon_in_mgmt_rdata  (axon_in_mgmt_rdata)
+  );
+
+  chw_syn_rows u_rows (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .syn_rows_restart       (seq_syn_start),
+      .syn_rows_active        (active_q),
+      .unpack_rows_move       (unpack_rows_move),
+      .unpack_rows_jump       (unpack_rows_jump),
+      .unpack_rows_jump_wanted(unpack_rows_jump_wanted),
+      .unpack_rows_head       (unpack_rows_head),
+      .rows_unpack_head       (rows_unpack_head),
+      .rows_unpack_count      (rows_unpack_count),
+      .rows_unpack_data       (rows_unpack_data),
+      .mgmt_synapse_valid     (mgmt_synapse_valid),
+      .mgmt_synapse_write     (mgmt_synapse_write),
+      .mgmt_synapse_addr      (mgmt_synapse_addr),
+      .mgmt_synapse_wdata     (mgmt_synapse_wdata),
+      .synapse_mgmt_ready     (synapse_mgmt_ready),
+      .synapse_mgmt_rvalid    (synapse_mgmt_rvalid),
+      .synapse_mgmt_rdata     (synapse_mgmt_rdata)
+  );
+
+  chw_syn_unpack u_unpack (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .syn_unpack_advance     (advance),
+      .fetch_unpack_valid     (fetch_unpack_valid),
+      .fetch_unpack_start     (fetch_unpack_start),
+      .fetch_unpack_groups    (fetch_unpack_groups),
+      .fetch_unpack_desc      (fetch_unpack_desc),
+      .fetch_unpack_payload   (fetch_unpack_payload),
+      .unpack_fetch_pop       (unpack_fetch_pop),
+      .unpack_rows_move       (unpack_rows_move),
+      .unpack_rows_jump       (unpack_rows_jump),
+      .unpack_rows_jump_wanted(unpack_rows_jump_wanted),
+      .unpack_rows_head       (unpack_rows_head),
+      .rows_unpack_head       (rows_unpack_head),
+      .rows_unpack_count      (rows_unpack_count),
+      .rows_unpack_data       (rows_unpack_data),
+      .unpack_weight_valid    (unpack_weight_valid),
+      .unpack_weight_target   (unpack_weight_target),
+      .unpack_weight_delay    (unpack_weight_delay),
+      .unpack_weight_field    (unpack_weight_field),
+      .unpack_weight_width_m1 (unpack_weight_width_m1),
+      .unpack_weight_signed   (unpack_weight_signed),
+      .unpack_weight_exponent (unpack_weight_exponent),
+      .unpack_weight_base     (unpack_weight_base),
+      .unpack_weight_payload  (unpack_weight_payload),
+      .unpack_syn_idle        (unpack_idle)
+  );
+
+  for (genvar k = 0; k < UNPACK_WIDTH; k++) begin : g_weight
+    chw_syn_weight u_weight (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .syn_weight_advance    (advance),
+        .syn_weight_slot_base  (slot_base_q),
+        .unpack_weight_valid   (unpack_weight_valid[k]),
+        .unpack_weight_target  (unpack_weight_target[k]),
+        .unpack_weight_delay   (unpack_weight_delay[k]),
+        .unpack_weight_field   (unpack_weight_field[k]),
+        .unpack_weight_width_m1(unpack_weight_width_m1[k]),
+        .unpack_weight_signed  (unpack_weight_signed[k]),
+        .unpack_weight_exponent(unpack_weight_exponent[k]),
+        .unpack_weight_base    (unpack_weight_base[k]),
+        .unpack_weight_payload (unpack_weight_payload[k]),
+        .weight_syn_valid      (weight_syn_valid[k]),
+        .weight_syn_event      (weight_syn_event[k]),
+        .weight_syn_pending    (product_valid[k])
+    );
+  end
+
+  // Output stage
+  // Untaken events move to the front and are offered again, and the pipeline behind them holds.
+  logic [UNPACK_WIDTH-1:0] out_valid_q;
+  chw_syn_event_t [UNPACK_WIDTH-1:0] out_event_q;
+  logic [TAKEN_W-1:0] out_count;
+  logic out_stalled;
+
+  always_comb begin
+    out_count = '0;
+    for (int k = 0; k < UNPACK_WIDTH; k++) begin
+      out_count = out_count + TAKEN_W'(out_valid_q[k]);
+    end
+  end
+
+  assign advance = (acc_syn_taken == out_count);
+  assign out_stalled = !advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= '0;
+    end else if (advance) begin
+      out_valid_q <= weight_syn_valid;
+    end else begin
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        out_valid_q[k] <= (TAKEN_W'(k) + acc_syn_taken < out_count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_event_q <= weight_syn_event;
+    end else begin
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        if (TAKEN_W'(k) + acc_syn_taken < TAKEN_W'(UNPACK_WIDTH)) begin
+          out_event_q[k] <= out_event_q[TAKEN_W'(k)+acc_syn_taken];
+        end
+      end
+    end
+  end
+
+  assign syn_acc_valid = out_valid_q;
+  assign syn_acc_event = out_event_q;
+
+  // Phase and completion
+  assign finish = active_q && walk_done_q && !inbox_busy && fetch_idle && unpack_idle &&
+      (product_valid == '0) && (weight_syn_valid == '0) && (out_valid_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      walk_done_q <= 1'b0;
+      slot_base_q <= '0;
+      syn_seq_done <= 1'b0;
+    end else begin
+      syn_seq_done <= finish;
+      if (seq_syn_start) begin
+        active_q <= 1'b1;
+        walk_done_q <= 1'b0;
+        slot_base_q <= seq_syn_step[SLOT_W-1:0];
+      end else begin
+        if (inbox_walk_done) begin
+          walk_done_q <= 1'b1;
+        end
+        if (finish) begin
+          active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Event and stall counts of the running integrate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syn_seq_events <= '0;
+      syn_seq_stalls <= '0;
+    end else if (seq_syn_start) begin
+      syn_seq_events <= '0;
+      syn_seq_stalls <= '0;
+    end else begin
+      syn_seq_events <= syn_seq_events + COUNT_W'(acc_syn_taken);
+      syn_seq_stalls <= syn_seq_stalls + COUNT_W'(out_stalled);
+    end
+  end
+
+endmodule
