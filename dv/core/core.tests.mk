@@ -1,0 +1,29 @@
+# Core-level tests: one chw_core with the network interface and the barrier leaf played by the testbench
+
+# Every window, directed cases and a random network over 20 steps, with a disabled step and a stop
+TESTS += core
+core_FILES := dv/core/core/tb_core.f
+core_TOP   := tb_core
+core_ARGS  := +steps=20 +stall=30
+core_SEED  := 1
+
+# Heavy backpressure on every port the testbench drives
+TESTS += core_backpressure
+core_backpressure_FILES := dv/core/core/tb_core.f
+core_backpressure_TOP   := tb_core
+core_backpressure_ARGS  := +steps=20 +stall=75 +axons=64
+core_backpressure_SEED  := 2
+
+# No stalls, long lists
+TESTS += core_full_rate
+core_full_rate_FILES := dv/core/core/tb_core.f
+core_full_rate_TOP   := tb_core
+core_full_rate_ARGS  := +steps=22 +stall=0 +axons=200 +dump_every=11
+core_full_rate_SEED  := 3
+
+# Inbox words read back whole after the init command (payload 0 where the valid bit is clear)
+TESTS += core_inbox_clear
+core_inbox_clear_FILES := dv/core/core/tb_core.f
+core_inbox_clear_TOP   := tb_core
+core_inbox_clear_ARGS  := +steps=3 +inbox_word_check
+core_inbox_clear_SEED  := 4

@@ -1,0 +1,298 @@
+// Core sequencer: takes each release or stop from the barrier leaf, runs integrate and then update
+// with emit, and publishes the leaf record {step, done, sent}. A disabled core still walks the
+// previous-parity inbox buffer once the delivered flits are in, but with its events discarded, and
+// then reports done with zero counts. We keep the step and total counters here, and hold a phase
+// start back while the management engine owns a between-phases memory.
+
+module chw_core_seq
+  import chw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Barrier leaf
+    input  logic          leaf_core_release_valid,
+    input  chw_release_t  leaf_core_release,
+    output logic          core_leaf_release_ready,
+    output chw_leaf_rec_t core_leaf_record,
+    input  logic          ni_core_mesh_in_reset,
+
+    // Synapse engine and accumulators
+    output logic               seq_syn_start,
+    output logic [ STEP_W-1:0] seq_syn_step,
+    output logic [COUNT_W-1:0] seq_syn_needed,
+    output logic               seq_syn_discard,
+    input  logic               syn_seq_done,
+    input  logic [COUNT_W-1:0] syn_seq_spikes,
+    input  logic [COUNT_W-1:0] syn_seq_collisions,
+    input  logic [COUNT_W-1:0] syn_seq_events,
+    input  logic [COUNT_W-1:0] syn_seq_stalls,
+    input  logic               acc_seq_idle,
+
+    // Lanes and emitter
+    output logic               seq_lane_start,
+    output logic [ STEP_W-1:0] seq_lane_step,
+    input  logic               lanes_seq_done,
+    input  logic [COUNT_W-1:0] lanes_seq_fired,
+    input  logic               emit_seq_done,
+    input  logic [COUNT_W-1:0] emit_seq_flits,
+
+    // Management engine
+    input  logic                                  mgmt_seq_hold,
+    input  logic                                  mgmt_seq_init,
+    output logic                                  seq_mgmt_active,
+    output logic [       STEP_W-1:0]              seq_mgmt_step,
+    output logic                                  seq_mgmt_enabled,
+    output logic [              1:0]              seq_mgmt_phase,
+    output logic                                  seq_mgmt_done,
+    output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
+    output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count
+);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE            = 3'd0,
+    SEQ_INTEGRATE_START = 3'd1,
+    SEQ_INTEGRATE       = 3'd2,
+    SEQ_UPDATE_START    = 3'd3,
+    SEQ_UPDATE          = 3'd4
+  } seq_state_e;
+
+  localparam logic [1:0] PHASE_WAIT = 2'd0;
+  localparam logic [1:0] PHASE_INTEGRATE = 2'd1;
+  localparam logic [1:0] PHASE_UPDATE = 2'd2;
+
+  seq_state_e state_q;
+
+  // Leaf record and status
+  logic [STEP_W-1:0] record_step_q;
+  logic record_done_q;
+  logic [COUNT_W-1:0] record_sent_q;
+  logic [STEP_W-1:0] status_step_q;
+  logic enabled_q;
+
+  // Walk of the previous-parity buffer
+  logic [STEP_W-1:0] walk_step_q;
+  logic [COUNT_W-1:0] needed_q;
+  logic discard_q;
+  logic report_q;
+  logic abort_q;
+  logic syn_done_seen_q;
+  logic lanes_done_seen_q;
+  logic emit_done_seen_q;
+
+  // Counters
+  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] step_count_q;
+  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] total_count_q;
+
+  // Release intake
+  logic release_take;
+  logic release_is_release;
+  logic release_is_stop;
+
+  assign core_leaf_release_ready = (state_q == SEQ_IDLE) && !ni_core_mesh_in_reset;
+  assign release_take = leaf_core_release_valid && core_leaf_release_ready;
+  assign release_is_release = leaf_core_release.kind == REL_RELEASE;
+  assign release_is_stop = leaf_core_release.kind == REL_STOP;
+
+  // Phase completion
+  logic integrate_end;
+  logic update_end;
+
+  assign integrate_end = (state_q == SEQ_INTEGRATE) && (syn_done_seen_q || syn_seq_done) &&
+      acc_seq_idle;
+  assign update_end = (state_q == SEQ_UPDATE) && (lanes_done_seen_q || lanes_seq_done) &&
+      (emit_done_seen_q || emit_seq_done);
+
+  assign seq_syn_start = (state_q == SEQ_INTEGRATE_START) && !mgmt_seq_hold;
+  assign seq_lane_start = (state_q == SEQ_UPDATE_START) && !mgmt_seq_hold;
+
+  // State
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+    end else begin
+      case (state_q)
+        SEQ_IDLE: begin
+          if (release_take && (release_is_release || (release_is_stop && !leaf_core_release.enabled)))
+          begin
+            state_q <= SEQ_INTEGRATE_START;
+          end
+        end
+        SEQ_INTEGRATE_START: begin
+          if (seq_syn_start) begin
+            state_q <= SEQ_INTEGRATE;
+          end
+        end
+        SEQ_INTEGRATE: begin
+          if (integrate_end) begin
+            state_q <= (discard_q || abort_q || ni_core_mesh_in_reset) ? SEQ_IDLE : SEQ_UPDATE_START;
+          end
+        end
+        SEQ_UPDATE_START: begin
+          if (abort_q || ni_core_mesh_in_reset) begin
+            state_q <= SEQ_IDLE;
+          end else if (seq_lane_start) begin
+            state_q <= SEQ_UPDATE;
+          end
+        end
+        SEQ_UPDATE: begin
+          if (update_end) begin
+            state_q <= SEQ_IDLE;
+          end
+        end
+        default: state_q <= SEQ_IDLE;
+      endcase
+    end
+  end
+
+  // Phase flags
+  // A mesh reset abandons the step at the next phase boundary, so the flag lives until idle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      discard_q <= 1'b0;
+      report_q <= 1'b0;
+      walk_step_q <= '0;
+      syn_done_seen_q <= 1'b0;
+      lanes_done_seen_q <= 1'b0;
+      emit_done_seen_q <= 1'b0;
+    end else begin
+      if (state_q == SEQ_IDLE) begin
+        abort_q <= 1'b0;
+      end else if (ni_core_mesh_in_reset) begin
+        abort_q <= 1'b1;
+      end
+
+      if (release_take) begin
+        discard_q <= !leaf_core_release.enabled;
+        report_q <= release_is_release;
+        walk_step_q <= release_is_release ? leaf_core_release.step :
+            leaf_core_release.step + STEP_W'(1);
+      end
+
+      if (seq_syn_start) begin
+        syn_done_seen_q <= 1'b0;
+      end else if (syn_seq_done) begin
+        syn_done_seen_q <= 1'b1;
+      end
+
+      if (seq_lane_start) begin
+        lanes_done_seen_q <= 1'b0;
+        emit_done_seen_q  <= 1'b0;
+      end else begin
+        if (lanes_seq_done) begin
+          lanes_done_seen_q <= 1'b1;
+        end
+        if (emit_seq_done) begin
+          emit_done_seen_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Needed count
+  // Every release and stop adds its delivered count, and the walk that consumes the buffer clears
+  // it. The delivered count restarts when the mesh side restarts, so a mesh reset clears it too,
+  // which also lets an integrate that waits for flits lost in the crossing go on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      needed_q <= '0;
+    end else if (ni_core_mesh_in_reset || mgmt_seq_init) begin
+      needed_q <= '0;
+    end else if (release_take) begin
+      needed_q <= needed_q + leaf_core_release.delivered;
+    end else if (integrate_end) begin
+      needed_q <= '0;
+    end
+  end
+
+  // Leaf record and status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_step_q <= '0;
+      record_done_q <= 1'b0;
+      record_sent_q <= '0;
+      status_step_q <= '0;
+      enabled_q <= 1'b0;
+    end else begin
+      if (release_take) begin
+        status_step_q <= leaf_core_release.step;
+        enabled_q <= leaf_core_release.enabled;
+      end
+
+      // A record left done across a mesh reset could match the step of the next run
+      if (ni_core_mesh_in_reset) begin
+        record_done_q <= 1'b0;
+      end else if (release_take && release_is_release) begin
+        record_step_q <= leaf_core_release.step;
+        record_done_q <= 1'b0;
+        record_sent_q <= '0;
+      end else if (integrate_end && discard_q && report_q && !abort_q) begin
+        record_done_q <= 1'b1;
+      end else if (update_end && !abort_q) begin
+        record_done_q <= 1'b1;
+        record_sent_q <= emit_seq_flits;
+      end
+    end
+  end
+
+  assign core_leaf_record = '{step: record_step_q, done: record_done_q, sent: record_sent_q};
+
+  // Step and total counters
+  logic integrate_counts;
+  logic update_counts;
+
+  assign integrate_counts = integrate_end && !discard_q;
+  assign update_counts = update_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_count_q  <= '0;
+      total_count_q <= '0;
+    end else begin
+      if (release_take && release_is_release) begin
+        step_count_q <= '0;
+      end
+
+      if (integrate_counts) begin
+        step_count_q[CCNT_SPIKES_IN] <= syn_seq_spikes;
+        step_count_q[CCNT_SYN_EVENTS] <= syn_seq_events;
+        step_count_q[CCNT_STALLS] <= syn_seq_stalls;
+        step_count_q[CCNT_COLLISIONS] <= syn_seq_collisions;
+        total_count_q[CCNT_SPIKES_IN] <= total_count_q[CCNT_SPIKES_IN] + syn_seq_spikes;
+        total_count_q[CCNT_SYN_EVENTS] <= total_count_q[CCNT_SYN_EVENTS] + syn_seq_events;
+        total_count_q[CCNT_STALLS] <= total_count_q[CCNT_STALLS] + syn_seq_stalls;
+        total_count_q[CCNT_COLLISIONS] <= total_count_q[CCNT_COLLISIONS] + syn_seq_collisions;
+      end
+
+      if (update_counts) begin
+        step_count_q[CCNT_FIRED] <= lanes_seq_fired;
+        step_count_q[CCNT_FLITS_OUT] <= emit_seq_flits;
+        total_count_q[CCNT_FIRED] <= total_count_q[CCNT_FIRED] + lanes_seq_fired;
+        total_count_q[CCNT_FLITS_OUT] <= total_count_q[CCNT_FLITS_OUT] + emit_seq_flits;
+      end
+    end
+  end
+
+  // Outputs
+  assign seq_syn_step = walk_step_q;
+  assign seq_syn_needed = needed_q;
+  assign seq_syn_discard = discard_q || abort_q;
+  assign seq_lane_step = record_step_q;
+
+  assign seq_mgmt_active = (state_q == SEQ_INTEGRATE) || (state_q == SEQ_UPDATE);
+  assign seq_mgmt_step = status_step_q;
+  assign seq_mgmt_enabled = enabled_q;
+  assign seq_mgmt_done = record_done_q;
+  assign seq_mgmt_step_count = step_count_q;
+  assign seq_mgmt_total_count = total_count_q;
+
+  always_comb begin
+    case (state_q)
+      SEQ_INTEGRATE_START, SEQ_INTEGRATE: seq_mgmt_phase = PHASE_INTEGRATE;
+      SEQ_UPDATE_START, SEQ_UPDATE: seq_mgmt_phase = PHASE_UPDATE;
+      default: seq_mgmt_phase = PHASE_WAIT;
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+-f rtl/core/synapse.f
+-f rtl/core/neuron.f
+rtl/core/chw_core_seq.sv
+rtl/core/chw_mgmt_engine.sv
+rtl/core/chw_core.sv
