@@ -1,0 +1,173 @@
+// Router invariants: credits, grants, and flit accounting per input VC
+
+module chw_router_checker
+  import chw_pkg::*;
+#(
+    parameter int unsigned SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
+    parameter int unsigned MGMT_DEPTH = MGMT_FIFO_DEPTH,
+    parameter int unsigned MESH_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
+    parameter int unsigned MESH_MGMT_CREDITS = MGMT_FIFO_DEPTH,
+    parameter int unsigned LOCAL_SPIKE_CREDITS = NI_SPIKE_FIFO_DEPTH,
+    parameter int unsigned LOCAL_MGMT_CREDITS = NI_MGMT_FIFO_DEPTH,
+    parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
+    parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
+    parameter int unsigned CREDIT_W = 5,
+    parameter int unsigned OCCUPANCY_W = 4
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic           [PORTS-1:0]                             in_valid,
+    input logic           [PORTS-1:0][ VC_W-1:0]                  in_vc,
+    input logic           [PORTS-1:0][  VCS-1:0]                  in_credit,
+    input logic           [PORTS-1:0]                             out_valid,
+    input logic           [PORTS-1:0][  VCS-1:0]                  out_credit,
+    input logic           [PORTS-1:0][  VCS-1:0][   CREDIT_W-1:0] credit_count_q,
+    input logic           [PORTS-1:0][  VCS-1:0]                  credit_taken,
+    input logic           [PORTS-1:0][  VCS-1:0]                  head_valid,
+    input chw_port_mask_t [PORTS-1:0][  VCS-1:0]                  head_request,
+    input logic           [PORTS-1:0]                             alloc_input_valid,
+    input logic           [PORTS-1:0][ VC_W-1:0]                  alloc_input_vc,
+    input chw_port_mask_t [PORTS-1:0]                             alloc_input_outputs,
+    input logic           [PORTS-1:0]                             alloc_output_valid,
+    input logic           [PORTS-1:0][PORTS-1:0]                  alloc_output_input,
+    input logic           [PORTS-1:0]                             pop_valid,
+    input logic           [PORTS-1:0][  VCS-1:0][OCCUPANCY_W-1:0] occupancy
+);
+
+  function automatic int unsigned credit_limit(input int unsigned port, input int unsigned vc);
+    if (port == int'(PORT_L))
+      return (vc == int'(VC_SPIKE)) ? LOCAL_SPIKE_CREDITS : LOCAL_MGMT_CREDITS;
+    if (port == int'(PORT_W))
+      return (vc == int'(VC_SPIKE)) ? WEST_SPIKE_CREDITS : WEST_MGMT_CREDITS;
+    return (vc == int'(VC_SPIKE)) ? MESH_SPIKE_CREDITS : MESH_MGMT_CREDITS;
+  endfunction
+
+  // Outputs
+  for (genvar port = 0; port < PORTS; port++) begin : g_output
+    one_winner :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_output_input[port]))
+    else $error("router output %0d granted to several inputs", port);
+
+    // Grants seen at the previous edge
+    logic granted_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        granted_q <= 1'b0;
+      end else begin
+        granted_q <= alloc_output_valid[port];
+      end
+    end
+
+    output_follows_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid[port] == granted_q)
+    else $error("router output %0d lost a granted flit or sent one it was not granted", port);
+
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      credit_in_bounds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          credit_count_q[port][vc] <= CREDIT_W'(credit_limit(
+          port, vc
+      )))
+      else
+        $error("router output %0d VC %0d holds more credits than the downstream depth", port, vc);
+
+      credit_before_send :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          credit_taken[port][vc] |-> credit_count_q[port][vc] != '0)
+      else $error("router output %0d VC %0d sent without a credit", port, vc);
+
+      credit_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_credit[port][vc] && !credit_taken[port][vc]
+          |-> credit_count_q[port][vc] < CREDIT_W'(credit_limit(
+          port, vc
+      )))
+      else $error("router output %0d VC %0d got a credit it never spent", port, vc);
+    end
+  end
+
+  // Inputs
+  for (genvar port = 0; port < PORTS; port++) begin : g_input
+    grant_within_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_input_valid[port] |-> head_valid[port][alloc_input_vc[port]]
+        && (alloc_input_outputs[port] & ~head_request[port][alloc_input_vc[port]]) == '0)
+    else $error("router input %0d granted an output its head flit did not ask for", port);
+
+    pop_when_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_valid[port] |-> (head_request[port][alloc_input_vc[port]] & ~alloc_input_outputs[port]) == '0)
+    else $error("router input %0d dequeued a flit with outputs still to serve", port);
+
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      logic [31:0] arrived_q;
+      logic [31:0] departed_q;
+      logic        depart_q;
+      logic        arrive;
+      logic        depart;
+
+      assign arrive = in_valid[port] && (in_vc[port] == VC_W'(vc));
+      assign depart = pop_valid[port] && (alloc_input_vc[port] == VC_W'(vc));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arrived_q  <= '0;
+          departed_q <= '0;
+          depart_q   <= 1'b0;
+        end else begin
+          arrived_q  <= arrived_q + 32'(arrive);
+          departed_q <= departed_q + 32'(depart);
+          depart_q   <= depart;
+        end
+      end
+
+      flit_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arrived_q - departed_q == 32'(occupancy[port][vc]))
+      else $error("router input %0d VC %0d lost or duplicated a flit", port, vc);
+
+      occupancy_in_bounds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          occupancy[port][vc] <= OCCUPANCY_W'((vc == int'(VC_SPIKE)) ? SPIKE_DEPTH : MGMT_DEPTH))
+      else $error("router input %0d VC %0d holds more flits than its FIFO depth", port, vc);
+
+      credit_after_dequeue :
+      assert property (@(posedge clk) disable iff (!rst_n) in_credit[port][vc] == depart_q)
+      else $error("router input %0d VC %0d credit return does not follow its dequeues", port, vc);
+    end
+  end
+
+endmodule
+
+bind chw_router chw_router_checker #(
+    .SPIKE_DEPTH        (SPIKE_DEPTH),
+    .MGMT_DEPTH         (MGMT_DEPTH),
+    .MESH_SPIKE_CREDITS (MESH_SPIKE_CREDITS),
+    .MESH_MGMT_CREDITS  (MESH_MGMT_CREDITS),
+    .LOCAL_SPIKE_CREDITS(LOCAL_SPIKE_CREDITS),
+    .LOCAL_MGMT_CREDITS (LOCAL_MGMT_CREDITS),
+    .WEST_SPIKE_CREDITS (WEST_SPIKE_CREDITS),
+    .WEST_MGMT_CREDITS  (WEST_MGMT_CREDITS),
+    .CREDIT_W           (CREDIT_W),
+    .OCCUPANCY_W        (OCCUPANCY_W)
+) router_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .in_valid           (in_valid),
+    .in_vc              (in_vc),
+    .in_credit          (in_credit),
+    .out_valid          (out_valid),
+    .out_credit         (out_credit),
+    .credit_count_q     (credit_count_q),
+    .credit_taken       (credit_taken),
+    .head_valid         (head_valid),
+    .head_request       (head_request),
+    .alloc_input_valid  (alloc_input_valid),
+    .alloc_input_vc     (alloc_input_vc),
+    .alloc_input_outputs(alloc_input_outputs),
+    .alloc_output_valid (alloc_output_valid),
+    .alloc_output_input (alloc_output_input),
+    .pop_valid          (pop_valid),
+    .occupancy          (occupancy)
+);

@@ -1,0 +1,21 @@
+# Router tests: one router against the routing model, and a 4x4 mesh of routers with the figures
+
+TESTS += router_unit
+router_unit_FILES := dv/mesh/router/tb_router.f
+router_unit_TOP   := tb_router
+router_unit_ARGS  :=
+router_unit_SEED  := 1
+
+# Full-width coordinates (MESH_Y follows MESH_X), where no unicast x or y is off the mesh
+TESTS += router_unit_16x16
+router_unit_16x16_FILES  := dv/mesh/router/tb_router.f
+router_unit_16x16_TOP    := tb_router
+router_unit_16x16_PARAMS := MESH_X=16
+router_unit_16x16_ARGS   :=
+router_unit_16x16_SEED   := 2
+
+TESTS += router_mesh
+router_mesh_FILES := dv/mesh/router_mesh/tb_router_mesh.f
+router_mesh_TOP   := tb_router_mesh
+router_mesh_ARGS  :=
+router_mesh_SEED  := 1

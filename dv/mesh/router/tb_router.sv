@@ -1,0 +1,603 @@
+`timescale 1ns / 1ps
+
+// Router testbench: random traffic on all five inputs, checked flit by flit against the reference routing function
+module tb_router
+  import chw_pkg::*;
+  import chw_router_model_pkg::*;
+#(
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = MESH_X
+);
+
+  localparam int unsigned ROUTER_COUNTERS = RCNT_FLITS_OUT + 1;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  logic                                               clk = 1'b0;
+  logic                                               rst_n = 1'b0;
+  logic           [         COORD_W-1:0]              my_x;
+  logic           [         COORD_W-1:0]              my_y;
+
+  logic           [           PORTS-1:0]              in_valid;
+  logic           [           PORTS-1:0][   VC_W-1:0] in_vc;
+  chw_flit_t      [           PORTS-1:0]              in_flit;
+  logic           [           PORTS-1:0][    VCS-1:0] in_credit;
+  logic           [           PORTS-1:0]              out_valid;
+  logic           [           PORTS-1:0][   VC_W-1:0] out_vc;
+  chw_flit_t      [           PORTS-1:0]              out_flit;
+  logic           [           PORTS-1:0][    VCS-1:0] out_credit;
+
+  logic                                               table_write_en;
+  logic           [MCAST_ROW_ADDR_W-1:0]              table_write_row;
+  chw_mcast_row_t                                     table_write_data;
+  logic                                               table_read_en;
+  logic           [MCAST_ROW_ADDR_W-1:0]              table_read_row;
+  logic                                               table_read_ready;
+  logic                                               table_read_valid;
+  chw_mcast_row_t                                     table_read_data;
+  logic           [ ROUTER_COUNTERS-1:0]              count_clear;
+  logic           [ ROUTER_COUNTERS-1:0][COUNT_W-1:0] router_count;
+  logic                                               router_error_pulse;
+  logic                                               router_error;
+
+  always #1 clk = ~clk;
+
+  chw_router #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .my_x              (my_x),
+      .my_y              (my_y),
+      .in_valid          (in_valid),
+      .in_vc             (in_vc),
+      .in_flit           (in_flit),
+      .in_credit         (in_credit),
+      .out_valid         (out_valid),
+      .out_vc            (out_vc),
+      .out_flit          (out_flit),
+      .out_credit        (out_credit),
+      .table_write_en    (table_write_en),
+      .table_write_row   (table_write_row),
+      .table_write_data  (table_write_data),
+      .table_read_en     (table_read_en),
+      .table_read_row    (table_read_row),
+      .table_read_ready  (table_read_ready),
+      .table_read_valid  (table_read_valid),
+      .table_read_data   (table_read_data),
+      .count_clear       (count_clear),
+      .router_count      (router_count),
+      .router_error_pulse(router_error_pulse),
+      .router_error      (router_error)
+  );
+
+  // Model state
+  chw_mcast_entry_t model_table[GROUPS];
+
+  typedef struct {
+    chw_flit_t      flit;
+    logic [1:0]     vc;
+    int             source;
+    chw_port_mask_t remaining;
+  } pending_t;
+
+  pending_t pending[int unsigned];
+  int unsigned serial;
+  int unsigned last_serial[PORTS][VCS][PORTS];
+  int case_hits[CASES];
+  int sole_hits[CASES];
+  longint unsigned expected_count[ROUTER_COUNTERS];
+  longint unsigned error_pulses;
+
+  // Source and sink state
+  int source_credits[PORTS][VCS];
+  int sink_held[PORTS][VCS];
+  int sink_limit[PORTS][VCS];
+  int send_percent;
+  int credit_percent;
+  bit traffic_on;
+  bit random_reads;
+  bit random_writes;
+  bit allow_unicast;
+  bit allow_mcast;
+  int cycle;
+  int reads_checked;
+  int read_waits;
+  int read_state;
+  logic [MCAST_ROW_ADDR_W-1:0] read_row_pending;
+  chw_mcast_row_t read_expected;
+  int latency_probe_start;
+  int latency_probe_port;
+  int latency_probe_serial;
+  int latency_seen;
+
+  int unsigned seed;
+  string test_name;
+  bit active;
+  bit probe_request;
+  int probe_port;
+  chw_route_t probe_route;
+
+  function automatic int depth_of(int port, int vc);
+    if (port == PORT_L) return (vc == VC_SPIKE) ? NI_SPIKE_FIFO_DEPTH : NI_MGMT_FIFO_DEPTH;
+    return (vc == VC_SPIKE) ? SPIKE_FIFO_DEPTH : MGMT_FIFO_DEPTH;
+  endfunction
+
+  function automatic int input_depth(int vc);
+    return (vc == VC_SPIKE) ? SPIKE_FIFO_DEPTH : MGMT_FIFO_DEPTH;
+  endfunction
+
+
+  // Model lookup at this router, with coverage of the rules
+  function automatic void model_route(input int x, input int y, input int in_port,
+                                      input chw_route_t route, output chw_port_mask_t mask,
+                                      output int kind, input bit note);
+    case_set_t cases;
+    route_flit(MESH_X, MESH_Y, x, y, in_port, route, model_table[route.id], mask, kind, cases);
+    if (note) begin
+      for (int i = 0; i < CASES; i++) case_hits[i] += int'(cases[i]);
+      if ($onehot(cases[CASE_MISSING_W:CASE_EMPTY])) begin
+        for (int i = CASE_EMPTY; i <= CASE_MISSING_W; i++) sole_hits[i] += int'(cases[i]);
+      end
+    end
+  endfunction
+
+  function automatic chw_route_t random_route();
+    chw_route_t route;
+    chw_dest_t dest;
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (!allow_mcast || (allow_unicast && pick < 45)) begin
+      dest = '0;
+      pick = $urandom_range(0, 99);
+      if (pick < 80) begin
+        dest.x = COORD_W'($urandom_range(0, MESH_X - 1));
+        dest.y = COORD_W'($urandom_range(0, MESH_Y - 1));
+      end else if (pick < 88) begin
+        dest.host = 1'b1;
+        if ($urandom_range(0, 1) == 1) begin
+          dest.x = COORD_W'($urandom_range(0, MESH_X - 1));
+          dest.y = COORD_W'($urandom_range(0, MESH_Y - 1));
+        end
+      end else if (pick < 94 && MESH_X < MESH_MAX) begin
+        dest.x = COORD_W'($urandom_range(MESH_X, (1 << COORD_W) - 1));
+        dest.y = COORD_W'($urandom_range(0, MESH_Y - 1));
+      end else if (MESH_Y < MESH_MAX) begin
+        dest.x = COORD_W'($urandom_range(0, MESH_X - 1));
+        dest.y = COORD_W'($urandom_range(MESH_Y, (1 << COORD_W) - 1));
+      end else begin
+        // A full-size mesh has no coordinate off its edge
+        dest.x = COORD_W'($urandom_range(0, MESH_X - 1));
+        dest.y = COORD_W'($urandom_range(0, MESH_Y - 1));
+      end
+      dest.spare = 1'($urandom_range(0, 1));
+      route = '{mcast: 1'b0, id: dest};
+    end else begin
+      route = '{mcast: 1'b1, id: GROUP_W'($urandom_range(0, GROUPS - 1))};
+    end
+    return route;
+  endfunction
+
+  function automatic chw_mcast_entry_t random_entry();
+    chw_mcast_entry_t entry;
+    entry.valid = ($urandom_range(0, 99) >= 10);
+    entry.mask  = chw_port_mask_t'($urandom_range(0, 31));
+    return entry;
+  endfunction
+
+  task automatic fail(input string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // Table writes are driven by tick, which also updates the model in the same cycle
+  bit write_request;
+  int write_request_row;
+  chw_mcast_row_t write_request_data;
+
+  task automatic write_row(input int row, input chw_mcast_row_t data);
+    table_write_en   <= 1'b1;
+    table_write_row  <= MCAST_ROW_ADDR_W'(row);
+    table_write_data <= data;
+    for (int entry = 0; entry < MCAST_ROW_ENTRIES; entry++) begin
+      model_table[row*MCAST_ROW_ENTRIES+entry] = data[entry];
+    end
+  endtask
+
+  task automatic request_write(input int row, input chw_mcast_row_t data);
+    write_request_row = row;
+    write_request_data = data;
+    write_request = 1'b1;
+    while (write_request) @(posedge clk);
+  endtask
+
+  task automatic program_table();
+    chw_mcast_row_t data;
+    for (int row = 0; row < MCAST_ROWS; row++) begin
+      for (int entry = 0; entry < MCAST_ROW_ENTRIES; entry++) data[entry] = random_entry();
+      request_write(row, data);
+    end
+  endtask
+
+  // One cycle of sources, sinks, management and checks
+  task automatic tick();
+    chw_flit_t flit;
+    chw_port_mask_t mask;
+    int kind;
+    int vc;
+    int unsigned id;
+
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+
+    // Credits returned by the router
+    for (int port = 0; port < PORTS; port++) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (in_credit[port][v]) begin
+          source_credits[port][v]++;
+          if (source_credits[port][v] > input_depth(v)) begin
+            fail($sformatf("input %0d VC %0d returned more credits than its depth", port, v));
+          end
+        end
+      end
+    end
+
+    // Flits leaving the router
+    if (router_error_pulse) error_pulses++;
+    for (int port = 0; port < PORTS; port++) begin
+      if (out_valid[port]) begin
+        id = out_flit[port].body[31:0];
+        vc = int'(out_vc[port]);
+        if (!pending.exists(id))
+          fail($sformatf("output %0d sent flit %0d that was not expected", port, id));
+        if (!pending[id].remaining[port]) begin
+          fail($sformatf("output %0d sent flit %0d outside its delivery set or twice", port, id));
+        end
+        if (pending[id].flit != out_flit[port] || pending[id].vc != 2'(vc)) begin
+          fail($sformatf("flit %0d was changed on output %0d", id, port));
+        end
+        if (id <= last_serial[pending[id].source][vc][port] && last_serial[pending[id].source][vc][port] != 0) begin
+          fail($sformatf(
+               "flit %0d overtook an older flit from input %0d on output %0d",
+               id,
+               pending[id].source,
+               port
+               ));
+        end
+        last_serial[pending[id].source][vc][port] = id;
+        if (id == latency_probe_serial && port == latency_probe_port)
+          latency_seen = cycle - latency_probe_start;
+        pending[id].remaining[port] = 1'b0;
+        if (pending[id].remaining == '0) pending.delete(id);
+        sink_held[port][vc]++;
+        if (sink_held[port][vc] > sink_limit[port][vc]) begin
+          fail($sformatf("output %0d VC %0d overran the downstream buffer", port, vc));
+        end
+      end
+    end
+
+    // Sinks free slots at random
+    for (int port = 0; port < PORTS; port++) begin
+      for (int v = 0; v < VCS; v++) begin
+        out_credit[port][v] <= 1'b0;
+        if (sink_held[port][v] > 0 && $urandom_range(0, 99) < credit_percent) begin
+          out_credit[port][v] <= 1'b1;
+          sink_held[port][v]--;
+        end
+      end
+    end
+
+    // Table reads through the local copy. Ready seen now holds until the next rising edge, which
+    // is where the read is taken.
+    if (table_read_valid) begin
+      if (read_state != 2) fail("table read data without a read");
+      if (table_read_data != read_expected)
+        fail($sformatf("table read of row %0d returned wrong data", read_row_pending));
+      reads_checked++;
+      read_state = 0;
+      table_read_en <= 1'b0;
+    end else if (read_state == 2) begin
+      fail("table read data did not follow the read");
+    end
+    if (read_state == 1 && !table_read_ready) read_waits++;
+    if (read_state == 1 && table_read_ready) read_state = 2;
+    if (read_state == 0 && random_reads && $urandom_range(0, 99) < 5) begin
+      read_row_pending = MCAST_ROW_ADDR_W'($urandom_range(0, MCAST_ROWS - 1));
+      for (int entry = 0; entry < MCAST_ROW_ENTRIES; entry++) begin
+        read_expected[entry] = model_table[read_row_pending*MCAST_ROW_ENTRIES+entry];
+      end
+      table_read_en  <= 1'b1;
+      table_read_row <= read_row_pending;
+      read_state = table_read_ready ? 2 : 1;
+    end
+
+    // Table writes during traffic (these phases have no reads)
+    table_write_en <= 1'b0;
+    if (write_request) begin
+      write_row(write_request_row, write_request_data);
+      write_request = 1'b0;
+    end else if (random_writes && $urandom_range(0, 99) < 3) begin
+      chw_mcast_row_t data;
+      for (int entry = 0; entry < MCAST_ROW_ENTRIES; entry++) data[entry] = random_entry();
+      write_row($urandom_range(0, MCAST_ROWS - 1), data);
+    end
+
+    // Sources send when they hold a credit
+    for (int port = 0; port < PORTS; port++) begin
+      in_valid[port] <= 1'b0;
+      if (probe_request && port == probe_port) begin
+        serial++;
+        flit = '0;
+        flit.route = probe_route;
+        flit.body[31:0] = serial;
+        source_credits[port][VC_SPIKE]--;
+        in_valid[port] <= 1'b1;
+        in_vc[port] <= VC_SPIKE;
+        in_flit[port] <= flit;
+        model_route(int'(my_x), int'(my_y), port, flit.route, mask, kind, 1'b0);
+        expected_count[RCNT_FLITS_IN]++;
+        expected_count[RCNT_FLITS_OUT] += popcount(mask);
+        pending[serial] = '{flit: flit, vc: 2'(VC_SPIKE), source: port, remaining: mask};
+        latency_probe_start = cycle;
+        latency_probe_serial = serial;
+        probe_request = 1'b0;
+      end else if (traffic_on && $urandom_range(0, 99) < send_percent) begin
+        vc = $urandom_range(0, VCS - 1);
+        if (source_credits[port][vc] > 0) begin
+          serial++;
+          flit = '0;
+          flit.route = random_route();
+          flit.body[31:0] = serial;
+          flit.body[34:32] = 3'(port);
+          flit.body[FLIT_BODY_W-1:FLIT_BODY_W-32] = $urandom();
+          source_credits[port][vc]--;
+          in_valid[port] <= 1'b1;
+          in_vc[port] <= VC_W'(vc);
+          in_flit[port] <= flit;
+          model_route(int'(my_x), int'(my_y), port, flit.route, mask, kind, 1'b1);
+          expected_count[RCNT_FLITS_IN]++;
+          if (kind != KIND_NONE) begin
+            expected_count[kind]++;
+          end else begin
+            expected_count[RCNT_FLITS_OUT] += popcount(mask);
+            pending[serial] = '{flit: flit, vc: 2'(vc), source: port, remaining: mask};
+          end
+        end
+      end
+    end
+  endtask
+
+
+  // Monitors and drivers run at the falling edge, away from the router's sampling edge
+  always @(negedge clk) begin
+    if (active) tick();
+  end
+
+  task automatic run_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic drain(input string phase);
+    int waited = 0;
+    traffic_on = 1'b0;
+    random_reads = 1'b0;
+    random_writes = 1'b0;
+    credit_percent = 100;
+    while (pending.num() != 0 || read_state != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) fail($sformatf("%s: %0d flits never delivered", phase, pending.num()));
+    end
+    run_cycles(8);
+    for (int port = 0; port < PORTS; port++) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (source_credits[port][v] != input_depth(v)) begin
+          fail($sformatf(
+               "%s: input %0d VC %0d holds %0d of its %0d credits when idle",
+               phase,
+               port,
+               v,
+               source_credits[port][v],
+               input_depth(
+                   v
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_counters(input string phase);
+    for (int counter = 0; counter < ROUTER_COUNTERS; counter++) begin
+      if (longint'(router_count[counter]) != expected_count[counter]) begin
+        fail($sformatf(
+             "%s: counter %0d is %0d, expected %0d",
+             phase,
+             counter,
+             router_count[counter],
+             expected_count[counter]
+             ));
+      end
+    end
+    if ((expected_count[RCNT_ILLEGAL_MASK] + expected_count[RCNT_UNPROGRAMMED] + expected_count[RCNT_OFF_MESH] != 0)
+        != router_error) begin
+      fail($sformatf("%s: error level does not match the error counters", phase));
+    end
+  endtask
+
+  // Reset, possibly in mid-traffic, then a flit in the first cycle after the reset ends
+  task automatic start_phase(input int x, input int y);
+    active = 1'b0;
+    traffic_on = 1'b0;
+    random_reads = 1'b0;
+    random_writes = 1'b0;
+    rst_n <= 1'b0;
+    my_x <= COORD_W'(x);
+    my_y <= COORD_W'(y);
+    in_valid <= '0;
+    out_credit <= '0;
+    table_write_en <= 1'b0;
+    table_read_en <= 1'b0;
+    count_clear <= '0;
+    pending.delete();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int v = 0; v < VCS; v++) begin
+        source_credits[port][v] = input_depth(v);
+        sink_held[port][v] = 0;
+        sink_limit[port][v] = depth_of(port, v);
+        for (int o = 0; o < PORTS; o++) last_serial[port][v][o] = 0;
+      end
+    end
+    for (int counter = 0; counter < ROUTER_COUNTERS; counter++) expected_count[counter] = 0;
+    read_state = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    active = 1'b1;
+    probe_latency(PORT_E, unicast_route(COORD_W'(x), COORD_W'(y), 1'b0), PORT_L, 2,
+                  "first cycle after reset");
+    program_table();
+  endtask
+
+  // Zero-load latency from the input link to the output link
+  task automatic probe_latency(input int in_port, input chw_route_t route, input int out_port,
+                               input int expected, input string what);
+    chw_port_mask_t mask;
+    int kind;
+    model_route(int'(my_x), int'(my_y), in_port, route, mask, kind, 1'b0);
+    if (kind != KIND_NONE || !mask[out_port])
+      fail($sformatf("latency probe %s is not routed as intended", what));
+    latency_probe_port = out_port;
+    latency_seen = -1;
+    probe_route = route;
+    probe_port = in_port;
+    probe_request = 1'b1;
+    run_cycles(12);
+    if (latency_seen != expected) begin
+      fail($sformatf("%s latency is %0d cycles, expected %0d", what, latency_seen, expected));
+    end
+    $display("router zero-load %s latency: %0d cycles", what, latency_seen);
+  endtask
+
+  // Waveform dump on request
+  initial begin
+    string dump_file;
+    if ($value$plusargs("dump=%s", dump_file)) begin
+      $dumpfile(dump_file);
+      $dumpvars(0, tb_router);
+    end
+  end
+
+  // Corners, edges and the inside of the mesh
+  int positions[8][2] = '{
+      '{0, 0},
+      '{1, 0},
+      '{MESH_X - 1, MESH_Y - 1},
+      '{0, 2},
+      '{2, 1},
+      '{MESH_X - 1, 0},
+      '{1, MESH_Y - 1},
+      '{2, 2}
+  };
+
+  initial begin
+    chw_mcast_row_t row_data;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "router_unit";
+    void'($urandom(seed));
+    serial = 0;
+    cycle = 0;
+    error_pulses = 0;
+    reads_checked = 0;
+    read_waits = 0;
+    latency_probe_serial = -1;
+    active = 1'b0;
+    probe_request = 1'b0;
+    write_request = 1'b0;
+    for (int i = 0; i < CASES; i++) begin
+      case_hits[i] = 0;
+      sole_hits[i] = 0;
+    end
+    traffic_on = 1'b0;
+    random_reads = 1'b0;
+    random_writes = 1'b0;
+    allow_unicast = 1'b1;
+    allow_mcast = 1'b1;
+    send_percent = 0;
+    credit_percent = 100;
+
+    foreach (positions[index]) begin
+      start_phase(positions[index][0], positions[index][1]);
+
+      // Zero-load latency at (2,1): a unicast and a multicast toward the local port
+      if (positions[index][0] == 2 && positions[index][1] == 1) begin
+        row_data = '0;
+        row_data[0] = '{valid: 1'b1, mask: 5'b00101};
+        request_write(5, row_data);
+        probe_latency(PORT_W, unicast_route(2, 1, 1'b0), PORT_L, 2, "unicast");
+        probe_latency(PORT_W, '{mcast: 1'b1, id: 10'd40}, PORT_L, 3, "multicast");
+        drain("latency");
+      end
+
+      // Moderate load, mild backpressure, management reads at the local copy
+      traffic_on = 1'b1;
+      send_percent = 40;
+      credit_percent = 70;
+      random_reads = 1'b1;
+      run_cycles(3000);
+      drain("mixed");
+      check_counters($sformatf(
+                     "mixed traffic at (%0d,%0d)", positions[index][0], positions[index][1]));
+
+      // Full load with heavy backpressure, ended by a reset in mid-traffic at every other position
+      traffic_on = 1'b1;
+      send_percent = 100;
+      credit_percent = 15;
+      run_cycles(3000);
+      if (index % 2 == 0) begin
+        start_phase(positions[index][0], positions[index][1]);
+      end else begin
+        drain("backpressure");
+      end
+
+      // Multicast only, with table writes under traffic
+      traffic_on = 1'b1;
+      allow_unicast = 1'b0;
+      send_percent = 60;
+      credit_percent = 50;
+      random_writes = 1'b1;
+      run_cycles(3000);
+      allow_unicast = 1'b1;
+      drain("table writes");
+      check_counters($sformatf("all traffic at (%0d,%0d)", positions[index][0], positions[index][1]
+                     ));
+
+      // Clear loads the pending increment, so an idle clear gives zero
+      count_clear <= '1;
+      @(posedge clk);
+      count_clear <= '0;
+      run_cycles(3);
+      for (int counter = 0; counter < ROUTER_COUNTERS; counter++) expected_count[counter] = 0;
+      check_counters("after clear");
+    end
+
+    for (int i = 0; i < CASES; i++) begin
+      case_e name;
+      name = case_e'(i);
+      if ((i == CASE_OFF_MESH_X && MESH_X == MESH_MAX) || (i == CASE_OFF_MESH_Y && MESH_Y == MESH_MAX))
+        continue;
+      if (case_hits[i] == 0) fail($sformatf("case %s was never exercised", name.name()));
+      if (i <= CASE_MISSING_W && sole_hits[i] == 0)
+        fail($sformatf("case %s was never the only fault", name.name()));
+      $display("case %s seen %0d times, %0d as the only fault", name.name(), case_hits[i],
+               sole_hits[i]);
+    end
+    if (reads_checked < 100) fail($sformatf("only %0d table reads were checked", reads_checked));
+    if (read_waits == 0) fail("no table read ever waited behind a held local flit");
+    if (error_pulses == 0) fail("the error pulse never rose");
+    $display("router: %0d flits, %0d table reads checked (%0d cycles waiting), %0d cycles", serial,
+             reads_checked, read_waits, cycle);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+-f rtl/common.f
+-f rtl/macros.f
+-f rtl/mesh.f
+dv/bind/chw_router_checker.sv
+dv/bind/chw_router_fifo_checker.sv
+dv/bind/chw_rr_arbiter_checker.sv
+dv/mesh/router/chw_router_model_pkg.sv
+dv/mesh/router_mesh/tb_router_mesh.sv

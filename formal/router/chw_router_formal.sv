@@ -1,0 +1,149 @@
+// Proof harness: a 2x2-mesh router with two-deep FIFOs and a two-row table, driven by credit-obeying neighbours
+
+module chw_router_formal
+  import chw_pkg::*;
+(
+    input logic clk,
+    input logic [COORD_W-1:0] my_x,
+    input logic [COORD_W-1:0] my_y,
+    input logic [PORTS-1:0] in_valid,
+    input logic [PORTS-1:0][VC_W-1:0] in_vc,
+    input chw_flit_t [PORTS-1:0] in_flit,
+    input logic [PORTS-1:0][VCS-1:0] out_credit,
+    input logic table_write_en,
+    input logic table_write_row,
+    input chw_mcast_row_t table_write_data,
+    input logic table_read_en,
+    input logic table_read_row,
+    input logic [RCNT_FLITS_OUT:0] count_clear
+);
+
+  localparam int unsigned DEPTH = 2;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  logic [PORTS-1:0][VCS-1:0] in_credit;
+  logic [PORTS-1:0] out_valid;
+  logic [PORTS-1:0][VC_W-1:0] out_vc;
+  chw_flit_t [PORTS-1:0] out_flit;
+  logic table_read_ready;
+  logic table_read_valid;
+  chw_mcast_row_t table_read_data;
+  logic [RCNT_FLITS_OUT:0][COUNT_W-1:0] router_count;
+  logic router_error_pulse;
+  logic router_error;
+
+  chw_router #(
+      .MESH_X             (2),
+      .MESH_Y             (2),
+      .SPIKE_DEPTH        (DEPTH),
+      .MGMT_DEPTH         (DEPTH),
+      .TABLE_ROWS         (2),
+      .MESH_SPIKE_CREDITS (DEPTH),
+      .MESH_MGMT_CREDITS  (DEPTH),
+      .LOCAL_SPIKE_CREDITS(DEPTH),
+      .LOCAL_MGMT_CREDITS (DEPTH),
+      .WEST_SPIKE_CREDITS (DEPTH),
+      .WEST_MGMT_CREDITS  (DEPTH)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .my_x              (my_x),
+      .my_y              (my_y),
+      .in_valid          (in_valid),
+      .in_vc             (in_vc),
+      .in_flit           (in_flit),
+      .in_credit         (in_credit),
+      .out_valid         (out_valid),
+      .out_vc            (out_vc),
+      .out_flit          (out_flit),
+      .out_credit        (out_credit),
+      .table_write_en    (table_write_en),
+      .table_write_row   (table_write_row),
+      .table_write_data  (table_write_data),
+      .table_read_en     (table_read_en),
+      .table_read_row    (table_read_row),
+      .table_read_ready  (table_read_ready),
+      .table_read_valid  (table_read_valid),
+      .table_read_data   (table_read_data),
+      .count_clear       (count_clear),
+      .router_count      (router_count),
+      .router_error_pulse(router_error_pulse),
+      .router_error      (router_error)
+  );
+
+  // Coordinates stay put after reset
+  logic [COORD_W-1:0] first_x;
+  logic [COORD_W-1:0] first_y;
+
+  always_ff @(posedge clk) begin
+    first_x <= my_x;
+    first_y <= my_y;
+  end
+
+  always_comb begin
+    assume (my_x < 2 && my_y < 2);
+    if (rst_n) assume (my_x == first_x && my_y == first_y);
+    if (!rst_n) assume (in_valid == '0 && out_credit == '0);
+  end
+
+  // Upstream neighbours send only with a credit, downstream ones free only what they hold
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      logic [1:0] upstream_credits_q;
+      logic [1:0] downstream_held_q;
+      logic send;
+      logic receive;
+
+      assign send = in_valid[port] && (in_vc[port] == VC_W'(vc));
+      assign receive = out_valid[port] && (out_vc[port] == VC_W'(vc));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          upstream_credits_q <= 2'(DEPTH);
+          downstream_held_q  <= '0;
+        end else begin
+          upstream_credits_q <= upstream_credits_q - 2'(send) + 2'(in_credit[port][vc]);
+          downstream_held_q  <= downstream_held_q + 2'(receive) - 2'(out_credit[port][vc]);
+        end
+      end
+
+      always_comb begin
+        if (rst_n) assume (!send || upstream_credits_q != '0);
+        if (rst_n) assume (!out_credit[port][vc] || downstream_held_q != '0);
+      end
+
+      // Credit loop closed on both sides: a credit is held by the router, rides with a flit on the
+      // link, or is held by the neighbour
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          upstream_in_bounds : assert (upstream_credits_q <= 2'(DEPTH));
+          output_credit_conserved :
+          assert (32'(dut.credit_count_q[port][vc]) + 32'(receive)
+              + 32'(downstream_held_q) == DEPTH);
+        end
+      end
+    end
+
+    always_comb begin
+      assume (in_vc[port] < VC_W'(VCS));
+    end
+  end
+
+  // Reachability of the interesting cases, so the proof is not vacuous
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      multicast_to_two_outputs : cover ($countones(out_valid) >= 2 && out_vc[0] == out_vc[1]
+          && out_flit[0] == out_flit[1] && out_flit[0].route.mcast);
+      dropped_flit_counted : cover (router_error_pulse);
+      output_credits_exhausted : cover (dut.credit_count_q[PORT_E][VC_SPIKE] == '0);
+      table_read_answered : cover (table_read_valid);
+    end
+  end
+
+endmodule

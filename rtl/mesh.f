@@ -1,0 +1,5 @@
+rtl/mesh/chw_rr_arbiter.sv
+rtl/mesh/chw_router_vc_fifo.sv
+rtl/mesh/chw_router_input.sv
+rtl/mesh/chw_router_alloc.sv
+rtl/mesh/chw_router.sv

@@ -1,0 +1,330 @@
+// One router input: multicast lookup stage, unicast route, and the per-VC FIFOs with their credit return.
+// A multicast flit reads this input's copy of the group table as it arrives and enters its FIFO one
+// cycle later with the mask beside it, while a unicast flit enters at once with its computed port.
+// Dropped flits still pass through the FIFO, flagged, so the slot and its credit come back by the
+// ordinary dequeue path. On the local input the table read port can be lent to management for one cycle.
+
+module chw_router_input
+  import chw_pkg::*;
+#(
+    parameter int unsigned PORT = PORT_L,
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 4,
+    parameter int unsigned SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
+    parameter int unsigned MGMT_DEPTH = MGMT_FIFO_DEPTH,
+    parameter int unsigned TABLE_ROWS = MCAST_ROWS,
+    parameter bit TABLE_READ_PORT = 1'b0,
+    localparam int unsigned ROW_W = $clog2(TABLE_ROWS),
+    localparam int unsigned OCCUPANCY_W = $clog2(SPIKE_DEPTH + 1) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [COORD_W-1:0] my_x,
+    input logic [COORD_W-1:0] my_y,
+
+    // Link from the neighbour
+    input  logic                 in_valid,
+    input  logic      [VC_W-1:0] in_vc,
+    input  chw_flit_t            in_flit,
+    output logic      [ VCS-1:0] in_credit,
+
+    // Table write, all copies at once
+    input logic                       table_write_en,
+    input logic           [ROW_W-1:0] table_write_row,
+    input chw_mcast_row_t             table_write_data,
+
+    // Table read, used on the local input only
+    input  logic                       table_read_en,
+    input  logic           [ROW_W-1:0] table_read_row,
+    output logic                       table_read_ready,
+    output logic                       table_read_valid,
+    output chw_mcast_row_t             table_read_data,
+
+    // Head of each VC to the allocator
+    output logic           [VCS-1:0]                            head_valid,
+    output chw_flit_t      [VCS-1:0]                            head_flit,
+    output chw_port_mask_t [VCS-1:0]                            head_request,
+    output logic           [VCS-1:0]                            head_drop,
+    output logic           [VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error,
+
+    // Allocation result for this input
+    input logic                      alloc_valid,
+    input logic           [VC_W-1:0] alloc_vc,
+    input chw_port_mask_t            alloc_outputs,
+
+    // Dequeue and occupancy, for counters and checkers
+    output logic                                              pop_valid,
+    output logic [ROUTER_ERROR_COUNTERS-1:0]                  pop_error,
+    output logic [                  VCS-1:0][OCCUPANCY_W-1:0] occupancy
+);
+
+  localparam int unsigned ENTRY_W = ROUTER_ERROR_COUNTERS + PORTS + FLIT_W;
+  localparam int unsigned TABLE_ROW_W = $bits(chw_mcast_row_t);
+
+  typedef struct packed {
+    logic [ROUTER_ERROR_COUNTERS-1:0] error;
+    chw_port_mask_t                   mask;
+    chw_flit_t                        flit;
+  } entry_t;
+
+  // Local input only: a held flit delayed by a management table read
+  logic                 skid_valid_q;
+  logic      [VC_W-1:0] skid_vc_q;
+  chw_flit_t            skid_flit_q;
+  logic                 steal_grant;
+
+  logic                 arrive_valid;
+  logic      [VC_W-1:0] arrive_vc;
+  chw_flit_t            arrive_flit;
+
+  if (TABLE_READ_PORT) begin : g_steal
+    // The read has priority when no flit is held. A flit on the link in that cycle waits in the skid
+    // register, and the input stays one cycle behind its link until the link has an idle cycle.
+    assign table_read_ready = !skid_valid_q;
+    assign steal_grant = table_read_en && !skid_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        skid_valid_q <= 1'b0;
+      end else begin
+        skid_valid_q <= in_valid && (skid_valid_q || steal_grant);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid && (skid_valid_q || steal_grant)) begin
+        skid_vc_q   <= in_vc;
+        skid_flit_q <= in_flit;
+      end
+    end
+
+    assign arrive_valid = skid_valid_q || (in_valid && !steal_grant);
+    assign arrive_vc = skid_valid_q ? skid_vc_q : in_vc;
+    assign arrive_flit = skid_valid_q ? skid_flit_q : in_flit;
+  end else begin : g_no_steal
+    logic unused_read_port;
+
+    assign unused_read_port = ^{table_read_en, table_read_row, skid_vc_q, skid_flit_q};
+    assign table_read_ready = 1'b0;
+    assign steal_grant = 1'b0;
+    assign skid_valid_q = 1'b0;
+    assign skid_vc_q = '0;
+    assign skid_flit_q = '0;
+    assign arrive_valid = in_valid;
+    assign arrive_vc = in_vc;
+    assign arrive_flit = in_flit;
+  end
+
+  // Edges of the mesh at this tile
+  logic at_origin;
+  chw_port_mask_t missing_ports;
+
+  assign at_origin = (my_x == '0) && (my_y == '0);
+  always_comb begin
+    missing_ports = '0;
+    missing_ports[PORT_W] = (my_x == '0) && !at_origin;
+    missing_ports[PORT_E] = (my_x == COORD_W'(MESH_X - 1));
+    missing_ports[PORT_S] = (my_y == '0);
+    missing_ports[PORT_N] = (my_y == COORD_W'(MESH_Y - 1));
+  end
+
+  // Unicast route, X then Y
+  chw_dest_t      arrive_dest;
+  logic           arrive_off_mesh;
+  chw_port_mask_t arrive_route_mask;
+
+  logic           unused_spare;
+
+  assign arrive_dest = route_dest(arrive_flit.route);
+  assign unused_spare = arrive_dest.spare;
+
+  // The extra bit keeps a 16-wide mesh from comparing against zero
+  assign arrive_off_mesh = ({1'b0, arrive_dest.x} >= (COORD_W + 1)'(MESH_X))
+      || ({1'b0, arrive_dest.y} >= (COORD_W + 1)'(MESH_Y))
+      || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)));
+
+  always_comb begin
+    arrive_route_mask = '0;
+    if (arrive_dest.x > my_x) begin
+      arrive_route_mask[PORT_E] = 1'b1;
+    end else if (arrive_dest.x < my_x) begin
+      arrive_route_mask[PORT_W] = 1'b1;
+    end else if (arrive_dest.y > my_y) begin
+      arrive_route_mask[PORT_N] = 1'b1;
+    end else if (arrive_dest.y < my_y) begin
+      arrive_route_mask[PORT_S] = 1'b1;
+    end else if (arrive_dest.host) begin
+      arrive_route_mask[PORT_W] = 1'b1;
+    end else begin
+      arrive_route_mask[PORT_L] = 1'b1;
+    end
+  end
+
+  entry_t direct_entry;
+
+  always_comb begin
+    direct_entry.flit = arrive_flit;
+    direct_entry.mask = arrive_off_mesh ? '0 : arrive_route_mask;
+    direct_entry.error = '0;
+    direct_entry.error[RCNT_OFF_MESH] = arrive_off_mesh;
+  end
+
+  // Table copy of this input
+  logic                             table_ram_read_en;
+  logic           [      ROW_W-1:0] table_ram_read_row;
+  logic           [TABLE_ROW_W-1:0] table_ram_read_data;
+  logic                             forward_hit_q;
+  chw_mcast_row_t                   forward_row_q;
+  chw_mcast_row_t                   looked_up_row;
+  logic                             steal_q;
+
+  assign table_ram_read_en  = steal_grant || (arrive_valid && arrive_flit.route.mcast);
+  assign table_ram_read_row = steal_grant ? table_read_row : arrive_flit.route.id[3+:ROW_W];
+
+  chw_ram_1r1w #(
+      .DEPTH(TABLE_ROWS),
+      .WIDTH(TABLE_ROW_W)
+  ) table_ram (
+      .clk       (clk),
+      .read_en   (table_ram_read_en),
+      .read_addr (table_ram_read_row),
+      .read_data (table_ram_read_data),
+      .write_en  (table_write_en),
+      .write_addr(table_write_row),
+      .write_data(TABLE_ROW_W'(table_write_data))
+  );
+
+  // A read in the cycle of a write to its row returns the old row, so we forward the new one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_hit_q <= 1'b0;
+      steal_q       <= 1'b0;
+    end else begin
+      forward_hit_q <= table_ram_read_en && table_write_en && (table_write_row == table_ram_read_row);
+      steal_q <= steal_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_write_en) begin
+      forward_row_q <= table_write_data;
+    end
+  end
+
+  assign looked_up_row = forward_hit_q ? forward_row_q : chw_mcast_row_t'(table_ram_read_data);
+  assign table_read_valid = steal_q;
+  assign table_read_data = looked_up_row;
+
+  // Lookup stage
+  logic                        lookup_valid_q;
+  logic             [VC_W-1:0] lookup_vc_q;
+  chw_flit_t                   lookup_flit_q;
+  chw_mcast_entry_t            lookup_entry;
+  logic                        lookup_uturn;
+  logic                        lookup_turn;
+  logic                        lookup_illegal;
+  entry_t                      lookup_result;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= arrive_valid && arrive_flit.route.mcast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_valid && arrive_flit.route.mcast) begin
+      lookup_vc_q   <= arrive_vc;
+      lookup_flit_q <= arrive_flit;
+    end
+  end
+
+  assign lookup_entry = looked_up_row[lookup_flit_q.route.id[2:0]];
+  assign lookup_uturn = (PORT != int'(PORT_L)) && lookup_entry.mask[PORT];
+  assign lookup_turn = ((PORT == int'(PORT_N)) || (PORT == int'(PORT_S)))
+      && (lookup_entry.mask[PORT_E] || (lookup_entry.mask[PORT_W] && !at_origin));
+  assign lookup_illegal = (lookup_entry.mask == '0) || lookup_uturn || lookup_turn
+      || ((lookup_entry.mask & missing_ports) != '0);
+
+  always_comb begin
+    lookup_result.flit = lookup_flit_q;
+    lookup_result.error = '0;
+    lookup_result.error[RCNT_UNPROGRAMMED] = !lookup_entry.valid;
+    lookup_result.error[RCNT_ILLEGAL_MASK] = lookup_entry.valid && lookup_illegal;
+    lookup_result.mask = (lookup_entry.valid && !lookup_illegal) ? lookup_entry.mask : '0;
+  end
+
+  // Per-VC FIFOs and residual masks
+  logic           [                  VCS-1:0] pop;
+  chw_port_mask_t [                  VCS-1:0] sent_q;
+  entry_t         [                  VCS-1:0] head_entry;
+  chw_port_mask_t                             alloc_request;
+  logic           [ROUTER_ERROR_COUNTERS-1:0] alloc_error;
+
+  always_comb begin
+    alloc_request = '0;
+    alloc_error   = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (alloc_vc == VC_W'(vc)) begin
+        alloc_request = head_request[vc];
+        alloc_error   = head_error[vc];
+      end
+    end
+  end
+
+  assign pop_valid = alloc_valid && ((alloc_request & ~alloc_outputs) == '0);
+  assign pop_error = alloc_error & {ROUTER_ERROR_COUNTERS{pop_valid}};
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+    localparam int unsigned DEPTH = (vc == VC_SPIKE) ? SPIKE_DEPTH : MGMT_DEPTH;
+    logic [$clog2(DEPTH+1)-1:0] fifo_count;
+    logic [ENTRY_W-1:0] fifo_head;
+
+    assign pop[vc] = pop_valid && (alloc_vc == VC_W'(vc));
+
+    chw_router_vc_fifo #(
+        .DEPTH(DEPTH),
+        .WIDTH(ENTRY_W)
+    ) fifo (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .push_first      (lookup_valid_q && (lookup_vc_q == VC_W'(vc))),
+        .push_first_data (lookup_result),
+        .push_second     (arrive_valid && !arrive_flit.route.mcast && (arrive_vc == VC_W'(vc))),
+        .push_second_data(direct_entry),
+        .pop             (pop[vc]),
+        .head_valid      (head_valid[vc]),
+        .head_data       (fifo_head),
+        .count           (fifo_count)
+    );
+
+    assign head_entry[vc] = entry_t'(fifo_head);
+    assign head_flit[vc] = head_entry[vc].flit;
+    assign head_request[vc] = head_entry[vc].mask & ~sent_q[vc];
+    assign head_error[vc] = head_entry[vc].error;
+    assign head_drop[vc] = (head_entry[vc].error != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_q[vc] <= '0;
+      end else if (alloc_valid && (alloc_vc == VC_W'(vc))) begin
+        sent_q[vc] <= pop[vc] ? '0 : (sent_q[vc] | alloc_outputs);
+      end
+    end
+
+    // Credit return one cycle after the dequeue
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_credit[vc] <= 1'b0;
+      end else begin
+        in_credit[vc] <= pop[vc];
+      end
+    end
+
+    assign occupancy[vc] = OCCUPANCY_W'(fifo_count)
+        + OCCUPANCY_W'(lookup_valid_q && (lookup_vc_q == VC_W'(vc)))
+        + OCCUPANCY_W'(skid_valid_q && (skid_vc_q == VC_W'(vc)));
+  end
+
+endmodule

@@ -1,0 +1,74 @@
+// Input FIFO of one virtual channel, taking up to two flits a cycle (the older from the lookup stage).
+
+module chw_router_vc_fifo #(
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       push_first,
+    input  logic [          WIDTH-1:0] push_first_data,
+    input  logic                       push_second,
+    input  logic [          WIDTH-1:0] push_second_data,
+    input  logic                       pop,
+    output logic                       head_valid,
+    output logic [          WIDTH-1:0] head_data,
+    output logic [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam int unsigned POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
+    $error("chw_router_vc_fifo: DEPTH must be a power of two of at least 2");
+  end
+
+  logic [WIDTH-1:0] storage_q[DEPTH];
+  logic [POINTER_W-1:0] write_pointer_q;
+  logic [POINTER_W-1:0] read_pointer_q;
+  logic [COUNT_W-1:0] count_q;
+
+  // Either push alone takes the first free slot
+  logic both_push;
+  logic any_push;
+  logic [WIDTH-1:0] single_data;
+  logic [POINTER_W-1:0] second_pointer;
+
+  assign both_push = push_first && push_second;
+  assign any_push = push_first || push_second;
+  assign single_data = push_first ? push_first_data : push_second_data;
+  assign second_pointer = write_pointer_q + POINTER_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (any_push) begin
+      storage_q[write_pointer_q] <= single_data;
+    end
+    if (both_push) begin
+      storage_q[second_pointer] <= push_second_data;
+    end
+  end
+
+  // Pointers and occupancy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      count_q         <= '0;
+    end else begin
+      if (any_push) begin
+        write_pointer_q <= write_pointer_q + (both_push ? POINTER_W'(2) : POINTER_W'(1));
+      end
+      if (pop) begin
+        read_pointer_q <= read_pointer_q + POINTER_W'(1);
+      end
+      if (any_push || pop) begin
+        count_q <= count_q + COUNT_W'(push_first) + COUNT_W'(push_second) - COUNT_W'(pop);
+      end
+    end
+  end
+
+  assign head_valid = (count_q != '0);
+  assign head_data = storage_q[read_pointer_q];
+  assign count = count_q;
+
+endmodule
