@@ -29,12 +29,32 @@ neuron_FILES  := rtl/common.f rtl/macros.f rtl/core/neuron.f
 neuron_TOPS   := chw_dendrite_acc chw_neuron_lanes chw_spike_emitter
 neuron_PARAMS :=
 
+mesh_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f
+mesh_TOPS   := chw_router chw_ni chw_tile_mgmt chw_barrier_node chw_barrier_root chw_barrier_leaf
+mesh_PARAMS :=
+
+core_all_FILES  := rtl/common.f rtl/macros.f rtl/core/core.f
+core_all_TOPS   := chw_core
+core_all_PARAMS :=
+
+host_FILES  := rtl/common.f rtl/host/host.f
+host_TOPS   := chw_host_if
+host_PARAMS :=
+
+host_learning_FILES  := $(host_FILES)
+host_learning_TOPS   := chw_host_if
+host_learning_PARAMS := LEARNING=1
+
 # A unit build reads the shared file lists, whose other modules it leaves unused.
 UNIT_SLANG_FLAGS := -Wno-unused-def
 common_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 neuron_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
+mesh_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
+core_all_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
+host_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
+host_learning_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 
-LINT_BUILDS ?= common neuron
+LINT_BUILDS ?= common neuron mesh core_all host host_learning
 ELAB_BUILDS ?= $(LINT_BUILDS)
 MACRO_DIR   := rtl/macros
 
