@@ -138,10 +138,12 @@ module chw_router_input
   assign arrive_dest = route_dest(arrive_flit.route);
   assign unused_spare = arrive_dest.spare;
 
-  // The extra bit keeps a 16-wide mesh from comparing against zero
+  // The extra bit keeps a 16-wide mesh from comparing against zero. A route back out of the
+  // port it came in by can only be the host addressing itself, and counts as off the mesh.
   assign arrive_off_mesh = ({1'b0, arrive_dest.x} >= (COORD_W + 1)'(MESH_X))
       || ({1'b0, arrive_dest.y} >= (COORD_W + 1)'(MESH_Y))
-      || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)));
+      || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)))
+      || ((PORT != PORT_L) && arrive_route_mask[PORT]);
 
   always_comb begin
     arrive_route_mask = '0;

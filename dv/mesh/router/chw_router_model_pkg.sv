@@ -62,6 +62,12 @@ package chw_router_model_pkg;
       end else begin
         mask[PORT_L] = 1'b1;
       end
+      // A route back out of the input port is the host addressing itself: off the mesh
+      if (in_port != PORT_L && mask[in_port]) begin
+        mask = '0;
+        kind = RCNT_OFF_MESH;
+        cases[CASE_OFF_MESH_HOST] = 1'b1;
+      end
       return;
     end
 
