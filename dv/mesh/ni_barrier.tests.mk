@@ -39,3 +39,39 @@ barrier_4x4_r1_3_FILES := dv/mesh/barrier/tb_barrier.f
 barrier_4x4_r1_3_TOP   := tb_barrier
 barrier_4x4_r1_3_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=5.0 +figure=barrier_latency_4x4_r1_3
 barrier_4x4_r1_3_SEED  := 2
+
+# Termination-model counterexample: a core disabled at a step boundary, by an enable write and
+# by a reset, at core:mesh 1:4 with a leaf slow to take releases
+TESTS += barrier_disable_boundary_r1_4
+barrier_disable_boundary_r1_4_FILES := dv/mesh/barrier/tb_barrier.f
+barrier_disable_boundary_r1_4_TOP   := tb_barrier
+barrier_disable_boundary_r1_4_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664 +mode=disable_boundary
+barrier_disable_boundary_r1_4_SEED  := 5
+
+# Core enable cleared while the core is still in its step
+TESTS += barrier_disable_mid_step_r1_4
+barrier_disable_mid_step_r1_4_FILES := dv/mesh/barrier/tb_barrier.f
+barrier_disable_mid_step_r1_4_TOP   := tb_barrier
+barrier_disable_mid_step_r1_4_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664 +mode=disable_mid_step
+barrier_disable_mid_step_r1_4_SEED  := 6
+
+# Delivered counts after a core reset with the array stopped and after a host reset in mid-step
+TESTS += ni_reset_delivered
+ni_reset_delivered_FILES := dv/mesh/ni/tb_ni.f
+ni_reset_delivered_TOP   := tb_ni
+ni_reset_delivered_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664 +mode=reset_delivered
+ni_reset_delivered_SEED  := 11
+
+# Core enable written while a step runs comes into force at the next release
+TESTS += ni_disable_mid_step
+ni_disable_mid_step_FILES := dv/mesh/ni/tb_ni.f
+ni_disable_mid_step_TOP   := tb_ni
+ni_disable_mid_step_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=5.0 +mode=disable_mid_step
+ni_disable_mid_step_SEED  := 12
+
+# Old management response after two host resets, and requests flushed by a mesh reset
+TESTS += ni_host_reset_twice
+ni_host_reset_twice_FILES := dv/mesh/ni/tb_ni.f
+ni_host_reset_twice_TOP   := tb_ni
+ni_host_reset_twice_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=2.5 +mode=host_reset_twice
+ni_host_reset_twice_SEED  := 13

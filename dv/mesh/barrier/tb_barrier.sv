@@ -24,11 +24,13 @@ module tb_barrier;
   real host_period;
   string test_name;
   string figure_name;
+  string mode;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "barrier";
     if (!$value$plusargs("figure=%s", figure_name)) figure_name = "barrier_latency_4x4";
+    if (!$value$plusargs("mode=%s", mode)) mode = "regression";
     if (!$value$plusargs("mesh_period=%f", mesh_period)) mesh_period = 1.666;
     if (!$value$plusargs("core_period=%f", core_period)) core_period = 2.5;
     host_period = 2.51;
@@ -420,6 +422,43 @@ module tb_barrier;
   else $error("released while received differs from expected");
 
   // No step closes while one of its flits is still on its way
+  // Every participant enabled in the closing step has reported done for it. The first release
+  // of a run closes no step.
+  always @(posedge clk_mesh) begin
+    if (rst_mesh_n && root_release && node_running[0]) begin
+      int unsigned closed;
+      closed = (root_kind == REL_STOP) ? root_step : root_step - 1;
+      for (int p = 0; p < PARTS; p++) begin
+        if (node_enable[p] && !ni_in_reset[p] &&
+            !(part_record[p].done && part_record[p].step == closed)) begin
+          fail($sformatf(
+               "step %0d closed while enabled participant %0d is at step %0d done %0b",
+               closed,
+               p,
+               part_record[p].step,
+               part_record[p].done
+               ));
+        end
+      end
+    end
+  end
+
+  // A release reaching a node never finds the previous one still waiting for the leaf
+  always @(posedge clk_mesh) begin
+    if (rst_mesh_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (down_release[p] && release_valid[p] && !release_ready[p] && !ni_in_reset[p]) begin
+          fail($sformatf(
+               "release of step %0d overran the release of step %0d waiting at participant %0d",
+               down_step[p],
+               release_data[p].step,
+               p
+               ));
+        end
+      end
+    end
+  end
+
   always @(posedge clk_mesh) begin
     if (rst_mesh_n && root_release) begin
       int unsigned closed;
@@ -448,6 +487,24 @@ module tb_barrier;
   logic [PARTS-1:0] hold_release = '0;
   logic [STEP_W-1:0] reset_step[PARTS];
   bit was_reset[PARTS];
+  logic [STEP_W-1:0] taken_steps[PARTS][$];
+  chw_release_kind_e taken_kinds[PARTS][$];
+
+  // Random stalls on the release handshake, as a slow leaf would cause
+  bit stall_random[PARTS];
+  bit random_hold[PARTS];
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_random_hold
+    initial begin
+      stall_random[p] = 1'b0;
+      random_hold[p]  = 1'b0;
+    end
+
+    always @(posedge clk_part[p]) begin
+      if (!stall_random[p]) random_hold[p] <= 1'b0;
+      else if ($urandom_range(99) < 4) random_hold[p] <= !random_hold[p];
+    end
+  end
 
   for (genvar p = 0; p < PARTS; p++) begin : g_stub
     logic [STEP_W-1:0] step_q;
@@ -458,7 +515,7 @@ module tb_barrier;
     bit enabled;
 
     assign part_record[p] = '{step: step_q, done: done_q, sent: sent_q};
-    assign part_release_ready[p] = !hold_release[p];
+    assign part_release_ready[p] = !hold_release[p] && !random_hold[p];
 
     always @(posedge clk_part[p] or negedge rst_part_n[p]) begin
       if (!rst_part_n[p]) begin
@@ -479,6 +536,19 @@ module tb_barrier;
           fail($sformatf("participant %0d got the release of step %0d held before its reset", p, key
                ));
         end
+        // Releases come one step at a time; a gap means one was lost or overwritten.
+        if (!was_reset[p]) begin
+          if (rel.kind == REL_RELEASE && rel.step != step_q + 1) begin
+            fail($sformatf(
+                 "participant %0d got the release of step %0d while at step %0d", p, key, step_q));
+          end
+          if (rel.kind == REL_STOP && rel.step != step_q) begin
+            fail($sformatf(
+                 "participant %0d got the stop of step %0d while at step %0d", p, key, step_q));
+          end
+        end
+        taken_steps[p].push_back(rel.step);
+        taken_kinds[p].push_back(rel.kind);
         was_reset[p] = 1'b0;
         if (rel.kind == REL_RELEASE) begin
           release_time[key] = $realtime;
@@ -582,6 +652,163 @@ module tb_barrier;
     ni_in_reset[p] = 1'b0;
   endtask
 
+  // Waits, sampled between edges so that a one-cycle message is seen whole
+  task automatic wait_root_release(chw_release_kind_e kind, logic [STEP_W-1:0] step);
+    if (node_step[0] >= step) begin
+      fail($sformatf("release of step %0d went out before the sequence could wait for it", step));
+      return;
+    end
+    do @(negedge clk_mesh); while (!(root_release && root_kind == kind && root_step == step));
+  endtask
+
+  task automatic wait_node_release(int unsigned p, logic [STEP_W-1:0] step);
+    do @(negedge clk_mesh); while (!(down_release[p] && down_step[p] == step));
+  endtask
+
+  // The state of the termination-model counterexample: a disabled participant holds a release
+  // its leaf has not taken while every other participant is done at that step.
+  int unsigned overrun_state_cycles = 0;
+  int unsigned overrun_watch = PARTS;
+
+  always @(posedge clk_mesh) begin
+    if (rst_mesh_n && overrun_watch < PARTS) begin
+      bit others_done;
+      others_done = 1'b1;
+      for (int p = 0; p < PARTS; p++) begin
+        if (p != overrun_watch && node_enable[p] &&
+            !(part_record[p].done && part_record[p].step == node_step[overrun_watch]))
+          others_done = 1'b0;
+      end
+      if (release_valid[overrun_watch] && !node_enable[overrun_watch] &&
+          !ni_in_reset[overrun_watch] && others_done)
+        overrun_state_cycles++;
+    end
+  end
+
+  task automatic wait_any_root_release(output logic [STEP_W-1:0] step);
+    do @(negedge clk_mesh); while (!root_release);
+    step = root_step;
+  endtask
+
+  // Termination-model counterexample at a step boundary, with a leaf slow to take releases.
+  // Participant 5 is disabled by an enable write that lands with a release and its leaf is held
+  // until a release waits in its node, then it is enabled again, reset as a release reaches its
+  // node, and enabled again, over a run of ten steps. Its leaf crossing holds two releases, so
+  // the third is the one that waits in the node.
+  task automatic directed_disable_boundary();
+    localparam int unsigned PART = 5;
+    localparam int unsigned STEPS = 10;
+    logic [STEP_W-1:0] base;
+    logic [STEP_W-1:0] step;
+    int unsigned before_reset;
+    int unsigned waiting;
+
+    base = seen_step;
+    overrun_watch = PART;
+    stall_random[PART] = 1'b1;
+    fork
+      run_steps(STEPS);
+      begin
+        wait_root_release(REL_RELEASE, base + 2);
+        pending_enable[PART] = 1'b0;
+
+        wait_node_release(PART, base + 2);
+        hold_release[PART] = 1'b1;
+        waiting = 0;
+        while (waiting < 100) begin
+          @(negedge clk_mesh);
+          waiting = release_valid[PART] ? waiting + 1 : 0;
+        end
+        for (int c = 0; c < 3000 && overrun_state_cycles < 200; c++) @(negedge clk_mesh);
+        if (node_step[0] != node_step[PART] || !release_valid[PART])
+          fail("a step closed while a disabled participant had a release waiting in its node");
+        hold_release[PART] = 1'b0;
+
+        wait_any_root_release(step);
+        pending_enable[PART] = 1'b1;
+        wait_node_release(PART, step + 2);
+        before_reset = taken_steps[PART].size();
+        reset_core(PART);
+        wait_any_root_release(step);
+        pending_enable[PART] = 1'b1;
+        if (step + 1 >= base + STEPS) fail("the sequence ran past the end of the run");
+      end
+    join
+    stall_random[PART] = 1'b0;
+    overrun_watch = PARTS;
+    for (int c = 0; c < 2000 && release_valid[PART]; c++) @(negedge clk_mesh);
+    repeat (100) @(negedge clk_mesh);
+
+    if (seen_step != base + STEPS) begin
+      fail($sformatf("run of %0d ended at step %0d", STEPS, seen_step - base));
+    end
+    for (int k = 0; k < before_reset; k++) begin
+      if (taken_steps[PART][k] != base + 1 + k || taken_kinds[PART][k] != REL_RELEASE) begin
+        fail($sformatf("participant %0d did not take the release of step %0d", PART, base + 1 + k));
+      end
+    end
+    if (before_reset < 5) fail($sformatf("only %0d releases before the reset", before_reset));
+    if (taken_steps[PART].size() == 0 || taken_kinds[PART][$] != REL_STOP ||
+        taken_steps[PART][$] != base + STEPS) begin
+      fail($sformatf("participant %0d did not take the stop of the run", PART));
+    end
+    if (!expect_enabled[PART].exists(base + 2) || expect_enabled[PART][base+2])
+      fail("the enable write did not land with the release of the boundary");
+    if (overrun_state_cycles == 0)
+      fail("a disabled participant never held a release while the others were done");
+    $display("disabled participant held a release with the others done for %0d mesh cycles",
+             overrun_state_cycles);
+    if (!node_enable[PART]) fail("participant enabled again is not enabled after the run");
+  endtask
+
+  // Enable cleared while participant 9 is still working on its step: it stays enabled and
+  // counted until the next release, and the flits it sends after the write still count.
+  task automatic directed_disable_mid_step();
+    localparam int unsigned PART = 9;
+    logic [ STEP_W-1:0] base;
+    logic [COUNT_W-1:0] sent_at_write;
+    logic [COUNT_W-1:0] sent_at_close;
+
+    base = seen_step;
+    slow_part = PART;
+    slow_part_active = 1'b1;
+    sent_at_close = '0;
+    fork
+      run_steps(3);
+      begin
+        do
+        @(negedge clk_mesh);
+        while (!(part_record[PART].step == base + 1 && !part_record[PART].done &&
+                 part_record[PART].sent >= 2));
+        sent_at_write = part_record[PART].sent;
+        pending_enable[PART] = 1'b0;
+        slow_part_active = 1'b0;
+        while (!(down_release[PART] && down_step[PART] == base + 2)) begin
+          if (!node_enable[PART]) fail("core enable cleared inside the step");
+          @(negedge clk_mesh);
+        end
+        sent_at_close = part_record[PART].sent;
+        if (!part_record[PART].done) fail("step closed before the disabled participant was done");
+      end
+    join
+
+    if (seen_step != base + 3) fail($sformatf("run of 3 ended at step %0d", seen_step - base));
+    if (sent_at_close <= sent_at_write) begin
+      fail($sformatf(
+           "no flit sent after the enable write (%0d before, %0d at the close)",
+           sent_at_write,
+           sent_at_close
+           ));
+    end
+    $display("participant %0d sent %0d flits before the enable write and %0d after", PART,
+             sent_at_write, sent_at_close - sent_at_write);
+    if (!expect_enabled[PART].exists(base + 2) || expect_enabled[PART][base+2])
+      fail("the enable clear did not come into force at the next release");
+    if (node_enable[PART]) fail("participant still enabled after the run");
+    pending_enable[PART] = 1'b1;
+    slow_part = PARTS;
+  endtask
+
   // Watchdog
   always @(posedge clk_mesh) begin
     if (mesh_now > WATCHDOG_CYCLES) begin
@@ -605,155 +832,165 @@ module tb_barrier;
     pending_enable = '1;
     repeat (40) @(posedge clk_mesh);
 
-    // Run with a late flit in every step, measuring from the last delivery to the last release
-    command(2'd2, 5000);
-    late_flits = 1'b1;
-    run_steps(10);
-    late_flits = 1'b0;
-    if (seen_step != 10) fail($sformatf("status shows step %0d after a run of 10", seen_step));
-    if (seen_timeouts != 0) fail("watchdog fired in a normal run");
-    worst = 0;
-    measured = 0;
-    for (int s = 2; s <= 10; s++) begin
-      real cycles;
-      if (!last_delivery_time.exists(s) || !release_time.exists(s + 1)) continue;
-      if (release_takers[s+1] != PARTS)
-        fail($sformatf("release after step %0d reached %0d participants", s, release_takers[s+1]));
-      cycles = (release_time[s+1] - last_delivery_time[s]) / mesh_period;
-      $display("step %0d: last delivery to last release handshake %0.1f mesh cycles", s, cycles);
-      if (int'(cycles + 0.999) > worst) worst = int'(cycles + 0.999);
-      measured++;
-    end
-    if (measured < 5) begin
-      fail($sformatf("only %0d steps gave a latency figure", measured));
-    end else if (worst <= LATENCY_TARGET) begin
-      $display("FIGURE %s %0d mesh_cycles target <= %0d", figure_name, worst, LATENCY_TARGET);
+    if (mode == "disable_boundary") begin
+      directed_disable_boundary();
+    end else if (mode == "disable_mid_step") begin
+      directed_disable_mid_step();
+    end else if (mode != "regression") begin
+      fail($sformatf("unknown mode %s", mode));
     end else begin
-      $display("FIGURE %s %0d mesh_cycles target <= %0d MISS", figure_name, worst, LATENCY_TARGET);
-    end
-
-    // Reset of a participant in mid-step; it stays disabled until enabled again
-    base = seen_step;
-    fork
-      run_steps(6);
-      begin
-        wait (seen_step == base + 2);
-        repeat ($urandom_range(40, 5)) @(posedge clk_mesh);
-        reset_core(5);
-        reset_core(10);
-        repeat (100) @(posedge clk_mesh);
-        if (node_enable[5]) fail("participant 5 enabled again without a host write");
-        wait (seen_step == base + 4);
-        pending_enable[5]  = 1'b1;
-        pending_enable[10] = 1'b1;
-        if (node_enable[5]) fail("core enable took effect inside a step");
+      // Run with a late flit in every step, measuring from the last delivery to the last release
+      command(2'd2, 5000);
+      late_flits = 1'b1;
+      run_steps(10);
+      late_flits = 1'b0;
+      if (seen_step != 10) fail($sformatf("status shows step %0d after a run of 10", seen_step));
+      if (seen_timeouts != 0) fail("watchdog fired in a normal run");
+      worst = 0;
+      measured = 0;
+      for (int s = 2; s <= 10; s++) begin
+        real cycles;
+        if (!last_delivery_time.exists(s) || !release_time.exists(s + 1)) continue;
+        if (release_takers[s+1] != PARTS)
+          fail($sformatf("release after step %0d reached %0d participants", s, release_takers[s+1]
+               ));
+        cycles = (release_time[s+1] - last_delivery_time[s]) / mesh_period;
+        $display("step %0d: last delivery to last release handshake %0.1f mesh cycles", s, cycles);
+        if (int'(cycles + 0.999) > worst) worst = int'(cycles + 0.999);
+        measured++;
       end
-    join
-    if (!node_enable[5] || !node_enable[10]) fail("core enable did not take effect at a release");
-
-    // With no run active, an enable write is in force at once
-    if (node_running != '0) fail("a node still counts a run as active after the stop");
-    pending_enable[7] = 1'b0;
-    repeat (3) @(posedge clk_mesh);
-    if (node_enable[7]) fail("core enable clear not in force at once while stopped");
-    pending_enable[7] = 1'b1;
-    repeat (3) @(posedge clk_mesh);
-    if (!node_enable[7]) fail("core enable set not in force at once while stopped");
-
-    // Core enable cleared while the core is busy: it finishes this step and sits out the next
-    slow_part = 9;
-    slow_part_active = 1'b1;
-    base = seen_step;
-    fork
-      run_steps(3);
-      begin
-        wait (seen_step == base + 1);
-        repeat (30) @(posedge clk_mesh);
-        pending_enable[9] = 1'b0;
-        repeat (20) @(posedge clk_mesh);
-        if (!node_enable[9]) fail("core enable cleared inside a step");
-        slow_part_active = 1'b0;
+      if (measured < 5) begin
+        fail($sformatf("only %0d steps gave a latency figure", measured));
+      end else if (worst <= LATENCY_TARGET) begin
+        $display("FIGURE %s %0d mesh_cycles target <= %0d", figure_name, worst, LATENCY_TARGET);
+      end else begin
+        $display("FIGURE %s %0d mesh_cycles target <= %0d MISS", figure_name, worst,
+                 LATENCY_TARGET);
       end
-    join
-    if (node_enable[9]) fail("core enable clear did not take effect at a release");
-    pending_enable[9] = 1'b1;
 
-    // Done published while the last flit still waits to leave the interface
-    slow_drain = 1'b1;
-    run_steps(4);
-    slow_drain = 1'b0;
+      // Reset of a participant in mid-step; it stays disabled until enabled again
+      base = seen_step;
+      fork
+        run_steps(6);
+        begin
+          wait (seen_step == base + 2);
+          repeat ($urandom_range(40, 5)) @(posedge clk_mesh);
+          reset_core(5);
+          reset_core(10);
+          repeat (100) @(posedge clk_mesh);
+          if (node_enable[5]) fail("participant 5 enabled again without a host write");
+          wait (seen_step == base + 4);
+          pending_enable[5]  = 1'b1;
+          pending_enable[10] = 1'b1;
+          if (node_enable[5]) fail("core enable took effect inside a step");
+        end
+      join
+      if (!node_enable[5] || !node_enable[10]) fail("core enable did not take effect at a release");
 
-    // A participant slow to take its release holds the step, even after a step with no flits
-    quiet_part = 6;
-    base = seen_step;
-    fork
-      run_steps(3);
-      begin
-        wait (seen_step == base + 1);
-        hold_release[6] = 1'b1;
-        wait (node_step[6] == base + 2);
-        repeat (300) @(posedge clk_mesh);
-        if (!part_release_valid[6]) fail("the held release never reached participant 6");
-        if (node_step[0] != base + 2)
-          fail("a step closed while a participant had not taken its release");
-        hold_release[6] = 1'b0;
-      end
-    join
-    quiet_part = PARTS;
+      // With no run active, an enable write is in force at once
+      if (node_running != '0) fail("a node still counts a run as active after the stop");
+      pending_enable[7] = 1'b0;
+      repeat (3) @(posedge clk_mesh);
+      if (node_enable[7]) fail("core enable clear not in force at once while stopped");
+      pending_enable[7] = 1'b1;
+      repeat (3) @(posedge clk_mesh);
+      if (!node_enable[7]) fail("core enable set not in force at once while stopped");
 
-    // A disabled participant slow to take releases, reset while three are on their way
-    // Two releases fit in its crossing, so the third must wait in the node and hold the step.
-    pending_enable[11] = 1'b0;
-    run_steps(1);
-    base = seen_step;
-    fork
+      // Core enable cleared while the core is busy: it finishes this step and sits out the next
+      slow_part = 9;
+      slow_part_active = 1'b1;
+      base = seen_step;
+      fork
+        run_steps(3);
+        begin
+          wait (seen_step == base + 1);
+          repeat (30) @(posedge clk_mesh);
+          pending_enable[9] = 1'b0;
+          repeat (20) @(posedge clk_mesh);
+          if (!node_enable[9]) fail("core enable cleared inside a step");
+          slow_part_active = 1'b0;
+        end
+      join
+      if (node_enable[9]) fail("core enable clear did not take effect at a release");
+      pending_enable[9] = 1'b1;
+
+      // Done published while the last flit still waits to leave the interface
+      slow_drain = 1'b1;
       run_steps(4);
-      begin
-        hold_release[11] = 1'b1;
-        wait (node_step[0] == base + 3);
-        repeat (200) @(posedge clk_mesh);
-        if (node_step[0] != base + 3)
-          fail("a step closed while a disabled participant held three releases");
-        if (!release_valid[11]) fail("no release waits in the node of participant 11");
-        reset_core(11);
-        repeat (20) @(posedge clk_mesh);
-        hold_release[11] = 1'b0;
-      end
-    join
-    pending_enable[11] = 1'b1;
+      slow_drain = 1'b0;
 
-    // A release waiting for a participant that is then reset is never delivered to it
-    base = seen_step;
-    fork
+      // A participant slow to take its release holds the step, even after a step with no flits
+      quiet_part = 6;
+      base = seen_step;
+      fork
+        run_steps(3);
+        begin
+          wait (seen_step == base + 1);
+          hold_release[6] = 1'b1;
+          wait (node_step[6] == base + 2);
+          repeat (300) @(posedge clk_mesh);
+          if (!part_release_valid[6]) fail("the held release never reached participant 6");
+          if (node_step[0] != base + 2)
+            fail("a step closed while a participant had not taken its release");
+          hold_release[6] = 1'b0;
+        end
+      join
+      quiet_part = PARTS;
+
+      // A disabled participant slow to take releases, reset while three are on their way
+      // Two releases fit in its crossing, so the third must wait in the node and hold the step.
+      pending_enable[11] = 1'b0;
+      run_steps(1);
+      base = seen_step;
+      fork
+        run_steps(4);
+        begin
+          hold_release[11] = 1'b1;
+          wait (node_step[0] == base + 3);
+          repeat (200) @(posedge clk_mesh);
+          if (node_step[0] != base + 3)
+            fail("a step closed while a disabled participant held three releases");
+          if (!release_valid[11]) fail("no release waits in the node of participant 11");
+          reset_core(11);
+          repeat (20) @(posedge clk_mesh);
+          hold_release[11] = 1'b0;
+        end
+      join
+      pending_enable[11] = 1'b1;
+
+      // A release waiting for a participant that is then reset is never delivered to it
+      base = seen_step;
+      fork
+        run_steps(3);
+        begin
+          wait (seen_step == base + 1);
+          hold_release[6] = 1'b1;
+          wait (node_step[6] == base + 2);
+          repeat (30) @(posedge clk_mesh);
+          if (!part_release_valid[6]) fail("the held release never reached participant 6");
+          reset_core(6);
+          repeat (20) @(posedge clk_mesh);
+          hold_release[6]   = 1'b0;
+          pending_enable[6] = 1'b1;
+        end
+      join
+
+      // Watchdog: one participant holds its done well past the limit
+      command(2'd2, 300);
+      timeouts_before = seen_timeouts;
+      stall_part = 3;
+      stall_cycles = 600;
+      run_steps(2);
+      stall_part = PARTS;
+      repeat (40) @(posedge clk_host);
+      if (seen_timeouts == timeouts_before) fail("watchdog did not fire");
+      if (seen_timeouts - timeouts_before > 2) fail("watchdog fired more than once a step");
+
+      command(2'd2, 0);
+      timeouts_before = seen_timeouts;
       run_steps(3);
-      begin
-        wait (seen_step == base + 1);
-        hold_release[6] = 1'b1;
-        wait (node_step[6] == base + 2);
-        repeat (30) @(posedge clk_mesh);
-        if (!part_release_valid[6]) fail("the held release never reached participant 6");
-        reset_core(6);
-        repeat (20) @(posedge clk_mesh);
-        hold_release[6]   = 1'b0;
-        pending_enable[6] = 1'b1;
-      end
-    join
-
-    // Watchdog: one participant holds its done well past the limit
-    command(2'd2, 300);
-    timeouts_before = seen_timeouts;
-    stall_part = 3;
-    stall_cycles = 600;
-    run_steps(2);
-    stall_part = PARTS;
-    repeat (40) @(posedge clk_host);
-    if (seen_timeouts == timeouts_before) fail("watchdog did not fire");
-    if (seen_timeouts - timeouts_before > 2) fail("watchdog fired more than once a step");
-
-    command(2'd2, 0);
-    timeouts_before = seen_timeouts;
-    run_steps(3);
-    if (seen_timeouts != timeouts_before) fail("watchdog fired while switched off");
+      if (seen_timeouts != timeouts_before) fail("watchdog fired while switched off");
+    end
 
     if (errors == 0) begin
       $display("PASS %s", test_name);

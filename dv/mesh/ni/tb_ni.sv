@@ -19,6 +19,7 @@ module tb_ni;
   real core_period;
   real host_period;
   string test_name;
+  string mode;
 
   // Clocks and resets
   logic clk_mesh = 1'b0;
@@ -31,6 +32,7 @@ module tb_ni;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ni";
+    if (!$value$plusargs("mode=%s", mode)) mode = "regression";
     if (!$value$plusargs("mesh_period=%f", mesh_period)) mesh_period = 1.666;
     if (!$value$plusargs("core_period=%f", core_period)) core_period = 2.5;
     host_period = 2.51;
@@ -67,6 +69,7 @@ module tb_ni;
   logic                   core_enable = 1'b0;
   logic                   host_enable = 1'b1;
   logic      [STEP_W-1:0] step = '0;
+  logic                   node_running = 1'b1;
 
   logic [COUNT_W-1:0] core_expected, core_drained, core_received, core_delivered;
   logic [COUNT_W-1:0] host_expected, host_drained, host_received, host_delivered;
@@ -138,7 +141,7 @@ module tb_ni;
       .node_ni_clear        (node_clear),
       .node_ni_enable       (core_enable),
       .node_ni_step         (step),
-      .node_ni_running      (1'b1),
+      .node_ni_running      (node_running),
       .ni_node_expected     (core_expected),
       .ni_node_drained      (core_drained),
       .ni_node_received     (core_received),
@@ -260,6 +263,7 @@ module tb_ni;
   int unsigned core_seen_index = 0;
   int unsigned host_seen_index = 0;
   bit losses_allowed = 1'b0;
+  bit forbidden_id[int unsigned];
 
   // Per-step figures seen outside the design
   int unsigned link_to_core_spikes[2];
@@ -400,6 +404,7 @@ module tb_ni;
              core_parity
              ));
       end
+      if (forbidden_id.exists(id)) fail($sformatf("core got spike %0d lost in a reset", id));
       match_in_order(host_sent_ids, core_seen_index, id, "core");
       core_got++;
     end
@@ -416,12 +421,37 @@ module tb_ni;
       if (ni_host_spike.parity != host_parity) begin
         fail($sformatf("host got spike %0d of the other parity", id));
       end
+      if (forbidden_id.exists(id)) fail($sformatf("host got spike %0d lost in a reset", id));
       match_in_order(core_sent_ids, host_seen_index, id, "host");
       host_got++;
     end
   end
 
   // Link monitors
+  // Requests toward the tile and responses toward the host, counted since the last mesh reset
+  int unsigned requests_on_link = 0;
+  int unsigned responses_on_link = 0;
+  int unsigned requests_owed = 0;
+  bit hold_new_requests = 1'b0;
+
+  always @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      requests_on_link  = 0;
+      responses_on_link = 0;
+    end else begin
+      if (host_link_valid && host_link_vc == VC_W'(VC_REQ)) begin
+        if (hold_new_requests && responses_on_link < requests_owed) begin
+          fail($sformatf(
+               "request sent after a host reset with %0d old responses still owed",
+               requests_owed - responses_on_link
+               ));
+        end
+        requests_on_link++;
+      end
+      if (core_link_valid && core_link_vc == VC_W'(VC_RSP)) responses_on_link++;
+    end
+  end
+
   always @(posedge clk_mesh) begin
     if (rst_mesh_n && host_link_valid) begin
       if (host_link_vc == VC_W'(VC_SPIKE)) begin
@@ -465,12 +495,15 @@ module tb_ni;
   chw_mgmt_req_t core_queue[$];
   int unsigned core_answer_wait = 0;
   bit core_hold = 1'b0;
+  bit core_req_block = 1'b0;
+  int unsigned core_requests_taken = 0;
 
   function automatic logic [MGMT_DATA_W-1:0] core_word(logic [MGMT_ADDR_W-1:0] addr);
     return {15'h1234, addr, 15'h0abc, addr} ^ 64'h5a5a_0000_0000_a5a5;
   endfunction
 
-  assign core_ni_req_ready = rst_core_n && (core_queue.size() < CORE_QUEUE) && (core_draw_req < 80);
+  assign core_ni_req_ready = rst_core_n && (core_queue.size() < CORE_QUEUE) && (core_draw_req < 80) &&
+      !core_req_block;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -478,7 +511,12 @@ module tb_ni;
       core_ni_rsp_valid <= 1'b0;
     end else begin
       if (core_ni_rsp_valid && ni_core_rsp_ready) core_ni_rsp_valid <= 1'b0;
-      if (ni_core_req_valid && core_ni_req_ready) core_queue.push_back(ni_core_req);
+      if (ni_core_req_valid && core_ni_req_ready) begin
+        core_queue.push_back(ni_core_req);
+        core_requests_taken++;
+      end
+      // A core drops the requests it holds when its mesh side goes into reset.
+      if (core_mesh_in_reset) core_queue.delete();
       if (core_answer_wait != 0) core_answer_wait--;
       if ((!core_ni_rsp_valid || ni_core_rsp_ready) && core_queue.size() != 0 && !core_hold &&
           core_answer_wait == 0) begin
@@ -514,12 +552,15 @@ module tb_ni;
     bit busy;
     logic [MGMT_ADDR_W-1:0] addr;
     chw_mgmt_op_e op;
+    logic generation;
     expect_e expect_kind;
     logic [MGMT_DATA_W-1:0] data;
     mgmt_status_t status;
   } tag_entry_t;
 
   tag_entry_t tags[MGMT_TAGS];
+  logic host_generation = 1'b0;
+  int tag_sent_last = -1;
   chw_mgmt_req_t request_queue[$];
   expect_e request_expect[$];
   logic [MGMT_DATA_W-1:0] request_data[$];
@@ -564,10 +605,12 @@ module tb_ni;
         tag = free_tag();
         req = request_queue.pop_front();
         req.tag = TAG_W'(tag);
+        req.generation = host_generation;
         tags[tag] = '{
             busy: 1'b1,
             addr: req.addr,
             op: req.op,
+            generation: host_generation,
             expect_kind: request_expect.pop_front(),
             data: request_data.pop_front(),
             status: request_status.pop_front()
@@ -575,6 +618,7 @@ module tb_ni;
         if (tags[tag].expect_kind == EXPECT_CORE && req.op == MGMT_READ)
           tags[tag].data = core_word(req.addr);
         if (tags[tag].expect_kind == EXPECT_CORE && req.op == MGMT_WRITE) tags[tag].data = '0;
+        tag_sent_last = tag;
         host_ni_req <= req;
         host_ni_req_dest <= '{spare: 1'b0, host: 1'b0, y: TILE_Y, x: TILE_X};
         host_ni_req_valid <= 1'b1;
@@ -591,6 +635,13 @@ module tb_ni;
       responses_total++;
       if (!tags[tag].busy) begin
         fail($sformatf("response for tag %0d with no request outstanding", tag));
+      end else if (ni_host_rsp.generation != tags[tag].generation) begin
+        fail($sformatf(
+             "response for tag %0d carries generation %0b, the request %0b",
+             tag,
+             ni_host_rsp.generation,
+             tags[tag].generation
+             ));
       end else begin
         bit core_ok;
         bit is_error;
@@ -750,6 +801,7 @@ module tb_ni;
     core_parity = step[0];
     host_parity = step[0];
     core_enable = core_pending_enable && !core_part_in_reset;
+    host_enable = host_pending_enable && !host_part_in_reset;
     link_to_core_spikes[!step[0]] = 0;
     link_to_host_spikes[!step[0]] = 0;
     link_to_core_expected = 0;
@@ -763,8 +815,16 @@ module tb_ni;
     host_ready_percent = 70;
   endtask
 
+  // With no run active at the node, a written enable is in force at once
   always @(posedge clk_mesh) begin
     if (core_part_in_reset) core_enable <= 1'b0;
+    else if (!node_running) core_enable <= core_pending_enable;
+  end
+
+  // The host takes part again from the first release after its reset
+  always @(posedge clk_mesh) begin
+    if (host_part_in_reset) host_enable <= 1'b0;
+    else if (!node_running) host_enable <= host_pending_enable;
   end
 
   task automatic traffic(int unsigned host_spikes, int unsigned core_spikes);
@@ -804,7 +864,8 @@ module tb_ni;
     @(negedge clk_host);
     rst_host_n = 1'b0;
     repeat ($urandom_range(6, 2)) @(negedge clk_host);
-    host_got   = 0;
+    host_got = 0;
+    host_generation = !host_generation;
     rst_host_n = 1'b1;
   endtask
 
@@ -818,26 +879,298 @@ module tb_ni;
     end
   end
 
-  // Sequence
-  initial begin
-    int unsigned early;
-    for (int t = 0; t < MGMT_TAGS; t++) tags[t].busy = 1'b0;
-    for (int r = 0; r < MCAST_ROWS; r++) table_known[r] = 1'b0;
-    for (int c = 0; c < 5; c++) router_count[c] = COUNT_W'($urandom);
-    link_to_core_spikes = '{0, 0};
-    link_to_host_spikes = '{0, 0};
-    link_to_core_expected = 0;
-    link_to_host_expected = 0;
-    link_from_core_drained = 0;
-    link_from_host_drained = 0;
-    core_got = 0;
-    host_got = 0;
+  // Directed cases
 
-    #20;
-    rst_mesh_n = 1'b1;
+  // Close the step as the node does, checking the delivered counts it would put in the
+  // release or stop against the counts expected by the rules. A stop keeps the step.
+  task automatic close_step(string label, bit stop, int unsigned core_delivered_expected,
+                            int unsigned host_delivered_expected);
+    @(negedge clk_mesh);
+    if (core_delivered != core_delivered_expected) begin
+      fail($sformatf(
+           "%s: core delivered count %0d, expected %0d",
+           label,
+           core_delivered,
+           core_delivered_expected
+           ));
+    end
+    if (host_delivered != host_delivered_expected) begin
+      fail($sformatf(
+           "%s: host delivered count %0d, expected %0d",
+           label,
+           host_delivered,
+           host_delivered_expected
+           ));
+    end
+    $display("step %0d (%s): core delivered %0d, host delivered %0d", step, label, core_delivered,
+             host_delivered);
+    if (stop) begin
+      node_clear = 1'b1;
+      @(negedge clk_mesh);
+      node_clear = 1'b0;
+      node_running = 1'b0;
+      link_to_core_spikes = '{0, 0};
+      link_to_host_spikes = '{0, 0};
+      core_got = 0;
+      host_got = 0;
+    end else begin
+      node_running = 1'b1;
+      release_step();
+    end
+  endtask
+
+  task automatic wait_mesh_until_core_received(int unsigned count);
+    for (int c = 0; c < 20000 && core_received < count; c++) @(posedge clk_mesh);
+    if (core_received < count) fail($sformatf("core side took only %0d spikes", core_received));
+  endtask
+
+  task automatic wait_mesh_until_host_received(int unsigned count);
+    for (int c = 0; c < 20000 && host_received < count; c++) @(posedge clk_mesh);
+    if (host_received < count) fail($sformatf("host side took only %0d spikes", host_received));
+  endtask
+
+  task automatic wait_reopened();
+    for (
+        int c = 0;
+        c < 2000 && (core_part_in_reset || host_part_in_reset || core_mesh_in_reset ||
+                                 host_mesh_in_reset);
+        c++
+    )
+      @(posedge clk_mesh);
+    if (core_part_in_reset || host_part_in_reset || core_mesh_in_reset || host_mesh_in_reset)
+      fail("crossings never reopened after a reset");
+    mesh_cycles(20);
+  endtask
+
+  function automatic void forbid_unseen(ref int unsigned sent[$], input int unsigned seen);
+    for (int i = seen; i < sent.size(); i++) forbidden_id[sent[i]] = 1'b1;
+  endfunction
+
+  // Delivered counts after a reset: the flits written before a reset of the receiving side are
+  // lost with its crossing and never counted again.
+  task automatic directed_reset_delivered();
+    set_core_enable(1'b1);
+    release_step();
+
+    // Core side: five spikes wait in the inbound FIFO when the run stops
+    core_ready_percent = 0;
+    traffic(5, 0);
+    wait_mesh_until_core_received(5);
+    mesh_cycles(50);
+    if (core_got != 0) fail("core took spikes while it was not ready");
+    forbid_unseen(host_sent_ids, core_seen_index);
+    close_step("stop with spikes in the core's FIFO", 1'b1, 5, 0);
+
+    // With the array stopped, the core is reset and enabled again
+    @(negedge clk_core);
+    rst_core_n = 1'b0;
+    repeat (4) @(negedge clk_core);
     rst_core_n = 1'b1;
+    wait_reopened();
+    if (core_enable) fail("core enabled after its reset without a write");
+    set_core_enable(1'b1);
+    mesh_cycles(5);
+    if (!core_enable) fail("enable written while stopped is not in force at once");
+    queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), '0, '0, EXPECT_AGENT,
+                  64'h3, MGMT_OK);
+    wait_requests_done();
+    core_ready_percent = 100;
+    mesh_cycles(300);
+    if (core_got != 0) fail($sformatf("core got %0d spikes flushed by its reset", core_got));
+    core_seen_index = host_sent_ids.size();
+
+    // New run: its first release carries nothing for the lost spikes
+    close_step("first release after the core reset", 1'b0, 0, 0);
+    traffic(7, 0);
+    wait_traffic_done();
+    if (core_got != 7) fail($sformatf("core took %0d of 7 spikes", core_got));
+    close_step("step after the core reset", 1'b0, 7, 0);
+
+    // Host side: five spikes wait in the host's FIFO when the host is reset in mid-step
+    host_ready_percent = 0;
+    traffic(0, 5);
+    wait_mesh_until_host_received(5);
+    mesh_cycles(50);
+    if (host_delivered != 5) fail($sformatf("host delivered %0d of 5 written", host_delivered));
+    forbid_unseen(core_sent_ids, host_seen_index);
+    @(negedge clk_host);
+    rst_host_n = 1'b0;
+    repeat (4) @(negedge clk_host);
+    host_generation = !host_generation;
     rst_host_n = 1'b1;
+    wait_reopened();
+    if (host_enable) fail("host takes part again before the next release");
+    host_got = 0;
+    host_ready_percent = 70;
+    traffic(0, 6);
+    wait_traffic_done();
+    forbid_unseen(core_sent_ids, host_seen_index);
+    if (host_got != 0) fail($sformatf("host took %0d spikes before the next release", host_got));
+    if (host_received != 11) fail($sformatf("host side received %0d of 11 spikes", host_received));
+    close_step("step with a host reset", 1'b0, 0, 0);
+    host_seen_index = core_sent_ids.size();
+    if (!host_enable) fail("host does not take part after the release");
+    traffic(0, 6);
+    wait_traffic_done();
+    if (host_got != 6) fail($sformatf("host took %0d of 6 spikes", host_got));
+    close_step("step after the host reset", 1'b0, 0, 6);
+
+    // The stop after a clean step
+    traffic(4, 3);
+    wait_traffic_done();
+    close_step("stop", 1'b1, 4, 3);
+  endtask
+
+  // Core enable written while a step runs: the enable in force, which decides the spike drops,
+  // changes only at the next release. Requests to the core follow the written enable.
+  task automatic directed_disable_mid_step();
+    set_core_enable(1'b1);
+    release_step();
+
+    traffic(10, 10);
     mesh_cycles(40);
+    set_core_enable(1'b0);
+    if (!core_enable) fail("enable in force changed inside a step");
+    queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), '0, '0, EXPECT_AGENT,
+                  64'h2, MGMT_OK);
+    core_requests(4, EXPECT_ERROR);
+    traffic(8, 8);
+    wait_traffic_done();
+    wait_requests_done();
+    queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_DROP_SPIKES), '0, '0, EXPECT_AGENT,
+                  64'd0, MGMT_OK);
+    wait_requests_done();
+    if (core_got != link_to_core_spikes[step[0]])
+      fail($sformatf(
+           "core took %0d of %0d spikes after its enable was cleared",
+           core_got,
+           link_to_core_spikes[step[0]]
+           ));
+    close_step("enable cleared in the step", 1'b0, link_to_core_spikes[step[0]], host_got);
+    if (core_enable) fail("enable clear not in force after the release");
+
+    // Disabled now: spikes dropped and counted, requests refused
+    traffic(6, 0);
+    core_requests(2, EXPECT_ERROR);
+    wait_traffic_done();
+    wait_requests_done();
+    queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_DROP_SPIKES), '0, '0, EXPECT_AGENT,
+                  64'(link_to_core_spikes[step[0]]), MGMT_OK);
+    wait_requests_done();
+    core_seen_index = host_sent_ids.size();
+
+    // Enable written while disabled: spikes dropped until the release, requests served at once
+    set_core_enable(1'b1);
+    queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), '0, '0, EXPECT_AGENT,
+                  64'h1, MGMT_OK);
+    core_requests(2, EXPECT_CORE);
+    traffic(3, 0);
+    wait_traffic_done();
+    wait_requests_done();
+    if (core_got != 0) fail("core took spikes before its enable came into force");
+    core_seen_index = host_sent_ids.size();
+    close_step("enable set in the step", 1'b0, 0, host_got);
+    if (!core_enable) fail("enable not in force after the release");
+    traffic(5, 5);
+    core_requests(3, EXPECT_CORE);
+    wait_traffic_done();
+    wait_requests_done();
+    close_step("enabled again", 1'b0, 5, host_got);
+  endtask
+
+  // Two host resets with a request held in the core, then a new request with the same tag
+  // and generation; then a mesh reset with requests in the core and in its crossing.
+  task automatic directed_host_reset_twice();
+    logic [MGMT_ADDR_W-1:0] addr_old = MGMT_ADDR_W'(17'h06005);
+    logic [MGMT_ADDR_W-1:0] addr_new = MGMT_ADDR_W'(17'h06009);
+    logic generation_old;
+    int unsigned responses_before;
+    int unsigned drops_before;
+
+    set_core_enable(1'b1);
+    release_step();
+
+    core_hold = 1'b1;
+    queue_request(MGMT_READ, addr_old, '0, '0, EXPECT_CORE, '0, MGMT_OK);
+    for (int c = 0; c < 5000 && core_queue.size() == 0; c++) @(posedge clk_core);
+    if (core_queue.size() != 1) fail("the core did not take the first request");
+    if (tag_sent_last != 0) fail("first request did not use tag 0");
+    generation_old = host_generation;
+
+    reset_host_mid_step();
+    wait_reopened();
+    reset_host_mid_step();
+    wait_reopened();
+    if (host_generation != generation_old) fail("generation did not return to its first value");
+    for (int t = 0; t < MGMT_TAGS; t++) tags[t].busy = 1'b0;
+    requests_owed = requests_on_link;
+    hold_new_requests = 1'b1;
+    responses_before = responses_total;
+    drops_before = host_drops;
+
+    tag_sent_last = -1;
+    queue_request(MGMT_READ, addr_new, '0, '0, EXPECT_CORE, '0, MGMT_OK);
+    mesh_cycles(600);
+    if (tag_sent_last != 0) fail("new request did not reuse tag 0");
+    if (core_requests_taken != 1 || core_queue.size() != 1)
+      fail("new request reached the core before the old response was drained");
+    core_hold = 1'b0;
+    wait_requests_done();
+    if (responses_total != responses_before + 1)
+      fail($sformatf("host got %0d responses for one request", responses_total - responses_before));
+    if (host_drops != drops_before + 1)
+      fail($sformatf("%0d old responses dropped, expected 1", host_drops - drops_before));
+    if (core_requests_taken != 2) fail("new request never reached the core");
+    hold_new_requests = 1'b0;
+    losses_allowed = 1'b0;
+
+    // Mesh reset with one request held in the core and one waiting in its crossing
+    core_hold = 1'b1;
+    queue_request(MGMT_READ, MGMT_ADDR_W'(17'h06011), '0, '0, EXPECT_CORE, '0, MGMT_OK);
+    for (int c = 0; c < 5000 && core_queue.size() == 0; c++) @(posedge clk_core);
+    core_req_block = 1'b1;
+    queue_request(MGMT_READ, MGMT_ADDR_W'(17'h06013), '0, '0, EXPECT_CORE, '0, MGMT_OK);
+    for (int c = 0; c < 5000 && !ni_core_req_valid; c++) @(posedge clk_core);
+    if (core_queue.size() != 1 || !ni_core_req_valid)
+      fail("requests not in place before the mesh reset");
+    @(negedge clk_mesh);
+    rst_mesh_n = 1'b0;
+    mesh_cycles(3);
+    step = '0;
+    core_parity = 1'b0;
+    host_parity = 1'b0;
+    node_running = 1'b0;
+    core_enable = 1'b0;
+    for (int t = 0; t < MGMT_TAGS; t++) tags[t].busy = 1'b0;
+    request_queue.delete();
+    request_expect.delete();
+    request_data.delete();
+    request_status.delete();
+    @(negedge clk_mesh);
+    rst_mesh_n = 1'b1;
+    wait_reopened();
+    core_requests_taken = 0;
+    responses_before = responses_total;
+    core_req_block = 1'b0;
+    core_hold = 1'b0;
+    mesh_cycles(400);
+    if (core_requests_taken != 0)
+      fail($sformatf("core got %0d requests sent before the mesh reset", core_requests_taken));
+    if (core_queue.size() != 0) fail("core still holds a request after the mesh reset");
+    if (responses_total != responses_before) fail("host got a response after the mesh reset");
+
+    // Served normally afterwards
+    set_core_enable(1'b1);
+    mesh_cycles(5);
+    if (!core_enable) fail("enable written after the mesh reset is not in force at once");
+    core_requests(4, EXPECT_CORE);
+    wait_requests_done();
+    if (core_requests_taken != 4) fail("requests after the mesh reset were not served by the core");
+  endtask
+
+  // Regression sequence
+  task automatic regression();
+    int unsigned early;
 
     // Router window: enable, counters, full and partial table rows
     set_core_enable(1'b1);
@@ -1008,6 +1341,35 @@ module tb_ni;
     wait_requests_done();
 
     if (responses_total == 0) fail("no management response was checked");
+  endtask
+
+  // Sequence
+  initial begin
+    for (int t = 0; t < MGMT_TAGS; t++) tags[t].busy = 1'b0;
+    for (int r = 0; r < MCAST_ROWS; r++) table_known[r] = 1'b0;
+    for (int c = 0; c < 5; c++) router_count[c] = COUNT_W'($urandom);
+    link_to_core_spikes = '{0, 0};
+    link_to_host_spikes = '{0, 0};
+    link_to_core_expected = 0;
+    link_to_host_expected = 0;
+    link_from_core_drained = 0;
+    link_from_host_drained = 0;
+    core_got = 0;
+    host_got = 0;
+
+    #20;
+    rst_mesh_n = 1'b1;
+    rst_core_n = 1'b1;
+    rst_host_n = 1'b1;
+    mesh_cycles(40);
+
+
+    if (mode == "regression") regression();
+    else if (mode == "reset_delivered") directed_reset_delivered();
+    else if (mode == "disable_mid_step") directed_disable_mid_step();
+    else if (mode == "host_reset_twice") directed_host_reset_twice();
+    else fail($sformatf("unknown mode %s", mode));
+
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
