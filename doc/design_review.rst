@@ -8,10 +8,14 @@ concrete cases through it (ordinary operation, limits, errors, resets in
 mid-operation and the budgets) and reported only faults they could show with a
 failing case. A second review later worked four more cases. Every case below
 held for the plan, and the plan was fixed before the affected units were
-written. The `Specification <spec.rst>`_ carries each fix.
+written. The model check of the termination protocol later found one more
+fault, listed last. The `Specification <spec.rst>`_ carries each fix.
 
-The last column names the test or run that covers the case. "Planned" marks a
-test that does not exist yet, and the entry is updated as tests land.
+The last column names the tests and runs that cover the case, with what each
+one exercises. Tests are run by ``make test`` unless another target is named.
+"Planned" marks a test that does not exist yet, and the entry is updated as
+tests land. Tests marked "with the top-level integration" are written and run
+once the array top is complete.
 
 First review
 ============
@@ -34,8 +38,10 @@ First review
      - No participant injects after it reports done. The host holds
        ``s_axis_tready`` low from done until the next release, and with gating
        off the input stream is not read.
-     - ``top_gating_eos`` at every clock ratio (planned). Host injection in the
-       termination model (``make model``).
+     - ``host_if`` and ``host_if_slow_mesh``: ``s_axis_tready`` low from the
+       end-of-step beat until the next release, and the stream not read with
+       gating off. Host injection in the termination model (``make model``).
+       ``top_gating_eos`` at every clock ratio (planned).
    * - 2
      - A core resets in mid-step. A flit counted as received sits in its
        inbound FIFO and is flushed, or a flit counted as sent is flushed
@@ -48,9 +54,13 @@ First review
        drained ``sent`` flits. A core in reset counts as done, flits to it are
        dropped and counted, the release carries the delivered count and
        integrate waits for it.
-     - ``top_core_reset_integrate`` and ``top_core_reset_emit`` on 2x2 at 1:3
-       (planned). Participant reset and the done/flit race in the termination
-       model.
+     - ``ni_ratio_1_4``, ``ni_ratio_1_3``, ``ni_ratio_2_3`` and
+       ``ni_ratio_1_1``: core reset in mid-traffic, drops counted, delivered
+       count restarting. ``barrier_4x4_r2_3`` and ``barrier_4x4_r1_3``:
+       participant reset in mid-step, done published while the last flit waits
+       to leave the NI. Participant reset and the done/flit race in the
+       termination model. ``top_core_reset_integrate`` and
+       ``top_core_reset_emit`` on 2x2 at 1:3 (planned).
    * - 3
      - A core resets with management reads queued in it. Their responses never
        come, responses are in order, and after eight the AXI slave blocks
@@ -62,9 +72,11 @@ First review
        requests to a core in reset or disabled. Requests and responses carry a
        generation bit that toggles at each host reset (see also case 4 of the
        second review).
-     - ``ni_mgmt_core_reset`` (planned), ``top_mgmt_core_reset_8reads`` and
-       ``top_host_reset_reads`` with a read in the first cycle after reset
-       (planned).
+     - ``ni_ratio_*``: core reset with requests held in the core, each
+       answered once with ``MGMT_ERR_CORE``. ``host_if``: host reset with reads
+       outstanding, an old response told apart only by its generation, and a
+       read in the first cycle after the reset. ``top_mgmt_core_reset_8reads``
+       and ``top_host_reset_reads`` (planned).
    * - 4
      - A multicast table in flops read in the allocation cycle takes about
        1.8 ns plus 1.2 ns of allocation against a 1.67 ns mesh cycle, and
@@ -73,8 +85,8 @@ First review
      - One copy of the table per input in a 1R1W register-file macro, read in
        its own stage as the flit arrives, with the mask stored beside the flit.
        Unicast keeps two cycles per hop and multicast takes three.
-     - Router synthesis and timing at 600 MHz (``make synth``, planned).
-       ``router_mesh_4x4`` reports both zero-load latencies (planned).
+     - ``router_mesh`` measures both zero-load latencies. Router synthesis and
+       timing at 600 MHz (``make synth``, planned).
    * - 5
      - A graded spike with payload 0 and a binary spike cannot be told apart,
        because neither the flit nor the inbox nor the axon entry carries a
@@ -84,8 +96,10 @@ First review
      - The payload is 9 bits with 256 meaning binary. A spike contributes the
        weight value times the payload shifted right by 8, and a collision
        keeps the larger payload.
-     - ``inbox_collision`` (planned) and ``top_payload_mix`` with payloads 0,
-       255 and 256 into one axon (planned).
+     - ``syn_inbox``: collisions with payloads 0, 255 and 256, and a walk with
+       the binary payload. ``core``: graded and binary sources against the
+       core model. ``top_payload_mix`` with payloads 0, 255 and 256 into one
+       axon at the top level (planned).
    * - 6
      - An 8-bit destination count wraps on a 16x16 mesh (257 destinations with
        the host), so expected is wrong and the step closes early or never.
@@ -93,8 +107,10 @@ First review
      - The count is 9 bits, with 0 meaning no target, so a target still fits
        32 bits. An elaboration assertion checks the width against the mesh
        size.
-     - Elaboration at 16x16 (``make elab``, planned). ``top_broadcast`` at the
-       largest mesh the testbench runs (planned).
+     - Elaboration at 16x16 (``make elab``, planned: it covers the common and
+       neuron units until the top is complete). ``router_unit_16x16`` runs one
+       router at full-width coordinates. ``top_broadcast`` at the largest mesh
+       the testbench runs (planned).
    * - 7
      - The host reuses the core's NI, whose management classes point the
        wrong way, so the first AXI read has no request path and its response
@@ -102,8 +118,10 @@ First review
      - major
      - The NI has a role parameter. The host's instance sends requests toward
        the mesh, takes responses, and has no tile management agent.
-     - ``top_axi_first_cycle``: an AXI read and write on 2x2 in the first
-       cycle after reset (planned).
+     - ``ni_ratio_*``: a host-role and a core-role NI joined link to link,
+       with requests and responses both ways and an access in the first cycle
+       after each reset. ``top_axi_first_cycle``: an AXI read and write on 2x2
+       in the first cycle after reset (planned).
    * - 8
      - A management write to neuron state or an accumulator word lands between
        a pipeline's read and its write-back, is overwritten and is still
@@ -112,8 +130,11 @@ First review
      - Memories that a running phase reads and writes back are accessed only
        between phases. The others are served on free cycles with a bounded
        wait that stalls the datapath but never reorders it.
-     - ``core_mgmt_phases`` and ``top_mgmt_all_memories``, with management
-       during integrate and update (planned). Outcomes in the Interface
+     - ``core``, ``core_backpressure`` and ``core_full_rate``: management to
+       every core window against running phases. ``syn_unpack``,
+       ``syn_unpack_seed2`` and ``syn_row_write``: management traffic during
+       integrate within the bound, leaving the event stream as the memory
+       says. ``top_mgmt_all_memories`` (planned). Outcomes in the Interface
        document under Where requests meet.
    * - 9
      - Measured from release to release, the synapse rate is capped near 2.84
@@ -123,15 +144,16 @@ First review
      - The target is the synapse engine's own rate: the synapse events of a
        step over the core cycles of its integrate phase. The
        release-to-release rate is reported beside it.
-     - ``synapse_bench`` reports both (planned).
+     - ``syn_bench`` reports both.
    * - 10
      - The credit loop at the local port crosses the clock boundary twice and
        takes 8 to 11 mesh cycles, so a 4-deep buffer starves the port.
      - major
      - NI spike FIFOs are 16 deep. The router target is measured on a 4x4
        mesh of routers with sources and sinks in the mesh clock.
-     - ``router_mesh_4x4`` (planned). ``ni_ratio_1_1``, a core taking one flit
-       per core cycle at 1:1 (planned).
+     - ``router_mesh`` measures the throughput. The NI's rate of one flit per
+       core cycle at 1:1 is not measured: ``ni_ratio_1_1`` runs that ratio
+       without a rate check (planned).
    * - 11
      - The learning state does not fit the planned memories, and keeping it in
        the state word would shrink the refractory counter in one build only.
@@ -139,7 +161,10 @@ First review
      - Pre traces and their history take a 4,096 x 16 memory of their own, and
        post traces a 128 x 16 bank per lane. The state word is the same in
        both builds.
-     - Lint and elaboration of both builds (``make lint``, ``make elab``).
+     - Lint and elaboration of both builds (``make lint``, ``make elab``,
+       planned: they cover the common and neuron units until the top is
+       complete). ``top_learning_off`` compares the learning build with
+       learning off against the model (with the top-level integration).
        Learning tests against the reference model (planned, learning engine
        not built).
    * - 12
@@ -157,7 +182,9 @@ First review
      - major
      - An array reset clears the mesh and every core. Cores drop their
        outbound flits on a mesh reset and wait for a release.
-     - ``top_watchdog_array_reset``: an illegal mask, the watchdog, an array
+     - ``core``: a mesh reset in update, then a run that starts again at step
+       1. ``ni_ratio_*``: a mesh reset in mid-traffic, then a clean step.
+       ``top_watchdog_array_reset``: an illegal mask, the watchdog, an array
        reset, then a clean run matching the model (planned).
    * - 14
      - The order of spikes within one step on the output stream depends on
@@ -167,8 +194,9 @@ First review
        the end-of-step boundary are exact. A fixed order would need a
        4,096-axon sort buffer at the host and would limit the host to 4,096
        sources per step.
-     - The output checker of the top-level tests compares per-step sets across
-       clock ratios (``top_ratios``, planned).
+     - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3`` and
+       ``top_ratio_1_1`` check the output stream of each step as a multiset
+       against the model (with the top-level integration).
 
 Second review
 =============
@@ -206,8 +234,14 @@ Second review
        reopens, and counts only flits written after that. A core reset also
        clears its needed count. The received count used for termination is
        unchanged. The watchdog counts from the release, not from all done.
-     - ``top_reset_stopped_core`` and ``top_host_reset_mid_step`` (planned).
-       Reset while stopped in the termination model.
+     - ``ni_reset_delivered``: a run stops with five flits delivered, the core
+       is reset and enabled, and the next release carries 0; a host reset in
+       mid-step gives the host's next release 0 as well.
+       ``ni_ratio_*``: delivered counts restart at 0 when a crossing reopens.
+       ``core``: init after a stop drops the needed count with the buffers.
+       ``host_if``: host reset while stopped, then a word of count 0.
+       Participant reset in the termination model. ``top_reset_stopped_core``
+       and ``top_host_reset_mid_step`` (planned).
    * - 17
      - The host disables a core while it integrates. The barrier counts it
        done at once and releases the next step, and the core then emits flits
@@ -217,8 +251,15 @@ Second review
      - A core-enable change during a run takes effect only at a release or
        stop, at the same boundary in the barrier node, the NI mesh side and
        the sequencer. A core reset still disables at once.
-     - ``barrier_enable_boundary`` (planned) and ``top_disable_mid_step``
-       (planned).
+     - ``barrier_4x4_r2_3`` and ``barrier_4x4_r1_3``: an enable cleared while
+       the core is busy lands at the boundary, and one written while stopped is
+       in force at once. ``ni_ratio_*``: an enable written in mid-step waits for
+       the release. ``core``: a disabled step and a stop that finds the core
+       disabled. ``top_disabled`` (with the top-level integration).
+       ``barrier_disable_mid_step_r1_4`` and ``ni_disable_mid_step``: an
+       enable cleared after the core has sent part of its flits stays out of
+       force until the next release, and the later flits are still counted.
+       ``top_disable_mid_step`` (planned).
    * - 18
      - A read waits in a busy core for over 12,000 cycles while the host is
        reset twice, so the generation bit returns to its old value. A new read
@@ -228,4 +269,39 @@ Second review
      - The mesh side of the host's NI counts requests outstanding in the
        array, and after a host reset no new request is issued until that
        count is zero. On a mesh reset the cores drop the requests they hold.
-     - ``top_host_double_reset`` and ``top_mesh_reset_mgmt`` (planned).
+     - ``ni_host_reset_twice``: a request held in the core across two host
+       resets, a new request with the same tag and generation held until the
+       old response is dropped, and a mesh reset flushing the requests held
+       for the core. ``ni_ratio_*``: host reset with requests held in the
+       core, whose old answers never reach the host. ``host_if``: an old response with the new
+       read's tag and tile, told apart by its generation. ``core``: mesh reset
+       with a request held in the core. ``top_host_double_reset`` and
+       ``top_mesh_reset_mgmt`` (planned).
+
+Termination model
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A disabled core is slow to take a release. Its tile counts as done at
+       once, the step closes, and the next release reaches the node while the
+       handshake to the leaf still holds the previous one (release overrun).
+       Dropping or merging the release would lose a delivered count and leave
+       stale flits in an inbox buffer that a later integrate reads.
+     - critical
+     - A tile counts as done only while no release waits at its node for the
+       leaf. A participant in reset gets no release, so it still counts as
+       done at once. Details in `Termination model <termination_model.rst>`_.
+     - ``make model``. ``barrier_4x4_r2_3`` and ``barrier_4x4_r1_3``: a
+       disabled participant with three releases on their way holds the step.
+       ``barrier_disable_boundary_r1_4``: a core disabled by reset and by an
+       enable write at a step boundary at 1:4, with stalls on its release
+       handshake, over a ten-step run.

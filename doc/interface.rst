@@ -103,7 +103,9 @@ address ``0x1210_0000 + 0x3_0028 = 0x1213_0028``. A window of a tile outside
 Every address that names no register or memory word in the build answers
 DECERR. This covers the holes between registers and between windows, the
 undefined words of the core register, router counter and tile control blocks,
-and in the inference build the learning registers and trace windows.
+and in the inference build the learning registers. Until the learning engine
+is built, the trace windows and ``CREG_LEARN_CONFIG`` answer DECERR in both
+builds.
 
 
 Global registers
@@ -152,8 +154,10 @@ REG_RUN
 Bits 31:0 hold N. Writing N > 0 while no run is active starts a run that
 releases steps s0+1 to s0+N, where s0 is ``REG_STEP``. Writing 0 does nothing.
 A write while a run is active, or while the mesh or an array reset is in
-progress, changes nothing and answers SLVERR. A read returns the N of the last
-run started since the host reset.
+progress, changes nothing and answers SLVERR. The run counts as active from the
+write that starts it until the root reports it running or ended. After a host
+reset, a write is held until the first status report from the root has
+arrived. A read returns the N of the last run started since the host reset.
 
 REG_STOP
 --------
@@ -202,7 +206,8 @@ REG_WATCHDOG
 Bits 31:0 hold a limit in mesh cycles. When a step has not closed after more
 than this many mesh cycles from its release, ``IRQ_TIMEOUT`` is set, once per
 step. 0 turns the watchdog off. A new value reaches the root within a few
-cycles and applies from then on.
+cycles and applies from then on, and the value is sent to the root again after
+every host or mesh reset.
 
 REG_ARRAY_RESET
 ---------------
@@ -232,8 +237,9 @@ REG_ERROR_COUNT
 
 Bits 31:0 count the flits dropped by the routers of the array for an illegal
 mask, an unprogrammed group or an off-mesh unicast, saturating at 2^32 - 1.
-It is cleared by a host reset and by an array reset. The counters of each
-router are in its window.
+It is cleared by a host reset and by an array reset. Drops that occur between
+a host reset and the first status report from the root after it are not
+counted. The counters of each router are in its window.
 
 REG_LEARN_EPOCH and REG_LEARN_REWARD
 ------------------------------------
@@ -260,12 +266,12 @@ mesh clock, and the rest by the core.
 ==================  ==========  ======  =========  ======  ============================
 Block               Word        Words   Byte       Access  Served
 ==================  ==========  ======  =========  ======  ============================
-synapse memory      0x00000     16,384  0x00000    RW      within 16 core cycles
-input axon table    0x04000     4,096   0x20000    RW      within 16 core cycles
-output axon table   0x05000     2,048   0x28000    RW      within 16 core cycles
+synapse memory      0x00000     16,384  0x00000    RW      waits at most 8 core cycles
+input axon table    0x04000     4,096   0x20000    RW      waits at most 8 core cycles
+output axon table   0x05000     2,048   0x28000    RW      waits at most 15 core cycles
 neuron state        0x06000     1,024   0x30000    RW      between phases
 profiles            0x06400     32      0x32000    RW      between phases
-core registers      0x06600     32      0x33000    mixed   within 16 core cycles
+core registers      0x06600     32      0x33000    mixed   at once, init between phases
 fired bitmap        0x06800     16      0x34000    RW      between phases
 fired payloads      0x06880     1,024   0x34400    RW      between phases
 accumulators        0x08000     4,096   0x40000    RW      between phases
@@ -279,17 +285,19 @@ tile control        0x1E400     8       0xF2000    mixed   tile agent
 
 "Between phases" means the request waits until the core is not running a phase
 (integrate, update with emit, or a learning sweep), and is served at once when
-the core is idle. "Within 16 core cycles" means the request is served on a free
-port cycle, taking a cycle from the datapath if it has waited 16. A learning
-sweep makes the synapse memory a between-phases block while it runs.
+the core is idle. It may be served between integrate and update of one step.
+"Waits at most n core cycles" means the request is served on a free port
+cycle, taking a cycle from the datapath once it has waited n. A learning sweep
+makes the synapse memory a between-phases block while it runs.
 
 Spare bits must be written 0. The synapse memory, the axon tables and the
 neuron state keep whole 64-bit words and read back what was written (update
 writes the state's spare bits as 0). Elsewhere, bits outside the listed fields
 read 0.
 
-A core that is in reset or disabled answers every request to a block below
-``WIN_ROUTER`` with SLVERR. The router blocks are always served.
+A core that is in reset, or whose written enable (``TCTL_CORE_ENABLE`` bit 0)
+is 0, answers every request to a block below ``WIN_ROUTER`` with SLVERR. The
+router blocks are always served.
 
 Core memories
 -------------
@@ -305,7 +313,7 @@ profiles          word 2p is ``chw_profile_lo_t`` and word 2p+1 ``chw_profile_hi
 fired bitmap      word w, bit i: neuron 64w+i fired in the last update
 fired payloads    word n, bits 8:0: payload of neuron n in the last update (256 binary, 0 not fired)
 accumulators      word 4n+k holds slots 4k to 4k+3 of neuron n, slot 4k+j at bits ``16j+15 : 16j``
-inbox             word 4096b+a: bit 9 valid, bits 8:0 payload, of axon a in buffer b (b is the parity)
+inbox             word 4096b+a: bit 9 valid, bits 8:0 payload, of axon a in buffer b (b is the parity). A cleared entry reads 0
 pre traces        word a: bits 7:0 trace at the start of the epoch, bits 15:8 spike history, of axon a
 post traces       word n: the same for neuron n
 ================  =============================================================================
@@ -331,7 +339,8 @@ The counters at ``CREG_STEP_COUNT + k`` and ``CREG_TOTAL_COUNT + k`` are
 ``CCNT_SPIKES_IN`` (k = 0), ``CCNT_SYN_EVENTS`` (1), ``CCNT_FIRED`` (2),
 ``CCNT_FLITS_OUT`` (3), ``CCNT_STALLS`` (4) and ``CCNT_COLLISIONS`` (5), as
 defined in the specification under Core sequencer. Step counters are cleared at
-each release. Totals wrap at 2^32 and are cleared by a core reset.
+each release and at no other time. Totals wrap at 2^32 and are cleared by a
+core reset. A write to a read-only register is answered OK and ignored.
 
 Writing 1 to ``CREG_COMMAND`` bit 0 runs the init command, which is served
 between phases and answered when the clearing is done.
@@ -372,7 +381,7 @@ Word   Counter                  Counts
 =====  =======================  ====================================================
 
 Each counter is 32 bits in bits 31:0, wraps at 2^32 and is cleared by a mesh
-reset. Writes are ignored.
+reset. A write is answered OK and ignored.
 
 Tile control
 ------------
@@ -382,14 +391,16 @@ Word   Register                  Access  Contents
 =====  ========================  ======  ===========================================
 0      ``TCTL_CORE_ENABLE``      RW      bit 0: enable written. Bit 1 (RO): enable in force
 1      ``TCTL_DROP_SPIKES``      RO      spike flits dropped because the core was in reset or disabled
-2      ``TCTL_DROP_REQUESTS``    RO      requests answered SLVERR because the core was in reset or disabled
+2      ``TCTL_DROP_REQUESTS``    RO      requests answered SLVERR because the core was in reset or its written enable was 0
 3      ``TCTL_STATUS``           RO      bits 31:0 the node's step, bit 32 core in reset, bit 33 run active at the node
 =====  ========================  ======  ===========================================
 
 The enable is 0 after a mesh reset and after a reset of the core. A written
 value comes into force at once while no run is active at the tile, and at the
-next release or stop otherwise. The drop counters are 32 bits, wrap, and are
-cleared by a mesh reset.
+next release or stop otherwise. Whether requests to the core are refused follows
+the written value, not the enable in force. A write to a read-only word is
+answered OK and ignored. The drop counters are 32 bits, wrap, and are cleared
+by a mesh reset.
 
 Multicast table
 ---------------
@@ -397,7 +408,9 @@ Multicast table
 Word r holds row r: the entry of group ``8r + k`` at bits ``6k+5 : 6k``, with
 ``valid`` at the top of each entry and the port mask (bit 0 L, 1 N, 2 E, 3 S,
 4 W) below. Bits 63:48 read 0. A write with all of bytes 5:0 strobed replaces
-the row, and any other strobe is a read-modify-write of it.
+the row, and any other strobe is a read-modify-write of it. A read, and the
+read of a partial write, waits for a cycle in which no flit arrives on the
+router's local link.
 
 
 AXI4 slave
@@ -407,10 +420,14 @@ Beats and bursts
 ----------------
 
 Every beat of a burst is one access to the 64-bit word that contains the beat's
-address, as AXI computes it for the burst type, size and length. FIXED, INCR
-and WRAP bursts of 1 to 256 beats and every size from 1 to 8 bytes are
-accepted. A burst with the reserved burst type 3, or a size above 8 bytes,
-answers SLVERR on every beat and accesses nothing.
+address, as AXI computes it for the burst type, size and length. FIXED and
+INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 and 16 beats, and every
+size from 1 to 8 bytes are accepted. A WRAP burst of any other length is not
+rejected: its addresses wrap within an aligned block whose byte mask is
+``((len + 1) << size) - 1``, which for a length that is not a power of two is
+not a block of ``(len + 1) << size`` bytes, so software must not issue one. A
+burst with the reserved burst type 3, or a size above 8 bytes, answers SLVERR
+on every beat and accesses nothing.
 
 A read beat returns the whole word on all eight byte lanes, whatever its size
 and address. A write beat changes exactly the bytes whose ``s_axi_wstrb`` bit is
@@ -514,8 +531,10 @@ word is ever sent for step 0.
 After a host reset the host side has seen no stop, so when the array was
 stopped at the time, the first release of the next run sends an end-of-step
 word for the last step of the previous run with count 0. When the reset fell
-in a run, the next word counts only the spikes delivered since the crossing
-reopened.
+in a run, the spikes to the host are dropped until the next release reaches
+it, so the next word has count 0 and the stream resumes with the step after
+it. After any reset, output spikes wait until the first release or stop has
+reached the host.
 
 Backpressure on ``m_axis_tready`` holds spike flits in the host's NI and then
 in the routers, and the step cannot close until they are taken, so a host that
@@ -538,7 +557,9 @@ Reset                Seen at the ports
 ===================  ======================================================================================
 ``rst_host_n``       Every ready and valid output and ``irq`` are low. A run goes on without the host.
                      After the reset, the AXI slave may accept addresses in the first cycle. A tile
-                     access is held until the old responses have drained (``REG_STATUS.draining``).
+                     access is held for 3 host cycles and then until the old responses have drained
+                     (``REG_STATUS.draining``). A ``REG_RUN`` write is held until the first status
+                     report from the root.
 ``rst_mesh_n``       Tile accesses outstanding or arriving answer SLVERR. ``s_axis_tready`` is low. The
                      run is aborted, and no end-of-step word is sent for its last step. Global
                      registers are served, and a write to ``REG_RUN`` answers SLVERR.
@@ -561,8 +582,12 @@ Where requests meet
      - Outcome
    * - Management access to a between-phases block while a phase runs
      - It waits for the phase in progress to end. During a run, the step whose value a read sees, or before which a write lands, is free. Stop the array for an exact result.
-   * - Management access to a within-16-cycles block while a phase runs
-     - It is served within 16 core cycles. Which spikes or neurons use the old or the new value is free. Write configuration with the array stopped.
+   * - Management access to the synapse memory or an axon table while a phase runs
+     - It waits at most 8 core cycles (15 for the output axon table) and then takes a cycle from the datapath. Which spikes or neurons see the old or the new value is free, within the two cases below. Write configuration with the array stopped.
+   * - Synapse word written during integrate
+     - Seen by every bit after the unpack cursor, including rows already buffered. Entries already planned by the unpacker use the old data.
+   * - Input axon entry written during integrate
+     - Not seen by a spike whose entry was already fetched. Fetch runs up to five lists ahead of the unpacker.
    * - Two spikes on one axon in one step
      - Collision: counted, and the larger payload is kept (binary 256 beats any graded payload). The result does not depend on their order.
    * - Spikes of one step on the output stream
@@ -581,6 +606,8 @@ Where requests meet
      - A flit looked up before the write uses the old entry, and one looked up after it the new entry. Write tables with the array stopped.
    * - Core reset while a request to it is held
      - SLVERR. Whether a write was done is undefined, so read it back.
+   * - Mesh reset while a core serves a request
+     - SLVERR. The core finishes the access without a response, so a write may have landed.
    * - Init command during a run
      - Served between phases, so the step it falls in is free. Issue it with the array stopped.
    * - Input beat after the end-of-step beat
@@ -588,4 +615,4 @@ Where requests meet
    * - Array reset during traffic
      - Every flit, crossing and count is cleared. Tile accesses in flight answer SLVERR. Spike beats already sent stay sent, and the aborted step gets no end-of-step word.
    * - Host reset during a run
-     - The run goes on. Output spikes in flight are lost, and the next end-of-step word counts only those delivered after the reset.
+     - The run goes on. Output spikes are dropped until the next release reaches the host, so the next end-of-step word has count 0.

@@ -124,8 +124,9 @@ injected), ``s[0]``. The mesh side of each destination NI takes from the router
 only spike flits of the step its tile's barrier node is in. A flit of step s+1
 can exist only after the root released s+1, which happens only after every
 step-s flit was taken, so a flit of the other parity is always early. It waits
-in the router input until the release reaches that tile. Early flits hold the
-spike channel at that one input only until then.
+at the head of the NI's spike buffer on the mesh side, keeping its credit,
+until the release reaches that tile. Early flits hold spike channel 0 on that
+one link only until then.
 
 The inbox has two buffers, selected by the flit's parity. Integrate of step s
 reads the buffer of parity ``(s-1)[0]``, which holds the spikes emitted in step
@@ -501,6 +502,25 @@ Each granted output is cleared from it, one input can drive several outputs in
 the same cycle, and the flit leaves its FIFO when the residual mask is empty.
 A credit returns one cycle after a dequeue.
 
+Router targets
+~~~~~~~~~~~~~~
+
+Under uniform random unicast traffic on a 4x4 mesh the routers accept 0.4 or
+more flits per node per cycle with nothing lost, and a unicast hop takes 2
+cycles at zero load. These are measured on a mesh of routers with sources and
+sinks in the mesh clock by ``make test``, test ``router_mesh``:
+
+==========================================  =========  =======================================
+Figure                                      Target     Measured
+==========================================  =========  =======================================
+accepted throughput, flits/node/cycle       >= 0.4     0.587 (Verilator), 0.583 (simulator)
+zero-load unicast hop, cycles               2          2.00
+zero-load multicast hop, cycles             3          3.00
+==========================================  =========  =======================================
+
+Accepted load equals offered load up to 0.5 flits per node per cycle and
+saturates at about 0.58, and no flit is lost at any load.
+
 Unicast routing
 ~~~~~~~~~~~~~~~
 
@@ -567,9 +587,10 @@ parameter: requests go toward the mesh and responses toward the host, and it has
 no tile management agent. The FIFOs and their reset rules are described in
 `Clock-domain crossings <crossings.rst>`_.
 
-The mesh side speaks credits to its router. It takes a spike flit from the
-router only when the flit's parity equals that of its tile's current step,
-holding other flits in the router's buffer without returning their credit. It
+The mesh side speaks credits to its router. It takes a spike flit into its
+inbound path only when the flit's parity equals that of its tile's current
+step, and holds an early flit at the head of its own spike buffer without
+returning its credit. It
 keeps the barrier counts of its participant (see `Counts`_). While its
 participant is in reset or disabled, it still takes spike flits of the current
 parity from the router, drops them and counts them as received and in the tile's
@@ -584,9 +605,14 @@ Tile management agent
 The tile management agent sits on the mesh side of each core's NI. A request
 whose word address is ``WIN_ROUTER`` (0x1E000) or above is served by the agent
 in the mesh clock: the multicast table, the router counters and the tile
-control words. Any other request goes to the core, unless the core is in reset
-or disabled, in which case the agent answers it with ``MGMT_ERR_CORE`` and
-counts it in ``TCTL_DROP_REQUESTS``.
+control words. A write to a router counter or to a read-only tile control word
+is answered with ``MGMT_OK`` and changes nothing, and an undefined word of the
+router blocks is answered with ``MGMT_ERR_ADDR``. Any other request goes to the
+core, unless the core is in reset or its written enable (bit 0 of
+``TCTL_CORE_ENABLE``) is 0, in which case the agent answers it with
+``MGMT_ERR_CORE`` and counts it in ``TCTL_DROP_REQUESTS``. We use the written
+enable rather than the one in force, so whether a request is refused follows
+the host's own last write and never depends on when a release reaches the tile.
 
 The agent tracks the requests outstanding at the core. When the core resets,
 it answers each of them with ``MGMT_ERR_CORE``, and a response the core would
@@ -594,10 +620,12 @@ have sent for them can no longer arrive because the crossing is flushed. The
 agent merges its own responses into VC 2 with the core's.
 
 A table write whose strobe covers bytes 5:0 (the 48 used bits of the row)
-replaces the row in all five input copies at once. A write with a partial
-strobe is a read-modify-write of the row that takes one read cycle from the
-local input's copy, during which a multicast flit arriving on L waits for its
-lookup.
+replaces the row in all five input copies at once. A lookup in the same cycle
+as a write to its row sees the new row. A table read (a management read, or
+the read half of a write with a partial strobe) uses the local input's copy.
+The flit arriving on L has priority for that copy, so the read is retried until
+it finds a cycle with no flit arriving on the local link, and its data comes
+one cycle after it is accepted.
 
 
 Timestep barrier and termination
@@ -637,10 +665,25 @@ Leaves
 Each participant (each core, and the host) publishes its leaf record
 ``{step, done, sent}`` across a four-phase handshake continuously: as soon as
 one transfer completes, the next starts with the current values. The barrier
-node counts its tile as done at step s when the participant is in reset or
-disabled, or when the latest record it holds has ``step`` = s, ``done`` set and
-``drained`` equal to ``sent``. The drained check closes the race between the
-last flit and the done flag, which cross through different synchronizers.
+node counts its tile as done at step s only while no release is waiting at the
+node for its leaf (the release handshake is idle), and then when one of these
+holds:
+
+* the participant is in reset,
+* the participant is disabled (core enable in force is 0),
+* the latest record the node holds has ``step`` = s, ``done`` set and
+  ``drained`` equal to ``sent``.
+
+The drained check closes the race between the last flit and the done flag,
+which cross through different synchronizers. The idle-handshake condition is
+needed for a disabled core. Without it, a disabled core whose clock is slow to
+take a release is counted done at once, the step closes, and the next release
+reaches the node while the handshake still holds the previous one (a release
+overrun). The termination model found this case. A core in reset has an idle
+handshake, because a participant in reset is given no release, so it still
+counts as done at once. A disabled core that keeps its clock holds the step for
+the few cycles it takes to accept each release and finish its discard walk
+(see `Core enable`_).
 
 Rounds
 ------
@@ -655,8 +698,16 @@ of expected equal to the sum of received, and the same sums in both rounds.
 Once every participant is done, nobody injects again in step s, so the
 expected sum is final. Received counts only step-s flits because of the parity
 rule, so a sampled received sum never exceeds the true one, and equality means
-every flit has landed. The second round guards against stale samples taken
-before the last participant became done.
+every flit has landed. Note that a tile, once done, stays done for the rest of
+the step, and done requires drained to equal sent, so a single round that sees
+every participant done with equal sums already proves that every flit landed.
+The termination model confirms that the second round never changes the
+result. We keep two rounds because the requirements ask for them, and they
+guard against faults the model does not contain, such as a done flag that
+falls back.
+
+The sums are carried up the tree at 41 bits, so they cannot wrap on the
+largest mesh.
 
 Release and stop
 ----------------
@@ -681,6 +732,33 @@ every release and stop, and integrate waits until the buffer has accepted that
 many since the count was last cleared. A core reset clears it. After a reset a
 core waits for the next release and adopts its step number.
 
+Run control
+-----------
+
+The host interface drives the root with commands across a four-phase
+handshake, each a kind (2 bits) and a value (32 bits):
+
+====  ============  ================================================================
+Kind  Command       Effect at the root
+====  ============  ================================================================
+0     RUN N         When stopped and N > 0: releases the next step and runs N steps.
+                    While running: the steps left after the current one become N.
+1     STOP          The steps left become 0, so the current step ends with a stop.
+2     WATCHDOG      The watchdog limit becomes the value (0 turns it off).
+====  ============  ================================================================
+
+A command that arrives in the cycle in which a step closes waits one cycle, so
+it acts on the count left after that release. The root sends back status
+snapshots ``{running, step, steps_left, runs, timeouts}``, in which ``runs``
+counts the runs that ended and ``timeouts`` the watchdog expiries. The host
+interface raises its run-done and timeout causes when these counts change, and
+the root's timeout output is a level that holds for the current step.
+
+The host interface refuses a ``REG_RUN`` write while a run is active, counting
+the run as active from the write until a snapshot shows it running or ended,
+so RUN while running is never sent. It sends the watchdog limit again after
+every host or mesh reset.
+
 Host leaf
 ---------
 
@@ -702,13 +780,19 @@ release), a change takes effect at once, because no step is running.
 
 A core reset disables its core at once and clears the enable, and a core
 leaving reset stays disabled until the host enables it. A mesh reset clears
-every enable.
+every enable. Management requests to the core are refused while the written
+enable is 0 (see `Tile management agent`_).
 
 A disabled core takes part in no phase. At each release or stop that finds it
-disabled, its inbox still accepts the delivered count, it then clears its
-previous-parity buffer without producing synapse events, and the sequencer
-reports done with zero counts. Its mesh side drops the spike flits sent to it
-while it is disabled, so nothing reaches the inbox afterwards. Note that its
+disabled, its inbox still accepts the delivered count, and the core then runs a
+discard walk of the previous-parity buffer: the walk reads the axon table and
+the synapse memory as integrate would and clears the buffer, but passes nothing
+to the accumulators. The sequencer then reports done with zero counts, runs no
+update and emits nothing. Its mesh side drops the spike flits sent to it while
+it is disabled, so nothing reaches the inbox afterwards. The node counts the
+disabled tile as done whatever its record says, once the release handshake is
+idle, and the core takes the next release only after its walk has ended, so a
+long walk holds the next step. Note that its
 accumulators keep whatever they held: a core disabled and enabled again within a
 run will see events scheduled before it was disabled land up to 15 steps late.
 For a clean restart, stop the array, enable the core (which takes effect at
@@ -729,8 +813,16 @@ Latency target
 
 From the last delivered spike to every core starting the next step, the barrier
 takes at most ``6 (MESH_X + MESH_Y) + 80`` mesh cycles. This is measured on a
-4x4 mesh at core:mesh clock ratios 2:3 and 1:3 (128 cycles allowed), by the
-barrier test in ``make test``.
+4x4 mesh at core:mesh clock ratios 2:3 and 1:3 (128 cycles allowed), from the
+last delivered flit to the last release handshake at a core, by ``make test``,
+tests ``barrier_4x4_r2_3`` and ``barrier_4x4_r1_3``:
+
+=====  =========  ========================================
+Ratio  Target     Measured, mesh cycles
+=====  =========  ========================================
+2:3    <= 128     61 (Verilator), 62 (simulator)
+1:3    <= 128     70 (Verilator), 65 (simulator)
+=====  =========  ========================================
 
 
 Core
@@ -748,9 +840,11 @@ of the two.
 Integrate walks the buffer of the previous step 64 bits at a time, issues the
 set axons in ascending order to the synapse engine and clears each word behind
 it. The walk starts only when the buffer has accepted the needed count. Flits of
-the other parity keep arriving into the other buffer during the walk. The inbox
-counts the flits it accepts in the step (``CCNT_SPIKES_IN``) and the collisions
-(``CCNT_COLLISIONS``).
+the other parity keep arriving into the other buffer during the walk. A cleared
+entry has both its valid bit and its payload at 0. Each buffer counts the flits
+it accepts (collisions included) and its collisions, and the walk latches both
+counts when it starts, so ``CCNT_SPIKES_IN`` and ``CCNT_COLLISIONS`` of step s
+count the flits integrated in step s, which were delivered during step s-1.
 
 Synapse engine
 --------------
@@ -789,9 +883,17 @@ The engine produces 3.2 or more synapse events per core cycle, averaged over
 the integrate phase of a step (events of the step divided by the core cycles of
 its integrate phase). It is measured with a full synapse memory of single-group
 lists with 8-bit weights and 4-bit delays, every axon spiking and random
-targets, by the synapse benchmark in ``make test``. The benchmark also reports
-the release-to-release rate, which has no target because integrate cannot
-overlap delivery.
+targets, by ``make test``, test ``syn_bench``. The benchmark places 47,600
+entries in 1,047,200 of the 1,048,576 bits. It also reports the
+release-to-release rate, which has no target because integrate cannot overlap
+delivery (the flits arrive at one per cycle before integrate starts).
+
+=================================================  =========  ======================================
+Figure                                             Target     Measured, events per core cycle
+=================================================  =========  ======================================
+synapse events over the integrate phase            >= 3.2     3.797 (Verilator), 3.763 (simulator)
+synapse events from release to release             none       2.862 (Verilator), 2.843 (simulator)
+=================================================  =========  ======================================
 
 Dendritic accumulators
 ----------------------
@@ -814,8 +916,8 @@ Neuron lanes
 Eight lanes update the 1,024 neurons, lane i taking the neurons with
 ``n mod 8 = i`` one per cycle from its own 128 x 64-bit state bank. The sixteen
 profiles are shared by the lanes. Update of all 1,024 neurons takes at most 140
-core cycles from the start of the phase to its end, measured by the lane test in
-``make test``.
+core cycles from the start of the phase to its end. It takes 135 in both
+simulators, measured by ``make test``, test ``neuron_lanes``.
 
 LIF update
 ~~~~~~~~~~
@@ -901,23 +1003,30 @@ leaf record ``{step, done, sent}``, with ``sent`` the flits accepted by the NI i
 the step.
 
 The sequencer keeps two sets of six counters, for the current step (cleared at
-each release) and totals since the core's reset (wrapping at 2^32):
+each release, and only then) and totals since the core's reset (wrapping at
+2^32):
 
 =====  =====================  ===================================================
 Index  Counter                Counts
 =====  =====================  ===================================================
-0      ``CCNT_SPIKES_IN``     spike flits accepted by the inbox
-1      ``CCNT_SYN_EVENTS``    synapse events produced by integrate
+0      ``CCNT_SPIKES_IN``     spike flits in the buffer walked by integrate, collisions included
+1      ``CCNT_SYN_EVENTS``    synapse events of integrate taken by the accumulators
 2      ``CCNT_FIRED``         neurons fired in update
 3      ``CCNT_FLITS_OUT``     flits accepted by the NI
 4      ``CCNT_STALLS``        integrate cycles in which an offered synapse event was not taken
-5      ``CCNT_COLLISIONS``    inbox collisions
+5      ``CCNT_COLLISIONS``    collisions in the buffer walked by integrate
 =====  =====================  ===================================================
 
-A disabled core runs no phase (see `Core enable`_). On a mesh reset, the core
-drops its queued outbound flits and the management requests it holds, abandons
-the current step at the next phase boundary (an integrate waiting for flits
-stops waiting), and waits for a release.
+A disabled core runs no phase and counts nothing in the step (see
+`Core enable`_). A release or stop of a reserved kind is taken and ignored.
+
+On a mesh reset, the core clears its needed count and its done flag, drops its
+queued outbound flits and the management requests it holds, and abandons the
+current step at the next phase boundary. An integrate waiting for flits stops
+waiting, and an integrate under way drops the rest of its events. It then
+waits for a release. A request that the management engine is already serving
+when the reset arrives finishes its memory access but gets no response, so a
+write may land although the host sees an error.
 
 Management engine
 -----------------
@@ -928,7 +1037,9 @@ exactly one response. It serves one request at a time, in arrival order.
 
 Writes are whole 64-bit words inside the core: a write with a partial strobe is
 a read-modify-write of the word, and a synapse word write is a read-modify-write
-of its 256-bit row inside the synapse engine.
+of its 256-bit row inside the synapse engine. A write with no strobe bit set is
+answered ``MGMT_OK`` and makes no access. A write to a read-only core register
+is answered ``MGMT_OK`` and ignored.
 
 Memories that a running phase reads and writes back (accumulators, neuron
 state, inbox, fired state, and in the learning build the traces and the
@@ -936,10 +1047,33 @@ synapse memory during a sweep) are accessed only between phases, so a
 management write is never lost under a pipeline's write-back. The profiles,
 which every update cycle reads, are also accessed only between phases, so one
 update never mixes two versions of a profile. A request to one
-of them waits until the phase in progress ends. The other memories (synapse
-memory outside a sweep, input and output axon tables, core registers) are
-served within 16 core cycles even while a phase runs, taking a cycle from the
-datapath, which stalls but never reorders it.
+of them waits until the phase in progress ends, and may be served in the gap
+between integrate and update of the same step. The accumulators are reached
+only when no integrate or lane read is running and their bank FIFOs are empty.
+
+The other memories are served while a phase runs. The access waits for a free
+port cycle, up to a bound, and then takes a cycle from the datapath, which
+stalls but never reorders it:
+
+==========================================  ===================================
+Memory                                      Wait for a free cycle, at most
+==========================================  ===================================
+synapse memory (outside a sweep)            8 core cycles
+input axon table                            8 core cycles
+output axon table                           15 core cycles
+core registers                              none, served by the engine itself
+==========================================  ===================================
+
+The output axon table is kept as two single-port arrays of 1,024 x 64 bits, so
+every management word is one whole write.
+
+A write that lands while integrate runs is seen as follows. A synapse word
+written during integrate is seen by every bit after the unpack cursor,
+including bits of rows already in the row buffer. Entries the unpacker has
+already planned use the old data. An input axon entry written during integrate
+is not seen by a spike whose entry was already fetched, and fetch runs up to
+five lists ahead of the unpacker. Configuration should therefore be written
+with the array stopped.
 
 Word layouts seen by management are given in the `Interface <interface.rst>`_
 document. An address in a window the build does not have, or between windows,
@@ -948,15 +1082,19 @@ is answered with ``MGMT_ERR_ADDR``.
 The init command (bit 0 of ``CREG_COMMAND``) clears the accumulators, both
 inbox buffers and their accepted counts, the needed count, the fired state and,
 in the learning build, the traces, histories and epoch position. It is answered
-when the clearing is complete. Configuration (synapse memory, axon tables,
-neuron state and profiles) is kept.
+when the clearing is complete, which takes a 512-cycle sweep of the
+accumulators and 128 cycles in the lanes. Configuration (synapse memory, axon
+tables, neuron state and profiles) is kept. The fired bitmap is also cleared
+by a core reset.
 
 Learning engine
 ---------------
 
 The learning build adds pair-based STDP with a reward factor, applied by an
 end-of-epoch sweep over the synapse memory. It is not built yet, and the rule
-below is the one it will implement and the reference model will check.
+below is the one it will implement and the reference model will check. Until
+it exists the core has no learning parameter, so the trace windows and
+``CREG_LEARN_CONFIG`` answer ``MGMT_ERR_ADDR`` in both builds.
 
 Each axon and each neuron keeps 16 bits: an 8-bit trace value ``start`` (the
 trace at the start of the epoch) and an 8-bit spike history ``h``, where bit k
@@ -1015,6 +1153,8 @@ document. This section gives its part in the step.
 A tile access is one management request per AXI beat, with at most eight in
 the array at a time, and the AXI responses return in request order. The host
 side matches each response to its request by tag, generation and source tile.
+The run-control crossings to the root sit inside ``chw_host_if``, while the
+host's NI and leaf are separate instances at tile (0,0).
 
 A spike beat taken from the input stream becomes a spike flit with the parity
 of the host's current step and the beat's route, axon and payload, and the
@@ -1022,6 +1162,13 @@ beat's destination count is added to expected. Spike flits routed to the host
 port leave on the output stream. When the record that closes their step (the
 next release, or the stop) has reached the host and as many spikes as it
 reports have gone out, an end-of-step word carrying the step number follows.
+After any reset the host side does not know the parity of the step being
+streamed, so spikes wait until the first release or stop arrives.
+
+The array's error count is kept in two parts. The drops of all routers are
+summed in the mesh clock into a wrapping total, which reaches the host with the
+status snapshots, and the host adds each change of that total into the
+saturating ``REG_ERROR_COUNT``.
 
 
 Clocks and resets
@@ -1091,7 +1238,8 @@ is lost. The multicast tables keep their contents. When the reset ends:
 * The step counter is 0, so the next run releases step 1.
 * Every core enable is cleared, and every router and tile counter is 0.
 * Each core has dropped its outbound flits and held management requests, and
-  waits for a release. Its neuron state and accumulators are those of a partly
+  waits for a release. A request the core was already serving has finished its
+  access without a response, so a write may have landed. Its neuron state and accumulators are those of a partly
   run step, so a bit-exact restart needs an init and a reload of the state.
 * Every management transaction outstanding at the host ends with an error
   response (SLVERR) made by the host interface.
@@ -1108,14 +1256,24 @@ dropped and counted as received.
 When the reset ends:
 
 * The registers hold their reset values, and the run state, step counter and
-  steps left are read from the root again.
-* The generation bit has toggled, and no new tile request is issued until
-  every request still outstanding in the array has been answered. Responses
-  that arrive meanwhile are discarded. An AXI access to a tile window in the
-  first cycle after reset is therefore held, not refused.
-* The delivered count of the host's NI restarts at 0, so the first end-of-step
-  word after the reset counts only the spikes delivered since the crossing
-  reopened.
+  steps left are taken from the first status snapshot the root sends. A
+  ``REG_RUN`` write is held until that snapshot has arrived. The watchdog limit
+  (0 after the reset) is sent to the root again.
+* The generation bit has toggled. It toggles in the first cycle after each host
+  reset and is reset only by a mesh reset, so it differs from that of every
+  request issued before the reset.
+* The mesh side of the host's NI counts the management requests outstanding in
+  the array. From the host reset until that count reaches zero it drops every
+  response and sends no new request (``REG_STATUS.draining``). Because this is
+  enforced in the mesh clock, it holds however long the host reset lasts.
+* A tile access is held, not refused, for the first 3 host cycles after the
+  reset and then while old requests drain, so an AXI access in the first cycle
+  is served once they have.
+* The host takes part again from the first release that reaches it after the
+  reset. Until then its node counts it as done, and its NI's mesh side drops
+  the spike flits to the host port and counts them as received. The delivered
+  count restarts at 0, so the first end-of-step word after the reset has count
+  0, and the output stream resumes with the spikes of the next step.
 
 Array reset
 ~~~~~~~~~~~

@@ -58,6 +58,10 @@ in the specification.
 Unit tests
 ==========
 
+The tests below are named as ``make test`` runs them (``TESTS=name`` runs
+one). "Exists" means the test is in the suite and passes in both simulators,
+unless the `Known issues <known_issues.rst>`_ list says otherwise.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 48 20 10
@@ -66,104 +70,166 @@ Unit tests
      - Checks
      - Requirement
      - Status
-   * - ``fifo_ratio_1_4``, ``fifo_ratio_1_3``, ``fifo_ratio_2_3``, ``fifo_ratio_1_1``
-     - Asynchronous FIFO at each core:mesh ratio with random stalls on both
-       sides, a reset of each side in mid-traffic and an access in the first
-       cycle after each reset. Order, no loss outside a reset, no duplicate.
+   * - ``fifo_out_ratio_1_4``, ``_1_3``, ``_2_3``, ``_1_1`` and ``fifo_in_ratio_1_4`` to ``_1_1``
+     - Asynchronous FIFO with the core writing (out) and reading (in) at each
+       core:mesh ratio, random stalls on both sides, a reset of each side in
+       mid-traffic and an access in the first cycle after each reset. Order, no
+       loss outside a reset, no duplicate.
      - Clock-crossing NI, resets
-     - planned
-   * - ``hs_cross_ratio_*``
-     - Four-phase crossing at the same ratios, with stalls and resets. No
-       transfer delivered twice or half.
+     - exists
+   * - ``hs_cross_ratio_1_4``, ``_1_3``, ``_2_3``, ``_1_1``
+     - Four-phase crossing at the same ratios (the core sending at 1:4 and 2:3,
+       receiving at 1:3 and 1:1), with stalls and resets. No transfer delivered
+       twice or half.
      - Barrier handshakes, resets
-     - planned
+     - exists
    * - ``ram_wrappers``
-     - Each macro mapping of the RAM wrappers against a plain array, random
+     - Every macro mapping of the RAM wrappers against a plain array, random
        traffic, read-during-write returning old data.
      - Wrappers
-     - planned
-   * - ``router_unit``
+     - exists
+   * - ``router_unit``, ``router_unit_16x16``
      - One router against an independent routing model: per-flit delivery
        sets, every illegal-mask kind, unprogrammed groups, off-mesh unicasts,
-       trees including L and the host port, random backpressure.
+       trees including L and the host port, random backpressure, table reads
+       and writes under traffic, a reset in mid-traffic. The second runs at
+       full-width coordinates.
      - Router
-     - planned
-   * - ``router_mesh_4x4``
-     - 4x4 mesh of routers with sources and sinks in the mesh clock. Uniform
-       random unicast at rising load with nothing lost
-       (``FIGURE router_throughput_4x4``, target >= 0.4 flits/node/cycle), and
-       zero-load latency per hop (target 2 cycles unicast, 3 multicast).
+     - exists
+   * - ``router_mesh``
+     - 4x4 mesh of routers with sources and sinks in the mesh clock, every flit
+       checked at every output it crosses. Uniform random unicast at rising
+       load with nothing lost (``FIGURE router_throughput_4x4``, target >= 0.4
+       flits/node/cycle), and zero-load latency per hop
+       (``FIGURE router_unicast_hop_latency``, target 2 cycles, and
+       ``router_multicast_hop_latency``, 3 cycles).
      - Router targets
-     - planned
-   * - ``ni_ratio_1_4`` to ``ni_ratio_1_1``
-     - NI in both roles at each ratio: credits, parity acceptance, the four
-       counts against a scoreboard, drops to a core in reset or disabled, a
-       reset of each side in mid-traffic, a first-cycle access.
-     - Clock-crossing NI, barrier counts
-     - planned
-   * - ``ni_mgmt_core_reset``
-     - Core reset with requests outstanding: each answered with
-       ``MGMT_ERR_CORE`` exactly once, later requests likewise.
-     - Management, resets
-     - planned
+     - exists
+   * - ``ni_ratio_1_4``, ``ni_ratio_1_3``, ``ni_ratio_2_3``, ``ni_ratio_1_1``
+     - A core-role and a host-role NI joined link to link at each ratio:
+       credits, parity acceptance and early flits, the four counts against a
+       scoreboard, drops to a core in reset or disabled, core, host and mesh
+       resets in mid-traffic with requests held, enable changes at the
+       boundary, the router window through the tile agent, a first-cycle
+       access.
+     - Clock-crossing NI, barrier counts, management, resets
+     - exists
    * - ``barrier_4x4_r2_3``, ``barrier_4x4_r1_3``
-     - Barrier with stub leaves: no release while a flit is undelivered, and
-       the latency from the last delivered flit to the last release handshake
+     - Barrier on 4x4 with stub participants and a modelled network: no
+       release while a flit is undelivered, participant reset in mid-step,
+       enable changes at the boundary and at once while stopped, done
+       published before the last flit drains, slow and disabled participants
+       holding the step, the watchdog once per step, and the latency from the
+       last delivered flit to the last release handshake
        (``FIGURE barrier_latency_4x4_r2_3`` and ``_r1_3``, target <= 128 mesh
        cycles).
-     - Barrier target
-     - planned
-   * - ``barrier_enable_boundary``, ``barrier_watchdog``, ``barrier_participant_reset``
-     - Enable change in mid-step lands at the boundary, the watchdog fires once
-       per step, a participant reset mid-step lets the run finish.
+     - Barrier, barrier target
+     - exists
+   * - ``ni_reset_delivered``
+     - A run stops with flits delivered to a core, the core is reset and
+       enabled while stopped, and the next release carries a delivered count
+       of 0. A host reset in mid-step does the same for the host. Review
+       case 16.
+     - Resets
+     - exists
+   * - ``ni_disable_mid_step``
+     - Core enable written to 0 in mid-step: spikes are still delivered until
+       the release, then dropped and counted, and the reverse. Review case 17.
+     - Core enable
+     - exists
+   * - ``ni_host_reset_twice``
+     - A request held in a core across two host resets, a new request with the
+       same tag and generation held until the old response is dropped, and a
+       mesh reset flushing the requests held for the core. Review case 18.
+     - Resets, management
+     - exists
+   * - ``barrier_disable_boundary_r1_4``
+     - A core disabled by reset and by an enable write at a step boundary at
+       1:4, with stalls on its release handshake, for three steps or more. The
+       termination model's counterexample.
      - Barrier
-     - planned
-   * - ``syn_unpack_random``
-     - Synapse fetch and unpack against an independent bitstream model: every
-       format, format changes inside a word, empty groups, lists sharing rows
-       and cycles, invalid and empty axons, random acceptance stalls.
+     - exists
+   * - ``barrier_disable_mid_step_r1_4``
+     - Core enable cleared at 1:4 while the core is still in its step. Review
+       case 17.
+     - Core enable
+     - exists
+   * - ``syn_unpack``, ``syn_unpack_seed2``
+     - Synapse fetch and unpack against an independent list model: every
+       format, random layouts, invalid and empty axons, random accumulator
+       stalls and management traffic within its bound.
      - Synapse engine
-     - planned
-   * - ``inbox_collision``, ``inbox_needed``
-     - Collisions with payloads 0, 255 and 256 in both orders, walk order, the
-       walk waiting for the needed count, both parities.
+     - exists
+   * - ``syn_inbox``
+     - Collisions with payloads 0, 255 and 256, a triple, walk order, the walk
+       waiting for the needed count, both parities, management and init of the
+       inbox.
      - Semantics, payload encoding
-     - planned
-   * - ``synapse_bench``
-     - Full memory of 8-bit weights and 4-bit delays, every axon spiking,
-       random targets (``FIGURE synapse_events_per_cycle``, target >= 3.2), and
-       the release-to-release rate beside it.
+     - exists
+   * - ``syn_reset``
+     - Core reset in the middle of a walk with flits and management in
+       flight, then an access in the first cycle after the reset.
+     - Resets
+     - exists
+   * - ``syn_row_write``
+     - A management write into a row held in the row buffer while the engine
+       stalls before it: the whole stream follows the new contents.
+     - Management
+     - exists
+   * - ``syn_bench``
+     - Full synapse memory of 8-bit weights and 4-bit delays, every axon
+       spiking, random targets, into the accumulators
+       (``FIGURE synapse_events_per_cycle``, target >= 3.2), and the
+       release-to-release rate beside it.
      - Synapse target
-     - planned
-   * - ``acc_hazards``
-     - Same-word hazards back to back, saturation at both rails, all four
-       events to one bank, order under random stalls, read-and-clear.
+     - exists
+   * - ``syn_bench_sparse``
+     - The benchmark with every eighth axon spiking, so most lists start away
+       from the previous one. Reports its rates with no target.
+     - Synapse engine
+     - exists
+   * - ``dendrite_acc``, ``dendrite_acc_stalls``, ``dendrite_acc_no_gaps``
+     - Event stream against an array model with sat16 adds: both rails,
+       random and heavy stalls, four entries every cycle so every stall is a
+       bank conflict, read-and-clear through the lane port, management, init,
+       a core reset in mid-integrate.
      - Accumulators
-     - planned
-   * - ``lif_lanes``
-     - Random states and profiles, decays 0 and 4,095, all 16 profiles, every
-       reset mode, graded and binary, refractory expiry with saturation at
-       both rails in the same step (``FIGURE neuron_update_cycles``, target
-       <= 140).
+     - exists
+   * - ``neuron_lanes``
+     - Lanes and emitter against the testbench's LIF model: random states and
+       profiles, every reset mode, graded and binary, a core reset in mid-step
+       (``FIGURE neuron_update_cycles``, target <= 140).
      - Neuron lanes, update target
-     - planned
-   * - ``lif_rounding_bound``
+     - exists
+   * - ``spike_emitter_full_rate``, ``spike_emitter_backpressure``
+     - Emitter at full rate with axon-table management waiting its full bound,
+       and under heavy NI backpressure: flits and counts against the model.
+     - Spike emitter
+     - exists
+   * - ``lif_float_bound``
      - Sub-threshold trajectories of 1,000 steps for the decay pairs of the
        specification's table, checked by the floating-point model against the
-       bound.
+       bound. Runs as a program, not in a simulator.
      - Floating-point model
-     - planned
-   * - ``emitter_backpressure``
-     - All four targets, unicast and multicast, random NI backpressure,
-       counts, drop on a mesh-side reset.
-     - Spike emitter
-     - planned
-   * - ``core_mgmt_phases``
-     - Management to every core block during integrate and update: the
-       between-phases blocks wait, the others are served within 16 cycles,
-       the datapath result is unchanged, one response per request.
-     - Management engine
-     - planned
+     - exists
+   * - ``refmodel_selftest``
+     - The reference model against hand-worked cases.
+     - Reference model
+     - exists
+   * - ``core``, ``core_backpressure``, ``core_full_rate``, ``core_inbox_clear``
+     - One core with the NI and leaf played by the testbench, against a
+       timestep model: every window, directed cases, random networks over 20
+       steps, management against running phases, a disabled step, a stop, a
+       mesh reset in update, and whole inbox words after init.
+     - Core, management engine
+     - exists
+   * - ``host_if``, ``host_if_slow_mesh``
+     - Host interface against models of its NI, root and leaf: registers,
+       holes, bursts of every type and size, eight in flight, both streams,
+       gating on and off, stop, watchdog, error count, host, mesh and array
+       resets. The second runs the mesh clock at a quarter of its speed.
+     - Host interface
+     - exists
    * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
      - Causal and anti-causal pairs (the second review's example both ways
        round), reward sign, clamping at both ends of every width, lists
@@ -176,7 +242,8 @@ Top-level tests
 ===============
 
 All run on a 2x2 mesh unless noted, against the reference model, with random
-AXI-Stream stalls.
+AXI-Stream stalls. "With integration" marks a test that is written and joins
+the suite with the top-level integration.
 
 .. list-table::
    :header-rows: 1
@@ -186,20 +253,36 @@ AXI-Stream stalls.
      - Checks
      - Requirement
      - Status
-   * - ``top_main_path``
-     - Host stream through router (0,0), inboxes, synapse engines,
-       accumulators, all lanes, emitters and the barrier, back to the host
-       stream. Rasters, state dumps, delivery sets, output sets.
-     - Build order, semantics
-     - planned
+   * - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3``, ``top_ratio_1_1``
+     - A random network from the host stream through every unit and back, at
+       each ratio, with random stalls. Each step against the model: output
+       multiset per step, state.
+     - Build order, semantics, bit-exact across ratios
+     - with integration
+   * - ``top_multistep``
+     - Runs of four steps, output stream and state checked at the end of each
+       run.
+     - Run control
+     - with integration
+   * - ``top_decay_0``, ``top_decay_4095``, ``top_weight_1``, ``top_no_stalls``
+     - Decays at 0 and 4,095, 1-bit weights with no delay field, no stalls.
+     - Range
+     - with integration
+   * - ``top_disabled``
+     - Random networks with 40% of the cores disabled.
+     - Core enable
+     - with integration
+   * - ``top_mesh_3x2``
+     - A mesh that is not square.
+     - Mesh parameters
+     - with integration
+   * - ``top_learning_off``
+     - The learning build with learning off against the model.
+     - Two builds
+     - with integration
    * - ``top_multicast``
      - Trees including the source's local port and the host port.
      - Router, corner cases
-     - planned
-   * - ``top_ratios``
-     - The same network at ratios 1:4, 1:3, 2:3 and 1:1 with random stalls.
-       Identical rasters and output sets.
-     - Bit-exact across ratios
      - planned
    * - ``top_formats``
      - Weight widths 1 to 8 signed and unsigned, exponents 0 to 7, delays 0 to
@@ -247,17 +330,17 @@ AXI-Stream stalls.
      - planned
    * - ``top_reset_stopped_core``, ``top_host_reset_mid_step``
      - Core reset while stopped, then a new run. Host reset in mid-step, output
-       stream continues. Second review case 2.
+       stream continues. Review case 16.
      - Resets
      - planned
    * - ``top_disable_mid_step``
      - Enable cleared during integrate, no hang, change at the boundary.
-       Second review case 3.
+       Review case 17.
      - Core enable
      - planned
    * - ``top_host_double_reset``, ``top_mesh_reset_mgmt``
      - Two host resets with a read held in a busy core, then a read with the
-       same tag. Mesh reset with requests held in cores. Second review case 4.
+       same tag. Mesh reset with requests held in cores. Review case 18.
      - Resets, management
      - planned
    * - ``top_stop_during_run``
@@ -335,14 +418,25 @@ Formal proofs and model checking
 ================================
 
 SymbiYosys proves at small sizes, with one-expression assertions that are also
-written as concurrent SVA in the checkers:
+written as concurrent SVA in the checkers.
 
-* the router: no flit lost or duplicated, credit counters in bounds, on a
-  router with small buffers and a small table;
-* the asynchronous FIFO: order, no overflow and no underflow;
-* the four-phase crossing: nothing delivered twice.
+The router proof exists and passes. It is unbounded (abc pdr) on a router at
+2x2 coordinates with 2-deep FIFOs and a 2-row table, and shows:
 
-A bounded proof states its depth next to its result.
+* flit conservation per input and per VC,
+* credit counters within their bounds, no send without a credit, and credits
+  conserved across the link,
+* a credit returned one cycle after its dequeue,
+* grants only within the head flit's request,
+* a flit leaving its FIFO only when its residual mask is empty.
+
+A bounded check to depth 8 and the cover properties pass as well. Flit
+contents and FIFO order are checked in simulation only. The proof is run by
+hand with SymbiYosys and has no make target yet.
+
+Planned: the asynchronous FIFO (order, no overflow and no underflow) and the
+four-phase crossing (nothing delivered twice). A bounded proof states its
+depth next to its result.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its
@@ -355,7 +449,7 @@ Coverage
 
 Verilator measures line and branch coverage over the test list. The target is
 90% of the RTL's lines and branches, with every exclusion listed with its
-reason, and every cover point above hit.
+reason, and every cover point above hit. Coverage is not collected yet.
 
 
 Mutants
@@ -372,4 +466,5 @@ only if it does not build or its line is gone, and later draws only add rows.
 Each mutant is applied to a copy of the RTL and run against its test. A
 survivor gets a new test, or is shown equivalent with eqy or mcy, and at most
 two are waived, each with its reason. A unit's share of the thirty joins CI in
-the landing where its own tests first pass.
+the landing where its own tests first pass. The drawing script, the runner and
+``make mutants`` exist, and the table has not been drawn yet.
