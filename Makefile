@@ -193,9 +193,12 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/model
+	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/synth
 
 FORCE:
+
+# Synthesis and timing, outside CI (tools/README.rst)
+include tools/synth.mk
 
 # Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
 include dv/mutants/mutants.mk
