@@ -11,8 +11,8 @@ JOBS  ?= $(shell nproc)
 space := $(subst x, ,x)
 
 # Shipped builds
-# A build is one or more file lists, its tops and their parameters. Until the
-# array top is complete, lint and elab take the units on their own tops.
+# A build is one or more file lists, its tops and their parameters. The unit
+# builds below them lint and elaborate a unit on its own top, by name.
 inference_FILES  := rtl/chw_inference.f
 inference_TOPS   := chw_top
 inference_PARAMS := LEARNING=0
@@ -21,7 +21,8 @@ learning_FILES  := rtl/chw_inference.f
 learning_TOPS   := chw_top
 learning_PARAMS := LEARNING=1
 
-common_FILES  := rtl/common.f rtl/macros.f
+# The clock gate wrapper has its own list, because no unit uses it yet.
+common_FILES  := rtl/common.f rtl/clock_gate.f rtl/macros.f
 common_TOPS   := chw_sync2 chw_reset_sync chw_clock_gate chw_ram_sp chw_ram_1r1w chw_async_fifo chw_hs_cross
 common_PARAMS :=
 
@@ -54,7 +55,7 @@ core_all_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 host_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 host_learning_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 
-LINT_BUILDS ?= common neuron mesh core_all host host_learning
+LINT_BUILDS ?= common inference learning
 ELAB_BUILDS ?= $(LINT_BUILDS)
 MACRO_DIR   := rtl/macros
 

@@ -143,7 +143,7 @@ module chw_router_input
   assign arrive_off_mesh = ({1'b0, arrive_dest.x} >= (COORD_W + 1)'(MESH_X))
       || ({1'b0, arrive_dest.y} >= (COORD_W + 1)'(MESH_Y))
       || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)))
-      || ((PORT != PORT_L) && arrive_route_mask[PORT]);
+      || ((PORT != int'(PORT_L)) && arrive_route_mask[PORT]);
 
   always_comb begin
     arrive_route_mask = '0;

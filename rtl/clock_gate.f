@@ -1,0 +1,1 @@
+rtl/common/chw_clock_gate.sv

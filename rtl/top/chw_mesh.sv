@@ -1,0 +1,498 @@
+// The MESH_X by MESH_Y array of tiles with its links and barrier tree, the barrier root at (0,0)
+// and the host's attachment on the west port of router (0,0): the host network interface, the
+// host's barrier node and its leaf. Tile i = y * MESH_X + x is clocked by clk_core[i]. The tree
+// runs west along each row to column 0 and then south to the root.
+
+module chw_mesh
+  import chw_pkg::*;
+#(
+    parameter int unsigned MESH_X = 2,
+    parameter int unsigned MESH_Y = 2,
+    localparam int unsigned CORES = MESH_X * MESH_Y,
+    localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1),
+    localparam int unsigned ROOT_CMD_W = 2,
+    localparam int unsigned EVENT_COUNT_W = 8
+) (
+    // Mesh clock domain, reset already synchronized
+    input logic clk_mesh,
+    input logic rst_mesh_n,
+
+    // Core clock domains, resets before their synchronizers
+    input  logic [CORES-1:0] clk_core,
+    input  logic [CORES-1:0] rst_core_n,
+    output logic [CORES-1:0] mesh_core_in_reset,
+
+    // Host clock domain, reset already synchronized
+    input logic clk_host,
+    input logic rst_host_n,
+
+    // Host network interface, host side
+    input  logic           host_ni_spike_valid,
+    input  chw_out_spike_t host_ni_spike,
+    output logic           ni_host_spike_ready,
+    output logic           ni_host_spike_valid,
+    output chw_spike_t     ni_host_spike,
+    input  logic           host_ni_spike_ready,
+    input  logic           host_ni_req_valid,
+    input  chw_dest_t      host_ni_req_dest,
+    input  chw_mgmt_req_t  host_ni_req,
+    output logic           ni_host_req_ready,
+    output logic           ni_host_rsp_valid,
+    output chw_mgmt_rsp_t  ni_host_rsp,
+    input  logic           host_ni_rsp_ready,
+    output logic           mesh_host_draining,
+
+    // Host barrier leaf, host side
+    input  chw_leaf_rec_t host_leaf_record,
+    output logic          leaf_host_release_valid,
+    output chw_release_t  leaf_host_release,
+    input  logic          host_leaf_release_ready,
+
+    // Barrier root run control, mesh clock
+    input  logic                     host_root_cmd_valid,
+    input  logic [   ROOT_CMD_W-1:0] host_root_cmd_kind,
+    input  logic [       STEP_W-1:0] host_root_cmd_value,
+    output logic                     root_host_cmd_ready,
+    output logic                     root_host_status_valid,
+    output logic                     root_host_status_running,
+    output logic [       STEP_W-1:0] root_host_status_step,
+    output logic [       STEP_W-1:0] root_host_status_steps_left,
+    output logic [EVENT_COUNT_W-1:0] root_host_status_runs,
+    output logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    input  logic                     host_root_status_ready,
+    output logic                     root_host_timeout,
+
+    // Router drops across the array in one mesh cycle
+    output logic [ERROR_INC_W-1:0] mesh_host_errors
+);
+
+  localparam int unsigned LINKS = PORTS - 1;
+  localparam int unsigned LINK_N = int'(PORT_N) - 1;
+  localparam int unsigned LINK_E = int'(PORT_E) - 1;
+  localparam int unsigned LINK_S = int'(PORT_S) - 1;
+  localparam int unsigned LINK_W = int'(PORT_W) - 1;
+  localparam int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1;
+  localparam int unsigned TILE_ERROR_W = 3;
+  localparam int unsigned HOST_SPIKE_DEPTH = 4;
+  localparam int unsigned HOST_MGMT_DEPTH = 2;
+
+  // Links, index port - 1
+  logic              [ CORES-1:0][       LINKS-1:0]           link_in_valid;
+  logic              [ CORES-1:0][       LINKS-1:0][VC_W-1:0] link_in_vc;
+  chw_flit_t         [ CORES-1:0][       LINKS-1:0]           link_in_flit;
+  logic              [ CORES-1:0][       LINKS-1:0][ VCS-1:0] link_in_credit;
+  logic              [ CORES-1:0][       LINKS-1:0]           link_out_valid;
+  logic              [ CORES-1:0][       LINKS-1:0][VC_W-1:0] link_out_vc;
+  chw_flit_t         [ CORES-1:0][       LINKS-1:0]           link_out_flit;
+  logic              [ CORES-1:0][       LINKS-1:0][ VCS-1:0] link_out_credit;
+
+  // Host link on the west port of router (0,0)
+  logic                                                       host_router_valid;
+  logic              [  VC_W-1:0]                             host_router_vc;
+  chw_flit_t                                                  host_router_flit;
+  logic              [   VCS-1:0]                             host_router_credit;
+
+  // Barrier tree
+  logic              [ CORES-1:0]                             down_sample;
+  logic              [ CORES-1:0]                             down_release;
+  chw_release_kind_e [ CORES-1:0]                             down_kind;
+  logic              [ CORES-1:0][      STEP_W-1:0]           down_step;
+  logic              [ CORES-1:0]                             child_sample;
+  logic              [ CORES-1:0]                             child_release;
+  chw_release_kind_e [ CORES-1:0]                             child_kind;
+  logic              [ CORES-1:0][      STEP_W-1:0]           child_step;
+  logic              [ CORES-1:0]                             up_valid;
+  logic              [ CORES-1:0]                             up_done;
+  logic              [ CORES-1:0][       SUM_W-1:0]           up_expected;
+  logic              [ CORES-1:0][       SUM_W-1:0]           up_received;
+
+  logic                                                       root_node_sample;
+  logic                                                       root_node_release;
+  chw_release_kind_e                                          root_node_kind;
+  logic              [STEP_W-1:0]                             root_node_step;
+
+  logic              [ CORES-1:0][TILE_ERROR_W-1:0]           tile_errors;
+
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_column
+      localparam int unsigned TILE = y * MESH_X + x;
+      localparam bit HAS_N = (y + 1 < MESH_Y);
+      localparam bit HAS_E = (x + 1 < MESH_X);
+      localparam bit HAS_S = (y > 0);
+      localparam bit HAS_W = (x > 0);
+      localparam int unsigned NORTH = HAS_N ? TILE + MESH_X : TILE;
+      localparam int unsigned EAST = HAS_E ? TILE + 1 : TILE;
+      localparam int unsigned SOUTH = HAS_S ? TILE - MESH_X : TILE;
+      localparam int unsigned WEST = HAS_W ? TILE - 1 : TILE;
+      localparam bit TREE_EAST = HAS_E;
+      localparam bit TREE_NORTH = (x == 0) && HAS_N;
+
+      // Inbound links from the neighbours
+      if (HAS_N) begin : g_north
+        assign link_in_valid[TILE][LINK_N]   = link_out_valid[NORTH][LINK_S];
+        assign link_in_vc[TILE][LINK_N]      = link_out_vc[NORTH][LINK_S];
+        assign link_in_flit[TILE][LINK_N]    = link_out_flit[NORTH][LINK_S];
+        assign link_out_credit[TILE][LINK_N] = link_in_credit[NORTH][LINK_S];
+      end else begin : g_north_edge
+        assign link_in_valid[TILE][LINK_N]   = 1'b0;
+        assign link_in_vc[TILE][LINK_N]      = '0;
+        assign link_in_flit[TILE][LINK_N]    = '0;
+        assign link_out_credit[TILE][LINK_N] = '0;
+      end
+
+      if (HAS_E) begin : g_east
+        assign link_in_valid[TILE][LINK_E]   = link_out_valid[EAST][LINK_W];
+        assign link_in_vc[TILE][LINK_E]      = link_out_vc[EAST][LINK_W];
+        assign link_in_flit[TILE][LINK_E]    = link_out_flit[EAST][LINK_W];
+        assign link_out_credit[TILE][LINK_E] = link_in_credit[EAST][LINK_W];
+      end else begin : g_east_edge
+        assign link_in_valid[TILE][LINK_E]   = 1'b0;
+        assign link_in_vc[TILE][LINK_E]      = '0;
+        assign link_in_flit[TILE][LINK_E]    = '0;
+        assign link_out_credit[TILE][LINK_E] = '0;
+      end
+
+      if (HAS_S) begin : g_south
+        assign link_in_valid[TILE][LINK_S]   = link_out_valid[SOUTH][LINK_N];
+        assign link_in_vc[TILE][LINK_S]      = link_out_vc[SOUTH][LINK_N];
+        assign link_in_flit[TILE][LINK_S]    = link_out_flit[SOUTH][LINK_N];
+        assign link_out_credit[TILE][LINK_S] = link_in_credit[SOUTH][LINK_N];
+      end else begin : g_south_edge
+        assign link_in_valid[TILE][LINK_S]   = 1'b0;
+        assign link_in_vc[TILE][LINK_S]      = '0;
+        assign link_in_flit[TILE][LINK_S]    = '0;
+        assign link_out_credit[TILE][LINK_S] = '0;
+      end
+
+      if (HAS_W) begin : g_west
+        assign link_in_valid[TILE][LINK_W]   = link_out_valid[WEST][LINK_E];
+        assign link_in_vc[TILE][LINK_W]      = link_out_vc[WEST][LINK_E];
+        assign link_in_flit[TILE][LINK_W]    = link_out_flit[WEST][LINK_E];
+        assign link_out_credit[TILE][LINK_W] = link_in_credit[WEST][LINK_E];
+      end else if (y == 0) begin : g_west_host
+        assign link_in_valid[TILE][LINK_W]   = host_router_valid;
+        assign link_in_vc[TILE][LINK_W]      = host_router_vc;
+        assign link_in_flit[TILE][LINK_W]    = host_router_flit;
+        assign link_out_credit[TILE][LINK_W] = host_router_credit;
+      end else begin : g_west_edge
+        assign link_in_valid[TILE][LINK_W]   = 1'b0;
+        assign link_in_vc[TILE][LINK_W]      = '0;
+        assign link_in_flit[TILE][LINK_W]    = '0;
+        assign link_out_credit[TILE][LINK_W] = '0;
+      end
+
+      // Parent in the barrier tree
+      if (TILE == 0) begin : g_from_root
+        assign down_sample[TILE]  = root_node_sample;
+        assign down_release[TILE] = root_node_release;
+        assign down_kind[TILE]    = root_node_kind;
+        assign down_step[TILE]    = root_node_step;
+      end else if (x > 0) begin : g_from_west
+        assign down_sample[TILE]  = child_sample[TILE-1];
+        assign down_release[TILE] = child_release[TILE-1];
+        assign down_kind[TILE]    = child_kind[TILE-1];
+        assign down_step[TILE]    = child_step[TILE-1];
+      end else begin : g_from_south
+        assign down_sample[TILE]  = child_sample[TILE-MESH_X];
+        assign down_release[TILE] = child_release[TILE-MESH_X];
+        assign down_kind[TILE]    = child_kind[TILE-MESH_X];
+        assign down_step[TILE]    = child_step[TILE-MESH_X];
+      end
+
+      chw_tile #(
+          .MESH_X            (MESH_X),
+          .MESH_Y            (MESH_Y),
+          .HAS_EAST          (TREE_EAST),
+          .HAS_NORTH         (TREE_NORTH),
+          .WEST_SPIKE_CREDITS(HOST_SPIKE_DEPTH),
+          .WEST_MGMT_CREDITS (HOST_MGMT_DEPTH),
+          .SUM_W             (SUM_W)
+      ) u_tile (
+          .clk_mesh            (clk_mesh),
+          .rst_mesh_n          (rst_mesh_n),
+          .tile_x              (COORD_W'(x)),
+          .tile_y              (COORD_W'(y)),
+          .link_in_valid       (link_in_valid[TILE]),
+          .link_in_vc          (link_in_vc[TILE]),
+          .link_in_flit        (link_in_flit[TILE]),
+          .link_in_credit      (link_in_credit[TILE]),
+          .link_out_valid      (link_out_valid[TILE]),
+          .link_out_vc         (link_out_vc[TILE]),
+          .link_out_flit       (link_out_flit[TILE]),
+          .link_out_credit     (link_out_credit[TILE]),
+          .parent_node_sample  (down_sample[TILE]),
+          .parent_node_release (down_release[TILE]),
+          .parent_node_kind    (down_kind[TILE]),
+          .parent_node_step    (down_step[TILE]),
+          .node_parent_valid   (up_valid[TILE]),
+          .node_parent_done    (up_done[TILE]),
+          .node_parent_expected(up_expected[TILE]),
+          .node_parent_received(up_received[TILE]),
+          .node_child_sample   (child_sample[TILE]),
+          .node_child_release  (child_release[TILE]),
+          .node_child_kind     (child_kind[TILE]),
+          .node_child_step     (child_step[TILE]),
+          .east_node_valid     (TREE_EAST ? up_valid[EAST] : 1'b0),
+          .east_node_done      (TREE_EAST ? up_done[EAST] : 1'b0),
+          .east_node_expected  (TREE_EAST ? up_expected[EAST] : '0),
+          .east_node_received  (TREE_EAST ? up_received[EAST] : '0),
+          .north_node_valid    (TREE_NORTH ? up_valid[NORTH] : 1'b0),
+          .north_node_done     (TREE_NORTH ? up_done[NORTH] : 1'b0),
+          .north_node_expected (TREE_NORTH ? up_expected[NORTH] : '0),
+          .north_node_received (TREE_NORTH ? up_received[NORTH] : '0),
+          .tile_mesh_errors    (tile_errors[TILE]),
+          .clk_core            (clk_core[TILE]),
+          .rst_core_n          (rst_core_n[TILE]),
+          .tile_core_in_reset  (mesh_core_in_reset[TILE])
+      );
+    end
+  end
+
+  // Host network interface on the west port of router (0,0)
+  logic                                  host_node_parity;
+  logic                                  host_node_clear;
+  logic                                  host_node_enable;
+  logic           [          STEP_W-1:0] host_node_step;
+  logic                                  host_node_running;
+  logic           [         COUNT_W-1:0] host_ni_expected;
+  logic           [         COUNT_W-1:0] host_ni_drained;
+  logic           [         COUNT_W-1:0] host_ni_received;
+  logic           [         COUNT_W-1:0] host_ni_delivered;
+  logic                                  host_ni_part_in_reset;
+  logic                                  host_ni_enable;
+  logic                                  host_table_write_en;
+  logic           [MCAST_ROW_ADDR_W-1:0] host_table_write_row;
+  chw_mcast_row_t                        host_table_write_data;
+  logic                                  host_table_read_en;
+  logic           [MCAST_ROW_ADDR_W-1:0] host_table_read_row;
+  logic                                  host_ni_core_req_valid;
+  chw_mgmt_req_t                         host_ni_core_req;
+  logic                                  host_ni_core_rsp_ready;
+  logic                                  host_ni_mesh_in_reset;
+
+  chw_ni #(
+      .HOST_ROLE         (1'b1),
+      .ROUTER_SPIKE_DEPTH(SPIKE_FIFO_DEPTH),
+      .ROUTER_MGMT_DEPTH (MGMT_FIFO_DEPTH),
+      .INPUT_SPIKE_DEPTH (HOST_SPIKE_DEPTH),
+      .INPUT_MGMT_DEPTH  (HOST_MGMT_DEPTH)
+  ) u_host_ni (
+      .clk_mesh             (clk_mesh),
+      .rst_mesh_n           (rst_mesh_n),
+      .tile_x               ('0),
+      .tile_y               ('0),
+      .router_ni_valid      (link_out_valid[0][LINK_W]),
+      .router_ni_vc         (link_out_vc[0][LINK_W]),
+      .router_ni_flit       (link_out_flit[0][LINK_W]),
+      .ni_router_credit     (host_router_credit),
+      .ni_router_valid      (host_router_valid),
+      .ni_router_vc         (host_router_vc),
+      .ni_router_flit       (host_router_flit),
+      .router_ni_credit     (link_in_credit[0][LINK_W]),
+      .node_ni_parity       (host_node_parity),
+      .node_ni_clear        (host_node_clear),
+      .node_ni_enable       (host_node_enable),
+      .node_ni_step         (host_node_step),
+      .node_ni_running      (host_node_running),
+      .ni_node_expected     (host_ni_expected),
+      .ni_node_drained      (host_ni_drained),
+      .ni_node_received     (host_ni_received),
+      .ni_node_delivered    (host_ni_delivered),
+      .ni_node_part_in_reset(host_ni_part_in_reset),
+      .ni_node_enable       (host_ni_enable),
+      .table_write_en       (host_table_write_en),
+      .table_write_row      (host_table_write_row),
+      .table_write_data     (host_table_write_data),
+      .table_read_en        (host_table_read_en),
+      .table_read_row       (host_table_read_row),
+      .table_read_ready     (1'b0),
+      .table_read_valid     (1'b0),
+      .table_read_data      ('0),
+      .router_mgmt_count    ('0),
+      .clk_core             (clk_host),
+      .rst_core_n           (rst_host_n),
+      .ni_core_spike_valid  (ni_host_spike_valid),
+      .ni_core_spike        (ni_host_spike),
+      .core_ni_spike_ready  (host_ni_spike_ready),
+      .core_ni_spike_valid  (host_ni_spike_valid),
+      .core_ni_spike        (host_ni_spike),
+      .ni_core_spike_ready  (ni_host_spike_ready),
+      .ni_core_req_valid    (host_ni_core_req_valid),
+      .ni_core_req          (host_ni_core_req),
+      .core_ni_req_ready    (1'b0),
+      .core_ni_rsp_valid    (1'b0),
+      .core_ni_rsp          ('0),
+      .ni_core_rsp_ready    (host_ni_core_rsp_ready),
+      .host_ni_req_valid    (host_ni_req_valid),
+      .host_ni_req_dest     (host_ni_req_dest),
+      .host_ni_req          (host_ni_req),
+      .ni_host_req_ready    (ni_host_req_ready),
+      .ni_host_rsp_valid    (ni_host_rsp_valid),
+      .ni_host_rsp          (ni_host_rsp),
+      .host_ni_rsp_ready    (host_ni_rsp_ready),
+      .ni_core_mesh_in_reset(host_ni_mesh_in_reset),
+      .ni_host_draining     (mesh_host_draining)
+  );
+
+  // The host role has no table, no requests toward a core and no core responses
+  logic unused_host_ni;
+  assign unused_host_ni = ^{host_table_write_en, host_table_write_row, host_table_write_data,
+                            host_table_read_en, host_table_read_row, host_ni_core_req_valid,
+                            host_ni_core_req, host_ni_core_rsp_ready, host_ni_mesh_in_reset,
+                            host_node_step};
+
+  // Host barrier node and leaf
+  logic                           host_root_valid;
+  logic                           host_root_done;
+  logic              [ SUM_W-1:0] host_root_expected;
+  logic              [ SUM_W-1:0] host_root_received;
+  logic                           host_child_sample;
+  logic                           host_child_release;
+  chw_release_kind_e              host_child_kind;
+  logic              [STEP_W-1:0] host_child_step;
+  logic                           host_record_valid;
+  chw_leaf_rec_t                  host_record;
+  logic                           host_release_valid;
+  chw_release_t                   host_release;
+  logic                           host_release_ready;
+
+  chw_barrier_node #(
+      .HAS_EAST (1'b0),
+      .HAS_NORTH(1'b0),
+      .SUM_W    (SUM_W)
+  ) u_host_node (
+      .clk_mesh               (clk_mesh),
+      .rst_mesh_n             (rst_mesh_n),
+      .parent_node_sample     (root_node_sample),
+      .parent_node_release    (root_node_release),
+      .parent_node_kind       (root_node_kind),
+      .parent_node_step       (root_node_step),
+      .node_parent_valid      (host_root_valid),
+      .node_parent_done       (host_root_done),
+      .node_parent_expected   (host_root_expected),
+      .node_parent_received   (host_root_received),
+      .node_child_sample      (host_child_sample),
+      .node_child_release     (host_child_release),
+      .node_child_kind        (host_child_kind),
+      .node_child_step        (host_child_step),
+      .east_node_valid        (1'b0),
+      .east_node_done         (1'b0),
+      .east_node_expected     ('0),
+      .east_node_received     ('0),
+      .north_node_valid       (1'b0),
+      .north_node_done        (1'b0),
+      .north_node_expected    ('0),
+      .north_node_received    ('0),
+      .ni_node_expected       (host_ni_expected),
+      .ni_node_drained        (host_ni_drained),
+      .ni_node_received       (host_ni_received),
+      .ni_node_delivered      (host_ni_delivered),
+      .ni_node_part_in_reset  (host_ni_part_in_reset),
+      .ni_node_enable         (host_ni_enable),
+      .node_ni_parity         (host_node_parity),
+      .node_ni_clear          (host_node_clear),
+      .node_ni_enable         (host_node_enable),
+      .node_ni_step           (host_node_step),
+      .node_ni_running        (host_node_running),
+      .leaf_node_record_valid (host_record_valid),
+      .leaf_node_record       (host_record),
+      .node_leaf_release_valid(host_release_valid),
+      .node_leaf_release      (host_release),
+      .leaf_node_release_ready(host_release_ready)
+  );
+
+  // The host's node is a leaf of the tree
+  logic unused_host_node;
+  assign unused_host_node = ^{host_child_sample, host_child_release, host_child_kind,
+                              host_child_step};
+
+  chw_barrier_leaf u_host_leaf (
+      .clk_core               (clk_host),
+      .rst_core_n             (rst_host_n),
+      .core_leaf_record       (host_leaf_record),
+      .leaf_core_release_valid(leaf_host_release_valid),
+      .leaf_core_release      (leaf_host_release),
+      .core_leaf_release_ready(host_leaf_release_ready),
+      .clk_mesh               (clk_mesh),
+      .rst_mesh_n             (rst_mesh_n),
+      .leaf_node_record_valid (host_record_valid),
+      .leaf_node_record       (host_record),
+      .node_leaf_release_valid(host_release_valid),
+      .node_leaf_release      (host_release),
+      .leaf_node_release_ready(host_release_ready)
+  );
+
+  // Barrier root
+  chw_barrier_root #(
+      .SUM_W(SUM_W)
+  ) u_root (
+      .clk_mesh                   (clk_mesh),
+      .rst_mesh_n                 (rst_mesh_n),
+      .root_node_sample           (root_node_sample),
+      .root_node_release          (root_node_release),
+      .root_node_kind             (root_node_kind),
+      .root_node_step             (root_node_step),
+      .tile_root_valid            (up_valid[0]),
+      .tile_root_done             (up_done[0]),
+      .tile_root_expected         (up_expected[0]),
+      .tile_root_received         (up_received[0]),
+      .host_root_valid            (host_root_valid),
+      .host_root_done             (host_root_done),
+      .host_root_expected         (host_root_expected),
+      .host_root_received         (host_root_received),
+      .host_root_cmd_valid        (host_root_cmd_valid),
+      .host_root_cmd_kind         (host_root_cmd_kind),
+      .host_root_cmd_value        (host_root_cmd_value),
+      .root_host_cmd_ready        (root_host_cmd_ready),
+      .root_host_status_valid     (root_host_status_valid),
+      .root_host_status_running   (root_host_status_running),
+      .root_host_status_step      (root_host_status_step),
+      .root_host_status_steps_left(root_host_status_steps_left),
+      .root_host_status_runs      (root_host_status_runs),
+      .root_host_status_timeouts  (root_host_status_timeouts),
+      .host_root_status_ready     (host_root_status_ready),
+      .root_timeout               (root_host_timeout)
+  );
+
+  // Drop count
+  // Each row is summed into a register and the rows are summed in the next cycle, so the adder
+  // depth stays that of one row at any mesh size.
+  logic [MESH_Y-1:0][ERROR_INC_W-1:0] row_errors_q;
+
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_row_errors
+    logic [ERROR_INC_W-1:0] row_sum;
+
+    always_comb begin
+      row_sum = '0;
+      for (int x = 0; x < MESH_X; x++) begin
+        row_sum = row_sum + ERROR_INC_W'(tile_errors[y*MESH_X+x]);
+      end
+    end
+
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        row_errors_q[y] <= '0;
+      end else begin
+        row_errors_q[y] <= row_sum;
+      end
+    end
+  end
+
+  logic [ERROR_INC_W-1:0] mesh_errors;
+
+  always_comb begin
+    mesh_errors = '0;
+    for (int y = 0; y < MESH_Y; y++) begin
+      mesh_errors = mesh_errors + row_errors_q[y];
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      mesh_host_errors <= '0;
+    end else begin
+      mesh_host_errors <= mesh_errors;
+    end
+  end
+
+endmodule
