@@ -138,8 +138,14 @@ module chw_host_if_checker
   else $error("host_if checker: read address taken in the middle of a burst");
 
   // Ports in reset
+  // Checked from the second clock edge on: a reset that is already low at time zero reaches the
+  // flops only at the first edge in two-state simulation.
+  bit host_clocked_q = 1'b0;
+
+  always @(posedge clk_host) host_clocked_q <= 1'b1;
+
   assert property (@(posedge clk_host)
-      !rst_host_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_rvalid &&
+      host_clocked_q && !rst_host_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_rvalid &&
       !s_axi_bvalid && !s_axis_tready && !m_axis_tvalid && !irq && !host_ni_req_valid &&
       !host_ni_spike_valid)
   else $error("host_if checker: a ready or valid output is high in reset");

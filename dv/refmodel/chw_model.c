@@ -118,6 +118,9 @@ typedef struct {
   /* Sequencer */
   uint32_t step_count[CORE_COUNTERS];
   uint32_t total_count[CORE_COUNTERS];
+  /* Flits and collisions of each inbox buffer since its last walk; they count when it is walked */
+  uint32_t buffer_flits[2];
+  uint32_t buffer_collisions[2];
   uint32_t core_step;
   int core_released;
   int core_enabled;
@@ -383,6 +386,12 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
 static void integrate(tile_t *tile, uint32_t step) {
   int buffer = (int)((step - 1) & 1);
   int axon;
+  tile->step_count[CCNT_SPIKES_IN] = tile->buffer_flits[buffer];
+  tile->step_count[CCNT_COLLISIONS] = tile->buffer_collisions[buffer];
+  tile->total_count[CCNT_SPIKES_IN] += tile->buffer_flits[buffer];
+  tile->total_count[CCNT_COLLISIONS] += tile->buffer_collisions[buffer];
+  tile->buffer_flits[buffer] = 0;
+  tile->buffer_collisions[buffer] = 0;
   for (axon = 0; axon < AXONS; axon++) {
     if (tile->inbox_valid[buffer][axon]) {
       int payload = tile->inbox_payload[buffer][axon];
@@ -446,15 +455,13 @@ static void deliver_core(tile_t *tile, int spike) {
     return;
   }
   if (tile->inbox_valid[parity][axon]) {
-    tile->step_count[CCNT_COLLISIONS]++;
-    tile->total_count[CCNT_COLLISIONS]++;
+    tile->buffer_collisions[parity]++;
     if (payload > tile->inbox_payload[parity][axon]) tile->inbox_payload[parity][axon] = (uint16_t)payload;
   } else {
     tile->inbox_valid[parity][axon] = 1;
     tile->inbox_payload[parity][axon] = (uint16_t)payload;
   }
-  tile->step_count[CCNT_SPIKES_IN]++;
-  tile->total_count[CCNT_SPIKES_IN]++;
+  tile->buffer_flits[parity]++;
 }
 
 static void deliver_host(int spike) {
@@ -612,6 +619,8 @@ static void clear_scratch(tile_t *tile) {
   memset(tile->fired_payload, 0, sizeof(tile->fired_payload));
   memset(tile->inbox_valid, 0, sizeof(tile->inbox_valid));
   memset(tile->inbox_payload, 0, sizeof(tile->inbox_payload));
+  memset(tile->buffer_flits, 0, sizeof(tile->buffer_flits));
+  memset(tile->buffer_collisions, 0, sizeof(tile->buffer_collisions));
   memset(tile->pre_trace, 0, sizeof(tile->pre_trace));
   memset(tile->post_trace, 0, sizeof(tile->post_trace));
   tile->scratch_unknown = 0;
@@ -620,6 +629,8 @@ static void clear_scratch(tile_t *tile) {
 static void reset_core(tile_t *tile) {
   memset(tile->step_count, 0, sizeof(tile->step_count));
   memset(tile->total_count, 0, sizeof(tile->total_count));
+  memset(tile->buffer_flits, 0, sizeof(tile->buffer_flits));
+  memset(tile->buffer_collisions, 0, sizeof(tile->buffer_collisions));
   tile->core_step = 0;
   tile->core_released = 0;
   tile->core_enabled = 0;
@@ -1024,6 +1035,8 @@ int model_run_step(void) {
       int buffer = (int)((step - 1) & 1);
       memset(tile->inbox_valid[buffer], 0, sizeof(tile->inbox_valid[buffer]));
       memset(tile->inbox_payload[buffer], 0, sizeof(tile->inbox_payload[buffer]));
+      tile->buffer_flits[buffer] = 0;
+      tile->buffer_collisions[buffer] = 0;
     }
   }
   for (i = 0; i < tile_count(); i++) {

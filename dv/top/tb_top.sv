@@ -1,0 +1,750 @@
+// Top-level random network test: configuration over AXI4, spikes over AXI4-Stream, every step checked against the model
+`timescale 1ns / 1ps
+
+module tb_top;
+  import chw_pkg::*;
+
+  parameter int unsigned MESH_X = 2;
+  parameter int unsigned MESH_Y = 2;
+  parameter bit LEARNING = 1'b0;
+  localparam int unsigned CORES = MESH_X * MESH_Y;
+
+  // Reference model
+  import "DPI-C" function void model_reset(
+    input int mesh_x,
+    input int mesh_y,
+    input int learning
+  );
+  import "DPI-C" function int model_write(
+    input int tile_x,
+    input int tile_y,
+    input int word_addr,
+    input longint data,
+    input int strobe
+  );
+  import "DPI-C" function int model_read(
+    input int tile_x,
+    input int tile_y,
+    input int word_addr,
+    output longint data
+  );
+  import "DPI-C" function longint model_reg_read(input int offset);
+  import "DPI-C" function int model_run_start(
+    input int steps,
+    input int gating
+  );
+  import "DPI-C" function void model_input_beat(input longint beat);
+  import "DPI-C" function int model_run_step();
+  import "DPI-C" function int model_step();
+  import "DPI-C" function int model_step_status();
+  import "DPI-C" function int model_step_fired(
+    input int tile_x,
+    input int tile_y
+  );
+  import "DPI-C" function int model_get_fired(
+    input int tile_x,
+    input int tile_y,
+    input int neuron
+  );
+  import "DPI-C" function int model_output_count(input int step);
+  import "DPI-C" function void model_observe_output(input longint beat);
+  import "DPI-C" function int model_check_output(input longint eos_beat);
+  import "DPI-C" function int model_check_deliveries();
+
+  // Random network generator
+  import "DPI-C" function int gen_set_knob(
+    input string name,
+    input int value
+  );
+  import "DPI-C" function int gen_build(
+    input int seed,
+    input int mesh_x,
+    input int mesh_y,
+    input int steps
+  );
+  import "DPI-C" function void gen_get_write(
+    input int index,
+    output int tile_x,
+    output int tile_y,
+    output int word_addr,
+    output longint data
+  );
+  import "DPI-C" function int gen_beat_count(input int step_index);
+  import "DPI-C" function longint gen_get_beat(
+    input int step_index,
+    input int index
+  );
+  import "DPI-C" function int gen_core_enabled(
+    input int tile_x,
+    input int tile_y
+  );
+
+  // Knobs
+  string test_name;
+  int seed;
+  int steps;
+  int steps_per_run;
+  int state_every;
+  int stall_percent;
+  int router_monitor;
+  int full_payloads;
+  longint max_mesh_cycles;
+  realtime mesh_period;
+  realtime core_period;
+  realtime host_period;
+
+  // Clocks and resets
+  logic clk_mesh = 1'b0;
+  logic rst_mesh_n = 1'b1;
+  logic [CORES-1:0] clk_core = '0;
+  logic [CORES-1:0] rst_core_n = '1;
+  logic clk_host = 1'b0;
+  logic rst_host_n = 1'b1;
+
+  // AXI4 slave
+  logic [AXI_ID_W-1:0] s_axi_awid;
+  logic [AXI_ADDR_W-1:0] s_axi_awaddr;
+  logic [7:0] s_axi_awlen;
+  logic [2:0] s_axi_awsize;
+  logic [1:0] s_axi_awburst;
+  logic s_axi_awvalid;
+  logic s_axi_awready;
+  logic [AXI_DATA_W-1:0] s_axi_wdata;
+  logic [AXI_STRB_W-1:0] s_axi_wstrb;
+  logic s_axi_wlast;
+  logic s_axi_wvalid;
+  logic s_axi_wready;
+  logic [AXI_ID_W-1:0] s_axi_bid;
+  logic [1:0] s_axi_bresp;
+  logic s_axi_bvalid;
+  logic s_axi_bready;
+  logic [AXI_ID_W-1:0] s_axi_arid;
+  logic [AXI_ADDR_W-1:0] s_axi_araddr;
+  logic [7:0] s_axi_arlen;
+  logic [2:0] s_axi_arsize;
+  logic [1:0] s_axi_arburst;
+  logic s_axi_arvalid;
+  logic s_axi_arready;
+  logic [AXI_ID_W-1:0] s_axi_rid;
+  logic [AXI_DATA_W-1:0] s_axi_rdata;
+  logic [1:0] s_axi_rresp;
+  logic s_axi_rlast;
+  logic s_axi_rvalid;
+  logic s_axi_rready;
+
+  // Spike streams
+  logic [AXI_DATA_W-1:0] s_axis_tdata;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [AXI_DATA_W-1:0] m_axis_tdata;
+  logic m_axis_tvalid;
+  logic m_axis_tlast;
+  logic m_axis_tready;
+  logic irq;
+
+  chw_top #(
+      .MESH_X  (MESH_X),
+      .MESH_Y  (MESH_Y),
+      .LEARNING(LEARNING)
+  ) dut (
+      .clk_mesh     (clk_mesh),
+      .rst_mesh_n   (rst_mesh_n),
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .clk_host     (clk_host),
+      .rst_host_n   (rst_host_n),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tready(m_axis_tready),
+      .irq          (irq)
+  );
+
+  // Failure handling
+  int errors;
+
+  task automatic fail(input string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1, "%s failed", test_name);
+  endtask
+
+  task automatic report_error(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $realtime, what);
+  endtask
+
+  // Generator knobs, given as +gen_<knob>=<value>
+  string generator_knobs[] = '{
+      "axons",
+      "list_percent",
+      "share_percent",
+      "groups_max",
+      "entries_max",
+      "weight_w_min",
+      "weight_w_max",
+      "delay_w_max",
+      "reserved_delay_percent",
+      "exponent_max",
+      "wrap_list",
+      "target_percent",
+      "mcast_percent",
+      "host_percent",
+      "local_percent",
+      "trees_per_source",
+      "tree_tile_percent",
+      "unicast_count_percent",
+      "beats_per_step",
+      "graded_percent",
+      "over_payload_percent",
+      "decay_mode",
+      "disable_percent",
+      "threshold_min",
+      "threshold_max"
+  };
+
+  // Knobs from plusargs
+  task automatic read_knobs();
+    string ratio;
+    int value;
+    real mesh_ps;
+    real host_ps;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("steps=%d", steps)) steps = 8;
+    if (!$value$plusargs("steps_per_run=%d", steps_per_run)) steps_per_run = 1;
+    if (!$value$plusargs("state_every=%d", state_every)) state_every = 4;
+    if (!$value$plusargs("stall_percent=%d", stall_percent)) stall_percent = 20;
+    if (!$value$plusargs("router_monitor=%d", router_monitor)) router_monitor = 1;
+    if (!$value$plusargs("full_payloads=%d", full_payloads)) full_payloads = 0;
+    if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 20_000_000;
+    if (!$value$plusargs("mesh_ps=%f", mesh_ps)) mesh_ps = 1667.0;
+    if (!$value$plusargs("host_ps=%f", host_ps)) host_ps = 2500.0;
+    if (!$value$plusargs("ratio=%s", ratio)) ratio = "2_3";
+    mesh_period = mesh_ps / 1000.0;
+    host_period = host_ps / 1000.0;
+
+    // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
+    case (ratio)
+      "1_4":   core_period = mesh_period * 4.0;
+      "1_3":   core_period = mesh_period * 3.0;
+      "2_3":   core_period = mesh_period * 1.5;
+      "1_1":   core_period = mesh_period;
+      default: fail($sformatf("unknown ratio %s", ratio));
+    endcase
+
+    foreach (generator_knobs[i]) begin
+      if ($value$plusargs({"gen_", generator_knobs[i], "=%d"}, value)) begin
+        void'(gen_set_knob(generator_knobs[i], value));
+      end
+    end
+    $display("%s: seed %0d, %0dx%0d, ratio %s, %0d steps in runs of %0d, stalls %0d%%", test_name,
+             seed, MESH_X, MESH_Y, ratio, steps, steps_per_run, stall_percent);
+  endtask
+
+
+  // Clocks
+  initial begin
+    read_knobs();
+    forever #(mesh_period / 2.0) clk_mesh = ~clk_mesh;
+  end
+
+  initial begin
+    #0.001;
+    forever #(host_period / 2.0) clk_host = ~clk_host;
+  end
+
+  // Each core gets its own small period offset and phase, so no two cores share edges
+  for (genvar i = 0; i < CORES; i++) begin : gen_core_clock
+    initial begin
+      realtime period;
+      #0.002;
+      period = core_period + 0.007 * i;
+      #(0.013 * i);
+      forever #(period / 2.0) clk_core[i] = ~clk_core[i];
+    end
+  end
+
+  // Watchdog in mesh cycles
+  longint mesh_cycles;
+  always @(posedge clk_mesh) begin
+    mesh_cycles <= mesh_cycles + 1;
+    if (mesh_cycles > max_mesh_cycles)
+      fail($sformatf("watchdog after %0d mesh cycles", mesh_cycles));
+  end
+
+  // Random stalls
+  function automatic bit stall();
+    return $urandom_range(99) < stall_percent;
+  endfunction
+
+  // AXI4 master
+  initial begin
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_rready = 1'b0;
+    s_axi_awid = '0;
+    s_axi_awaddr = '0;
+    s_axi_awlen = '0;
+    s_axi_awsize = 3'd3;
+    s_axi_awburst = AXI_BURST_INCR;
+    s_axi_wdata = '0;
+    s_axi_wstrb = '0;
+    s_axi_wlast = 1'b0;
+    s_axi_arid = '0;
+    s_axi_araddr = '0;
+    s_axi_arlen = '0;
+    s_axi_arsize = 3'd3;
+    s_axi_arburst = AXI_BURST_INCR;
+  end
+
+  // One INCR burst of 64-bit beats; returns the write response
+  task automatic axi_write(input logic [AXI_ADDR_W-1:0] addr, input longint data[$],
+                           input logic [7:0] strobe, output logic [1:0] resp);
+    int beats = data.size();
+    @(posedge clk_host);
+    s_axi_awid <= AXI_ID_W'($urandom);
+    s_axi_awaddr <= addr;
+    s_axi_awlen <= 8'(beats - 1);
+    s_axi_awsize <= 3'd3;
+    s_axi_awburst <= AXI_BURST_INCR;
+    s_axi_awvalid <= 1'b1;
+    do @(posedge clk_host); while (!s_axi_awready);
+    s_axi_awvalid <= 1'b0;
+
+    for (int i = 0; i < beats; i++) begin
+      while (stall()) begin
+        s_axi_wvalid <= 1'b0;
+        @(posedge clk_host);
+      end
+      s_axi_wdata  <= data[i];
+      s_axi_wstrb  <= strobe;
+      s_axi_wlast  <= i == beats - 1;
+      s_axi_wvalid <= 1'b1;
+      do @(posedge clk_host); while (!s_axi_wready);
+    end
+    s_axi_wvalid <= 1'b0;
+    s_axi_wlast  <= 1'b0;
+
+    s_axi_bready <= 1'b1;
+    do @(posedge clk_host); while (!s_axi_bvalid);
+    resp = s_axi_bresp;
+    s_axi_bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                          output longint data[$], output logic [1:0] resp[$]);
+    data.delete();
+    resp.delete();
+    @(posedge clk_host);
+    s_axi_arid <= AXI_ID_W'($urandom);
+    s_axi_araddr <= addr;
+    s_axi_arlen <= 8'(beats - 1);
+    s_axi_arsize <= 3'd3;
+    s_axi_arburst <= AXI_BURST_INCR;
+    s_axi_arvalid <= 1'b1;
+    do @(posedge clk_host); while (!s_axi_arready);
+    s_axi_arvalid <= 1'b0;
+
+    while (data.size() < beats) begin
+      s_axi_rready <= !stall();
+      @(posedge clk_host);
+      if (s_axi_rvalid && s_axi_rready) begin
+        data.push_back(s_axi_rdata);
+        resp.push_back(s_axi_rresp);
+        if (s_axi_rlast != (data.size() == beats))
+          report_error($sformatf("rlast wrong on beat %0d of %0d", data.size(), beats));
+      end
+    end
+    s_axi_rready <= 1'b0;
+  endtask
+
+  // Global registers
+  task automatic reg_write(input logic [11:0] offset, input longint value);
+    longint data[$];
+    logic [1:0] resp;
+    data.push_back(value);
+    axi_write(GLOBAL_BASE + AXI_ADDR_W'(offset), data, 8'hFF, resp);
+    if (resp != AXI_RESP_OKAY)
+      report_error($sformatf("register %h write answers %0d", offset, resp));
+  endtask
+
+  task automatic reg_read(input logic [11:0] offset, output longint value);
+    longint data[$];
+    logic [1:0] resp[$];
+    axi_read(GLOBAL_BASE + AXI_ADDR_W'(offset), 1, data, resp);
+    if (resp[0] != AXI_RESP_OKAY)
+      report_error($sformatf("register %h read answers %0d", offset, resp[0]));
+    value = data[0];
+  endtask
+
+  // Tile windows
+  function automatic logic [AXI_ADDR_W-1:0] tile_address(input int x, input int y, input int word);
+    return TILE_BASE + AXI_ADDR_W'((16 * y + x) * 32'h10_0000 + 8 * word);
+  endfunction
+
+  function automatic logic [1:0] expected_resp(input int status);
+    case (status & 3)
+      MGMT_OK: return AXI_RESP_OKAY;
+      MGMT_ERR_ADDR: return AXI_RESP_DECERR;
+      default: return AXI_RESP_SLVERR;
+    endcase
+  endfunction
+
+  // Largest burst from a word: at most 256 beats, never across a 4 KiB boundary
+  function automatic int burst_beats(input int word, input int words);
+    int room = 512 - (word % 512);
+    int beats = words < 256 ? words : 256;
+    return beats < room ? beats : room;
+  endfunction
+
+  // Writes consecutive words of one tile, mirrored into the model; the burst answer is the worst beat's
+  task automatic tile_write(input int x, input int y, input int word, input longint values[$]);
+    int done = 0;
+    while (done < values.size()) begin
+      int beats = burst_beats(word + done, values.size() - done);
+      longint data[$];
+      logic [1:0] resp;
+      logic [1:0] want = AXI_RESP_OKAY;
+      for (int i = 0; i < beats; i++) begin
+        logic [1:0] beat_resp = expected_resp(
+            model_write(x, y, word + done + i, values[done+i], 8'hFF)
+        );
+        data.push_back(values[done+i]);
+        if (beat_resp == AXI_RESP_DECERR || (beat_resp == AXI_RESP_SLVERR && want == AXI_RESP_OKAY))
+          want = beat_resp;
+      end
+      axi_write(tile_address(x, y, word + done), data, 8'hFF, resp);
+      if (resp != want) begin
+        report_error($sformatf(
+                     "write of %0d words at (%0d,%0d) %h answers %0d, model %0d",
+                     beats,
+                     x,
+                     y,
+                     word + done,
+                     resp,
+                     want
+                     ));
+      end
+      done += beats;
+    end
+  endtask
+
+  // Reads words of one tile and compares each with the model
+  task automatic tile_check(input int x, input int y, input int word, input int words,
+                            input string what);
+    int done = 0;
+    int mismatches = 0;
+    while (done < words) begin
+      int beats = burst_beats(word + done, words - done);
+      longint data[$];
+      logic [1:0] resp[$];
+      axi_read(tile_address(x, y, word + done), beats, data, resp);
+      for (int i = 0; i < beats; i++) begin
+        longint expected;
+        int status = model_read(x, y, word + done + i, expected);
+        if (resp[i] != expected_resp(status)) begin
+          mismatches++;
+          report_error($sformatf(
+                       "%s (%0d,%0d) word %h answers %0d, model status %0d",
+                       what,
+                       x,
+                       y,
+                       word + done + i,
+                       resp[i],
+                       status & 3
+                       ));
+        end else if ((status & 7) == MGMT_OK && data[i] != expected) begin
+          mismatches++;
+          report_error(
+              $sformatf(
+              "%s (%0d,%0d) word %h is %h, model %h", what, x, y, word + done + i, data[i], expected
+              ));
+        end
+      end
+      done += beats;
+    end
+    if (mismatches != 0)
+      $display("%s: %s of (%0d,%0d): %0d mismatches", test_name, what, x, y, mismatches);
+  endtask
+
+  // Spike input stream
+  longint input_beats[$];
+  int inputs_pending;
+
+  initial begin
+    s_axis_tvalid  = 1'b0;
+    s_axis_tdata   = '0;
+    inputs_pending = 0;
+    forever begin
+      @(posedge clk_host);
+      if (s_axis_tvalid && s_axis_tready) begin
+        void'(input_beats.pop_front());
+        inputs_pending--;
+      end
+      if (input_beats.size() != 0 && !stall()) begin
+        s_axis_tvalid <= 1'b1;
+        s_axis_tdata  <= input_beats[0];
+      end else if (!(s_axis_tvalid && !s_axis_tready)) begin
+        s_axis_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Spike output stream, checked per step as a multiset by the model
+  int eos_step;
+
+  initial begin
+    m_axis_tready = 1'b0;
+    eos_step = 0;
+    forever begin
+      @(posedge clk_host);
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (m_axis_tlast) begin
+          automatic int mismatches = model_check_output(m_axis_tdata);
+          if (mismatches != 0)
+            report_error($sformatf(
+                         "output stream of step %0d: %0d mismatches", m_axis_tdata[31:0], mismatches
+                         ));
+          eos_step = int'(m_axis_tdata[31:0]);
+        end else begin
+          model_observe_output(m_axis_tdata);
+        end
+      end
+      m_axis_tready <= !stall();
+    end
+  end
+
+  // Interrupt causes of a run
+  localparam logic [IRQ_W-1:0] IRQ_FAILURES = (1 << IRQ_ERROR) | (1 << IRQ_TIMEOUT) | (1 << IRQ_ABORT);
+
+  task automatic wait_run_done(input int run);
+    longint status;
+    longint start = mesh_cycles;
+    while (!irq) begin
+      @(posedge clk_host);
+      if (mesh_cycles - start > max_mesh_cycles / 4) fail($sformatf("run %0d never ended", run));
+    end
+    reg_read(REG_IRQ_STATUS, status);
+    if ((status & IRQ_FAILURES) != 0)
+      fail($sformatf("run %0d raised interrupt causes %b", run, status[IRQ_W-1:0]));
+    if (!status[IRQ_RUN_DONE])
+      fail($sformatf("run %0d: interrupt without run_done (%b)", run, status[IRQ_W-1:0]));
+    reg_write(REG_IRQ_STATUS, status);
+  endtask
+
+  // Configuration from the generator, in bursts of consecutive words
+  task automatic configure();
+    int writes = gen_build(seed, MESH_X, MESH_Y, steps);
+    int index = 0;
+    if (writes < 0) fail("the generator refused its knobs");
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        longint enable[$];
+        enable.push_back(longint'(gen_core_enabled(x, y)));
+        tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+      end
+    end
+    while (index < writes) begin
+      int x;
+      int y;
+      int word;
+      longint data;
+      longint values[$];
+      gen_get_write(index, x, y, word, data);
+      values.push_back(data);
+      index++;
+      while (index < writes && values.size() < 256) begin
+        int next_x;
+        int next_y;
+        int next_word;
+        longint next_data;
+        gen_get_write(index, next_x, next_y, next_word, next_data);
+        if (next_x != x || next_y != y || next_word != word + values.size()) break;
+        values.push_back(next_data);
+        index++;
+      end
+      tile_write(x, y, word, values);
+    end
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        longint command[$];
+        command.push_back(64'd1);
+        tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, command);
+      end
+    end
+    $display("%s: %0d configuration words written", test_name, writes);
+  endtask
+
+  // Checks after a run, with the array stopped
+  task automatic check_run(input int run, input bit dump_state);
+    longint value;
+    reg_read(REG_STEP, value);
+    if (value != longint'(model_step()))
+      report_error($sformatf("REG_STEP is %0d, model %0d", value, model_step()));
+    reg_read(REG_STATUS, value);
+    if (value[0]) report_error("REG_STATUS.running after run_done");
+
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        tile_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap");
+        if (full_payloads != 0) begin
+          tile_check(x, y, WIN_FIRED_PAYLOAD, WIN_FIRED_PAYLOAD_WORDS, "fired payloads");
+        end else begin
+          for (int n = 0; n < NEURONS; n++) begin
+            if (model_get_fired(x, y, n) >= 0)
+              tile_check(x, y, WIN_FIRED_PAYLOAD + n, 1, "fired payload");
+          end
+        end
+        tile_check(x, y, WIN_CORE_REG + CREG_STATUS, 1, "core status");
+        tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters");
+        tile_check(x, y, WIN_ROUTER_COUNT, ROUTER_ERROR_COUNTERS, "router drop counters");
+        tile_check(x, y, WIN_TILE_CTRL, 4, "tile control");
+        if (dump_state) tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
+      end
+    end
+
+    if (router_monitor != 0) begin
+      int mismatches = model_check_deliveries();
+      if (mismatches != 0)
+        report_error($sformatf("router delivery sets of run %0d: %0d mismatches", run, mismatches));
+    end
+  endtask
+
+  task automatic final_checks();
+    longint value;
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
+        tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
+        tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators");
+        tile_check(x, y, WIN_INBOX, WIN_INBOX_WORDS, "inbox");
+      end
+    end
+    reg_read(REG_ERROR_COUNT, value);
+    if (value != model_reg_read(REG_ERROR_COUNT))
+      report_error($sformatf("REG_ERROR_COUNT is %0d", value));
+  endtask
+
+  // Test sequence
+  initial begin
+    longint value;
+    automatic int run = 0;
+    automatic int done_steps = 0;
+    automatic int fired = 0;
+    automatic int outputs = 0;
+    errors = 0;
+    // Resets fall before the first clock edge, so two-state simulation sees an edge on them.
+    // The host's goes first, because it clears the array-reset request that joins the others.
+    #0.001;
+    rst_host_n = 1'b0;
+    #0.001;
+    rst_mesh_n = 1'b0;
+    rst_core_n = '0;
+    #0.008;
+    void'($urandom(seed));
+    model_reset(MESH_X, MESH_Y, LEARNING);
+
+    // Resets leave in different orders of domain
+    repeat (10) @(posedge clk_host);
+    rst_mesh_n = 1'b1;
+    repeat (3) @(posedge clk_host);
+    rst_core_n = '1;
+    repeat (2) @(posedge clk_host);
+    rst_host_n = 1'b1;
+    repeat (20) @(posedge clk_host);
+
+    reg_read(REG_ID, value);
+    if (value[16:0] != model_reg_read(REG_ID)) fail($sformatf("REG_ID is %h", value));
+
+    configure();
+    reg_write(REG_INPUT_GATING, 1);
+    reg_write(REG_WATCHDOG, 500_000);
+    reg_write(REG_IRQ_ENABLE, (1 << IRQ_RUN_DONE) | IRQ_FAILURES);
+
+    while (done_steps < steps) begin
+      automatic
+      int
+      length = steps - done_steps < steps_per_run ? steps - done_steps : steps_per_run;
+      void'(model_run_start(length, 1));
+      for (int k = 0; k < length; k++) begin
+        int step;
+        for (int i = 0; i < gen_beat_count(done_steps + k); i++) begin
+          automatic longint beat = gen_get_beat(done_steps + k, i);
+          model_input_beat(beat);
+          input_beats.push_back(beat);
+        end
+        model_input_beat(64'(BEAT_END_OF_STEP) << 62);
+        input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
+        inputs_pending += gen_beat_count(done_steps + k) + 1;
+        step = model_run_step();
+        if (model_step_status() != 0)
+          fail($sformatf(
+               "the generated network cannot close step %0d (status %0d)", step, model_step_status()
+               ));
+        outputs += model_output_count(step);
+        for (int y = 0; y < MESH_Y; y++) begin
+          for (int x = 0; x < MESH_X; x++) begin
+            fired += model_step_fired(x, y);
+          end
+        end
+      end
+
+      reg_write(REG_RUN, length);
+      wait_run_done(run);
+      begin
+        automatic longint start = mesh_cycles;
+        while (eos_step != model_step() || inputs_pending != 0) begin
+          @(posedge clk_host);
+          if (mesh_cycles - start > 200_000)
+            fail($sformatf("end of step %0d never reached the output", model_step()));
+        end
+      end
+      done_steps += length;
+      check_run(run, state_every > 0 && (run % state_every) == state_every - 1);
+      run++;
+    end
+
+    final_checks();
+    $display("%s: %0d steps, %0d neurons fired, %0d output spikes", test_name, steps, fired,
+             outputs);
+    if (fired == 0) report_error("no neuron fired, so the test checked little");
+    if (errors != 0) fail($sformatf("%0d errors", errors));
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+dv/bind/chw_async_fifo_checker.sv
+dv/bind/chw_hs_cross_checker.sv
+dv/bind/chw_router_checker.sv
+dv/bind/chw_router_fifo_checker.sv
+dv/bind/chw_rr_arbiter_checker.sv
+dv/bind/chw_ni_checker.sv
+dv/bind/chw_tile_mgmt_checker.sv
+dv/bind/chw_barrier_checker.sv
+dv/bind/chw_barrier_root_checker.sv
+dv/bind/chw_synapse_checker.sv
+dv/bind/chw_inbox_checker.sv
+dv/bind/chw_syn_fetch_checker.sv
+dv/bind/chw_syn_rows_checker.sv
+dv/bind/chw_syn_unpack_checker.sv
+dv/bind/chw_dendrite_acc_checker.sv
+dv/bind/chw_lif_lane_checker.sv
+dv/bind/chw_neuron_lanes_checker.sv
+dv/bind/chw_spike_emitter_checker.sv
+dv/bind/chw_core_seq_checker.sv
+dv/bind/chw_mgmt_engine_checker.sv
+dv/bind/chw_host_if_checker.sv
+dv/bind/chw_top_checker.sv
+dv/top/chw_router_monitor_bind.sv
