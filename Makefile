@@ -71,15 +71,17 @@ SLANG_LINT     := $(SLANG) -f lint/slang.f
 TEST_FRAGMENTS  ?= $(wildcard dv/*/tests.mk dv/*/*.tests.mk)
 KNOWN_FAILURES  ?= dv/known_failures.txt
 TEST_TIMEOUT    ?= 600
-BUILD_TIMEOUT   ?= 900
+BUILD_TIMEOUT   ?= 1800
 TEST_SIMULATORS := verilator $(SIM_TAG)
 
 include $(TEST_FRAGMENTS)
 
 # Verilator test builds
 # We keep -march=native out and the C++ at -O1, because the generated code
-# compiles far faster and these tests are short.
-VERILATOR_BUILD_JOBS ?= $(if $(word 2,$(VERILATOR_BUILDS)),1,$(JOBS))
+# compiles far faster and these tests are short. Each build gets four compile
+# jobs even when builds run side by side, because the array testbench alone
+# takes minutes on one.
+VERILATOR_BUILD_JOBS ?= 4
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
 	-CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1

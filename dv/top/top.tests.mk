@@ -1,0 +1,52 @@
+# Top-level random network tests
+# Every test runs the generated network of its seed through the array and compares each step with the model.
+TOP_TB_FILES := dv/top/tb_top.f
+TOP_TB_TOP   := tb_top
+TOP_TIMEOUT  := 1800
+
+# Core to mesh clock ratios
+TESTS += top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1
+top_ratio_1_4_ARGS := +ratio=1_4 +steps=8
+top_ratio_1_3_ARGS := +ratio=1_3 +steps=8
+top_ratio_2_3_ARGS := +ratio=2_3 +steps=8
+top_ratio_1_1_ARGS := +ratio=1_1 +steps=8
+top_ratio_1_4_SEED := 1
+top_ratio_1_3_SEED := 1
+top_ratio_2_3_SEED := 1
+top_ratio_1_1_SEED := 1
+
+# Runs of several steps, with the output stream and the state checked at the end of each run
+TESTS += top_multistep
+top_multistep_ARGS := +ratio=1_3 +steps=12 +steps_per_run=4 +state_every=1
+top_multistep_SEED := 2
+
+# Settings at their limits
+TESTS += top_decay_0 top_decay_4095 top_weight_1 top_no_stalls top_disabled
+top_decay_0_ARGS    := +ratio=2_3 +steps=6 +gen_decay_mode=1
+top_decay_4095_ARGS := +ratio=2_3 +steps=6 +gen_decay_mode=2
+top_weight_1_ARGS   := +ratio=1_4 +steps=6 +gen_weight_w_max=1 +gen_delay_w_max=0
+top_no_stalls_ARGS  := +ratio=1_1 +steps=6 +stall_percent=0
+top_disabled_ARGS   := +ratio=2_3 +steps=6 +gen_disable_percent=40
+top_decay_0_SEED    := 3
+top_decay_4095_SEED := 4
+top_weight_1_SEED   := 5
+top_no_stalls_SEED  := 6
+top_disabled_SEED   := 7
+
+# A mesh that is not square
+TESTS += top_mesh_3x2
+top_mesh_3x2_ARGS   := +ratio=1_3 +steps=6
+top_mesh_3x2_PARAMS := MESH_X=3 MESH_Y=2
+top_mesh_3x2_SEED   := 8
+
+# The learning build with learning off must match the inference build
+TESTS += top_learning_off
+top_learning_off_ARGS   := +ratio=2_3 +steps=6
+top_learning_off_PARAMS := LEARNING=1
+top_learning_off_SEED   := 9
+
+TOP_TESTS := top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1 top_multistep top_decay_0 top_decay_4095 \
+	top_weight_1 top_no_stalls top_disabled top_mesh_3x2 top_learning_off
+$(foreach test,$(TOP_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
+$(foreach test,$(TOP_TESTS),$(eval $(test)_TOP := $(TOP_TB_TOP)))
+$(foreach test,$(TOP_TESTS),$(eval $(test)_TIMEOUT := $(TOP_TIMEOUT)))
