@@ -200,6 +200,9 @@ clean:
 
 FORCE:
 
+# Proofs, outside CI until every unit runs at the top level (formal/README.rst)
+include formal/formal.mk
+
 # Synthesis and timing, outside CI (tools/README.rst)
 include tools/synth.mk
 

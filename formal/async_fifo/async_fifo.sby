@@ -1,0 +1,39 @@
+[tasks]
+prove_start proof
+prove_running proof
+prove_any proof
+cover
+
+[options]
+multiclock on
+proof: mode prove
+cover: mode cover
+cover: depth 48
+
+[engines]
+proof: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+prove_start: read_slang --top chw_async_fifo_formal -D RESETS_AT_START chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
+prove_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
+prove_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
+cover: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
+cd chw_async_fifo_formal
+connect -unset global_clk
+connect -unset dut.u_wr_to_rd_sync.global_clk
+connect -unset dut.u_rd_to_wr_sync.global_clk
+connect -unset dut.u_wr_to_rd_sync.late
+connect -unset dut.u_rd_to_wr_sync.late
+cd ..
+prep -top chw_async_fifo_formal
+formalff -clk2ff w:*global_clk %co1 t:$dff %i
+select -assert-none w:*global_clk %co1 t:$dff %i
+select -assert-min 3 t:$ff
+select -clear
+
+[files]
+rtl/common/chw_reset_sync.sv
+rtl/common/chw_async_fifo.sv
+formal/async_fifo/chw_sync2_late.sv
+formal/async_fifo/chw_async_fifo_formal.sv
