@@ -1,5 +1,5 @@
 // One current-based LIF lane, taking a neuron a cycle and returning its next state six cycles later.
-// The two decay products are built from two partial products each and kept at full width,
+// The two decay products are built from three partial products each and kept at full width,
 // then truncated toward zero, so the 24 x 13 multiply spans two stages at the core clock.
 // The order of refractory hold, integration, saturation, fire and reset is fixed: current
 // always decays and integrates, voltage is held while refractory.
@@ -26,8 +26,10 @@ module chw_lif_lane
 );
 
   localparam int unsigned MULT_W = DECAY_W + 1;
-  localparam int unsigned MULT_LO_W = 7;
-  localparam int unsigned PART_W = STATE_W + MULT_LO_W;
+  localparam int unsigned SLICE_W = STATE_W / 3;
+  localparam int unsigned STATE_HI_W = STATE_W - 2 * SLICE_W;
+  localparam int unsigned PART_W = SLICE_W + MULT_W;
+  localparam int unsigned PART_HI_W = STATE_HI_W + MULT_W + 1;
   localparam int unsigned PRODUCT_W = STATE_W + MULT_W + 1;
   localparam int unsigned DIFF_W = STATE_W + 1;
   localparam logic [MULT_W-1:0] DECAY_ONE = MULT_W'(1) << DECAY_W;
@@ -94,14 +96,28 @@ module chw_lif_lane
   end
 
   // Stage 2: partial products
+  // The state is split into two unsigned slices and a signed top slice, each multiplied by the
+  // whole decay factor. Wider slices, or a split of the narrower factor, leave a carry chain in
+  // this stage that misses the core clock.
   logic valid_s3;
   carry_t carry_s3;
   logic signed [ACC_W-1:0] input_s3;
   logic current_negative_s3;
-  logic signed [PART_W-1:0] current_part_lo_s3;
-  logic signed [PART_W-1:0] current_part_hi_s3;
-  logic signed [PART_W-1:0] voltage_part_lo_s3;
-  logic signed [PART_W-1:0] voltage_part_hi_s3;
+  logic [PART_W-1:0] current_part_lo_s3;
+  logic [PART_W-1:0] current_part_mid_s3;
+  logic signed [PART_HI_W-1:0] current_part_hi_s3;
+  logic [PART_W-1:0] voltage_part_lo_s3;
+  logic [PART_W-1:0] voltage_part_mid_s3;
+  logic signed [PART_HI_W-1:0] voltage_part_hi_s3;
+  logic signed [STATE_HI_W-1:0] current_top_s2;
+  logic signed [STATE_HI_W-1:0] voltage_top_s2;
+  logic signed [MULT_W:0] current_factor_s2;
+  logic signed [MULT_W:0] voltage_factor_s2;
+
+  assign current_top_s2 = current_s2[STATE_W-1:2*SLICE_W];
+  assign voltage_top_s2 = carry_s2.voltage[STATE_W-1:2*SLICE_W];
+  assign current_factor_s2 = {1'b0, mult_current_s2};
+  assign voltage_factor_s2 = {1'b0, mult_voltage_s2};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,10 +132,12 @@ module chw_lif_lane
       carry_s3 <= carry_s2;
       input_s3 <= acc_lane_value;
       current_negative_s3 <= current_s2[STATE_W-1];
-      current_part_lo_s3 <= PART_W'(current_s2) * PART_W'(mult_current_s2[MULT_LO_W-1:0]);
-      current_part_hi_s3 <= PART_W'(current_s2) * PART_W'(mult_current_s2[MULT_W-1:MULT_LO_W]);
-      voltage_part_lo_s3 <= PART_W'(carry_s2.voltage) * PART_W'(mult_voltage_s2[MULT_LO_W-1:0]);
-      voltage_part_hi_s3 <= PART_W'(carry_s2.voltage) * PART_W'(mult_voltage_s2[MULT_W-1:MULT_LO_W]);
+      current_part_lo_s3 <= PART_W'(current_s2[SLICE_W-1:0]) * PART_W'(mult_current_s2);
+      current_part_mid_s3 <= PART_W'(current_s2[SLICE_W+:SLICE_W]) * PART_W'(mult_current_s2);
+      current_part_hi_s3 <= current_top_s2 * current_factor_s2;
+      voltage_part_lo_s3 <= PART_W'(carry_s2.voltage[SLICE_W-1:0]) * PART_W'(mult_voltage_s2);
+      voltage_part_mid_s3 <= PART_W'(carry_s2.voltage[SLICE_W+:SLICE_W]) * PART_W'(mult_voltage_s2);
+      voltage_part_hi_s3 <= voltage_top_s2 * voltage_factor_s2;
     end
   end
 
@@ -132,10 +150,12 @@ module chw_lif_lane
 
   assign current_round_s3 = current_negative_s3 ? PRODUCT_W'((1 << DECAY_W) - 1) : '0;
   assign voltage_round_s3 = carry_s3.voltage[STATE_W-1] ? PRODUCT_W'((1 << DECAY_W) - 1) : '0;
-  assign current_product_s3 = (PRODUCT_W'(current_part_hi_s3) <<< MULT_LO_W) +
-      PRODUCT_W'(current_part_lo_s3) + current_round_s3;
-  assign voltage_product_s3 = (PRODUCT_W'(voltage_part_hi_s3) <<< MULT_LO_W) +
-      PRODUCT_W'(voltage_part_lo_s3) + voltage_round_s3;
+  assign current_product_s3 = (PRODUCT_W'(current_part_hi_s3) <<< (2 * SLICE_W)) +
+      (PRODUCT_W'(current_part_mid_s3) << SLICE_W) + PRODUCT_W'(current_part_lo_s3) +
+      current_round_s3;
+  assign voltage_product_s3 = (PRODUCT_W'(voltage_part_hi_s3) <<< (2 * SLICE_W)) +
+      (PRODUCT_W'(voltage_part_mid_s3) << SLICE_W) + PRODUCT_W'(voltage_part_lo_s3) +
+      voltage_round_s3;
 
   // The shift drops the low bits, and the top bits only repeat the sign
   logic unused_product_bits;

@@ -563,6 +563,8 @@ module chw_host_regs
   // Error count
   // The mesh keeps a wrapping total. We add each change of it to a saturating count, and the
   // total restarts from zero whenever the mesh is reset.
+  // We decide the event beside the sum rather than from its result, because the count moves
+  // exactly when the total has moved and the count is not yet saturated.
   logic [COUNT_W-1:0] error_count_q;
   logic [COUNT_W-1:0] error_base_q;
   logic error_known_q;
@@ -571,10 +573,11 @@ module chw_host_regs
   logic [COUNT_W-1:0] error_next;
   logic error_event;
 
-  assign error_take  = error_valid && mesh_up;
-  assign error_sum   = {1'b0, error_count_q} + {1'b0, error_total - error_base_q};
-  assign error_next  = error_sum[COUNT_W] ? '1 : error_sum[COUNT_W-1:0];
-  assign error_event = error_take && error_known_q && (error_next != error_count_q);
+  assign error_take = error_valid && mesh_up;
+  assign error_sum = {1'b0, error_count_q} + {1'b0, error_total - error_base_q};
+  assign error_next = error_sum[COUNT_W] ? '1 : error_sum[COUNT_W-1:0];
+  assign error_event = error_take && error_known_q && (error_total != error_base_q) &&
+      (error_count_q != '1);
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin

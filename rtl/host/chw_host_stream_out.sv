@@ -37,6 +37,7 @@ module chw_host_stream_out
 
   typedef struct packed {
     logic [STEP_W-1:0]  step;
+    logic               previous;
     logic [COUNT_W-1:0] count;
   } eos_t;
 
@@ -46,6 +47,7 @@ module chw_host_stream_out
   logic [EOS_PTR_W-1:0] eos_tail_q;
   logic [EOS_COUNT_W-1:0] eos_count_q;
   eos_t eos_head;
+  logic [STEP_W-1:0] eos_head_step;
   logic eos_pending;
   logic eos_push;
   logic eos_pop;
@@ -57,6 +59,10 @@ module chw_host_stream_out
   assign release_take = leaf_host_release_valid && host_leaf_release_ready;
   assign eos_pending = (eos_count_q != '0);
   assign eos_head = eos_queue_q[eos_head_q];
+
+  // A release closes the step before its own. We subtract on the way out, because the release
+  // arrives late in the cycle and a 32-bit borrow chain behind it misses the host clock.
+  assign eos_head_step = eos_head.step - STEP_W'(eos_head.previous);
 
   // The first release of a run follows a stop that already closed its step, and step 0 is
   // never reported.
@@ -94,7 +100,8 @@ module chw_host_stream_out
   always_ff @(posedge clk_host) begin
     if (eos_push) begin
       eos_queue_q[eos_tail_q] <= '{
-          step: (release_kind == REL_RELEASE) ? release_step - 1'b1 : release_step,
+          step: release_step,
+          previous: (release_kind == REL_RELEASE),
           count: release_delivered
       };
     end
@@ -128,7 +135,7 @@ module chw_host_stream_out
       spikes_q       <= '0;
     end else if (send_eos) begin
       parity_known_q <= 1'b1;
-      parity_q       <= !eos_head.step[0];
+      parity_q       <= !eos_head_step[0];
       spikes_q       <= '0;
     end else begin
       if (release_take && !eos_pending && (!closes_step || !parity_known_q)) begin
@@ -151,7 +158,7 @@ module chw_host_stream_out
           axon: ni_host_spike.axon,
           payload: ni_host_spike.payload
       };
-  assign eos_beat = '{kind: BEAT_END_OF_STEP, count: eos_head.count[29:0], step: eos_head.step};
+  assign eos_beat = '{kind: BEAT_END_OF_STEP, count: eos_head.count[29:0], step: eos_head_step};
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin

@@ -80,7 +80,15 @@ module chw_barrier_root
   logic [SUM_W-1:0] previous_expected_q;
   logic [SUM_W-1:0] previous_received_q;
 
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+
   logic round_answered;
+  logic round_added_q;
+  logic [LOW_W:0] expected_low_q;
+  logic [LOW_W:0] received_low_q;
+  logic [HIGH_W-1:0] expected_high_q;
+  logic [HIGH_W-1:0] received_high_q;
   logic round_end;
   logic round_done_q;
   logic [SUM_W-1:0] round_expected_q;
@@ -102,8 +110,9 @@ module chw_barrier_root
       (host_root_cmd_value != '0);
 
   // Round results
-  // The answers are registered, added in the next cycle and compared in the one after, so the
-  // 41-bit sums and comparisons each get a cycle of their own.
+  // The answers are registered, added in two halves over the next two cycles and compared in the
+  // cycle after that. A 41-bit carry chain in one cycle misses the mesh period, so the low half
+  // and its carry come first and the high half takes that carry in the next cycle.
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       tile_seen_q <= 1'b0;
@@ -138,17 +147,32 @@ module chw_barrier_root
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      round_end <= 1'b0;
+      round_added_q <= 1'b0;
+      round_end     <= 1'b0;
     end else begin
-      round_end <= round_answered;
+      round_added_q <= round_answered;
+      round_end     <= round_added_q;
     end
   end
 
   always_ff @(posedge clk_mesh) begin
     if (round_answered) begin
-      round_done_q     <= tile_done_q && host_done_q;
-      round_expected_q <= tile_expected_q + host_expected_q;
-      round_received_q <= tile_received_q + host_received_q;
+      round_done_q    <= tile_done_q && host_done_q;
+      expected_low_q  <= {1'b0, tile_expected_q[LOW_W-1:0]} + {1'b0, host_expected_q[LOW_W-1:0]};
+      received_low_q  <= {1'b0, tile_received_q[LOW_W-1:0]} + {1'b0, host_received_q[LOW_W-1:0]};
+      expected_high_q <= tile_expected_q[SUM_W-1:LOW_W] + host_expected_q[SUM_W-1:LOW_W];
+      received_high_q <= tile_received_q[SUM_W-1:LOW_W] + host_received_q[SUM_W-1:LOW_W];
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_added_q) begin
+      round_expected_q <= {
+        expected_high_q + HIGH_W'(expected_low_q[LOW_W]), expected_low_q[LOW_W-1:0]
+      };
+      round_received_q <= {
+        received_high_q + HIGH_W'(received_low_q[LOW_W]), received_low_q[LOW_W-1:0]
+      };
     end
   end
 

@@ -49,6 +49,14 @@ module chw_router_vc_fifo #(
   end
 
   // Pointers and occupancy
+  // The pop comes late in the cycle from the allocators, so both counts are ready before it and
+  // it only picks one.
+  logic [COUNT_W-1:0] count_pushed;
+  logic [COUNT_W-1:0] count_pushed_popped;
+
+  assign count_pushed = count_q + COUNT_W'(push_first) + COUNT_W'(push_second);
+  assign count_pushed_popped = count_pushed - COUNT_W'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
@@ -61,9 +69,7 @@ module chw_router_vc_fifo #(
       if (pop) begin
         read_pointer_q <= read_pointer_q + POINTER_W'(1);
       end
-      if (any_push || pop) begin
-        count_q <= count_q + COUNT_W'(push_first) + COUNT_W'(push_second) - COUNT_W'(pop);
-      end
+      count_q <= pop ? count_pushed_popped : count_pushed;
     end
   end
 
