@@ -27,8 +27,9 @@ UNITS = [
     ("router", ["rtl/mesh/chw_router*.sv", "rtl/mesh/chw_rr_arbiter.sv"], ["router_*"]),
     ("ni", ["rtl/mesh/chw_ni.sv", "rtl/mesh/chw_ni_*.sv", "rtl/mesh/chw_tile_mgmt.sv"], ["ni_*"]),
     ("barrier", ["rtl/mesh/chw_barrier_*.sv"], ["barrier_*"]),
-    ("host", ["rtl/host/*.sv"], ["host_*", "top_*"]),
-    ("top", ["rtl/top/*.sv"], ["top_*"]),
+    # A top-level test takes minutes, so one ratio stands for all of them here
+    ("host", ["rtl/host/*.sv"], ["host_*", "top_ratio_2_3"]),
+    ("top", ["rtl/top/*.sv"], ["top_ratio_2_3"]),
 ]
 
 # The package holds no logic, and the macro and clock gate models are replaced in synthesis.
