@@ -14,8 +14,8 @@ fault, listed last. The `Specification <spec.rst>`_ carries each fix.
 The last column names the tests and runs that cover the case, with what each
 one exercises. Tests are run by ``make test`` unless another target is named.
 "Planned" marks a test that does not exist yet, and the entry is updated as
-tests land. Tests marked "with the top-level integration" are written and run
-once the array top is complete.
+tests land. The top-level tests (``top_*``) run the whole array on a 2x2 or
+3x2 mesh against the reference model.
 
 First review
 ============
@@ -85,8 +85,9 @@ First review
      - One copy of the table per input in a 1R1W register-file macro, read in
        its own stage as the flit arrives, with the mask stored beside the flit.
        Unicast keeps two cycles per hop and multicast takes three.
-     - ``router_mesh`` measures both zero-load latencies. Router synthesis and
-       timing at 600 MHz (``make synth``, planned).
+     - ``router_mesh`` measures both zero-load latencies. ``make synth``
+       times the router of an 8x8 mesh at 1,666 ps on the slow corner with
+       +31.7 ps of setup slack, from the netlist before placement.
    * - 5
      - A graded spike with payload 0 and a binary spike cannot be told apart,
        because neither the flit nor the inbox nor the axon entry carries a
@@ -164,7 +165,7 @@ First review
      - Lint and elaboration of both builds (``make lint``, ``make elab``,
        planned: they cover the common and neuron units until the top is
        complete). ``top_learning_off`` compares the learning build with
-       learning off against the model (with the top-level integration).
+       learning off against the model.
        Learning tests against the reference model (planned, learning engine
        not built).
    * - 12
@@ -196,7 +197,7 @@ First review
        sources per step.
      - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3`` and
        ``top_ratio_1_1`` check the output stream of each step as a multiset
-       against the model (with the top-level integration).
+       against the model.
 
 Second review
 =============
@@ -255,7 +256,7 @@ Second review
        the core is busy lands at the boundary, and one written while stopped is
        in force at once. ``ni_ratio_*``: an enable written in mid-step waits for
        the release. ``core``: a disabled step and a stop that finds the core
-       disabled. ``top_disabled`` (with the top-level integration).
+       disabled. ``top_disabled``.
        ``barrier_disable_mid_step_r1_4`` and ``ni_disable_mid_step``: an
        enable cleared after the core has sent part of its flits stays out of
        force until the next release, and the later flits are still counted.

@@ -23,25 +23,85 @@ Features not yet built
      - The registers exist in the learning build, but the release record has
        no field for them and no other path is settled yet. Needed before the
        learning engine.
-   * - Tile, mesh and top integration, and the top-level tests
-     - In progress. The top-level tests marked "with integration" in the
-       verification plan join the suite with it, and ``make lint`` and
-       ``make elab`` cover only the common and neuron units until the top is
-       complete.
-   * - ``make synth`` and ``make pnr``
-     - Not yet available, so timing at 600 MHz and 400 MHz and the area are
-       not measured.
+   * - ``make pnr``
+     - Place and route of the 2x2 array, the equivalence check of the routed
+       netlist and the gate-level simulation from X are not written yet.
    * - Coverage, formal and mutants in CI
-     - Coverage is not collected yet. The router proof passes but runs by hand
-       with no make target, and the proofs of the asynchronous FIFO and the
-       four-phase crossing are not written. The mutant flow exists, but its
-       table has not been drawn. All three join CI once every unit runs at the
-       top level.
+     - ``make coverage`` (Verilator line and branch) is not part of the
+       build yet. ``make formal`` runs the router and asynchronous FIFO proofs
+       outside CI. The proof of the four-phase crossing is not written.
+       ``make mutants`` runs the committed table; CI runs the units whose
+       mutants are all caught (see below).
 
 Defects
 =======
 
-None known.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Defect
+     - Reason
+   * - A second reset of the write side of ``chw_async_fifo`` during the
+       flush handshake of the first can pass a flushed entry and then read
+       entries never written
+     - Found by the proof ``formal_async_fifo_prove_any`` (``make formal``).
+       If the write side is reset again while the read side still
+       acknowledges the previous flush, it takes the old acknowledgement as
+       the answer to its new request, restarts and accepts entries, and the
+       read side's second acknowledgement then clears the write pointer under
+       them. The flush handshake cannot tell one request from the next. Every
+       crossing of the design uses this FIFO, so two resets of one domain a
+       few cycles apart can corrupt the first flits after the second. The
+       proof with resets only while both sides run (``prove_running``)
+       passes.
+
+Timing
+======
+
+``make synth`` times each unit at the slow corner on its synthesized netlist
+with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps).
+The figures below are worst setup slack per clock. Failing paths are to be
+fixed in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Unit
+     - Worst slack
+     - Failing path or note
+   * - ``chw_router`` (8x8)
+     - +31.7 ps
+     - Met.
+   * - ``chw_ni`` (core role)
+     - +10.1 ps (mesh)
+     - Met.
+   * - ``chw_barrier_root``
+     - +6.2 ps
+     - Met.
+   * - ``chw_host_if`` (8x8)
+     - +250.7 ps (host)
+     - Met.
+   * - ``chw_barrier_node``
+     - -43.0 ps
+     - Input ``north_node_valid`` to ``node_parent_received[40]``, a
+       three-operand 41-bit sum behind an assumed input delay of a fifth of
+       the period. Registering the child answers meets timing but makes three
+       registers per hop, against the one register per hop of the plan, so
+       it is not taken. Inside the array the path is register to register and
+       is not timed yet.
+   * - ``chw_core``
+     - -192.5 ps
+     - ``u_synapse.g_weight[3].u_weight.product_q`` (weight times payload in
+       ``chw_syn_weight``). Also ``u_synapse.u_unpack.cursor_q`` at -91.4 ps
+       and the output axon table address at -27.2 ps. Core results move from
+       run to run by tens of picoseconds on unchanged paths.
+   * - ``chw_top`` 8x8 and 2x2
+     - not measured
+     - Synthesis of the array had not finished after about ten minutes at
+       5.8 GB (8x8, one shared core and router) and 4.8 GB (2x2 flat), so the
+       full-size figure required by the requirements is missing.
 
 Limitations
 ===========

@@ -242,8 +242,7 @@ Top-level tests
 ===============
 
 All run on a 2x2 mesh unless noted, against the reference model, with random
-AXI-Stream stalls. "With integration" marks a test that is written and joins
-the suite with the top-level integration.
+AXI-Stream stalls.
 
 .. list-table::
    :header-rows: 1
@@ -258,28 +257,28 @@ the suite with the top-level integration.
        each ratio, with random stalls. Each step against the model: output
        multiset per step, state.
      - Build order, semantics, bit-exact across ratios
-     - with integration
+     - exists
    * - ``top_multistep``
      - Runs of four steps, output stream and state checked at the end of each
        run.
      - Run control
-     - with integration
+     - exists
    * - ``top_decay_0``, ``top_decay_4095``, ``top_weight_1``, ``top_no_stalls``
      - Decays at 0 and 4,095, 1-bit weights with no delay field, no stalls.
      - Range
-     - with integration
+     - exists
    * - ``top_disabled``
      - Random networks with 40% of the cores disabled.
      - Core enable
-     - with integration
+     - exists
    * - ``top_mesh_3x2``
      - A mesh that is not square.
      - Mesh parameters
-     - with integration
+     - exists
    * - ``top_learning_off``
      - The learning build with learning off against the model.
      - Two builds
-     - with integration
+     - exists
    * - ``top_multicast``
      - Trees including the source's local port and the host port.
      - Router, corner cases
