@@ -148,6 +148,16 @@ Gaps in the tests
    * - An interrupt cause arriving in the same cycle as its write-one-to-clear
      - The interface requires the bit to stay set. No test makes the two meet
        in one cycle.
+   * - Mutants m04, m14 and m18 (network interface and tile agent) and m09
+       (four-phase crossing) survive their tests
+     - ``make mutants`` with the committed table: m04 inverts the condition
+       that retires a tile-agent response, m14 inverts the link-grant test of
+       the NI's flit output, m18 swaps the operands of the router-counter
+       offset, and m09 drops the check of a settled destination request in
+       ``chw_hs_cross``. No test catches them yet, so the ``ni`` and
+       ``hs_cross`` units are not in the mutant units of CI until one does.
+       The ``top`` unit's row (m23, the external core reset ignored) is not
+       judged yet and is not in CI either.
    * - ``CCNT_STALLS``
      - The stall counters are read but never compared, because neither the
        reference model nor the unit models predict stalls.

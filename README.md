@@ -73,7 +73,8 @@ slack per unit and `doc/known_issues.rst` gives the figures.
 | `make synth` | Synthesis and setup timing of each unit at the slow corner |
 | `make mutants` | Deliberate one-line faults, each applied to a copy and run against its test |
 
-`.ci/run` runs lint, test and elab from a fresh clone. The tools behind each
+`.ci/run` runs lint, test, elab and the mutants of the units listed in the
+Makefile from a fresh clone. The tools behind each
 step, their versions and their command lines are described in
 `tools/README.rst`.
 
