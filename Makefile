@@ -200,6 +200,9 @@ clean:
 
 FORCE:
 
+# Line and branch coverage, outside CI until every unit runs at the top level
+include dv/coverage/coverage.mk
+
 # Proofs, outside CI until every unit runs at the top level (formal/README.rst)
 include formal/formal.mk
 

@@ -158,6 +158,15 @@ Gaps in the tests
        ``hs_cross`` units are not in the mutant units of CI until one does.
        The ``top`` unit's row (m23, the external core reset ignored) is not
        judged yet and is not in CI either.
+   * - Coverage figures not yet from one clean run
+     - ``make coverage`` merged 94.4% of Verilator's line points and 96.2% of
+       its branch points over all tests, but the RTL of eight files changed
+       while those runs were going, and none of the cover points of the
+       verification plan is collected by a covergroup yet. A clean run of the
+       whole suite is still to be done.
+   * - ``chw_clock_gate`` has no test
+     - The wrapper is instantiated nowhere yet, and coverage excludes it for
+       that reason.
    * - ``CCNT_STALLS``
      - The stall counters are read but never compared, because neither the
        reference model nor the unit models predict stalls.
