@@ -216,7 +216,10 @@ follows.
   of two destinations. The other cores receive and report. No flit goes to
   its own core through the local port, which takes the same mesh-side path
   as any other flit.
-- Only core (1,1) can be reset or have its enable written, each once.
+- Only core (1,1) can be reset or have its enable written, each once, and
+  only during a run. The design also puts an enable written while the array
+  is stopped in force at once; with no release in flight there is no
+  handshake for that write to race, and the NI and barrier tests cover it.
 - The leaf record of a core that sends nothing reaches its node together
   with the change. Only the sending participants have a record that lags.
 - A record transfer carries the leaf's value at the time it lands, and a
