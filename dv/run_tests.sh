@@ -93,7 +93,8 @@ run_one() {
   fi
 
   if [ "$status" = PASS ]; then
-    timeout "$timeout_s" bash -c "$command" > "$dir/run.log" 2>&1 < /dev/null || rc=$?
+    # A failing test that prints without end must not fill the disk: 1 GiB of log ends it.
+    (ulimit -f 2097152 && timeout "$timeout_s" bash -c "$command") > "$dir/run.log" 2>&1 < /dev/null || rc=$?
     if [ "$rc" -eq 124 ]; then
       status=FAIL reason="timed out after $timeout_s s"
     elif [ "$rc" -ne 0 ]; then
