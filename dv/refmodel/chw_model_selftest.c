@@ -161,11 +161,14 @@ static void case_empty_axon(void) {
   run(1, beats, 4);
   expect(peek(0, 0, WIN_INBOX + 4096 + 5), 0x200 | 256, "inbox axon 5 after step 1");
   expect(peek(0, 0, WIN_INBOX + 4096 + 6), 0x200 | 200, "inbox axon 6 after step 1");
-  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 0), 4, "spikes in");
-  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 5), 2, "collisions");
+  /* The inbox counters count the buffer when integrate walks it, so nothing yet */
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 0), 0, "spikes in before the walk");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 5), 0, "collisions before the walk");
 
   /* Step 2: integrate consumes both, no events, no accumulator changes */
   run(1, NULL, 0);
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 0), 4, "spikes in");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + 5), 2, "collisions");
   expect(peek(0, 0, WIN_INBOX + 4096 + 5), 0, "inbox axon 5 after step 2");
   expect(peek(0, 0, WIN_INBOX + 4096 + 6), 0, "inbox axon 6 after step 2");
   expect(peek(0, 0, WIN_CORE_REG + CREG_STEP_COUNT + 1), 0, "synapse events");
