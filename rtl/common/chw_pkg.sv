@@ -189,6 +189,26 @@ package chw_pkg;
     logic               enabled;
   } chw_release_t;
 
+  // Learning build: traces, histories, epochs and the reward
+  localparam int unsigned TRACE_W = 8;
+  localparam int unsigned EPOCH_MAX = 8;
+  localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned EPOCH_POS_W = 3;
+  localparam int unsigned REWARD_W = 8;
+  localparam int unsigned LEARN_SHIFT_W = 4;
+
+  typedef struct packed {
+    logic [TRACE_W-1:0] history;
+    logic [TRACE_W-1:0] start;
+  } chw_trace_t;
+
+  typedef struct packed {
+    logic [LEARN_SHIFT_W-1:0] shift;
+    logic [TRACE_W-1:0]       bump;
+    logic [TRACE_W-1:0]       decay_post;
+    logic [TRACE_W-1:0]       decay_pre;
+  } chw_learn_config_t;
+
   // Synapse group descriptor, first field in the stream at the LSB
   localparam int unsigned GROUP_ENTRIES_W = 11;
   localparam int unsigned WIDTH_CODE_W = 3;

@@ -79,7 +79,6 @@ module chw_host_regs
   localparam int unsigned CMD_W = ROOT_CMD_W + STEP_W;
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned SETTLE_W = 2;
-  localparam int unsigned EPOCH_MAX = 8;
 
   typedef struct packed {
     logic                     running;
