@@ -91,11 +91,26 @@ module chw_syn_unpack
         ENTRY_LEN_W'(1);
   endfunction
 
+  // Offset of entry k of a group from the group's first entry
+  typedef logic [OFFSETS-1:0][OFFSET_W-1:0] offsets_t;
+
+  function automatic offsets_t offsets_of(input logic [2:0] delay_code,
+                                          input logic [2:0] weight_w_m1);
+    offsets_t offsets;
+    logic [OFFSET_W-1:0] length;
+    length = OFFSET_W'(entry_length((delay_code > 3'd4) ? 3'd4 : delay_code, weight_w_m1));
+    for (int k = 0; k < OFFSETS; k++) begin
+      offsets[k] = OFFSET_W'(k) * length;
+    end
+    return offsets;
+  endfunction
+
   // List state
   logic list_active_q;
   logic desc_wait_q;
   logic [SYN_BIT_ADDR_W-1:0] cursor_q;
   chw_group_desc_t format_q;
+  offsets_t format_offsets_q;
   logic [COUNT_FIELD_W-1:0] group_left_q;
   logic [GROUP_COUNT_W-1:0] groups_left_q;
   logic [PAYLOAD_W-1:0] payload_q;
@@ -117,16 +132,26 @@ module chw_syn_unpack
   logic [WINDOW_W-1:0] window_q;
   lane_t [UNPACK_WIDTH-1:0] window_lane_q;
 
+  // Formats and offsets of the three sources of a group: the current group, a descriptor from
+  // the stream and the head of the list queue. The current group's offsets are kept in registers.
+  offsets_t desc_offsets;
+  offsets_t queued_offsets;
+
+  assign desc_offsets   = offsets_of(desc_q.delay_w, desc_q.weight_w_m1);
+  assign queued_offsets = offsets_of(fetch_unpack_desc.delay_w, fetch_unpack_desc.weight_w_m1);
+
   // Current group, with a descriptor that arrives this cycle applied
   logic desc_arrive;
   logic can_plan;
   chw_group_desc_t current_format;
+  offsets_t current_offsets;
   logic [COUNT_FIELD_W-1:0] current_left;
   logic [GROUP_COUNT_W-1:0] current_groups_left;
 
   assign desc_arrive = desc_wait_q && desc_valid_q;
   assign can_plan = !desc_wait_q || desc_arrive;
   assign current_format = desc_arrive ? desc_q : format_q;
+  assign current_offsets = desc_arrive ? desc_offsets : format_offsets_q;
   assign current_left = desc_arrive ? desc_q.count : group_left_q;
   assign current_groups_left = desc_arrive ? groups_left_q - GROUP_COUNT_W'(1) : groups_left_q;
 
@@ -139,7 +164,6 @@ module chw_syn_unpack
   logic [PAYLOAD_W-1:0] first_payload;
   logic [SYN_BIT_ADDR_W-1:0] origin;
   format_t first_format_fields;
-  logic [ENTRY_LEN_W-1:0] first_length;
   logic [LANE_SEL_W-1:0] first_entries;
   logic first_group_end;
   logic first_desc;
@@ -154,23 +178,15 @@ module chw_syn_unpack
   assign first_payload = fresh ? fetch_unpack_payload : payload_q;
   assign origin = fresh ? fetch_unpack_start : cursor_q;
   assign first_format_fields = format_of(first_format[FORMAT_W-1:0]);
-  assign first_length = entry_length(first_format_fields.delay_w, first_format_fields.weight_w_m1);
+  assign first_offset = fresh ? queued_offsets : current_offsets;
   assign first_group_end = first_count <= COUNT_FIELD_W'(UNPACK_WIDTH);
   assign first_entries = first_group_end ? LANE_SEL_W'(first_count) : LANE_SEL_W'(UNPACK_WIDTH);
   assign first_desc = first_group_end && (first_groups_left != '0);
   assign first_list_end = first_group_end && (first_groups_left == '0);
 
-  always_comb begin
-    for (int k = 0; k < OFFSETS; k++) begin
-      first_offset[k] = OFFSET_W'(k) * OFFSET_W'(first_length);
-    end
-  end
-
   // Second segment: the next list, when it starts where the current one ends
-  logic [SYN_BIT_ADDR_W-1:0] start_distance;
   logic join_next;
   format_t second_format_fields;
-  logic [ENTRY_LEN_W-1:0] second_length;
   logic [COUNT_FIELD_W-1:0] second_count;
   logic [LANE_SEL_W-1:0] second_room;
   logic [LANE_SEL_W-1:0] second_entries;
@@ -179,16 +195,8 @@ module chw_syn_unpack
   logic second_list_end;
   logic [OFFSETS-1:0][OFFSET_W-1:0] second_offset;
 
-  // The next list joins when its start lies exactly past the first segment. We compare the
-  // distance to the queued start instead of adding first, which keeps a 20-bit add off this path.
-  assign start_distance = fetch_unpack_start - cursor_q;
-  assign join_next = list_active_q && first_list_end &&
-      (first_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
-      (start_distance == SYN_BIT_ADDR_W'(first_offset[first_entries]));
   assign second_format_fields = format_of(fetch_unpack_desc[FORMAT_W-1:0]);
-  assign second_length = entry_length(
-      second_format_fields.delay_w, second_format_fields.weight_w_m1
-  );
+  assign second_offset = queued_offsets;
   assign second_count = fetch_unpack_desc.count;
   assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - first_entries;
   assign second_group_end = second_count <= COUNT_FIELD_W'(second_room);
@@ -196,22 +204,63 @@ module chw_syn_unpack
   assign second_desc = second_group_end && (fetch_unpack_groups > GROUP_COUNT_W'(1));
   assign second_list_end = second_group_end && (fetch_unpack_groups == GROUP_COUNT_W'(1));
 
-  always_comb begin
-    for (int k = 0; k < OFFSETS; k++) begin
-      second_offset[k] = OFFSET_W'(k) * OFFSET_W'(second_length);
-    end
-  end
+  // Cursor arithmetic
+  // A plan moves less than a row, so every sum below is taken on the bit within the row, and its
+  // carry picks the row or the next one. Both rows are ready early, so no 20-bit add is on the
+  // path. The end of the first segment and the start of the next list are compared the same way.
+  logic [SYN_ROW_ADDR_W-1:0] cursor_row;
+  logic [SYN_ROW_ADDR_W-1:0] cursor_row_next;
+  logic [SYN_ROW_ADDR_W-1:0] queued_row;
+  logic [SYN_ROW_ADDR_W-1:0] queued_row_next;
+  logic [ROW_BIT_W-1:0] queued_bit;
+  logic queued_row_same;
+  logic queued_row_after;
+  logic [ROW_BIT_W:0] first_end_bit;
+  logic [ROW_BIT_W:0] first_next_bit;
+  logic [ROW_BIT_W:0] second_next_bit;
+  logic [SYN_BIT_ADDR_W-1:0] first_cursor;
+  logic [SYN_BIT_ADDR_W-1:0] second_cursor;
+  logic [SYN_BIT_ADDR_W-1:0] cursor_next;
+
+  assign cursor_row = cursor_q[SYN_BIT_ADDR_W-1:ROW_BIT_W];
+  assign cursor_row_next = cursor_row + SYN_ROW_ADDR_W'(1);
+  assign queued_row = fetch_unpack_start[SYN_BIT_ADDR_W-1:ROW_BIT_W];
+  assign queued_row_next = queued_row + SYN_ROW_ADDR_W'(1);
+  assign queued_bit = fetch_unpack_start[ROW_BIT_W-1:0];
+  assign queued_row_same = queued_row == cursor_row;
+  assign queued_row_after = queued_row == cursor_row_next;
+
+  assign first_end_bit = (ROW_BIT_W + 1)'(cursor_q[ROW_BIT_W-1:0]) +
+      (ROW_BIT_W + 1)'(first_offset[first_entries]);
+  assign join_next = list_active_q && first_list_end &&
+      (first_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
+      (queued_bit == first_end_bit[ROW_BIT_W-1:0]) &&
+      (first_end_bit[ROW_BIT_W] ? queued_row_after : queued_row_same);
+
+  assign first_next_bit = (ROW_BIT_W + 1)'(origin[ROW_BIT_W-1:0]) +
+      (ROW_BIT_W + 1)'(first_offset[first_entries]) +
+      (first_desc ? (ROW_BIT_W + 1)'(GROUP_DESC_W) : '0);
+  assign second_next_bit = (ROW_BIT_W + 1)'(queued_bit) +
+      (ROW_BIT_W + 1)'(second_offset[second_entries]) +
+      (second_desc ? (ROW_BIT_W + 1)'(GROUP_DESC_W) : '0);
+  assign first_cursor = {
+    fresh ? (first_next_bit[ROW_BIT_W] ? queued_row_next : queued_row) :
+        (first_next_bit[ROW_BIT_W] ? cursor_row_next : cursor_row),
+    first_next_bit[ROW_BIT_W-1:0]
+  };
+  assign second_cursor = {
+    second_next_bit[ROW_BIT_W] ? queued_row_next : queued_row, second_next_bit[ROW_BIT_W-1:0]
+  };
+  assign cursor_next = join_next ? second_cursor : first_cursor;
 
   // Plan layout
   logic plan_desc;
   logic [OFFSET_W-1:0] plan_desc_offset;
-  logic [OFFSET_W-1:0] plan_bits;
   lane_t [UNPACK_WIDTH-1:0] plan_lane;
 
   assign plan_desc = join_next ? second_desc : first_desc;
   assign plan_desc_offset = first_offset[first_entries] +
       (join_next ? second_offset[second_entries] : OFFSET_W'(0));
-  assign plan_bits = plan_desc_offset + (plan_desc ? OFFSET_W'(GROUP_DESC_W) : OFFSET_W'(0));
 
   always_comb begin
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
@@ -265,15 +314,17 @@ module chw_syn_unpack
       desc_wait_q <= 1'b0;
       cursor_q <= '0;
       format_q <= '0;
+      format_offsets_q <= '0;
       group_left_q <= '0;
       groups_left_q <= '0;
       payload_q <= '0;
     end else if (plan) begin
-      cursor_q <= origin + SYN_BIT_ADDR_W'(plan_bits);
+      cursor_q <= cursor_next;
       if (join_next) begin
         list_active_q <= !second_list_end;
         desc_wait_q <= second_desc;
         format_q <= fetch_unpack_desc;
+        format_offsets_q <= second_offset;
         group_left_q <= second_count - COUNT_FIELD_W'(second_entries);
         groups_left_q <= fetch_unpack_groups - GROUP_COUNT_W'(1);
         payload_q <= fetch_unpack_payload;
@@ -281,6 +332,7 @@ module chw_syn_unpack
         list_active_q <= !first_list_end;
         desc_wait_q <= first_desc;
         format_q <= first_format;
+        format_offsets_q <= first_offset;
         group_left_q <= first_count - COUNT_FIELD_W'(first_entries);
         groups_left_q <= first_groups_left;
         payload_q <= first_payload;
@@ -288,6 +340,7 @@ module chw_syn_unpack
     end else if (syn_unpack_advance && desc_arrive) begin
       desc_wait_q <= 1'b0;
       format_q <= desc_q;
+      format_offsets_q <= desc_offsets;
       group_left_q <= desc_q.count;
       groups_left_q <= current_groups_left;
     end
