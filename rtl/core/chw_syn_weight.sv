@@ -1,4 +1,6 @@
-// Contribution of one synapse entry: weight value times payload, and its delay slot, in two stages.
+// Contribution of one synapse entry and its delay slot, in two stages. The first multiplies the
+// weight field by the payload, and the second applies the exponent and the division by 256 as one
+// right shift, because value * p / 256 equals field * p / 2^(8 - exponent).
 
 module chw_syn_weight
   import chw_pkg::*;
@@ -24,26 +26,25 @@ module chw_syn_weight
     output logic           weight_syn_pending
 );
 
-  localparam int unsigned PRODUCT_W = ACC_W + PAYLOAD_W + 1;
+  localparam int unsigned FIELD_W = WEIGHT_MAX_W + 1;
+  localparam int unsigned PRODUCT_W = FIELD_W + PAYLOAD_W + 1;
   localparam int unsigned SCALE_SHIFT = 8;
-  localparam int unsigned QUOTIENT_W = PRODUCT_W - SCALE_SHIFT;
+  localparam int unsigned SCALE_SHIFT_W = $clog2(SCALE_SHIFT + 1);
+  localparam int unsigned QUOTIENT_W = ACC_W + 2;
 
-  // Weight value
-  logic [2:0] align_shift;
-  logic [WEIGHT_MAX_W-1:0] aligned;
-  logic signed [WEIGHT_MAX_W-1:0] signed_field;
-  logic signed [ACC_W-1:0] extended;
-  logic signed [ACC_W-1:0] value;
+  // Field value
+  // The unpacker clears the bits above the field, so a negative field only needs them set.
+  logic [WEIGHT_MAX_W-1:0] field_mask;
+  logic field_negative;
+  logic [WEIGHT_MAX_W-1:0] field_bits;
+  logic signed [FIELD_W-1:0] field_value;
   logic signed [PRODUCT_W-1:0] product;
 
-  assign align_shift = 3'd7 - unpack_weight_width_m1;
-  assign aligned = unpack_weight_field << align_shift;
-  assign signed_field = $signed(aligned) >>> align_shift;
-  assign extended = unpack_weight_signed ? ACC_W'(signed_field) : $signed(
-      ACC_W'(unpack_weight_field)
-  );
-  assign value = extended <<< unpack_weight_exponent;
-  assign product = value * $signed({1'b0, unpack_weight_payload});
+  assign field_mask = {WEIGHT_MAX_W{1'b1}} >> (3'd7 - unpack_weight_width_m1);
+  assign field_negative = unpack_weight_signed && unpack_weight_field[unpack_weight_width_m1];
+  assign field_bits = field_negative ? (unpack_weight_field | ~field_mask) : unpack_weight_field;
+  assign field_value = $signed({field_negative, field_bits});
+  assign product = field_value * $signed({1'b0, unpack_weight_payload});
 
   // Delay slot
   logic [DELAY_MAX_W:0] delay_sum;
@@ -55,6 +56,7 @@ module chw_syn_weight
   // Product stage
   logic product_valid_q;
   logic signed [PRODUCT_W-1:0] product_q;
+  logic [EXP_W-1:0] exponent_q;
   logic [NEURON_W-1:0] target_q;
   logic [SLOT_W-1:0] slot_q;
 
@@ -69,6 +71,7 @@ module chw_syn_weight
   always_ff @(posedge clk) begin
     if (syn_weight_advance) begin
       product_q <= product;
+      exponent_q <= unpack_weight_exponent;
       target_q <= unpack_weight_target;
       slot_q <= syn_weight_slot_base + delay;
     end
@@ -77,14 +80,19 @@ module chw_syn_weight
   assign weight_syn_pending = product_valid_q;
 
   // Scale toward zero and saturate
-  // A negative product is biased by 255 before the arithmetic shift, which truncates toward zero.
+  // A negative product is biased by one less than the divisor before the arithmetic shift, which
+  // truncates toward zero.
+  logic [SCALE_SHIFT_W-1:0] scale_shift;
+  logic [SCALE_SHIFT-1:0] bias;
   logic signed [PRODUCT_W-1:0] biased;
   logic signed [QUOTIENT_W-1:0] quotient;
   logic signed [ACC_W-1:0] contribution;
 
-  assign biased = product_q + (product_q[PRODUCT_W-1] ? PRODUCT_W'(255) : PRODUCT_W'(0));
-  assign quotient = QUOTIENT_W'(biased >>> SCALE_SHIFT);
-  assign contribution = sat_acc((ACC_W + 2)'(quotient));
+  assign scale_shift = SCALE_SHIFT_W'(SCALE_SHIFT) - SCALE_SHIFT_W'(exponent_q);
+  assign bias = product_q[PRODUCT_W-1] ? ({SCALE_SHIFT{1'b1}} >> exponent_q) : '0;
+  assign biased = product_q + PRODUCT_W'(bias);
+  assign quotient = QUOTIENT_W'(biased >>> scale_shift);
+  assign contribution = sat_acc(quotient);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
