@@ -91,18 +91,35 @@ module chw_syn_unpack
         ENTRY_LEN_W'(1);
   endfunction
 
-  // Offset of entry k of a group from the group's first entry
-  typedef logic [OFFSETS-1:0][OFFSET_W-1:0] offsets_t;
+  // Offset of entry k of a group from the group's first entry, for every delay width code and
+  // weight width. The plan looks the offsets up in this table, which keeps the entry length and
+  // its multiples out of the plan stage's adds.
+  localparam int unsigned FORMAT_CODES = 64;
 
-  function automatic offsets_t offsets_of(input logic [2:0] delay_code,
-                                          input logic [2:0] weight_w_m1);
-    offsets_t offsets;
-    logic [OFFSET_W-1:0] length;
-    length = OFFSET_W'(entry_length((delay_code > 3'd4) ? 3'd4 : delay_code, weight_w_m1));
-    for (int k = 0; k < OFFSETS; k++) begin
-      offsets[k] = OFFSET_W'(k) * length;
+  typedef logic [OFFSETS-1:0][OFFSET_W-1:0] offsets_t;
+  typedef offsets_t [FORMAT_CODES-1:0] offset_table_t;
+
+  function automatic offset_table_t offset_table();
+    offset_table_t offsets;
+    for (int code = 0; code < FORMAT_CODES; code++) begin
+      logic [2:0] weight_w_m1;
+      logic [2:0] delay_w;
+      logic [OFFSET_W-1:0] length;
+      weight_w_m1 = 3'(code >> 3);
+      delay_w = (3'(code) > 3'd4) ? 3'd4 : 3'(code);
+      length = OFFSET_W'(entry_length(delay_w, weight_w_m1));
+      for (int k = 0; k < OFFSETS; k++) begin
+        offsets[code][k] = OFFSET_W'(k) * length;
+      end
     end
     return offsets;
+  endfunction
+
+  localparam offset_table_t OFFSET_TABLE = offset_table();
+
+  function automatic offsets_t offsets_of(input logic [2:0] weight_w_m1,
+                                          input logic [2:0] delay_code);
+    return OFFSET_TABLE[{weight_w_m1, delay_code}];
   endfunction
 
   // List state
@@ -110,7 +127,6 @@ module chw_syn_unpack
   logic desc_wait_q;
   logic [SYN_BIT_ADDR_W-1:0] cursor_q;
   chw_group_desc_t format_q;
-  offsets_t format_offsets_q;
   logic [COUNT_FIELD_W-1:0] group_left_q;
   logic [GROUP_COUNT_W-1:0] groups_left_q;
   logic [PAYLOAD_W-1:0] payload_q;
@@ -132,13 +148,10 @@ module chw_syn_unpack
   logic [WINDOW_W-1:0] window_q;
   lane_t [UNPACK_WIDTH-1:0] window_lane_q;
 
-  // Formats and offsets of the three sources of a group: the current group, a descriptor from
-  // the stream and the head of the list queue. The current group's offsets are kept in registers.
-  offsets_t desc_offsets;
+  // Offsets of the list at the head of the queue
   offsets_t queued_offsets;
 
-  assign desc_offsets   = offsets_of(desc_q.delay_w, desc_q.weight_w_m1);
-  assign queued_offsets = offsets_of(fetch_unpack_desc.delay_w, fetch_unpack_desc.weight_w_m1);
+  assign queued_offsets = offsets_of(fetch_unpack_desc.weight_w_m1, fetch_unpack_desc.delay_w);
 
   // Current group, with a descriptor that arrives this cycle applied
   logic desc_arrive;
@@ -147,13 +160,20 @@ module chw_syn_unpack
   offsets_t current_offsets;
   logic [COUNT_FIELD_W-1:0] current_left;
   logic [GROUP_COUNT_W-1:0] current_groups_left;
+  logic current_group_end;
+  logic [LANE_SEL_W-1:0] current_entries;
+  logic current_list_end;
 
   assign desc_arrive = desc_wait_q && desc_valid_q;
   assign can_plan = !desc_wait_q || desc_arrive;
   assign current_format = desc_arrive ? desc_q : format_q;
-  assign current_offsets = desc_arrive ? desc_offsets : format_offsets_q;
+  assign current_offsets = offsets_of(current_format.weight_w_m1, current_format.delay_w);
   assign current_left = desc_arrive ? desc_q.count : group_left_q;
   assign current_groups_left = desc_arrive ? groups_left_q - GROUP_COUNT_W'(1) : groups_left_q;
+  assign current_group_end = current_left <= COUNT_FIELD_W'(UNPACK_WIDTH);
+  assign current_entries = current_group_end ? LANE_SEL_W'(current_left) :
+      LANE_SEL_W'(UNPACK_WIDTH);
+  assign current_list_end = current_group_end && (current_groups_left == '0);
 
   // First segment: the current list, or a new list from the queue
   logic fresh;
@@ -184,7 +204,8 @@ module chw_syn_unpack
   assign first_desc = first_group_end && (first_groups_left != '0);
   assign first_list_end = first_group_end && (first_groups_left == '0);
 
-  // Second segment: the next list, when it starts where the current one ends
+  // Second segment: the next list, when it starts where the current list ends. Only a list in
+  // progress can be joined, so the join is worked out from the current group.
   logic join_next;
   format_t second_format_fields;
   logic [COUNT_FIELD_W-1:0] second_count;
@@ -198,7 +219,7 @@ module chw_syn_unpack
   assign second_format_fields = format_of(fetch_unpack_desc[FORMAT_W-1:0]);
   assign second_offset = queued_offsets;
   assign second_count = fetch_unpack_desc.count;
-  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - first_entries;
+  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - current_entries;
   assign second_group_end = second_count <= COUNT_FIELD_W'(second_room);
   assign second_entries = second_group_end ? LANE_SEL_W'(second_count) : second_room;
   assign second_desc = second_group_end && (fetch_unpack_groups > GROUP_COUNT_W'(1));
@@ -215,7 +236,7 @@ module chw_syn_unpack
   logic [ROW_BIT_W-1:0] queued_bit;
   logic queued_row_same;
   logic queued_row_after;
-  logic [ROW_BIT_W:0] first_end_bit;
+  logic [ROW_BIT_W:0] current_end_bit;
   logic [ROW_BIT_W:0] first_next_bit;
   logic [ROW_BIT_W:0] second_next_bit;
   logic [SYN_BIT_ADDR_W-1:0] first_cursor;
@@ -230,12 +251,12 @@ module chw_syn_unpack
   assign queued_row_same = queued_row == cursor_row;
   assign queued_row_after = queued_row == cursor_row_next;
 
-  assign first_end_bit = (ROW_BIT_W + 1)'(cursor_q[ROW_BIT_W-1:0]) +
-      (ROW_BIT_W + 1)'(first_offset[first_entries]);
-  assign join_next = list_active_q && first_list_end &&
-      (first_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
-      (queued_bit == first_end_bit[ROW_BIT_W-1:0]) &&
-      (first_end_bit[ROW_BIT_W] ? queued_row_after : queued_row_same);
+  assign current_end_bit = (ROW_BIT_W + 1)'(cursor_q[ROW_BIT_W-1:0]) +
+      (ROW_BIT_W + 1)'(current_offsets[current_entries]);
+  assign join_next = list_active_q && current_list_end &&
+      (current_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
+      (queued_bit == current_end_bit[ROW_BIT_W-1:0]) &&
+      (current_end_bit[ROW_BIT_W] ? queued_row_after : queued_row_same);
 
   assign first_next_bit = (ROW_BIT_W + 1)'(origin[ROW_BIT_W-1:0]) +
       (ROW_BIT_W + 1)'(first_offset[first_entries]) +
@@ -314,7 +335,6 @@ module chw_syn_unpack
       desc_wait_q <= 1'b0;
       cursor_q <= '0;
       format_q <= '0;
-      format_offsets_q <= '0;
       group_left_q <= '0;
       groups_left_q <= '0;
       payload_q <= '0;
@@ -324,7 +344,6 @@ module chw_syn_unpack
         list_active_q <= !second_list_end;
         desc_wait_q <= second_desc;
         format_q <= fetch_unpack_desc;
-        format_offsets_q <= second_offset;
         group_left_q <= second_count - COUNT_FIELD_W'(second_entries);
         groups_left_q <= fetch_unpack_groups - GROUP_COUNT_W'(1);
         payload_q <= fetch_unpack_payload;
@@ -332,7 +351,6 @@ module chw_syn_unpack
         list_active_q <= !first_list_end;
         desc_wait_q <= first_desc;
         format_q <= first_format;
-        format_offsets_q <= first_offset;
         group_left_q <= first_count - COUNT_FIELD_W'(first_entries);
         groups_left_q <= first_groups_left;
         payload_q <= first_payload;
@@ -340,7 +358,6 @@ module chw_syn_unpack
     end else if (syn_unpack_advance && desc_arrive) begin
       desc_wait_q <= 1'b0;
       format_q <= desc_q;
-      format_offsets_q <= desc_offsets;
       group_left_q <= desc_q.count;
       groups_left_q <= current_groups_left;
     end
