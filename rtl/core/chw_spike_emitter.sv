@@ -86,20 +86,34 @@ module chw_spike_emitter
   end
 
   // Pending map and per-lane candidates
+  // The lowest pending neuron of a lane is found by a tree of pairwise picks. Each level halves the
+  // nodes, and a node keeps the lower half's pick when that half has one.
   logic [NEURONS-1:0] pending_q;
   logic [LANES-1:0] lane_has;
   logic [LANES-1:0][LANE_NEURON_W-1:0] lane_first;
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      lane_has[i]   = 1'b0;
-      lane_first[i] = '0;
-      for (int j = LANE_NEURONS - 1; j >= 0; j--) begin
-        if (pending_q[LANES*j+i]) begin
-          lane_has[i]   = 1'b1;
-          lane_first[i] = LANE_NEURON_W'(j);
+      logic [LANE_NEURONS-1:0] node_has;
+      logic [LANE_NEURONS-1:0][LANE_NEURON_W-1:0] node_first;
+      for (int j = 0; j < LANE_NEURONS; j++) begin
+        node_has[j]   = pending_q[LANES*j+i];
+        node_first[j] = '0;
+      end
+      for (int level = 0; level < LANE_NEURON_W; level++) begin
+        for (int j = 0; j < (LANE_NEURONS >> (level + 1)); j++) begin
+          if (node_has[2*j]) begin
+            node_first[j] = node_first[2*j];
+          end else if (node_has[2*j+1]) begin
+            node_first[j] = node_first[2*j+1] | (LANE_NEURON_W'(1) << level);
+          end else begin
+            node_first[j] = '0;
+          end
+          node_has[j] = node_has[2*j] || node_has[2*j+1];
         end
       end
+      lane_has[i]   = node_has[0];
+      lane_first[i] = node_first[0];
     end
   end
 
