@@ -312,16 +312,28 @@ module chw_synapse_engine
   end
 
   // Event and stall counts of the running integrate
+  // The take of each cycle is registered before it is added, which keeps the accumulators' take
+  // decision apart from the 32-bit adds. The last take is counted in the cycle after it, which is
+  // before the done goes out.
+  logic [TAKEN_W-1:0] taken_q;
+  logic stalled_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      taken_q <= '0;
+      stalled_q <= 1'b0;
       syn_seq_events <= '0;
       syn_seq_stalls <= '0;
     end else if (seq_syn_start) begin
+      taken_q <= '0;
+      stalled_q <= 1'b0;
       syn_seq_events <= '0;
       syn_seq_stalls <= '0;
     end else begin
-      syn_seq_events <= syn_seq_events + COUNT_W'(acc_syn_taken);
-      syn_seq_stalls <= syn_seq_stalls + COUNT_W'(out_stalled);
+      taken_q <= acc_syn_taken;
+      stalled_q <= out_stalled;
+      syn_seq_events <= syn_seq_events + COUNT_W'(taken_q);
+      syn_seq_stalls <= syn_seq_stalls + COUNT_W'(stalled_q);
     end
   end
 
