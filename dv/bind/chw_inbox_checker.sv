@@ -19,7 +19,11 @@ module chw_inbox_checker
     input logic                 fetch_inbox_ready,
     input logic                 mgmt_inbox_valid,
     input logic                 inbox_mgmt_ready,
-    input logic                 mgmt_inbox_clear
+    input logic                 mgmt_inbox_clear,
+    input logic                 walk_wait_q,
+    input logic                 walk_ready,
+    input logic [  COUNT_W-1:0] accepted_walked,
+    input logic [  COUNT_W-1:0] seq_syn_needed
 );
 
   // Walk output
@@ -55,6 +59,11 @@ module chw_inbox_checker
   a_output_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n) inbox_fetch_valid |-> inbox_syn_busy);
 
+  // The registered needed-count test agrees with the compare it stands for
+  a_walk_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_wait_q |-> walk_ready == (accepted_walked >= seq_syn_needed));
+
   // Nothing reaches the walked buffer while it is walked
   a_walked_buffer_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,5 +97,9 @@ bind chw_inbox chw_inbox_checker u_chw_inbox_checker (
     .fetch_inbox_ready  (fetch_inbox_ready),
     .mgmt_inbox_valid   (mgmt_inbox_valid),
     .inbox_mgmt_ready   (inbox_mgmt_ready),
-    .mgmt_inbox_clear   (mgmt_inbox_clear)
+    .mgmt_inbox_clear   (mgmt_inbox_clear),
+    .walk_wait_q        (walk_wait_q),
+    .walk_ready         (walk_ready),
+    .accepted_walked    (accepted_q[walk_parity_q]),
+    .seq_syn_needed     (seq_syn_needed)
 );

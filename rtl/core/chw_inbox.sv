@@ -89,6 +89,10 @@ module chw_inbox
   logic arrive_collides;
   logic walk_ready;
 
+  // Needed count reached, per buffer
+  logic [BUFFERS-1:0] reached_q;
+  logic needed_zero;
+
   // No port takes a transfer until the first cycle after reset
   logic live_q;
 
@@ -110,7 +114,8 @@ module chw_inbox
 
   // The walked buffer takes no flit from the moment it holds the needed count until its walk is
   // over, so an extra flit can never slip behind the walk. The other parity goes on meanwhile.
-  assign walk_ready = walk_wait_q && (accepted_q[walk_parity_q] >= seq_syn_needed);
+  assign needed_zero = seq_syn_needed == '0;
+  assign walk_ready = walk_wait_q && (reached_q[walk_parity_q] || needed_zero);
   assign core_ni_spike_ready = live_q && !collide_q && !mgmt_take && !mgmt_inbox_clear &&
       !((walking_q || walk_ready) && (arrive_parity == walk_parity_q));
   assign arrive_take = ni_core_spike_valid && core_ni_spike_ready;
@@ -228,6 +233,29 @@ module chw_inbox
       end
       if (arrive_collides) begin
         collisions_q[arrive_parity] <= collisions_q[arrive_parity] + COUNT_W'(1);
+      end
+    end
+  end
+
+  // The compare of each accepted count with the needed count is registered, which keeps a 32-bit
+  // compare out of the flit ready. We work it out from the next accepted count. The needed count
+  // changes only while no walk waits, but for its clear on a mesh reset, which the zero test sees
+  // in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reached_q <= '1;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (mgmt_inbox_clear) begin
+          reached_q[b] <= needed_zero;
+        end else if (arrive_take && (arrive_parity == b[0])) begin
+          reached_q[b] <= ((COUNT_W + 1)'(accepted_q[b]) + (COUNT_W + 1)'(1)) >=
+              (COUNT_W + 1)'(seq_syn_needed);
+        end else if (walk_start && (walk_parity_q == b[0])) begin
+          reached_q[b] <= needed_zero;
+        end else begin
+          reached_q[b] <= accepted_q[b] >= seq_syn_needed;
+        end
       end
     end
   end
