@@ -163,6 +163,14 @@ module chw_acc_bank
   logic [1:0] op_lane_s1;
   logic signed [ACC_W-1:0] op_value_s1;
   logic [WORD_W-1:0] op_wdata_s1;
+  logic forward_s2_s1;
+  logic forward_s3_s1;
+
+  // Stage 2 holds the word written this cycle, stage 3 the word written last cycle
+  logic write_valid_s2;
+  logic [WORD_ADDR_W-1:0] write_addr_s2;
+  logic [WORD_W-1:0] write_data_s2;
+  logic [WORD_W-1:0] write_data_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,34 +182,30 @@ module chw_acc_bank
 
   always_ff @(posedge clk) begin
     if (op_valid_s0) begin
-      op_kind_s1  <= op_kind_s0;
-      op_addr_s1  <= op_addr_s0;
-      op_lane_s1  <= op_lane_s0;
+      op_kind_s1 <= op_kind_s0;
+      op_addr_s1 <= op_addr_s0;
+      op_lane_s1 <= op_lane_s0;
       op_value_s1 <= op_value_s0;
       op_wdata_s1 <= word_bank_wdata;
+      forward_s2_s1 <= op_valid_s1 && (op_kind_s1 != OP_READ) && (op_addr_s1 == op_addr_s0);
+      forward_s3_s1 <= write_valid_s2 && (write_addr_s2 == op_addr_s0);
     end
   end
 
-  // Stage 2 holds the word written this cycle, stage 3 the word written last cycle
-  logic write_valid_s2;
-  logic [WORD_ADDR_W-1:0] write_addr_s2;
-  logic [WORD_W-1:0] write_data_s2;
-  logic write_valid_s3;
-  logic [WORD_ADDR_W-1:0] write_addr_s3;
-  logic [WORD_W-1:0] write_data_s3;
-
   // Stage 1: forward, then modify
   // The RAM returns old data for a word written in the cycle of the read, so both the
-  // write under way now and the one of the previous cycle are forwarded.
+  // write under way now and the one of the previous cycle are forwarded. The address
+  // matches are taken in stage 0 against the writes that will be in stages 2 and 3, which
+  // keeps the compares off the add.
   logic [WORD_W-1:0] word_base_s1;
   logic signed [ACC_W-1:0] slot_old_s1;
   logic signed [ACC_W-1:0] slot_new_s1;
   logic [WORD_W-1:0] word_new_s1;
 
   always_comb begin
-    if (write_valid_s2 && (write_addr_s2 == op_addr_s1)) begin
+    if (forward_s2_s1) begin
       word_base_s1 = write_data_s2;
-    end else if (write_valid_s3 && (write_addr_s3 == op_addr_s1)) begin
+    end else if (forward_s3_s1) begin
       word_base_s1 = write_data_s3;
     end else begin
       word_base_s1 = ram_read_data;
@@ -225,12 +229,10 @@ module chw_acc_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_s2   <= 1'b0;
-      write_valid_s3   <= 1'b0;
       bank_lane_valid  <= 1'b0;
       bank_word_rvalid <= 1'b0;
     end else begin
       write_valid_s2   <= op_valid_s1 && (op_kind_s1 != OP_READ);
-      write_valid_s3   <= write_valid_s2;
       bank_lane_valid  <= op_valid_s1 && (op_kind_s1 == OP_CLEAR);
       bank_word_rvalid <= op_valid_s1 && ((op_kind_s1 == OP_READ) || (op_kind_s1 == OP_WRITE));
     end
@@ -242,7 +244,6 @@ module chw_acc_bank
       write_data_s2 <= word_new_s1;
     end
     if (write_valid_s2) begin
-      write_addr_s3 <= write_addr_s2;
       write_data_s3 <= write_data_s2;
     end
     if (op_valid_s1 && (op_kind_s1 == OP_CLEAR)) begin
