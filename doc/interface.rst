@@ -331,16 +331,22 @@ Word   Register               Access  Contents
 0      ``CREG_COMMAND``       WO      bit 0: init. Reads 0
 1      ``CREG_STATUS``        RO      see below
 2      ``CREG_LEARN_CONFIG``  RW      learning build only, see below
-8-13   ``CREG_STEP_COUNT``    RO      counters of the current or last step, bits 31:0
-16-21  ``CREG_TOTAL_COUNT``   RO      counters since the core's reset, bits 31:0
+8-15   ``CREG_STEP_COUNT``    RO      counters of the current or last step, bits 31:0
+16-23  ``CREG_TOTAL_COUNT``   RO      counters since the core's reset, bits 31:0
 =====  =====================  ======  ================================================
 
 The counters at ``CREG_STEP_COUNT + k`` and ``CREG_TOTAL_COUNT + k`` are
 ``CCNT_SPIKES_IN`` (k = 0), ``CCNT_SYN_EVENTS`` (1), ``CCNT_FIRED`` (2),
-``CCNT_FLITS_OUT`` (3), ``CCNT_STALLS`` (4) and ``CCNT_COLLISIONS`` (5), as
-defined in the specification under Core sequencer. Step counters are cleared at
-each release and at no other time. Totals wrap at 2^32 and are cleared by a
-core reset. A write to a read-only register is answered OK and ignored.
+``CCNT_FLITS_OUT`` (3), ``CCNT_STALLS`` (4), ``CCNT_COLLISIONS`` (5),
+``CCNT_INTEGRATE_CYCLES`` (6) and ``CCNT_UPDATE_CYCLES`` (7), as defined in the
+specification under Core sequencer. Step counters are cleared at each release
+and at no other time. Totals wrap at 2^32 and are cleared by a core reset. A
+write to a read-only register is answered OK and ignored.
+
+The stall count and the two phase lengths (k = 4, 6 and 7) depend on timing,
+and the reference model cannot predict them. They measure the engines in the
+array: the synapse event rate of a step is ``CCNT_SYN_EVENTS`` over
+``CCNT_INTEGRATE_CYCLES``, and ``CCNT_UPDATE_CYCLES`` is the update time.
 
 Writing 1 to ``CREG_COMMAND`` bit 0 runs the init command, which is served
 between phases and answered when the clearing is done.

@@ -1002,20 +1002,32 @@ reports done. It then waits for the next release or stop. It publishes the
 leaf record ``{step, done, sent}``, with ``sent`` the flits accepted by the NI in
 the step.
 
-The sequencer keeps two sets of six counters, for the current step (cleared at
-each release, and only then) and totals since the core's reset (wrapping at
+The sequencer keeps two sets of eight counters, for the current step (cleared
+at each release, and only then) and totals since the core's reset (wrapping at
 2^32):
 
-=====  =====================  ===================================================
-Index  Counter                Counts
-=====  =====================  ===================================================
-0      ``CCNT_SPIKES_IN``     spike flits in the buffer walked by integrate, collisions included
-1      ``CCNT_SYN_EVENTS``    synapse events of integrate taken by the accumulators
-2      ``CCNT_FIRED``         neurons fired in update
-3      ``CCNT_FLITS_OUT``     flits accepted by the NI
-4      ``CCNT_STALLS``        integrate cycles in which an offered synapse event was not taken
-5      ``CCNT_COLLISIONS``    collisions in the buffer walked by integrate
-=====  =====================  ===================================================
+=====  ==========================  ===================================================
+Index  Counter                     Counts
+=====  ==========================  ===================================================
+0      ``CCNT_SPIKES_IN``          spike flits in the buffer walked by integrate, collisions included
+1      ``CCNT_SYN_EVENTS``         synapse events of integrate taken by the accumulators
+2      ``CCNT_FIRED``              neurons fired in update
+3      ``CCNT_FLITS_OUT``          flits accepted by the NI
+4      ``CCNT_STALLS``             integrate cycles in which an offered synapse event was not taken
+5      ``CCNT_COLLISIONS``         collisions in the buffer walked by integrate
+6      ``CCNT_INTEGRATE_CYCLES``   core cycles of integrate, from its start to the synapse engine's done
+7      ``CCNT_UPDATE_CYCLES``      core cycles of update, from its start to the lanes' done
+=====  ==========================  ===================================================
+
+The two phase lengths are counted the way the ``syn_bench`` and
+``neuron_lanes`` figures are measured. If a phase starts in cycle S and its
+engine reports done in cycle D, the phase counts D - S cycles. The wait for
+the accumulators to drain after the synapse engine's done, and for the emitter
+after the lanes' done, is not counted. The synapse event rate of a step is
+therefore ``CCNT_SYN_EVENTS / CCNT_INTEGRATE_CYCLES``, and
+``CCNT_UPDATE_CYCLES`` is the update time that the lanes' bound applies to.
+The stall count and the two phase lengths depend on timing, so the reference
+model cannot predict them.
 
 A disabled core runs no phase and counts nothing in the step (see
 `Core enable`_). A release or stop of a reserved kind is taken and ignored.

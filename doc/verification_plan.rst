@@ -43,7 +43,8 @@ DPI. It holds an image of every tile window and computes, for each step:
   ``CCNT_COLLISIONS``) and the router counters.
 
 It does not model timing, the order of flits within a step, the stall counter,
-or the contents of crossings during a reset. A test that resets a domain in
+the phase lengths (``CCNT_INTEGRATE_CYCLES``, ``CCNT_UPDATE_CYCLES``), or the
+contents of crossings during a reset. A test that resets a domain in
 mid-traffic checks the rules that do not depend on timing (the run ends, no
 step hangs, the counts and error responses are as specified) and then an
 array reset and a clean run that the model checks bit-exactly.
@@ -220,7 +221,9 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - One core with the NI and leaf played by the testbench, against a
        timestep model: every window, directed cases, random networks over 20
        steps, management against running phases, a disabled step, a stop, a
-       mesh reset in update, and whole inbox words after init.
+       mesh reset in update, and whole inbox words after init. The phase
+       lengths are held to the bounds of the specification and their totals to
+       the sum of the steps.
      - Core, management engine
      - exists
    * - ``host_if``, ``host_if_slow_mesh``

@@ -123,6 +123,10 @@
 #define CHW_CCNT_FLITS_OUT   3u
 #define CHW_CCNT_STALLS      4u
 #define CHW_CCNT_COLLISIONS  5u
+/* Phase lengths in core cycles. They depend on timing, and the reference model cannot predict them. */
+#define CHW_CCNT_INTEGRATE_CYCLES 6u
+#define CHW_CCNT_UPDATE_CYCLES    7u
+#define CHW_CORE_COUNTERS         8u
 
 /* Router counters, word index inside CHW_WIN_ROUTER_COUNT */
 #define CHW_RCNT_ILLEGAL_MASK 0u

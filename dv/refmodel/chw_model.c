@@ -53,13 +53,15 @@ extern "C" {
 #define CREG_LEARN_CONFIG 2
 #define CREG_STEP_COUNT 8
 #define CREG_TOTAL_COUNT 16
-#define CORE_COUNTERS 6
+#define CORE_COUNTERS 8
 #define CCNT_SPIKES_IN 0
 #define CCNT_SYN_EVENTS 1
 #define CCNT_FIRED 2
 #define CCNT_FLITS_OUT 3
 #define CCNT_STALLS 4
 #define CCNT_COLLISIONS 5
+#define CCNT_INTEGRATE_CYCLES 6
+#define CCNT_UPDATE_CYCLES 7
 
 /* Router counters and tile control */
 #define RCNT_ILLEGAL_MASK 0
@@ -838,15 +840,19 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
              ((uint64_t)(tile->core_released ? 1 : 0) << 35);
     }
     if (reg == CREG_LEARN_CONFIG) return tile->learn_config;
+    /* Stalls and phase lengths depend on timing, which the model does not have */
     if (reg >= CREG_TOTAL_COUNT) {
       int counter = reg - CREG_TOTAL_COUNT;
-      *unknown = counter == CCNT_STALLS;
+      *unknown = counter == CCNT_STALLS || counter == CCNT_INTEGRATE_CYCLES ||
+                 counter == CCNT_UPDATE_CYCLES;
       return tile->total_count[counter];
     }
     /* A flit accepted after the next release counts in that step, so only totals are exact for these */
     {
       int counter = reg - CREG_STEP_COUNT;
-      *unknown = counter == CCNT_STALLS || counter == CCNT_SPIKES_IN || counter == CCNT_COLLISIONS;
+      *unknown = counter == CCNT_STALLS || counter == CCNT_INTEGRATE_CYCLES ||
+                 counter == CCNT_UPDATE_CYCLES || counter == CCNT_SPIKES_IN ||
+                 counter == CCNT_COLLISIONS;
       return tile->step_count[counter];
     }
   }

@@ -415,7 +415,9 @@ static void case_addresses(void) {
   expect(data, 3, "enable written and in force");
   expect(model_read(0, 0, 0x6420, &data) & 3, 1, "hole after the profiles");
   expect(model_read(0, 0, 0x6602, &data) & 3, 1, "learning configuration in the inference build");
-  expect(model_read(0, 0, 0x660E, &data) & 3, 1, "core register word 14");
+  expect(model_read(0, 0, 0x660E, &data) & 7, 4, "step integrate cycles, unknown");
+  expect(model_read(0, 0, 0x6617, &data) & 7, 4, "total update cycles, unknown");
+  expect(model_read(0, 0, 0x6618, &data) & 3, 1, "core register word 24");
   expect(model_read(0, 0, 0xE000, &data) & 3, 1, "pre traces in the inference build");
   expect(model_read(0, 0, 0x1E205, &data) & 3, 1, "router counter word 5");
   expect(model_read(0, 0, 0x1E404, &data) & 3, 1, "tile control word 4");

@@ -397,13 +397,15 @@ package chw_pkg;
   localparam int unsigned CREG_LEARN_CONFIG = 2;
   localparam int unsigned CREG_STEP_COUNT = 8;
   localparam int unsigned CREG_TOTAL_COUNT = 16;
-  localparam int unsigned CORE_COUNTERS = 6;
+  localparam int unsigned CORE_COUNTERS = 8;
   localparam int unsigned CCNT_SPIKES_IN = 0;
   localparam int unsigned CCNT_SYN_EVENTS = 1;
   localparam int unsigned CCNT_FIRED = 2;
   localparam int unsigned CCNT_FLITS_OUT = 3;
   localparam int unsigned CCNT_STALLS = 4;
   localparam int unsigned CCNT_COLLISIONS = 5;
+  localparam int unsigned CCNT_INTEGRATE_CYCLES = 6;
+  localparam int unsigned CCNT_UPDATE_CYCLES = 7;
 
   // Router counters, word index inside WIN_ROUTER_COUNT
   localparam int unsigned RCNT_ILLEGAL_MASK = 0;

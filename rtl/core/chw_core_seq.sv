@@ -238,6 +238,32 @@ module chw_core_seq
 
   assign core_leaf_record = '{step: record_step_q, done: record_done_q, sent: record_sent_q};
 
+  // Phase lengths
+  // Integrate is timed from its start to the synapse engine's done, and update from its start to
+  // the lanes' done. Each count starts at one for the cycle in which the done arrives, so it is
+  // complete in that cycle and in every later one until the phase ends.
+  logic [COUNT_W-1:0] integrate_cycles_q;
+  logic [COUNT_W-1:0] update_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integrate_cycles_q <= '0;
+      update_cycles_q <= '0;
+    end else begin
+      if (seq_syn_start) begin
+        integrate_cycles_q <= COUNT_W'(1);
+      end else if ((state_q == SEQ_INTEGRATE) && !syn_done_seen_q && !syn_seq_done) begin
+        integrate_cycles_q <= integrate_cycles_q + COUNT_W'(1);
+      end
+
+      if (seq_lane_start) begin
+        update_cycles_q <= COUNT_W'(1);
+      end else if ((state_q == SEQ_UPDATE) && !lanes_done_seen_q && !lanes_seq_done) begin
+        update_cycles_q <= update_cycles_q + COUNT_W'(1);
+      end
+    end
+  end
+
   // Step and total counters
   logic integrate_counts;
   logic update_counts;
@@ -259,17 +285,22 @@ module chw_core_seq
         step_count_q[CCNT_SYN_EVENTS] <= syn_seq_events;
         step_count_q[CCNT_STALLS] <= syn_seq_stalls;
         step_count_q[CCNT_COLLISIONS] <= syn_seq_collisions;
+        step_count_q[CCNT_INTEGRATE_CYCLES] <= integrate_cycles_q;
         total_count_q[CCNT_SPIKES_IN] <= total_count_q[CCNT_SPIKES_IN] + syn_seq_spikes;
         total_count_q[CCNT_SYN_EVENTS] <= total_count_q[CCNT_SYN_EVENTS] + syn_seq_events;
         total_count_q[CCNT_STALLS] <= total_count_q[CCNT_STALLS] + syn_seq_stalls;
         total_count_q[CCNT_COLLISIONS] <= total_count_q[CCNT_COLLISIONS] + syn_seq_collisions;
+        total_count_q[CCNT_INTEGRATE_CYCLES] <= total_count_q[CCNT_INTEGRATE_CYCLES] +
+            integrate_cycles_q;
       end
 
       if (update_counts) begin
         step_count_q[CCNT_FIRED] <= lanes_seq_fired;
         step_count_q[CCNT_FLITS_OUT] <= emit_seq_flits;
+        step_count_q[CCNT_UPDATE_CYCLES] <= update_cycles_q;
         total_count_q[CCNT_FIRED] <= total_count_q[CCNT_FIRED] + lanes_seq_fired;
         total_count_q[CCNT_FLITS_OUT] <= total_count_q[CCNT_FLITS_OUT] + emit_seq_flits;
+        total_count_q[CCNT_UPDATE_CYCLES] <= total_count_q[CCNT_UPDATE_CYCLES] + update_cycles_q;
       end
     end
   end

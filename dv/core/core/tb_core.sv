@@ -11,6 +11,7 @@ module tb_core;
   localparam int unsigned WATCHDOG_DEFAULT = 4_000_000;
   localparam int unsigned FREE_CYCLE_WAIT = 16;
   localparam int unsigned ENGINE_OVERHEAD = 6;
+  localparam int unsigned UPDATE_CYCLES_MAX = 140;
 
   // Knobs
   string test_name;
@@ -505,10 +506,51 @@ module tb_core;
     end
   endtask
 
-  task automatic check_counters(input int unsigned step);
+  // The phase lengths depend on timing, so the model cannot give them. An enabled step must stay
+  // within the bounds of the specification (four events a cycle at most, one neuron per lane a
+  // cycle, update within UPDATE_CYCLES_MAX), a disabled one counts nothing, and the totals must
+  // add up the step values read.
+  task automatic check_phase_lengths(input int unsigned step, input bit enabled);
+    logic [63:0] integrate;
+    logic [63:0] update;
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_INTEGRATE_CYCLES), integrate);
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_UPDATE_CYCLES), update);
+    if (!enabled) begin
+      if ((integrate != 0) || (update != 0)) begin
+        fail($sformatf(
+             "disabled step %0d counts %0d integrate and %0d update cycles", step, integrate, update
+             ));
+      end
+    end else begin
+      if ((integrate == 0) || (integrate * UNPACK_WIDTH < 64'(model_count[CCNT_SYN_EVENTS]))) begin
+        fail($sformatf(
+             "step %0d counts %0d integrate cycles for %0d events",
+             step,
+             integrate,
+             model_count[CCNT_SYN_EVENTS]
+             ));
+      end
+      if ((update < LANE_NEURONS) || (update > UPDATE_CYCLES_MAX)) begin
+        fail($sformatf("step %0d counts %0d update cycles", step, update));
+      end
+    end
+    model_total[CCNT_INTEGRATE_CYCLES] += int'(integrate);
+    model_total[CCNT_UPDATE_CYCLES] += int'(update);
+  endtask
+
+  task automatic check_counters(input int unsigned step, input bit enabled);
+    check_phase_lengths(step, enabled);
     for (int k = 0; k < CORE_COUNTERS; k++) begin
       logic [63:0] data;
       if (k == CCNT_STALLS) continue;
+      if ((k == CCNT_INTEGRATE_CYCLES) || (k == CCNT_UPDATE_CYCLES)) begin
+        mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_TOTAL_COUNT + k), data);
+        if (data != 64'(model_total[k])) begin
+          fail($sformatf(
+               "step %0d total %0d is %0d, sum of the steps %0d", step, k, data, model_total[k]));
+        end
+        continue;
+      end
       mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + k), data);
       if (data != 64'(model_count[k])) begin
         fail($sformatf("step %0d counter %0d is %0d, expected %0d", step, k, data, model_count[k]));
@@ -645,7 +687,7 @@ module tb_core;
     mgmt_expect_error(MGMT_READ, WIN_PROFILE + 17'(WIN_PROFILE_WORDS));
     mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_LEARN_CONFIG));
     mgmt_expect_error(MGMT_WRITE, WIN_CORE_REG + 17'd3);
-    mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_STEP_COUNT + CORE_COUNTERS));
+    mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_TOTAL_COUNT + CORE_COUNTERS));
     mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'd31);
     mgmt_expect_error(MGMT_READ, WIN_FIRED + 17'(WIN_FIRED_WORDS));
     mgmt_expect_error(MGMT_READ, WIN_FIRED_PAYLOAD + 17'(WIN_FIRED_PAYLOAD_WORDS));
@@ -1054,7 +1096,7 @@ module tb_core;
     wait_done(step);
     repeat (4) @(posedge clk);
     check_flits(step);
-    check_counters(step);
+    check_counters(step, enabled);
     check_status(step, enabled, 1);
   endtask
 
