@@ -194,13 +194,33 @@ module chw_core_seq
   // Every release and stop adds its delivered count, and the walk that consumes the buffer clears
   // it. The delivered count restarts when the mesh side restarts, so a mesh reset clears it too,
   // which also lets an integrate that waits for flits lost in the crossing go on.
+  // The delivered count is an input, so we add the two halves side by side and let the low
+  // half's carry pick the high sum, which shortens the add behind the input.
+  localparam int unsigned HALF_COUNT_W = COUNT_W / 2;
+
+  logic [HALF_COUNT_W:0] needed_low_sum;
+  logic [COUNT_W-HALF_COUNT_W-1:0] needed_high_sum;
+  logic [COUNT_W-HALF_COUNT_W-1:0] needed_high_sum_carry;
+  logic [COUNT_W-1:0] needed_sum;
+
+  assign needed_low_sum = (HALF_COUNT_W + 1)'(needed_q[HALF_COUNT_W-1:0]) +
+      (HALF_COUNT_W + 1)'(leaf_core_release.delivered[HALF_COUNT_W-1:0]);
+  assign needed_high_sum = needed_q[COUNT_W-1:HALF_COUNT_W] +
+      leaf_core_release.delivered[COUNT_W-1:HALF_COUNT_W];
+  assign needed_high_sum_carry = needed_q[COUNT_W-1:HALF_COUNT_W] +
+      leaf_core_release.delivered[COUNT_W-1:HALF_COUNT_W] + (COUNT_W - HALF_COUNT_W)'(1);
+  assign needed_sum = {
+    needed_low_sum[HALF_COUNT_W] ? needed_high_sum_carry : needed_high_sum,
+    needed_low_sum[HALF_COUNT_W-1:0]
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       needed_q <= '0;
     end else if (ni_core_mesh_in_reset || mgmt_seq_init) begin
       needed_q <= '0;
     end else if (release_take) begin
-      needed_q <= needed_q + leaf_core_release.delivered;
+      needed_q <= needed_sum;
     end else if (integrate_end) begin
       needed_q <= '0;
     end
