@@ -891,8 +891,8 @@ delivery (the flits arrive at one per cycle before integrate starts).
 =================================================  =========  ======================================
 Figure                                             Target     Measured, events per core cycle
 =================================================  =========  ======================================
-synapse events over the integrate phase            >= 3.2     3.797 (Verilator), 3.763 (simulator)
-synapse events from release to release             none       2.862 (Verilator), 2.843 (simulator)
+synapse events over the integrate phase            >= 3.2     3.806 (Verilator), 3.776 (simulator)
+synapse events from release to release             none       2.867 (Verilator), 2.850 (simulator)
 =================================================  =========  ======================================
 
 Dendritic accumulators

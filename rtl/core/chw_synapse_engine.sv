@@ -1,8 +1,8 @@
 // Synapse engine: inbox, axon fetch, row buffer, unpacker and contribution stages of one core.
 // Integrate walks the inbox, fetches each spike's list from the input axon table and unpacks the
 // lists from the synapse SRAM into up to four events a cycle for the accumulators. The whole
-// pipeline behind the fetch moves in lock step and holds while the accumulators leave an event
-// untaken, so the stream order never depends on timing.
+// pipeline behind the fetch moves in lock step into an output queue and holds while the queue
+// holds more than four events, so the stream order never depends on timing.
 
 module chw_synapse_engine
   import chw_pkg::*;
@@ -240,53 +240,67 @@ module chw_synapse_engine
     );
   end
 
-  // Output stage
-  // Untaken events move to the front and are offered again, and the pipeline behind them holds.
-  logic [UNPACK_WIDTH-1:0] out_valid_q;
-  chw_syn_event_t [UNPACK_WIDTH-1:0] out_event_q;
-  logic [TAKEN_W-1:0] out_count;
+  // Output queue
+  // The queue holds two groups of events. The oldest four are offered, the taken prefix leaves
+  // and the rest move to the front. The pipeline behind it advances whenever the queue holds at
+  // most four events, which is known from a register, so the accumulators' take decision only
+  // steers the queue and never holds the pipeline in the cycle it is made.
+  localparam int unsigned OUT_DEPTH = 2 * UNPACK_WIDTH;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
+  localparam int unsigned LANE_INDEX_W = $clog2(UNPACK_WIDTH);
+
+  chw_syn_event_t [OUT_DEPTH-1:0] out_event_q;
+  logic [OUT_COUNT_W-1:0] out_count_q;
+  logic [OUT_COUNT_W-1:0] offered_count;
+  logic [OUT_COUNT_W-1:0] kept_count;
+  logic [OUT_COUNT_W-1:0] incoming_count;
   logic out_stalled;
 
+  assign advance = out_count_q <= OUT_COUNT_W'(UNPACK_WIDTH);
+  assign offered_count = advance ? out_count_q : OUT_COUNT_W'(UNPACK_WIDTH);
+  assign kept_count = out_count_q - OUT_COUNT_W'(acc_syn_taken);
+  assign out_stalled = OUT_COUNT_W'(acc_syn_taken) != offered_count;
+
+  // The contribution stages hand over a prefix of their lanes
   always_comb begin
-    out_count = '0;
+    incoming_count = '0;
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
-      out_count = out_count + TAKEN_W'(out_valid_q[k]);
+      if (weight_syn_valid[k]) begin
+        incoming_count = OUT_COUNT_W'(k + 1);
+      end
     end
   end
 
-  assign advance = (acc_syn_taken == out_count);
-  assign out_stalled = !advance;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= '0;
-    end else if (advance) begin
-      out_valid_q <= weight_syn_valid;
+      out_count_q <= '0;
     end else begin
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        out_valid_q[k] <= (TAKEN_W'(k) + acc_syn_taken < out_count);
-      end
+      out_count_q <= kept_count + (advance ? incoming_count : '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      out_event_q <= weight_syn_event;
-    end else begin
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        if (TAKEN_W'(k) + acc_syn_taken < TAKEN_W'(UNPACK_WIDTH)) begin
-          out_event_q[k] <= out_event_q[TAKEN_W'(k)+acc_syn_taken];
-        end
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if (OUT_COUNT_W'(k) >= kept_count) begin
+        out_event_q[k] <= weight_syn_event[LANE_INDEX_W'(OUT_COUNT_W'(k)-kept_count)];
+      end else begin
+        out_event_q[k] <= out_event_q[OUT_INDEX_W'(OUT_COUNT_W'(k)+OUT_COUNT_W'(acc_syn_taken))];
       end
     end
   end
 
-  assign syn_acc_valid = out_valid_q;
-  assign syn_acc_event = out_event_q;
+  always_comb begin
+    for (int k = 0; k < UNPACK_WIDTH; k++) begin
+      syn_acc_valid[k] = OUT_COUNT_W'(k) < out_count_q;
+    end
+  end
+
+  assign syn_acc_event = out_event_q[UNPACK_WIDTH-1:0];
 
   // Phase and completion
   assign finish = active_q && walk_done_q && !inbox_busy && fetch_idle && unpack_idle &&
-      (product_valid == '0) && (weight_syn_valid == '0) && (out_valid_q == '0);
+      (product_valid == '0) && (weight_syn_valid == '0) && (out_count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -128,7 +128,7 @@ module tb_synapse;
       if (u_dut.u_unpack.plan && u_dut.u_unpack.join_next) joins++;
       if (u_dut.u_unpack.unpack_rows_jump) jumps++;
       if (u_dut.u_unpack.plan && u_dut.u_unpack.plan_desc) descriptors++;
-      if (syn_acc_valid != '0 && !u_dut.advance) partial_takes++;
+      if (acc_syn_taken < 3'($countones(syn_acc_valid))) partial_takes++;
     end
   end
 
