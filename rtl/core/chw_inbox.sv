@@ -142,8 +142,20 @@ module chw_inbox
     end
   end
 
+  // An issue clears the lowest set bit, which keeps the bits that have a set bit below them. The
+  // bits below are found by a prefix OR in six doubling steps, where a decrement would ripple
+  // through the word.
+  logic [WORD_BITS-1:0] walk_bits_below;
+
+  always_comb begin
+    walk_bits_below = walk_bits_q << 1;
+    for (int step = 1; step < WORD_BITS; step = 2 * step) begin
+      walk_bits_below = walk_bits_below | (walk_bits_below << step);
+    end
+  end
+
   assign issue = walking_q && issue_ok && (walk_bits_q != '0);
-  assign walk_bits_after = issue ? (walk_bits_q & (walk_bits_q - WORD_BITS'(1))) : walk_bits_q;
+  assign walk_bits_after = issue ? (walk_bits_q & walk_bits_below) : walk_bits_q;
   assign walk_load = walking_q && (walk_bits_after == '0) && !walk_loaded_all_q;
   assign walk_finish = walking_q && walk_loaded_all_q && (walk_bits_q == '0) &&
       (!out_valid_q || fetch_inbox_ready);
