@@ -2,7 +2,8 @@
 // A sample passing down latches the participant's done flag and counts, and the node answers
 // upward once its children have. A release or stop switches the tile's step and parity, applies
 // a pending core enable, clears the counts and hands the release with its delivered count to
-// the leaf. Messages go down and up through one register per hop.
+// the leaf. Messages go down through one register per hop, and answers go up through two: the
+// child's output register and the parent's input register, so the sum starts from flops.
 
 module chw_barrier_node
   import chw_pkg::*;
@@ -246,24 +247,9 @@ module chw_barrier_node
   end
 
   // Answer upward
-  // An answer arriving from a child is added in the same cycle, so a round costs one cycle per
-  // hop in each direction.
-  logic east_done;
-  logic north_done;
-  logic [SUM_W-1:0] east_expected;
-  logic [SUM_W-1:0] east_received;
-  logic [SUM_W-1:0] north_expected;
-  logic [SUM_W-1:0] north_received;
-
-  assign round_complete = own_wait_q && (!east_wait_q || east_node_valid) &&
-      (!north_wait_q || north_node_valid);
-
-  assign east_done = east_node_valid ? east_node_done : east_done_q;
-  assign east_expected = east_node_valid ? east_node_expected : east_expected_q;
-  assign east_received = east_node_valid ? east_node_received : east_received_q;
-  assign north_done = north_node_valid ? north_node_done : north_done_q;
-  assign north_expected = north_node_valid ? north_node_expected : north_expected_q;
-  assign north_received = north_node_valid ? north_node_received : north_received_q;
+  // A child's answer is added one cycle after it arrives, from the input registers above, so the
+  // wires between two tiles end in a flop and the 41-bit sum has the whole period.
+  assign round_complete = own_wait_q && !east_wait_q && !north_wait_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -275,9 +261,9 @@ module chw_barrier_node
 
   always_ff @(posedge clk_mesh) begin
     if (round_complete) begin
-      node_parent_done     <= own_done_q && east_done && north_done;
-      node_parent_expected <= SUM_W'(own_expected_q) + east_expected + north_expected;
-      node_parent_received <= SUM_W'(own_received_q) + east_received + north_received;
+      node_parent_done     <= own_done_q && east_done_q && north_done_q;
+      node_parent_expected <= SUM_W'(own_expected_q) + east_expected_q + north_expected_q;
+      node_parent_received <= SUM_W'(own_received_q) + east_received_q + north_received_q;
     end
   end
 

@@ -1,15 +1,18 @@
 `timescale 1ns / 1ps
 
-// Barrier testbench on a 4x4 mesh with stub participants. The tree, root and leaves are the
-// real ones. Each tile's network interface is modelled here by its four counts, and flits travel
-// through a modelled network with random latency that delivers a copy only when the destination
-// tile is in the flit's step. Run control crosses from the host clock as it would in the array.
+// Barrier testbench on a mesh with stub participants, 4x4 unless the parameters say otherwise.
+// The tree, root and leaves are the real ones. Each tile's network interface is modelled here by
+// its four counts, and flits travel through a modelled network with random latency that delivers
+// a copy only when the destination tile is in the flit's step. Run control crosses from the host
+// clock as it would in the array.
 
-module tb_barrier;
+module tb_barrier
   import chw_pkg::*;
+#(
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 4
+);
 
-  localparam int unsigned MESH_X = 4;
-  localparam int unsigned MESH_Y = 4;
   localparam int unsigned TILES = MESH_X * MESH_Y;
   localparam int unsigned HOST = TILES;
   localparam int unsigned PARTS = TILES + 1;
@@ -29,7 +32,8 @@ module tb_barrier;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "barrier";
-    if (!$value$plusargs("figure=%s", figure_name)) figure_name = "barrier_latency_4x4";
+    if (!$value$plusargs("figure=%s", figure_name))
+      figure_name = $sformatf("barrier_latency_%0dx%0d", MESH_X, MESH_Y);
     if (!$value$plusargs("mode=%s", mode)) mode = "regression";
     if (!$value$plusargs("mesh_period=%f", mesh_period)) mesh_period = 1.666;
     if (!$value$plusargs("core_period=%f", core_period)) core_period = 2.5;
