@@ -34,12 +34,14 @@ module chw_barrier_node
     output logic              [STEP_W-1:0] node_child_step,
 
     // From the east child
+    input logic             east_node_present,
     input logic             east_node_valid,
     input logic             east_node_done,
     input logic [SUM_W-1:0] east_node_expected,
     input logic [SUM_W-1:0] east_node_received,
 
     // From the north child
+    input logic             north_node_present,
     input logic             north_node_valid,
     input logic             north_node_done,
     input logic [SUM_W-1:0] north_node_expected,
@@ -200,8 +202,8 @@ module chw_barrier_node
       north_wait_q <= 1'b0;
     end else if (parent_node_sample) begin
       own_wait_q   <= 1'b1;
-      east_wait_q  <= HAS_EAST;
-      north_wait_q <= HAS_NORTH;
+      east_wait_q  <= HAS_EAST && east_node_present;
+      north_wait_q <= HAS_NORTH && north_node_present;
     end else begin
       if (round_complete) begin
         own_wait_q <= 1'b0;

@@ -2,15 +2,15 @@
 // the barrier node and the core with its barrier leaf. The router, the mesh side of the interface
 // and the node run in the mesh clock, the core and the core side of the interface and leaf in the
 // tile's own core clock. The core reset is synchronized here, and the mesh reset arrives already
-// synchronized, so every router of the mesh leaves reset in the same cycle.
+// synchronized, so every router of the mesh leaves reset in the same cycle. Where the tile sits
+// comes in on straps (its coordinates and which barrier children it has), so one netlist of the
+// tile serves every place of the array.
 
 module chw_tile
   import chw_pkg::*;
 #(
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
-    parameter bit HAS_EAST = 1'b0,
-    parameter bit HAS_NORTH = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
     parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
@@ -52,11 +52,13 @@ module chw_tile
     output chw_release_kind_e              node_child_kind,
     output logic              [STEP_W-1:0] node_child_step,
 
-    // Barrier tree, from the east and north children
+    // Barrier tree, from the east and north children, each there only if its strap is set
+    input logic             tree_has_east,
     input logic             east_node_valid,
     input logic             east_node_done,
     input logic [SUM_W-1:0] east_node_expected,
     input logic [SUM_W-1:0] east_node_received,
+    input logic             tree_has_north,
     input logic             north_node_valid,
     input logic             north_node_done,
     input logic [SUM_W-1:0] north_node_expected,
@@ -305,8 +307,8 @@ module chw_tile
   logic          leaf_node_release_ready;
 
   chw_barrier_node #(
-      .HAS_EAST (HAS_EAST),
-      .HAS_NORTH(HAS_NORTH),
+      .HAS_EAST (1'b1),
+      .HAS_NORTH(1'b1),
       .SUM_W    (SUM_W)
   ) u_node (
       .clk_mesh               (clk_mesh),
@@ -323,10 +325,12 @@ module chw_tile
       .node_child_release     (node_child_release),
       .node_child_kind        (node_child_kind),
       .node_child_step        (node_child_step),
+      .east_node_present      (tree_has_east),
       .east_node_valid        (east_node_valid),
       .east_node_done         (east_node_done),
       .east_node_expected     (east_node_expected),
       .east_node_received     (east_node_received),
+      .north_node_present     (tree_has_north),
       .north_node_valid       (north_node_valid),
       .north_node_done        (north_node_done),
       .north_node_expected    (north_node_expected),
