@@ -80,18 +80,19 @@ module chw_barrier_node
   logic tile_done;
 
   // Round state
-  logic own_done_q;
-  logic [COUNT_W-1:0] own_expected_q;
-  logic [COUNT_W-1:0] own_received_q;
   logic own_wait_q;
   logic east_wait_q;
   logic north_wait_q;
+  logic east_fresh_q;
+  logic north_fresh_q;
   logic east_done_q;
   logic north_done_q;
   logic [SUM_W-1:0] east_expected_q;
   logic [SUM_W-1:0] east_received_q;
   logic [SUM_W-1:0] north_expected_q;
   logic [SUM_W-1:0] north_received_q;
+  logic add_east;
+  logic add_north;
   logic round_complete;
 
   // Latest record of the leaf
@@ -194,79 +195,84 @@ module chw_barrier_node
     end
   end
 
-  // Own sample
+  // Round progress
+  // A child's answer is caught in an input register and added to the running sum in the next
+  // cycle, one child a cycle, so the wires between two tiles end in a flop and the adder has two
+  // operands. The round is complete once every child's answer is in the sum.
+  assign add_east = east_fresh_q;
+  assign add_north = north_fresh_q && !east_fresh_q;
+  assign round_complete = own_wait_q && !east_wait_q && !north_wait_q && !east_fresh_q &&
+      !north_fresh_q;
+
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      own_wait_q   <= 1'b0;
-      east_wait_q  <= 1'b0;
-      north_wait_q <= 1'b0;
+      own_wait_q    <= 1'b0;
+      east_wait_q   <= 1'b0;
+      north_wait_q  <= 1'b0;
+      east_fresh_q  <= 1'b0;
+      north_fresh_q <= 1'b0;
     end else if (parent_node_sample) begin
-      own_wait_q   <= 1'b1;
-      east_wait_q  <= HAS_EAST && east_node_present;
-      north_wait_q <= HAS_NORTH && north_node_present;
+      own_wait_q    <= 1'b1;
+      east_wait_q   <= HAS_EAST && east_node_present;
+      north_wait_q  <= HAS_NORTH && north_node_present;
+      east_fresh_q  <= 1'b0;
+      north_fresh_q <= 1'b0;
     end else begin
       if (round_complete) begin
         own_wait_q <= 1'b0;
       end
       if (east_node_valid) begin
-        east_wait_q <= 1'b0;
+        east_wait_q  <= 1'b0;
+        east_fresh_q <= 1'b1;
+      end else if (add_east) begin
+        east_fresh_q <= 1'b0;
       end
       if (north_node_valid) begin
-        north_wait_q <= 1'b0;
+        north_wait_q  <= 1'b0;
+        north_fresh_q <= 1'b1;
+      end else if (add_north) begin
+        north_fresh_q <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk_mesh) begin
-    if (parent_node_sample) begin
-      own_done_q     <= tile_done;
-      own_expected_q <= ni_node_expected;
-      own_received_q <= ni_node_received;
     end
   end
 
   // Children answers
   always_ff @(posedge clk_mesh) begin
-    if (parent_node_sample) begin
-      east_done_q      <= 1'b1;
-      east_expected_q  <= '0;
-      east_received_q  <= '0;
-      north_done_q     <= 1'b1;
-      north_expected_q <= '0;
-      north_received_q <= '0;
-    end else begin
-      if (east_node_valid) begin
-        east_done_q     <= east_node_done;
-        east_expected_q <= east_node_expected;
-        east_received_q <= east_node_received;
-      end
-      if (north_node_valid) begin
-        north_done_q     <= north_node_done;
-        north_expected_q <= north_node_expected;
-        north_received_q <= north_node_received;
-      end
+    if (east_node_valid) begin
+      east_done_q     <= east_node_done;
+      east_expected_q <= east_node_expected;
+      east_received_q <= east_node_received;
+    end
+    if (north_node_valid) begin
+      north_done_q     <= north_node_done;
+      north_expected_q <= north_node_expected;
+      north_received_q <= north_node_received;
     end
   end
 
   // Answer upward
-  // A child's answer is added one cycle after it arrives, from the input registers above, so the
-  // wires between two tiles end in a flop and the 41-bit sum has the whole period.
-  assign round_complete = own_wait_q && !east_wait_q && !north_wait_q;
+  // The running sum starts from the tile's own sample and is the answer itself, and the valid
+  // flag is the completion of the round, decoded from flops.
+  logic child_done;
+  logic [SUM_W-1:0] child_expected;
+  logic [SUM_W-1:0] child_received;
 
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
-      node_parent_valid <= 1'b0;
-    end else begin
-      node_parent_valid <= round_complete;
-    end
-  end
+  assign child_done = add_east ? east_done_q : north_done_q;
+  assign child_expected = add_east ? east_expected_q : north_expected_q;
+  assign child_received = add_east ? east_received_q : north_received_q;
 
   always_ff @(posedge clk_mesh) begin
-    if (round_complete) begin
-      node_parent_done     <= own_done_q && east_done_q && north_done_q;
-      node_parent_expected <= SUM_W'(own_expected_q) + east_expected_q + north_expected_q;
-      node_parent_received <= SUM_W'(own_received_q) + east_received_q + north_received_q;
+    if (parent_node_sample) begin
+      node_parent_done     <= tile_done;
+      node_parent_expected <= SUM_W'(ni_node_expected);
+      node_parent_received <= SUM_W'(ni_node_received);
+    end else if (add_east || add_north) begin
+      node_parent_done     <= node_parent_done && child_done;
+      node_parent_expected <= node_parent_expected + child_expected;
+      node_parent_received <= node_parent_received + child_received;
     end
   end
+
+  assign node_parent_valid = round_complete;
 
 endmodule
