@@ -48,6 +48,13 @@ barrier_8x8_r2_3_PARAMS := MESH_X=8 MESH_Y=8
 barrier_8x8_r2_3_ARGS   := +mesh_period=$(NI_MESH_PERIOD) +core_period=2.5 +figure=barrier_latency_8x8_r2_3
 barrier_8x8_r2_3_SEED   := 3
 
+TESTS += barrier_8x8_r1_3
+barrier_8x8_r1_3_FILES  := dv/mesh/barrier/tb_barrier.f
+barrier_8x8_r1_3_TOP    := tb_barrier
+barrier_8x8_r1_3_PARAMS := MESH_X=8 MESH_Y=8
+barrier_8x8_r1_3_ARGS   := +mesh_period=$(NI_MESH_PERIOD) +core_period=5.0 +figure=barrier_latency_8x8_r1_3
+barrier_8x8_r1_3_SEED   := 4
+
 # Termination-model counterexample: a core disabled at a step boundary, by an enable write and
 # by a reset, at core:mesh 1:4 with a leaf slow to take releases
 TESTS += barrier_disable_boundary_r1_4
