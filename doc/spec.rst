@@ -632,10 +632,19 @@ Timestep barrier and termination
 ================================
 
 The barrier decides when a step has ended. It is a reduction tree on dedicated
-wires in the mesh clock with one register per hop: node (x, y) with x > 0
-reports to (x-1, y), node (0, y) with y > 0 reports to (0, y-1), and the root
-is at (0,0), where the host's leaf also joins. The tree is
-``(MESH_X - 1) + (MESH_Y - 1)`` hops deep.
+wires in the mesh clock: node (x, y) with x > 0 reports to (x-1, y), node
+(0, y) with y > 0 reports to (0, y-1), and the root is at (0,0), where the
+host's leaf also joins. The tree is ``(MESH_X - 1) + (MESH_Y - 1)`` hops deep.
+
+A sample or release going down passes one register per hop, the parent's
+output register. An answer going up passes two, the child's running sum and
+the parent's input register. The parent adds a child's answer into its own
+running sum one cycle after it arrives, one child a cycle, so the wires
+between two tiles end in a flop and each addition of the 41-bit sums has two
+operands and a whole mesh cycle. A node answers in the cycle after its last
+addition, or one cycle after the sample if it has no children. Each tile learns from two
+straps whether it has an east and a north child, so one tile netlist serves
+every place in the array.
 
 The protocol is model-checked on a 2x2 mesh with the host. The model, what it
 leaves out and what it found are described in
@@ -812,17 +821,20 @@ Latency target
 --------------
 
 From the last delivered spike to every core starting the next step, the barrier
-takes at most ``6 (MESH_X + MESH_Y) + 80`` mesh cycles. This is measured on a
-4x4 mesh at core:mesh clock ratios 2:3 and 1:3 (128 cycles allowed), from the
-last delivered flit to the last release handshake at a core, by ``make test``,
-tests ``barrier_4x4_r2_3`` and ``barrier_4x4_r1_3``:
+takes at most ``6 (MESH_X + MESH_Y) + 80`` mesh cycles. This is measured from
+the last delivered flit to the last release handshake at a core, at core:mesh
+clock ratios 2:3 and 1:3, on a 4x4 mesh (128 cycles allowed) and on the 8x8
+mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
+``barrier_4x4_r1_3``, ``barrier_8x8_r2_3`` and ``barrier_8x8_r1_3``:
 
-=====  =========  ========================================
-Ratio  Target     Measured, mesh cycles
-=====  =========  ========================================
-2:3    <= 128     61 (Verilator), 62 (simulator)
-1:3    <= 128     70 (Verilator), 65 (simulator)
-=====  =========  ========================================
+=====  =====  =========  ========================================
+Mesh   Ratio  Target     Measured, mesh cycles
+=====  =====  =========  ========================================
+4x4    2:3    <= 128     75 (Verilator), 78 (simulator)
+4x4    1:3    <= 128     77 (Verilator), 84 (simulator)
+8x8    2:3    <= 176     151 (Verilator), 156 (simulator)
+8x8    1:3    <= 176     158 (Verilator), 163 (simulator)
+=====  =====  =========  ========================================
 
 
 Core

@@ -114,15 +114,16 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        access.
      - Clock-crossing NI, barrier counts, management, resets
      - exists
-   * - ``barrier_4x4_r2_3``, ``barrier_4x4_r1_3``
-     - Barrier on 4x4 with stub participants and a modelled network: no
+   * - ``barrier_4x4_r2_3``, ``barrier_4x4_r1_3``, ``barrier_8x8_r2_3``,
+       ``barrier_8x8_r1_3``
+     - Barrier on 4x4 and 8x8 with stub participants and a modelled network: no
        release while a flit is undelivered, participant reset in mid-step,
        enable changes at the boundary and at once while stopped, done
        published before the last flit drains, slow and disabled participants
        holding the step, the watchdog once per step, and the latency from the
        last delivered flit to the last release handshake
        (``FIGURE barrier_latency_4x4_r2_3`` and ``_r1_3``, target <= 128 mesh
-       cycles).
+       cycles, ``FIGURE barrier_latency_8x8_r2_3`` and ``_r1_3``, target <= 176).
      - Barrier, barrier target
      - exists
    * - ``ni_reset_delivered``
