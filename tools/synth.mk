@@ -3,10 +3,12 @@
 SYNTH_DIR     ?= $(BUILD)/synth
 SYNTH_SDC     ?= syn/chw_top.sdc
 SYNTH_MACROS  ?= rtl/macros
-SYNTH_THREADS ?= $(JOBS)
+SYNTH_THREADS ?= 4
 
-# Units on their own tops, then the array
-SYNTH_UNITS ?= router ni barrier_node barrier_root host_if core top
+# Each distinct unit once, then the arrays, in which the core, the tile and the host interface
+# stand as cells of their timing abstracts. The abstracts come from the units' netlists under the
+# same constraints, so a unit comes before every unit that names it in its _ABSTRACTS.
+SYNTH_UNITS ?= router ni barrier_node barrier_root core host_if tile top host_if_2x2 tile_2x2 top_2x2
 
 synth_router_TOP    := chw_router
 synth_router_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f
@@ -25,23 +27,52 @@ synth_barrier_root_TOP    := chw_barrier_root
 synth_barrier_root_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f
 synth_barrier_root_PARAMS :=
 
-synth_host_if_TOP    := chw_host_if
-synth_host_if_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/host/host.f
-synth_host_if_PARAMS := MESH_X=8 MESH_Y=8
-
 synth_core_TOP    := chw_core
 synth_core_FILES  := rtl/common.f rtl/macros.f rtl/core/core.f
 synth_core_PARAMS :=
+synth_core_MODEL  := 1
 
-# The array is built with one core and one router for all tiles, so that 64 tiles fit in memory
-synth_top_TOP    := chw_top
-synth_top_FILES  := rtl/chw_inference.f
-synth_top_PARAMS := MESH_X=8 MESH_Y=8 LEARNING=0
-synth_top_KEEP   := chw_core chw_router
+synth_host_if_TOP    := chw_host_if
+synth_host_if_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/host/host.f
+synth_host_if_PARAMS := MESH_X=8 MESH_Y=8 ERROR_INC_W=9
+synth_host_if_MODEL  := 1
+
+# The tile takes its place from straps, so one netlist serves all tiles of an array. An abstract
+# stands for its unit whatever parameters an instance gives, so each unit here is built with
+# exactly the values that the array passes (chw_mesh and chw_top).
+synth_tile_TOP       := chw_tile
+synth_tile_FILES     := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/top/chw_tile.sv
+synth_tile_PARAMS    := MESH_X=8 MESH_Y=8 WEST_SPIKE_CREDITS=4 WEST_MGMT_CREDITS=2
+synth_tile_ABSTRACTS := core
+synth_tile_MODEL     := 1
+
+synth_top_TOP       := chw_top
+synth_top_FILES     := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/host/host.f rtl/top.f
+synth_top_PARAMS    := MESH_X=8 MESH_Y=8 LEARNING=0
+synth_top_ABSTRACTS := tile host_if
+
+# The 2x2 array shares the core, and its tile and host interface are built for its size
+synth_host_if_2x2_TOP    := chw_host_if
+synth_host_if_2x2_FILES  := $(synth_host_if_FILES)
+synth_host_if_2x2_PARAMS := MESH_X=2 MESH_Y=2 ERROR_INC_W=5
+synth_host_if_2x2_MODEL  := 1
+
+synth_tile_2x2_TOP       := chw_tile
+synth_tile_2x2_FILES     := $(synth_tile_FILES)
+synth_tile_2x2_PARAMS    := MESH_X=2 MESH_Y=2 WEST_SPIKE_CREDITS=4 WEST_MGMT_CREDITS=2
+synth_tile_2x2_ABSTRACTS := core
+synth_tile_2x2_MODEL     := 1
+
+synth_top_2x2_TOP       := chw_top
+synth_top_2x2_FILES     := $(synth_top_FILES)
+synth_top_2x2_PARAMS    := MESH_X=2 MESH_Y=2 LEARNING=0
+synth_top_2x2_ABSTRACTS := tile_2x2 host_if_2x2
 
 # $(call SYN_SYNTH,unit)
 SYN_SYNTH = SYN="$(SYN)" SYN_CLOCK_GATE="$(SYN_CLOCK_GATE)" tools/synth.sh --top $(synth_$(1)_TOP) \
 	--files "$(synth_$(1)_FILES)" --params "$(synth_$(1)_PARAMS)" --keep "$(synth_$(1)_KEEP)" \
+	--abstracts "$(foreach unit,$(synth_$(1)_ABSTRACTS),$(SYNTH_DIR)/$(unit)/abstract.lib)" \
+	--model "$(or $(synth_$(1)_MODEL),0)" \
 	--sdc $(SYNTH_SDC) --macros $(SYNTH_MACROS) --threads $(SYNTH_THREADS) --out $(SYNTH_DIR)/$(1)
 
 .PHONY: synth
