@@ -6,9 +6,14 @@ set mesh_period 1666
 set core_period 2500
 set host_period 2500
 
-# Logic outside a port takes this share of the period, and a port may change right after the edge
-set port_share 0.2
-set port_hold_delay 0
+# Port budgets in ps or as shares of the port's clock period
+# Logic outside the array takes at most a fifth of the period before an input and after an output.
+# At the least an input may change right at the edge, and a register outside needs no time after
+# it, so both minimum delays are zero and hold is checked from the edge.
+set input_max_share 0.2
+set input_min_delay 0
+set output_max_share 0.2
+set output_min_delay 0
 
 # current_design gives a name in OpenROAD and an object in synthesis
 set design [current_design]
@@ -18,7 +23,9 @@ if {![catch {get_name $design} name]} {
 
 # Domains of each top
 # A domain is {clock period clock_port port_patterns}. A port goes to the first domain with a pattern
-# that fits its name, and the last domain takes every other port.
+# that fits its name, and the last domain takes every other port. Reset inputs that reach only a
+# reset synchronizer are listed in async_resets.
+set async_resets {}
 switch -- $design {
   chw_router {
     set domains [list [list clk_mesh $mesh_period clk {*}]]
@@ -29,6 +36,12 @@ switch -- $design {
   }
   chw_core {
     set domains [list [list clk_core $core_period clk {*}]]
+  }
+  chw_tile {
+    set domains [list \
+        [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
+        [list clk_mesh $mesh_period clk_mesh {*}]]
+    set async_resets {rst_core_n}
   }
   chw_ni {
     # The host-role ports face the participant side, which is a core in the core role
@@ -53,6 +66,7 @@ switch -- $design {
       lappend domains [list clk_core_$core $core_period "clk_core\[$core\]" [list "rst_core_n\[$core\]"]]
     }
     lappend domains [list clk_host $host_period clk_host {*}]
+    set async_resets {rst_mesh_n rst_host_n rst_core_n*}
   }
   default {
     error "chw_top.sdc: no constraints for the top $design"
@@ -91,8 +105,8 @@ foreach domain $domains {
       }
     }
     if {[llength $ports] > 0} {
-      set_${direction}_delay -max [expr {$port_share * $period}] -clock $clock $ports
-      set_${direction}_delay -min $port_hold_delay -clock $clock $ports
+      set_${direction}_delay -max [expr {[set ${direction}_max_share] * $period}] -clock $clock $ports
+      set_${direction}_delay -min [set ${direction}_min_delay] -clock $clock $ports
     }
   }
 }
@@ -108,23 +122,55 @@ if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -allow_paths {*}$group_options
 }
 
+# Mesh and core or host
 # Every path between the mesh and a core or the host enters a two-flop synchronizer (Gray pointers,
 # handshake requests and acknowledgements, reset indications) or is bundled data that its sender holds
 # still until the synchronized request is seen (FIFO storage, handshake records). We limit each such path
 # to the shorter of the two periods, without clock latency, so a Gray pointer never has two bits in
 # flight at one destination edge and the bundled data settles before its request is seen.
-# -ignore_clock_latency is OpenROAD's form of -datapath_only. Hold is not checked across the crossings.
-# There is no path between two cores or between a core and the host, so any such path stays timed on the
-# clock edges and fails, which shows a crossing without a synchronizer.
+# -ignore_clock_latency is OpenROAD's form of -datapath_only. Hold is not checked across the crossings,
+# because the receiving flop of a synchronizer may go metastable anyway and bundled data is held still.
+set crossing_reason "crossing into a two-flop synchronizer or bundled data held until its request is synchronized"
 if {[lsearch -exact $clocks clk_mesh] >= 0} {
   foreach clock $clocks {
     if {$clock eq "clk_mesh"} {
       continue
     }
     set limit [expr {min($clock_period($clock), $mesh_period)}]
-    set_max_delay $limit -ignore_clock_latency -from [get_clocks $clock] -to [get_clocks clk_mesh]
-    set_max_delay $limit -ignore_clock_latency -from [get_clocks clk_mesh] -to [get_clocks $clock]
-    set_false_path -hold -from [get_clocks $clock] -to [get_clocks clk_mesh]
-    set_false_path -hold -from [get_clocks clk_mesh] -to [get_clocks $clock]
+    set_max_delay $limit -ignore_clock_latency -comment $crossing_reason \
+        -from [get_clocks $clock] -to [get_clocks clk_mesh]
+    set_max_delay $limit -ignore_clock_latency -comment $crossing_reason \
+        -from [get_clocks clk_mesh] -to [get_clocks $clock]
+    set_false_path -hold -comment $crossing_reason -from [get_clocks $clock] -to [get_clocks clk_mesh]
+    set_false_path -hold -comment $crossing_reason -from [get_clocks clk_mesh] -to [get_clocks $clock]
   }
+}
+
+# Host and cores
+# The only paths between the host and a core are the array reset, from a host flop to the core's
+# reset synchronizer, and the core's reset state, from a core flop to a synchronizer in the host
+# interface. Both get the same limit as the mesh crossings, for the same reason. There is no path
+# between two cores, and such a path would be timed on the clock edges.
+set reset_crossing_reason "array reset into a core's reset synchronizer, or a core's reset state into the host's synchronizer"
+if {[lsearch -exact $clocks clk_host] >= 0} {
+  foreach clock $clocks {
+    if {![string match clk_core* $clock]} {
+      continue
+    }
+    set limit [expr {min($clock_period($clock), $host_period)}]
+    set_max_delay $limit -ignore_clock_latency -comment $reset_crossing_reason \
+        -from [get_clocks $clock] -to [get_clocks clk_host]
+    set_max_delay $limit -ignore_clock_latency -comment $reset_crossing_reason \
+        -from [get_clocks clk_host] -to [get_clocks $clock]
+    set_false_path -hold -comment $reset_crossing_reason -from [get_clocks $clock] -to [get_clocks clk_host]
+    set_false_path -hold -comment $reset_crossing_reason -from [get_clocks clk_host] -to [get_clocks $clock]
+  }
+}
+
+# Reset inputs
+# A raw reset input reaches only the asynchronous clear pins of its domain's reset synchronizer,
+# which asserts the reset at once and releases it two clock edges later, so it has no timing to its
+# pins. The port delays above stay for the tools that need them.
+if {[llength $async_resets] > 0} {
+  set_false_path -comment "asynchronous reset into a reset synchronizer" -from [get_ports $async_resets]
 }
