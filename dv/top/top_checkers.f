@@ -19,5 +19,6 @@ dv/bind/chw_spike_emitter_checker.sv
 dv/bind/chw_core_seq_checker.sv
 dv/bind/chw_mgmt_engine_checker.sv
 dv/bind/chw_host_if_checker.sv
+dv/bind/chw_host_stream_out_checker.sv
 dv/bind/chw_top_checker.sv
 dv/top/chw_router_monitor_bind.sv

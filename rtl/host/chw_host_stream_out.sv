@@ -117,9 +117,10 @@ module chw_host_stream_out
   logic slot_free;
   logic send_eos;
   logic send_spike;
+  logic eos_due_q;
 
   assign slot_free = !m_axis_tvalid || m_axis_tready;
-  assign send_eos = slot_free && eos_pending && (spikes_q >= eos_head.count);
+  assign send_eos = slot_free && eos_due_q;
   assign send_spike = slot_free && !send_eos && ni_host_spike_valid &&
       (eos_pending || (parity_known_q && (ni_host_spike.parity == parity_q)));
   assign eos_pop = send_eos;
@@ -145,6 +146,40 @@ module chw_host_stream_out
       if (send_spike) begin
         spikes_q <= spikes_q + 1'b1;
       end
+    end
+  end
+
+  // Word due
+  // eos_due_q holds eos_pending && (spikes_q >= eos_head.count) as a flop, because the ready toward
+  // the network interface ends that interface's pop in the same cycle, and a 32-bit compare of a
+  // queue read in front of it misses the host clock. The compares for each next state are made
+  // from registers and the release, and send_spike and send_eos only pick one.
+  logic [COUNT_W-1:0] eos_next_count;
+  logic due_kept;
+  logic due_after_spike;
+  logic due_released;
+  logic due_released_after_spike;
+  logic due_after_pop;
+
+  assign eos_next_count = eos_queue_q[eos_head_q+1'b1].count;
+  assign due_kept = (spikes_q >= eos_head.count);
+  assign due_after_spike = ((spikes_q + 1'b1) >= eos_head.count);
+  assign due_released = (spikes_q >= release_delivered);
+  assign due_released_after_spike = ((spikes_q + 1'b1) >= release_delivered);
+  assign due_after_pop = (eos_count_q > EOS_COUNT_W'(1)) ? (eos_next_count == '0) :
+      (eos_push && (release_delivered == '0));
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      eos_due_q <= 1'b0;
+    end else if (!regs_host_mesh_up) begin
+      eos_due_q <= 1'b0;
+    end else if (send_eos) begin
+      eos_due_q <= due_after_pop;
+    end else if (eos_pending) begin
+      eos_due_q <= send_spike ? due_after_spike : due_kept;
+    end else begin
+      eos_due_q <= eos_push && (send_spike ? due_released_after_spike : due_released);
     end
   end
 
