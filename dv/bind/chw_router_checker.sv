@@ -23,6 +23,7 @@ module chw_router_checker
     input logic           [PORTS-1:0][  VCS-1:0]                  out_credit,
     input logic           [PORTS-1:0][  VCS-1:0][   CREDIT_W-1:0] credit_count_q,
     input logic           [PORTS-1:0][  VCS-1:0]                  credit_taken,
+    input logic           [PORTS-1:0][  VCS-1:0]                  credit_available_q,
     input logic           [PORTS-1:0][  VCS-1:0]                  head_valid,
     input chw_port_mask_t [PORTS-1:0][  VCS-1:0]                  head_request,
     input logic           [PORTS-1:0]                             alloc_input_valid,
@@ -71,6 +72,11 @@ module chw_router_checker
       )))
       else
         $error("router output %0d VC %0d holds more credits than the downstream depth", port, vc);
+
+      credit_flag_matches_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          credit_available_q[port][vc] == (credit_count_q[port][vc] != '0))
+      else $error("router output %0d VC %0d credit flag disagrees with its count", port, vc);
 
       credit_before_send :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,6 +167,7 @@ bind chw_router chw_router_checker #(
     .out_credit         (out_credit),
     .credit_count_q     (credit_count_q),
     .credit_taken       (credit_taken),
+    .credit_available_q (credit_available_q),
     .head_valid         (head_valid),
     .head_request       (head_request),
     .alloc_input_valid  (alloc_input_valid),

@@ -2,7 +2,8 @@
 
 module chw_router_fifo_checker #(
     parameter int unsigned DEPTH = 4,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned TAG_W = 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -13,6 +14,7 @@ module chw_router_fifo_checker #(
     input logic                       pop,
     input logic                       head_valid,
     input logic [          WIDTH-1:0] head_data,
+    input logic [          TAG_W-1:0] head_tag,
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -59,11 +61,16 @@ module chw_router_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_data === shadow_q[shadow_read_q%SHADOW])
   else $error("router FIFO delivered out of order");
 
+  tag_matches_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_tag === head_data[WIDTH-1-:TAG_W])
+  else $error("router FIFO head tag disagrees with the head entry");
+
 endmodule
 
 bind chw_router_vc_fifo chw_router_fifo_checker #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .TAG_W(TAG_W)
 ) fifo_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -74,5 +81,6 @@ bind chw_router_vc_fifo chw_router_fifo_checker #(
     .pop             (pop),
     .head_valid      (head_valid),
     .head_data       (head_data),
+    .head_tag        (head_tag),
     .count           (count)
 );

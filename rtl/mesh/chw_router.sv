@@ -163,6 +163,7 @@ module chw_router
   // Output credits
   logic [PORTS-1:0][VCS-1:0][CREDIT_W-1:0] credit_count_q;
   logic [PORTS-1:0][VCS-1:0]               credit_available;
+  logic [PORTS-1:0][VCS-1:0]               credit_available_q;
   logic [PORTS-1:0][VCS-1:0]               credit_taken;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_credit
@@ -175,7 +176,7 @@ module chw_router
       end
 
       assign credit_taken[port][vc] = alloc_output_valid[port] && (input_on_vc != '0);
-      assign credit_available[port][vc] = (credit_count_q[port][vc] != '0);
+      assign credit_available[port][vc] = credit_available_q[port][vc];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -183,6 +184,17 @@ module chw_router
         end else if (credit_taken[port][vc] != out_credit[port][vc]) begin
           credit_count_q[port][vc] <= credit_taken[port][vc] ? credit_count_q[port][vc] - CREDIT_W'(1)
               : credit_count_q[port][vc] + CREDIT_W'(1);
+        end
+      end
+
+      // The allocators start from this flag, so it is a flop of its own and not a compare of the
+      // count. Its next value is ready before the late credit_taken, which only picks one.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_available_q[port][vc] <= (credit_init(port, vc) != '0);
+        end else begin
+          credit_available_q[port][vc] <= out_credit[port][vc] || (credit_taken[port][vc] ?
+              (credit_count_q[port][vc] > CREDIT_W'(1)) : (credit_count_q[port][vc] != '0));
         end
       end
     end

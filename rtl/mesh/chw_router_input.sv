@@ -59,6 +59,7 @@ module chw_router_input
 );
 
   localparam int unsigned ENTRY_W = ROUTER_ERROR_COUNTERS + PORTS + FLIT_W;
+  localparam int unsigned HEAD_TAG_W = ROUTER_ERROR_COUNTERS + PORTS;
   localparam int unsigned TABLE_ROW_W = $bits(chw_mcast_row_t);
 
   typedef struct packed {
@@ -260,7 +261,6 @@ module chw_router_input
   // Per-VC FIFOs and residual masks
   logic           [                  VCS-1:0] pop;
   chw_port_mask_t [                  VCS-1:0] sent_q;
-  entry_t         [                  VCS-1:0] head_entry;
   chw_port_mask_t                             alloc_request;
   logic           [ROUTER_ERROR_COUNTERS-1:0] alloc_error;
 
@@ -282,12 +282,15 @@ module chw_router_input
     localparam int unsigned DEPTH = (vc == VC_SPIKE) ? SPIKE_DEPTH : MGMT_DEPTH;
     logic [$clog2(DEPTH+1)-1:0] fifo_count;
     logic [ENTRY_W-1:0] fifo_head;
+    logic [HEAD_TAG_W-1:0] fifo_tag;
+    entry_t head_tagged;
 
     assign pop[vc] = pop_valid && (alloc_vc == VC_W'(vc));
 
     chw_router_vc_fifo #(
         .DEPTH(DEPTH),
-        .WIDTH(ENTRY_W)
+        .WIDTH(ENTRY_W),
+        .TAG_W(HEAD_TAG_W)
     ) fifo (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -298,14 +301,19 @@ module chw_router_input
         .pop             (pop[vc]),
         .head_valid      (head_valid[vc]),
         .head_data       (fifo_head),
+        .head_tag        (fifo_tag),
         .count           (fifo_count)
     );
 
-    assign head_entry[vc] = entry_t'(fifo_head);
-    assign head_flit[vc] = head_entry[vc].flit;
-    assign head_request[vc] = head_entry[vc].mask & ~sent_q[vc];
-    assign head_error[vc] = head_entry[vc].error;
-    assign head_drop[vc] = (head_entry[vc].error != '0);
+    // The mask and error flags come from the FIFO's head tag register, the flit through its mux
+    logic unused_head;
+
+    assign head_tagged = entry_t'({fifo_tag, fifo_head[FLIT_W-1:0]});
+    assign unused_head = ^fifo_head[ENTRY_W-1:FLIT_W];
+    assign head_flit[vc] = head_tagged.flit;
+    assign head_request[vc] = head_tagged.mask & ~sent_q[vc];
+    assign head_error[vc] = head_tagged.error;
+    assign head_drop[vc] = (head_tagged.error != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -1,8 +1,11 @@
 // Input FIFO of one virtual channel, taking up to two flits a cycle (the older from the lookup stage).
+// The top TAG_W bits of the head entry also come from a register of their own (head_tag), for the
+// allocators.
 
 module chw_router_vc_fifo #(
     parameter int unsigned DEPTH = 4,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned TAG_W = 1
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -13,6 +16,7 @@ module chw_router_vc_fifo #(
     input  logic                       pop,
     output logic                       head_valid,
     output logic [          WIDTH-1:0] head_data,
+    output logic [          TAG_W-1:0] head_tag,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -73,8 +77,29 @@ module chw_router_vc_fifo #(
     end
   end
 
+  // Head tag
+  // The allocators' path starts at the head's tag and ends in the pop of the same cycle, so the tag
+  // is kept in a register rather than read through the mux. After a pop it is the next stored
+  // entry's, or that of the first flit pushed in this cycle when only one was stored.
+  logic [TAG_W-1:0] tag_q;
+  logic [TAG_W-1:0] tag_after_pop;
+  logic [TAG_W-1:0] single_tag;
+
+  assign single_tag = single_data[WIDTH-1-:TAG_W];
+  assign tag_after_pop = (count_q > COUNT_W'(1)) ?
+      storage_q[read_pointer_q+POINTER_W'(1)][WIDTH-1-:TAG_W] : single_tag;
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      tag_q <= tag_after_pop;
+    end else if (count_q == '0) begin
+      tag_q <= single_tag;
+    end
+  end
+
   assign head_valid = (count_q != '0);
   assign head_data = storage_q[read_pointer_q];
+  assign head_tag = tag_q;
   assign count = count_q;
 
 endmodule
