@@ -422,12 +422,10 @@ Beats and bursts
 Every beat of a burst is one access to the 64-bit word that contains the beat's
 address, as AXI computes it for the burst type, size and length. FIXED and
 INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 and 16 beats, and every
-size from 1 to 8 bytes are accepted. A WRAP burst of any other length is not
-rejected: its addresses wrap within an aligned block whose byte mask is
-``((len + 1) << size) - 1``, which for a length that is not a power of two is
-not a block of ``(len + 1) << size`` bytes, so software must not issue one. A
-burst with the reserved burst type 3, or a size above 8 bytes, answers SLVERR
-on every beat and accesses nothing.
+size from 1 to 8 bytes are accepted. A WRAP burst of any other length, a burst
+with the reserved burst type 3, and a size above 8 bytes answer SLVERR on every
+beat and access nothing. A read burst of that kind still returns all its beats,
+with data 0.
 
 A read beat returns the whole word on all eight byte lanes, whatever its size
 and address. A write beat changes exactly the bytes whose ``s_axi_wstrb`` bit is
@@ -454,7 +452,7 @@ done                                                   OKAY
 address not mapped, or ``MGMT_ERR_ADDR`` from a tile   DECERR
 ``MGMT_ERR_CORE`` or ``MGMT_ERR_ABORT``                SLVERR
 write to ``REG_RUN`` refused                           SLVERR
-reserved burst type or oversize beat                   SLVERR
+reserved burst type, oversize beat, bad WRAP length    SLVERR
 =====================================================  ===========
 
 A read beat that fails returns data 0. The write response of a burst is DECERR

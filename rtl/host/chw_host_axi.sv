@@ -144,12 +144,17 @@ module chw_host_axi
   endfunction
 
   function automatic beat_kind_e beat_kind(input logic [AXI_ADDR_W-1:0] addr,
-                                           input logic [2:0] size, input logic [1:0] burst);
+                                           input logic [2:0] size, input logic [1:0] burst,
+                                           input logic [7:0] len);
     logic [COORD_W-1:0] tile_x;
     logic [COORD_W-1:0] tile_y;
+    logic bad_wrap;
     tile_x = addr[TILE_WINDOW_W+:COORD_W];
     tile_y = addr[TILE_WINDOW_W+COORD_W+:COORD_W];
-    if ((burst == BURST_RESERVED) || (size > SIZE_MAX)) begin
+
+    // AXI allows WRAP bursts of 2, 4, 8 and 16 beats only
+    bad_wrap = (burst == BURST_WRAP) && !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
+    if ((burst == BURST_RESERVED) || (size > SIZE_MAX) || bad_wrap) begin
       return BEAT_ERROR;
     end else if (addr < GLOBAL_SIZE) begin
       return BEAT_REGISTER;
@@ -263,8 +268,12 @@ module chw_host_axi
     end
   end
 
-  assign read_kind  = beat_kind(read_burst_q.addr, read_burst_q.size, read_burst_q.burst);
-  assign write_kind = beat_kind(write_burst_q.addr, write_burst_q.size, write_burst_q.burst);
+  assign read_kind = beat_kind(
+      read_burst_q.addr, read_burst_q.size, read_burst_q.burst, read_burst_q.len
+  );
+  assign write_kind = beat_kind(
+      write_burst_q.addr, write_burst_q.size, write_burst_q.burst, write_burst_q.len
+  );
 
   // Tag pool
   logic [MGMT_TAGS-1:0] tag_busy_q;
