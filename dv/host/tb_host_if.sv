@@ -687,6 +687,7 @@ module tb_host_if;
     chw_mgmt_status_e status;
     key = '0;
     if (burst.burst == 2'b11 || burst.size > 3) return AXI_RESP_SLVERR;
+    if (burst.burst == 2'b10 && !(burst.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return AXI_RESP_SLVERR;
     if (address[31:28] != 4'h1) return AXI_RESP_DECERR;
     x = address[23:20];
     y = address[27:24];
@@ -1018,6 +1019,119 @@ module tb_host_if;
     if (status[0]) fail($sformatf("%s: run did not end", what));
   endtask
 
+  // Directed: WRAP bursts of every length from 1 to 16 beats and every size, written then read
+  // back. Lengths other than 2, 4, 8 and 16 answer SLVERR on every beat and access nothing.
+  task automatic run_wrap_lengths();
+    for (int size = 0; size <= 4; size++) begin
+      for (int len = 0; len < 16; len++) begin
+        burst_t burst;
+        logic [MGMT_ADDR_W-1:0] word;
+        burst.id = AXI_ID_W'(len);
+        burst.size = 3'(size);
+        burst.burst = 2'b10;
+        burst.len = 8'(len);
+        word = 17'(64 + 32 * len + $urandom % 16);
+        burst.addr = 32'h1000_0000 + {4'd0, 4'(size % MESH_X), 20'd0} + {word, 3'd0} +
+            32'($urandom % 8);
+        burst.addr = (burst.addr >> burst.size) << burst.size;
+        for (int n = 0; n <= len; n++) begin
+          burst.data.push_back({$urandom, $urandom});
+          burst.strb.push_back(8'hFF);
+        end
+        queue_write(burst);
+        check_replies($sformatf("WRAP write of %0d beats, size %0d", len + 1, size));
+        burst.data.delete();
+        burst.strb.delete();
+        burst.id = ~burst.id;
+        queue_read(burst);
+        for (int n = 0; n < r_expected.size(); n++) begin
+          logic [1:0] expected;
+          expected = (size <= 3 && len inside {1, 3, 7, 15}) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+          if (r_expected[n].resp != expected)
+            fail($sformatf("WRAP model: beat %0d of %0d beats, size %0d, expects response %0d",
+                           n, len + 1, size, r_expected[n].resp));
+        end
+        check_replies($sformatf("WRAP read of %0d beats, size %0d", len + 1, size));
+      end
+    end
+  endtask
+
+  // Directed: an interrupt cause in the same host cycle as the write-one-to-clear of its bit. The
+  // bit must stay set. A cause after the clear leaves it set, and one before it is cleared. The
+  // cycles of cause and clear are taken from the register block, and the sweep must make them
+  // meet at least once.
+  int unsigned irq_cycle = 0;
+  int unsigned error_set_cycle = 0;
+  int unsigned error_clear_cycle = 0;
+
+  always @(posedge clk_host) begin
+    irq_cycle++;
+    if (dut.u_regs.irq_set[IRQ_ERROR]) error_set_cycle = irq_cycle;
+    if (dut.u_regs.irq_clear[IRQ_ERROR]) error_clear_cycle = irq_cycle;
+  end
+
+  task automatic run_irq_clear_race();
+    int unsigned same_cycle = 0;
+    int unsigned cause_later = 0;
+    int unsigned cause_earlier = 0;
+    axi_stall_enable = 1'b0;
+    reg_write(REG_IRQ_ENABLE, 64'hF, 8'hFF, AXI_RESP_OKAY);
+
+    // The first error report only sets the base of the count
+    @(posedge clk_mesh);
+    mesh_host_errors <= ERROR_INC_W'(1);
+    @(posedge clk_mesh);
+    mesh_host_errors <= '0;
+    wait_cycles(100);
+
+    for (int attempt = 0; attempt < 240; attempt++) begin
+      logic [63:0] expected;
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      wait_cycles(40);
+      error_set_cycle = 0;
+      error_clear_cycle = 0;
+      fork
+        begin
+          @(posedge clk_mesh);
+          mesh_host_errors <= ERROR_INC_W'(1);
+          @(posedge clk_mesh);
+          mesh_host_errors <= '0;
+        end
+        begin
+          wait_cycles(attempt % 80);
+          reg_write(REG_IRQ_STATUS, 64'(1 << IRQ_ERROR), 8'hFF, AXI_RESP_OKAY);
+        end
+      join
+      wait_cycles(120);
+      if (error_set_cycle == 0 || error_clear_cycle == 0) begin
+        fail($sformatf("attempt %0d: no error cause or no clear seen", attempt));
+        continue;
+      end
+      if (error_set_cycle == error_clear_cycle) same_cycle++;
+      else if (error_set_cycle > error_clear_cycle) cause_later++;
+      else cause_earlier++;
+      expected = (error_set_cycle >= error_clear_cycle) ? 64'(1 << IRQ_ERROR) : '0;
+      reg_expect(REG_IRQ_STATUS, 64'(1 << IRQ_ERROR), expected,
+                 $sformatf("error bit, cause at cycle %0d, clear at cycle %0d", error_set_cycle,
+                           error_clear_cycle));
+      if (expected != 0 && !irq) fail("irq low with the error bit set and enabled");
+    end
+    $display("INFO cause and clear: %0d in the same cycle, %0d cause later, %0d cause earlier",
+             same_cycle, cause_later, cause_earlier);
+    if (same_cycle == 0) fail("the sweep never put a cause and its clear in one cycle");
+    axi_stall_enable = 1'b1;
+  endtask
+
+  task automatic finish_test();
+    wait_cycles(50);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    end
+  endtask
+
   // Tests
   logic [63:0] value;
 
@@ -1028,6 +1142,15 @@ module tb_host_if;
     repeat (4) @(posedge clk_mesh);
     @(posedge clk_host);
     rst_host_n = 1'b1;
+
+    // Directed tests of their own
+    if (test_name == "host_wrap_lengths") begin
+      run_wrap_lengths();
+      finish_test();
+    end else if (test_name == "host_irq_clear_race") begin
+      run_irq_clear_race();
+      finish_test();
+    end
 
     // Identification and plain registers
     $display("INFO %0t %s", $time, "identification and plain registers");

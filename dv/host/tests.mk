@@ -11,3 +11,16 @@ host_if_slow_mesh_FILES := dv/host/tb_host_if.f
 host_if_slow_mesh_TOP   := tb_host_if
 host_if_slow_mesh_ARGS  := +host_period=2.5 +mesh_period=6.667
 host_if_slow_mesh_SEED  := 2
+
+# Directed: WRAP bursts of every length and size, and an interrupt cause meeting its clear
+TESTS += host_wrap_lengths
+host_wrap_lengths_FILES := dv/host/tb_host_if.f
+host_wrap_lengths_TOP   := tb_host_if
+host_wrap_lengths_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_wrap_lengths_SEED  := 1
+
+TESTS += host_irq_clear_race
+host_irq_clear_race_FILES := dv/host/tb_host_if.f
+host_irq_clear_race_TOP   := tb_host_if
+host_irq_clear_race_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_irq_clear_race_SEED  := 1
