@@ -409,8 +409,11 @@ Word r holds row r: the entry of group ``8r + k`` at bits ``6k+5 : 6k``, with
 ``valid`` at the top of each entry and the port mask (bit 0 L, 1 N, 2 E, 3 S,
 4 W) below. Bits 63:48 read 0. A write with all of bytes 5:0 strobed replaces
 the row, and any other strobe is a read-modify-write of it. A read, and the
-read of a partial write, waits for a cycle in which no flit arrives on the
-router's local link.
+read of a partial write, takes the table copy of the router's local input, and
+a flit arriving on the local link has that copy first. The read is taken within
+20 mesh cycles of the agent asking for it and its data comes one cycle later,
+whatever the traffic on the local link (see the specification, Tile management
+agent).
 
 
 AXI4 slave

@@ -500,7 +500,9 @@ a credit for at least one of its requested outputs, and each output then picks
 one input among those requesting it. A multicast flit keeps a residual mask.
 Each granted output is cleared from it, one input can drive several outputs in
 the same cycle, and the flit leaves its FIFO when the residual mask is empty.
-A credit returns one cycle after a dequeue.
+A credit returns one cycle after a dequeue, except that the local input holds
+its credits back while a table read has waited too long (see `Tile management
+agent`_).
 
 Router targets
 ~~~~~~~~~~~~~~
@@ -616,16 +618,28 @@ the host's own last write and never depends on when a release reaches the tile.
 
 The agent tracks the requests outstanding at the core. When the core resets,
 it answers each of them with ``MGMT_ERR_CORE``, and a response the core would
-have sent for them can no longer arrive because the crossing is flushed. The
-agent merges its own responses into VC 2 with the core's.
+have sent for them can no longer arrive because the crossing is flushed.
 
 A table write whose strobe covers bytes 5:0 (the 48 used bits of the row)
 replaces the row in all five input copies at once. A lookup in the same cycle
 as a write to its row sees the new row. A table read (a management read, or
-the read half of a write with a partial strobe) uses the local input's copy.
-The flit arriving on L has priority for that copy, so the read is retried until
-it finds a cycle with no flit arriving on the local link, and its data comes
-one cycle after it is accepted.
+the read half of a write with a partial strobe) uses the local input's copy,
+and its data comes one cycle after it is accepted.
+
+The read is accepted at once unless a flit is held in the local input's skid
+register, which happens after an earlier read took the copy in a cycle with a
+flit on the link. The held flit keeps the input one cycle behind its link until
+the link has an idle cycle. After a read has waited 8 cycles, the local input
+holds back the credits it returns, so the NI runs out of credits within the
+8 it can hold (4 spike and 2 for each management VC), the link goes idle for a
+cycle and the read is accepted. A read is therefore accepted within 8 + 8 + 3 =
+19 cycles of being asked for, and its data comes at most 20 cycles after the
+request. The held credits are returned one a cycle per VC once the read is
+taken. Test ``router_table_read_bound`` checks the bound under a flit on the
+local link in every cycle that has a credit.
+
+The agent merges its own responses with the core's into VC 2, taking them in
+turn while both wait.
 
 
 Timestep barrier and termination

@@ -132,9 +132,31 @@ module chw_router_checker
           occupancy[port][vc] <= OCCUPANCY_W'((vc == int'(VC_SPIKE)) ? SPIKE_DEPTH : MGMT_DEPTH))
       else $error("router input %0d VC %0d holds more flits than its FIFO depth", port, vc);
 
-      credit_after_dequeue :
-      assert property (@(posedge clk) disable iff (!rst_n) in_credit[port][vc] == depart_q)
-      else $error("router input %0d VC %0d credit return does not follow its dequeues", port, vc);
+      // Credits owed for flits that left. The local input holds them back while a table read waits.
+      logic [31:0] owed_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          owed_q <= '0;
+        end else begin
+          owed_q <= owed_q + 32'(depart) - 32'(in_credit[port][vc]);
+        end
+      end
+
+      if (port != int'(PORT_L)) begin : g_prompt
+        credit_after_dequeue :
+        assert property (@(posedge clk) disable iff (!rst_n) in_credit[port][vc] == depart_q)
+        else $error("router input %0d VC %0d credit return does not follow its dequeues", port, vc);
+      end
+
+      credit_for_departure :
+      assert property (@(posedge clk) disable iff (!rst_n) in_credit[port][vc] |-> owed_q != '0)
+      else $error("router input %0d VC %0d returned a credit for no dequeue", port, vc);
+
+      credits_owed_in_bounds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          owed_q <= 32'((vc == int'(VC_SPIKE)) ? SPIKE_DEPTH : MGMT_DEPTH))
+      else $error("router input %0d VC %0d owes more credits than its FIFO depth", port, vc);
     end
   end
 

@@ -14,6 +14,13 @@ router_unit_16x16_PARAMS := MESH_X=16
 router_unit_16x16_ARGS   :=
 router_unit_16x16_SEED   := 2
 
+# Directed: management table reads while the local link carries a flit in every cycle it can
+TESTS += router_table_read_bound
+router_table_read_bound_FILES := dv/mesh/router/tb_router.f
+router_table_read_bound_TOP   := tb_router
+router_table_read_bound_ARGS  :=
+router_table_read_bound_SEED  := 1
+
 TESTS += router_mesh
 router_mesh_FILES := dv/mesh/router_mesh/tb_router_mesh.f
 router_mesh_TOP   := tb_router_mesh

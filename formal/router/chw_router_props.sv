@@ -48,6 +48,7 @@ module chw_router_props
 
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
       logic [OCCUPANCY_W-1:0] balance_q = '0;
+      logic [OCCUPANCY_W-1:0] owed_q = '0;
       logic depart_q = 1'b0;
       logic arrive;
       logic depart;
@@ -59,9 +60,11 @@ module chw_router_props
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           balance_q <= '0;
+          owed_q    <= '0;
           depart_q  <= 1'b0;
         end else begin
           balance_q <= balance_q + OCCUPANCY_W'(arrive) - OCCUPANCY_W'(depart);
+          owed_q    <= owed_q + OCCUPANCY_W'(depart) - OCCUPANCY_W'(in_credit[port][vc]);
           depart_q  <= depart;
         end
       end
@@ -71,7 +74,12 @@ module chw_router_props
           flit_conserved : assert (balance_q == occupancy[port][vc]);
           occupancy_in_bounds :
           assert (occupancy[port][vc] <= OCCUPANCY_W'((vc == 0) ? SPIKE_DEPTH : MGMT_DEPTH));
-          credit_after_dequeue : assert (in_credit[port][vc] == depart_q);
+          // The local input holds credits back while a table read waits
+          credit_after_dequeue :
+          assert ((port == int'(PORT_L)) || (in_credit[port][vc] == depart_q));
+          credit_for_departure : assert (!in_credit[port][vc] || owed_q != '0);
+          credits_owed_in_bounds :
+          assert (owed_q <= OCCUPANCY_W'((vc == 0) ? SPIKE_DEPTH : MGMT_DEPTH));
           credit_in_bounds : assert (credit_count_q[port][vc] <= CREDIT_W'(CREDIT_LIMIT));
           credit_before_send : assert (!credit_taken[port][vc] || credit_count_q[port][vc] != '0);
         end

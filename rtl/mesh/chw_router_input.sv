@@ -59,6 +59,9 @@ module chw_router_input
 );
 
   localparam int unsigned ENTRY_W = ROUTER_ERROR_COUNTERS + PORTS + FLIT_W;
+
+  // Cycles a management table read waits before the input holds back its credits
+  localparam int unsigned TABLE_READ_WAIT = 8;
   localparam int unsigned TABLE_ROW_W = $bits(chw_mcast_row_t);
 
   typedef struct packed {
@@ -72,16 +75,35 @@ module chw_router_input
   logic      [VC_W-1:0] skid_vc_q;
   chw_flit_t            skid_flit_q;
   logic                 steal_grant;
+  logic                 hold_credits;
 
   logic                 arrive_valid;
   logic      [VC_W-1:0] arrive_vc;
   chw_flit_t            arrive_flit;
 
   if (TABLE_READ_PORT) begin : g_steal
+    localparam int unsigned WAIT_W = $clog2(TABLE_READ_WAIT + 1);
+    logic [WAIT_W-1:0] read_wait_q;
+
     // The read has priority when no flit is held. A flit on the link in that cycle waits in the skid
     // register, and the input stays one cycle behind its link until the link has an idle cycle.
     assign table_read_ready = !skid_valid_q;
     assign steal_grant = table_read_en && !skid_valid_q;
+
+    // A read that has waited TABLE_READ_WAIT cycles holds back every credit of this input, so the
+    // sender runs dry within its credits, the link goes idle for a cycle and the skid register
+    // empties. The held credits are returned once the read has taken the port.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_wait_q <= '0;
+      end else if (!table_read_en || steal_grant) begin
+        read_wait_q <= '0;
+      end else if (read_wait_q != WAIT_W'(TABLE_READ_WAIT)) begin
+        read_wait_q <= read_wait_q + 1'b1;
+      end
+    end
+
+    assign hold_credits = (read_wait_q == WAIT_W'(TABLE_READ_WAIT));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -107,6 +129,7 @@ module chw_router_input
     assign unused_read_port = ^{table_read_en, table_read_row, skid_vc_q, skid_flit_q};
     assign table_read_ready = 1'b0;
     assign steal_grant = 1'b0;
+    assign hold_credits = 1'b0;
     assign skid_valid_q = 1'b0;
     assign skid_vc_q = '0;
     assign skid_flit_q = '0;
@@ -315,12 +338,21 @@ module chw_router_input
       end
     end
 
-    // Credit return one cycle after the dequeue
+    // Credit return one cycle after the dequeue, or later while credits are held back
+    logic [$clog2(DEPTH+1)-1:0] held_q;
+    logic credit_return;
+
+    assign credit_return = !hold_credits && (pop[vc] || (held_q != '0));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_credit[vc] <= 1'b0;
+        held_q <= '0;
       end else begin
-        in_credit[vc] <= pop[vc];
+        in_credit[vc] <= credit_return;
+        if (pop[vc] != credit_return) begin
+          held_q <= pop[vc] ? held_q + 1'b1 : held_q - 1'b1;
+        end
       end
     end
 

@@ -12,6 +12,11 @@ module tb_router
   localparam int unsigned ROUTER_COUNTERS = RCNT_FLITS_OUT + 1;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
+  // Table read bound of the specification, from the request to the data, in mesh cycles
+  localparam int unsigned TABLE_READ_WAIT = 8;
+  localparam int unsigned TABLE_READ_LATENCY_MAX = TABLE_READ_WAIT + SPIKE_FIFO_DEPTH +
+      2 * MGMT_FIFO_DEPTH + 4;
+
   logic                                               clk = 1'b0;
   logic                                               rst_n = 1'b0;
   logic           [         COORD_W-1:0]              my_x;
@@ -104,6 +109,10 @@ module tb_router
   int reads_checked;
   int read_waits;
   int read_state;
+  int read_request_cycle;
+  int read_latency_max;
+  int reads_past_wait;
+  bit local_only;
   logic [MCAST_ROW_ADDR_W-1:0] read_row_pending;
   chw_mcast_row_t read_expected;
   int latency_probe_start;
@@ -294,6 +303,12 @@ module tb_router
       if (table_read_data != read_expected)
         fail($sformatf("table read of row %0d returned wrong data", read_row_pending));
       reads_checked++;
+      if (cycle - read_request_cycle > read_latency_max) read_latency_max = cycle - read_request_cycle;
+      if (cycle - read_request_cycle > TABLE_READ_WAIT + 1) reads_past_wait++;
+      if (cycle - read_request_cycle > TABLE_READ_LATENCY_MAX) begin
+        fail($sformatf("table read of row %0d took %0d cycles, more than %0d", read_row_pending,
+                       cycle - read_request_cycle, TABLE_READ_LATENCY_MAX));
+      end
       read_state = 0;
       table_read_en <= 1'b0;
     end else if (read_state == 2) begin
@@ -308,6 +323,7 @@ module tb_router
       end
       table_read_en  <= 1'b1;
       table_read_row <= read_row_pending;
+      read_request_cycle = cycle;
       read_state = table_read_ready ? 2 : 1;
     end
 
@@ -341,6 +357,33 @@ module tb_router
         latency_probe_start = cycle;
         latency_probe_serial = serial;
         probe_request = 1'b0;
+      end else if (local_only && traffic_on) begin
+        // The local link sends in every cycle it holds a credit of any VC
+        if (port == int'(PORT_L)) begin
+          vc = $urandom_range(0, VCS - 1);
+          for (int step = 0; step < VCS && source_credits[port][vc] == 0; step++) begin
+            vc = (vc + 1) % VCS;
+          end
+          if (source_credits[port][vc] > 0) begin
+            serial++;
+            flit = '0;
+            flit.route = random_route();
+            flit.body[31:0] = serial;
+            flit.body[34:32] = 3'(port);
+            source_credits[port][vc]--;
+            in_valid[port] <= 1'b1;
+            in_vc[port] <= VC_W'(vc);
+            in_flit[port] <= flit;
+            model_route(int'(my_x), int'(my_y), port, flit.route, mask, kind, 1'b1);
+            expected_count[RCNT_FLITS_IN]++;
+            if (kind != KIND_NONE) begin
+              expected_count[kind]++;
+            end else begin
+              expected_count[RCNT_FLITS_OUT] += popcount(mask);
+              pending[serial] = '{flit: flit, vc: 2'(vc), source: port, remaining: mask};
+            end
+          end
+        end
       end else if (traffic_on && $urandom_range(0, 99) < send_percent) begin
         vc = $urandom_range(0, VCS - 1);
         if (source_credits[port][vc] > 0) begin
@@ -524,6 +567,28 @@ module tb_router
     allow_mcast = 1'b1;
     send_percent = 0;
     credit_percent = 100;
+
+    read_latency_max = 0;
+    reads_past_wait = 0;
+    local_only = 1'b0;
+
+    // Directed: table reads under a flit on the local link in every cycle it has a credit
+    if (test_name == "router_table_read_bound") begin
+      start_phase(2, 1);
+      local_only = 1'b1;
+      traffic_on = 1'b1;
+      credit_percent = 100;
+      random_reads = 1'b1;
+      run_cycles(20000);
+      drain("local link busy");
+      check_counters("local link busy");
+      if (reads_checked < 200) fail($sformatf("only %0d table reads were checked", reads_checked));
+      if (reads_past_wait == 0) fail("no table read waited past the point where credits are held");
+      $display("router: %0d flits, %0d table reads, %0d waited past %0d cycles, longest %0d cycles",
+               serial, reads_checked, reads_past_wait, TABLE_READ_WAIT, read_latency_max);
+      $display("PASS %s", test_name);
+      $finish;
+    end
 
     foreach (positions[index]) begin
       start_phase(positions[index][0], positions[index][1]);
