@@ -601,6 +601,13 @@ drop counter (``TCTL_DROP_SPIKES``).
 The mesh side writes its own tile coordinates into ``src_x`` and ``src_y`` of
 every response it sends.
 
+The mesh side sends one flit a cycle toward the router, on a VC that holds a
+credit, with rotating priority among the VCs, so a VC that keeps a flit ready is
+passed over by at most two grants. At 1:1 the core's NI takes one spike per core
+cycle from the core and delivers one per core cycle to it. ``make test``, test
+``ni_rate_1_1``, measures 1.000 flits per core cycle both ways (target 1.0, both
+simulators).
+
 Tile management agent
 ---------------------
 

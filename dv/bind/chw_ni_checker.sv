@@ -28,7 +28,9 @@ module chw_ni_checker
     input logic                     spike_out_take,
     input chw_spike_t               in_spike,
     input logic                     req_out_take,
-    input logic       [    VCS-1:0] in_pop
+    input logic       [    VCS-1:0] in_pop,
+    input logic       [    VCS-1:0] link_request,
+    input logic       [    VCS-1:0] link_grant
 );
 
   localparam int unsigned LEVEL_W = 8;
@@ -141,6 +143,30 @@ module chw_ni_checker
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         !(ni_router_valid && ni_router_vc == VC_W'(VC_REQ)))
     else $error("ni checker: request sent by a tile");
+  end
+
+  // Output link
+  // Priority rotates past each granted VC, so a VC that keeps requesting is passed over by at most
+  // one grant to each other VC.
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_link
+    logic [1:0] passed_q;
+
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        passed_q <= '0;
+      end else if (!link_request[vc] || link_grant[vc]) begin
+        passed_q <= '0;
+      end else if ((link_grant != '0) && (passed_q != '1)) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) $onehot0(link_grant))
+    else $error("ni checker: more than one VC granted the link");
+
+    assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+        link_request[vc] && !link_grant[vc] && (link_grant != '0) |-> passed_q < 2'(VCS - 1))
+    else $error("ni checker: VC %0d passed over by more than %0d grants in a row", vc, VCS - 1);
   end
 
 endmodule

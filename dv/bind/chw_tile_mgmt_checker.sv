@@ -18,7 +18,9 @@ module chw_tile_mgmt_checker
     input logic agent_rsp_valid_q,
     input logic [1:0] agent_state_q,
     input logic table_read_en,
-    input logic table_write_en
+    input logic table_write_en,
+    input logic core_rsp_offered,
+    input logic pick_core_rsp
 );
 
   localparam int unsigned OPEN_W = 8;
@@ -60,6 +62,31 @@ module chw_tile_mgmt_checker
   // One table access a cycle
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) !(table_read_en && table_write_en))
   else $error("tile agent checker: table read and write in one cycle");
+
+  // Core and agent responses are taken in turn while both wait
+  logic rsp_take;
+  logic core_over_agent_q;
+  logic agent_over_core_q;
+
+  assign rsp_take = mgmt_ni_rsp_valid && ni_mgmt_rsp_ready;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      core_over_agent_q <= 1'b0;
+      agent_over_core_q <= 1'b0;
+    end else if (rsp_take) begin
+      core_over_agent_q <= pick_core_rsp && agent_rsp_valid_q;
+      agent_over_core_q <= !pick_core_rsp && core_rsp_offered;
+    end
+  end
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      rsp_take && core_over_agent_q && agent_rsp_valid_q |-> !pick_core_rsp)
+  else $error("tile agent checker: core response taken twice while the agent's waited");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      rsp_take && agent_over_core_q && core_rsp_offered |-> pick_core_rsp)
+  else $error("tile agent checker: agent response taken twice while the core's waited");
 
 endmodule
 

@@ -75,3 +75,17 @@ ni_host_reset_twice_FILES := dv/mesh/ni/tb_ni.f
 ni_host_reset_twice_TOP   := tb_ni
 ni_host_reset_twice_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=2.5 +mode=host_reset_twice
 ni_host_reset_twice_SEED  := 13
+
+# Directed: spikes, core responses and agent responses contending for VC 2 and the link, at 1:1
+TESTS += ni_contention
+ni_contention_FILES := dv/mesh/ni/tb_ni.f
+ni_contention_TOP   := tb_ni
+ni_contention_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=1.671 +mode=contention
+ni_contention_SEED  := 7
+
+# Rate of the core's interface at 1:1, both ways, with the host side at the mesh rate
+TESTS += ni_rate_1_1
+ni_rate_1_1_FILES := dv/mesh/ni/tb_ni.f
+ni_rate_1_1_TOP   := tb_ni
+ni_rate_1_1_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=1.671 +host_period=1.666 +mode=rate +ratio=1_1
+ni_rate_1_1_SEED  := 8

@@ -20,6 +20,7 @@ module tb_ni;
   real host_period;
   string test_name;
   string mode;
+  string ratio_name;
 
   // Clocks and resets
   logic clk_mesh = 1'b0;
@@ -35,7 +36,8 @@ module tb_ni;
     if (!$value$plusargs("mode=%s", mode)) mode = "regression";
     if (!$value$plusargs("mesh_period=%f", mesh_period)) mesh_period = 1.666;
     if (!$value$plusargs("core_period=%f", core_period)) core_period = 2.5;
-    host_period = 2.51;
+    if (!$value$plusargs("ratio=%s", ratio_name)) ratio_name = "1_1";
+    if (!$value$plusargs("host_period=%f", host_period)) host_period = 2.51;
     void'($urandom(seed));
   end
 
@@ -282,6 +284,7 @@ module tb_ni;
   logic core_spike_parity = 1'b0;
   int unsigned core_ready_percent = 70;
   int unsigned host_ready_percent = 70;
+  int unsigned source_percent = 60;
 
   function automatic chw_spike_t spike_of(int unsigned id, logic parity);
     chw_spike_t spike;
@@ -326,7 +329,7 @@ module tb_ni;
       if ((!host_ni_spike_valid || ni_host_spike_ready) && host_spikes_left != 0 &&
           (host_first || $urandom_range(
               99
-          ) < 60)) begin
+          ) < source_percent)) begin
         int unsigned id;
         chw_out_spike_t out;
         host_first = 1'b0;
@@ -354,7 +357,7 @@ module tb_ni;
       if ((!core_ni_spike_valid || ni_core_spike_ready) && core_spikes_left != 0 &&
           (core_first || $urandom_range(
               99
-          ) < 60)) begin
+          ) < source_percent)) begin
         int unsigned id;
         chw_out_spike_t out;
         core_first = 1'b0;
@@ -717,6 +720,16 @@ module tb_ni;
   // Helpers in the mesh clock
   task automatic mesh_cycles(int unsigned count);
     repeat (count) @(posedge clk_mesh);
+  endtask
+
+  // The crossings restart from the flush handshake of the power-on reset, slowest at 1:4
+  task automatic wait_interfaces_up();
+    int unsigned guard = 0;
+    while ((core_part_in_reset || host_part_in_reset) && guard < 400) begin
+      @(posedge clk_mesh);
+      guard++;
+    end
+    if (guard >= 400) fail("the interfaces never left reset");
   endtask
 
   task automatic wait_requests_done();
@@ -1168,6 +1181,75 @@ module tb_ni;
     if (core_requests_taken != 4) fail("requests after the mesh reset were not served by the core");
   endtask
 
+  // Contention at the mesh side of the core's interface: spikes toward the link in most cycles,
+  // core responses queued behind a held core, and agent responses for the router counters at every
+  // offset of their window, all wanting VC 2 and the link at once. The bound checkers check that
+  // responses and link grants are taken in turn, and the responses carry the counter of their
+  // offset.
+  task automatic directed_contention();
+    set_core_enable(1'b1);
+    release_step();
+    host_ready_percent = 100;
+    for (int round = 0; round < 24; round++) begin
+      for (int c = 0; c < 5; c++) router_count[c] = COUNT_W'({$urandom, $urandom});
+      core_hold = 1'b1;
+      traffic(0, 120);
+      core_requests(6, EXPECT_CORE);
+      mesh_cycles(40 + $urandom_range(40));
+      for (int c = 0; c < 5; c++) begin
+        queue_request(MGMT_READ, WIN_ROUTER_COUNT + MGMT_ADDR_W'(c), '0, '0, EXPECT_AGENT,
+                      64'(router_count[c]), MGMT_OK);
+      end
+      queue_request(MGMT_READ, WIN_ROUTER_COUNT + 17'd5, '0, '0, EXPECT_AGENT, '0, MGMT_ERR_ADDR);
+      mesh_cycles($urandom_range(30));
+      core_hold = 1'b0;
+      wait_requests_done();
+      wait_traffic_done();
+      end_step($sformatf("contention round %0d", round));
+    end
+    if (responses_total == 0) fail("no management response was checked");
+  endtask
+
+  // Rate of the core's interface: both sources offer in every cycle and both sinks always take.
+  // Spikes taken from the core and delivered to it are counted over a window of core cycles after
+  // the crossings have filled.
+  localparam int unsigned RATE_WINDOW = 4000;
+  bit rate_window = 1'b0;
+  int unsigned rate_core_cycles = 0;
+  int unsigned rate_in = 0;
+  int unsigned rate_out = 0;
+
+  always @(posedge clk_core) begin
+    if (rate_window) begin
+      rate_core_cycles++;
+      if (ni_core_spike_valid && core_ni_spike_ready) rate_in++;
+      if (core_ni_spike_valid && ni_core_spike_ready) rate_out++;
+    end
+  end
+
+  task automatic directed_rate();
+    real in_rate;
+    real out_rate;
+    set_core_enable(1'b1);
+    release_step();
+    source_percent = 100;
+    core_ready_percent = 100;
+    host_ready_percent = 100;
+    traffic(3 * RATE_WINDOW, 3 * RATE_WINDOW);
+    repeat (200) @(posedge clk_core);
+    rate_window = 1'b1;
+    repeat (RATE_WINDOW) @(posedge clk_core);
+    rate_window = 1'b0;
+    wait_traffic_done();
+    end_step("rate");
+    in_rate  = real'(rate_in) / real'(rate_core_cycles);
+    out_rate = real'(rate_out) / real'(rate_core_cycles);
+    $display("FIGURE ni_core_inbound_rate_%s %0.3f flits/core_cycle target >= 1.0%s", ratio_name,
+             in_rate, (in_rate < 1.0) ? " MISS" : "");
+    $display("FIGURE ni_core_outbound_rate_%s %0.3f flits/core_cycle target >= 1.0%s", ratio_name,
+             out_rate, (out_rate < 1.0) ? " MISS" : "");
+  endtask
+
   // Regression sequence
   task automatic regression();
     int unsigned early;
@@ -1363,11 +1445,14 @@ module tb_ni;
     rst_host_n = 1'b1;
     mesh_cycles(40);
 
+    wait_interfaces_up();
 
     if (mode == "regression") regression();
     else if (mode == "reset_delivered") directed_reset_delivered();
     else if (mode == "disable_mid_step") directed_disable_mid_step();
     else if (mode == "host_reset_twice") directed_host_reset_twice();
+    else if (mode == "contention") directed_contention();
+    else if (mode == "rate") directed_rate();
     else fail($sformatf("unknown mode %s", mode));
 
     if (errors == 0) begin
