@@ -1012,6 +1012,14 @@ the NI accepts (``CCNT_FLITS_OUT``, the leaf's ``sent``). The order of the
 flits is free: results never depend on it. The lanes never stall on the
 emitter, because the fired bitmap holds every possible spike.
 
+Within a lane the lowest pending neuron goes first, and the lanes take turns.
+Fired rows come from the lanes in row order, so a neuron fired in row r of its
+lane waits only for the pending neurons of lower rows in the same lane, at most
+r of them, and its lane is served at least once in every 8 picks. A fired
+neuron is therefore picked within (r + 1) x 8 picks of the emitter, 1,024 at
+most. A pick is lost to backpressure or to a management access of the axon
+table, so the bound is in picks and not in cycles.
+
 When the NI's mesh side is in reset, the emitter drops the flits it still has
 for the step (they are never counted as sent).
 

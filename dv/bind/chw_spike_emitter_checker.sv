@@ -58,6 +58,50 @@ module chw_spike_emitter_checker
   ) + 1)'(BUFFER_DEPTH))
   else $error("row buffer overrun");
 
+  // Service bound
+  // Fired rows arrive in row order, so a pending neuron of row r waits only for the pending
+  // neurons of lower rows in its own lane, at most r of them. Its lane is granted at least once
+  // in every LANES picks while it has a neuron pending, so the neuron is picked within
+  // (r + 1) * LANES picks of the emitter after it fired.
+  localparam int unsigned PICKS_W = $clog2(NEURONS + 1) + 1;
+
+  logic [PICKS_W-1:0] picks_waited_q[NEURONS];
+  logic overdue;
+
+  function automatic logic [PICKS_W-1:0] pick_bound(input int unsigned neuron);
+    return PICKS_W'((neuron / LANES + 1) * LANES);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NEURONS; n++) picks_waited_q[n] <= '0;
+    end else begin
+      for (int n = 0; n < NEURONS; n++) begin
+        if (!pending_q[n]) begin
+          picks_waited_q[n] <= '0;
+        end else if (pick && (picks_waited_q[n] != '1)) begin
+          picks_waited_q[n] <= picks_waited_q[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    overdue = 1'b0;
+    for (int n = 0; n < NEURONS; n++) begin
+      if (pending_q[n] && (picks_waited_q[n] >= pick_bound(n))) overdue = 1'b1;
+    end
+  end
+
+  a_service_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue)
+  else $error("a fired neuron waited more than (row + 1) * %0d picks", LANES);
+
+  a_service_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick |-> picks_waited_q[pick_neuron] < pick_bound(pick_neuron))
+  else $error("neuron %0d picked after %0d picks", pick_neuron, picks_waited_q[pick_neuron]);
+
   // Flit handshake with the network interface
   a_flit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
