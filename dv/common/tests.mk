@@ -34,6 +34,13 @@ $(eval $(call common_hs_test,1_3,0))
 $(eval $(call common_hs_test,2_3,1))
 $(eval $(call common_hs_test,1_1,0))
 
+# Destination reset just after a delivery, with the slow core sending so the request is still up
+TESTS += hs_cross_dst_reset_ratio_1_4
+hs_cross_dst_reset_ratio_1_4_FILES := dv/common/hs_cross/tb_hs_cross.f
+hs_cross_dst_reset_ratio_1_4_TOP   := tb_hs_cross
+hs_cross_dst_reset_ratio_1_4_ARGS  := $(COMMON_CORE_1_4) $(COMMON_MESH) +core_sends=1 +scenario=dst_reset_after_delivery
+hs_cross_dst_reset_ratio_1_4_SEED  := 1
+
 # RAM wrappers, every macro mapping in one run
 TESTS += ram_wrappers
 ram_wrappers_FILES := dv/common/ram/tb_ram.f

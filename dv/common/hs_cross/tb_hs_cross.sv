@@ -20,6 +20,7 @@ module tb_hs_cross;
   int unsigned items = 600;
   bit core_sends = 1'b1;
   int unsigned seed = 1;
+  string scenario = "mixed";
 
   realtime src_period;
   realtime dst_period;
@@ -229,6 +230,26 @@ module tb_hs_cross;
     while (accepted_count < target) @(posedge src_clk);
   endtask
 
+  // The destination is reset just after it delivered a record, while the source still holds the
+  // request up for it. Settled out of reset, the destination must answer that request without
+  // delivering the record again. Later records must still arrive.
+  task automatic run_dst_resets_after_delivery();
+    run_until_accepted(items / 8);
+    for (int unsigned round = 0; round < 64; round++) begin
+      src_rate = 100;
+      dst_rate = 100;
+      run_until_accepted(1 + $urandom_range(3));
+      @(posedge dst_clk iff (dst_valid && dst_ready));
+      repeat (round % 3) @(posedge dst_clk);
+      pulse_reset(1'b0, 1 + round % 4);
+      run_until_accepted(2 + $urandom_range(4));
+    end
+    src_rate = 70;
+    dst_rate = 60;
+    delivered_after_last_reset = 0;
+    run_until_accepted(items / 8);
+  endtask
+
   function automatic void check_losses();
     foreach (accept_time[seq]) begin
       if (!delivered.exists(seq)) begin
@@ -258,6 +279,7 @@ module tb_hs_cross;
     void'($value$plusargs("items=%d", items));
     void'($value$plusargs("core_sends=%d", core_sends));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("scenario=%s", scenario));
     void'($urandom(seed));
     src_period = core_sends ? core_period : mesh_period;
     dst_period = core_sends ? mesh_period : core_period;
@@ -270,37 +292,42 @@ module tb_hs_cross;
     src_reset_request_n = 1'b1;
     dst_reset_request_n = 1'b1;
 
-    // Steady traffic, a stalled destination, then a fast one
-    run_until_accepted(items / 4);
-    dst_rate = 5;
-    run_until_accepted(items / 16);
-    dst_rate = 100;
-    src_rate = 100;
-    run_until_accepted(items / 8);
-    src_rate = 70;
-    dst_rate = 60;
+    if (scenario == "dst_reset_after_delivery") begin
+      run_dst_resets_after_delivery();
+    end else begin
+      // Steady traffic, a stalled destination, then a fast one
+      run_until_accepted(items / 4);
+      dst_rate = 5;
+      run_until_accepted(items / 16);
+      dst_rate = 100;
+      src_rate = 100;
+      run_until_accepted(items / 8);
+      src_rate = 70;
+      dst_rate = 60;
 
-    // Each side alone in mid-traffic, many times at random phases of the handshake, mostly short
-    for (int unsigned round = 0; round < 80; round++) begin
-      run_until_accepted(1 + $urandom_range(6));
-      repeat ($urandom_range(12)) @(posedge dst_clk);
-      pulse_reset(round[0], ($urandom_range(3) == 0) ? 10 + $urandom_range(20) : $urandom_range(6));
-    end
-    run_until_accepted(items / 8);
+      // Each side alone in mid-traffic, many times at random phases of the handshake, mostly short
+      for (int unsigned round = 0; round < 80; round++) begin
+        run_until_accepted(1 + $urandom_range(6));
+        repeat ($urandom_range(12)) @(posedge dst_clk);
+        pulse_reset(round[0], ($urandom_range(3) == 0) ? 10 + $urandom_range(20) : $urandom_range(6));
+      end
+      run_until_accepted(items / 8);
 
-    // Destination resets with the source idle, which must then see it as not ready
-    for (int unsigned round = 0; round < 4; round++) begin
-      traffic_on = 1'b0;
-      repeat (40) @(posedge src_clk);
-      fork
-        pulse_reset(1'b0, 20 + $urandom_range(20) + int'(8.0 * src_period / dst_period));
-        begin
-          @(negedge dst_rst_n);
-          repeat (STOP_EDGES + 1 + $urandom_range(3)) @(posedge src_clk);
-          traffic_on = 1'b1;
-        end
-      join
-      run_until_accepted(8);
+      // Destination resets with the source idle, which must then see it as not ready
+      for (int unsigned round = 0; round < 4; round++) begin
+        traffic_on = 1'b0;
+        repeat (40) @(posedge src_clk);
+        fork
+          pulse_reset(1'b0, 20 + $urandom_range(20) + int'(8.0 * src_period / dst_period));
+          begin
+            @(negedge dst_rst_n);
+            repeat (STOP_EDGES + 1 + $urandom_range(3)) @(posedge src_clk);
+            traffic_on = 1'b1;
+          end
+        join
+        run_until_accepted(8);
+      end
+
     end
 
     // Both sides, overlapping
