@@ -72,11 +72,26 @@ Reset of one side
 ~~~~~~~~~~~~~~~~~
 
 A reset of either side empties the FIFO, and afterwards both sides start again from empty. Each side
-has a flush request and a flush acknowledgement, both flops that cross to the other side through the
-pointer synchronizer. A side raises its request when it is reset and keeps it up until it sees the other
-side's acknowledgement. A side raises its acknowledgement when it sees the other side's request, and
-drops it when the request drops. A side is stopped (``wr_ready`` or ``rd_valid`` low, ``*_in_reset``
-high) while any of the four is up as seen from that side.
+sends the other a flush request with a one-bit identifier and a flush acknowledgement with the
+identifier of the request it answers, all flops that cross through the pointer synchronizer. A side
+raises its request when it is reset and keeps it up until it sees an acknowledgement carrying its
+request's identifier. A side acknowledges while it sees the other side's request, and drops the
+acknowledgement when the request drops. A side is stopped (``wr_ready`` or ``rd_valid`` low,
+``*_in_reset`` high) while its own request or acknowledgement is up, or while it sees either of the
+other side's.
+
+The identifier tells one request from the next. After its reset a side waits for the other side's
+acknowledgement, and takes for its request the identifier that this acknowledgement does not carry. An acknowledgement still up for a request from before the reset, or one raised later from
+an old view of that request, carries the old identifier, so it is never taken for the answer to the
+new request. Without it, a side reset twice in quick succession could take the first flush's
+acknowledgement for the second's, restart, and then see the second acknowledgement stop it again and
+clear its pointer under entries it had accepted.
+
+The request, identifier and acknowledgement bits can change together, and the synchronizer may then
+show a mix of old and new bits for one sample, for example neither a request nor an acknowledgement.
+Every decision of the handshake is therefore taken on two equal samples in a row: a side answers,
+takes its identifier, sees its answer and runs again only when the other side's flush bits are the same
+as one cycle earlier.
 
 Each side clears its own pointer only while it is stopped and sees the other side's request or
 acknowledgement, which means the other side has stopped too and ignores the pointer. We never clear the
@@ -105,14 +120,17 @@ The rules below are what a user of either side can rely on. The test benches che
        delivered after those 3 read-clock edges
      - nothing is delivered twice, and entries come out in write order
    * - restart
-     - runs again at most 6 of its own cycles plus 4 read cycles after the later release
-     - runs again at most 6 of its own cycles plus 4 write cycles after the later release
+     - runs again at most 12 of its own cycles plus 8 read cycles after the later release
+     - runs again at most 12 of its own cycles plus 8 write cycles after the later release
 
-A side that was not reset runs again at most 4 of its own cycles plus 3 of the other side's after the
-release. Each bound assumes a synchronizer output that settles within its cycle, and a late one adds at
-most one cycle per crossing. The tests print the measured restart times in their ``INFO restart`` lines
-(``make test``, tests ``fifo_out_ratio_*`` and ``fifo_in_ratio_*``). At 1:1 they are 7 to 8 cycles for
-either side after a reset of one side.
+A side that was not reset runs again at most 9 of its own cycles plus 8 of the other side's after the
+release. These bounds are counted from the handshake: for each of the choice of the identifier, the
+answer, the drop of the request and the drop of the acknowledgement, two synchronizer stages, one cycle
+to see two equal samples and one register. Each bound assumes a
+synchronizer output that settles within its cycle, and a late one adds at most one cycle per crossing.
+The tests print the measured restart times in their ``INFO restart`` lines (``make test``, tests
+``fifo_out_ratio_*`` and ``fifo_in_ratio_*``). At 1:1 they are 16 to 18 cycles for either side after a
+reset of one side.
 
 Note that the 3-edge window is the synchronizer latency. A side cannot learn of the other side's reset
 faster without sampling an asynchronous event directly, which would let a consumer's flops see a ready

@@ -12,8 +12,10 @@ module chw_async_fifo_checker #(
     input logic                   wr_pointer_clear,
     input logic [$clog2(DEPTH):0] wr_pointer_q,
     input logic                   wr_rd_flush_req_q,
+    input logic                   wr_rd_flush_id_q,
     input logic                   wr_rd_flush_ack_q,
-    input logic                   rd_wr_flush_ack_s2,
+    input logic                   wr_chosen_q,
+    input logic                   wr_flush_answered,
     input logic [$clog2(DEPTH):0] wr_rd_gray_q,
     input logic                   rd_clk,
     input logic                   rd_rst_n,
@@ -24,8 +26,10 @@ module chw_async_fifo_checker #(
     input logic                   rd_pointer_clear,
     input logic [$clog2(DEPTH):0] rd_pointer_q,
     input logic                   rd_wr_flush_req_q,
+    input logic                   rd_wr_flush_id_q,
     input logic                   rd_wr_flush_ack_q,
-    input logic                   wr_rd_flush_ack_s2,
+    input logic                   rd_chosen_q,
+    input logic                   rd_flush_answered,
     input logic [$clog2(DEPTH):0] rd_wr_gray_q
 );
 
@@ -163,10 +167,28 @@ module chw_async_fifo_checker #(
   assert property (@(posedge rd_clk) disable iff (rd_off) !rd_rst_n |-> rd_in_reset && !rd_valid);
 
   wr_request_until_acknowledged :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_rd_flush_req_q && !rd_wr_flush_ack_s2 |=> wr_rd_flush_req_q);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_rd_flush_req_q && !wr_flush_answered |=> wr_rd_flush_req_q);
+
+  // The identifier is fixed from its choice until the next reset
+  wr_request_id_holds :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_chosen_q |=> wr_chosen_q && $stable(
+      wr_rd_flush_id_q
+  ));
+
+  wr_answer_after_choice :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_flush_answered |-> wr_chosen_q);
 
   rd_request_until_acknowledged :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_wr_flush_req_q && !wr_rd_flush_ack_s2 |=> rd_wr_flush_req_q);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_wr_flush_req_q && !rd_flush_answered |=> rd_wr_flush_req_q);
+
+  // The identifier is fixed from its choice until the next reset
+  rd_request_id_holds :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_chosen_q |=> rd_chosen_q && $stable(
+      rd_wr_flush_id_q
+  ));
+
+  rd_answer_after_choice :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_flush_answered |-> rd_chosen_q);
 
   wr_request_drops_with_clear :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) $fell(
@@ -215,9 +237,11 @@ bind chw_async_fifo chw_async_fifo_checker #(
     .wr_in_reset       (wr_in_reset),
     .wr_pointer_clear  (wr_pointer_clear),
     .wr_pointer_q      (wr_pointer_q),
-    .wr_rd_flush_req_q (wr_rd_flush_req_q),
-    .wr_rd_flush_ack_q (wr_rd_flush_ack_q),
-    .rd_wr_flush_ack_s2(rd_wr_flush_ack_s2),
+    .wr_rd_flush_req_q (wr_rd_flush_q.req),
+    .wr_rd_flush_id_q  (wr_rd_flush_q.id),
+    .wr_rd_flush_ack_q (wr_rd_flush_q.ack),
+    .wr_chosen_q         (wr_chosen_q),
+    .wr_flush_answered   (wr_flush_answered),
     .wr_rd_gray_q      (wr_rd_gray_q),
     .rd_clk            (rd_clk),
     .rd_rst_n          (rd_rst_n),
@@ -227,8 +251,10 @@ bind chw_async_fifo chw_async_fifo_checker #(
     .rd_in_reset       (rd_in_reset),
     .rd_pointer_clear  (rd_pointer_clear),
     .rd_pointer_q      (rd_pointer_q),
-    .rd_wr_flush_req_q (rd_wr_flush_req_q),
-    .rd_wr_flush_ack_q (rd_wr_flush_ack_q),
-    .wr_rd_flush_ack_s2(wr_rd_flush_ack_s2),
+    .rd_wr_flush_req_q (rd_wr_flush_q.req),
+    .rd_wr_flush_id_q  (rd_wr_flush_q.id),
+    .rd_wr_flush_ack_q (rd_wr_flush_q.ack),
+    .rd_chosen_q         (rd_chosen_q),
+    .rd_flush_answered   (rd_flush_answered),
     .rd_wr_gray_q      (rd_wr_gray_q)
 );

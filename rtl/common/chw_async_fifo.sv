@@ -1,7 +1,9 @@
 // Dual-clock FIFO with Gray-coded pointers and a flush handshake that keeps both sides consistent across a
 // reset of either one. A side in reset raises a flush request, the other side stops, clears its own pointer
 // and acknowledges, and the request drops only once the acknowledgement is seen; the sides run again when
-// neither sees a request or an acknowledgement, so after any reset both restart empty.
+// neither sees a request or an acknowledgement, so after any reset both restart empty. Each request carries
+// a one-bit identifier that the acknowledgement echoes, so an acknowledgement of an earlier request is
+// never taken for the answer to a new one.
 
 module chw_async_fifo #(
     parameter int unsigned WIDTH = 8,
@@ -36,52 +38,88 @@ module chw_async_fifo #(
 
   logic [WIDTH-1:0] storage_q[DEPTH];
 
-  logic wr_rd_flush_req_q;
-  logic wr_rd_flush_ack_q;
+  // Flush handshake: request and acknowledgement, each with its identifier
+  typedef struct packed {
+    logic req;
+    logic id;
+    logic ack;
+    logic ack_id;
+  } flush_t;
+
+  flush_t wr_rd_flush_q;
+  flush_t wr_view_q;
+  logic wr_chosen_q;
   logic [POINTER_W-1:0] wr_pointer_q;
   logic [POINTER_W-1:0] wr_rd_gray_q;
-  logic rd_wr_flush_req_q;
-  logic rd_wr_flush_ack_q;
+  flush_t rd_wr_flush_q;
+  flush_t rd_view_q;
+  logic rd_chosen_q;
   logic [POINTER_W-1:0] rd_pointer_q;
   logic [POINTER_W-1:0] rd_wr_gray_q;
 
   // Write side
-  logic rd_wr_flush_req_s2;
-  logic rd_wr_flush_ack_s2;
+  flush_t rd_wr_flush_s2;
   logic [POINTER_W-1:0] rd_wr_gray_s2;
+  logic wr_settled;
+  logic wr_peer_quiet;
+  logic wr_flush_answered;
   logic wr_stopped;
   logic wr_pointer_clear;
   logic wr_full;
   logic wr_push;
 
   chw_sync2 #(
-      .WIDTH(POINTER_W + 2)
+      .WIDTH(POINTER_W + $bits(flush_t))
   ) u_rd_to_wr_sync (
       .clk     (wr_clk),
       .rst_n   (wr_rst_n),
-      .in_async({rd_wr_gray_q, rd_wr_flush_req_q, rd_wr_flush_ack_q}),
-      .out_sync({rd_wr_gray_s2, rd_wr_flush_req_s2, rd_wr_flush_ack_s2})
+      .in_async({rd_wr_gray_q, rd_wr_flush_q}),
+      .out_sync({rd_wr_gray_s2, rd_wr_flush_s2})
   );
 
-  // The pointer is cleared only while the read side is known to have stopped (its request or
-  // acknowledgement is up), so the read side never samples the jump back to zero.
-  assign wr_stopped = wr_rd_flush_req_q || wr_rd_flush_ack_q || rd_wr_flush_req_s2 ||
-      rd_wr_flush_ack_s2;
-  assign wr_pointer_clear = wr_stopped && (rd_wr_flush_req_s2 || rd_wr_flush_ack_s2);
+  // The read side's flush bits can change together, and the synchronizer may then show a mix of old
+  // and new bits for one sample. Every decision of the handshake therefore waits for two equal
+  // samples in a row. The pointer is cleared only while the read side is known to have stopped (its
+  // request or acknowledgement is up), so the read side never samples the jump back to zero.
+  assign wr_settled = (rd_wr_flush_s2 == wr_view_q);
+  assign wr_peer_quiet = wr_settled && !rd_wr_flush_s2.req && !rd_wr_flush_s2.ack;
+  assign wr_stopped = wr_rd_flush_q.req || wr_rd_flush_q.ack || !wr_peer_quiet;
+  assign wr_pointer_clear = wr_stopped && (rd_wr_flush_s2.req || rd_wr_flush_s2.ack);
+  assign wr_flush_answered = wr_chosen_q && wr_settled && rd_wr_flush_s2.ack &&
+      (rd_wr_flush_s2.ack_id == wr_rd_flush_q.id);
   assign wr_full = ((wr_rd_gray_q ^ rd_wr_gray_s2) == GRAY_FULL);
   assign wr_ready = !wr_stopped && !wr_full;
   assign wr_push = wr_valid && wr_ready;
   assign wr_in_reset = wr_stopped;
 
+  // After a reset we wait for the read side to acknowledge, and take the other identifier than the
+  // one it acknowledges. Its later acknowledgements of our requests from before the reset carry
+  // that same identifier, so none of them is taken for the answer to the new one. The reset value
+  // of the synchronizer reads as neither request nor acknowledgement, which only makes us wait.
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_rd_flush_req_q <= 1'b1;
-      wr_rd_flush_ack_q <= 1'b0;
+      wr_rd_flush_q <= '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
+      wr_view_q <= '0;
+      wr_chosen_q <= 1'b0;
     end else begin
-      if (rd_wr_flush_ack_s2) begin
-        wr_rd_flush_req_q <= 1'b0;
+      wr_view_q  <= rd_wr_flush_s2;
+
+      // Answer
+      if (wr_settled) begin
+        wr_rd_flush_q.ack <= rd_wr_flush_s2.req;
+        if (rd_wr_flush_s2.req) begin
+          wr_rd_flush_q.ack_id <= rd_wr_flush_s2.id;
+        end
       end
-      wr_rd_flush_ack_q <= rd_wr_flush_req_s2;
+
+      // Own request
+      if (!wr_chosen_q && wr_settled && rd_wr_flush_s2.ack) begin
+        wr_rd_flush_q.id <= !rd_wr_flush_s2.ack_id;
+        wr_chosen_q <= 1'b1;
+      end
+      if (wr_flush_answered) begin
+        wr_rd_flush_q.req <= 1'b0;
+      end
     end
   end
 
@@ -104,26 +142,31 @@ module chw_async_fifo #(
   end
 
   // Read side
-  logic wr_rd_flush_req_s2;
-  logic wr_rd_flush_ack_s2;
+  flush_t wr_rd_flush_s2;
   logic [POINTER_W-1:0] wr_rd_gray_s2;
+  logic rd_settled;
+  logic rd_peer_quiet;
+  logic rd_flush_answered;
   logic rd_stopped;
   logic rd_pointer_clear;
   logic rd_empty;
   logic rd_pop;
 
   chw_sync2 #(
-      .WIDTH(POINTER_W + 2)
+      .WIDTH(POINTER_W + $bits(flush_t))
   ) u_wr_to_rd_sync (
       .clk     (rd_clk),
       .rst_n   (rd_rst_n),
-      .in_async({wr_rd_gray_q, wr_rd_flush_req_q, wr_rd_flush_ack_q}),
-      .out_sync({wr_rd_gray_s2, wr_rd_flush_req_s2, wr_rd_flush_ack_s2})
+      .in_async({wr_rd_gray_q, wr_rd_flush_q}),
+      .out_sync({wr_rd_gray_s2, wr_rd_flush_s2})
   );
 
-  assign rd_stopped = rd_wr_flush_req_q || rd_wr_flush_ack_q || wr_rd_flush_req_s2 ||
-      wr_rd_flush_ack_s2;
-  assign rd_pointer_clear = rd_stopped && (wr_rd_flush_req_s2 || wr_rd_flush_ack_s2);
+  assign rd_settled = (wr_rd_flush_s2 == rd_view_q);
+  assign rd_peer_quiet = rd_settled && !wr_rd_flush_s2.req && !wr_rd_flush_s2.ack;
+  assign rd_stopped = rd_wr_flush_q.req || rd_wr_flush_q.ack || !rd_peer_quiet;
+  assign rd_pointer_clear = rd_stopped && (wr_rd_flush_s2.req || wr_rd_flush_s2.ack);
+  assign rd_flush_answered = rd_chosen_q && rd_settled && wr_rd_flush_s2.ack &&
+      (wr_rd_flush_s2.ack_id == rd_wr_flush_q.id);
   assign rd_empty = (rd_wr_gray_q == wr_rd_gray_s2);
   assign rd_valid = !rd_stopped && !rd_empty;
   assign rd_pop = rd_valid && rd_ready;
@@ -132,13 +175,28 @@ module chw_async_fifo #(
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_wr_flush_req_q <= 1'b1;
-      rd_wr_flush_ack_q <= 1'b0;
+      rd_wr_flush_q <= '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
+      rd_view_q <= '0;
+      rd_chosen_q <= 1'b0;
     end else begin
-      if (wr_rd_flush_ack_s2) begin
-        rd_wr_flush_req_q <= 1'b0;
+      rd_view_q  <= wr_rd_flush_s2;
+
+      // Answer
+      if (rd_settled) begin
+        rd_wr_flush_q.ack <= wr_rd_flush_s2.req;
+        if (wr_rd_flush_s2.req) begin
+          rd_wr_flush_q.ack_id <= wr_rd_flush_s2.id;
+        end
       end
-      rd_wr_flush_ack_q <= wr_rd_flush_req_s2;
+
+      // Own request
+      if (!rd_chosen_q && rd_settled && wr_rd_flush_s2.ack) begin
+        rd_wr_flush_q.id <= !wr_rd_flush_s2.ack_id;
+        rd_chosen_q <= 1'b1;
+      end
+      if (rd_flush_answered) begin
+        rd_wr_flush_q.req <= 1'b0;
+      end
     end
   end
 

@@ -21,6 +21,7 @@ module tb_async_fifo;
   int unsigned items = 3000;
   bit core_writes = 1'b1;
   int unsigned seed = 1;
+  string scenario = "mixed";
 
   realtime wr_period;
   realtime rd_period;
@@ -279,6 +280,25 @@ module tb_async_fifo;
              wr_cycles, rd_cycles);
   endtask
 
+  // Two write-side resets a few cycles apart, with entries queued and the writer busy. The second
+  // one sweeps the window in which the read side still acknowledges the flush of the first.
+  task automatic run_double_write_resets();
+    run_until_accepted(items / 8);
+    for (int unsigned round = 0; round < 96; round++) begin
+      int unsigned gap = round % 24;
+      rd_rate = 30;
+      run_until_accepted(DEPTH / 2);
+      pulse_reset(1'b1, 1 + gap % 3);
+      repeat (gap) @(posedge wr_clk);
+      pulse_reset(1'b1, gap % 2);
+      rd_rate = 60;
+      run_until_accepted(2 + $urandom_range(DEPTH));
+      repeat ($urandom_range(3 * DEPTH)) @(posedge rd_clk);
+    end
+    delivered_after_last_reset = 0;
+    run_until_accepted(items / 8);
+  endtask
+
   function automatic void check_losses();
     foreach (accept_time[seq]) begin
       if (!delivered.exists(seq)) begin
@@ -307,6 +327,7 @@ module tb_async_fifo;
     void'($value$plusargs("items=%d", items));
     void'($value$plusargs("core_writes=%d", core_writes));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("scenario=%s", scenario));
     void'($urandom(seed));
     wr_period = core_writes ? core_period : mesh_period;
     rd_period = core_writes ? mesh_period : core_period;
@@ -321,61 +342,66 @@ module tb_async_fifo;
     rd_reset_request_n = 1'b1;
     report_restart("power-on");
 
-    // Steady traffic, then a slow reader so the FIFO fills, then a fast one
-    run_until_accepted(items / 4);
-    rd_rate = 5;
-    run_until_accepted(items / 8);
-    rd_rate = 100;
-    wr_rate = 100;
-    run_until_accepted(items / 8);
-    wr_rate = 70;
-    rd_rate = 60;
+    if (scenario == "double_write_reset") begin
+      run_double_write_resets();
+    end else begin
+      // Steady traffic, then a slow reader so the FIFO fills, then a fast one
+      run_until_accepted(items / 4);
+      rd_rate = 5;
+      run_until_accepted(items / 8);
+      rd_rate = 100;
+      wr_rate = 100;
+      run_until_accepted(items / 8);
+      wr_rate = 70;
+      rd_rate = 60;
 
-    // Write side alone, then read side alone, each in mid-traffic with data queued
-    rd_rate = 20;
-    run_until_accepted(20);
-    fork
-      pulse_reset(1'b1, 1 + $urandom_range(6));
-      report_restart("write-side reset");
-    join
-    rd_rate = 60;
-    run_until_accepted(items / 8);
+      // Write side alone, then read side alone, each in mid-traffic with data queued
+      rd_rate = 20;
+      run_until_accepted(20);
+      fork
+        pulse_reset(1'b1, 1 + $urandom_range(6));
+        report_restart("write-side reset");
+      join
+      rd_rate = 60;
+      run_until_accepted(items / 8);
 
-    rd_rate = 20;
-    run_until_accepted(20);
-    fork
-      pulse_reset(1'b0, 1 + $urandom_range(6));
-      report_restart("read-side reset");
-    join
-    rd_rate = 60;
-    run_until_accepted(items / 8);
+      rd_rate = 20;
+      run_until_accepted(20);
+      fork
+        pulse_reset(1'b0, 1 + $urandom_range(6));
+        report_restart("read-side reset");
+      join
+      rd_rate = 60;
+      run_until_accepted(items / 8);
 
-    // A short pulse on each side, then a second reset while the flush handshake is still running
-    for (int unsigned round = 0; round < 4; round++) begin
-      pulse_reset(round[0], 0);
-      repeat ($urandom_range(8)) @(posedge rd_clk);
-      pulse_reset(!round[0], $urandom_range(3));
-      run_until_accepted(items / 32);
-    end
-
-    // Many single-side resets at random points, some long enough for the other side to stop
-    for (int unsigned round = 0; round < 40; round++) begin
-      run_until_accepted(1 + $urandom_range(12));
-      pulse_reset($urandom_range(1), ($urandom_range(3) == 0) ? 10 + $urandom_range(20
-                  ) : $urandom_range(6));
-    end
-    run_until_accepted(items / 16);
-
-    // Both sides, overlapping
-    fork
-      pulse_reset(1'b1, 10);
-      begin
-        #(2 * wr_period);
-        pulse_reset(1'b0, 4);
+      // A short pulse on each side, then a second reset while the flush handshake is still running
+      for (int unsigned round = 0; round < 4; round++) begin
+        pulse_reset(round[0], 0);
+        repeat ($urandom_range(8)) @(posedge rd_clk);
+        pulse_reset(!round[0], $urandom_range(3));
+        run_until_accepted(items / 32);
       end
-    join
-    delivered_after_last_reset = 0;
-    run_until_accepted(items / 8);
+
+      // Many single-side resets at random points, some long enough for the other side to stop
+      for (int unsigned round = 0; round < 40; round++) begin
+        run_until_accepted(1 + $urandom_range(12));
+        pulse_reset($urandom_range(1), ($urandom_range(3) == 0) ? 10 + $urandom_range(20
+                    ) : $urandom_range(6));
+      end
+      run_until_accepted(items / 16);
+
+      // Both sides, overlapping
+      fork
+        pulse_reset(1'b1, 10);
+        begin
+          #(2 * wr_period);
+          pulse_reset(1'b0, 4);
+        end
+      join
+      delivered_after_last_reset = 0;
+      run_until_accepted(items / 8);
+
+    end
 
     // Drain
     traffic_on = 1'b0;
