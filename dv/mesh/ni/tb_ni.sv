@@ -671,7 +671,8 @@ module tb_ni;
           EXPECT_CORE_OR_ERROR:
           if (!core_ok && !is_error) fail($sformatf("tag %0d: wrong answer", tag));
           EXPECT_AGENT: begin
-            if (ni_host_rsp.status != tags[tag].status || ni_host_rsp.data != tags[tag].data) begin
+            // Case inequality, so an unknown answer is a mismatch too
+            if (ni_host_rsp.status !== tags[tag].status || ni_host_rsp.data !== tags[tag].data) begin
               fail($sformatf(
                    "tag %0d addr %h: agent answered %0d %h, expected %0d %h",
                    tag,
