@@ -17,6 +17,14 @@ inference_FILES  := rtl/chw_inference.f
 inference_TOPS   := chw_top
 inference_PARAMS := LEARNING=0
 
+# The inference build at the largest mesh, where the destination count is widest. Verilator's
+# lint of the 256-core array ran for over 20 minutes, so slang alone lints it, which elaborates
+# the whole array, with the destination-count check, in seconds.
+inference_16x16_FILES   := rtl/chw_inference.f
+inference_16x16_TOPS    := chw_top
+inference_16x16_PARAMS  := LEARNING=0 MESH_X=16 MESH_Y=16
+inference_16x16_LINTERS := slang
+
 learning_FILES  := rtl/chw_inference.f
 learning_TOPS   := chw_top
 learning_PARAMS := LEARNING=1
@@ -55,7 +63,7 @@ core_all_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 host_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 host_learning_SLANG_FLAGS := $(UNIT_SLANG_FLAGS)
 
-LINT_BUILDS ?= common inference learning
+LINT_BUILDS ?= common inference inference_16x16 learning
 ELAB_BUILDS ?= $(LINT_BUILDS)
 MACRO_DIR   := rtl/macros
 
@@ -116,12 +124,15 @@ check-tools:
 	done
 
 # Lint
+# A build is linted by Verilator and slang unless it names its own linters
+linters = $(or $($(1)_LINTERS),verilator slang)
+
 lint: $(addprefix lint-,$(LINT_BUILDS))
 
 lint-%: FORCE
 	@$(call check_build,$*,lint)
 	@status=0; \
-	for top in $($*_TOPS); do \
+	for top in $(if $(filter verilator,$(call linters,$*)),$($*_TOPS)); do \
 	  echo "$(VERILATOR_LINT) $(addprefix -f ,$($*_FILES)) --top-module $$top $(addprefix -G,$($*_PARAMS))"; \
 	  $(VERILATOR_LINT) $(addprefix -f ,$($*_FILES)) --top-module $$top $(addprefix -G,$($*_PARAMS)) || status=1; \
 	done; \
@@ -212,5 +223,5 @@ include tools/synth.mk
 # Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
 # CI runs the units whose own tests pass and whose mutants are all caught. The
 # units with survivors wait for a test that catches them (doc/known_issues.rst).
-MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host
+MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni
 include dv/mutants/mutants.mk
