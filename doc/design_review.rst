@@ -61,6 +61,9 @@ First review
        to leave the NI. Participant reset and the done/flit race in the
        termination model. ``top_core_reset_integrate`` and
        ``top_core_reset_emit`` on 2x2 at 1:3 (planned).
+       ``fifo_double_wr_reset_ratio_1_4`` and ``_1_1``: two resets of one side
+       of a crossing a few cycles apart, and the FIFO proof with resets of
+       either side at any time (``make formal``).
    * - 3
      - A core resets with management reads queued in it. Their responses never
        come, responses are in order, and after eight the AXI slave blocks
@@ -108,10 +111,11 @@ First review
      - The count is 9 bits, with 0 meaning no target, so a target still fits
        32 bits. An elaboration assertion checks the width against the mesh
        size.
-     - Elaboration at 16x16 (``make elab``, planned: it covers the common and
-       neuron units until the top is complete). ``router_unit_16x16`` runs one
-       router at full-width coordinates. ``top_broadcast`` at the largest mesh
-       the testbench runs (planned).
+     - ``make lint`` (slang) and ``make elab`` elaborate the inference build
+       at 16x16 (build ``inference_16x16``), where the elaboration assertion
+       runs and passes.
+       ``router_unit_16x16`` runs one router at full-width coordinates.
+       ``top_broadcast`` at the largest mesh the testbench runs (planned).
    * - 7
      - The host reuses the core's NI, whose management classes point the
        wrong way, so the first AXI read has no request path and its response

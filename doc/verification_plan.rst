@@ -77,10 +77,24 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        loss outside a reset, no duplicate.
      - Clock-crossing NI, resets
      - exists
+   * - ``fifo_double_wr_reset_ratio_1_4``, ``_1_1``
+     - Two write-side resets a few write cycles apart, swept over the window in
+       which the read side still acknowledges the first flush, with entries
+       queued and the writer busy. The checker's ordering assertions and the
+       scoreboard: no flushed entry delivered, nothing read that was never
+       written.
+     - Clock-crossing NI, resets
+     - exists
    * - ``hs_cross_ratio_1_4``, ``_1_3``, ``_2_3``, ``_1_1``
      - Four-phase crossing at the same ratios (the core sending at 1:4 and 2:3,
        receiving at 1:3 and 1:1), with stalls and resets. No transfer delivered
        twice or half.
+     - Barrier handshakes, resets
+     - exists
+   * - ``hs_cross_dst_reset_ratio_1_4``
+     - The destination reset just after it delivered a record, while the
+       source still holds the request up. The record is not delivered again,
+       and later records arrive.
      - Barrier handshakes, resets
      - exists
    * - ``ram_wrappers``
@@ -95,6 +109,14 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        and writes under traffic, a reset in mid-traffic. The second runs at
        full-width coordinates.
      - Router
+     - exists
+   * - ``router_table_read_bound``
+     - Table reads at the local copy while the local link carries a flit in
+       every cycle that has a credit: every read answers within the bound of
+       the specification (20 cycles from request to data), and the flits are
+       checked against the routing model (none lost, duplicated or
+       reordered), with every credit back at the end.
+     - Router, management
      - exists
    * - ``router_mesh``
      - 4x4 mesh of routers with sources and sinks in the mesh clock, every flit
@@ -113,6 +135,22 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        boundary, the router window through the tile agent, a first-cycle
        access.
      - Clock-crossing NI, barrier counts, management, resets
+     - exists
+   * - ``ni_contention``
+     - Core spikes toward the link, core responses held and released, and
+       agent reads of every router counter offset (and the word past the
+       window) at once, at 1:1. The checkers require the link grant to rotate
+       among the VCs and the agent and core responses to be taken in turn,
+       and each counter read returns its own counter.
+     - Clock-crossing NI, management
+     - exists
+   * - ``ni_rate_1_1``
+     - Both spike sources offer every cycle and both sinks always take, at
+       1:1 with the host side at the mesh rate. Spikes taken from and
+       delivered to the core per core cycle over 4,000 core cycles
+       (``FIGURE ni_core_inbound_rate_1_1`` and
+       ``ni_core_outbound_rate_1_1``, target 1.0 flits/core cycle).
+     - Clock-crossing NI
      - exists
    * - ``barrier_4x4_r2_3``, ``barrier_4x4_r1_3``
      - Barrier on 4x4 with stub participants and a modelled network: no
@@ -204,6 +242,8 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
    * - ``spike_emitter_full_rate``, ``spike_emitter_backpressure``
      - Emitter at full rate with axon-table management waiting its full bound,
        and under heavy NI backpressure: flits and counts against the model.
+       The emitter checker holds every fired neuron to its service bound of
+       (row + 1) x 8 picks, here and in every test with a core.
      - Spike emitter
      - exists
    * - ``lif_float_bound``
@@ -228,6 +268,20 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        holes, bursts of every type and size, eight in flight, both streams,
        gating on and off, stop, watchdog, error count, host, mesh and array
        resets. The second runs the mesh clock at a quarter of its speed.
+     - Host interface
+     - exists
+   * - ``host_wrap_lengths``
+     - WRAP bursts of every length from 1 to 16 beats at every size (and one
+       oversize), written then read back. Lengths 2, 4, 8 and 16 wrap as AXI
+       defines, every other length answers SLVERR on every beat and changes
+       nothing.
+     - Host interface
+     - exists
+   * - ``host_irq_clear_race``
+     - An error cause swept across the write-one-to-clear of its interrupt
+       bit until the two meet in one host cycle (the test fails if they never
+       do). The bit stays set when they meet, and is cleared only when the
+       cause came first.
      - Host interface
      - exists
    * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
@@ -425,7 +479,9 @@ The router proof exists and passes. It is unbounded (abc pdr) on a router at
 * flit conservation per input and per VC,
 * credit counters within their bounds, no send without a credit, and credits
   conserved across the link,
-* a credit returned one cycle after its dequeue,
+* a credit returned one cycle after its dequeue, except at the local input,
+  where a credit is never returned ahead of its dequeue and no more are owed
+  than the FIFO holds,
 * grants only within the head flit's request,
 * a flit leaving its FIFO only when its residual mask is empty.
 
@@ -433,7 +489,9 @@ A bounded check to depth 8 and the cover properties pass as well. Flit
 contents and FIFO order are checked in simulation only. The proof is run by
 hand with SymbiYosys and has no make target yet.
 
-Planned: the asynchronous FIFO (order, no overflow and no underflow) and the
+The asynchronous FIFO proofs (order, no overflow, no underflow, no entry
+discarded outside a reset, with resets of either side at any time) are run by
+``make formal`` and described in the Formal proofs document. Planned: the
 four-phase crossing (nothing delivered twice). A bounded proof states its
 depth next to its result.
 
@@ -466,4 +524,11 @@ Each mutant is applied to a copy of the RTL and run against its test. A
 survivor gets a new test, or is shown equivalent with eqy or mcy, and at most
 two are waived, each with its reason. A unit's share of the thirty joins CI in
 the landing where its own tests first pass. The drawing script, the runner and
-``make mutants`` exist, and the table has not been drawn yet.
+``make mutants`` exist.
+
+The network interface rows (m04, m07, m14, m15, m17, m18) are all caught, m04
+and m14 by the checks of ``ni_contention``. Row m09 of the four-phase crossing
+survives every test, including ``hs_cross_dst_reset_ratio_1_4``: the
+destination's discard flag only matters in the first cycle it is settled, in
+which it answers the request it finds either way, so the fault changes no
+output.
