@@ -415,8 +415,11 @@ Word r holds row r: the entry of group ``8r + k`` at bits ``6k+5 : 6k``, with
 ``valid`` at the top of each entry and the port mask (bit 0 L, 1 N, 2 E, 3 S,
 4 W) below. Bits 63:48 read 0. A write with all of bytes 5:0 strobed replaces
 the row, and any other strobe is a read-modify-write of it. A read, and the
-read of a partial write, waits for a cycle in which no flit arrives on the
-router's local link.
+read of a partial write, takes the table copy of the router's local input, and
+a flit arriving on the local link has that copy first. The read is taken within
+20 mesh cycles of the agent asking for it and its data comes one cycle later,
+whatever the traffic on the local link (see the specification, Tile management
+agent).
 
 
 AXI4 slave
@@ -428,12 +431,10 @@ Beats and bursts
 Every beat of a burst is one access to the 64-bit word that contains the beat's
 address, as AXI computes it for the burst type, size and length. FIXED and
 INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 and 16 beats, and every
-size from 1 to 8 bytes are accepted. A WRAP burst of any other length is not
-rejected: its addresses wrap within an aligned block whose byte mask is
-``((len + 1) << size) - 1``, which for a length that is not a power of two is
-not a block of ``(len + 1) << size`` bytes, so software must not issue one. A
-burst with the reserved burst type 3, or a size above 8 bytes, answers SLVERR
-on every beat and accesses nothing.
+size from 1 to 8 bytes are accepted. A WRAP burst of any other length, a burst
+with the reserved burst type 3, and a size above 8 bytes answer SLVERR on every
+beat and access nothing. A read burst of that kind still returns all its beats,
+with data 0.
 
 A read beat returns the whole word on all eight byte lanes, whatever its size
 and address. A write beat changes exactly the bytes whose ``s_axi_wstrb`` bit is
@@ -460,7 +461,7 @@ done                                                   OKAY
 address not mapped, or ``MGMT_ERR_ADDR`` from a tile   DECERR
 ``MGMT_ERR_CORE`` or ``MGMT_ERR_ABORT``                SLVERR
 write to ``REG_RUN`` refused                           SLVERR
-reserved burst type or oversize beat                   SLVERR
+reserved burst type, oversize beat, bad WRAP length    SLVERR
 =====================================================  ===========
 
 A read beat that fails returns data 0. The write response of a burst is DECERR

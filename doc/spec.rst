@@ -500,7 +500,9 @@ a credit for at least one of its requested outputs, and each output then picks
 one input among those requesting it. A multicast flit keeps a residual mask.
 Each granted output is cleared from it, one input can drive several outputs in
 the same cycle, and the flit leaves its FIFO when the residual mask is empty.
-A credit returns one cycle after a dequeue.
+A credit returns one cycle after a dequeue, except that the local input holds
+its credits back while a table read has waited too long (see `Tile management
+agent`_).
 
 Router targets
 ~~~~~~~~~~~~~~
@@ -599,6 +601,13 @@ drop counter (``TCTL_DROP_SPIKES``).
 The mesh side writes its own tile coordinates into ``src_x`` and ``src_y`` of
 every response it sends.
 
+The mesh side sends one flit a cycle toward the router, on a VC that holds a
+credit, with rotating priority among the VCs, so a VC that keeps a flit ready is
+passed over by at most two grants. At 1:1 the core's NI takes one spike per core
+cycle from the core and delivers one per core cycle to it. ``make test``, test
+``ni_rate_1_1``, measures 1.000 flits per core cycle both ways (target 1.0, both
+simulators).
+
 Tile management agent
 ---------------------
 
@@ -616,16 +625,28 @@ the host's own last write and never depends on when a release reaches the tile.
 
 The agent tracks the requests outstanding at the core. When the core resets,
 it answers each of them with ``MGMT_ERR_CORE``, and a response the core would
-have sent for them can no longer arrive because the crossing is flushed. The
-agent merges its own responses into VC 2 with the core's.
+have sent for them can no longer arrive because the crossing is flushed.
 
 A table write whose strobe covers bytes 5:0 (the 48 used bits of the row)
 replaces the row in all five input copies at once. A lookup in the same cycle
 as a write to its row sees the new row. A table read (a management read, or
-the read half of a write with a partial strobe) uses the local input's copy.
-The flit arriving on L has priority for that copy, so the read is retried until
-it finds a cycle with no flit arriving on the local link, and its data comes
-one cycle after it is accepted.
+the read half of a write with a partial strobe) uses the local input's copy,
+and its data comes one cycle after it is accepted.
+
+The read is accepted at once unless a flit is held in the local input's skid
+register, which happens after an earlier read took the copy in a cycle with a
+flit on the link. The held flit keeps the input one cycle behind its link until
+the link has an idle cycle. After a read has waited 8 cycles, the local input
+holds back the credits it returns, so the NI runs out of credits within the
+8 it can hold (4 spike and 2 for each management VC), the link goes idle for a
+cycle and the read is accepted. A read is therefore accepted within 8 + 8 + 3 =
+19 cycles of being asked for, and its data comes at most 20 cycles after the
+request. The held credits are returned one a cycle per VC once the read is
+taken. Test ``router_table_read_bound`` checks the bound under a flit on the
+local link in every cycle that has a credit.
+
+The agent merges its own responses with the core's into VC 2, taking them in
+turn while both wait.
 
 
 Timestep barrier and termination
@@ -1002,6 +1023,14 @@ It hands one flit per cycle to the NI under backpressure, and counts the flits
 the NI accepts (``CCNT_FLITS_OUT``, the leaf's ``sent``). The order of the
 flits is free: results never depend on it. The lanes never stall on the
 emitter, because the fired bitmap holds every possible spike.
+
+Within a lane the lowest pending neuron goes first, and the lanes take turns.
+Fired rows come from the lanes in row order, so a neuron fired in row r of its
+lane waits only for the pending neurons of lower rows in the same lane, at most
+r of them, and its lane is served at least once in every 8 picks. A fired
+neuron is therefore picked within (r + 1) x 8 picks of the emitter, 1,024 at
+most. A pick is lost to backpressure or to a management access of the axon
+table, so the bound is in picks and not in cycles.
 
 When the NI's mesh side is in reset, the emitter drops the flits it still has
 for the step (they are never counted as sent).
