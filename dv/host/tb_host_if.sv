@@ -5,7 +5,9 @@
 // are checked against a shadow memory kept by AXI address rules, register values against the
 // register map, and the streams against the beats and spikes the models produced.
 
-module tb_host_if;
+module tb_host_if #(
+    parameter bit LEARNING = 1'b0
+);
   import chw_pkg::*;
 
   localparam int unsigned MESH_X = 2;
@@ -16,6 +18,7 @@ module tb_host_if;
   localparam logic [1:0] CMD_RUN = 2'd0;
   localparam logic [1:0] CMD_STOP = 2'd1;
   localparam logic [1:0] CMD_WATCHDOG = 2'd2;
+  localparam logic [1:0] CMD_LEARN = 2'd3;
 
   // Knobs
   int unsigned seed;
@@ -101,8 +104,6 @@ module tb_host_if;
   logic host_array_reset;
   logic array_host_all_in_reset = 1'b0;
   logic array_host_all_running = 1'b1;
-  logic [3:0] host_learn_epoch;
-  logic [7:0] host_learn_reward;
   logic host_root_cmd_valid, root_host_cmd_ready;
   logic [1:0] host_root_cmd_kind;
   logic [STEP_W-1:0] host_root_cmd_value;
@@ -116,7 +117,7 @@ module tb_host_if;
   chw_host_if #(
       .MESH_X(MESH_X),
       .MESH_Y(MESH_Y),
-      .LEARNING(1'b0),
+      .LEARNING(LEARNING),
       .ERROR_INC_W(ERROR_INC_W)
   ) dut (
       .clk_host(clk_host),
@@ -179,8 +180,6 @@ module tb_host_if;
       .host_array_reset(host_array_reset),
       .array_host_all_in_reset(array_host_all_in_reset),
       .array_host_all_running(array_host_all_running),
-      .host_learn_epoch(host_learn_epoch),
-      .host_learn_reward(host_learn_reward),
       .clk_mesh(clk_mesh),
       .rst_mesh_n(rst_mesh_n),
       .host_root_cmd_valid(host_root_cmd_valid),
@@ -372,6 +371,14 @@ module tb_host_if;
   int unsigned watchdog_count = 0;
   logic [STEP_W-1:0] commands_seen[$];
 
+  // Learning registers as the interface document defines them, and the values the root holds
+  logic [EPOCH_W-1:0] model_epoch = '0;
+  logic [REWARD_W-1:0] model_reward = '0;
+  logic [EPOCH_W-1:0] root_epoch = '0;
+  logic [REWARD_W-1:0] root_reward = '0;
+  int unsigned learn_commands = 0;
+  int unsigned runs_checked = 0;
+
   assign root_host_timeout = root_timed_out;
 
   always @(posedge clk_mesh or negedge rst_mesh_n) begin
@@ -385,6 +392,8 @@ module tb_host_if;
       root_watchdog <= '0;
       root_timed_out <= 1'b0;
       run_request <= '0;
+      root_epoch <= '0;
+      root_reward <= '0;
     end else begin
       root_host_cmd_ready <= ($urandom % 4) != 0;
       if (host_root_cmd_valid && root_host_cmd_ready) begin
@@ -394,9 +403,22 @@ module tb_host_if;
             else if (host_root_cmd_value == 0) fail("run command of zero steps");
             else run_request <= host_root_cmd_value;
             commands_seen.push_back(host_root_cmd_value);
+            // A run written after a learning register write starts with the written values
+            if ({root_epoch, root_reward} != {model_epoch, model_reward}) begin
+              fail($sformatf("run starts with epoch %0d reward %0d at the root, registers hold %0d and %0d",
+                             root_epoch, root_reward, model_epoch, model_reward));
+            end
+            runs_checked++;
           end
           CMD_STOP: root_steps_left <= '0;
           CMD_WATCHDOG: root_watchdog <= host_root_cmd_value;
+          CMD_LEARN: begin
+            if (!LEARNING) fail("learning command from the inference build");
+            if (host_root_cmd_value[STEP_W-1:EPOCH_W+REWARD_W] != '0) fail("learning command with spare bits set");
+            root_epoch <= host_root_cmd_value[EPOCH_W-1:0];
+            root_reward <= host_root_cmd_value[EPOCH_W+:REWARD_W];
+            learn_commands++;
+          end
           default: fail("reserved command");
         endcase
       end
@@ -444,6 +466,8 @@ module tb_host_if;
     release_record.step = step;
     release_record.delivered = step_delivered;
     release_record.enabled = 1'b1;
+    release_record.learn_epoch = EPOCH_W'($urandom);
+    release_record.learn_reward = REWARD_W'($urandom);
     release_queue.push_back(release_record);
     if ($test$plusargs("trace"))
       $display("%t release kind %0d step %0d delivered %0d", $time, kind, step, step_delivered);
@@ -878,6 +902,36 @@ module tb_host_if;
     check_replies($sformatf("register write %h", offset));
   endtask
 
+  // Learning register write, with the register model updated by the interface document's rules
+  task automatic learn_write(input logic [11:0] offset, input logic [63:0] data,
+                             input logic [7:0] strb);
+    reg_write(offset, data, strb, AXI_RESP_OKAY);
+    if (strb[0] && offset == REG_LEARN_EPOCH) begin
+      model_epoch = (data[3:0] > 4'(EPOCH_MAX)) ? EPOCH_W'(EPOCH_MAX) : data[3:0];
+    end
+    if (strb[0] && offset == REG_LEARN_REWARD) model_reward = data[7:0];
+    reg_expect(REG_LEARN_EPOCH, '1, 64'(model_epoch), "epoch length read back");
+    reg_expect(REG_LEARN_REWARD, '1, 64'(model_reward), "reward read back");
+  endtask
+
+  // The root holds the register values within a bound of host cycles
+  task automatic wait_root_learn(input string what);
+    int unsigned cycles = 0;
+    while ({root_epoch, root_reward} != {model_epoch, model_reward} && cycles < 200) begin
+      @(posedge clk_host);
+      cycles++;
+    end
+    if ({root_epoch, root_reward} != {model_epoch, model_reward}) begin
+      fail($sformatf("%s: root holds epoch %0d reward %0d, registers %0d and %0d", what,
+                     root_epoch, root_reward, model_epoch, model_reward));
+    end
+  endtask
+
+  always @(negedge rst_host_n) begin
+    model_epoch  = '0;
+    model_reward = '0;
+  end
+
   task automatic reg_read(input logic [11:0] offset, output logic [63:0] data,
                           input logic [1:0] resp);
     burst_t burst;
@@ -1031,7 +1085,7 @@ module tb_host_if;
 
     // Identification and plain registers
     $display("INFO %0t %s", $time, "identification and plain registers");
-    reg_expect(REG_ID, '1, 64'h0202, "REG_ID");
+    reg_expect(REG_ID, '1, 64'h0202 | (64'(LEARNING) << 16), "REG_ID");
     reg_expect(REG_STATUS, '1, '0, "status after reset");
     reg_expect(REG_STEP, '1, '0, "step after reset");
     reg_write(REG_IRQ_ENABLE, 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF, AXI_RESP_OKAY);
@@ -1050,8 +1104,10 @@ module tb_host_if;
     $display("INFO %0t %s", $time, "holes");
     reg_read(12'h070, value, AXI_RESP_DECERR);
     reg_read(12'hFF8, value, AXI_RESP_DECERR);
-    reg_read(REG_LEARN_EPOCH, value, AXI_RESP_DECERR);
-    reg_write(REG_LEARN_REWARD, 64'h5, 8'hFF, AXI_RESP_DECERR);
+    if (!LEARNING) begin
+      reg_read(REG_LEARN_EPOCH, value, AXI_RESP_DECERR);
+      reg_write(REG_LEARN_REWARD, 64'h5, 8'hFF, AXI_RESP_DECERR);
+    end
     reg_write(12'h078, 64'h5, 8'hFF, AXI_RESP_DECERR);
     begin
       burst_t burst;
@@ -1223,6 +1279,41 @@ module tb_host_if;
       reg_expect(REG_IRQ_STATUS, 64'h2, 64'h2, "error interrupt");
     end
 
+    // Learning registers: clamping, strobes, the path to the root before and during a run
+    if (LEARNING) begin
+      $display("INFO %0t %s", $time, "learning registers");
+      reg_expect(REG_LEARN_EPOCH, '1, 64'd0, "epoch length after reset");
+      reg_expect(REG_LEARN_REWARD, '1, 64'd0, "reward after reset");
+      learn_write(REG_LEARN_EPOCH, 64'hFFFF_FFFF_FFFF_FF05, 8'hFF);
+      learn_write(REG_LEARN_REWARD, 64'hFFFF_FFFF_FFFF_FF80, 8'hFF);
+      wait_root_learn("epoch 5, reward -128");
+      learn_write(REG_LEARN_EPOCH, 64'h9, 8'h01);
+      learn_write(REG_LEARN_EPOCH, 64'h3, 8'hFE);
+      wait_root_learn("epoch 9 stored as 8, write without byte 0 ignored");
+      learn_write(REG_LEARN_EPOCH, 64'h13, 8'h01);
+      learn_write(REG_LEARN_REWARD, 64'h7F, 8'h01);
+      wait_root_learn("epoch from bits 3:0, reward 127");
+      learn_write(REG_LEARN_EPOCH, 64'hF, 8'h01);
+      learn_write(REG_LEARN_EPOCH, 64'h0, 8'h01);
+      wait_root_learn("epoch 15 stored as 8, then learning off");
+
+      // Back-to-back writes and a run at once: the run command finds the new values
+      learn_write(REG_LEARN_EPOCH, 64'h2, 8'h01);
+      learn_write(REG_LEARN_REWARD, 64'hC3, 8'h01);
+      reg_write(REG_INPUT_GATING, 64'h0, 8'hFF, AXI_RESP_OKAY);
+      gating_off_run = 1'b1;
+      reg_write(REG_RUN, 64'd3, 8'hFF, AXI_RESP_OKAY);
+      wait_cycles(20);
+      learn_write(REG_LEARN_EPOCH, 64'h7, 8'h01);
+      wait_root_learn("epoch written in mid-run");
+      wait_run_end("run with learning values");
+      wait_cycles(200);
+      gating_off_run = 1'b0;
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      learn_write(REG_LEARN_REWARD, 64'h11, 8'h01);
+      wait_root_learn("reward before the host reset");
+    end
+
     // Host reset with reads outstanding, then a read in the first cycle after the reset
     $display("INFO %0t %s", $time, "host reset with reads outstanding");
     begin
@@ -1385,6 +1476,14 @@ module tb_host_if;
     end
 
     wait_cycles(50);
+    if (LEARNING) begin
+      learn_write(REG_LEARN_EPOCH, 64'h4, 8'h01);
+      learn_write(REG_LEARN_REWARD, 64'hF0, 8'h01);
+      wait_root_learn("values after the array reset");
+      if (learn_commands < 10) fail($sformatf("only %0d learning commands reached the root", learn_commands));
+    end
+    if (runs_checked == 0) fail("no run command had its learning values checked");
+    $display("learning commands %0d, runs checked %0d", learn_commands, runs_checked);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;

@@ -75,3 +75,12 @@ ni_host_reset_twice_FILES := dv/mesh/ni/tb_ni.f
 ni_host_reset_twice_TOP   := tb_ni
 ni_host_reset_twice_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=2.5 +mode=host_reset_twice
 ni_host_reset_twice_SEED  := 13
+
+# Learning build: epoch length and reward commanded at random points of the runs reach every
+# participant with the release or stop they were sent with
+TESTS += barrier_learning_r1_3
+barrier_learning_r1_3_FILES  := dv/mesh/barrier/tb_barrier.f
+barrier_learning_r1_3_TOP    := tb_barrier
+barrier_learning_r1_3_ARGS   := +mesh_period=$(NI_MESH_PERIOD) +core_period=5.0 +figure=barrier_latency_4x4_learning_r1_3
+barrier_learning_r1_3_PARAMS := LEARNING=1
+barrier_learning_r1_3_SEED   := 7

@@ -182,13 +182,6 @@ package chw_pkg;
     REL_ABORT   = 2'd2
   } chw_release_kind_e;
 
-  typedef struct packed {
-    chw_release_kind_e  kind;
-    logic [STEP_W-1:0]  step;
-    logic [COUNT_W-1:0] delivered;
-    logic               enabled;
-  } chw_release_t;
-
   // Learning build: traces, histories, epochs and the reward
   localparam int unsigned TRACE_W = 8;
   localparam int unsigned EPOCH_MAX = 8;
@@ -196,6 +189,16 @@ package chw_pkg;
   localparam int unsigned EPOCH_POS_W = 3;
   localparam int unsigned REWARD_W = 8;
   localparam int unsigned LEARN_SHIFT_W = 4;
+
+  // The epoch length and reward ride on every release, 0 in the inference build
+  typedef struct packed {
+    logic [EPOCH_W-1:0]  learn_epoch;
+    logic [REWARD_W-1:0] learn_reward;
+    chw_release_kind_e   kind;
+    logic [STEP_W-1:0]   step;
+    logic [COUNT_W-1:0]  delivered;
+    logic                enabled;
+  } chw_release_t;
 
   typedef struct packed {
     logic [TRACE_W-1:0] history;

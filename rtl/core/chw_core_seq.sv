@@ -94,6 +94,10 @@ module chw_core_seq
   assign release_is_release = leaf_core_release.kind == REL_RELEASE;
   assign release_is_stop = leaf_core_release.kind == REL_STOP;
 
+  // The epoch length and reward of the release are for the learning build
+  logic unused_release_learn;
+  assign unused_release_learn = ^{leaf_core_release.learn_epoch, leaf_core_release.learn_reward};
+
   // Phase completion
   logic integrate_end;
   logic update_end;

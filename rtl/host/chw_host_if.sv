@@ -99,10 +99,6 @@ module chw_host_if
     input  logic array_host_all_in_reset,
     input  logic array_host_all_running,
 
-    // Learning registers
-    output logic [3:0] host_learn_epoch,
-    output logic [7:0] host_learn_reward,
-
     // Mesh clock domain
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -178,8 +174,6 @@ module chw_host_if
       .host_array_reset           (host_array_reset),
       .array_host_all_in_reset    (array_host_all_in_reset),
       .array_host_all_running     (array_host_all_running),
-      .host_learn_epoch           (host_learn_epoch),
-      .host_learn_reward          (host_learn_reward),
       .irq                        (irq),
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (rst_mesh_n),

@@ -1,5 +1,5 @@
-// Global registers of the host interface, with run control and the interrupt. Run, stop and
-// watchdog commands cross to the barrier root by a four-phase handshake, and the root's status
+// Global registers of the host interface, with run control and the interrupt. Run, stop,
+// watchdog and learning commands cross to the barrier root by a four-phase handshake, and the root's status
 // and the array's drop total come back the same way as snapshots, which we mirror and turn into
 // interrupt causes. The array reset is sequenced here, and a small part runs in the mesh clock.
 
@@ -43,10 +43,6 @@ module chw_host_regs
     input  logic array_host_all_in_reset,
     input  logic array_host_all_running,
 
-    // Learning registers
-    output logic [3:0] host_learn_epoch,
-    output logic [7:0] host_learn_reward,
-
     output logic irq,
 
     // Mesh clock domain
@@ -76,6 +72,7 @@ module chw_host_regs
   localparam logic [ROOT_CMD_W-1:0] CMD_RUN = 2'd0;
   localparam logic [ROOT_CMD_W-1:0] CMD_STOP = 2'd1;
   localparam logic [ROOT_CMD_W-1:0] CMD_WATCHDOG = 2'd2;
+  localparam logic [ROOT_CMD_W-1:0] CMD_LEARN = 2'd3;
   localparam int unsigned CMD_W = ROOT_CMD_W + STEP_W;
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned SETTLE_W = 2;
@@ -376,8 +373,10 @@ module chw_host_regs
   logic aborted_q;
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
-  logic [3:0] learn_epoch_q;
-  logic [7:0] learn_reward_q;
+  logic [EPOCH_W-1:0] learn_epoch_q;
+  logic [REWARD_W-1:0] learn_reward_q;
+  logic learn_cmd_q;
+  logic cmd_take;
   logic running_seen_q;
   logic abort_event;
 
@@ -408,11 +407,11 @@ module chw_host_regs
   end
 
   if (LEARNING) begin : g_learning
-    logic [3:0] epoch_written;
+    logic [EPOCH_W-1:0] epoch_written;
     logic write_learn_epoch;
     logic write_learn_reward;
 
-    assign epoch_written = write_data[3:0];
+    assign epoch_written = write_data[EPOCH_W-1:0];
     assign write_learn_epoch = ({axi_regs_write_index, 3'b000} == REG_LEARN_EPOCH);
     assign write_learn_reward = ({axi_regs_write_index, 3'b000} == REG_LEARN_REWARD);
 
@@ -422,20 +421,32 @@ module chw_host_regs
         learn_reward_q <= '0;
       end else begin
         if (write_take && write_learn_epoch && write_strobe[0]) begin
-          learn_epoch_q <= (epoch_written > 4'(EPOCH_MAX)) ? 4'(EPOCH_MAX) : epoch_written;
+          learn_epoch_q <= (epoch_written > EPOCH_W'(EPOCH_MAX)) ? EPOCH_W'(EPOCH_MAX) :
+              epoch_written;
         end
         if (write_take && write_learn_reward && write_strobe[0]) begin
-          learn_reward_q <= write_data[7:0];
+          learn_reward_q <= write_data[REWARD_W-1:0];
         end
+      end
+    end
+
+    // A write in the cycle the previous value is taken sends the new value as well
+    always_ff @(posedge clk_host or negedge rst_host_n) begin
+      if (!rst_host_n) begin
+        learn_cmd_q <= 1'b1;
+      end else if (settled && !mesh_up) begin
+        learn_cmd_q <= 1'b1;
+      end else if (write_take && (write_learn_epoch || write_learn_reward) && write_strobe[0]) begin
+        learn_cmd_q <= 1'b1;
+      end else if (cmd_take) begin
+        learn_cmd_q <= 1'b0;
       end
     end
   end else begin : g_inference
     assign learn_epoch_q  = '0;
     assign learn_reward_q = '0;
+    assign learn_cmd_q    = 1'b0;
   end
-
-  assign host_learn_epoch  = learn_epoch_q;
-  assign host_learn_reward = learn_reward_q;
 
   // Stop, abort
   // A run that was active when the mesh went down is aborted. Running is sampled a cycle late
@@ -469,18 +480,22 @@ module chw_host_regs
   end
 
   // Commands to the root
-  // A run goes before a stop written after it. The watchdog limit is sent again after every
-  // reset of either side, so the root always holds the value the register shows.
+  // A run goes before a stop written after it. The watchdog limit, the epoch length and the
+  // reward are sent again after every reset of either side, so the root always holds the values
+  // the registers show. The learning values go first, so a run written after them uses them
+  // from its first release.
   logic run_cmd_q;
   logic stop_cmd_q;
   logic watchdog_cmd_q;
-  logic cmd_take;
 
-  assign cmd_valid = mesh_up && (run_cmd_q || stop_cmd_q || watchdog_cmd_q);
+  assign cmd_valid = mesh_up && (learn_cmd_q || run_cmd_q || stop_cmd_q || watchdog_cmd_q);
   assign cmd_take  = cmd_valid && cmd_ready;
 
   always_comb begin
-    if (run_cmd_q) begin
+    if (learn_cmd_q) begin
+      cmd_kind  = CMD_LEARN;
+      cmd_value = STEP_W'({learn_reward_q, learn_epoch_q});
+    end else if (run_cmd_q) begin
       cmd_kind  = CMD_RUN;
       cmd_value = run_value_q;
     end else if (stop_cmd_q) begin
@@ -504,17 +519,17 @@ module chw_host_regs
     end else begin
       if (run_start) begin
         run_cmd_q <= 1'b1;
-      end else if (cmd_take && run_cmd_q) begin
+      end else if (cmd_take && !learn_cmd_q && run_cmd_q) begin
         run_cmd_q <= 1'b0;
       end
       if (stop_request) begin
         stop_cmd_q <= 1'b1;
-      end else if (cmd_take && !run_cmd_q && stop_cmd_q) begin
+      end else if (cmd_take && !learn_cmd_q && !run_cmd_q && stop_cmd_q) begin
         stop_cmd_q <= 1'b0;
       end
       if (write_take && write_watchdog) begin
         watchdog_cmd_q <= 1'b1;
-      end else if (cmd_take && !run_cmd_q && !stop_cmd_q) begin
+      end else if (cmd_take && !learn_cmd_q && !run_cmd_q && !stop_cmd_q) begin
         watchdog_cmd_q <= 1'b0;
       end
     end

@@ -20,6 +20,10 @@ module chw_barrier_node
     input chw_release_kind_e              parent_node_kind,
     input logic              [STEP_W-1:0] parent_node_step,
 
+    // Epoch length and reward from the parent, with every release
+    input logic [ EPOCH_W-1:0] parent_node_epoch,
+    input logic [REWARD_W-1:0] parent_node_reward,
+
     // To the parent
     output logic             node_parent_valid,
     output logic             node_parent_done,
@@ -31,6 +35,10 @@ module chw_barrier_node
     output logic                           node_child_release,
     output chw_release_kind_e              node_child_kind,
     output logic              [STEP_W-1:0] node_child_step,
+
+    // Epoch length and reward to the children
+    output logic [ EPOCH_W-1:0] node_child_epoch,
+    output logic [REWARD_W-1:0] node_child_reward,
 
     // From the east child
     input logic             east_node_valid,
@@ -162,6 +170,8 @@ module chw_barrier_node
   always_ff @(posedge clk_mesh) begin
     if (parent_node_release) begin
       release_q <= '{
+          learn_epoch: parent_node_epoch,
+          learn_reward: parent_node_reward,
           kind: parent_node_kind,
           step: parent_node_step,
           delivered: ni_node_delivered,
@@ -188,6 +198,13 @@ module chw_barrier_node
     if (parent_node_sample || parent_node_release) begin
       node_child_kind <= parent_node_kind;
       node_child_step <= parent_node_step;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (parent_node_release) begin
+      node_child_epoch  <= parent_node_epoch;
+      node_child_reward <= parent_node_reward;
     end
   end
 

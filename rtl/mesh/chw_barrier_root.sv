@@ -3,11 +3,14 @@
 // tile (0,0) and the host's node. Step s closes after two consecutive rounds in which every
 // participant is done, the expected and received sums are equal, and both sums are the same in
 // both rounds. It then releases step s+1, or sends a stop once the run count is used up.
-// A watchdog counts mesh cycles since the last release against a limit set by the host.
+// A watchdog counts mesh cycles since the last release against a limit set by the host. In the
+// learning build every release and stop also carries the epoch length and reward last sent by
+// the host.
 
 module chw_barrier_root
   import chw_pkg::*;
 #(
+    parameter bit LEARNING = 1'b0,
     parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
     localparam int unsigned ROOT_CMD_W = 2,
     localparam int unsigned EVENT_COUNT_W = 8
@@ -16,10 +19,12 @@ module chw_barrier_root
     input logic rst_mesh_n,
 
     // Down the tree
-    output logic                           root_node_sample,
-    output logic                           root_node_release,
-    output chw_release_kind_e              root_node_kind,
-    output logic              [STEP_W-1:0] root_node_step,
+    output logic                             root_node_sample,
+    output logic                             root_node_release,
+    output chw_release_kind_e                root_node_kind,
+    output logic              [  STEP_W-1:0] root_node_step,
+    output logic              [ EPOCH_W-1:0] root_node_epoch,
+    output logic              [REWARD_W-1:0] root_node_reward,
 
     // Answer of the node of tile (0,0)
     input logic             tile_root_valid,
@@ -55,6 +60,7 @@ module chw_barrier_root
   localparam logic [ROOT_CMD_W-1:0] CMD_RUN = 2'd0;
   localparam logic [ROOT_CMD_W-1:0] CMD_STOP = 2'd1;
   localparam logic [ROOT_CMD_W-1:0] CMD_WATCHDOG = 2'd2;
+  localparam logic [ROOT_CMD_W-1:0] CMD_LEARN = 2'd3;
 
   // Run state
   logic running_q;
@@ -259,6 +265,37 @@ module chw_barrier_root
         root_node_step <= step_q;
       end
     end
+  end
+
+  // Epoch length and reward
+  // The host sends both after every write and after every reset of either side. A release takes
+  // the values held when it leaves the root, and the cores latch them only at an epoch start.
+  if (LEARNING) begin : g_learning
+    logic [ EPOCH_W-1:0] learn_epoch_q;
+    logic [REWARD_W-1:0] learn_reward_q;
+
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        learn_epoch_q  <= '0;
+        learn_reward_q <= '0;
+      end else if (command && (host_root_cmd_kind == CMD_LEARN)) begin
+        learn_epoch_q  <= host_root_cmd_value[EPOCH_W-1:0];
+        learn_reward_q <= host_root_cmd_value[EPOCH_W+:REWARD_W];
+      end
+    end
+
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        root_node_epoch  <= '0;
+        root_node_reward <= '0;
+      end else if (send_release || send_stop) begin
+        root_node_epoch  <= learn_epoch_q;
+        root_node_reward <= learn_reward_q;
+      end
+    end
+  end else begin : g_inference
+    assign root_node_epoch  = '0;
+    assign root_node_reward = '0;
   end
 
   // Watchdog

@@ -8,6 +8,7 @@ module chw_mesh
 #(
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
+    parameter bit LEARNING = 1'b0,
     localparam int unsigned CORES = MESH_X * MESH_Y,
     localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1),
     localparam int unsigned ROOT_CMD_W = 2,
@@ -113,6 +114,12 @@ module chw_mesh
 
   logic              [ CORES-1:0][TILE_ERROR_W-1:0]           tile_errors;
 
+  // Epoch length and reward down the tree, entry 0 from the root
+  logic              [ CORES-1:0][     EPOCH_W-1:0]           down_epoch;
+  logic              [ CORES-1:0][    REWARD_W-1:0]           down_reward;
+  logic              [ CORES-1:0][     EPOCH_W-1:0]           child_epoch;
+  logic              [ CORES-1:0][    REWARD_W-1:0]           child_reward;
+
   for (genvar y = 0; y < MESH_Y; y++) begin : g_row
     for (genvar x = 0; x < MESH_X; x++) begin : g_column
       localparam int unsigned TILE = y * MESH_X + x;
@@ -192,11 +199,15 @@ module chw_mesh
         assign down_release[TILE] = child_release[TILE-1];
         assign down_kind[TILE]    = child_kind[TILE-1];
         assign down_step[TILE]    = child_step[TILE-1];
+        assign down_epoch[TILE]   = child_epoch[TILE-1];
+        assign down_reward[TILE]  = child_reward[TILE-1];
       end else begin : g_from_south
         assign down_sample[TILE]  = child_sample[TILE-MESH_X];
         assign down_release[TILE] = child_release[TILE-MESH_X];
         assign down_kind[TILE]    = child_kind[TILE-MESH_X];
         assign down_step[TILE]    = child_step[TILE-MESH_X];
+        assign down_epoch[TILE]   = child_epoch[TILE-MESH_X];
+        assign down_reward[TILE]  = child_reward[TILE-MESH_X];
       end
 
       chw_tile #(
@@ -224,6 +235,8 @@ module chw_mesh
           .parent_node_release (down_release[TILE]),
           .parent_node_kind    (down_kind[TILE]),
           .parent_node_step    (down_step[TILE]),
+          .parent_node_epoch   (down_epoch[TILE]),
+          .parent_node_reward  (down_reward[TILE]),
           .node_parent_valid   (up_valid[TILE]),
           .node_parent_done    (up_done[TILE]),
           .node_parent_expected(up_expected[TILE]),
@@ -232,6 +245,8 @@ module chw_mesh
           .node_child_release  (child_release[TILE]),
           .node_child_kind     (child_kind[TILE]),
           .node_child_step     (child_step[TILE]),
+          .node_child_epoch    (child_epoch[TILE]),
+          .node_child_reward   (child_reward[TILE]),
           .east_node_valid     (TREE_EAST ? up_valid[EAST] : 1'b0),
           .east_node_done      (TREE_EAST ? up_done[EAST] : 1'b0),
           .east_node_expected  (TREE_EAST ? up_expected[EAST] : '0),
@@ -334,8 +349,12 @@ module chw_mesh
       .ni_host_draining     (mesh_host_draining)
   );
 
+  // The host's node has no children to pass the epoch length and reward to
+  logic [ EPOCH_W-1:0] host_child_epoch;
+  logic [REWARD_W-1:0] host_child_reward;
+
   // The host role has no table, no requests toward a core and no core responses
-  logic unused_host_ni;
+  logic                unused_host_ni;
   assign unused_host_ni = ^{host_table_write_en, host_table_write_row, host_table_write_data,
                             host_table_read_en, host_table_read_row, host_ni_core_req_valid,
                             host_ni_core_req, host_ni_core_rsp_ready, host_ni_mesh_in_reset,
@@ -367,6 +386,8 @@ module chw_mesh
       .parent_node_release    (root_node_release),
       .parent_node_kind       (root_node_kind),
       .parent_node_step       (root_node_step),
+      .parent_node_epoch      (down_epoch[0]),
+      .parent_node_reward     (down_reward[0]),
       .node_parent_valid      (host_root_valid),
       .node_parent_done       (host_root_done),
       .node_parent_expected   (host_root_expected),
@@ -375,6 +396,8 @@ module chw_mesh
       .node_child_release     (host_child_release),
       .node_child_kind        (host_child_kind),
       .node_child_step        (host_child_step),
+      .node_child_epoch       (host_child_epoch),
+      .node_child_reward      (host_child_reward),
       .east_node_valid        (1'b0),
       .east_node_done         (1'b0),
       .east_node_expected     ('0),
@@ -404,7 +427,7 @@ module chw_mesh
   // The host's node is a leaf of the tree
   logic unused_host_node;
   assign unused_host_node = ^{host_child_sample, host_child_release, host_child_kind,
-                              host_child_step};
+                              host_child_step, host_child_epoch, host_child_reward};
 
   chw_barrier_leaf u_host_leaf (
       .clk_core               (clk_host),
@@ -424,7 +447,8 @@ module chw_mesh
 
   // Barrier root
   chw_barrier_root #(
-      .SUM_W(SUM_W)
+      .LEARNING(LEARNING),
+      .SUM_W   (SUM_W)
   ) u_root (
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (rst_mesh_n),
@@ -432,6 +456,8 @@ module chw_mesh
       .root_node_release          (root_node_release),
       .root_node_kind             (root_node_kind),
       .root_node_step             (root_node_step),
+      .root_node_epoch            (down_epoch[0]),
+      .root_node_reward           (down_reward[0]),
       .tile_root_valid            (up_valid[0]),
       .tile_root_done             (up_done[0]),
       .tile_root_expected         (up_expected[0]),

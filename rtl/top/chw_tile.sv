@@ -40,6 +40,10 @@ module chw_tile
     input chw_release_kind_e              parent_node_kind,
     input logic              [STEP_W-1:0] parent_node_step,
 
+    // Barrier tree, epoch length and reward from the parent
+    input logic [ EPOCH_W-1:0] parent_node_epoch,
+    input logic [REWARD_W-1:0] parent_node_reward,
+
     // Barrier tree, to the parent
     output logic             node_parent_valid,
     output logic             node_parent_done,
@@ -51,6 +55,10 @@ module chw_tile
     output logic                           node_child_release,
     output chw_release_kind_e              node_child_kind,
     output logic              [STEP_W-1:0] node_child_step,
+
+    // Barrier tree, epoch length and reward to the children
+    output logic [ EPOCH_W-1:0] node_child_epoch,
+    output logic [REWARD_W-1:0] node_child_reward,
 
     // Barrier tree, from the east and north children
     input logic             east_node_valid,
@@ -315,6 +323,8 @@ module chw_tile
       .parent_node_release    (parent_node_release),
       .parent_node_kind       (parent_node_kind),
       .parent_node_step       (parent_node_step),
+      .parent_node_epoch      (parent_node_epoch),
+      .parent_node_reward     (parent_node_reward),
       .node_parent_valid      (node_parent_valid),
       .node_parent_done       (node_parent_done),
       .node_parent_expected   (node_parent_expected),
@@ -323,6 +333,8 @@ module chw_tile
       .node_child_release     (node_child_release),
       .node_child_kind        (node_child_kind),
       .node_child_step        (node_child_step),
+      .node_child_epoch       (node_child_epoch),
+      .node_child_reward      (node_child_reward),
       .east_node_valid        (east_node_valid),
       .east_node_done         (east_node_done),
       .east_node_expected     (east_node_expected),

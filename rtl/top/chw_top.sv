@@ -144,8 +144,6 @@ module chw_top
   logic                               leaf_host_release_valid;
   chw_release_t                       leaf_host_release;
   logic                               host_leaf_release_ready;
-  logic           [              3:0] host_learn_epoch;
-  logic           [              7:0] host_learn_reward;
   logic                               host_root_cmd_valid;
   logic           [   ROOT_CMD_W-1:0] host_root_cmd_kind;
   logic           [       STEP_W-1:0] host_root_cmd_value;
@@ -226,8 +224,6 @@ module chw_top
       .host_array_reset           (host_array_reset),
       .array_host_all_in_reset    (array_host_all_in_reset),
       .array_host_all_running     (array_host_all_running),
-      .host_learn_epoch           (host_learn_epoch),
-      .host_learn_reward          (host_learn_reward),
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (mesh_rst_n),
       .host_root_cmd_valid        (host_root_cmd_valid),
@@ -252,14 +248,11 @@ module chw_top
       .out_sync(ni_host_draining)
   );
 
-  // There is no learning engine yet, so the learning registers drive nothing.
-  logic unused_learning;
-  assign unused_learning = ^{host_learn_epoch, host_learn_reward};
-
   // Mesh
   chw_mesh #(
-      .MESH_X(MESH_X),
-      .MESH_Y(MESH_Y)
+      .MESH_X  (MESH_X),
+      .MESH_Y  (MESH_Y),
+      .LEARNING(LEARNING)
   ) u_mesh (
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (mesh_rst_n),

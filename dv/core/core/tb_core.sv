@@ -464,7 +464,14 @@ module tb_core;
                               input int unsigned delivered, input bit enabled);
     @(posedge clk);
     leaf_core_release_valid <= 1'b1;
-    leaf_core_release <= '{kind: kind, step: step, delivered: delivered, enabled: enabled};
+    leaf_core_release <= '{
+        learn_epoch: '0,
+        learn_reward: '0,
+        kind: kind,
+        step: step,
+        delivered: delivered,
+        enabled: enabled
+    };
     do @(posedge clk); while (!core_leaf_release_ready);
     leaf_core_release_valid <= 1'b0;
   endtask

@@ -5,7 +5,9 @@
 // through a modelled network with random latency that delivers a copy only when the destination
 // tile is in the flit's step. Run control crosses from the host clock as it would in the array.
 
-module tb_barrier;
+module tb_barrier #(
+    parameter bit LEARNING = 1'b0
+);
   import chw_pkg::*;
 
   localparam int unsigned MESH_X = 4;
@@ -77,6 +79,10 @@ module tb_barrier;
   logic [PARTS-1:0] child_release;
   chw_release_kind_e child_kind[PARTS];
   logic [STEP_W-1:0] child_step[PARTS];
+  logic [EPOCH_W-1:0] down_epoch[PARTS];
+  logic [REWARD_W-1:0] down_reward[PARTS];
+  logic [EPOCH_W-1:0] child_epoch[PARTS];
+  logic [REWARD_W-1:0] child_reward[PARTS];
   logic [PARTS-1:0] up_valid;
   logic [PARTS-1:0] up_done;
   logic [SUM_W-1:0] up_expected[PARTS];
@@ -86,6 +92,8 @@ module tb_barrier;
   logic root_release;
   chw_release_kind_e root_kind;
   logic [STEP_W-1:0] root_step;
+  logic [EPOCH_W-1:0] root_epoch;
+  logic [REWARD_W-1:0] root_reward;
 
   // Modelled network interface of each participant
   logic [COUNT_W-1:0] ni_expected[PARTS];
@@ -126,16 +134,22 @@ module tb_barrier;
       assign down_release[p] = root_release;
       assign down_kind[p] = root_kind;
       assign down_step[p] = root_step;
+      assign down_epoch[p] = root_epoch;
+      assign down_reward[p] = root_reward;
     end else if (X > 0) begin : g_from_west
       assign down_sample[p] = child_sample[p-1];
       assign down_release[p] = child_release[p-1];
       assign down_kind[p] = child_kind[p-1];
       assign down_step[p] = child_step[p-1];
+      assign down_epoch[p] = child_epoch[p-1];
+      assign down_reward[p] = child_reward[p-1];
     end else begin : g_from_south
       assign down_sample[p] = child_sample[p-MESH_X];
       assign down_release[p] = child_release[p-MESH_X];
       assign down_kind[p] = child_kind[p-MESH_X];
       assign down_step[p] = child_step[p-MESH_X];
+      assign down_epoch[p] = child_epoch[p-MESH_X];
+      assign down_reward[p] = child_reward[p-MESH_X];
     end
 
     chw_barrier_node #(
@@ -148,6 +162,8 @@ module tb_barrier;
         .parent_node_release    (down_release[p]),
         .parent_node_kind       (down_kind[p]),
         .parent_node_step       (down_step[p]),
+        .parent_node_epoch      (down_epoch[p]),
+        .parent_node_reward     (down_reward[p]),
         .node_parent_valid      (up_valid[p]),
         .node_parent_done       (up_done[p]),
         .node_parent_expected   (up_expected[p]),
@@ -156,6 +172,8 @@ module tb_barrier;
         .node_child_release     (child_release[p]),
         .node_child_kind        (child_kind[p]),
         .node_child_step        (child_step[p]),
+        .node_child_epoch       (child_epoch[p]),
+        .node_child_reward      (child_reward[p]),
         .east_node_valid        (HAS_EAST ? up_valid[EAST] : 1'b0),
         .east_node_done         (HAS_EAST ? up_done[EAST] : 1'b0),
         .east_node_expected     (HAS_EAST ? up_expected[EAST] : '0),
@@ -234,13 +252,17 @@ module tb_barrier;
       .dst_data ({mesh_cmd_kind, mesh_cmd_value})
   );
 
-  chw_barrier_root u_root (
+  chw_barrier_root #(
+      .LEARNING(LEARNING)
+  ) u_root (
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (rst_mesh_n),
       .root_node_sample           (root_sample),
       .root_node_release          (root_release),
       .root_node_kind             (root_kind),
       .root_node_step             (root_step),
+      .root_node_epoch            (root_epoch),
+      .root_node_reward           (root_reward),
       .tile_root_valid            (up_valid[0]),
       .tile_root_done             (up_done[0]),
       .tile_root_expected         (up_expected[0]),
@@ -401,6 +423,34 @@ module tb_barrier;
   always @(posedge clk_mesh) begin
     if (rst_mesh_n && root_release) begin
       $display("%0t: root sends %s of step %0d", $realtime, root_kind.name(), root_step);
+    end
+  end
+
+  // Epoch length and reward: the last learning command the root took before it sent a release
+  // or stop, and 0 in the inference build. Both are recorded per kind and step at the root.
+  logic [EPOCH_W-1:0] model_epoch = '0;
+  logic [REWARD_W-1:0] model_reward = '0;
+  logic [EPOCH_W+REWARD_W-1:0] expect_learn[longint unsigned];
+  int unsigned learn_commands = 0;
+  int unsigned learn_checked = 0;
+  int unsigned learn_nonzero = 0;
+
+  function automatic longint unsigned release_key(chw_release_kind_e kind, logic [STEP_W-1:0] step);
+    return {step, 1'b0} + longint'(kind == REL_STOP);
+  endfunction
+
+  always @(posedge clk_mesh) begin
+    if (rst_mesh_n) begin
+      if (root_release) begin
+        expect_learn[release_key(root_kind, root_step)] = {model_epoch, model_reward};
+      end
+      if (mesh_cmd_valid && mesh_cmd_ready && mesh_cmd_kind == 2'd3) begin
+        learn_commands++;
+        if (LEARNING) begin
+          model_epoch  = mesh_cmd_value[EPOCH_W-1:0];
+          model_reward = mesh_cmd_value[EPOCH_W+:REWARD_W];
+        end
+      end
     end
   end
 
@@ -573,6 +623,27 @@ module tb_barrier;
             fail($sformatf("participant %0d release %0d carries enabled %0b", p, key, rel.enabled));
           end
         end
+        if (!expect_learn.exists(release_key(rel.kind, rel.step))) begin
+          fail($sformatf("participant %0d got a %s of step %0d that the root never sent", p,
+                         rel.kind.name(), key));
+        end else if ({rel.learn_epoch, rel.learn_reward} !=
+                     expect_learn[release_key(rel.kind, rel.step)]) begin
+          logic [EPOCH_W+REWARD_W-1:0] wanted;
+          wanted = expect_learn[release_key(rel.kind, rel.step)];
+          fail($sformatf(
+               "participant %0d %s of step %0d carries epoch %0d reward %0d, expected %0d and %0d",
+               p,
+               rel.kind.name(),
+               key,
+               rel.learn_epoch,
+               rel.learn_reward,
+               wanted[REWARD_W+:EPOCH_W],
+               wanted[REWARD_W-1:0]
+               ));
+        end else begin
+          learn_checked++;
+          if ({rel.learn_epoch, rel.learn_reward} != '0) learn_nonzero++;
+        end
         step_q <= rel.step;
         sent_q <= '0;
         enabled = rel.enabled;
@@ -623,6 +694,11 @@ module tb_barrier;
     do @(posedge clk_host); while (!cmd_ready);
     @(negedge clk_host);
     cmd_valid = 1'b0;
+  endtask
+
+  // Learning command as the host registers send it, the reward above the epoch length
+  task automatic learn_command(logic [EPOCH_W-1:0] epoch, logic [REWARD_W-1:0] reward);
+    command(2'd3, STEP_W'({reward, epoch}));
   endtask
 
   task automatic run_steps(int unsigned count);
@@ -869,6 +945,7 @@ module tb_barrier;
       end
 
       // Reset of a participant in mid-step; it stays disabled until enabled again
+      learn_command(4'd3, 8'hA5);
       base = seen_step;
       fork
         run_steps(6);
@@ -914,9 +991,16 @@ module tb_barrier;
       if (node_enable[9]) fail("core enable clear did not take effect at a release");
       pending_enable[9] = 1'b1;
 
-      // Done published while the last flit still waits to leave the interface
+      // Done published while the last flit still waits to leave the interface, with learning
+      // commands landing at random points of the run
       slow_drain = 1'b1;
-      run_steps(4);
+      fork
+        run_steps(4);
+        for (int k = 0; k < 6; k++) begin
+          repeat ($urandom_range(400, 20)) @(posedge clk_host);
+          learn_command(EPOCH_W'($urandom_range(EPOCH_MAX, 1)), REWARD_W'($urandom));
+        end
+      join
       slow_drain = 1'b0;
 
       // A participant slow to take its release holds the step, even after a step with no flits
@@ -990,6 +1074,15 @@ module tb_barrier;
       timeouts_before = seen_timeouts;
       run_steps(3);
       if (seen_timeouts != timeouts_before) fail("watchdog fired while switched off");
+    end
+
+    // Every release carried the fields, and the learning build carried commanded values
+    if (mode == "regression") begin
+      if (learn_commands != 7) fail($sformatf("root took %0d learning commands of 7", learn_commands));
+      if (learn_checked == 0) fail("no release had its epoch length and reward checked");
+      if (LEARNING && learn_nonzero == 0) fail("no release carried a commanded epoch length");
+      $display("learning fields checked on %0d releases, %0d of them non-zero", learn_checked,
+               learn_nonzero);
     end
 
     if (errors == 0) begin
