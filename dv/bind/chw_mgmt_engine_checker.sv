@@ -1,10 +1,11 @@
 // Assertions on the core's management engine: one response per request, held handshakes, one unit
-// access at a time, the phase rule and the 16-cycle bound of the free-cycle memories.
+// access at a time, the phase rule and the 16-cycle bound of the free-cycle memories, and the
+// learning configuration written only between phases.
 
 module chw_mgmt_engine_checker
   import chw_pkg::*;
 #(
-    parameter int unsigned UNITS    = 9,
+    parameter int unsigned UNITS    = 11,
     parameter int unsigned OFFSET_W = SYN_WORD_ADDR_W
 ) (
     input logic                            clk,
@@ -26,7 +27,8 @@ module chw_mgmt_engine_checker
     input logic                            mgmt_inbox_clear,
     input logic                            mgmt_seq_hold,
     input logic                            seq_mgmt_active,
-    input logic                            drop_q
+    input logic                            drop_q,
+    input chw_learn_config_t               mgmt_learn_config
 );
 
   localparam int unsigned FREE_CYCLE_UNITS = 3;
@@ -100,6 +102,11 @@ module chw_mgmt_engine_checker
       (|mgmt_unit_valid[UNITS-1:FREE_CYCLE_UNITS]) |-> mgmt_seq_hold && !seq_mgmt_active)
   else $error("between-phases memory accessed during a phase");
 
+  a_config_between_phases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(mgmt_learn_config) |-> $past(mgmt_seq_hold && !seq_mgmt_active))
+  else $error("learning configuration changed during a phase");
+
   a_init_between_phases :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mgmt_acc_init || mgmt_inbox_clear) |-> mgmt_seq_hold && !seq_mgmt_active);
@@ -148,5 +155,6 @@ bind chw_mgmt_engine chw_mgmt_engine_checker u_chw_mgmt_engine_checker (
     .mgmt_inbox_clear     (mgmt_inbox_clear),
     .mgmt_seq_hold        (mgmt_seq_hold),
     .seq_mgmt_active      (seq_mgmt_active),
-    .drop_q               (drop_q)
+    .drop_q               (drop_q),
+    .mgmt_learn_config    (mgmt_learn_config)
 );

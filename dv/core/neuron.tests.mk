@@ -40,3 +40,11 @@ spike_emitter_backpressure_FILES := dv/core/lanes/tb_neuron_lanes.f
 spike_emitter_backpressure_TOP   := tb_neuron_lanes
 spike_emitter_backpressure_ARGS  := +ready=15 +steps=6
 spike_emitter_backpressure_SEED  := 3
+
+# The same in the learning build, with the post traces checked and the update figure measured
+TESTS += neuron_lanes_learning
+neuron_lanes_learning_FILES  := dv/core/lanes/tb_neuron_lanes.f
+neuron_lanes_learning_TOP    := tb_neuron_lanes
+neuron_lanes_learning_ARGS   := +ready=70 +steps=16
+neuron_lanes_learning_PARAMS := LEARNING=1
+neuron_lanes_learning_SEED   := 1

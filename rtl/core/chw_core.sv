@@ -1,13 +1,14 @@
 // Neuromorphic core: the inbox and synapse engine, the dendritic accumulators, the eight LIF lanes,
 // the spike emitter, the sequencer and the management engine, all in the core clock. The core talks
 // to the core side of its network interface and to its barrier leaf, both of which sit in the tile.
-// The learning engine will join at the inbox walk (pre traces), the lanes' fired rows (post traces),
-// the sequencer after emit (the end-of-epoch sweep) and the management engine's trace windows, which
-// this build answers with an address error.
+// The learning engine will join at the inbox walk (pre traces), the sequencer after emit (the
+// end-of-epoch sweep) and the pre trace window. The post traces sit in the lanes.
 
 module chw_core
   import chw_pkg::*;
-(
+#(
+    parameter bit LEARNING = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -38,7 +39,7 @@ module chw_core
     output logic          core_leaf_release_ready
 );
 
-  localparam int unsigned UNITS = 9;
+  localparam int unsigned UNITS = 11;
   localparam int unsigned OFFSET_W = SYN_WORD_ADDR_W;
 
   localparam int unsigned U_SYNAPSE = 0;
@@ -50,6 +51,8 @@ module chw_core
   localparam int unsigned U_PAYLOAD = 6;
   localparam int unsigned U_ACC = 7;
   localparam int unsigned U_INBOX = 8;
+  localparam int unsigned U_PRE = 9;
+  localparam int unsigned U_POST = 10;
 
   // Sequencer to the datapath
   logic seq_syn_start;
@@ -114,6 +117,17 @@ module chw_core
   logic seq_mgmt_done;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count;
+
+  // Learning
+  chw_learn_config_t mgmt_learn_config;
+  logic [EPOCH_POS_W-1:0] seq_lanes_epoch_pos;
+  logic seq_lanes_learn_active;
+  logic [EPOCH_W-1:0] seq_lanes_epoch_len;
+  logic [LANES-1:0] learn_lanes_post_read_valid;
+  logic [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index;
+  chw_trace_t [LANES-1:0] lanes_learn_post_read_data;
+  logic learn_lanes_close_start;
+  logic lanes_learn_close_done;
 
   // Sequencer
   chw_core_seq u_seq (
@@ -233,7 +247,9 @@ module chw_core
   );
 
   // Neuron lanes
-  chw_neuron_lanes u_lanes (
+  chw_neuron_lanes #(
+      .LEARNING(LEARNING)
+  ) u_lanes (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .seq_lane_start             (seq_lane_start),
@@ -281,7 +297,23 @@ module chw_core
       .payload_mgmt_rvalid        (unit_mgmt_rvalid[U_PAYLOAD]),
       .payload_mgmt_rdata         (unit_mgmt_rdata[U_PAYLOAD]),
       .mgmt_lanes_init            (mgmt_lanes_init),
-      .lanes_mgmt_init_busy       (lanes_mgmt_init_busy)
+      .lanes_mgmt_init_busy       (lanes_mgmt_init_busy),
+      .seq_lanes_epoch_pos        (seq_lanes_epoch_pos),
+      .seq_lanes_learn_active     (seq_lanes_learn_active),
+      .seq_lanes_epoch_len        (seq_lanes_epoch_len),
+      .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+      .learn_lanes_post_read_index(learn_lanes_post_read_index),
+      .lanes_learn_post_read_data (lanes_learn_post_read_data),
+      .learn_lanes_close_start    (learn_lanes_close_start),
+      .mgmt_learn_config          (mgmt_learn_config),
+      .lanes_learn_close_done     (lanes_learn_close_done),
+      .mgmt_post_valid            (mgmt_unit_valid[U_POST]),
+      .mgmt_post_write            (mgmt_unit_write),
+      .mgmt_post_addr             (mgmt_unit_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
+      .mgmt_post_wdata            (mgmt_unit_wdata),
+      .post_mgmt_ready            (unit_mgmt_ready[U_POST]),
+      .post_mgmt_rvalid           (unit_mgmt_rvalid[U_POST]),
+      .post_mgmt_rdata            (unit_mgmt_rdata[U_POST])
   );
 
   // Spike emitter
@@ -314,7 +346,9 @@ module chw_core
   );
 
   // Management engine
-  chw_mgmt_engine u_mgmt (
+  chw_mgmt_engine #(
+      .LEARNING(LEARNING)
+  ) u_mgmt (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ni_core_req_valid    (ni_core_req_valid),
@@ -344,11 +378,38 @@ module chw_core
       .seq_mgmt_phase       (seq_mgmt_phase),
       .seq_mgmt_done        (seq_mgmt_done),
       .seq_mgmt_step_count  (seq_mgmt_step_count),
-      .seq_mgmt_total_count (seq_mgmt_total_count)
+      .seq_mgmt_total_count (seq_mgmt_total_count),
+      .mgmt_learn_config    (mgmt_learn_config)
   );
 
   // The lanes take the accumulator values on a fixed two-cycle schedule and need no valid
   logic unused_read_valid;
   assign unused_read_valid = acc_lanes_read_valid;
+
+  // Learning engine side, until it lands
+  // Learning stays off in every epoch, nothing reads or closes the post traces, and the pre
+  // trace window answers every access with zero data.
+  logic pre_rvalid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_rvalid_q <= 1'b0;
+    end else begin
+      pre_rvalid_q <= mgmt_unit_valid[U_PRE];
+    end
+  end
+
+  assign seq_lanes_epoch_pos = '0;
+  assign seq_lanes_learn_active = 1'b0;
+  assign seq_lanes_epoch_len = '0;
+  assign learn_lanes_post_read_valid = '0;
+  assign learn_lanes_post_read_index = '0;
+  assign learn_lanes_close_start = 1'b0;
+  assign unit_mgmt_ready[U_PRE] = 1'b1;
+  assign unit_mgmt_rvalid[U_PRE] = pre_rvalid_q;
+  assign unit_mgmt_rdata[U_PRE] = '0;
+
+  logic unused_learning;
+  assign unused_learning = ^{lanes_learn_post_read_data, lanes_learn_close_done, mgmt_learn_config};
 
 endmodule

@@ -3,12 +3,14 @@
 // decoded into a unit mini-port and a word offset, a partial strobe becomes a read-modify-write of
 // the word, and memories that a phase writes back are reached only after the sequencer has been
 // held off and its phase is over. The init command clears the accumulators, the inbox, the fired
-// state and the needed count through the units' own clear sweeps.
+// state and the needed count through the units' own clear sweeps, and in the learning build the
+// traces and the epoch position as well.
 
 module chw_mgmt_engine
   import chw_pkg::*;
 #(
-    localparam int unsigned UNITS    = 9,
+    parameter bit LEARNING = 1'b0,
+    localparam int unsigned UNITS = 11,
     localparam int unsigned OFFSET_W = SYN_WORD_ADDR_W
 ) (
     input logic clk,
@@ -48,7 +50,10 @@ module chw_mgmt_engine
     input  logic [              1:0]              seq_mgmt_phase,
     input  logic                                  seq_mgmt_done,
     input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
-    input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count
+    input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
+
+    // Learning configuration, 0 in the inference build
+    output chw_learn_config_t mgmt_learn_config
 );
 
   typedef enum logic [3:0] {
@@ -61,8 +66,10 @@ module chw_mgmt_engine
     UNIT_PAYLOAD  = 4'd6,
     UNIT_ACC      = 4'd7,
     UNIT_INBOX    = 4'd8,
-    UNIT_CREG     = 4'd9,
-    UNIT_NONE     = 4'd10
+    UNIT_PRE      = 4'd9,
+    UNIT_POST     = 4'd10,
+    UNIT_CREG     = 4'd11,
+    UNIT_NONE     = 4'd12
   } mgmt_unit_e;
 
   typedef enum logic [2:0] {
@@ -71,7 +78,7 @@ module chw_mgmt_engine
     MGMT_HOLD      = 3'd2,
     MGMT_ISSUE     = 3'd3,
     MGMT_WAIT      = 3'd4,
-    MGMT_INIT_HOLD = 3'd5,
+    MGMT_CREG_HOLD = 3'd5,
     MGMT_INIT_GO   = 3'd6,
     MGMT_INIT_WAIT = 3'd7
   } mgmt_state_e;
@@ -79,6 +86,8 @@ module chw_mgmt_engine
   localparam int unsigned CREG_W = $clog2(WIN_CORE_REG_WORDS);
   localparam logic [MGMT_STRB_W-1:0] STROBE_ALL = '1;
   localparam int unsigned WINDOW_W = MGMT_ADDR_W + 1;
+  localparam logic [1:0] PHASE_SWEEP = 2'd3;
+  localparam int unsigned CONFIG_W = $bits(chw_learn_config_t);
 
   // Address decode
   function automatic logic in_window(input logic [MGMT_ADDR_W-1:0] addr,
@@ -98,6 +107,9 @@ module chw_mgmt_engine
     if (in_window(addr, WIN_FIRED_PAYLOAD, WINDOW_W'(WIN_FIRED_PAYLOAD_WORDS))) return UNIT_PAYLOAD;
     if (in_window(addr, WIN_ACC, WINDOW_W'(WIN_ACC_WORDS))) return UNIT_ACC;
     if (in_window(addr, WIN_INBOX, WINDOW_W'(WIN_INBOX_WORDS))) return UNIT_INBOX;
+    if (LEARNING && in_window(addr, WIN_PRE_TRACE, WINDOW_W'(WIN_PRE_TRACE_WORDS))) return UNIT_PRE;
+    if (LEARNING && in_window(addr, WIN_POST_TRACE, WINDOW_W'(WIN_POST_TRACE_WORDS)))
+      return UNIT_POST;
     return UNIT_NONE;
   endfunction
 
@@ -114,12 +126,15 @@ module chw_mgmt_engine
       UNIT_PAYLOAD: return OFFSET_W'(WIN_FIRED_PAYLOAD);
       UNIT_ACC: return OFFSET_W'(WIN_ACC);
       UNIT_INBOX: return OFFSET_W'(WIN_INBOX);
+      UNIT_PRE: return OFFSET_W'(WIN_PRE_TRACE);
+      UNIT_POST: return OFFSET_W'(WIN_POST_TRACE);
       default: return '0;
     endcase
   endfunction
 
   function automatic logic creg_defined(input logic [CREG_W-1:0] word);
     return (word == CREG_W'(CREG_COMMAND)) || (word == CREG_W'(CREG_STATUS)) ||
+        (LEARNING && (word == CREG_W'(CREG_LEARN_CONFIG))) ||
         ((word >= CREG_W'(CREG_STEP_COUNT)) &&
          (word < CREG_W'(CREG_STEP_COUNT + CORE_COUNTERS))) ||
         ((word >= CREG_W'(CREG_TOTAL_COUNT)) &&
@@ -173,13 +188,18 @@ module chw_mgmt_engine
   logic is_write;
   logic is_protected;
   logic init_requested;
+  logic config_requested;
 
+  // A sweep rewrites the synapse memory, so during a sweep it waits like the traces do
   assign is_write = req_q.op == MGMT_WRITE;
   assign is_protected = (unit_q == UNIT_STATE) || (unit_q == UNIT_PROFILE) ||
       (unit_q == UNIT_FIRED) || (unit_q == UNIT_PAYLOAD) || (unit_q == UNIT_ACC) ||
-      (unit_q == UNIT_INBOX);
+      (unit_q == UNIT_INBOX) || (unit_q == UNIT_PRE) || (unit_q == UNIT_POST) ||
+      (LEARNING && (unit_q == UNIT_SYNAPSE) && (seq_mgmt_phase == PHASE_SWEEP));
   assign init_requested = (offset_q[CREG_W-1:0] == CREG_W'(CREG_COMMAND)) && req_q.strobe[0] &&
       req_q.data[0];
+  assign config_requested = LEARNING && is_write &&
+      (offset_q[CREG_W-1:0] == CREG_W'(CREG_LEARN_CONFIG)) && (req_q.strobe[3:0] != '0);
 
   // Core registers
   logic [MGMT_DATA_W-1:0] creg_data;
@@ -191,6 +211,9 @@ module chw_mgmt_engine
     creg_data = '0;
     if (creg_word == CREG_W'(CREG_STATUS)) begin
       creg_data = MGMT_DATA_W'({seq_mgmt_done, seq_mgmt_phase, seq_mgmt_enabled, seq_mgmt_step});
+    end
+    if (creg_word == CREG_W'(CREG_LEARN_CONFIG)) begin
+      creg_data = MGMT_DATA_W'(mgmt_learn_config);
     end
     for (int k = 0; k < CORE_COUNTERS; k++) begin
       if (creg_word == CREG_W'(CREG_STEP_COUNT + k)) begin
@@ -238,7 +261,7 @@ module chw_mgmt_engine
           respond = 1'b1;
           respond_status = MGMT_ERR_ADDR;
         end else if (unit_q == UNIT_CREG) begin
-          respond = !(is_write && init_requested);
+          respond = !(is_write && init_requested) && !config_requested;
           respond_data = is_write ? '0 : creg_data;
         end else if (is_write && (req_q.strobe == '0)) begin
           respond = 1'b1;
@@ -249,6 +272,9 @@ module chw_mgmt_engine
           respond = 1'b1;
           respond_data = is_write ? '0 : unit_rdata;
         end
+      end
+      MGMT_CREG_HOLD: begin
+        respond = config_requested && !seq_mgmt_active;
       end
       MGMT_INIT_WAIT: begin
         respond = !acc_mgmt_init_busy && !lanes_mgmt_init_busy;
@@ -274,7 +300,7 @@ module chw_mgmt_engine
           if (respond) begin
             state_q <= MGMT_IDLE;
           end else if (unit_q == UNIT_CREG) begin
-            state_q <= MGMT_INIT_HOLD;
+            state_q <= MGMT_CREG_HOLD;
             hold_q  <= 1'b1;
           end else if (is_protected) begin
             state_q <= MGMT_HOLD;
@@ -304,8 +330,11 @@ module chw_mgmt_engine
             end
           end
         end
-        MGMT_INIT_HOLD: begin
-          if (!seq_mgmt_active) begin
+        MGMT_CREG_HOLD: begin
+          if (respond) begin
+            state_q <= MGMT_IDLE;
+            hold_q  <= 1'b0;
+          end else if (!seq_mgmt_active) begin
             state_q <= MGMT_INIT_GO;
           end
         end
@@ -404,5 +433,20 @@ module chw_mgmt_engine
   assign mgmt_inbox_clear = state_q == MGMT_INIT_GO;
   assign mgmt_seq_init = state_q == MGMT_INIT_GO;
   assign mgmt_seq_hold = hold_q;
+
+  // Learning configuration, written between phases like the traces
+  if (LEARNING) begin : g_learning
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mgmt_learn_config <= '0;
+      end else if ((state_q == MGMT_CREG_HOLD) && respond) begin
+        mgmt_learn_config <=
+            ((CONFIG_W'(req_q.data) & strobe_mask[CONFIG_W-1:0]) |
+             (mgmt_learn_config & ~strobe_mask[CONFIG_W-1:0]));
+      end
+    end
+  end else begin : g_inference
+    assign mgmt_learn_config = '0;
+  end
 
 endmodule

@@ -2,11 +2,14 @@
 // 8j + i in the cycle of index j. Each lane has its own state bank, reads and clears the
 // current slot in its accumulator bank, and writes the new state back seven cycles after the
 // read, along with its fired bit and payload. The lanes never stall: the fired bitmap and the
-// payload memory hold every spike of the step for the emitter.
+// payload memory hold every spike of the step for the emitter. The learning build adds the
+// post traces beside the lanes.
 
 module chw_neuron_lanes
   import chw_pkg::*;
-(
+#(
+    parameter bit LEARNING = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -68,9 +71,33 @@ module chw_neuron_lanes
     output logic                                       payload_mgmt_rvalid,
     output logic [                    MGMT_DATA_W-1:0] payload_mgmt_rdata,
 
-    // Init command: fired bitmap and payloads cleared
+    // Init command: fired bitmap, payloads and post traces cleared
     input  logic mgmt_lanes_init,
-    output logic lanes_mgmt_init_busy
+    output logic lanes_mgmt_init_busy,
+
+    // Learning build: epoch position and length from the sequencer
+    input logic [EPOCH_POS_W-1:0] seq_lanes_epoch_pos,
+    input logic                   seq_lanes_learn_active,
+    input logic [    EPOCH_W-1:0] seq_lanes_epoch_len,
+
+    // Learning build: sweep reads of the post traces, data registered
+    input  logic       [LANES-1:0]                    learn_lanes_post_read_valid,
+    input  logic       [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index,
+    output chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
+
+    // Learning build: close pass of the post traces
+    input  logic              learn_lanes_close_start,
+    input  chw_learn_config_t mgmt_learn_config,
+    output logic              lanes_learn_close_done,
+
+    // Learning build: management window WIN_POST_TRACE
+    input  logic                                    mgmt_post_valid,
+    input  logic                                    mgmt_post_write,
+    input  logic [$clog2(WIN_POST_TRACE_WORDS)-1:0] mgmt_post_addr,
+    input  logic [                 MGMT_DATA_W-1:0] mgmt_post_wdata,
+    output logic                                    post_mgmt_ready,
+    output logic                                    post_mgmt_rvalid,
+    output logic [                 MGMT_DATA_W-1:0] post_mgmt_rdata
 );
 
   localparam int unsigned LATENCY = 7;
@@ -443,6 +470,51 @@ module chw_neuron_lanes
       payload_mgmt_rdata <= payload_write_q ? '0 :
           MGMT_DATA_W'(payload_read_data[PAYLOAD_W*payload_lane_q+:PAYLOAD_W]);
     end
+  end
+
+  // Post traces
+  if (LEARNING) begin : g_post
+    chw_post_traces u_post (
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .lanes_post_start           (start_accept),
+        .lanes_post_busy            (update_busy_q || seq_lane_start),
+        .seq_lanes_epoch_pos        (seq_lanes_epoch_pos),
+        .seq_lanes_learn_active     (seq_lanes_learn_active),
+        .lanes_post_read_en         (valid_pipe_q[LATENCY-1]),
+        .lanes_post_read_row        (index_pipe_q[LATENCY-1]),
+        .lanes_post_write_en        (row_valid),
+        .lanes_post_write_row       (index_pipe_q[LATENCY]),
+        .lanes_post_fired           (lane_fire),
+        .lanes_post_init_en         (init_busy_q),
+        .lanes_post_init_row        (init_row_q),
+        .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+        .learn_lanes_post_read_index(learn_lanes_post_read_index),
+        .lanes_learn_post_read_data (lanes_learn_post_read_data),
+        .learn_lanes_close_start    (learn_lanes_close_start),
+        .mgmt_learn_config          (mgmt_learn_config),
+        .seq_lanes_epoch_len        (seq_lanes_epoch_len),
+        .lanes_learn_close_done     (lanes_learn_close_done),
+        .mgmt_post_valid            (mgmt_post_valid),
+        .mgmt_post_write            (mgmt_post_write),
+        .mgmt_post_addr             (mgmt_post_addr),
+        .mgmt_post_wdata            (mgmt_post_wdata),
+        .post_mgmt_ready            (post_mgmt_ready),
+        .post_mgmt_rvalid           (post_mgmt_rvalid),
+        .post_mgmt_rdata            (post_mgmt_rdata)
+    );
+  end else begin : g_no_post
+    assign lanes_learn_post_read_data = '0;
+    assign lanes_learn_close_done = 1'b0;
+    assign post_mgmt_ready = 1'b0;
+    assign post_mgmt_rvalid = 1'b0;
+    assign post_mgmt_rdata = '0;
+
+    logic unused_learning;
+    assign unused_learning = ^{seq_lanes_epoch_pos, seq_lanes_learn_active, seq_lanes_epoch_len,
+                               learn_lanes_post_read_valid, learn_lanes_post_read_index,
+                               learn_lanes_close_start, mgmt_learn_config, mgmt_post_valid,
+                               mgmt_post_write, mgmt_post_addr, mgmt_post_wdata};
   end
 
 endmodule

@@ -213,6 +213,7 @@ module chw_mesh
       chw_tile #(
           .MESH_X            (MESH_X),
           .MESH_Y            (MESH_Y),
+          .LEARNING          (LEARNING),
           .HAS_EAST          (TREE_EAST),
           .HAS_NORTH         (TREE_NORTH),
           .WEST_SPIKE_CREDITS(HOST_SPIKE_DEPTH),

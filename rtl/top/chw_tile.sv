@@ -9,6 +9,7 @@ module chw_tile
 #(
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
+    parameter bit LEARNING = 1'b0,
     parameter bit HAS_EAST = 1'b0,
     parameter bit HAS_NORTH = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
@@ -384,7 +385,9 @@ module chw_tile
   );
 
   // Core
-  chw_core u_core (
+  chw_core #(
+      .LEARNING(LEARNING)
+  ) u_core (
       .clk                    (clk_core),
       .rst_n                  (core_rst_n),
       .ni_core_spike_valid    (ni_core_spike_valid),

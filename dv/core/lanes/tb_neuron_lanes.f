@@ -3,5 +3,6 @@
 -f rtl/core/neuron.f
 dv/bind/chw_lif_lane_checker.sv
 dv/bind/chw_neuron_lanes_checker.sv
+dv/bind/chw_post_traces_checker.sv
 dv/bind/chw_spike_emitter_checker.sv
 dv/core/lanes/tb_neuron_lanes.sv

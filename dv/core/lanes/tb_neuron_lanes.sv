@@ -1,9 +1,12 @@
 `timescale 1ns / 1ps
 
 // Lanes and emitter testbench: the testbench plays the accumulators and the network interface,
-// and checks states, fired bits, payloads and flits against its own LIF model
+// and checks states, fired bits, payloads and flits against its own LIF model. The learning build
+// also checks the post traces: history bits set in update, sweep reads and the close pass.
 
-module tb_neuron_lanes;
+module tb_neuron_lanes #(
+    parameter bit LEARNING = 1'b0
+);
   import chw_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
@@ -14,6 +17,179 @@ module tb_neuron_lanes;
   logic rst_n = 1'b0;
 
   always #1.25 clk = ~clk;
+
+  // Post traces as the specification defines them: bit k of the history is set when the neuron
+  // fires at position k of an epoch of E steps, and the close pass makes the start value T(E-1)
+  // with T(-1) = start, T(k) = min(255, trunc(T(k-1) * (256 - decay_post) / 256) + h[k] * bump).
+  int model_post_start[NEURONS];
+  int model_post_history[NEURONS];
+  int epoch_len = 0;
+  int epoch_pos = 0;
+  int close_cycles_max = 0;
+  int post_words_checked = 0;
+  int post_bits_set = 0;
+  int sweep_reads_checked = 0;
+  int closes_run = 0;
+  int close_saturated = 0;
+
+  function automatic int trace_next(int trace, int decay_value, int bump, bit spiked);
+    int next;
+    next = (trace * (256 - decay_value)) / 256;
+    if (spiked) next = next + bump;
+    if (next > 255) next = 255;
+    return next;
+  endfunction
+
+  function automatic logic [63:0] post_word(int neuron);
+    return {48'h0, 8'(model_post_history[neuron]), 8'(model_post_start[neuron])};
+  endfunction
+
+  task automatic check_post(string what);
+    logic [63:0] rdata;
+    for (int n = 0; n < NEURONS; n++) begin
+      mgmt_access(PORT_POST, 1'b0, n, '0, rdata);
+      post_words_checked++;
+      if (rdata !== post_word(n)) begin
+        fail_check($sformatf("%s: post trace of %0d reads %h, expected %h", what, n, rdata,
+                             post_word(n)));
+        model_post_start[n] = int'(rdata[7:0]);
+        model_post_history[n] = int'(rdata[15:8]);
+      end
+    end
+  endtask
+
+  // Random words, with bits above the trace set to show they are dropped
+  task automatic write_post_random();
+    logic [63:0] rdata;
+    logic [63:0] value;
+    for (int n = 0; n < NEURONS; n++) begin
+      value = {$urandom(), $urandom()};
+      case ($urandom_range(0, 5))
+        0: value[7:0] = 8'd255;
+        1: value[7:0] = 8'd0;
+        default: ;
+      endcase
+      if ($urandom_range(0, 1) == 0) value[15:8] = '0;
+      mgmt_access(PORT_POST, 1'b1, n, value, rdata);
+      model_post_start[n] = int'(value[7:0]);
+      model_post_history[n] = int'(value[15:8]);
+    end
+  endtask
+
+  // History bits of the update just run
+  function automatic void post_after_update();
+    for (int n = 0; n < NEURONS; n++) begin
+      if (epoch_len != 0 && model_fired[n]) begin
+        model_post_history[n] = model_post_history[n] | (1 << epoch_pos);
+        post_bits_set++;
+      end
+    end
+  endfunction
+
+  // Sweep reads on random lanes and rows, each checked in the cycle after it
+  task automatic check_sweep_reads(int cycles);
+    logic [LANES-1:0] asked;
+    logic [LANES-1:0][LANE_NEURON_W-1:0] rows;
+    asked = '0;
+    for (int c = 0; c <= cycles; c++) begin
+      for (int i = 0; i < LANES; i++) begin
+        learn_lanes_post_read_valid[i] <= (c < cycles) && ($urandom_range(0, 3) != 0);
+        learn_lanes_post_read_index[i] <= LANE_NEURON_W'($urandom());
+      end
+      @(posedge clk);
+      for (int i = 0; i < LANES; i++) begin
+        if (asked[i]) begin
+          int neuron = LANES * int'(rows[i]) + i;
+          sweep_reads_checked++;
+          if (lanes_learn_post_read_data[i] !== chw_trace_t'(post_word(neuron))) begin
+            fail_check($sformatf("sweep read of neuron %0d gives %h, expected %h", neuron,
+                                 lanes_learn_post_read_data[i], post_word(neuron)));
+          end
+        end
+      end
+      asked = learn_lanes_post_read_valid;
+      rows  = learn_lanes_post_read_index;
+    end
+    learn_lanes_post_read_valid <= '0;
+  endtask
+
+  // Close pass with a random configuration, changed under the pass to show it was latched
+  task automatic close_pass();
+    chw_learn_config_t setting;
+    int cycles = 0;
+    int done_seen = 0;
+    setting = chw_learn_config_t'($urandom());
+    if (closes_run == 0) begin
+      setting.decay_post = 8'd0;
+      setting.bump = 8'd255;
+    end else if (closes_run == 1) begin
+      setting.decay_post = 8'd255;
+      setting.bump = 8'd1;
+    end else case ($urandom_range(0, 5))
+      0: setting.decay_post = 8'd0;
+      1: setting.decay_post = 8'd255;
+      2: setting.decay_post = 8'd128;
+      default: ;
+    endcase
+    if (closes_run > 1) case ($urandom_range(0, 4))
+      0: setting.bump = 8'd255;
+      1: setting.bump = 8'd0;
+      2: setting.bump = 8'd128;
+      default: ;
+    endcase
+    for (int n = 0; n < NEURONS; n++) begin
+      int trace = model_post_start[n];
+      for (int k = 0; k < epoch_len; k++) begin
+        trace = trace_next(trace, int'(setting.decay_post), int'(setting.bump),
+                           model_post_history[n][k]);
+        if (trace == 255 && model_post_history[n][k]) close_saturated++;
+      end
+      model_post_start[n] = trace;
+      model_post_history[n] = 0;
+    end
+    mgmt_learn_config <= setting;
+    seq_lanes_epoch_len <= EPOCH_W'(epoch_len);
+    learn_lanes_close_start <= 1'b1;
+    @(posedge clk);
+    learn_lanes_close_start <= 1'b0;
+    mgmt_learn_config <= chw_learn_config_t'($urandom());
+    seq_lanes_epoch_len <= EPOCH_W'($urandom());
+    while (cycles < 1000) begin
+      @(posedge clk);
+      cycles++;
+      if (lanes_learn_close_done) begin
+        done_seen++;
+        break;
+      end
+    end
+    repeat (3) begin
+      @(posedge clk);
+      if (lanes_learn_close_done) done_seen++;
+    end
+    if (done_seen != 1) fail_check($sformatf("close pass done pulsed %0d times", done_seen));
+    if (cycles > close_cycles_max) close_cycles_max = cycles;
+    closes_run++;
+    $display("INFO close pass of epoch %0d, decay %0d bump %0d: %0d cycles", epoch_len,
+             setting.decay_post, setting.bump, cycles);
+    check_post($sformatf("after the close pass of an epoch of %0d", epoch_len));
+  endtask
+
+  // Epoch bookkeeping after each update: history check, sweep reads, and the close pass at the
+  // last position, then a new random epoch length (0 turns learning off)
+  task automatic post_epoch_step(int step);
+    post_after_update();
+    check_post($sformatf("step %0d, epoch position %0d of %0d", step, epoch_pos, epoch_len));
+    check_sweep_reads(200);
+    if (epoch_len != 0) epoch_pos++;
+    if (epoch_len == 0 || epoch_pos == epoch_len) begin
+      if (epoch_len != 0) close_pass();
+      epoch_pos = 0;
+      epoch_len = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(1, EPOCH_MAX);
+      if (closes_run == 1) epoch_len = EPOCH_MAX;
+    end
+    seq_lanes_epoch_pos <= EPOCH_POS_W'(epoch_pos);
+    seq_lanes_learn_active <= (epoch_len != 0);
+  endtask
 
   // Sequencer side
   logic seq_lane_start;
@@ -52,20 +228,34 @@ module tb_neuron_lanes;
     PORT_PROFILE,
     PORT_FIRED,
     PORT_PAYLOAD,
-    PORT_AXON_OUT
+    PORT_AXON_OUT,
+    PORT_POST
   } mgmt_port_e;
 
-  logic [4:0] mgmt_valid;
+  logic [5:0] mgmt_valid;
   logic mgmt_write;
   logic [16:0] mgmt_addr;
   logic [MGMT_DATA_W-1:0] mgmt_wdata;
-  logic [4:0] mgmt_ready;
-  logic [4:0] mgmt_rvalid;
-  logic [4:0][MGMT_DATA_W-1:0] mgmt_rdata;
+  logic [5:0] mgmt_ready;
+  logic [5:0] mgmt_rvalid;
+  logic [5:0][MGMT_DATA_W-1:0] mgmt_rdata;
   logic mgmt_lanes_init;
   logic lanes_mgmt_init_busy;
 
-  chw_neuron_lanes u_lanes (
+  // Learning side: epoch, sweep reads and close pass
+  logic [EPOCH_POS_W-1:0] seq_lanes_epoch_pos;
+  logic seq_lanes_learn_active;
+  logic [EPOCH_W-1:0] seq_lanes_epoch_len;
+  logic [LANES-1:0] learn_lanes_post_read_valid;
+  logic [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index;
+  chw_trace_t [LANES-1:0] lanes_learn_post_read_data;
+  logic learn_lanes_close_start;
+  chw_learn_config_t mgmt_learn_config;
+  logic lanes_learn_close_done;
+
+  chw_neuron_lanes #(
+      .LEARNING(LEARNING)
+  ) u_lanes (
       .clk(clk),
       .rst_n(rst_n),
       .seq_lane_start(seq_lane_start),
@@ -113,7 +303,23 @@ module tb_neuron_lanes;
       .payload_mgmt_rvalid(mgmt_rvalid[PORT_PAYLOAD]),
       .payload_mgmt_rdata(mgmt_rdata[PORT_PAYLOAD]),
       .mgmt_lanes_init(mgmt_lanes_init),
-      .lanes_mgmt_init_busy(lanes_mgmt_init_busy)
+      .lanes_mgmt_init_busy(lanes_mgmt_init_busy),
+      .seq_lanes_epoch_pos(seq_lanes_epoch_pos),
+      .seq_lanes_learn_active(seq_lanes_learn_active),
+      .seq_lanes_epoch_len(seq_lanes_epoch_len),
+      .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+      .learn_lanes_post_read_index(learn_lanes_post_read_index),
+      .lanes_learn_post_read_data(lanes_learn_post_read_data),
+      .learn_lanes_close_start(learn_lanes_close_start),
+      .mgmt_learn_config(mgmt_learn_config),
+      .lanes_learn_close_done(lanes_learn_close_done),
+      .mgmt_post_valid(mgmt_valid[PORT_POST]),
+      .mgmt_post_write(mgmt_write),
+      .mgmt_post_addr(mgmt_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
+      .mgmt_post_wdata(mgmt_wdata),
+      .post_mgmt_ready(mgmt_ready[PORT_POST]),
+      .post_mgmt_rvalid(mgmt_rvalid[PORT_POST]),
+      .post_mgmt_rdata(mgmt_rdata[PORT_POST])
   );
 
   chw_spike_emitter u_emitter (
@@ -736,6 +942,13 @@ module tb_neuron_lanes;
     mgmt_addr = '0;
     mgmt_wdata = '0;
     mgmt_lanes_init = 1'b0;
+    seq_lanes_epoch_pos = '0;
+    seq_lanes_learn_active = 1'b0;
+    seq_lanes_epoch_len = '0;
+    learn_lanes_post_read_valid = '0;
+    learn_lanes_post_read_index = '0;
+    learn_lanes_close_start = 1'b0;
+    mgmt_learn_config = '0;
     acc_lanes_read_valid = 1'b0;
     acc_lanes_read_value = '0;
     acc_stage1_valid = 1'b0;
@@ -756,6 +969,18 @@ module tb_neuron_lanes;
     for (int w = 0; w < WIN_FIRED_WORDS; w++) begin
       mgmt_access(PORT_FIRED, 1'b0, w, '0, rdata);
       if (rdata !== '0) fail_check($sformatf("fired word %0d %h after init", w, rdata));
+    end
+    if (LEARNING) begin
+      for (int n = 0; n < NEURONS; n++) begin
+        model_post_start[n] = 0;
+        model_post_history[n] = 0;
+      end
+      check_post("after the first init");
+      write_post_random();
+      check_post("after management writes");
+      epoch_len = 3;
+      epoch_pos = 0;
+      seq_lanes_learn_active <= 1'b1;
     end
 
     for (int p = 0; p < PROFILES; p++) begin
@@ -783,6 +1008,7 @@ module tb_neuron_lanes;
 
     for (int step = 1; step <= steps; step++) begin
       run_step(step, step == steps - 1, step % 3 == 1);
+      if (LEARNING) post_epoch_step(step);
 
       // Fresh inputs, and fresh profiles and states every few steps
       for (int n = 0; n < NEURONS; n++) model_input[n][step%SLOTS] = pick16();
@@ -816,9 +1042,18 @@ module tb_neuron_lanes;
       end
     end
 
-    // Reset in mid-step, then a clean step
+    // Reset in mid-step, then a clean step. The update cut short leaves some history bits set,
+    // so the post words are written again, and the epoch restarts as the sequencer would.
     run_reset_step(steps + 1);
+    if (LEARNING) begin
+      write_post_random();
+      epoch_len = 2;
+      epoch_pos = 0;
+      seq_lanes_epoch_pos <= '0;
+      seq_lanes_learn_active <= 1'b1;
+    end
     run_step(steps + 2, 1'b0, 1'b1);
+    if (LEARNING) post_epoch_step(steps + 2);
 
     // Init after traffic clears the fired bits and payloads
     mgmt_lanes_init <= 1'b1;
@@ -834,6 +1069,13 @@ module tb_neuron_lanes;
       mgmt_access(PORT_PAYLOAD, 1'b0, n, '0, rdata);
       if (rdata !== '0) fail_check($sformatf("payload of %0d %h after init", n, rdata));
     end
+    if (LEARNING) begin
+      for (int n = 0; n < NEURONS; n++) begin
+        model_post_start[n] = 0;
+        model_post_history[n] = 0;
+      end
+      check_post("after init");
+    end
 
     // Payload and fired words written by management read back
     for (int k = 0; k < 16; k++) begin
@@ -847,11 +1089,20 @@ module tb_neuron_lanes;
     end
 
     if (update_cycles_max > UPDATE_TARGET) begin
-      $display("FIGURE neuron_update_cycles %0d cycles target <= %0d MISS", update_cycles_max,
-               UPDATE_TARGET);
+      $display("FIGURE neuron_update_cycles%s %0d cycles target <= %0d MISS",
+               LEARNING ? "_learning" : "", update_cycles_max, UPDATE_TARGET);
     end else begin
-      $display("FIGURE neuron_update_cycles %0d cycles target <= %0d", update_cycles_max,
-               UPDATE_TARGET);
+      $display("FIGURE neuron_update_cycles%s %0d cycles target <= %0d",
+               LEARNING ? "_learning" : "", update_cycles_max, UPDATE_TARGET);
+    end
+    if (LEARNING) begin
+      $display(
+          "INFO post traces: %0d words checked, %0d history bits set, %0d sweep reads, %0d close passes (longest %0d cycles, %0d saturating bumps)",
+          post_words_checked, post_bits_set, sweep_reads_checked, closes_run, close_cycles_max,
+          close_saturated);
+      if (post_bits_set == 0) fail_check("no history bit was set");
+      if (closes_run < 2) fail_check("fewer than two close passes");
+      if (close_saturated == 0) fail_check("no close pass saturated a trace");
     end
     $display("INFO %s: axon table access waited at most %0d cycles", test_name, mgmt_wait_max);
     $display(

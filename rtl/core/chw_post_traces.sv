@@ -1,0 +1,272 @@
+// Post traces of the learning build: one 128 x 16 bank per lane, word j of lane i for neuron
+// 8j + i. Update sets the history bit of the epoch position for every neuron that fires, as a
+// read one cycle ahead of the lane's write-back and a write beside it, so the lanes keep full
+// rate. At the end of an epoch the close pass rebuilds each trace to the last step of the epoch
+// through eight trace steps in a pipeline, one word per lane a cycle, and clears the history.
+
+module chw_post_traces
+  import chw_pkg::*;
+#(
+    localparam int unsigned POST_ADDR_W = $clog2(WIN_POST_TRACE_WORDS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Update, from the lanes' pipeline
+    input logic                     lanes_post_start,
+    input logic                     lanes_post_busy,
+    input logic [  EPOCH_POS_W-1:0] seq_lanes_epoch_pos,
+    input logic                     seq_lanes_learn_active,
+    input logic                     lanes_post_read_en,
+    input logic [LANE_NEURON_W-1:0] lanes_post_read_row,
+    input logic                     lanes_post_write_en,
+    input logic [LANE_NEURON_W-1:0] lanes_post_write_row,
+    input logic [        LANES-1:0] lanes_post_fired,
+
+    // Init sweep, one row of every lane a cycle
+    input logic                     lanes_post_init_en,
+    input logic [LANE_NEURON_W-1:0] lanes_post_init_row,
+
+    // Sweep reads, data registered
+    input  logic       [LANES-1:0]                    learn_lanes_post_read_valid,
+    input  logic       [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index,
+    output chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
+
+    // Close pass
+    input  logic                            learn_lanes_close_start,
+    input  chw_learn_config_t               mgmt_learn_config,
+    input  logic              [EPOCH_W-1:0] seq_lanes_epoch_len,
+    output logic                            lanes_learn_close_done,
+
+    // Management window WIN_POST_TRACE
+    input  logic                   mgmt_post_valid,
+    input  logic                   mgmt_post_write,
+    input  logic [POST_ADDR_W-1:0] mgmt_post_addr,
+    input  logic [MGMT_DATA_W-1:0] mgmt_post_wdata,
+    output logic                   post_mgmt_ready,
+    output logic                   post_mgmt_rvalid,
+    output logic [MGMT_DATA_W-1:0] post_mgmt_rdata
+);
+
+  localparam int unsigned TRACE_WORD_W = $bits(chw_trace_t);
+  localparam int unsigned CLOSE_STAGES = EPOCH_MAX;
+
+  // History bit of this update, zero while learning is off
+  logic [TRACE_W-1:0] history_bit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_bit_q <= '0;
+    end else if (lanes_post_start) begin
+      history_bit_q <= seq_lanes_learn_active ? TRACE_W'(1) << seq_lanes_epoch_pos : '0;
+    end
+  end
+
+  // Close pass control
+  // The configuration and epoch length are taken at the start, so a pass never mixes two.
+  logic close_issue_q;
+  logic [LANE_NEURON_W-1:0] close_row_q;
+  logic [CLOSE_STAGES:1] close_valid_q;
+  logic [CLOSE_STAGES:1][LANE_NEURON_W-1:0] close_row_pipe_q;
+  logic [TRACE_W-1:0] close_decay_q;
+  logic [TRACE_W-1:0] close_bump_q;
+  logic [EPOCH_W-1:0] close_epoch_q;
+  logic close_busy;
+  logic close_write;
+  logic [LANE_NEURON_W-1:0] close_write_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_issue_q <= 1'b0;
+      close_row_q   <= '0;
+    end else if (learn_lanes_close_start && !close_busy) begin
+      close_issue_q <= 1'b1;
+      close_row_q   <= '0;
+    end else if (close_issue_q) begin
+      close_row_q <= close_row_q + 1'b1;
+      if (close_row_q == '1) begin
+        close_issue_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (learn_lanes_close_start && !close_busy) begin
+      close_decay_q <= mgmt_learn_config.decay_post;
+      close_bump_q  <= mgmt_learn_config.bump;
+      close_epoch_q <= seq_lanes_epoch_len;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= '0;
+    end else begin
+      close_valid_q <= {close_valid_q[CLOSE_STAGES-1:1], close_issue_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    close_row_pipe_q[1] <= close_row_q;
+    for (int k = 2; k <= CLOSE_STAGES; k++) begin
+      close_row_pipe_q[k] <= close_row_pipe_q[k-1];
+    end
+  end
+
+  assign close_busy = close_issue_q || (|close_valid_q);
+  assign close_write = close_valid_q[CLOSE_STAGES];
+  assign close_write_row = close_row_pipe_q[CLOSE_STAGES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_learn_close_done <= 1'b0;
+    end else begin
+      lanes_learn_close_done <= close_write && (close_write_row == '1);
+    end
+  end
+
+  // Management access, only while no phase, pass or init uses the banks
+  logic post_accept;
+  logic post_pending_q;
+  logic post_read_q;
+  logic [LANE_W-1:0] post_lane_q;
+  logic [LANE_W-1:0] post_lane;
+  logic [LANE_NEURON_W-1:0] post_row;
+
+  assign post_lane = mgmt_post_addr[LANE_W-1:0];
+  assign post_row = mgmt_post_addr[POST_ADDR_W-1:LANE_W];
+  assign post_mgmt_ready = !lanes_post_busy && !close_busy && !lanes_post_init_en &&
+      !(|learn_lanes_post_read_valid) && !post_pending_q && !post_mgmt_rvalid;
+  assign post_accept = mgmt_post_valid && post_mgmt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_pending_q   <= 1'b0;
+      post_mgmt_rvalid <= 1'b0;
+    end else begin
+      post_pending_q   <= post_accept;
+      post_mgmt_rvalid <= post_pending_q;
+    end
+  end
+
+  // Banks with the close pipeline of each lane
+  chw_trace_t [LANES-1:0] read_data;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    logic read_en;
+    logic [LANE_NEURON_W-1:0] read_addr;
+    logic write_en;
+    logic [LANE_NEURON_W-1:0] write_addr;
+    chw_trace_t write_data;
+    logic mgmt_here;
+    chw_trace_t marked;
+    chw_trace_t [CLOSE_STAGES-1:0] stage_in;
+    chw_trace_t [CLOSE_STAGES-1:1] stage_q;
+
+    assign mgmt_here = post_accept && (post_lane == LANE_W'(i));
+
+    // One read a cycle: update, close pass, sweep or management, which never meet
+    always_comb begin
+      read_en   = 1'b1;
+      read_addr = post_row;
+      if (lanes_post_read_en) begin
+        read_addr = lanes_post_read_row;
+      end else if (close_issue_q) begin
+        read_addr = close_row_q;
+      end else if (learn_lanes_post_read_valid[i]) begin
+        read_addr = learn_lanes_post_read_index[i];
+      end else begin
+        read_en = mgmt_here && !mgmt_post_write;
+      end
+    end
+
+    // Trace steps 0 to 7 of the close pass, step k applied only below the epoch length
+    assign stage_in[0] = read_data[i];
+    for (genvar k = 1; k < CLOSE_STAGES; k++) begin : g_stage_in
+      assign stage_in[k] = stage_q[k];
+    end
+
+    for (genvar k = 0; k < CLOSE_STAGES; k++) begin : g_step
+      chw_trace_t stepped;
+
+      always_comb begin
+        stepped = stage_in[k];
+        if (EPOCH_W'(k) < close_epoch_q) begin
+          stepped.start =
+              trace_step(stage_in[k].start, close_decay_q, close_bump_q, stage_in[k].history[k]);
+        end
+      end
+
+      if (k + 1 < CLOSE_STAGES) begin : g_register
+        always_ff @(posedge clk) begin
+          if (close_valid_q[k+1]) begin
+            stage_q[k+1] <= stepped;
+          end
+        end
+      end else begin : g_last
+        logic unused_history;
+        assign marked = '{history: '0, start: stepped.start};
+        assign unused_history = ^stepped.history;
+      end
+    end
+
+    // One write a cycle: update, close pass, init or management
+    logic [TRACE_W-1:0] history_set;
+
+    assign history_set = lanes_post_fired[i] ? history_bit_q : '0;
+
+    always_comb begin
+      write_en   = 1'b0;
+      write_addr = lanes_post_write_row;
+      write_data = '{history: read_data[i].history | history_set, start: read_data[i].start};
+      if (lanes_post_write_en) begin
+        write_en = history_bit_q != '0;
+      end else if (close_write) begin
+        write_en   = 1'b1;
+        write_addr = close_write_row;
+        write_data = marked;
+      end else if (lanes_post_init_en) begin
+        write_en   = 1'b1;
+        write_addr = lanes_post_init_row;
+        write_data = '0;
+      end else if (mgmt_here && mgmt_post_write) begin
+        write_en   = 1'b1;
+        write_addr = post_row;
+        write_data = chw_trace_t'(mgmt_post_wdata[TRACE_WORD_W-1:0]);
+      end
+    end
+
+    chw_ram_1r1w #(
+        .DEPTH(LANE_NEURONS),
+        .WIDTH(TRACE_WORD_W)
+    ) u_bank (
+        .clk       (clk),
+        .read_en   (read_en),
+        .read_addr (read_addr),
+        .read_data (read_data[i]),
+        .write_en  (write_en),
+        .write_addr(write_addr),
+        .write_data(write_data)
+    );
+  end
+
+  assign lanes_learn_post_read_data = read_data;
+
+  // Management read data, taken from the bank output in the cycle after the read
+  always_ff @(posedge clk) begin
+    if (post_accept) begin
+      post_lane_q <= post_lane;
+      post_read_q <= !mgmt_post_write;
+    end
+    if (post_pending_q) begin
+      post_mgmt_rdata <= post_read_q ? MGMT_DATA_W'(read_data[post_lane_q]) : '0;
+    end
+  end
+
+  // Bits above the trace word of a management write are not kept, and the pre traces have their
+  // own decay and shift
+  logic unused_bits;
+  assign unused_bits = ^{mgmt_post_wdata[MGMT_DATA_W-1:TRACE_WORD_W], mgmt_learn_config.shift,
+                         mgmt_learn_config.decay_pre};
+
+endmodule
