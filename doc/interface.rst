@@ -103,9 +103,8 @@ address ``0x1210_0000 + 0x3_0028 = 0x1213_0028``. A window of a tile outside
 Every address that names no register or memory word in the build answers
 DECERR. This covers the holes between registers and between windows, the
 undefined words of the core register, router counter and tile control blocks,
-and in the inference build the learning registers. Until the learning engine
-is built, the trace windows and ``CREG_LEARN_CONFIG`` answer DECERR in both
-builds.
+and in the inference build the learning registers, the trace windows and
+``CREG_LEARN_CONFIG``.
 
 
 Global registers
@@ -246,8 +245,19 @@ REG_LEARN_EPOCH and REG_LEARN_REWARD
 
 Learning build only. ``REG_LEARN_EPOCH`` bits 3:0 hold the epoch length E in
 steps, 1 to 8, and 0 turns learning off. A value above 8 is stored as 8.
-``REG_LEARN_REWARD`` bits 7:0 hold the signed reward factor. Both are used from
-the next epoch that starts.
+``REG_LEARN_REWARD`` bits 7:0 hold the signed reward factor. A write takes
+effect only through byte 0, and both registers are cleared by a host reset.
+
+The barrier root keeps a copy of both values and puts it into every release,
+and each core latches E and the reward from the release that starts its
+epoch. Every core therefore uses the same E and reward for the same epoch, at
+any clock ratio. A write while the array is stopped is in force for the first
+step of the next run. A write during a run reaches the root a few cycles later
+and takes effect from the first epoch that starts after that, so the epoch that
+is running keeps its values. Which epoch that is depends on timing, so write
+them with the array stopped for an exact result. After a host reset the root is
+given the cleared values, and after a mesh or array reset it is given the
+register values again before any run can start.
 
 REG_STEPS_LEFT
 --------------
@@ -271,7 +281,7 @@ input axon table    0x04000     4,096   0x20000    RW      waits at most 8 core 
 output axon table   0x05000     2,048   0x28000    RW      waits at most 15 core cycles
 neuron state        0x06000     1,024   0x30000    RW      between phases
 profiles            0x06400     32      0x32000    RW      between phases
-core registers      0x06600     32      0x33000    mixed   at once, init between phases
+core registers      0x06600     32      0x33000    mixed   at once, init and learning configuration writes between phases
 fired bitmap        0x06800     16      0x34000    RW      between phases
 fired payloads      0x06880     1,024   0x34400    RW      between phases
 accumulators        0x08000     4,096   0x40000    RW      between phases
@@ -315,7 +325,7 @@ fired payloads    word n, bits 8:0: payload of neuron n in the last update (256 
 accumulators      word 4n+k holds slots 4k to 4k+3 of neuron n, slot 4k+j at bits ``16j+15 : 16j``
 inbox             word 4096b+a: bit 9 valid, bits 8:0 payload, of axon a in buffer b (b is the parity). A cleared entry reads 0
 pre traces        word a: bits 7:0 trace at the start of the epoch, bits 15:8 spike history, of axon a
-post traces       word n: the same for neuron n
+post traces       word n: the same for neuron n. In both trace windows bits 63:16 read 0 and are ignored on write
 ================  =============================================================================
 
 The field layouts of ``chw_axon_entry_t``, ``chw_target_t``,
@@ -330,7 +340,7 @@ Word   Register               Access  Contents
 =====  =====================  ======  ================================================
 0      ``CREG_COMMAND``       WO      bit 0: init. Reads 0
 1      ``CREG_STATUS``        RO      see below
-2      ``CREG_LEARN_CONFIG``  RW      learning build only, see below
+2      ``CREG_LEARN_CONFIG``  RW      learning build only, reset 0, written between phases, see below
 8-13   ``CREG_STEP_COUNT``    RO      counters of the current or last step, bits 31:0
 16-21  ``CREG_TOTAL_COUNT``   RO      counters since the core's reset, bits 31:0
 =====  =====================  ======  ================================================
@@ -344,6 +354,11 @@ core reset. A write to a read-only register is answered OK and ignored.
 
 Writing 1 to ``CREG_COMMAND`` bit 0 runs the init command, which is served
 between phases and answered when the clearing is done.
+
+``CREG_LEARN_CONFIG`` is cleared by a core reset. A read is answered at once,
+and a write waits until no phase and no sweep runs, so one sweep never sees
+two configurations. After a core reset the contents of both trace windows are
+unspecified until an init command or a write with every strobe bit set.
 
 ``CREG_STATUS``:
 
@@ -364,7 +379,7 @@ Bits    Field            Meaning
 7:0     ``decay_pre``    pre trace decay per step, trace times (256 - decay_pre) / 256
 15:8    ``decay_post``   post trace decay per step
 23:16   ``bump``         added to a trace on a spike, saturating at 255
-27:24   ``shift``        right shift of ``reward * (LTP - LTD)``
+27:24   ``shift``        ``reward * (LTP - LTD)`` is divided by 2^shift, truncated toward zero
 ======  ===============  ==============================================================
 
 Router counters
@@ -610,6 +625,10 @@ Where requests meet
      - SLVERR. The core finishes the access without a response, so a write may have landed.
    * - Init command during a run
      - Served between phases, so the step it falls in is free. Issue it with the array stopped.
+   * - ``REG_LEARN_EPOCH`` or ``REG_LEARN_REWARD`` written during a run
+     - In force from the first epoch that starts after the value reaches the barrier root, the same epoch at every core. Which epoch that is is free.
+   * - ``CREG_LEARN_CONFIG`` written while a phase or a sweep runs
+     - The write waits for the phase, or the sweep and its close pass, to end. A read is answered at once.
    * - Input beat after the end-of-step beat
      - Held (``s_axis_tready`` low) until the next release.
    * - Array reset during traffic

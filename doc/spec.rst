@@ -308,16 +308,18 @@ Bits    Field     Meaning
 31:0    ``sent``  spike flits the participant handed to its NI in that step
 ======  ========  ==================================================================
 
-Release (``chw_release_t``, 67 bits), handed by a barrier node to its leaf:
+Release (``chw_release_t``, 79 bits), handed by a barrier node to its leaf:
 
-======  =============  =============================================================
-Bits    Field          Meaning
-======  =============  =============================================================
-66:65   ``kind``       0 release, 1 stop, 2 and 3 reserved (never sent)
-64:33   ``step``       release: the new step s+1. Stop: the step s just completed
-32:1    ``delivered``  spike flits of step s written into this participant's FIFO
-0       ``enabled``    the core enable in force from this boundary on
-======  =============  =============================================================
+======  ================  ==========================================================
+Bits    Field             Meaning
+======  ================  ==========================================================
+78:75   ``learn_epoch``   epoch length E held by the root when it sent this release or stop, 0 in the inference build
+74:67   ``learn_reward``  reward factor held by the root at the same moment, 0 in the inference build
+66:65   ``kind``          0 release, 1 stop, 2 and 3 reserved (never sent)
+64:33   ``step``          release: the new step s+1. Stop: the step s just completed
+32:1    ``delivered``     spike flits of step s written into this participant's FIFO
+0       ``enabled``       the core enable in force from this boundary on
+======  ================  ==========================================================
 
 Synapse memory
 --------------
@@ -720,8 +722,10 @@ does the following, in this order:
 2. A pending core-enable change takes effect.
 3. The node latches the delivered count of step s for its leaf and clears the
    tile's counters.
-4. The node hands ``{kind, step, delivered, enabled}`` to its leaf by four-phase
-   handshake. For a release, ``step`` is s+1. For a stop it is s.
+4. The node hands the release record to its leaf by four-phase handshake. For
+   a release, ``step`` is s+1. For a stop it is s. The epoch length and reward
+   travel down the tree with the release, so every leaf gets the values the
+   root sent with it.
 
 The tile's mesh side accepts flits of the new parity from the first of these steps on.
 
@@ -745,6 +749,8 @@ Kind  Command       Effect at the root
                     While running: the steps left after the current one become N.
 1     STOP          The steps left become 0, so the current step ends with a stop.
 2     WATCHDOG      The watchdog limit becomes the value (0 turns it off).
+3     LEARN         Learning build: the epoch length becomes value bits 3:0 and the
+                    reward bits 11:4. The inference build never sends it.
 ====  ============  ================================================================
 
 A command that arrives in the cycle in which a step closes waits one cycle, so
@@ -756,8 +762,12 @@ the root's timeout output is a level that holds for the current step.
 
 The host interface refuses a ``REG_RUN`` write while a run is active, counting
 the run as active from the write until a snapshot shows it running or ended,
-so RUN while running is never sent. It sends the watchdog limit again after
-every host or mesh reset.
+so RUN while running is never sent. It sends the watchdog limit, the epoch
+length and the reward again after every host or mesh reset, and LEARN after
+every write of ``REG_LEARN_EPOCH`` or ``REG_LEARN_REWARD``. LEARN goes ahead of
+the other commands, so a run written after a learning register starts with
+the new values. A mesh reset clears the root's copies to 0 until they are sent
+again.
 
 Host leaf
 ---------
@@ -820,8 +830,8 @@ tests ``barrier_4x4_r2_3`` and ``barrier_4x4_r1_3``:
 =====  =========  ========================================
 Ratio  Target     Measured, mesh cycles
 =====  =========  ========================================
-2:3    <= 128     61 (Verilator), 62 (simulator)
-1:3    <= 128     70 (Verilator), 65 (simulator)
+2:3    <= 128     65 (Verilator), 66 (simulator)
+1:3    <= 128     73 (Verilator), 67 (simulator)
 =====  =========  ========================================
 
 
@@ -917,7 +927,8 @@ Eight lanes update the 1,024 neurons, lane i taking the neurons with
 ``n mod 8 = i`` one per cycle from its own 128 x 64-bit state bank. The sixteen
 profiles are shared by the lanes. Update of all 1,024 neurons takes at most 140
 core cycles from the start of the phase to its end. It takes 135 in both
-simulators, measured by ``make test``, test ``neuron_lanes``.
+simulators and in both builds, measured by ``make test``, tests
+``neuron_lanes`` and ``neuron_lanes_learning``.
 
 LIF update
 ~~~~~~~~~~
@@ -974,6 +985,26 @@ by 72 bits, one row per update cycle (row r holds neurons 8r to 8r+7, 9 bits
 each at bits ``9j+8 : 9j`` for neuron 8r+j). A neuron that does not fire has its
 bit cleared and payload 0. Both hold the last update's result until the next
 update or an init command.
+
+Post traces
+~~~~~~~~~~~
+
+In the learning build each lane keeps the post traces of its 128 neurons in a
+128 x 16 bank, one ``chw_trace_t`` per neuron. The sequencer gives the lanes the
+epoch position k and whether learning is on in this epoch, and the lanes take
+both at the start of update. When learning is on, every neuron that fires in
+update gets bit k of its history set. The bank word is read one cycle before
+the lane writes the neuron's state back and written beside it, so update keeps
+its full rate and the 140-cycle bound holds.
+
+During the sweep the learning engine reads the banks, at most one word per lane
+a cycle, and gets the word in the next cycle. After the sweep it starts the
+close pass, which turns every word into ``{history 0, start T(E-1)}`` with E the
+epoch length latched for the epoch and ``decay_post`` and ``bump`` as they stand
+in ``CREG_LEARN_CONFIG`` at the start of the pass. Each word passes eight trace
+steps in a pipeline, step k applied only when k < E, so the pass handles one
+word per lane a cycle and reports done 137 cycles after its start. The init
+command clears every word in the same 128 cycles as the fired state.
 
 Spike emitter
 -------------
@@ -1044,7 +1075,11 @@ is answered ``MGMT_OK`` and ignored.
 Memories that a running phase reads and writes back (accumulators, neuron
 state, inbox, fired state, and in the learning build the traces and the
 synapse memory during a sweep) are accessed only between phases, so a
-management write is never lost under a pipeline's write-back. The profiles,
+management write is never lost under a pipeline's write-back. In the learning
+build a sweep and its close pass count as one phase, and a synapse memory
+request that arrives while a sweep runs waits for both to end.
+``CREG_LEARN_CONFIG`` is read at once and written only between phases, so a
+sweep and its close pass always see one configuration. The profiles,
 which every update cycle reads, are also accessed only between phases, so one
 update never mixes two versions of a profile. A request to one
 of them waits until the phase in progress ends, and may be served in the gap
@@ -1091,10 +1126,19 @@ Learning engine
 ---------------
 
 The learning build adds pair-based STDP with a reward factor, applied by an
-end-of-epoch sweep over the synapse memory. It is not built yet, and the rule
-below is the one it will implement and the reference model will check. Until
-it exists the core has no learning parameter, so the trace windows and
-``CREG_LEARN_CONFIG`` answer ``MGMT_ERR_ADDR`` in both builds.
+end-of-epoch sweep over the synapse memory. In the inference build the trace
+windows and ``CREG_LEARN_CONFIG`` answer ``MGMT_ERR_ADDR``, and none of the
+logic below is built.
+
+The epoch length E and the reward factor are global. The host writes them in
+``REG_LEARN_EPOCH`` and ``REG_LEARN_REWARD``, they cross to the barrier root
+with the run commands, and the root puts the values it holds into every
+release and stop it sends (see `Barrier leaf record and release`_). A core
+takes E and the reward from a release that it takes while its epoch position is
+0 and keeps them for the whole epoch. Every core therefore applies the same E
+and reward to the same epoch, whatever the clock ratios, and a write in the
+middle of a run takes effect from the first epoch that starts after the root
+has the new value.
 
 Each axon and each neuron keeps 16 bits: an 8-bit trace value ``start`` (the
 trace at the start of the epoch) and an 8-bit spike history ``h``, where bit k

@@ -122,8 +122,15 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        holding the step, the watchdog once per step, and the latency from the
        last delivered flit to the last release handshake
        (``FIGURE barrier_latency_4x4_r2_3`` and ``_r1_3``, target <= 128 mesh
-       cycles).
+       cycles). Every release and stop a participant takes carries the epoch
+       length and reward the root held when it sent it, which is 0 here.
      - Barrier, barrier target
+     - exists
+   * - ``barrier_learning_r1_3``
+     - The same sequence in the learning build, with learning commands sent at
+       random points of a run: each release and stop reaching each participant
+       carries the values of the last command the root took before sending it.
+     - Barrier, learning build
      - exists
    * - ``ni_reset_delivered``
      - A run stops with flits delivered to a core, the core is reset and
@@ -201,6 +208,16 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        (``FIGURE neuron_update_cycles``, target <= 140).
      - Neuron lanes, update target
      - exists
+   * - ``neuron_lanes_learning``
+     - The same in the learning build, plus the post traces against the
+       specification's trace rule: every word after each update and close
+       pass, random sweep reads on every lane, epochs of 1 to 8 steps and
+       learning off, decay 0 and 255 and a saturating bump, configuration and
+       epoch length changed under a close pass, management writes with spare
+       bits set, and init (``FIGURE neuron_update_cycles_learning``, target
+       <= 140).
+     - Neuron lanes in the learning build, update target
+     - exists
    * - ``spike_emitter_full_rate``, ``spike_emitter_backpressure``
      - Emitter at full rate with axon-table management waiting its full bound,
        and under heavy NI backpressure: flits and counts against the model.
@@ -229,6 +246,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        gating on and off, stop, watchdog, error count, host, mesh and array
        resets. The second runs the mesh clock at a quarter of its speed.
      - Host interface
+     - exists
+   * - ``host_if_learning``
+     - The learning build: the learning registers with clamping and strobes,
+       the root's copy after each write, after a write in mid-run and after
+       host, mesh and array resets, and at every run command the root holding
+       the values written before it.
+     - Host interface, learning registers
      - exists
    * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
      - Causal and anti-causal pairs (the second review's example both ways

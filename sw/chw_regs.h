@@ -115,6 +115,13 @@
 #define CHW_LEARN_DECAY_POST_SHIFT 8
 #define CHW_LEARN_BUMP_SHIFT       16
 #define CHW_LEARN_SHIFT_SHIFT      24
+#define CHW_LEARN_FIELD_MASK       0xFFull /* decay_pre, decay_post and bump */
+#define CHW_LEARN_SHIFT_MASK       0xFull
+
+/* Pre and post trace words: trace at the epoch start and the spike history of the epoch */
+#define CHW_TRACE_START_SHIFT   0
+#define CHW_TRACE_HISTORY_SHIFT 8
+#define CHW_TRACE_FIELD_MASK    0xFFull
 
 /* Core counters, added to CHW_CREG_STEP_COUNT or CHW_CREG_TOTAL_COUNT */
 #define CHW_CCNT_SPIKES_IN   0u
