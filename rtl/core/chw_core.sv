@@ -1,13 +1,14 @@
 // Neuromorphic core: the inbox and synapse engine, the dendritic accumulators, the eight LIF lanes,
 // the spike emitter, the sequencer and the management engine, all in the core clock. The core talks
 // to the core side of its network interface and to its barrier leaf, both of which sit in the tile.
-// The learning engine will join at the inbox walk (pre traces), the lanes' fired rows (post traces),
-// the sequencer after emit (the end-of-epoch sweep) and the management engine's trace windows, which
-// this build answers with an address error.
+// The learning build adds the learning engine, which marks the histories of the axons integrate
+// walks and runs the end-of-epoch sweep through the synapse engine after emit.
 
 module chw_core
   import chw_pkg::*;
-(
+#(
+    parameter bit LEARNING = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -115,8 +116,64 @@ module chw_core
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count;
 
+  // Learning engine
+  logic [EPOCH_W-1:0] leaf_core_learn_epoch;
+  logic [REWARD_W-1:0] leaf_core_learn_reward;
+  logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos;
+  logic seq_learn_active;
+  logic [EPOCH_W-1:0] seq_learn_epoch_len;
+  logic [REWARD_W-1:0] seq_learn_reward;
+  logic seq_learn_sweep_start;
+  logic learn_seq_walk_busy;
+  logic learn_seq_done;
+  logic learn_mgmt_init_busy;
+  chw_learn_config_t mgmt_learn_config;
+  logic inbox_learn_word_valid;
+  logic [AXON_W-7:0] inbox_learn_word_index;
+  logic [63:0] inbox_learn_word_bits;
+  logic learn_inbox_stall;
+  logic learn_syn_sweep;
+  logic learn_syn_hold;
+  logic learn_syn_sweep_start;
+  logic learn_fetch_valid;
+  logic [AXON_W-1:0] learn_fetch_axon;
+  logic [PAYLOAD_W-1:0] learn_fetch_tag;
+  logic fetch_learn_ready;
+  logic learn_syn_advance;
+  logic [UNPACK_WIDTH-1:0] syn_learn_valid;
+  logic [UNPACK_WIDTH-1:0][NEURON_W-1:0] syn_learn_target;
+  logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] syn_learn_field;
+  logic [UNPACK_WIDTH-1:0][2:0] syn_learn_width_m1;
+  logic [UNPACK_WIDTH-1:0] syn_learn_signed;
+  logic [UNPACK_WIDTH-1:0][PAYLOAD_W-1:0] syn_learn_tag;
+  logic [UNPACK_WIDTH-1:0][6:0] syn_learn_offset;
+  logic [UNPACK_WIDTH-1:0][2:0] syn_learn_delay_w;
+  logic [SYN_BIT_ADDR_W-1:0] syn_learn_origin;
+  logic syn_learn_idle;
+  logic cache_rows_req;
+  logic cache_rows_write;
+  logic [SYN_ROW_ADDR_W-1:0] cache_rows_addr;
+  logic [SYN_ROW_W-1:0] cache_rows_wdata;
+  logic rows_cache_grant;
+  logic [SYN_ROW_W-1:0] rows_cache_rdata;
+  logic [3:0] cache_rows_slot_valid;
+  logic [3:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row;
+  logic [3:0][SYN_ROW_W-1:0] cache_rows_slot_data;
+  logic [3:0] cache_rows_slot_changed;
+  logic [LANES-1:0] learn_lanes_post_read_valid;
+  logic [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index;
+  chw_trace_t [LANES-1:0] lanes_learn_post_read_data;
+  logic learn_lanes_close_start;
+  logic lanes_learn_close_done;
+  logic mgmt_pre_valid;
+  logic pre_mgmt_ready;
+  logic pre_mgmt_rvalid;
+  logic [MGMT_DATA_W-1:0] pre_mgmt_rdata;
+
   // Sequencer
-  chw_core_seq u_seq (
+  chw_core_seq #(
+      .LEARNING(LEARNING)
+  ) u_seq (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .leaf_core_release_valid(leaf_core_release_valid),
@@ -148,11 +205,22 @@ module chw_core
       .seq_mgmt_phase         (seq_mgmt_phase),
       .seq_mgmt_done          (seq_mgmt_done),
       .seq_mgmt_step_count    (seq_mgmt_step_count),
-      .seq_mgmt_total_count   (seq_mgmt_total_count)
+      .seq_mgmt_total_count   (seq_mgmt_total_count),
+      .leaf_core_learn_epoch  (leaf_core_learn_epoch),
+      .leaf_core_learn_reward (leaf_core_learn_reward),
+      .seq_learn_epoch_pos    (seq_learn_epoch_pos),
+      .seq_learn_active       (seq_learn_active),
+      .seq_learn_epoch_len    (seq_learn_epoch_len),
+      .seq_learn_reward       (seq_learn_reward),
+      .seq_learn_sweep_start  (seq_learn_sweep_start),
+      .learn_seq_walk_busy    (learn_seq_walk_busy),
+      .learn_seq_done         (learn_seq_done)
   );
 
   // Inbox and synapse engine
-  chw_synapse_engine u_synapse (
+  chw_synapse_engine #(
+      .LEARNING(LEARNING)
+  ) u_synapse (
       .clk                (clk),
       .rst_n              (rst_n),
       .ni_core_spike_valid(ni_core_spike_valid),
@@ -190,7 +258,39 @@ module chw_core
       .inbox_mgmt_ready   (unit_mgmt_ready[U_INBOX]),
       .inbox_mgmt_rvalid  (unit_mgmt_rvalid[U_INBOX]),
       .inbox_mgmt_rdata   (unit_mgmt_rdata[U_INBOX]),
-      .mgmt_inbox_clear   (mgmt_inbox_clear)
+      .mgmt_inbox_clear   (mgmt_inbox_clear),
+      .inbox_learn_word_valid(inbox_learn_word_valid),
+      .inbox_learn_word_index(inbox_learn_word_index),
+      .inbox_learn_word_bits (inbox_learn_word_bits),
+      .learn_inbox_stall     (learn_inbox_stall),
+      .learn_syn_sweep       (learn_syn_sweep),
+      .learn_syn_hold        (learn_syn_hold),
+      .learn_syn_sweep_start (learn_syn_sweep_start),
+      .learn_fetch_valid     (learn_fetch_valid),
+      .learn_fetch_axon      (learn_fetch_axon),
+      .learn_fetch_tag       (learn_fetch_tag),
+      .fetch_learn_ready     (fetch_learn_ready),
+      .learn_syn_advance     (learn_syn_advance),
+      .syn_learn_valid       (syn_learn_valid),
+      .syn_learn_target      (syn_learn_target),
+      .syn_learn_field       (syn_learn_field),
+      .syn_learn_width_m1    (syn_learn_width_m1),
+      .syn_learn_signed      (syn_learn_signed),
+      .syn_learn_tag         (syn_learn_tag),
+      .syn_learn_offset      (syn_learn_offset),
+      .syn_learn_delay_w     (syn_learn_delay_w),
+      .syn_learn_origin      (syn_learn_origin),
+      .syn_learn_idle        (syn_learn_idle),
+      .cache_rows_req        (cache_rows_req),
+      .cache_rows_write      (cache_rows_write),
+      .cache_rows_addr       (cache_rows_addr),
+      .cache_rows_wdata      (cache_rows_wdata),
+      .rows_cache_grant      (rows_cache_grant),
+      .rows_cache_rdata      (rows_cache_rdata),
+      .cache_rows_slot_valid (cache_rows_slot_valid),
+      .cache_rows_slot_row   (cache_rows_slot_row),
+      .cache_rows_slot_data  (cache_rows_slot_data),
+      .cache_rows_slot_changed(cache_rows_slot_changed)
   );
 
   // Discarded walk
@@ -335,7 +435,7 @@ module chw_core
       .mgmt_lanes_init      (mgmt_lanes_init),
       .mgmt_inbox_clear     (mgmt_inbox_clear),
       .mgmt_seq_init        (mgmt_seq_init),
-      .acc_mgmt_init_busy   (acc_mgmt_init_busy),
+      .acc_mgmt_init_busy   (acc_mgmt_init_busy || learn_mgmt_init_busy),
       .lanes_mgmt_init_busy (lanes_mgmt_init_busy),
       .mgmt_seq_hold        (mgmt_seq_hold),
       .seq_mgmt_active      (seq_mgmt_active),
@@ -346,6 +446,123 @@ module chw_core
       .seq_mgmt_step_count  (seq_mgmt_step_count),
       .seq_mgmt_total_count (seq_mgmt_total_count)
   );
+
+  // Learning engine
+  if (LEARNING) begin : g_learning
+    // A disabled or abandoned step walks the inbox without integrating, so it marks no history
+    logic history_word_valid;
+
+    assign history_word_valid = inbox_learn_word_valid && seq_learn_active && !seq_syn_discard;
+
+    chw_learning_engine u_learning (
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .seq_learn_sweep_start      (seq_learn_sweep_start),
+        .learn_seq_done             (learn_seq_done),
+        .learn_seq_walk_busy        (learn_seq_walk_busy),
+        .seq_learn_epoch_pos        (seq_learn_epoch_pos),
+        .seq_learn_epoch_len        (seq_learn_epoch_len),
+        .seq_learn_reward           (seq_learn_reward),
+        .mgmt_learn_config          (mgmt_learn_config),
+        .inbox_learn_word_valid     (history_word_valid),
+        .inbox_learn_word_index     (inbox_learn_word_index),
+        .inbox_learn_word_bits      (inbox_learn_word_bits),
+        .learn_inbox_stall          (learn_inbox_stall),
+        .learn_syn_sweep            (learn_syn_sweep),
+        .learn_syn_hold             (learn_syn_hold),
+        .learn_syn_sweep_start      (learn_syn_sweep_start),
+        .learn_fetch_valid          (learn_fetch_valid),
+        .learn_fetch_axon           (learn_fetch_axon),
+        .learn_fetch_tag            (learn_fetch_tag),
+        .fetch_learn_ready          (fetch_learn_ready),
+        .learn_syn_advance          (learn_syn_advance),
+        .syn_learn_valid            (syn_learn_valid),
+        .syn_learn_target           (syn_learn_target),
+        .syn_learn_field            (syn_learn_field),
+        .syn_learn_width_m1         (syn_learn_width_m1),
+        .syn_learn_signed           (syn_learn_signed),
+        .syn_learn_tag              (syn_learn_tag),
+        .syn_learn_offset           (syn_learn_offset),
+        .syn_learn_delay_w          (syn_learn_delay_w),
+        .syn_learn_origin           (syn_learn_origin),
+        .syn_learn_idle             (syn_learn_idle),
+        .cache_rows_req             (cache_rows_req),
+        .cache_rows_write           (cache_rows_write),
+        .cache_rows_addr            (cache_rows_addr),
+        .cache_rows_wdata           (cache_rows_wdata),
+        .rows_cache_grant           (rows_cache_grant),
+        .rows_cache_rdata           (rows_cache_rdata),
+        .cache_rows_slot_valid      (cache_rows_slot_valid),
+        .cache_rows_slot_row        (cache_rows_slot_row),
+        .cache_rows_slot_data       (cache_rows_slot_data),
+        .cache_rows_slot_changed    (cache_rows_slot_changed),
+        .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+        .learn_lanes_post_read_index(learn_lanes_post_read_index),
+        .lanes_learn_post_read_data (lanes_learn_post_read_data),
+        .learn_lanes_close_start    (learn_lanes_close_start),
+        .lanes_learn_close_done     (lanes_learn_close_done),
+        .mgmt_pre_valid             (mgmt_pre_valid),
+        .mgmt_pre_write             (mgmt_unit_write),
+        .mgmt_pre_addr              (mgmt_unit_addr[AXON_W-1:0]),
+        .mgmt_pre_wdata             (mgmt_unit_wdata),
+        .pre_mgmt_ready             (pre_mgmt_ready),
+        .pre_mgmt_rvalid            (pre_mgmt_rvalid),
+        .pre_mgmt_rdata             (pre_mgmt_rdata),
+        .mgmt_learn_init            (mgmt_acc_init),
+        .learn_mgmt_init_busy       (learn_mgmt_init_busy)
+    );
+  end else begin : g_no_learning
+    assign learn_seq_done = 1'b0;
+    assign learn_seq_walk_busy = 1'b0;
+    assign learn_mgmt_init_busy = 1'b0;
+    assign learn_inbox_stall = 1'b0;
+    assign learn_syn_sweep = 1'b0;
+    assign learn_syn_hold = 1'b0;
+    assign learn_syn_sweep_start = 1'b0;
+    assign learn_fetch_valid = 1'b0;
+    assign learn_fetch_axon = '0;
+    assign learn_fetch_tag = '0;
+    assign learn_syn_advance = 1'b0;
+    assign cache_rows_req = 1'b0;
+    assign cache_rows_write = 1'b0;
+    assign cache_rows_addr = '0;
+    assign cache_rows_wdata = '0;
+    assign cache_rows_slot_valid = '0;
+    assign cache_rows_slot_row = '0;
+    assign cache_rows_slot_data = '0;
+    assign cache_rows_slot_changed = '0;
+    assign learn_lanes_post_read_valid = '0;
+    assign learn_lanes_post_read_index = '0;
+    assign learn_lanes_close_start = 1'b0;
+    assign pre_mgmt_ready = 1'b0;
+    assign pre_mgmt_rvalid = 1'b0;
+    assign pre_mgmt_rdata = '0;
+
+    logic unused_learning;
+    assign unused_learning = ^{seq_learn_epoch_pos, seq_learn_active, seq_learn_epoch_len,
+                               seq_learn_reward, seq_learn_sweep_start, mgmt_learn_config,
+                               inbox_learn_word_valid, inbox_learn_word_index,
+                               inbox_learn_word_bits, fetch_learn_ready, syn_learn_valid,
+                               syn_learn_target, syn_learn_field, syn_learn_width_m1,
+                               syn_learn_signed, syn_learn_tag, syn_learn_offset,
+                               syn_learn_delay_w, syn_learn_origin, syn_learn_idle,
+                               rows_cache_grant, rows_cache_rdata, lanes_learn_post_read_data,
+                               lanes_learn_close_done, mgmt_pre_valid, pre_mgmt_ready,
+                               pre_mgmt_rvalid, pre_mgmt_rdata};
+  end
+
+  // Not yet brought in by the barrier, the lanes and the management engine
+  assign leaf_core_learn_epoch = '0;
+  assign leaf_core_learn_reward = '0;
+  assign mgmt_learn_config = '0;
+  assign lanes_learn_post_read_data = '0;
+  assign lanes_learn_close_done = 1'b0;
+  assign mgmt_pre_valid = 1'b0;
+
+  logic unused_pending;
+  assign unused_pending = ^{learn_lanes_post_read_valid, learn_lanes_post_read_index,
+                            learn_lanes_close_start, pre_mgmt_ready, pre_mgmt_rvalid,
+                            pre_mgmt_rdata};
 
   // The lanes take the accumulator values on a fixed two-cycle schedule and need no valid
   logic unused_read_valid;

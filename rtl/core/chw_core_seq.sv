@@ -6,7 +6,9 @@
 
 module chw_core_seq
   import chw_pkg::*;
-(
+#(
+    parameter bit LEARNING = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -46,7 +48,18 @@ module chw_core_seq
     output logic [              1:0]              seq_mgmt_phase,
     output logic                                  seq_mgmt_done,
     output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
-    output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count
+    output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
+
+    // Learning engine, learning build only
+    input  logic [    EPOCH_W-1:0] leaf_core_learn_epoch = '0,
+    input  logic [   REWARD_W-1:0] leaf_core_learn_reward = '0,
+    output logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos,
+    output logic                   seq_learn_active,
+    output logic [    EPOCH_W-1:0] seq_learn_epoch_len,
+    output logic [   REWARD_W-1:0] seq_learn_reward,
+    output logic                   seq_learn_sweep_start,
+    input  logic                   learn_seq_walk_busy = 1'b0,
+    input  logic                   learn_seq_done = 1'b0
 );
 
   typedef enum logic [2:0] {
@@ -54,12 +67,15 @@ module chw_core_seq
     SEQ_INTEGRATE_START = 3'd1,
     SEQ_INTEGRATE       = 3'd2,
     SEQ_UPDATE_START    = 3'd3,
-    SEQ_UPDATE          = 3'd4
+    SEQ_UPDATE          = 3'd4,
+    SEQ_SWEEP_START     = 3'd5,
+    SEQ_SWEEP           = 3'd6
   } seq_state_e;
 
   localparam logic [1:0] PHASE_WAIT = 2'd0;
   localparam logic [1:0] PHASE_INTEGRATE = 2'd1;
   localparam logic [1:0] PHASE_UPDATE = 2'd2;
+  localparam logic [1:0] PHASE_SWEEP = 2'd3;
 
   seq_state_e state_q;
 
@@ -97,14 +113,18 @@ module chw_core_seq
   // Phase completion
   logic integrate_end;
   logic update_end;
+  logic sweep_due;
+  logic sweep_end;
 
   assign integrate_end = (state_q == SEQ_INTEGRATE) && (syn_done_seen_q || syn_seq_done) &&
-      acc_seq_idle;
+      acc_seq_idle && !(LEARNING && learn_seq_walk_busy);
   assign update_end = (state_q == SEQ_UPDATE) && (lanes_done_seen_q || lanes_seq_done) &&
       (emit_done_seen_q || emit_seq_done);
 
   assign seq_syn_start = (state_q == SEQ_INTEGRATE_START) && !mgmt_seq_hold;
   assign seq_lane_start = (state_q == SEQ_UPDATE_START) && !mgmt_seq_hold;
+  assign seq_learn_sweep_start = (state_q == SEQ_SWEEP_START) && !mgmt_seq_hold;
+  assign sweep_end = (state_q == SEQ_SWEEP) && learn_seq_done;
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,6 +157,17 @@ module chw_core_seq
         end
         SEQ_UPDATE: begin
           if (update_end) begin
+            state_q <= sweep_due ? SEQ_SWEEP_START : SEQ_IDLE;
+          end
+        end
+        // A mesh reset does not cut the sweep short, because the epoch's histories are spent
+        SEQ_SWEEP_START: begin
+          if (seq_learn_sweep_start) begin
+            state_q <= SEQ_SWEEP;
+          end
+        end
+        SEQ_SWEEP: begin
+          if (sweep_end) begin
             state_q <= SEQ_IDLE;
           end
         end
@@ -230,8 +261,10 @@ module chw_core_seq
       end else if (integrate_end && discard_q && report_q && !abort_q) begin
         record_done_q <= 1'b1;
       end else if (update_end && !abort_q) begin
-        record_done_q <= 1'b1;
+        record_done_q <= !sweep_due;
         record_sent_q <= emit_seq_flits;
+      end else if (sweep_end && !abort_q) begin
+        record_done_q <= 1'b1;
       end
     end
   end
@@ -280,7 +313,8 @@ module chw_core_seq
   assign seq_syn_discard = discard_q || abort_q;
   assign seq_lane_step = record_step_q;
 
-  assign seq_mgmt_active = (state_q == SEQ_INTEGRATE) || (state_q == SEQ_UPDATE);
+  assign seq_mgmt_active = (state_q == SEQ_INTEGRATE) || (state_q == SEQ_UPDATE) ||
+      (state_q == SEQ_SWEEP);
   assign seq_mgmt_step = status_step_q;
   assign seq_mgmt_enabled = enabled_q;
   assign seq_mgmt_done = record_done_q;
@@ -291,8 +325,58 @@ module chw_core_seq
     case (state_q)
       SEQ_INTEGRATE_START, SEQ_INTEGRATE: seq_mgmt_phase = PHASE_INTEGRATE;
       SEQ_UPDATE_START, SEQ_UPDATE: seq_mgmt_phase = PHASE_UPDATE;
+      SEQ_SWEEP_START, SEQ_SWEEP: seq_mgmt_phase = PHASE_SWEEP;
       default: seq_mgmt_phase = PHASE_WAIT;
     endcase
+  end
+
+  // Epoch position, length and reward
+  // The position counts updates, and the update at position E-1 ends the epoch and runs the
+  // sweep. E and the reward are taken from a release at position 0 and kept for the epoch.
+  if (LEARNING) begin : g_learn
+    logic [EPOCH_POS_W-1:0] epoch_pos_q;
+    logic [EPOCH_W-1:0] epoch_len_q;
+    logic [REWARD_W-1:0] reward_q;
+    logic [EPOCH_W-1:0] release_epoch;
+    logic last_position;
+
+    assign release_epoch = (leaf_core_learn_epoch > EPOCH_W'(EPOCH_MAX)) ? EPOCH_W'(EPOCH_MAX) :
+        leaf_core_learn_epoch;
+    assign last_position = EPOCH_W'(epoch_pos_q) + EPOCH_W'(1) == epoch_len_q;
+    assign sweep_due = (epoch_len_q != '0) && last_position;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_pos_q <= '0;
+        epoch_len_q <= '0;
+        reward_q <= '0;
+      end else begin
+        if (mgmt_seq_init) begin
+          epoch_pos_q <= '0;
+        end else if (update_end && (epoch_len_q != '0)) begin
+          epoch_pos_q <= last_position ? '0 : epoch_pos_q + EPOCH_POS_W'(1);
+        end
+        if (release_take && release_is_release && (epoch_pos_q == '0)) begin
+          epoch_len_q <= release_epoch;
+          reward_q <= leaf_core_learn_reward;
+        end
+      end
+    end
+
+    assign seq_learn_epoch_pos = epoch_pos_q;
+    assign seq_learn_active = epoch_len_q != '0;
+    assign seq_learn_epoch_len = epoch_len_q;
+    assign seq_learn_reward = reward_q;
+  end else begin : g_no_learn
+    assign sweep_due = 1'b0;
+    assign seq_learn_epoch_pos = '0;
+    assign seq_learn_active = 1'b0;
+    assign seq_learn_epoch_len = '0;
+    assign seq_learn_reward = '0;
+
+    logic unused_learn;
+    assign unused_learn = ^{leaf_core_learn_epoch, leaf_core_learn_reward, learn_seq_walk_busy,
+                            learn_seq_done};
   end
 
 endmodule

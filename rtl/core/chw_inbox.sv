@@ -6,7 +6,10 @@
 
 module chw_inbox
   import chw_pkg::*;
-(
+#(
+    localparam int unsigned WORD_BITS  = 64,
+    localparam int unsigned WORD_SEL_W = 6
+) (
     input logic clk,
     input logic rst_n,
 
@@ -39,12 +42,16 @@ module chw_inbox
     output logic                   inbox_mgmt_ready,
     output logic                   inbox_mgmt_rvalid,
     output logic [MGMT_DATA_W-1:0] inbox_mgmt_rdata,
-    input  logic                   mgmt_inbox_clear
+    input  logic                   mgmt_inbox_clear,
+
+    // Walked words for the pre trace histories, learning build only
+    output logic                  inbox_learn_word_valid,
+    output logic [WORD_SEL_W-1:0] inbox_learn_word_index,
+    output logic [ WORD_BITS-1:0] inbox_learn_word_bits,
+    input  logic                  learn_inbox_stall = 1'b0
 );
 
   localparam int unsigned BUFFERS = 2;
-  localparam int unsigned WORD_BITS = 64;
-  localparam int unsigned WORD_SEL_W = 6;
   localparam int unsigned WORDS = AXONS / WORD_BITS;
 
   // Bitmaps and counters
@@ -139,7 +146,8 @@ module chw_inbox
 
   assign issue = walking_q && issue_ok && (walk_bits_q != '0);
   assign walk_bits_after = issue ? (walk_bits_q & (walk_bits_q - WORD_BITS'(1))) : walk_bits_q;
-  assign walk_load = walking_q && (walk_bits_after == '0) && !walk_loaded_all_q;
+  assign walk_load = walking_q && (walk_bits_after == '0) && !walk_loaded_all_q &&
+      !learn_inbox_stall;
   assign walk_finish = walking_q && walk_loaded_all_q && (walk_bits_q == '0) &&
       (!out_valid_q || fetch_inbox_ready);
 
@@ -301,6 +309,9 @@ module chw_inbox
   assign inbox_fetch_payload = ram_read_data[walk_parity_q];
   assign inbox_syn_busy = walk_wait_q || walking_q;
   assign inbox_syn_walk_done = walk_finish;
+  assign inbox_learn_word_valid = walk_load;
+  assign inbox_learn_word_index = walk_next_word_q;
+  assign inbox_learn_word_bits = valid_q[walk_parity_q][walk_next_word_q];
 
   // Management response
   always_ff @(posedge clk or negedge rst_n) begin

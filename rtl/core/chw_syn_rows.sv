@@ -33,7 +33,20 @@ module chw_syn_rows
     input  logic [    MGMT_DATA_W-1:0] mgmt_synapse_wdata,
     output logic                       synapse_mgmt_ready,
     output logic                       synapse_mgmt_rvalid,
-    output logic [    MGMT_DATA_W-1:0] synapse_mgmt_rdata
+    output logic [    MGMT_DATA_W-1:0] synapse_mgmt_rdata,
+
+    // Sweep row cache, learning build only
+    input  logic                                     syn_rows_sweep = 1'b0,
+    input  logic                                     cache_rows_req = 1'b0,
+    input  logic                                     cache_rows_write = 1'b0,
+    input  logic [SYN_ROW_ADDR_W-1:0]                cache_rows_addr = '0,
+    input  logic [     SYN_ROW_W-1:0]                cache_rows_wdata = '0,
+    output logic                                     rows_cache_grant,
+    output logic [     SYN_ROW_W-1:0]                rows_cache_rdata,
+    input  logic [     ROW_SLOTS-1:0]                cache_rows_slot_valid = '0,
+    input  logic [     ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row = '0,
+    input  logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] cache_rows_slot_data = '0,
+    input  logic [     ROW_SLOTS-1:0]                cache_rows_slot_changed = '0
 );
 
   localparam int unsigned SLOT_SEL_W = 2;
@@ -53,6 +66,7 @@ module chw_syn_rows
   logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] slot_q;
   logic land_q;
   logic [SLOT_SEL_W-1:0] land_slot_q;
+  logic [SYN_ROW_ADDR_W-1:0] land_row_q;
 
   // Management read-modify-write
   logic mgmt_take;
@@ -82,13 +96,24 @@ module chw_syn_rows
     end
   end
 
-  assign synapse_mgmt_ready = live_q && !rmw_q &&
+  assign synapse_mgmt_ready = live_q && !rmw_q && !syn_rows_sweep &&
       (!prefetch_wants || (mgmt_wait_q >= WAIT_W'(MGMT_WAIT_MAX)));
-  assign mgmt_take = mgmt_synapse_valid && synapse_mgmt_ready;  // A list outside the buffer has its first row read in the cycle the unpacker asks for it,
+  assign mgmt_take = mgmt_synapse_valid && synapse_mgmt_ready;
+
+  // The sweep's row cache goes ahead of the unpacker's reads, which wait for it
+  logic cache_take;
+
+  assign cache_take = cache_rows_req && !mgmt_take && !rmw_q;
+  assign rows_cache_grant = cache_take;
+  assign rows_cache_rdata = sram_read_data;
+
+  // A list outside the buffer has its first row read in the cycle the unpacker asks for it,
   // before the pipeline is known to move. The row lands only if the jump is taken.
-  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !mgmt_take && !rmw_q;
+  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !mgmt_take && !rmw_q &&
+      !cache_take;
   assign jump_landing = jump_read && unpack_rows_jump;
-  assign prefetch = prefetch_wants && !mgmt_take && !rmw_q && !unpack_rows_jump_wanted;
+  assign prefetch = prefetch_wants && !mgmt_take && !rmw_q && !cache_take &&
+      !unpack_rows_jump_wanted;
   assign prefetch_row = head_q + SYN_ROW_ADDR_W'(count_q);
 
   always_comb begin
@@ -108,6 +133,11 @@ module chw_syn_rows
     end else if (mgmt_take) begin
       sram_req  = 1'b1;
       sram_addr = mgmt_synapse_addr[SYN_WORD_ADDR_W-1:WORD_SEL_W];
+    end else if (cache_take) begin
+      sram_req = 1'b1;
+      sram_write = cache_rows_write;
+      sram_addr = cache_rows_addr;
+      sram_write_data = cache_rows_wdata;
     end else if (jump_read) begin
       sram_req  = 1'b1;
       sram_addr = unpack_rows_head;
@@ -159,8 +189,25 @@ module chw_syn_rows
   always_ff @(posedge clk) begin
     if (jump_landing) begin
       land_slot_q <= unpack_rows_head[SLOT_SEL_W-1:0];
+      land_row_q  <= unpack_rows_head;
     end else if (prefetch) begin
       land_slot_q <= prefetch_row[SLOT_SEL_W-1:0];
+      land_row_q  <= prefetch_row;
+    end
+  end
+
+  // A row the sweep has changed and not yet written comes from its cache, and each change is
+  // copied into the buffered row, which the cache keeps in the slot of the same number.
+  logic land_cached;
+  logic [ROW_SLOTS-1:0] cache_row_buffered;
+
+  assign land_cached = cache_rows_slot_valid[land_slot_q] &&
+      (cache_rows_slot_row[land_slot_q] == land_row_q);
+
+  always_comb begin
+    for (int s = 0; s < ROW_SLOTS; s++) begin
+      cache_row_buffered[s] = cache_rows_slot_changed[s] &&
+          ((cache_rows_slot_row[s] - head_q) < SYN_ROW_ADDR_W'(count_q));
     end
   end
 
@@ -172,7 +219,12 @@ module chw_syn_rows
 
   always_ff @(posedge clk) begin
     if (land_q) begin
-      slot_q[land_slot_q] <= sram_read_data;
+      slot_q[land_slot_q] <= land_cached ? cache_rows_slot_data[land_slot_q] : sram_read_data;
+    end
+    for (int s = 0; s < ROW_SLOTS; s++) begin
+      if (cache_row_buffered[s]) begin
+        slot_q[s] <= cache_rows_slot_data[s];
+      end
     end
     if (rmw_q && mgmt_row_buffered) begin
       slot_q[mgmt_row_q[SLOT_SEL_W-1:0]] <= merged_row;

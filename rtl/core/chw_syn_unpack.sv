@@ -9,6 +9,7 @@
 module chw_syn_unpack
   import chw_pkg::*;
 #(
+    parameter  bit          LEARNING  = 1'b0,
     localparam int unsigned ROW_SLOTS = 4
 ) (
     input logic clk,
@@ -44,7 +45,12 @@ module chw_syn_unpack
     output logic [UNPACK_WIDTH-1:0][       EXP_W-1:0] unpack_weight_exponent,
     output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_base,
     output logic [UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_weight_payload,
-    output logic                                      unpack_syn_idle
+    output logic                                      unpack_syn_idle,
+
+    // Entry positions for the sweep, learning build only
+    output logic [SYN_BIT_ADDR_W-1:0]                 unpack_learn_origin,
+    output logic [  UNPACK_WIDTH-1:0][             6:0] unpack_learn_offset,
+    output logic [  UNPACK_WIDTH-1:0][             2:0] unpack_learn_delay_w
 );
 
   localparam int unsigned WINDOW_W = 128;
@@ -445,6 +451,30 @@ module chw_syn_unpack
         unpack_weight_payload[k] <= window_lane_q[k].payload;
       end
     end
+  end
+
+  // Entry positions
+  // The sweep rewrites each weight field in place, so it needs the plan's first bit and each
+  // entry's offset from it. They ride along with the extract stage.
+  if (LEARNING) begin : g_learn
+    logic [SYN_BIT_ADDR_W-1:0] plan_origin_q;
+    logic [SYN_BIT_ADDR_W-1:0] window_origin_q;
+
+    always_ff @(posedge clk) begin
+      if (syn_unpack_advance) begin
+        plan_origin_q <= origin;
+        window_origin_q <= plan_origin_q;
+        unpack_learn_origin <= window_origin_q;
+        for (int k = 0; k < UNPACK_WIDTH; k++) begin
+          unpack_learn_offset[k]  <= window_lane_q[k].offset;
+          unpack_learn_delay_w[k] <= window_lane_q[k].format.delay_w;
+        end
+      end
+    end
+  end else begin : g_no_learn
+    assign unpack_learn_origin  = '0;
+    assign unpack_learn_offset  = '0;
+    assign unpack_learn_delay_w = '0;
   end
 
   assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid_q &&

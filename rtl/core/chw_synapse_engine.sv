@@ -6,7 +6,9 @@
 
 module chw_synapse_engine
   import chw_pkg::*;
-(
+#(
+    parameter bit LEARNING = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -59,7 +61,42 @@ module chw_synapse_engine
     output logic                   inbox_mgmt_ready,
     output logic                   inbox_mgmt_rvalid,
     output logic [MGMT_DATA_W-1:0] inbox_mgmt_rdata,
-    input  logic                   mgmt_inbox_clear
+    input  logic                   mgmt_inbox_clear,
+
+    // Learning engine: walked inbox words, and the sweep mode, in which the learning engine walks
+    // the axons and takes the unpacker's raw entries in place of the contribution stages
+    output logic                                         inbox_learn_word_valid,
+    output logic [            AXON_W-7:0]                inbox_learn_word_index,
+    output logic [                  63:0]                inbox_learn_word_bits,
+    input  logic                                         learn_inbox_stall = 1'b0,
+    input  logic                                         learn_syn_sweep = 1'b0,
+    input  logic                                         learn_syn_hold = 1'b0,
+    input  logic                                         learn_syn_sweep_start = 1'b0,
+    input  logic                                         learn_fetch_valid = 1'b0,
+    input  logic [            AXON_W-1:0]                learn_fetch_axon = '0,
+    input  logic [         PAYLOAD_W-1:0]                learn_fetch_tag = '0,
+    output logic                                         fetch_learn_ready,
+    input  logic                                         learn_syn_advance = 1'b0,
+    output logic [          UNPACK_WIDTH-1:0]            syn_learn_valid,
+    output logic [          UNPACK_WIDTH-1:0][NEURON_W-1:0] syn_learn_target,
+    output logic [          UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] syn_learn_field,
+    output logic [          UNPACK_WIDTH-1:0][         2:0] syn_learn_width_m1,
+    output logic [          UNPACK_WIDTH-1:0]            syn_learn_signed,
+    output logic [          UNPACK_WIDTH-1:0][PAYLOAD_W-1:0] syn_learn_tag,
+    output logic [          UNPACK_WIDTH-1:0][         6:0] syn_learn_offset,
+    output logic [          UNPACK_WIDTH-1:0][         2:0] syn_learn_delay_w,
+    output logic [        SYN_BIT_ADDR_W-1:0]            syn_learn_origin,
+    output logic                                         syn_learn_idle,
+    input  logic                                         cache_rows_req = 1'b0,
+    input  logic                                         cache_rows_write = 1'b0,
+    input  logic [        SYN_ROW_ADDR_W-1:0]            cache_rows_addr = '0,
+    input  logic [             SYN_ROW_W-1:0]            cache_rows_wdata = '0,
+    output logic                                         rows_cache_grant,
+    output logic [             SYN_ROW_W-1:0]            rows_cache_rdata,
+    input  logic [                       3:0]            cache_rows_slot_valid = '0,
+    input  logic [                       3:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row = '0,
+    input  logic [                       3:0][SYN_ROW_W-1:0] cache_rows_slot_data = '0,
+    input  logic [                       3:0]            cache_rows_slot_changed = '0
 );
 
   localparam int unsigned ROW_SLOTS = 4;
@@ -83,6 +120,22 @@ module chw_synapse_engine
   logic [AXON_W-1:0] inbox_fetch_axon;
   logic [PAYLOAD_W-1:0] inbox_fetch_payload;
   logic fetch_inbox_ready;
+
+  // Sweep mode
+  logic sweep;
+  logic unpack_advance;
+  logic walk_fetch_valid;
+  logic [AXON_W-1:0] walk_fetch_axon;
+  logic [PAYLOAD_W-1:0] walk_fetch_payload;
+  logic fetch_ready;
+
+  assign sweep = LEARNING && learn_syn_sweep;
+  assign walk_fetch_valid = sweep ? learn_fetch_valid : inbox_fetch_valid;
+  assign walk_fetch_axon = sweep ? learn_fetch_axon : inbox_fetch_axon;
+  assign walk_fetch_payload = sweep ? learn_fetch_tag : inbox_fetch_payload;
+  assign fetch_inbox_ready = fetch_ready && !sweep;
+  assign fetch_learn_ready = fetch_ready && sweep;
+  assign unpack_advance = sweep ? learn_syn_advance : advance;
 
   // Fetch to unpacker
   logic fetch_unpack_valid;
@@ -143,16 +196,20 @@ module chw_synapse_engine
       .inbox_mgmt_ready    (inbox_mgmt_ready),
       .inbox_mgmt_rvalid   (inbox_mgmt_rvalid),
       .inbox_mgmt_rdata    (inbox_mgmt_rdata),
-      .mgmt_inbox_clear    (mgmt_inbox_clear)
+      .mgmt_inbox_clear    (mgmt_inbox_clear),
+      .inbox_learn_word_valid(inbox_learn_word_valid),
+      .inbox_learn_word_index(inbox_learn_word_index),
+      .inbox_learn_word_bits (inbox_learn_word_bits),
+      .learn_inbox_stall     (LEARNING && learn_inbox_stall)
   );
 
   chw_syn_fetch u_fetch (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .inbox_fetch_valid   (inbox_fetch_valid),
-      .inbox_fetch_axon    (inbox_fetch_axon),
-      .inbox_fetch_payload (inbox_fetch_payload),
-      .fetch_inbox_ready   (fetch_inbox_ready),
+      .inbox_fetch_valid   (walk_fetch_valid),
+      .inbox_fetch_axon    (walk_fetch_axon),
+      .inbox_fetch_payload (walk_fetch_payload),
+      .fetch_inbox_ready   (fetch_ready),
       .fetch_unpack_valid  (fetch_unpack_valid),
       .fetch_unpack_start  (fetch_unpack_start),
       .fetch_unpack_groups (fetch_unpack_groups),
@@ -172,8 +229,8 @@ module chw_synapse_engine
   chw_syn_rows u_rows (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .syn_rows_restart       (seq_syn_start),
-      .syn_rows_active        (active_q),
+      .syn_rows_restart       (seq_syn_start || (LEARNING && learn_syn_sweep_start)),
+      .syn_rows_active        (active_q || sweep),
       .unpack_rows_move       (unpack_rows_move),
       .unpack_rows_jump       (unpack_rows_jump),
       .unpack_rows_jump_wanted(unpack_rows_jump_wanted),
@@ -187,13 +244,26 @@ module chw_synapse_engine
       .mgmt_synapse_wdata     (mgmt_synapse_wdata),
       .synapse_mgmt_ready     (synapse_mgmt_ready),
       .synapse_mgmt_rvalid    (synapse_mgmt_rvalid),
-      .synapse_mgmt_rdata     (synapse_mgmt_rdata)
+      .synapse_mgmt_rdata     (synapse_mgmt_rdata),
+      .syn_rows_sweep         (LEARNING && learn_syn_hold),
+      .cache_rows_req         (sweep && cache_rows_req),
+      .cache_rows_write       (cache_rows_write),
+      .cache_rows_addr        (cache_rows_addr),
+      .cache_rows_wdata       (cache_rows_wdata),
+      .rows_cache_grant       (rows_cache_grant),
+      .rows_cache_rdata       (rows_cache_rdata),
+      .cache_rows_slot_valid  (LEARNING ? cache_rows_slot_valid : '0),
+      .cache_rows_slot_row    (cache_rows_slot_row),
+      .cache_rows_slot_data   (cache_rows_slot_data),
+      .cache_rows_slot_changed(LEARNING ? cache_rows_slot_changed : '0)
   );
 
-  chw_syn_unpack u_unpack (
+  chw_syn_unpack #(
+      .LEARNING(LEARNING)
+  ) u_unpack (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .syn_unpack_advance     (advance),
+      .syn_unpack_advance     (unpack_advance),
       .fetch_unpack_valid     (fetch_unpack_valid),
       .fetch_unpack_start     (fetch_unpack_start),
       .fetch_unpack_groups    (fetch_unpack_groups),
@@ -216,16 +286,28 @@ module chw_synapse_engine
       .unpack_weight_exponent (unpack_weight_exponent),
       .unpack_weight_base     (unpack_weight_base),
       .unpack_weight_payload  (unpack_weight_payload),
-      .unpack_syn_idle        (unpack_idle)
+      .unpack_syn_idle        (unpack_idle),
+      .unpack_learn_origin    (syn_learn_origin),
+      .unpack_learn_offset    (syn_learn_offset),
+      .unpack_learn_delay_w   (syn_learn_delay_w)
   );
+
+  // Raw entries of the sweep
+  assign syn_learn_valid = sweep ? unpack_weight_valid : '0;
+  assign syn_learn_target = unpack_weight_target;
+  assign syn_learn_field = unpack_weight_field;
+  assign syn_learn_width_m1 = unpack_weight_width_m1;
+  assign syn_learn_signed = unpack_weight_signed;
+  assign syn_learn_tag = unpack_weight_payload;
+  assign syn_learn_idle = fetch_idle && unpack_idle;
 
   for (genvar k = 0; k < UNPACK_WIDTH; k++) begin : g_weight
     chw_syn_weight u_weight (
         .clk                   (clk),
         .rst_n                 (rst_n),
-        .syn_weight_advance    (advance),
+        .syn_weight_advance    (unpack_advance),
         .syn_weight_slot_base  (slot_base_q),
-        .unpack_weight_valid   (unpack_weight_valid[k]),
+        .unpack_weight_valid   (unpack_weight_valid[k] && !sweep),
         .unpack_weight_target  (unpack_weight_target[k]),
         .unpack_weight_delay   (unpack_weight_delay[k]),
         .unpack_weight_field   (unpack_weight_field[k]),

@@ -1,0 +1,14 @@
+-f rtl/common.f
+-f rtl/macros.f
+-f rtl/core/synapse.f
+rtl/core/chw_learn_pre.sv
+rtl/core/chw_learn_sweep.sv
+rtl/core/chw_learn_cache.sv
+rtl/core/chw_learning_engine.sv
+dv/bind/chw_synapse_checker.sv
+dv/bind/chw_inbox_checker.sv
+dv/bind/chw_syn_fetch_checker.sv
+dv/bind/chw_syn_rows_checker.sv
+dv/bind/chw_syn_unpack_checker.sv
+dv/core/synapse/chw_syn_tb_pkg.sv
+dv/core/learn_sweep/tb_learn_sweep.sv

@@ -1,0 +1,414 @@
+// Entry pipeline of the end-of-epoch sweep: takes up to four entries a cycle from the unpacker, reads
+// the post trace of each target from its lane bank, rebuilds both traces over the epoch in eight
+// stages and forms LTP, LTD and the new weight field, which the row cache writes back. A bank asked
+// twice in one cycle takes a second cycle and holds the unpacker, and a batch that waits for its rows
+// in the cache holds the whole pipe, so entries leave in the order they came.
+
+module chw_learn_sweep
+  import chw_pkg::*;
+#(
+    localparam int unsigned ENTRIES = UNPACK_WIDTH,
+    localparam int unsigned LIST_TAG_W   = PAYLOAD_W,
+    localparam int unsigned POS_W   = 9,
+    localparam int unsigned SUM_W   = 11
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rule
+    input logic [      EPOCH_W-1:0] seq_learn_epoch_len,
+    input logic [     REWARD_W-1:0] seq_learn_reward,
+    input logic [LEARN_SHIFT_W-1:0] learn_shift,
+    input logic [      TRACE_W-1:0] learn_decay_pre,
+    input logic [      TRACE_W-1:0] learn_decay_post,
+    input logic [      TRACE_W-1:0] learn_bump,
+
+    // Raw entries from the unpacker
+    input  logic [ENTRIES-1:0]                    unpack_learn_valid,
+    input  logic [ENTRIES-1:0][     NEURON_W-1:0] unpack_learn_target,
+    input  logic [ENTRIES-1:0][ WEIGHT_MAX_W-1:0] unpack_learn_field,
+    input  logic [ENTRIES-1:0][              2:0] unpack_learn_width_m1,
+    input  logic [ENTRIES-1:0]                    unpack_learn_signed,
+    input  logic [ENTRIES-1:0][        LIST_TAG_W-1:0] unpack_learn_tag,
+    input  logic [ENTRIES-1:0][              6:0] unpack_learn_offset,
+    input  logic [ENTRIES-1:0][              2:0] unpack_learn_delay_w,
+    input  logic [SYN_BIT_ADDR_W-1:0]             unpack_learn_origin,
+    output logic                                  learn_unpack_advance,
+
+    // Post trace reads
+    output logic       [LANES-1:0]                    learn_lanes_post_read_valid,
+    output logic       [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index,
+    input  chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
+
+    // Old pre trace words
+    output logic       [ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
+    input  chw_trace_t [ENTRIES-1:0]            pre_sweep_word,
+    output logic                                sweep_pre_consumed,
+    output logic       [  LIST_TAG_W-1:0]            sweep_pre_consumed_tag,
+
+    // Row cache: the batch to write, and the rows of the two batches behind it
+    output logic                                     sweep_cache_valid,
+    output logic [SYN_ROW_ADDR_W-1:0]                sweep_cache_row,
+    output logic [       ENTRIES-1:0]                sweep_cache_change,
+    output logic [       ENTRIES-1:0][    POS_W-1:0] sweep_cache_pos,
+    output logic [       ENTRIES-1:0][          2:0] sweep_cache_width_m1,
+    output logic [       ENTRIES-1:0][TRACE_W-1:0]   sweep_cache_field,
+    output logic [               1:0]                sweep_cache_ahead_valid,
+    output logic [               1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    output logic [               1:0][          1:0] sweep_cache_ahead_need,
+    input  logic                                     cache_sweep_merge,
+    output logic                                     sweep_idle
+);
+
+  localparam int unsigned CHAIN = EPOCH_MAX;
+  localparam int unsigned BANK_W = LANE_W;
+  localparam int unsigned DIFF_W = SUM_W + 1;
+  localparam int unsigned PRODUCT_W = DIFF_W + REWARD_W;
+  localparam int unsigned VALUE_W = PRODUCT_W + 2;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [TRACE_W-1:0]      p;
+    logic [TRACE_W-1:0]      q;
+    logic [TRACE_W-1:0]      pre_history;
+    logic [TRACE_W-1:0]      post_history;
+    logic [SUM_W-1:0]        ltp;
+    logic [SUM_W-1:0]        ltd;
+    logic [WEIGHT_MAX_W-1:0] field;
+    logic [2:0]              width_m1;
+    logic                    is_signed;
+    logic [POS_W-1:0]        pos;
+  } chain_lane_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [SYN_ROW_ADDR_W-1:0] row;
+    logic [1:0]                need;
+  } batch_t;
+
+  // Pipe enable: everything from the read stage on moves unless the cache holds the last stage
+  logic flow;
+
+  // Read stage, on the unpacker's output registers
+  // Each cycle grants a read to every pending entry whose bank no earlier entry took. Data of a
+  // grant comes back one cycle later, into the hold registers while the batch waits here, or into
+  // the next stage when the batch moved in the grant cycle.
+  logic [ENTRIES-1:0] issued_q;
+  logic [ENTRIES-1:0] grant;
+  logic [ENTRIES-1:0] grant_q;
+  logic moved_q;
+  logic [ENTRIES-1:0][BANK_W-1:0] read_bank;
+  chw_trace_t [ENTRIES-1:0] hold_q;
+  logic covered;
+  logic move;
+  logic any_valid;
+
+  always_comb begin
+    logic [LANES-1:0] taken;
+    taken = '0;
+    grant = '0;
+    learn_lanes_post_read_valid = '0;
+    learn_lanes_post_read_index = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      read_bank[k] = unpack_learn_target[k][BANK_W-1:0];
+      if (unpack_learn_valid[k] && !issued_q[k] && !taken[read_bank[k]]) begin
+        grant[k] = 1'b1;
+        taken[read_bank[k]] = 1'b1;
+        learn_lanes_post_read_valid[read_bank[k]] = 1'b1;
+        learn_lanes_post_read_index[read_bank[k]] = unpack_learn_target[k][NEURON_W-1:BANK_W];
+      end
+    end
+  end
+
+  assign any_valid = unpack_learn_valid != '0;
+  assign covered = (unpack_learn_valid & ~(issued_q | grant)) == '0;
+  assign move = flow && any_valid && covered;
+  assign learn_unpack_advance = flow && covered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+      grant_q <= '0;
+      moved_q <= 1'b0;
+    end else begin
+      issued_q <= learn_unpack_advance ? '0 : (issued_q | grant);
+      grant_q <= grant;
+      moved_q <= move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (grant_q[k] && !moved_q) begin
+        hold_q[k] <= lanes_learn_post_read_data[read_bank[k]];
+      end
+    end
+  end
+
+  // The ring slot of the last entry taken stays protected until a later axon is taken
+  always_comb begin
+    sweep_pre_consumed_tag = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      sweep_pre_tag[k] = unpack_learn_tag[k];
+      if (unpack_learn_valid[k]) begin
+        sweep_pre_consumed_tag = unpack_learn_tag[k];
+      end
+    end
+  end
+
+  assign sweep_pre_consumed = move;
+
+  // Decode stage
+  logic d_valid_q;
+  logic [SYN_ROW_ADDR_W-1:0] d_row_q;
+  logic [ENTRIES-1:0] d_lane_valid_q;
+  logic [ENTRIES-1:0] d_late_q;
+  logic [ENTRIES-1:0][BANK_W-1:0] d_bank_q;
+  chw_trace_t [ENTRIES-1:0] d_post_q;
+  chw_trace_t [ENTRIES-1:0] d_pre_q;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] d_field_q;
+  logic [ENTRIES-1:0][2:0] d_width_m1_q;
+  logic [ENTRIES-1:0] d_signed_q;
+  logic [ENTRIES-1:0][POS_W-1:0] d_pos_q;
+  chw_trace_t [ENTRIES-1:0] d_post;
+  logic [1:0] d_need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+      d_lane_valid_q <= '0;
+      d_late_q <= '0;
+    end else begin
+      if (flow) begin
+        d_valid_q <= move;
+        d_lane_valid_q <= move ? unpack_learn_valid : '0;
+      end
+      d_late_q <= move ? grant : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      d_row_q <= unpack_learn_origin[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
+      for (int k = 0; k < ENTRIES; k++) begin
+        d_bank_q[k] <= read_bank[k];
+        d_post_q[k] <= (grant_q[k] && !moved_q) ? lanes_learn_post_read_data[read_bank[k]] :
+            hold_q[k];
+        d_pre_q[k] <= pre_sweep_word[k];
+        d_field_q[k] <= unpack_learn_field[k];
+        d_width_m1_q[k] <= unpack_learn_width_m1[k];
+        d_signed_q[k] <= unpack_learn_signed[k];
+        d_pos_q[k] <= POS_W'(unpack_learn_origin[7:0]) + POS_W'(unpack_learn_offset[k]) +
+            POS_W'(NEURON_W) + POS_W'(unpack_learn_delay_w[k]);
+      end
+    end else begin
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (d_late_q[k]) begin
+          d_post_q[k] <= lanes_learn_post_read_data[d_bank_q[k]];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    d_need = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      d_post[k] = d_late_q[k] ? lanes_learn_post_read_data[d_bank_q[k]] : d_post_q[k];
+      if (d_lane_valid_q[k]) begin
+        d_need[0] = d_need[0] || !d_pos_q[k][POS_W-1];
+        d_need[1] = d_need[1] || (({1'b0, d_pos_q[k]} + (POS_W + 1)'(d_width_m1_q[k])) >=
+                                  (POS_W + 1)'(SYN_ROW_W));
+      end
+    end
+  end
+
+  // Trace chain
+  // Stage k rebuilds P(k) and Q(k), adds P(k) to LTP when the target fired in step k and the
+  // decayed Q(k-1) to LTD when the axon spiked in step k. Histories are cut to the epoch first.
+  logic [TRACE_W-1:0] epoch_mask;
+  chain_lane_t [ENTRIES-1:0] chain_in;
+  batch_t chain_batch_in;
+  chain_lane_t [CHAIN-1:0][ENTRIES-1:0] chain_q;
+  logic [CHAIN-1:0] chain_valid_q;
+  logic [CHAIN-1:0][SYN_ROW_ADDR_W-1:0] chain_row_q;
+  logic [CHAIN-1:0][1:0] chain_need_q;
+
+  assign epoch_mask = TRACE_W'((9'h1 << seq_learn_epoch_len) - 9'h1);
+  assign chain_batch_in = '{valid: d_valid_q, row: d_row_q, need: d_need};
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      chain_in[k] = '{
+          valid: d_lane_valid_q[k],
+          p: d_pre_q[k].start,
+          q: d_post[k].start,
+          pre_history: d_pre_q[k].history & epoch_mask,
+          post_history: d_post[k].history & epoch_mask,
+          ltp: '0,
+          ltd: '0,
+          field: d_field_q[k],
+          width_m1: d_width_m1_q[k],
+          is_signed: d_signed_q[k],
+          pos: d_pos_q[k]
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_valid_q <= '0;
+    end else if (flow) begin
+      chain_valid_q <= {chain_valid_q[CHAIN-2:0], chain_batch_in.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow) begin
+      for (int s = 0; s < CHAIN; s++) begin
+        chain_row_q[s]  <= (s == 0) ? chain_batch_in.row : chain_row_q[s-1];
+        chain_need_q[s] <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
+        for (int k = 0; k < ENTRIES; k++) begin
+          chain_lane_t lane;
+          logic [TRACE_W-1:0] post_decayed;
+          logic [TRACE_W-1:0] pre_next;
+          lane = (s == 0) ? chain_in[k] : chain_q[s-1][k];
+          post_decayed = trace_decay(lane.q, learn_decay_post);
+          pre_next = trace_step(lane.p, learn_decay_pre, learn_bump, lane.pre_history[s]);
+          chain_q[s][k] <= lane;
+          chain_q[s][k].p <= pre_next;
+          chain_q[s][k].q <= trace_step(lane.q, learn_decay_post, learn_bump,
+                                        lane.post_history[s]);
+          chain_q[s][k].ltp <= lane.ltp + (lane.post_history[s] ? SUM_W'(pre_next) : '0);
+          chain_q[s][k].ltd <= lane.ltd + (lane.pre_history[s] ? SUM_W'(post_decayed) : '0);
+        end
+      end
+    end
+  end
+
+  // Scaled difference
+  logic m1_valid_q;
+  logic [SYN_ROW_ADDR_W-1:0] m1_row_q;
+  logic [1:0] m1_need_q;
+  logic [ENTRIES-1:0] m1_lane_valid_q;
+  logic [ENTRIES-1:0][PRODUCT_W-1:0] m1_product_q;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m1_field_q;
+  logic [ENTRIES-1:0][2:0] m1_width_m1_q;
+  logic [ENTRIES-1:0] m1_signed_q;
+  logic [ENTRIES-1:0][POS_W-1:0] m1_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m1_valid_q <= 1'b0;
+    end else if (flow) begin
+      m1_valid_q <= chain_valid_q[CHAIN-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow) begin
+      m1_row_q  <= chain_row_q[CHAIN-1];
+      m1_need_q <= chain_need_q[CHAIN-1];
+      for (int k = 0; k < ENTRIES; k++) begin
+        logic signed [DIFF_W-1:0] difference;
+        difference = $signed({1'b0, chain_q[CHAIN-1][k].ltp}) - $signed({1'b0, chain_q[CHAIN-1][k].ltd});
+        m1_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
+        m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(seq_learn_reward)) * PRODUCT_W'(difference));
+        m1_field_q[k] <= chain_q[CHAIN-1][k].field;
+        m1_width_m1_q[k] <= chain_q[CHAIN-1][k].width_m1;
+        m1_signed_q[k] <= chain_q[CHAIN-1][k].is_signed;
+        m1_pos_q[k] <= chain_q[CHAIN-1][k].pos;
+      end
+    end
+  end
+
+  // New field: the product shifted toward zero, added and clamped to the field
+  logic m2_valid_q;
+  logic [SYN_ROW_ADDR_W-1:0] m2_row_q;
+  logic [1:0] m2_need_q;
+  logic [ENTRIES-1:0] m2_change_q;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_field_q;
+  logic [ENTRIES-1:0][2:0] m2_width_m1_q;
+  logic [ENTRIES-1:0][POS_W-1:0] m2_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m2_valid_q <= 1'b0;
+    end else if (flow) begin
+      m2_valid_q <= m1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow) begin
+      m2_row_q  <= m1_row_q;
+      m2_need_q <= m1_need_q;
+      for (int k = 0; k < ENTRIES; k++) begin
+        logic signed [PRODUCT_W-1:0] bias;
+        logic signed [PRODUCT_W-1:0] delta;
+        logic signed [VALUE_W-1:0] value;
+        logic signed [VALUE_W-1:0] low;
+        logic signed [VALUE_W-1:0] high;
+        logic [WEIGHT_MAX_W-1:0] width_mask;
+        logic [WEIGHT_MAX_W-1:0] field_new;
+        width_mask = 8'hFF >> (3'd7 - m1_width_m1_q[k]);
+        bias = m1_product_q[k][PRODUCT_W-1] ?
+            $signed((PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1)) : '0;
+        delta = ($signed(m1_product_q[k]) + bias) >>> learn_shift;
+        if (m1_signed_q[k]) begin
+          value = VALUE_W'($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>>
+                           (3'd7 - m1_width_m1_q[k]));
+          high = VALUE_W'(width_mask >> 1);
+          low = -high - VALUE_W'(1);
+        end else begin
+          value = VALUE_W'({1'b0, m1_field_q[k]});
+          high = VALUE_W'({1'b0, width_mask});
+          low = '0;
+        end
+        value = value + VALUE_W'(delta);
+        if (value > high) begin
+          value = high;
+        end else if (value < low) begin
+          value = low;
+        end
+        field_new = WEIGHT_MAX_W'(value) & width_mask;
+        m2_change_q[k] <= m1_lane_valid_q[k] && (field_new != m1_field_q[k]);
+        m2_field_q[k] <= field_new;
+        m2_width_m1_q[k] <= m1_width_m1_q[k];
+        m2_pos_q[k] <= m1_pos_q[k];
+      end
+    end
+  end
+
+  // Write stage, held until the cache has the rows
+  logic w_valid_q;
+
+  assign flow = !(w_valid_q && !cache_sweep_merge);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+    end else if (flow) begin
+      w_valid_q <= m2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow) begin
+      sweep_cache_row <= m2_row_q;
+      sweep_cache_change <= m2_change_q;
+      sweep_cache_pos <= m2_pos_q;
+      sweep_cache_width_m1 <= m2_width_m1_q;
+      sweep_cache_field <= m2_field_q;
+    end
+  end
+
+  assign sweep_cache_valid = w_valid_q;
+  assign sweep_cache_ahead_valid = {m1_valid_q, m2_valid_q};
+  assign sweep_cache_ahead_row = {m1_row_q, m2_row_q};
+  assign sweep_cache_ahead_need = {m1_need_q, m2_need_q};
+
+  always_comb begin
+    sweep_idle = !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;
+  end
+
+endmodule
