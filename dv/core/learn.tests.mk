@@ -24,3 +24,10 @@ learn_sweep_bench_FILES := dv/core/learn_sweep/tb_learn_sweep.f
 learn_sweep_bench_TOP   := tb_learn_sweep
 learn_sweep_bench_ARGS  := +full
 learn_sweep_bench_SEED  := 1
+
+# Lists that share bits: axons with the same list and lists starting inside others, swept in axon order
+TESTS += learn_overlap
+learn_overlap_FILES := dv/core/learn_sweep/tb_learn_sweep.f
+learn_overlap_TOP   := tb_learn_sweep
+learn_overlap_ARGS  := +overlap
+learn_overlap_SEED  := 4

@@ -149,6 +149,13 @@ module chw_core
   logic [UNPACK_WIDTH-1:0][6:0] syn_learn_offset;
   logic [UNPACK_WIDTH-1:0][2:0] syn_learn_delay_w;
   logic [SYN_BIT_ADDR_W-1:0] syn_learn_origin;
+  logic [7:0] syn_learn_length;
+  logic [SYN_BIT_ADDR_W-1:0] syn_learn_plan_origin;
+  logic [7:0] syn_learn_plan_length;
+  logic [1:0] syn_learn_stage_valid;
+  logic [1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin;
+  logic [1:0][7:0] syn_learn_stage_length;
+  logic learn_syn_plan_hold;
   logic syn_learn_idle;
   logic cache_rows_req;
   logic cache_rows_write;
@@ -271,6 +278,7 @@ module chw_core
       .learn_fetch_tag       (learn_fetch_tag),
       .fetch_learn_ready     (fetch_learn_ready),
       .learn_syn_advance     (learn_syn_advance),
+      .learn_syn_plan_hold    (learn_syn_plan_hold),
       .syn_learn_valid       (syn_learn_valid),
       .syn_learn_target      (syn_learn_target),
       .syn_learn_field       (syn_learn_field),
@@ -280,6 +288,12 @@ module chw_core
       .syn_learn_offset      (syn_learn_offset),
       .syn_learn_delay_w     (syn_learn_delay_w),
       .syn_learn_origin      (syn_learn_origin),
+      .syn_learn_length       (syn_learn_length),
+      .syn_learn_plan_origin  (syn_learn_plan_origin),
+      .syn_learn_plan_length  (syn_learn_plan_length),
+      .syn_learn_stage_valid  (syn_learn_stage_valid),
+      .syn_learn_stage_origin (syn_learn_stage_origin),
+      .syn_learn_stage_length (syn_learn_stage_length),
       .syn_learn_idle        (syn_learn_idle),
       .cache_rows_req        (cache_rows_req),
       .cache_rows_write      (cache_rows_write),
@@ -476,6 +490,7 @@ module chw_core
         .learn_fetch_tag            (learn_fetch_tag),
         .fetch_learn_ready          (fetch_learn_ready),
         .learn_syn_advance          (learn_syn_advance),
+        .learn_syn_plan_hold    (learn_syn_plan_hold),
         .syn_learn_valid            (syn_learn_valid),
         .syn_learn_target           (syn_learn_target),
         .syn_learn_field            (syn_learn_field),
@@ -485,6 +500,12 @@ module chw_core
         .syn_learn_offset           (syn_learn_offset),
         .syn_learn_delay_w          (syn_learn_delay_w),
         .syn_learn_origin           (syn_learn_origin),
+        .syn_learn_length       (syn_learn_length),
+        .syn_learn_plan_origin  (syn_learn_plan_origin),
+        .syn_learn_plan_length  (syn_learn_plan_length),
+        .syn_learn_stage_valid  (syn_learn_stage_valid),
+        .syn_learn_stage_origin (syn_learn_stage_origin),
+        .syn_learn_stage_length (syn_learn_stage_length),
         .syn_learn_idle             (syn_learn_idle),
         .cache_rows_req             (cache_rows_req),
         .cache_rows_write           (cache_rows_write),
@@ -523,6 +544,7 @@ module chw_core
     assign learn_fetch_axon = '0;
     assign learn_fetch_tag = '0;
     assign learn_syn_advance = 1'b0;
+    assign learn_syn_plan_hold = 1'b0;
     assign cache_rows_req = 1'b0;
     assign cache_rows_write = 1'b0;
     assign cache_rows_addr = '0;
@@ -545,7 +567,10 @@ module chw_core
                                inbox_learn_word_bits, fetch_learn_ready, syn_learn_valid,
                                syn_learn_target, syn_learn_field, syn_learn_width_m1,
                                syn_learn_signed, syn_learn_tag, syn_learn_offset,
-                               syn_learn_delay_w, syn_learn_origin, syn_learn_idle,
+                               syn_learn_delay_w, syn_learn_origin, syn_learn_length,
+                               syn_learn_plan_origin, syn_learn_plan_length,
+                               syn_learn_stage_valid, syn_learn_stage_origin,
+                               syn_learn_stage_length, syn_learn_idle,
                                rows_cache_grant, rows_cache_rdata, lanes_learn_post_read_data,
                                lanes_learn_close_done, mgmt_pre_valid, pre_mgmt_ready,
                                pre_mgmt_rvalid, pre_mgmt_rdata};

@@ -33,7 +33,16 @@ module chw_learn_sweep
     input  logic [ENTRIES-1:0][              6:0] unpack_learn_offset,
     input  logic [ENTRIES-1:0][              2:0] unpack_learn_delay_w,
     input  logic [SYN_BIT_ADDR_W-1:0]             unpack_learn_origin,
+    input  logic [               7:0]             unpack_learn_length,
     output logic                                  learn_unpack_advance,
+
+    // Bits the unpacker plans to read, and those its first two stages have read
+    input  logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
+    input  logic [               7:0]                     unpack_learn_plan_length,
+    input  logic [               1:0]                     unpack_learn_stage_valid,
+    input  logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
+    input  logic [               1:0][               7:0] unpack_learn_stage_length,
+    output logic                                          learn_unpack_hold,
 
     // Post trace reads
     output logic       [LANES-1:0]                    learn_lanes_post_read_valid,
@@ -82,9 +91,12 @@ module chw_learn_sweep
 
   typedef struct packed {
     logic                      valid;
-    logic [SYN_ROW_ADDR_W-1:0] row;
+    logic [SYN_BIT_ADDR_W-1:0] origin;
+    logic [7:0]                length;
     logic [1:0]                need;
   } batch_t;
+
+  localparam int unsigned PENDING = CHAIN + 7;
 
   // Pipe enable: everything from the read stage on moves unless the cache holds the last stage
   logic flow;
@@ -160,7 +172,8 @@ module chw_learn_sweep
 
   // Decode stage
   logic d_valid_q;
-  logic [SYN_ROW_ADDR_W-1:0] d_row_q;
+  logic [SYN_BIT_ADDR_W-1:0] d_origin_q;
+  logic [7:0] d_length_q;
   logic [ENTRIES-1:0] d_lane_valid_q;
   logic [ENTRIES-1:0] d_late_q;
   logic [ENTRIES-1:0][BANK_W-1:0] d_bank_q;
@@ -189,7 +202,8 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (move) begin
-      d_row_q <= unpack_learn_origin[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
+      d_origin_q <= unpack_learn_origin;
+      d_length_q <= unpack_learn_length;
       for (int k = 0; k < ENTRIES; k++) begin
         d_bank_q[k] <= read_bank[k];
         d_post_q[k] <= (grant_q[k] && !moved_q) ? lanes_learn_post_read_data[read_bank[k]] :
@@ -230,11 +244,12 @@ module chw_learn_sweep
   batch_t chain_batch_in;
   chain_lane_t [CHAIN-1:0][ENTRIES-1:0] chain_q;
   logic [CHAIN-1:0] chain_valid_q;
-  logic [CHAIN-1:0][SYN_ROW_ADDR_W-1:0] chain_row_q;
+  logic [CHAIN-1:0][SYN_BIT_ADDR_W-1:0] chain_origin_q;
+  logic [CHAIN-1:0][7:0] chain_length_q;
   logic [CHAIN-1:0][1:0] chain_need_q;
 
   assign epoch_mask = TRACE_W'((9'h1 << seq_learn_epoch_len) - 9'h1);
-  assign chain_batch_in = '{valid: d_valid_q, row: d_row_q, need: d_need};
+  assign chain_batch_in = '{valid: d_valid_q, origin: d_origin_q, length: d_length_q, need: d_need};
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
@@ -265,7 +280,8 @@ module chw_learn_sweep
   always_ff @(posedge clk) begin
     if (flow) begin
       for (int s = 0; s < CHAIN; s++) begin
-        chain_row_q[s]  <= (s == 0) ? chain_batch_in.row : chain_row_q[s-1];
+        chain_origin_q[s] <= (s == 0) ? chain_batch_in.origin : chain_origin_q[s-1];
+        chain_length_q[s] <= (s == 0) ? chain_batch_in.length : chain_length_q[s-1];
         chain_need_q[s] <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
         for (int k = 0; k < ENTRIES; k++) begin
           chain_lane_t lane;
@@ -287,7 +303,8 @@ module chw_learn_sweep
 
   // Scaled difference
   logic m1_valid_q;
-  logic [SYN_ROW_ADDR_W-1:0] m1_row_q;
+  logic [SYN_BIT_ADDR_W-1:0] m1_origin_q;
+  logic [7:0] m1_length_q;
   logic [1:0] m1_need_q;
   logic [ENTRIES-1:0] m1_lane_valid_q;
   logic [ENTRIES-1:0][PRODUCT_W-1:0] m1_product_q;
@@ -306,7 +323,8 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      m1_row_q  <= chain_row_q[CHAIN-1];
+      m1_origin_q <= chain_origin_q[CHAIN-1];
+      m1_length_q <= chain_length_q[CHAIN-1];
       m1_need_q <= chain_need_q[CHAIN-1];
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [DIFF_W-1:0] difference;
@@ -323,7 +341,8 @@ module chw_learn_sweep
 
   // New field: the product shifted toward zero, added and clamped to the field
   logic m2_valid_q;
-  logic [SYN_ROW_ADDR_W-1:0] m2_row_q;
+  logic [SYN_BIT_ADDR_W-1:0] m2_origin_q;
+  logic [7:0] m2_length_q;
   logic [1:0] m2_need_q;
   logic [ENTRIES-1:0] m2_change_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_field_q;
@@ -340,7 +359,8 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      m2_row_q  <= m1_row_q;
+      m2_origin_q <= m1_origin_q;
+      m2_length_q <= m1_length_q;
       m2_need_q <= m1_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [PRODUCT_W-1:0] bias;
@@ -381,6 +401,8 @@ module chw_learn_sweep
 
   // Write stage, held until the cache has the rows
   logic w_valid_q;
+  logic [SYN_BIT_ADDR_W-1:0] w_origin_q;
+  logic [7:0] w_length_q;
 
   assign flow = !(w_valid_q && !cache_sweep_merge);
 
@@ -394,7 +416,8 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      sweep_cache_row <= m2_row_q;
+      w_origin_q <= m2_origin_q;
+      w_length_q <= m2_length_q;
       sweep_cache_change <= m2_change_q;
       sweep_cache_pos <= m2_pos_q;
       sweep_cache_width_m1 <= m2_width_m1_q;
@@ -403,9 +426,42 @@ module chw_learn_sweep
   end
 
   assign sweep_cache_valid = w_valid_q;
+  assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
   assign sweep_cache_ahead_valid = {m1_valid_q, m2_valid_q};
-  assign sweep_cache_ahead_row = {m1_row_q, m2_row_q};
+  assign sweep_cache_ahead_row = {
+    m1_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W],
+    m2_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W]
+  };
   assign sweep_cache_ahead_need = {m1_need_q, m2_need_q};
+
+  // Read hazard
+  // A plan waits while its bits meet those of a batch not yet merged, so every rewrite is seen by
+  // every later read, also where lists overlap. Packed lists never meet, because each batch ends
+  // where the next begins. Ranges are short, so a 20-bit difference below the length tells.
+  logic [PENDING-1:0] pending_valid;
+  logic [PENDING*SYN_BIT_ADDR_W-1:0] pending_origin;
+  logic [PENDING*8-1:0] pending_length;
+
+  always_comb begin
+    pending_valid = {unpack_learn_stage_valid, any_valid, d_valid_q, chain_valid_q, m1_valid_q,
+                     m2_valid_q, w_valid_q};
+    pending_origin = {unpack_learn_stage_origin, unpack_learn_origin, d_origin_q, chain_origin_q,
+                      m1_origin_q, m2_origin_q, w_origin_q};
+    pending_length = {unpack_learn_stage_length, unpack_learn_length, d_length_q, chain_length_q,
+                      m1_length_q, m2_length_q, w_length_q};
+    learn_unpack_hold = 1'b0;
+    for (int i = 0; i < PENDING; i++) begin
+      logic [SYN_BIT_ADDR_W-1:0] after_pending;
+      logic [SYN_BIT_ADDR_W-1:0] after_plan;
+      after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
+      after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
+      if (pending_valid[i] &&
+          ((after_pending < SYN_BIT_ADDR_W'(pending_length[i*8+:8])) ||
+           (after_plan < SYN_BIT_ADDR_W'(unpack_learn_plan_length)))) begin
+        learn_unpack_hold = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     sweep_idle = !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;

@@ -47,10 +47,17 @@ module chw_syn_unpack
     output logic [UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_weight_payload,
     output logic                                      unpack_syn_idle,
 
-    // Entry positions for the sweep, learning build only
+    // Entry positions and read ranges for the sweep, learning build only
     output logic [SYN_BIT_ADDR_W-1:0]                 unpack_learn_origin,
+    output logic [               7:0]                 unpack_learn_length,
     output logic [  UNPACK_WIDTH-1:0][             6:0] unpack_learn_offset,
-    output logic [  UNPACK_WIDTH-1:0][             2:0] unpack_learn_delay_w
+    output logic [  UNPACK_WIDTH-1:0][             2:0] unpack_learn_delay_w,
+    output logic [SYN_BIT_ADDR_W-1:0]                 unpack_learn_plan_origin,
+    output logic [               7:0]                 unpack_learn_plan_length,
+    output logic [               1:0]                 unpack_learn_stage_valid,
+    output logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
+    output logic [               1:0][             7:0] unpack_learn_stage_length,
+    input  logic                                      learn_unpack_hold = 1'b0
 );
 
   localparam int unsigned WINDOW_W = 128;
@@ -302,7 +309,7 @@ module chw_syn_unpack
   assign origin_buffered = row_offset < SYN_ROW_ADDR_W'(rows_unpack_count);
   assign resident = origin_buffered &&
       (!need_next_row || (row_offset + SYN_ROW_ADDR_W'(1) < SYN_ROW_ADDR_W'(rows_unpack_count)));
-  assign plan = syn_unpack_advance && have_first && resident;
+  assign plan = syn_unpack_advance && have_first && resident && !learn_unpack_hold;
 
   // Rows behind the origin are released even when the plan must wait for the next row, because
   // that row may need their slot. An origin row that is not buffered restarts the buffer there,
@@ -453,28 +460,63 @@ module chw_syn_unpack
     end
   end
 
-  // Entry positions
+  // Entry positions and read ranges
   // The sweep rewrites each weight field in place, so it needs the plan's first bit and each
-  // entry's offset from it. They ride along with the extract stage.
+  // entry's offset from it, and it holds a plan that would read bits an earlier plan may still
+  // change. Each plan reads the bits from its origin up to the next cursor.
   if (LEARNING) begin : g_learn
+    logic [7:0] plan_length;
     logic [SYN_BIT_ADDR_W-1:0] plan_origin_q;
+    logic [7:0] plan_length_q;
     logic [SYN_BIT_ADDR_W-1:0] window_origin_q;
+    logic [7:0] window_length_q;
+    logic plan_entries;
+    logic window_entries;
+
+    assign plan_length = 8'(cursor_next - origin);
 
     always_ff @(posedge clk) begin
       if (syn_unpack_advance) begin
         plan_origin_q <= origin;
+        plan_length_q <= plan_length;
         window_origin_q <= plan_origin_q;
+        window_length_q <= plan_length_q;
         unpack_learn_origin <= window_origin_q;
+        unpack_learn_length <= window_length_q;
         for (int k = 0; k < UNPACK_WIDTH; k++) begin
           unpack_learn_offset[k]  <= window_lane_q[k].offset;
           unpack_learn_delay_w[k] <= window_lane_q[k].format.delay_w;
         end
       end
     end
+
+    always_comb begin
+      plan_entries   = 1'b0;
+      window_entries = 1'b0;
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        plan_entries   = plan_entries || plan_lane_q[k].valid;
+        window_entries = window_entries || window_lane_q[k].valid;
+      end
+    end
+
+    assign unpack_learn_plan_origin = origin;
+    assign unpack_learn_plan_length = plan_length;
+    assign unpack_learn_stage_valid = {window_entries, plan_entries};
+    assign unpack_learn_stage_origin = {window_origin_q, plan_origin_q};
+    assign unpack_learn_stage_length = {window_length_q, plan_length_q};
   end else begin : g_no_learn
-    assign unpack_learn_origin  = '0;
-    assign unpack_learn_offset  = '0;
+    assign unpack_learn_origin = '0;
+    assign unpack_learn_length = '0;
+    assign unpack_learn_offset = '0;
     assign unpack_learn_delay_w = '0;
+    assign unpack_learn_plan_origin = '0;
+    assign unpack_learn_plan_length = '0;
+    assign unpack_learn_stage_valid = '0;
+    assign unpack_learn_stage_origin = '0;
+    assign unpack_learn_stage_length = '0;
+
+    logic unused_hold;
+    assign unused_hold = learn_unpack_hold;
   end
 
   assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid_q &&

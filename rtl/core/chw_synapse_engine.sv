@@ -86,6 +86,13 @@ module chw_synapse_engine
     output logic [          UNPACK_WIDTH-1:0][         6:0] syn_learn_offset,
     output logic [          UNPACK_WIDTH-1:0][         2:0] syn_learn_delay_w,
     output logic [        SYN_BIT_ADDR_W-1:0]            syn_learn_origin,
+    output logic [                       7:0]            syn_learn_length,
+    output logic [        SYN_BIT_ADDR_W-1:0]            syn_learn_plan_origin,
+    output logic [                       7:0]            syn_learn_plan_length,
+    output logic [                       1:0]            syn_learn_stage_valid,
+    output logic [                       1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin,
+    output logic [                       1:0][         7:0] syn_learn_stage_length,
+    input  logic                                         learn_syn_plan_hold = 1'b0,
     output logic                                         syn_learn_idle,
     input  logic                                         cache_rows_req = 1'b0,
     input  logic                                         cache_rows_write = 1'b0,
@@ -288,8 +295,15 @@ module chw_synapse_engine
       .unpack_weight_payload  (unpack_weight_payload),
       .unpack_syn_idle        (unpack_idle),
       .unpack_learn_origin    (syn_learn_origin),
+      .unpack_learn_length    (syn_learn_length),
       .unpack_learn_offset    (syn_learn_offset),
-      .unpack_learn_delay_w   (syn_learn_delay_w)
+      .unpack_learn_delay_w   (syn_learn_delay_w),
+      .unpack_learn_plan_origin(syn_learn_plan_origin),
+      .unpack_learn_plan_length(syn_learn_plan_length),
+      .unpack_learn_stage_valid(syn_learn_stage_valid),
+      .unpack_learn_stage_origin(syn_learn_stage_origin),
+      .unpack_learn_stage_length(syn_learn_stage_length),
+      .learn_unpack_hold      (sweep && learn_syn_plan_hold)
   );
 
   // Raw entries of the sweep

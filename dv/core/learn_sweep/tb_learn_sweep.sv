@@ -78,6 +78,13 @@ module tb_learn_sweep;
   logic [UNPACK_WIDTH-1:0][6:0] syn_learn_offset;
   logic [UNPACK_WIDTH-1:0][2:0] syn_learn_delay_w;
   logic [SYN_BIT_ADDR_W-1:0] syn_learn_origin;
+  logic [7:0] syn_learn_length;
+  logic [SYN_BIT_ADDR_W-1:0] syn_learn_plan_origin;
+  logic [7:0] syn_learn_plan_length;
+  logic [1:0] syn_learn_stage_valid;
+  logic [1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin;
+  logic [1:0][7:0] syn_learn_stage_length;
+  logic learn_syn_plan_hold;
   logic syn_learn_idle;
   logic cache_rows_req;
   logic cache_rows_write;
@@ -157,6 +164,7 @@ module tb_learn_sweep;
       .learn_fetch_tag        (learn_fetch_tag),
       .fetch_learn_ready      (fetch_learn_ready),
       .learn_syn_advance      (learn_syn_advance),
+      .learn_syn_plan_hold    (learn_syn_plan_hold),
       .syn_learn_valid        (syn_learn_valid),
       .syn_learn_target       (syn_learn_target),
       .syn_learn_field        (syn_learn_field),
@@ -166,6 +174,12 @@ module tb_learn_sweep;
       .syn_learn_offset       (syn_learn_offset),
       .syn_learn_delay_w      (syn_learn_delay_w),
       .syn_learn_origin       (syn_learn_origin),
+      .syn_learn_length       (syn_learn_length),
+      .syn_learn_plan_origin  (syn_learn_plan_origin),
+      .syn_learn_plan_length  (syn_learn_plan_length),
+      .syn_learn_stage_valid  (syn_learn_stage_valid),
+      .syn_learn_stage_origin (syn_learn_stage_origin),
+      .syn_learn_stage_length (syn_learn_stage_length),
       .syn_learn_idle         (syn_learn_idle),
       .cache_rows_req         (cache_rows_req),
       .cache_rows_write       (cache_rows_write),
@@ -201,6 +215,7 @@ module tb_learn_sweep;
       .learn_fetch_tag            (learn_fetch_tag),
       .fetch_learn_ready          (fetch_learn_ready),
       .learn_syn_advance          (learn_syn_advance),
+      .learn_syn_plan_hold    (learn_syn_plan_hold),
       .syn_learn_valid            (syn_learn_valid),
       .syn_learn_target           (syn_learn_target),
       .syn_learn_field            (syn_learn_field),
@@ -210,6 +225,12 @@ module tb_learn_sweep;
       .syn_learn_offset           (syn_learn_offset),
       .syn_learn_delay_w          (syn_learn_delay_w),
       .syn_learn_origin           (syn_learn_origin),
+      .syn_learn_length       (syn_learn_length),
+      .syn_learn_plan_origin  (syn_learn_plan_origin),
+      .syn_learn_plan_length  (syn_learn_plan_length),
+      .syn_learn_stage_valid  (syn_learn_stage_valid),
+      .syn_learn_stage_origin (syn_learn_stage_origin),
+      .syn_learn_stage_length (syn_learn_stage_length),
       .syn_learn_idle             (syn_learn_idle),
       .cache_rows_req             (cache_rows_req),
       .cache_rows_write           (cache_rows_write),
@@ -512,6 +533,33 @@ module tb_learn_sweep;
     end
   endtask
 
+  // Axons whose lists overlap others: some share another axon's list, some start inside one
+  task automatic add_overlaps(int unsigned count);
+    int unsigned used[$];
+    for (int unsigned a = 0; a < AXONS; a++) begin
+      chw_axon_entry_t entry;
+      entry = model.axons[a];
+      if (entry.valid && entry.groups != 0) used.push_back(a);
+    end
+    // The overlapping list goes to the next axon, so both are in the sweep's pipe together
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned a;
+      chw_axon_entry_t entry;
+      a = used[$urandom_range(used.size() - 2)];
+      entry = model.axons[a];
+      a++;
+      if ($urandom_range(1) == 0) begin
+        entry.start = entry.start + SYN_BIT_ADDR_W'($urandom_range(200, 1));
+        entry.groups = 1;
+        entry.desc.count = 11'($urandom_range(8, 1));
+        entry.desc.weight_w_m1 = 3'($urandom_range(7));
+        entry.desc.delay_w = 3'($urandom_range(4));
+        entry.desc.is_signed = 1'($urandom_range(1));
+      end
+      model.set_axon(a, entry);
+    end
+  endtask
+
   // Single-group lists of 8-bit weights and 4-bit delays packed from bit 0, as in the synapse
   // benchmark, so the memory is nearly full
   task automatic build_full();
@@ -672,6 +720,7 @@ module tb_learn_sweep;
     // Configuration
     if (full) build_full();
     else build_random(3, 12);
+    if ($test$plusargs("overlap")) add_overlaps(60);
     for (int unsigned w = 0; w < SYN_WORDS; w++) synapse_access(1'b1, w, model.words[w], rdata);
     for (int unsigned a = 0; a < AXONS; a++) axon_write(a, model.axons[a]);
     for (int unsigned a = 0; a < AXONS; a++) begin
