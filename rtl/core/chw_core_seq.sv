@@ -51,8 +51,6 @@ module chw_core_seq
     output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
 
     // Learning engine, learning build only
-    input  logic [    EPOCH_W-1:0] leaf_core_learn_epoch = '0,
-    input  logic [   REWARD_W-1:0] leaf_core_learn_reward = '0,
     output logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos,
     output logic                   seq_learn_active,
     output logic [    EPOCH_W-1:0] seq_learn_epoch_len,
@@ -111,9 +109,6 @@ module chw_core_seq
   assign release_is_stop = leaf_core_release.kind == REL_STOP;
 
   // The epoch length and reward of the release are for the learning build
-  logic unused_release_learn;
-  assign unused_release_learn = ^{leaf_core_release.learn_epoch, leaf_core_release.learn_reward};
-
   // Phase completion
   logic integrate_end;
   logic update_end;
@@ -344,8 +339,8 @@ module chw_core_seq
     logic [EPOCH_W-1:0] release_epoch;
     logic last_position;
 
-    assign release_epoch = (leaf_core_learn_epoch > EPOCH_W'(EPOCH_MAX)) ? EPOCH_W'(EPOCH_MAX) :
-        leaf_core_learn_epoch;
+    assign release_epoch = (leaf_core_release.learn_epoch > EPOCH_W'(EPOCH_MAX)) ?
+        EPOCH_W'(EPOCH_MAX) : leaf_core_release.learn_epoch;
     assign last_position = EPOCH_W'(epoch_pos_q) + EPOCH_W'(1) == epoch_len_q;
     assign sweep_due = (epoch_len_q != '0) && last_position;
 
@@ -362,7 +357,7 @@ module chw_core_seq
         end
         if (release_take && release_is_release && (epoch_pos_q == '0)) begin
           epoch_len_q <= release_epoch;
-          reward_q <= leaf_core_learn_reward;
+          reward_q <= leaf_core_release.learn_reward;
         end
       end
     end
@@ -379,8 +374,8 @@ module chw_core_seq
     assign seq_learn_reward = '0;
 
     logic unused_learn;
-    assign unused_learn = ^{leaf_core_learn_epoch, leaf_core_learn_reward, learn_seq_walk_busy,
-                            learn_seq_done};
+    assign unused_learn = ^{leaf_core_release.learn_epoch, leaf_core_release.learn_reward,
+                            learn_seq_walk_busy, learn_seq_done};
   end
 
 endmodule

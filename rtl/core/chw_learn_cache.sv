@@ -8,8 +8,8 @@ module chw_learn_cache
   import chw_pkg::*;
 #(
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
-    localparam int unsigned CACHE_SLOTS   = 4,
-    localparam int unsigned POS_W   = 9
+    localparam int unsigned CACHE_SLOTS = 4,
+    localparam int unsigned POS_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -90,8 +90,8 @@ module chw_learn_cache
     for (int b = 0; b < 2; b++) begin
       cand_want[2+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][0];
       cand_want[3+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][1];
-      cand_row[2+2*b] = sweep_cache_ahead_row[b];
-      cand_row[3+2*b] = sweep_cache_ahead_row[b] + SYN_ROW_ADDR_W'(1);
+      cand_row[2+2*b]  = sweep_cache_ahead_row[b];
+      cand_row[3+2*b]  = sweep_cache_ahead_row[b] + SYN_ROW_ADDR_W'(1);
     end
   end
 
@@ -138,9 +138,9 @@ module chw_learn_cache
     end
   end
 
-  assign cache_rows_req = act;
+  assign cache_rows_req   = act;
   assign cache_rows_write = act_write;
-  assign cache_rows_addr = act_row;
+  assign cache_rows_addr  = act_row;
   assign cache_rows_wdata = data_q[act_slot];
 
   // Merge
@@ -163,8 +163,8 @@ module chw_learn_cache
       logic [15:0] mask;
       logic [15:0] bits;
       logic [BYTE_W-1:0] first;
-      mask = 16'(8'hFF >> (3'd7 - sweep_cache_width_m1[k])) << sweep_cache_pos[k][2:0];
-      bits = 16'(sweep_cache_field[k]) << sweep_cache_pos[k][2:0];
+      mask  = 16'(8'hFF >> (3'd7 - sweep_cache_width_m1[k])) << sweep_cache_pos[k][2:0];
+      bits  = 16'(sweep_cache_field[k]) << sweep_cache_pos[k][2:0];
       first = BYTE_W'(sweep_cache_pos[k][POS_W-1:3]);
       for (int j = 0; j < BYTES; j++) begin
         if (sweep_cache_change[k] && (first == BYTE_W'(j))) begin
@@ -195,12 +195,12 @@ module chw_learn_cache
       changed_q <= '0;
       fill_q <= act && rows_cache_grant && !act_write;
       if (fill_q) begin
-        valid_q[fill_slot_q] <= 1'b1;
+        valid_q[fill_slot_q]   <= 1'b1;
         filling_q[fill_slot_q] <= 1'b0;
       end
       if (act && rows_cache_grant) begin
-        valid_q[act_slot] <= 1'b0;
-        dirty_q[act_slot] <= 1'b0;
+        valid_q[act_slot]   <= 1'b0;
+        dirty_q[act_slot]   <= 1'b0;
         filling_q[act_slot] <= !act_write;
       end
       if (cache_sweep_merge) begin

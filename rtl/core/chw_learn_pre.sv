@@ -22,26 +22,26 @@ module chw_learn_pre
     input logic [    TRACE_W-1:0] learn_bump,
 
     // Inbox words of the integrate walk
-    input  logic                  inbox_learn_word_valid,
-    input  logic [AXON_W-1-6:0]   inbox_learn_word_index,
-    input  logic [        63:0]   inbox_learn_word_bits,
-    output logic                  learn_inbox_stall,
-    output logic                  pre_walk_busy,
+    input  logic                inbox_learn_word_valid,
+    input  logic [AXON_W-1-6:0] inbox_learn_word_index,
+    input  logic [        63:0] inbox_learn_word_bits,
+    output logic                learn_inbox_stall,
+    output logic                pre_walk_busy,
 
     // Sweep walk into the synapse fetch
-    input  logic              sweep_pre_start,
-    output logic              learn_fetch_valid,
-    output logic [AXON_W-1:0] learn_fetch_axon,
-    output logic [ LIST_TAG_W-1:0] learn_fetch_tag,
-    input  logic              fetch_learn_ready,
-    input  logic              sweep_pre_pipe_idle,
-    output logic              pre_sweep_done,
+    input  logic                  sweep_pre_start,
+    output logic                  learn_fetch_valid,
+    output logic [    AXON_W-1:0] learn_fetch_axon,
+    output logic [LIST_TAG_W-1:0] learn_fetch_tag,
+    input  logic                  fetch_learn_ready,
+    input  logic                  sweep_pre_pipe_idle,
+    output logic                  pre_sweep_done,
 
     // Old trace words of the walked axons, by tag, for the entry pipeline
-    input  logic       [ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
-    output chw_trace_t [ENTRIES-1:0]            pre_sweep_word,
-    input  logic                                sweep_pre_consumed,
-    input  logic       [  LIST_TAG_W-1:0]            sweep_pre_consumed_tag,
+    input  logic       [   ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
+    output chw_trace_t [   ENTRIES-1:0]                 pre_sweep_word,
+    input  logic                                        sweep_pre_consumed,
+    input  logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
 
     // Management window WIN_PRE_TRACE and the init clear
     input  logic                   mgmt_pre_valid,
@@ -137,7 +137,7 @@ module chw_learn_pre
   end
 
   assign history_read = word_valid_q && !history_write_q && !init_q && (subrow_left != '0);
-  assign word_finish = word_valid_q && !history_write_q && !init_q && (subrow_left == '0);
+  assign word_finish  = word_valid_q && !history_write_q && !init_q && (subrow_left == '0);
   logic word_in;
 
   assign word_in = inbox_learn_word_valid && (inbox_learn_word_bits != '0);
@@ -164,7 +164,7 @@ module chw_learn_pre
   always_ff @(posedge clk) begin
     if (word_finish) begin
       word_index_q <= next_valid_q ? next_index_q : inbox_learn_word_index;
-      word_bits_q <= next_valid_q ? next_bits_q : inbox_learn_word_bits;
+      word_bits_q  <= next_valid_q ? next_bits_q : inbox_learn_word_bits;
     end else begin
       if (word_in && !word_valid_q) begin
         word_index_q <= inbox_learn_word_index;
@@ -272,8 +272,8 @@ module chw_learn_pre
   end
 
   assign learn_fetch_valid = out_valid_q;
-  assign learn_fetch_axon = out_axon_q;
-  assign learn_fetch_tag = out_axon_q[LIST_TAG_W-1:0];
+  assign learn_fetch_axon  = out_axon_q;
+  assign learn_fetch_tag   = out_axon_q[LIST_TAG_W-1:0];
 
   // Ring of old words by tag
   chw_trace_t [RING-1:0] ring_q;
@@ -317,8 +317,9 @@ module chw_learn_pre
       word = (k == 0) ? chain_in : chain_word_q[k-1];
       chain_axon_q[k] <= (k == 0) ? walk_axon_q[AXON_W-1:0] : chain_axon_q[k-1];
       chain_word_q[k].history <= word.history;
-      chain_word_q[k].start <= (EPOCH_W'(k) < seq_learn_epoch_len) ?
-          trace_step(word.start, learn_decay_pre, learn_bump, word.history[k]) : word.start;
+      chain_word_q[k].start <= (EPOCH_W'(k) < seq_learn_epoch_len) ? trace_step(
+          word.start, learn_decay_pre, learn_bump, word.history[k]
+      ) : word.start;
     end
   end
 
@@ -335,8 +336,7 @@ module chw_learn_pre
     };
   end
 
-  assign back_write = chain_valid_q[LAST] &&
-      (chain_axon_q[LAST][WORD_SEL_W-1:0] == '1);
+  assign back_write = chain_valid_q[LAST] && (chain_axon_q[LAST][WORD_SEL_W-1:0] == '1);
   assign back_row_addr = chain_axon_q[LAST][AXON_W-1:WORD_SEL_W];
 
   always_ff @(posedge clk) begin
@@ -391,7 +391,7 @@ module chw_learn_pre
   // Port
   // The sweep's write-back comes first, because its chain cannot wait. The walk and management
   // never meet a sweep, and management waits for the history walk.
-  assign walk_row_read = walk_more && !walk_row_valid_q && !walk_row_read_q && !back_write;
+  assign walk_row_read  = walk_more && !walk_row_valid_q && !walk_row_read_q && !back_write;
 
   always_comb begin
     ram_req = 1'b0;

@@ -8,9 +8,9 @@ module chw_learn_sweep
   import chw_pkg::*;
 #(
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
-    localparam int unsigned LIST_TAG_W   = PAYLOAD_W,
-    localparam int unsigned POS_W   = 9,
-    localparam int unsigned SUM_W   = 11
+    localparam int unsigned LIST_TAG_W = PAYLOAD_W,
+    localparam int unsigned POS_W = 9,
+    localparam int unsigned SUM_W = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,17 +24,17 @@ module chw_learn_sweep
     input logic [      TRACE_W-1:0] learn_bump,
 
     // Raw entries from the unpacker
-    input  logic [ENTRIES-1:0]                    unpack_learn_valid,
-    input  logic [ENTRIES-1:0][     NEURON_W-1:0] unpack_learn_target,
-    input  logic [ENTRIES-1:0][ WEIGHT_MAX_W-1:0] unpack_learn_field,
-    input  logic [ENTRIES-1:0][              2:0] unpack_learn_width_m1,
-    input  logic [ENTRIES-1:0]                    unpack_learn_signed,
-    input  logic [ENTRIES-1:0][        LIST_TAG_W-1:0] unpack_learn_tag,
-    input  logic [ENTRIES-1:0][              6:0] unpack_learn_offset,
-    input  logic [ENTRIES-1:0][              2:0] unpack_learn_delay_w,
-    input  logic [SYN_BIT_ADDR_W-1:0]             unpack_learn_origin,
-    input  logic [               7:0]             unpack_learn_length,
-    output logic                                  learn_unpack_advance,
+    input  logic [       ENTRIES-1:0]                   unpack_learn_valid,
+    input  logic [       ENTRIES-1:0][    NEURON_W-1:0] unpack_learn_target,
+    input  logic [       ENTRIES-1:0][WEIGHT_MAX_W-1:0] unpack_learn_field,
+    input  logic [       ENTRIES-1:0][             2:0] unpack_learn_width_m1,
+    input  logic [       ENTRIES-1:0]                   unpack_learn_signed,
+    input  logic [       ENTRIES-1:0][  LIST_TAG_W-1:0] unpack_learn_tag,
+    input  logic [       ENTRIES-1:0][             6:0] unpack_learn_offset,
+    input  logic [       ENTRIES-1:0][             2:0] unpack_learn_delay_w,
+    input  logic [SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
+    input  logic [               7:0]                   unpack_learn_length,
+    output logic                                        learn_unpack_advance,
 
     // Bits the unpacker plans to read, and those its first two stages have read
     input  logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
@@ -50,23 +50,23 @@ module chw_learn_sweep
     input  chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
 
     // Old pre trace words
-    output logic       [ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
-    input  chw_trace_t [ENTRIES-1:0]            pre_sweep_word,
-    output logic                                sweep_pre_consumed,
-    output logic       [  LIST_TAG_W-1:0]            sweep_pre_consumed_tag,
+    output logic       [   ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
+    input  chw_trace_t [   ENTRIES-1:0]                 pre_sweep_word,
+    output logic                                        sweep_pre_consumed,
+    output logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
 
     // Row cache: the batch to write, and the rows of the two batches behind it
-    output logic                                     sweep_cache_valid,
-    output logic [SYN_ROW_ADDR_W-1:0]                sweep_cache_row,
-    output logic [       ENTRIES-1:0]                sweep_cache_change,
-    output logic [       ENTRIES-1:0][    POS_W-1:0] sweep_cache_pos,
-    output logic [       ENTRIES-1:0][          2:0] sweep_cache_width_m1,
-    output logic [       ENTRIES-1:0][TRACE_W-1:0]   sweep_cache_field,
-    output logic [               1:0]                sweep_cache_ahead_valid,
+    output logic                                          sweep_cache_valid,
+    output logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
+    output logic [       ENTRIES-1:0]                     sweep_cache_change,
+    output logic [       ENTRIES-1:0][         POS_W-1:0] sweep_cache_pos,
+    output logic [       ENTRIES-1:0][               2:0] sweep_cache_width_m1,
+    output logic [       ENTRIES-1:0][       TRACE_W-1:0] sweep_cache_field,
+    output logic [               1:0]                     sweep_cache_ahead_valid,
     output logic [               1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    output logic [               1:0][          1:0] sweep_cache_ahead_need,
-    input  logic                                     cache_sweep_merge,
-    output logic                                     sweep_idle
+    output logic [               1:0][               1:0] sweep_cache_ahead_need,
+    input  logic                                          cache_sweep_merge,
+    output logic                                          sweep_idle
 );
 
   localparam int unsigned CHAIN = EPOCH_MAX;
@@ -140,12 +140,12 @@ module chw_learn_sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= '0;
-      grant_q <= '0;
-      moved_q <= 1'b0;
+      grant_q  <= '0;
+      moved_q  <= 1'b0;
     end else begin
       issued_q <= learn_unpack_advance ? '0 : (issued_q | grant);
-      grant_q <= grant;
-      moved_q <= move;
+      grant_q  <= grant;
+      moved_q  <= move;
     end
   end
 
@@ -249,7 +249,12 @@ module chw_learn_sweep
   logic [CHAIN-1:0][1:0] chain_need_q;
 
   assign epoch_mask = TRACE_W'((9'h1 << seq_learn_epoch_len) - 9'h1);
-  assign chain_batch_in = '{valid: d_valid_q, origin: d_origin_q, length: d_length_q, need: d_need};
+  assign chain_batch_in = '{
+          valid: d_valid_q,
+          origin: d_origin_q,
+          length: d_length_q,
+          need: d_need
+      };
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
@@ -282,7 +287,7 @@ module chw_learn_sweep
       for (int s = 0; s < CHAIN; s++) begin
         chain_origin_q[s] <= (s == 0) ? chain_batch_in.origin : chain_origin_q[s-1];
         chain_length_q[s] <= (s == 0) ? chain_batch_in.length : chain_length_q[s-1];
-        chain_need_q[s] <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
+        chain_need_q[s]   <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
         for (int k = 0; k < ENTRIES; k++) begin
           chain_lane_t lane;
           logic [TRACE_W-1:0] post_decayed;
@@ -292,8 +297,7 @@ module chw_learn_sweep
           pre_next = trace_step(lane.p, learn_decay_pre, learn_bump, lane.pre_history[s]);
           chain_q[s][k] <= lane;
           chain_q[s][k].p <= pre_next;
-          chain_q[s][k].q <= trace_step(lane.q, learn_decay_post, learn_bump,
-                                        lane.post_history[s]);
+          chain_q[s][k].q <= trace_step(lane.q, learn_decay_post, learn_bump, lane.post_history[s]);
           chain_q[s][k].ltp <= lane.ltp + (lane.post_history[s] ? SUM_W'(pre_next) : '0);
           chain_q[s][k].ltd <= lane.ltd + (lane.pre_history[s] ? SUM_W'(post_decayed) : '0);
         end
@@ -325,12 +329,15 @@ module chw_learn_sweep
     if (flow) begin
       m1_origin_q <= chain_origin_q[CHAIN-1];
       m1_length_q <= chain_length_q[CHAIN-1];
-      m1_need_q <= chain_need_q[CHAIN-1];
+      m1_need_q   <= chain_need_q[CHAIN-1];
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [DIFF_W-1:0] difference;
-        difference = $signed({1'b0, chain_q[CHAIN-1][k].ltp}) - $signed({1'b0, chain_q[CHAIN-1][k].ltd});
+        difference = $signed({1'b0, chain_q[CHAIN-1][k].ltp}) -
+            $signed({1'b0, chain_q[CHAIN-1][k].ltd});
         m1_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
-        m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(seq_learn_reward)) * PRODUCT_W'(difference));
+        m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
+            seq_learn_reward
+        )) * PRODUCT_W'(difference));
         m1_field_q[k] <= chain_q[CHAIN-1][k].field;
         m1_width_m1_q[k] <= chain_q[CHAIN-1][k].width_m1;
         m1_signed_q[k] <= chain_q[CHAIN-1][k].is_signed;
@@ -361,7 +368,7 @@ module chw_learn_sweep
     if (flow) begin
       m2_origin_q <= m1_origin_q;
       m2_length_q <= m1_length_q;
-      m2_need_q <= m1_need_q;
+      m2_need_q   <= m1_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [PRODUCT_W-1:0] bias;
         logic signed [PRODUCT_W-1:0] delta;
@@ -375,14 +382,14 @@ module chw_learn_sweep
             $signed((PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1)) : '0;
         delta = ($signed(m1_product_q[k]) + bias) >>> learn_shift;
         if (m1_signed_q[k]) begin
-          value = VALUE_W'($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>>
-                           (3'd7 - m1_width_m1_q[k]));
+          value = VALUE_W
+              '($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>> (3'd7 - m1_width_m1_q[k]));
           high = VALUE_W'(width_mask >> 1);
           low = -high - VALUE_W'(1);
         end else begin
           value = VALUE_W'({1'b0, m1_field_q[k]});
-          high = VALUE_W'({1'b0, width_mask});
-          low = '0;
+          high  = VALUE_W'({1'b0, width_mask});
+          low   = '0;
         end
         value = value + VALUE_W'(delta);
         if (value > high) begin
@@ -443,12 +450,33 @@ module chw_learn_sweep
   logic [PENDING*8-1:0] pending_length;
 
   always_comb begin
-    pending_valid = {unpack_learn_stage_valid, any_valid, d_valid_q, chain_valid_q, m1_valid_q,
-                     m2_valid_q, w_valid_q};
-    pending_origin = {unpack_learn_stage_origin, unpack_learn_origin, d_origin_q, chain_origin_q,
-                      m1_origin_q, m2_origin_q, w_origin_q};
-    pending_length = {unpack_learn_stage_length, unpack_learn_length, d_length_q, chain_length_q,
-                      m1_length_q, m2_length_q, w_length_q};
+    pending_valid = {
+      unpack_learn_stage_valid,
+      any_valid,
+      d_valid_q,
+      chain_valid_q,
+      m1_valid_q,
+      m2_valid_q,
+      w_valid_q
+    };
+    pending_origin = {
+      unpack_learn_stage_origin,
+      unpack_learn_origin,
+      d_origin_q,
+      chain_origin_q,
+      m1_origin_q,
+      m2_origin_q,
+      w_origin_q
+    };
+    pending_length = {
+      unpack_learn_stage_length,
+      unpack_learn_length,
+      d_length_q,
+      chain_length_q,
+      m1_length_q,
+      m2_length_q,
+      w_length_q
+    };
     learn_unpack_hold = 1'b0;
     for (int i = 0; i < PENDING; i++) begin
       logic [SYN_BIT_ADDR_W-1:0] after_pending;

@@ -36,17 +36,17 @@ module chw_syn_rows
     output logic [    MGMT_DATA_W-1:0] synapse_mgmt_rdata,
 
     // Sweep row cache, learning build only
-    input  logic                                     syn_rows_sweep = 1'b0,
-    input  logic                                     cache_rows_req = 1'b0,
-    input  logic                                     cache_rows_write = 1'b0,
-    input  logic [SYN_ROW_ADDR_W-1:0]                cache_rows_addr = '0,
-    input  logic [     SYN_ROW_W-1:0]                cache_rows_wdata = '0,
-    output logic                                     rows_cache_grant,
-    output logic [     SYN_ROW_W-1:0]                rows_cache_rdata,
-    input  logic [     ROW_SLOTS-1:0]                cache_rows_slot_valid = '0,
+    input  logic                                          syn_rows_sweep = 1'b0,
+    input  logic                                          cache_rows_req = 1'b0,
+    input  logic                                          cache_rows_write = 1'b0,
+    input  logic [SYN_ROW_ADDR_W-1:0]                     cache_rows_addr = '0,
+    input  logic [     SYN_ROW_W-1:0]                     cache_rows_wdata = '0,
+    output logic                                          rows_cache_grant,
+    output logic [     SYN_ROW_W-1:0]                     rows_cache_rdata,
+    input  logic [     ROW_SLOTS-1:0]                     cache_rows_slot_valid = '0,
     input  logic [     ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row = '0,
-    input  logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] cache_rows_slot_data = '0,
-    input  logic [     ROW_SLOTS-1:0]                cache_rows_slot_changed = '0
+    input  logic [     ROW_SLOTS-1:0][     SYN_ROW_W-1:0] cache_rows_slot_data = '0,
+    input  logic [     ROW_SLOTS-1:0]                     cache_rows_slot_changed = '0
 );
 
   localparam int unsigned SLOT_SEL_W = 2;

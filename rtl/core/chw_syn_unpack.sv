@@ -48,16 +48,16 @@ module chw_syn_unpack
     output logic                                      unpack_syn_idle,
 
     // Entry positions and read ranges for the sweep, learning build only
-    output logic [SYN_BIT_ADDR_W-1:0]                 unpack_learn_origin,
-    output logic [               7:0]                 unpack_learn_length,
-    output logic [  UNPACK_WIDTH-1:0][             6:0] unpack_learn_offset,
-    output logic [  UNPACK_WIDTH-1:0][             2:0] unpack_learn_delay_w,
-    output logic [SYN_BIT_ADDR_W-1:0]                 unpack_learn_plan_origin,
-    output logic [               7:0]                 unpack_learn_plan_length,
-    output logic [               1:0]                 unpack_learn_stage_valid,
+    output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_origin,
+    output logic [               7:0]                     unpack_learn_length,
+    output logic [  UNPACK_WIDTH-1:0][               6:0] unpack_learn_offset,
+    output logic [  UNPACK_WIDTH-1:0][               2:0] unpack_learn_delay_w,
+    output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
+    output logic [               7:0]                     unpack_learn_plan_length,
+    output logic [               1:0]                     unpack_learn_stage_valid,
     output logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
-    output logic [               1:0][             7:0] unpack_learn_stage_length,
-    input  logic                                      learn_unpack_hold = 1'b0
+    output logic [               1:0][               7:0] unpack_learn_stage_length,
+    input  logic                                          learn_unpack_hold = 1'b0
 );
 
   localparam int unsigned WINDOW_W = 128;
@@ -112,8 +112,8 @@ module chw_syn_unpack
     offsets_t offsets;
     logic [OFFSET_W-1:0] length;
     length = OFFSET_W'(entry_length((delay_code > 3'd4) ? 3'd4 : delay_code, weight_w_m1));
-    for (int k = 0; k < OFFSETS; k++) begin
-      offsets[k] = OFFSET_W'(k) * length;
+    for (int entry = 0; entry < OFFSETS; entry++) begin
+      offsets[entry] = OFFSET_W'(entry) * length;
     end
     return offsets;
   endfunction
@@ -499,9 +499,9 @@ module chw_syn_unpack
       end
     end
 
-    assign unpack_learn_plan_origin = origin;
-    assign unpack_learn_plan_length = plan_length;
-    assign unpack_learn_stage_valid = {window_entries, plan_entries};
+    assign unpack_learn_plan_origin  = origin;
+    assign unpack_learn_plan_length  = plan_length;
+    assign unpack_learn_stage_valid  = {window_entries, plan_entries};
     assign unpack_learn_stage_origin = {window_origin_q, plan_origin_q};
     assign unpack_learn_stage_length = {window_length_q, plan_length_q};
   end else begin : g_no_learn

@@ -215,7 +215,7 @@ module tb_learn_sweep;
       .learn_fetch_tag            (learn_fetch_tag),
       .fetch_learn_ready          (fetch_learn_ready),
       .learn_syn_advance          (learn_syn_advance),
-      .learn_syn_plan_hold    (learn_syn_plan_hold),
+      .learn_syn_plan_hold        (learn_syn_plan_hold),
       .syn_learn_valid            (syn_learn_valid),
       .syn_learn_target           (syn_learn_target),
       .syn_learn_field            (syn_learn_field),
@@ -225,12 +225,12 @@ module tb_learn_sweep;
       .syn_learn_offset           (syn_learn_offset),
       .syn_learn_delay_w          (syn_learn_delay_w),
       .syn_learn_origin           (syn_learn_origin),
-      .syn_learn_length       (syn_learn_length),
-      .syn_learn_plan_origin  (syn_learn_plan_origin),
-      .syn_learn_plan_length  (syn_learn_plan_length),
-      .syn_learn_stage_valid  (syn_learn_stage_valid),
-      .syn_learn_stage_origin (syn_learn_stage_origin),
-      .syn_learn_stage_length (syn_learn_stage_length),
+      .syn_learn_length           (syn_learn_length),
+      .syn_learn_plan_origin      (syn_learn_plan_origin),
+      .syn_learn_plan_length      (syn_learn_plan_length),
+      .syn_learn_stage_valid      (syn_learn_stage_valid),
+      .syn_learn_stage_origin     (syn_learn_stage_origin),
+      .syn_learn_stage_length     (syn_learn_stage_length),
       .syn_learn_idle             (syn_learn_idle),
       .cache_rows_req             (cache_rows_req),
       .cache_rows_write           (cache_rows_write),
@@ -295,25 +295,6 @@ module tb_learn_sweep;
         close_count <= CLOSE_CYCLES;
       end else if (close_count != 0) begin
         close_count <= close_count - 1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if ($test$plusargs("debug") && u_learn.u_cache.cache_sweep_merge &&
-        u_learn.u_cache.sweep_cache_row == 0) begin
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        $display("merge row %0d lane %0d pos %0d w%0d field %0d change %0d", u_learn.cache_row, k,
-                 u_learn.cache_pos[k], u_learn.cache_width_m1[k] + 1, u_learn.cache_field[k],
-                 u_learn.cache_change[k]);
-      end
-    end
-    if ($test$plusargs("debug") && u_learn.u_sweep.move && syn_learn_origin < 256) begin
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        if (syn_learn_valid[k])
-          $display("take tag %0d target %0d origin %0d offset %0d dw %0d field %0d pre %h", syn_learn_tag[k],
-                   syn_learn_target[k], syn_learn_origin, syn_learn_offset[k], syn_learn_delay_w[k],
-                   syn_learn_field[k], u_learn.pre_word[k]);
       end
     end
   end
@@ -476,12 +457,8 @@ module tb_learn_sweep;
             if (post_trace[target].history[k]) ltp += pre[a][k];
             if (pre_trace[a][8+k]) ltd += post_before[target][k];
           end
-          field_next = new_field(field, weight_width(desc), desc.is_signed, reward, ltp, ltd,
-                                 rule.shift);
-          if ($test$plusargs("debug") && field_address < 256)
-            $display("expect axon %0d target %0d field at %0d w%0d s%0d: %0d -> %0d (ltp %0d ltd %0d)",
-                     a, target, field_address, weight_width(desc), desc.is_signed, field,
-                     field_next, ltp, ltd);
+          field_next =
+              new_field(field, weight_width(desc), desc.is_signed, reward, ltp, ltd, rule.shift);
           model.put_bits(field_address, weight_width(desc), 64'(field_next));
           entries++;
           if (field_next != field) changed++;
@@ -502,9 +479,9 @@ module tb_learn_sweep;
     order.shuffle();
     address = $urandom_range(300);
     foreach (order[i]) begin
-      int unsigned a;
+      int unsigned  a;
       group_queue_t groups;
-      int unsigned bits;
+      int unsigned  bits;
       a = order[i];
       if ($urandom_range(9) == 0) continue;
       for (int unsigned g = 0; g < $urandom_range(max_groups, 1); g++) begin
@@ -545,7 +522,7 @@ module tb_learn_sweep;
     for (int unsigned i = 0; i < count; i++) begin
       int unsigned a;
       chw_axon_entry_t entry;
-      a = used[$urandom_range(used.size() - 2)];
+      a = used[$urandom_range(used.size()-2)];
       entry = model.axons[a];
       a++;
       if ($urandom_range(1) == 0) begin
@@ -563,7 +540,7 @@ module tb_learn_sweep;
   // Single-group lists of 8-bit weights and 4-bit delays packed from bit 0, as in the synapse
   // benchmark, so the memory is nearly full
   task automatic build_full();
-    int unsigned lengths[AXONS];
+    int unsigned lengths [AXONS];
     int unsigned total;
     int unsigned address;
     total = 0;
@@ -631,8 +608,8 @@ module tb_learn_sweep;
     end
     @(negedge clk);
     ni_core_spike_valid = 1'b0;
-    seq_syn_start  = 1'b1;
-    seq_syn_step   = STEP_W'(step);
+    seq_syn_start = 1'b1;
+    seq_syn_step = STEP_W'(step);
     seq_syn_needed = COUNT_W'(spikes);
     @(negedge clk);
     seq_syn_start = 1'b0;
@@ -652,6 +629,7 @@ module tb_learn_sweep;
     logic [63:0] rdata;
     bit full;
     bit history;
+    int rounds;
     real rate;
 
     errors = 0;
@@ -661,6 +639,7 @@ module tb_learn_sweep;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     full = $test$plusargs("full");
     history = $test$plusargs("history");
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
     void'($urandom(seed));
     model = new();
 
@@ -689,110 +668,116 @@ module tb_learn_sweep;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // Rule parameters
-    length = full ? EPOCH_MAX : $urandom_range(EPOCH_MAX, 1);
-    reward = $urandom_range(255) - 128;
-    if (reward == 0) reward = 1;
-    rule.shift = LEARN_SHIFT_W'($urandom_range(full ? 6 : 10));
-    rule.bump = TRACE_W'($urandom_range(255));
-    rule.decay_post = TRACE_W'($urandom_range(255));
-    rule.decay_pre = TRACE_W'($urandom_range(255));
-    mgmt_learn_config = rule;
-    seq_learn_epoch_len = EPOCH_W'(length);
-    seq_learn_reward = REWARD_W'(reward);
-    $display("E %0d reward %0d shift %0d bump %0d decay_pre %0d decay_post %0d", length, reward,
-             rule.shift, rule.bump, rule.decay_pre, rule.decay_post);
+    // Each round writes a new memory over the last one, so a row left in the sweep's cache
+    // must not leak into the next
+    for (int round = 0; round < rounds; round++) begin
+      model  = new();
 
-    // Init clears the pre traces
-    @(negedge clk);
-    mgmt_learn_init = 1'b1;
-    @(negedge clk);
-    mgmt_learn_init = 1'b0;
-    while (learn_mgmt_init_busy) @(negedge clk);
-    for (int a = 0; a < 64; a++) begin
-      pre_access(1'b0, $urandom_range(AXONS - 1), '0, rdata);
-      if (rdata != '0) begin
-        errors++;
-        $error("pre trace word reads %h after init", rdata);
+      // Rule parameters
+      length = full ? EPOCH_MAX : $urandom_range(EPOCH_MAX, 1);
+      reward = $urandom_range(255) - 128;
+      if (reward == 0) reward = 1;
+      rule.shift = LEARN_SHIFT_W'($urandom_range(full ? 6 : 10));
+      rule.bump = TRACE_W'($urandom_range(255));
+      rule.decay_post = TRACE_W'($urandom_range(255));
+      rule.decay_pre = TRACE_W'($urandom_range(255));
+      mgmt_learn_config = rule;
+      seq_learn_epoch_len = EPOCH_W'(length);
+      seq_learn_reward = REWARD_W'(reward);
+      $display("E %0d reward %0d shift %0d bump %0d decay_pre %0d decay_post %0d", length, reward,
+               rule.shift, rule.bump, rule.decay_pre, rule.decay_post);
+
+      // Init clears the pre traces
+      @(negedge clk);
+      mgmt_learn_init = 1'b1;
+      @(negedge clk);
+      mgmt_learn_init = 1'b0;
+      while (learn_mgmt_init_busy) @(negedge clk);
+      for (int a = 0; a < 64; a++) begin
+        pre_access(1'b0, $urandom_range(AXONS - 1), '0, rdata);
+        if (rdata != '0) begin
+          errors++;
+          $error("pre trace word reads %h after init", rdata);
+        end
       end
-    end
 
-    // Configuration
-    if (full) build_full();
-    else build_random(3, 12);
-    if ($test$plusargs("overlap")) add_overlaps(60);
-    for (int unsigned w = 0; w < SYN_WORDS; w++) synapse_access(1'b1, w, model.words[w], rdata);
-    for (int unsigned a = 0; a < AXONS; a++) axon_write(a, model.axons[a]);
-    for (int unsigned a = 0; a < AXONS; a++) begin
-      pre_trace[a] = 16'($urandom_range(65535));
-      if (!full && $urandom_range(3) == 0) pre_trace[a][15:8] = '0;
-      pre_access(1'b1, a, {48'($urandom), pre_trace[a]}, rdata);
-    end
-    foreach (post_trace[n]) begin
-      post_trace[n] = chw_trace_t'(16'($urandom_range(65535)));
-    end
+      // Configuration
+      if (full) build_full();
+      else build_random(3, 12);
+      if ($test$plusargs("overlap")) add_overlaps(60);
+      for (int unsigned w = 0; w < SYN_WORDS; w++) synapse_access(1'b1, w, model.words[w], rdata);
+      for (int unsigned a = 0; a < AXONS; a++) axon_write(a, model.axons[a]);
+      for (int unsigned a = 0; a < AXONS; a++) begin
+        pre_trace[a] = 16'($urandom_range(65535));
+        if (!full && $urandom_range(3) == 0) pre_trace[a][15:8] = '0;
+        pre_access(1'b1, a, {48'($urandom), pre_trace[a]}, rdata);
+      end
+      foreach (post_trace[n]) begin
+        post_trace[n] = chw_trace_t'(16'($urandom_range(65535)));
+      end
 
-    // Histories set by integrate on top of the written ones
-    if (history) begin
-      for (int step = 1; step <= 3; step++) begin
-        bit spiking[AXONS];
-        int position;
-        foreach (spiking[a]) spiking[a] = $urandom_range(7) == 0;
-        position = $urandom_range(length - 1);
-        integrate_step(step, position, spiking);
+      // Histories set by integrate on top of the written ones
+      if (history) begin
+        for (int step = 1; step <= 3; step++) begin
+          bit spiking  [AXONS];
+          int position;
+          foreach (spiking[a]) spiking[a] = $urandom_range(7) == 0;
+          position = $urandom_range(length - 1);
+          integrate_step(step, position, spiking);
+        end
+        for (int unsigned a = 0; a < AXONS; a++) begin
+          pre_access(1'b0, a, '0, rdata);
+          if (rdata != 64'(pre_trace[a])) begin
+            errors++;
+            if (errors < 10)
+              $error("axon %0d: pre trace %h after integrate, expected %h", a, rdata, pre_trace[a]);
+          end
+        end
+      end
+
+      // Sweep
+      expect_sweep(length, reward, rule);
+      @(negedge clk);
+      seq_learn_sweep_start = 1'b1;
+      sweep_start = cycle;
+      @(negedge clk);
+      seq_learn_sweep_start = 1'b0;
+      while (!learn_seq_done) @(negedge clk);
+      sweep_cycles = cycle - sweep_start - CLOSE_CYCLES - 1;
+
+      // Results
+      for (int unsigned w = 0; w < SYN_WORDS; w++) begin
+        synapse_access(1'b0, w, '0, rdata);
+        if (rdata !== model.words[w]) begin
+          errors++;
+          if (errors < 10) $error("synapse word %0d: %h, expected %h", w, rdata, model.words[w]);
+        end
       end
       for (int unsigned a = 0; a < AXONS; a++) begin
         pre_access(1'b0, a, '0, rdata);
-        if (rdata != 64'(pre_trace[a])) begin
+        if (rdata !== 64'(pre_trace[a])) begin
           errors++;
-          if (errors < 10) $error("axon %0d: pre trace %h after integrate, expected %h", a, rdata,
-                                  pre_trace[a]);
+          if (errors < 10) $error("axon %0d: pre trace %h, expected %h", a, rdata, pre_trace[a]);
         end
       end
-    end
 
-    // Sweep
-    expect_sweep(length, reward, rule);
-    @(negedge clk);
-    seq_learn_sweep_start = 1'b1;
-    sweep_start = cycle;
-    @(negedge clk);
-    seq_learn_sweep_start = 1'b0;
-    while (!learn_seq_done) @(negedge clk);
-    sweep_cycles = cycle - sweep_start - CLOSE_CYCLES - 1;
-
-    // Results
-    for (int unsigned w = 0; w < SYN_WORDS; w++) begin
-      synapse_access(1'b0, w, '0, rdata);
-      if (rdata !== model.words[w]) begin
+      rate = real'(entries) / real'(sweep_cycles);
+      $display("%0d entries, %0d changed, %0d post reads, sweep %0d cycles before the close pass",
+               entries, changed, post_reads, sweep_cycles);
+      if (full) begin
+        $display("FIGURE learn_sweep_cycles %0d cycles for a full synapse memory", sweep_cycles);
+        if (rate >= TARGET_RATE) begin
+          $display("FIGURE learn_sweep_entries_per_cycle %0.3f entries/cycle target >= %0.1f",
+                   rate, TARGET_RATE);
+        end else begin
+          $display("FIGURE learn_sweep_entries_per_cycle %0.3f entries/cycle target >= %0.1f MISS",
+                   rate, TARGET_RATE);
+        end
+      end
+      if (changed == 0) begin
         errors++;
-        if (errors < 10) $error("synapse word %0d: %h, expected %h", w, rdata, model.words[w]);
+        $error("no weight changed, so the test shows nothing");
       end
-    end
-    for (int unsigned a = 0; a < AXONS; a++) begin
-      pre_access(1'b0, a, '0, rdata);
-      if (rdata !== 64'(pre_trace[a])) begin
-        errors++;
-        if (errors < 10) $error("axon %0d: pre trace %h, expected %h", a, rdata, pre_trace[a]);
-      end
-    end
-
-    rate = real'(entries) / real'(sweep_cycles);
-    $display("%0d entries, %0d changed, %0d post reads, sweep %0d cycles before the close pass",
-             entries, changed, post_reads, sweep_cycles);
-    if (full) begin
-      $display("FIGURE learn_sweep_cycles %0d cycles for a full synapse memory", sweep_cycles);
-      if (rate >= TARGET_RATE) begin
-        $display("FIGURE learn_sweep_entries_per_cycle %0.3f entries/cycle target >= %0.1f", rate,
-                 TARGET_RATE);
-      end else begin
-        $display("FIGURE learn_sweep_entries_per_cycle %0.3f entries/cycle target >= %0.1f MISS",
-                 rate, TARGET_RATE);
-      end
-    end
-    if (changed == 0) begin
-      errors++;
-      $error("no weight changed, so the test shows nothing");
     end
     if (errors != 0) begin
       $fatal(1, "FAIL %s: %0d errors", test_name, errors);
