@@ -11,11 +11,11 @@ learn_sweep_seed2_FILES := dv/core/learn_sweep/tb_learn_sweep.f
 learn_sweep_seed2_TOP   := tb_learn_sweep
 learn_sweep_seed2_SEED  := 2
 
-# Histories marked by three integrate walks, read back, then swept
+# Histories marked by three integrate walks, read back, then swept, in two rounds of new memory
 TESTS += learn_history
 learn_history_FILES := dv/core/learn_sweep/tb_learn_sweep.f
 learn_history_TOP   := tb_learn_sweep
-learn_history_ARGS  := +history
+learn_history_ARGS  := +history +rounds=2
 learn_history_SEED  := 3
 
 # Full synapse memory as in the synapse benchmark, E = 8: the sweep's cycle count and entry rate

@@ -281,8 +281,22 @@ module tb_learn_sweep;
     end
   end
 
+  // Where the sweep's cycles go
+  longint batches;
+  longint conflict_cycles;
+  longint cache_stall_cycles;
+  longint hazard_cycles;
+
   always @(posedge clk) begin
     post_reads <= post_reads + longint'($countones(learn_lanes_post_read_valid));
+    if (u_learn.u_sweep.move) batches <= batches + 1;
+    if (u_learn.u_sweep.any_valid && !u_learn.u_sweep.covered) begin
+      conflict_cycles <= conflict_cycles + 1;
+    end
+    if (u_learn.u_sweep.sweep_cache_valid && !u_learn.u_sweep.cache_sweep_merge) begin
+      cache_stall_cycles <= cache_stall_cycles + 1;
+    end
+    if (learn_syn_sweep && learn_syn_plan_hold) hazard_cycles <= hazard_cycles + 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -635,6 +649,10 @@ module tb_learn_sweep;
     errors = 0;
     cycle = 0;
     post_reads = 0;
+    batches = 0;
+    conflict_cycles = 0;
+    cache_stall_cycles = 0;
+    hazard_cycles = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "learn_sweep";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     full = $test$plusargs("full");
@@ -762,6 +780,9 @@ module tb_learn_sweep;
       end
 
       rate = real'(entries) / real'(sweep_cycles);
+      $display(
+          "%0d batches, %0d cycles of bank conflicts, %0d cycles waiting for cached rows, %0d plans held",
+          batches, conflict_cycles, cache_stall_cycles, hazard_cycles);
       $display("%0d entries, %0d changed, %0d post reads, sweep %0d cycles before the close pass",
                entries, changed, post_reads, sweep_cycles);
       if (full) begin

@@ -1,0 +1,77 @@
+// Assertions for chw_learn_cache: slot state, the port actions and the merge.
+
+module chw_learn_cache_checker
+  import chw_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [               3:0]                     valid_q,
+    input logic [               3:0]                     dirty_q,
+    input logic [               3:0]                     filling_q,
+    input logic [               3:0][SYN_ROW_ADDR_W-1:0] row_q,
+    input logic                                          act,
+    input logic                                          act_write,
+    input logic [               1:0]                     act_slot,
+    input logic [SYN_ROW_ADDR_W-1:0]                     act_row,
+    input logic                                          rows_cache_grant,
+    input logic                                          cache_sweep_merge,
+    input logic [               1:0]                     need,
+    input logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
+    input logic                                          sweep_cache_flush,
+    input logic                                          sweep_cache_valid
+);
+
+  for (genvar s = 0; s < 4; s++) begin : g_slot
+    a_dirty_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) dirty_q[s] |-> valid_q[s]);
+
+    a_filling_invalid :
+    assert property (@(posedge clk) disable iff (!rst_n) filling_q[s] |-> !valid_q[s]);
+
+    a_slot_of_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_q[s] || filling_q[s]) |-> row_q[s][1:0] == 2'(s));
+  end
+
+  // Only a changed row goes back, and a fill never replaces a changed row
+  a_write_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act && act_write |-> dirty_q[act_slot] && (row_q[act_slot] == act_row));
+
+  a_fill_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) act && !act_write |-> !dirty_q[act_slot]);
+
+  a_grant_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_cache_grant |-> act);
+
+  // A merge finds every row it changes in its slot
+  a_merge_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_sweep_merge |->
+      (!need[0] || (valid_q[sweep_cache_row[1:0]] && row_q[sweep_cache_row[1:0]] == sweep_cache_row)) &&
+      (!need[1] || (valid_q[2'(sweep_cache_row[1:0] + 2'd1)] &&
+                    row_q[2'(sweep_cache_row[1:0] + 2'd1)] == sweep_cache_row + SYN_ROW_ADDR_W'(1))));
+
+  a_flush_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_cache_flush |-> !sweep_cache_valid);
+
+endmodule
+
+bind chw_learn_cache chw_learn_cache_checker u_chw_learn_cache_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .valid_q          (valid_q),
+    .dirty_q          (dirty_q),
+    .filling_q        (filling_q),
+    .row_q            (row_q),
+    .act              (act),
+    .act_write        (act_write),
+    .act_slot         (act_slot),
+    .act_row          (act_row),
+    .rows_cache_grant (rows_cache_grant),
+    .cache_sweep_merge(cache_sweep_merge),
+    .need             (need),
+    .sweep_cache_row  (sweep_cache_row),
+    .sweep_cache_flush(sweep_cache_flush),
+    .sweep_cache_valid(sweep_cache_valid)
+);

@@ -1,0 +1,99 @@
+// Assertions for chw_learn_sweep: the handshake with the unpacker, the post trace reads and the
+// write stage.
+
+module chw_learn_sweep_checker
+  import chw_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [  UNPACK_WIDTH-1:0]                   unpack_learn_valid,
+    input logic [  UNPACK_WIDTH-1:0][    NEURON_W-1:0] unpack_learn_target,
+    input logic [  UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_learn_field,
+    input logic [  UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_learn_tag,
+    input logic [SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
+    input logic                                        learn_unpack_advance,
+    input logic [  UNPACK_WIDTH-1:0]                   issued_q,
+    input logic [  UNPACK_WIDTH-1:0]                   grant,
+    input logic [         LANES-1:0]                   learn_lanes_post_read_valid,
+    input logic                                        sweep_cache_valid,
+    input logic [SYN_ROW_ADDR_W-1:0]                   sweep_cache_row,
+    input logic [  UNPACK_WIDTH-1:0]                   sweep_cache_change,
+    input logic [  UNPACK_WIDTH-1:0][     TRACE_W-1:0] sweep_cache_field,
+    input logic                                        cache_sweep_merge,
+    input logic                                        flow
+);
+
+  // Entries the pipe has not taken hold still at the unpacker's output
+  for (genvar k = 0; k < UNPACK_WIDTH; k++) begin : g_entry
+    a_held_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unpack_learn_valid[k] && !learn_unpack_advance |=> unpack_learn_valid[k] &&
+        $stable(
+        unpack_learn_target[k]
+    ) && $stable(
+        unpack_learn_field[k]
+    ) && $stable(
+        unpack_learn_tag[k]
+    ) && $stable(
+        unpack_learn_origin
+    ));
+
+    // Each entry reads its post trace once
+    a_read_once :
+    assert property (@(posedge clk) disable iff (!rst_n) grant[k] |-> !issued_q[k]);
+
+    a_read_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) grant[k] |-> unpack_learn_valid[k]);
+  end
+
+  // The unpacker moves on only when every entry has its read
+  a_advance_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      learn_unpack_advance |-> (unpack_learn_valid & ~(issued_q | grant)) == '0);
+
+  int unsigned read_count;
+  int unsigned grant_count;
+
+  assign read_count  = $countones(learn_lanes_post_read_valid);
+  assign grant_count = $countones(grant);
+
+  a_reads_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) read_count == grant_count);
+
+  // A batch waiting for its rows holds the pipe and keeps its fields
+  a_write_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_cache_valid && !cache_sweep_merge |-> !flow);
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_cache_valid && !cache_sweep_merge |=> sweep_cache_valid &&
+      $stable(
+      sweep_cache_row
+  ) && $stable(
+      sweep_cache_change
+  ) && $stable(
+      sweep_cache_field
+  ));
+
+endmodule
+
+bind chw_learn_sweep chw_learn_sweep_checker u_chw_learn_sweep_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .unpack_learn_valid         (unpack_learn_valid),
+    .unpack_learn_target        (unpack_learn_target),
+    .unpack_learn_field         (unpack_learn_field),
+    .unpack_learn_tag           (unpack_learn_tag),
+    .unpack_learn_origin        (unpack_learn_origin),
+    .learn_unpack_advance       (learn_unpack_advance),
+    .issued_q                   (issued_q),
+    .grant                      (grant),
+    .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+    .sweep_cache_valid          (sweep_cache_valid),
+    .sweep_cache_row            (sweep_cache_row),
+    .sweep_cache_change         (sweep_cache_change),
+    .sweep_cache_field          (sweep_cache_field),
+    .cache_sweep_merge          (cache_sweep_merge),
+    .flow                       (flow)
+);
