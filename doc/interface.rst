@@ -586,6 +586,14 @@ Where requests meet
      - It waits at most 8 core cycles (15 for the output axon table) and then takes a cycle from the datapath. Which spikes or neurons see the old or the new value is free, within the two cases below. Write configuration with the array stopped.
    * - Synapse word written during integrate
      - Seen by every bit after the unpack cursor, including rows already buffered. Entries already planned by the unpacker use the old data.
+   * - Synapse word or trace word written while a learning sweep runs
+     - It waits for the end of the sweep and the lanes' close pass, which the core finishes before it reports done.
+   * - Lists that share bits in a learning sweep
+     - Swept in ascending axon order, each list in list order, and every rewritten weight is seen by every later list, as if one synapse were rewritten at a time.
+   * - Stop, core enable or mesh reset in the step that ends an epoch
+     - The sweep and the close pass run to their end. After a mesh reset the core reports nothing for the step and waits for a release.
+   * - Core reset during a learning sweep
+     - The sweep is abandoned. Synapse rows already written keep their new weights and the others their old ones. Trace words are undefined until an init command, and the epoch position restarts at 0.
    * - Input axon entry written during integrate
      - Not seen by a spike whose entry was already fetched. Fetch runs up to five lists ahead of the unpacker.
    * - Two spikes on one axon in one step

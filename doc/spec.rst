@@ -1002,6 +1002,28 @@ reports done. It then waits for the next release or stop. It publishes the
 leaf record ``{step, done, sent}``, with ``sent`` the flits accepted by the NI in
 the step.
 
+In the learning build the sequencer also keeps the epoch position (see
+`Epochs`_). A release taken at position 0 latches its ``learn_epoch``, a value
+above 8 acting as 8, and its ``learn_reward``. Integrate ends only when the
+learning engine has written the histories of the walked axons. After the
+update at position E-1, the sequencer starts the sweep once no management
+request holds it, like the other phases, and reports done only after the sweep
+and the lanes' close pass. ``CREG_STATUS.phase`` reads 3 from the end of update
+until then.
+
+A sweep is never cut short:
+
+* Management requests to a between-phases block, and to the synapse memory,
+  wait for the end of the sweep and the close pass.
+* A stop or a change of the core enable cannot reach the core before it
+  reports done, so neither meets a sweep.
+* A mesh reset during the update that ends an epoch, or during the sweep, lets
+  the sweep and the close pass finish. The core then reports nothing for the
+  step and waits for a release.
+* A core reset abandons the sweep. Synapse rows already written keep their new
+  weights and the others their old ones, the trace words are unspecified until
+  an init command, and the epoch position restarts at 0.
+
 The sequencer keeps two sets of six counters, for the current step (cleared at
 each release, and only then) and totals since the core's reset (wrapping at
 2^32):
@@ -1091,17 +1113,18 @@ Learning engine
 ---------------
 
 The learning build adds pair-based STDP with a reward factor, applied by an
-end-of-epoch sweep over the synapse memory. It is not built yet, and the rule
-below is the one it will implement and the reference model will check. Until
-it exists the core has no learning parameter, so the trace windows and
-``CREG_LEARN_CONFIG`` answer ``MGMT_ERR_ADDR`` in both builds.
+end-of-epoch sweep over the synapse memory. An epoch is E steps (1 to 8), and
+the sweep runs after emit in the step that completes it.
+
+Rule
+~~~~
 
 Each axon and each neuron keeps 16 bits: an 8-bit trace value ``start`` (the
 trace at the start of the epoch) and an 8-bit spike history ``h``, where bit k
 is set when the axon's spike was integrated, or the neuron fired, in step k of
-the epoch (k = 0 to E-1, E the epoch length of 1 to 8 steps). Axons keep these
-in a 4,096 x 16 memory, updated by a walk alongside integrate, and neurons in a
-128 x 16 bank per lane, updated by the lanes.
+the epoch (k = 0 to E-1). Integrate sets the history bit of every axon whose
+bit is set in the inbox buffer it walks, whatever the axon's entry says, and
+update sets it for every neuron that fires.
 
 From ``start`` and ``h`` the sweep rebuilds the trace at each step of the epoch:
 
@@ -1109,9 +1132,10 @@ From ``start`` and ``h`` the sweep rebuilds the trace at each step of the epoch:
   ``T(k) = min(255, trunc0(T(k-1) * (256 - decay) / 256) + (h[k] ? bump : 0))``
 
 with ``decay`` and ``bump`` from the core's learning configuration (separate
-decays for pre and post traces). Write P for the pre trace of the axon and Q
-for the post trace of the neuron. For every synapse (axon a, neuron n) the
-sweep forms
+decays for pre and post traces). Only bits 0 to E-1 of a history take part,
+so a bit at or above E set by management is ignored. Write P for the pre trace
+of the axon and Q for the post trace of the neuron. For every synapse (axon a,
+neuron n) the sweep forms
 
 * the potentiation ``LTP = sum over k with h_n[k] of P_a(k)``, which is the pre
   trace as it stood when the neuron fired, including a pre spike in the same
@@ -1125,7 +1149,14 @@ and changes the weight field f of width w to
 ``clamp(f + trunc0(reward * (LTP - LTD) / 2^shift))``, clamped to
 [-2^(w-1), 2^(w-1) - 1] when the group is signed and [0, 2^w - 1] otherwise.
 Target, delay, exponent and descriptors are unchanged. After the sweep,
-``start`` becomes ``T(E-1)`` and ``h`` is cleared for every axon and neuron.
+``start`` becomes ``T(E-1)`` and all eight history bits are cleared for every
+axon and neuron.
+
+The sweep takes the axons with ``valid`` = 1 and ``groups`` != 0 in ascending
+order, and each list in list order. Every rewritten field is seen by every
+later read, so lists that share bits (two axons with one list, or a list
+starting inside another) give the same weights as rewriting one synapse at a
+time in that order.
 
 Worked example (the case that showed the earlier rule wrong): bump 128, decay
 128 (one half per step), an axon spiking at epoch step 2 and its target firing
@@ -1133,13 +1164,109 @@ at step 4. P(4) = 32, so LTP = 32, and the post trace before step 2 is 0, so
 LTD = 0. The synapse is strengthened. With the order reversed, LTP = 0 and
 LTD = 32, and it is weakened.
 
-The sweep runs after emit in the step that completes an epoch, and the core
-reports done after it. The epoch position counter counts updates and is
-cleared by the init command and by a core reset, so cores initialized together
-stay in step. The sweep parses lists with the synapse engine's unpacker and
-rewrites synapse rows in place. Lists share rows, so the sweep forwards a row
-it has changed but not yet written to any later read of that row.
+Epochs
+~~~~~~
 
+The sequencer keeps the epoch position, the index k of the current step in its
+epoch. It counts updates and is cleared by the init command and by a core
+reset, so cores initialized together stay in step. A release taken at position
+0 latches E and the reward it carries (see `Core sequencer`_), and they hold
+for the whole epoch. The update at position E-1 ends the epoch: the position
+returns to 0 and the sweep follows emit. With E = 0 latched, learning is off:
+no history is set, the position does not count and no sweep runs. A disabled
+step runs no update, so the position does not move and the epoch goes on at
+the next enabled step. A core disabled in mid-epoch therefore falls out of step
+with the others until the next init command.
+
+The trace words are unspecified after a core reset until an init command or a
+whole write of the word. ``CREG_LEARN_CONFIG`` is reset to 0 by a core reset.
+
+Pre trace memory
+~~~~~~~~~~~~~~~~
+
+The 4,096 pre trace words sit in one single-port RAM of 256 rows by 256 bits,
+axon a in word ``a mod 16`` of row ``a div 16``, at bits ``16(a mod 16)+15 :
+16(a mod 16)``. An inbox word of 64 axons covers four rows. The learning
+engine takes each word as the integrate walk loads it, and for each of its rows
+with a set axon reads the row and writes it back with ``history[k]`` set, two
+cycles a row. It holds one word while it serves the one before, and the inbox
+walk waits while both are taken. Integrate ends only after the last row is
+written. The init command writes every row to 0 in 256 cycles, within the
+accumulators' 512.
+
+Sweep
+~~~~~
+
+The sweep reuses the synapse engine. In its sweep mode the axon fetch takes
+axons from the learning engine instead of the inbox, and the unpacker's
+entries go to the learning engine instead of the contribution stages, with
+each entry's target, weight field, width, signedness and the bit address of
+the field. The stages are:
+
+1. The walker reads the pre trace memory a row at a time and hands one axon a
+   cycle to the fetch, all 4,096 in order, with the axon's low nine bits as the
+   list's tag in place of the payload. The old trace words of the last 32
+   axons stay in a ring indexed by tag, and the walker waits rather than
+   overwrite the word of an axon whose entries are still on their way.
+2. The fetch and the unpacker parse the lists as in integrate, up to four
+   entries a cycle.
+3. The entry pipeline reads the post trace word of each entry's target from
+   its lane bank (neuron n in bank ``n mod 8``). One read per bank per cycle:
+   when two entries of a cycle name one bank, the later one reads in the next
+   cycle and the unpacker holds.
+4. Eight chain stages rebuild P and Q step by step and add up LTP and LTD, one
+   multiply per trace per stage. Two more stages scale the difference and
+   clamp the new field.
+5. A row cache of four rows (row r in slot ``r mod 4``) merges the new fields
+   of each cycle's entries, which span at most two rows. Changed rows go back
+   to the synapse SRAM when their slot is needed or at the end of the sweep,
+   and free port cycles are used to write back and fill the rows of the next
+   two batches ahead. Rows are written in place, and a field unchanged by the
+   rule leaves its row untouched.
+6. In parallel, an eight-stage chain writes each row of the pre trace memory
+   back as ``{history 0, start T(E-1)}`` once its sixteen words have passed.
+
+The synapse SRAM has one port, shared by the row buffer's reads and the
+cache's fills and write-backs, with the cache first. Lists share rows, so a row
+the cache has changed and not yet written is forwarded to every later read:
+the row buffer takes a row held by the cache from the cache instead of the
+SRAM, and every change the cache makes is copied into the row buffer's copy
+in the next cycle. An unpacker plan waits while the bits it reads meet those of
+a batch still in the entry pipeline, so no entry is parsed from bits an earlier
+entry may still rewrite. Lists packed back to back never wait, because each
+batch ends where the next begins.
+
+When the walker has handed out the last axon and the pipeline is empty, the
+cache writes its changed rows back. The learning engine then starts the
+lanes' close pass (each post word becomes ``{history 0, start T(E-1)}``), and
+the core reports done when it ends.
+
+Sweep time
+~~~~~~~~~~
+
+The sweep takes about ``B + C + W + 20`` cycles, where B is the number of
+unpacker plans (at least entries / 4, plus one per in-stream descriptor and per
+list that does not start where the one before it ends), C the extra cycles of
+lane bank conflicts, W the cycles a batch waits for its rows in the cache, less
+the cycles in which a conflict and a wait fall together, and 20 the pipeline's
+length. For four random targets a plan takes 1.62 read cycles on average, so C
+is about 0.62 B. The walker hands out 16 axons in 19 cycles, so a sweep takes
+at least about 4,900 cycles however few synapses there are. The lanes' close
+pass adds 137 cycles.
+
+The sweep must handle at least one synapse entry per core cycle. It is
+measured with the synapse benchmark's memory (47,600 entries of 8-bit weights
+and 4-bit delays in 1,047,200 bits, random targets) with E = 8 by ``make
+test``, test ``learn_sweep_bench``, from the sweep's start to the close pass:
+
+=============================================  ==========  ===========================================
+Figure                                         Target      Measured
+=============================================  ==========  ===========================================
+sweep of a full synapse memory, core cycles    none        22,150 (Verilator and simulator)
+entries per core cycle over the sweep          >= 1.0      2.149 (Verilator and simulator)
+=============================================  ==========  ===========================================
+
+In that run B = 11,900, C = 7,801 and W = 3,978.
 
 Host interface
 ==============
