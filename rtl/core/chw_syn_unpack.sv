@@ -9,6 +9,7 @@
 module chw_syn_unpack
   import chw_pkg::*;
 #(
+    parameter  bit          LEARNING  = 1'b0,
     localparam int unsigned ROW_SLOTS = 4
 ) (
     input logic clk,
@@ -44,7 +45,19 @@ module chw_syn_unpack
     output logic [UNPACK_WIDTH-1:0][       EXP_W-1:0] unpack_weight_exponent,
     output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_base,
     output logic [UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_weight_payload,
-    output logic                                      unpack_syn_idle
+    output logic                                      unpack_syn_idle,
+
+    // Entry positions and read ranges for the sweep, learning build only
+    output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_origin,
+    output logic [               7:0]                     unpack_learn_length,
+    output logic [  UNPACK_WIDTH-1:0][               6:0] unpack_learn_offset,
+    output logic [  UNPACK_WIDTH-1:0][               2:0] unpack_learn_delay_w,
+    output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
+    output logic [               7:0]                     unpack_learn_plan_length,
+    output logic [               1:0]                     unpack_learn_stage_valid,
+    output logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
+    output logic [               1:0][               7:0] unpack_learn_stage_length,
+    input  logic                                          learn_unpack_hold = 1'b0
 );
 
   localparam int unsigned WINDOW_W = 128;
@@ -91,6 +104,37 @@ module chw_syn_unpack
         ENTRY_LEN_W'(1);
   endfunction
 
+  // Offset of entry k of a group from the group's first entry, for every delay width code and
+  // weight width. The plan looks the offsets up in this table, which keeps the entry length and
+  // its multiples out of the plan stage's adds.
+  localparam int unsigned FORMAT_CODES = 64;
+
+  typedef logic [OFFSETS-1:0][OFFSET_W-1:0] offsets_t;
+  typedef offsets_t [FORMAT_CODES-1:0] offset_table_t;
+
+  function automatic offset_table_t offset_table();
+    offset_table_t offsets;
+    for (int code = 0; code < FORMAT_CODES; code++) begin
+      logic [2:0] weight_w_m1;
+      logic [2:0] delay_w;
+      logic [OFFSET_W-1:0] length;
+      weight_w_m1 = 3'(code >> 3);
+      delay_w = (3'(code) > 3'd4) ? 3'd4 : 3'(code);
+      length = OFFSET_W'(entry_length(delay_w, weight_w_m1));
+      for (int k = 0; k < OFFSETS; k++) begin
+        offsets[code][k] = OFFSET_W'(k) * length;
+      end
+    end
+    return offsets;
+  endfunction
+
+  localparam offset_table_t OFFSET_TABLE = offset_table();
+
+  function automatic offsets_t offsets_of(input logic [2:0] weight_w_m1,
+                                          input logic [2:0] delay_code);
+    return OFFSET_TABLE[{weight_w_m1, delay_code}];
+  endfunction
+
   // List state
   logic list_active_q;
   logic desc_wait_q;
@@ -117,18 +161,32 @@ module chw_syn_unpack
   logic [WINDOW_W-1:0] window_q;
   lane_t [UNPACK_WIDTH-1:0] window_lane_q;
 
+  // Offsets of the list at the head of the queue
+  offsets_t queued_offsets;
+
+  assign queued_offsets = offsets_of(fetch_unpack_desc.weight_w_m1, fetch_unpack_desc.delay_w);
+
   // Current group, with a descriptor that arrives this cycle applied
   logic desc_arrive;
   logic can_plan;
   chw_group_desc_t current_format;
+  offsets_t current_offsets;
   logic [COUNT_FIELD_W-1:0] current_left;
   logic [GROUP_COUNT_W-1:0] current_groups_left;
+  logic current_group_end;
+  logic [LANE_SEL_W-1:0] current_entries;
+  logic current_list_end;
 
   assign desc_arrive = desc_wait_q && desc_valid_q;
   assign can_plan = !desc_wait_q || desc_arrive;
   assign current_format = desc_arrive ? desc_q : format_q;
+  assign current_offsets = offsets_of(current_format.weight_w_m1, current_format.delay_w);
   assign current_left = desc_arrive ? desc_q.count : group_left_q;
   assign current_groups_left = desc_arrive ? groups_left_q - GROUP_COUNT_W'(1) : groups_left_q;
+  assign current_group_end = current_left <= COUNT_FIELD_W'(UNPACK_WIDTH);
+  assign current_entries = current_group_end ? LANE_SEL_W'(current_left) :
+      LANE_SEL_W'(UNPACK_WIDTH);
+  assign current_list_end = current_group_end && (current_groups_left == '0);
 
   // First segment: the current list, or a new list from the queue
   logic fresh;
@@ -139,7 +197,6 @@ module chw_syn_unpack
   logic [PAYLOAD_W-1:0] first_payload;
   logic [SYN_BIT_ADDR_W-1:0] origin;
   format_t first_format_fields;
-  logic [ENTRY_LEN_W-1:0] first_length;
   logic [LANE_SEL_W-1:0] first_entries;
   logic first_group_end;
   logic first_desc;
@@ -154,23 +211,16 @@ module chw_syn_unpack
   assign first_payload = fresh ? fetch_unpack_payload : payload_q;
   assign origin = fresh ? fetch_unpack_start : cursor_q;
   assign first_format_fields = format_of(first_format[FORMAT_W-1:0]);
-  assign first_length = entry_length(first_format_fields.delay_w, first_format_fields.weight_w_m1);
+  assign first_offset = fresh ? queued_offsets : current_offsets;
   assign first_group_end = first_count <= COUNT_FIELD_W'(UNPACK_WIDTH);
   assign first_entries = first_group_end ? LANE_SEL_W'(first_count) : LANE_SEL_W'(UNPACK_WIDTH);
   assign first_desc = first_group_end && (first_groups_left != '0);
   assign first_list_end = first_group_end && (first_groups_left == '0);
 
-  always_comb begin
-    for (int k = 0; k < OFFSETS; k++) begin
-      first_offset[k] = OFFSET_W'(k) * OFFSET_W'(first_length);
-    end
-  end
-
-  // Second segment: the next list, when it starts where the current one ends
-  logic [SYN_BIT_ADDR_W-1:0] start_distance;
+  // Second segment: the next list, when it starts where the current list ends. Only a list in
+  // progress can be joined, so the join is worked out from the current group.
   logic join_next;
   format_t second_format_fields;
-  logic [ENTRY_LEN_W-1:0] second_length;
   logic [COUNT_FIELD_W-1:0] second_count;
   logic [LANE_SEL_W-1:0] second_room;
   logic [LANE_SEL_W-1:0] second_entries;
@@ -179,39 +229,72 @@ module chw_syn_unpack
   logic second_list_end;
   logic [OFFSETS-1:0][OFFSET_W-1:0] second_offset;
 
-  // The next list joins when its start lies exactly past the first segment. We compare the
-  // distance to the queued start instead of adding first, which keeps a 20-bit add off this path.
-  assign start_distance = fetch_unpack_start - cursor_q;
-  assign join_next = list_active_q && first_list_end &&
-      (first_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
-      (start_distance == SYN_BIT_ADDR_W'(first_offset[first_entries]));
   assign second_format_fields = format_of(fetch_unpack_desc[FORMAT_W-1:0]);
-  assign second_length = entry_length(
-      second_format_fields.delay_w, second_format_fields.weight_w_m1
-  );
+  assign second_offset = queued_offsets;
   assign second_count = fetch_unpack_desc.count;
-  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - first_entries;
+  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - current_entries;
   assign second_group_end = second_count <= COUNT_FIELD_W'(second_room);
   assign second_entries = second_group_end ? LANE_SEL_W'(second_count) : second_room;
   assign second_desc = second_group_end && (fetch_unpack_groups > GROUP_COUNT_W'(1));
   assign second_list_end = second_group_end && (fetch_unpack_groups == GROUP_COUNT_W'(1));
 
-  always_comb begin
-    for (int k = 0; k < OFFSETS; k++) begin
-      second_offset[k] = OFFSET_W'(k) * OFFSET_W'(second_length);
-    end
-  end
+  // Cursor arithmetic
+  // A plan moves less than a row, so every sum below is taken on the bit within the row, and its
+  // carry picks the row or the next one. Both rows are ready early, so no 20-bit add is on the
+  // path. The end of the first segment and the start of the next list are compared the same way.
+  logic [SYN_ROW_ADDR_W-1:0] cursor_row;
+  logic [SYN_ROW_ADDR_W-1:0] cursor_row_next;
+  logic [SYN_ROW_ADDR_W-1:0] queued_row;
+  logic [SYN_ROW_ADDR_W-1:0] queued_row_next;
+  logic [ROW_BIT_W-1:0] queued_bit;
+  logic queued_row_same;
+  logic queued_row_after;
+  logic [ROW_BIT_W:0] current_end_bit;
+  logic [ROW_BIT_W:0] first_next_bit;
+  logic [ROW_BIT_W:0] second_next_bit;
+  logic [SYN_BIT_ADDR_W-1:0] first_cursor;
+  logic [SYN_BIT_ADDR_W-1:0] second_cursor;
+  logic [SYN_BIT_ADDR_W-1:0] cursor_next;
+
+  assign cursor_row = cursor_q[SYN_BIT_ADDR_W-1:ROW_BIT_W];
+  assign cursor_row_next = cursor_row + SYN_ROW_ADDR_W'(1);
+  assign queued_row = fetch_unpack_start[SYN_BIT_ADDR_W-1:ROW_BIT_W];
+  assign queued_row_next = queued_row + SYN_ROW_ADDR_W'(1);
+  assign queued_bit = fetch_unpack_start[ROW_BIT_W-1:0];
+  assign queued_row_same = queued_row == cursor_row;
+  assign queued_row_after = queued_row == cursor_row_next;
+
+  assign current_end_bit = (ROW_BIT_W + 1)'(cursor_q[ROW_BIT_W-1:0]) +
+      (ROW_BIT_W + 1)'(current_offsets[current_entries]);
+  assign join_next = list_active_q && current_list_end &&
+      (current_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
+      (queued_bit == current_end_bit[ROW_BIT_W-1:0]) &&
+      (current_end_bit[ROW_BIT_W] ? queued_row_after : queued_row_same);
+
+  assign first_next_bit = (ROW_BIT_W + 1)'(origin[ROW_BIT_W-1:0]) +
+      (ROW_BIT_W + 1)'(first_offset[first_entries]) +
+      (first_desc ? (ROW_BIT_W + 1)'(GROUP_DESC_W) : '0);
+  assign second_next_bit = (ROW_BIT_W + 1)'(queued_bit) +
+      (ROW_BIT_W + 1)'(second_offset[second_entries]) +
+      (second_desc ? (ROW_BIT_W + 1)'(GROUP_DESC_W) : '0);
+  assign first_cursor = {
+    fresh ? (first_next_bit[ROW_BIT_W] ? queued_row_next : queued_row) :
+        (first_next_bit[ROW_BIT_W] ? cursor_row_next : cursor_row),
+    first_next_bit[ROW_BIT_W-1:0]
+  };
+  assign second_cursor = {
+    second_next_bit[ROW_BIT_W] ? queued_row_next : queued_row, second_next_bit[ROW_BIT_W-1:0]
+  };
+  assign cursor_next = join_next ? second_cursor : first_cursor;
 
   // Plan layout
   logic plan_desc;
   logic [OFFSET_W-1:0] plan_desc_offset;
-  logic [OFFSET_W-1:0] plan_bits;
   lane_t [UNPACK_WIDTH-1:0] plan_lane;
 
   assign plan_desc = join_next ? second_desc : first_desc;
   assign plan_desc_offset = first_offset[first_entries] +
       (join_next ? second_offset[second_entries] : OFFSET_W'(0));
-  assign plan_bits = plan_desc_offset + (plan_desc ? OFFSET_W'(GROUP_DESC_W) : OFFSET_W'(0));
 
   always_comb begin
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
@@ -247,7 +330,7 @@ module chw_syn_unpack
   assign origin_buffered = row_offset < SYN_ROW_ADDR_W'(rows_unpack_count);
   assign resident = origin_buffered &&
       (!need_next_row || (row_offset + SYN_ROW_ADDR_W'(1) < SYN_ROW_ADDR_W'(rows_unpack_count)));
-  assign plan = syn_unpack_advance && have_first && resident;
+  assign plan = syn_unpack_advance && have_first && resident && !learn_unpack_hold;
 
   // Rows behind the origin are released even when the plan must wait for the next row, because
   // that row may need their slot. An origin row that is not buffered restarts the buffer there,
@@ -269,7 +352,7 @@ module chw_syn_unpack
       groups_left_q <= '0;
       payload_q <= '0;
     end else if (plan) begin
-      cursor_q <= origin + SYN_BIT_ADDR_W'(plan_bits);
+      cursor_q <= cursor_next;
       if (join_next) begin
         list_active_q <= !second_list_end;
         desc_wait_q <= second_desc;
@@ -392,6 +475,65 @@ module chw_syn_unpack
         unpack_weight_payload[k] <= window_lane_q[k].payload;
       end
     end
+  end
+
+  // Entry positions and read ranges
+  // The sweep rewrites each weight field in place, so it needs the plan's first bit and each
+  // entry's offset from it, and it holds a plan that would read bits an earlier plan may still
+  // change. Each plan reads the bits from its origin up to the next cursor.
+  if (LEARNING) begin : g_learn
+    logic [7:0] plan_length;
+    logic [SYN_BIT_ADDR_W-1:0] plan_origin_q;
+    logic [7:0] plan_length_q;
+    logic [SYN_BIT_ADDR_W-1:0] window_origin_q;
+    logic [7:0] window_length_q;
+    logic plan_entries;
+    logic window_entries;
+
+    assign plan_length = 8'(cursor_next - origin);
+
+    always_ff @(posedge clk) begin
+      if (syn_unpack_advance) begin
+        plan_origin_q <= origin;
+        plan_length_q <= plan_length;
+        window_origin_q <= plan_origin_q;
+        window_length_q <= plan_length_q;
+        unpack_learn_origin <= window_origin_q;
+        unpack_learn_length <= window_length_q;
+        for (int k = 0; k < UNPACK_WIDTH; k++) begin
+          unpack_learn_offset[k]  <= window_lane_q[k].offset;
+          unpack_learn_delay_w[k] <= window_lane_q[k].format.delay_w;
+        end
+      end
+    end
+
+    always_comb begin
+      plan_entries   = 1'b0;
+      window_entries = 1'b0;
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        plan_entries   = plan_entries || plan_lane_q[k].valid;
+        window_entries = window_entries || window_lane_q[k].valid;
+      end
+    end
+
+    assign unpack_learn_plan_origin  = origin;
+    assign unpack_learn_plan_length  = plan_length;
+    assign unpack_learn_stage_valid  = {window_entries, plan_entries};
+    assign unpack_learn_stage_origin = {window_origin_q, plan_origin_q};
+    assign unpack_learn_stage_length = {window_length_q, plan_length_q};
+  end else begin : g_no_learn
+    assign unpack_learn_origin = '0;
+    assign unpack_learn_length = '0;
+    assign unpack_learn_offset = '0;
+    assign unpack_learn_delay_w = '0;
+    assign unpack_learn_plan_origin = '0;
+    assign unpack_learn_plan_length = '0;
+    assign unpack_learn_stage_valid = '0;
+    assign unpack_learn_stage_origin = '0;
+    assign unpack_learn_stage_length = '0;
+
+    logic unused_hold;
+    assign unused_hold = learn_unpack_hold;
   end
 
   assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid_q &&
