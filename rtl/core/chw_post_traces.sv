@@ -170,6 +170,7 @@ module chw_post_traces
       read_en   = 1'b1;
       read_addr = post_row;
       if (lanes_post_read_en) begin
+        read_en   = history_bit_q != '0;
         read_addr = lanes_post_read_row;
       end else if (close_issue_q) begin
         read_addr = close_row_q;
