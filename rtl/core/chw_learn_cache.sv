@@ -1,7 +1,7 @@
 // Row cache of the sweep: four synapse rows, row r in slot r mod 4, that take the new weight fields
 // and go back to the SRAM when their slot is wanted or at the end of the sweep. A batch of entries
 // spans at most two rows, which must both sit in the cache before it merges. We use free port cycles
-// to evict and fill the rows of the two batches behind it. The slots are shown to the row buffer,
+// to evict and fill the rows of the four batches behind it. The slots are shown to the row buffer,
 // which takes a cached row in place of the SRAM's and copies every change into a buffered row.
 
 module chw_learn_cache
@@ -9,7 +9,8 @@ module chw_learn_cache
 #(
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
     localparam int unsigned CACHE_SLOTS = 4,
-    localparam int unsigned POS_W = 9
+    localparam int unsigned POS_W = 9,
+    localparam int unsigned AHEAD = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,9 +27,9 @@ module chw_learn_cache
     input  logic [       ENTRIES-1:0][         POS_W-1:0] sweep_cache_pos,
     input  logic [       ENTRIES-1:0][               2:0] sweep_cache_width_m1,
     input  logic [       ENTRIES-1:0][       TRACE_W-1:0] sweep_cache_field,
-    input  logic [               1:0]                     sweep_cache_ahead_valid,
-    input  logic [               1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    input  logic [               1:0][               1:0] sweep_cache_ahead_need,
+    input  logic [         AHEAD-1:0]                     sweep_cache_ahead_valid,
+    input  logic [         AHEAD-1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    input  logic [         AHEAD-1:0][               1:0] sweep_cache_ahead_need,
     output logic                                          cache_sweep_merge,
 
     // Synapse SRAM port
@@ -49,7 +50,7 @@ module chw_learn_cache
   localparam int unsigned CACHE_SLOT_W = $clog2(CACHE_SLOTS);
   localparam int unsigned BYTES = 2 * SYN_ROW_W / 8;
   localparam int unsigned BYTE_W = $clog2(BYTES) + 1;
-  localparam int unsigned CANDIDATES = 6;
+  localparam int unsigned CANDIDATES = 2 + 2 * AHEAD;
 
   // Slots
   logic [CACHE_SLOTS-1:0] valid_q;
@@ -78,7 +79,7 @@ module chw_learn_cache
 
   assign row_hi = sweep_cache_row + SYN_ROW_ADDR_W'(1);
 
-  // Candidates in order: the merging batch's rows, then those of the next two batches
+  // Candidates in order: the merging batch's rows, then those of the batches behind it
   logic [CANDIDATES-1:0] cand_want;
   logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_row;
 
@@ -87,7 +88,7 @@ module chw_learn_cache
     cand_want[1] = sweep_cache_valid && need[1];
     cand_row[0]  = sweep_cache_row;
     cand_row[1]  = row_hi;
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < AHEAD; b++) begin
       cand_want[2+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][0];
       cand_want[3+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][1];
       cand_row[2+2*b]  = sweep_cache_ahead_row[b];

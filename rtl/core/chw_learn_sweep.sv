@@ -10,7 +10,8 @@ module chw_learn_sweep
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
     localparam int unsigned LIST_TAG_W = PAYLOAD_W,
     localparam int unsigned POS_W = 9,
-    localparam int unsigned SUM_W = 11
+    localparam int unsigned SUM_W = 11,
+    localparam int unsigned AHEAD = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,16 +56,16 @@ module chw_learn_sweep
     output logic                                        sweep_pre_consumed,
     output logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
 
-    // Row cache: the batch to write, and the rows of the two batches behind it
+    // Row cache: the batch to write, and the rows of the four batches behind it
     output logic                                          sweep_cache_valid,
     output logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
     output logic [       ENTRIES-1:0]                     sweep_cache_change,
     output logic [       ENTRIES-1:0][         POS_W-1:0] sweep_cache_pos,
     output logic [       ENTRIES-1:0][               2:0] sweep_cache_width_m1,
     output logic [       ENTRIES-1:0][       TRACE_W-1:0] sweep_cache_field,
-    output logic [               1:0]                     sweep_cache_ahead_valid,
-    output logic [               1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    output logic [               1:0][               1:0] sweep_cache_ahead_need,
+    output logic [         AHEAD-1:0]                     sweep_cache_ahead_valid,
+    output logic [         AHEAD-1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    output logic [         AHEAD-1:0][               1:0] sweep_cache_ahead_need,
     input  logic                                          cache_sweep_merge,
     output logic                                          sweep_idle
 );
@@ -434,12 +435,18 @@ module chw_learn_sweep
 
   assign sweep_cache_valid = w_valid_q;
   assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
-  assign sweep_cache_ahead_valid = {m1_valid_q, m2_valid_q};
-  assign sweep_cache_ahead_row = {
-    m1_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W],
-    m2_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W]
+  assign sweep_cache_ahead_valid = {
+    chain_valid_q[CHAIN-2], chain_valid_q[CHAIN-1], m1_valid_q, m2_valid_q
   };
-  assign sweep_cache_ahead_need = {m1_need_q, m2_need_q};
+  assign sweep_cache_ahead_row = {
+    chain_origin_q[CHAIN-2][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    chain_origin_q[CHAIN-1][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    m1_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    m2_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W]
+  };
+  assign sweep_cache_ahead_need = {
+    chain_need_q[CHAIN-2], chain_need_q[CHAIN-1], m1_need_q, m2_need_q
+  };
 
   // Read hazard
   // A plan waits while its bits meet those of a batch not yet merged, so every rewrite is seen by
