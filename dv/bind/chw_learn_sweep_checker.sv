@@ -1,5 +1,5 @@
-// Assertions for chw_learn_sweep: the handshake with the unpacker, the post trace reads and the
-// write stage.
+// Assertions for chw_learn_sweep: the handshake with the unpacker, the post trace reads of the read
+// window and the write stage.
 
 module chw_learn_sweep_checker
   import chw_pkg::*;
@@ -12,8 +12,13 @@ module chw_learn_sweep_checker
     input logic [  UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_learn_tag,
     input logic [SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
     input logic                                        learn_unpack_advance,
-    input logic [  UNPACK_WIDTH-1:0]                   issued_q,
-    input logic [  UNPACK_WIDTH-1:0]                   grant,
+    input logic [  UNPACK_WIDTH-1:0]                   in_issued_q,
+    input logic [  UNPACK_WIDTH-1:0]                   in_grant,
+    input logic                                        in_move,
+    input logic [  UNPACK_WIDTH-1:0]                   r_lane_q,
+    input logic [  UNPACK_WIDTH-1:0]                   r_issued_q,
+    input logic [  UNPACK_WIDTH-1:0]                   r_grant,
+    input logic                                        move,
     input logic [         LANES-1:0]                   learn_lanes_post_read_valid,
     input logic                                        sweep_cache_valid,
     input logic [SYN_ROW_ADDR_W-1:0]                   sweep_cache_row,
@@ -23,8 +28,8 @@ module chw_learn_sweep_checker
     input logic                                        flow
 );
 
-  // Entries the pipe has not taken hold still at the unpacker's output
   for (genvar k = 0; k < UNPACK_WIDTH; k++) begin : g_entry
+    // Entries the pipe has not taken hold still at the unpacker's output
     a_held_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         unpack_learn_valid[k] && !learn_unpack_advance |=> unpack_learn_valid[k] &&
@@ -38,24 +43,30 @@ module chw_learn_sweep_checker
         unpack_learn_origin
     ));
 
-    // Each entry reads its post trace once
-    a_read_once :
-    assert property (@(posedge clk) disable iff (!rst_n) grant[k] |-> !issued_q[k]);
+    // Each entry reads its post trace once, in the read stage or before it
+    a_in_read_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_grant[k] |-> unpack_learn_valid[k] && !in_issued_q[k]);
 
-    a_read_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) grant[k] |-> unpack_learn_valid[k]);
+    a_read_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        r_grant[k] |-> r_lane_q[k] && !r_issued_q[k]);
   end
 
-  // The unpacker moves on only when every entry has its read
-  a_advance_read :
+  // An entry leaves the read stage only with its read granted
+  a_move_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      learn_unpack_advance |-> (unpack_learn_valid & ~(issued_q | grant)) == '0);
+      move |-> (r_lane_q & ~(r_issued_q | r_grant)) == '0);
 
+  a_in_move_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_move |-> learn_unpack_advance);
+
+  // One read per bank and cycle, one for each grant
   int unsigned read_count;
   int unsigned grant_count;
 
   assign read_count  = $countones(learn_lanes_post_read_valid);
-  assign grant_count = $countones(grant);
+  assign grant_count = $countones(r_grant) + $countones(in_grant);
 
   a_reads_granted :
   assert property (@(posedge clk) disable iff (!rst_n) read_count == grant_count);
@@ -87,8 +98,13 @@ bind chw_learn_sweep chw_learn_sweep_checker u_chw_learn_sweep_checker (
     .unpack_learn_tag           (unpack_learn_tag),
     .unpack_learn_origin        (unpack_learn_origin),
     .learn_unpack_advance       (learn_unpack_advance),
-    .issued_q                   (issued_q),
-    .grant                      (grant),
+    .in_issued_q                (in_issued_q),
+    .in_grant                   (in_grant),
+    .in_move                    (in_move),
+    .r_lane_q                   (r_lane_q),
+    .r_issued_q                 (r_issued_q),
+    .r_grant                    (r_grant),
+    .move                       (move),
     .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
     .sweep_cache_valid          (sweep_cache_valid),
     .sweep_cache_row            (sweep_cache_row),

@@ -55,6 +55,7 @@ module chw_learn_sweep
     input  chw_trace_t [   ENTRIES-1:0]                 pre_sweep_word,
     output logic                                        sweep_pre_consumed,
     output logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
+    output logic                                        sweep_read_idle,
 
     // Row cache: the batch to write, and the rows of the four batches behind it
     output logic                                          sweep_cache_valid,
@@ -97,64 +98,157 @@ module chw_learn_sweep
     logic [1:0]                need;
   } batch_t;
 
-  localparam int unsigned PENDING = CHAIN + 7;
+  localparam int unsigned PENDING = CHAIN + 8;
 
-  // Pipe enable: everything from the read stage on moves unless the cache holds the last stage
+  // Pipe enable: everything from the decode stage on moves unless the cache holds the last stage
   logic flow;
 
-  // Read stage, on the unpacker's output registers
-  // Each cycle grants a read to every pending entry whose bank no earlier entry took. Data of a
-  // grant comes back one cycle later, into the hold registers while the batch waits here, or into
-  // the next stage when the batch moved in the grant cycle.
-  logic [ENTRIES-1:0] issued_q;
-  logic [ENTRIES-1:0] grant;
-  logic [ENTRIES-1:0] grant_q;
-  logic moved_q;
-  logic [ENTRIES-1:0][BANK_W-1:0] read_bank;
-  chw_trace_t [ENTRIES-1:0] hold_q;
+  // Read window
+  // Two batches read post traces at once: the one in the read stage first, then the one at the
+  // unpacker's output on the banks left over. A grant's data comes back one cycle later and
+  // follows its entry, so an entry may move on in the cycle of its grant.
+  typedef struct packed {
+    logic [NEURON_W-1:0]     target;
+    logic [WEIGHT_MAX_W-1:0] field;
+    logic [2:0]              width_m1;
+    logic                    is_signed;
+    logic [LIST_TAG_W-1:0]   tag;
+    logic [POS_W-1:0]        pos;
+  } entry_t;
+
+  entry_t [ENTRIES-1:0] in_entry;
+  logic [ENTRIES-1:0] in_issued_q;
+  logic [ENTRIES-1:0] in_late_q;
+  chw_trace_t [ENTRIES-1:0] in_hold_q;
+  chw_trace_t [ENTRIES-1:0] in_data;
+  logic [ENTRIES-1:0] in_grant;
+  logic any_valid;
+  logic in_move;
+
+  logic r_valid_q;
+  logic [SYN_BIT_ADDR_W-1:0] r_origin_q;
+  logic [7:0] r_length_q;
+  logic [ENTRIES-1:0] r_lane_q;
+  entry_t [ENTRIES-1:0] r_entry_q;
+  logic [ENTRIES-1:0] r_issued_q;
+  logic [ENTRIES-1:0] r_late_q;
+  chw_trace_t [ENTRIES-1:0] r_hold_q;
+  chw_trace_t [ENTRIES-1:0] r_data;
+  logic [ENTRIES-1:0] r_grant;
   logic covered;
   logic move;
-  logic any_valid;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      in_entry[k] = '{
+          target: unpack_learn_target[k],
+          field: unpack_learn_field[k],
+          width_m1: unpack_learn_width_m1[k],
+          is_signed: unpack_learn_signed[k],
+          tag: unpack_learn_tag[k],
+          pos:
+          POS_W
+          '(
+          unpack_learn_origin[7:0]
+          ) +
+          POS_W
+          '(
+          unpack_learn_offset[k]
+          ) +
+          POS_W
+          '(
+          NEURON_W
+          ) +
+          POS_W
+          '(
+          unpack_learn_delay_w[k]
+          )
+      };
+      in_data[k] = in_late_q[k] ? lanes_learn_post_read_data[in_entry[k].target[BANK_W-1:0]] :
+          in_hold_q[k];
+      r_data[k] = r_late_q[k] ? lanes_learn_post_read_data[r_entry_q[k].target[BANK_W-1:0]] :
+          r_hold_q[k];
+    end
+  end
 
   always_comb begin
     logic [LANES-1:0] taken;
     taken = '0;
-    grant = '0;
+    r_grant = '0;
+    in_grant = '0;
     learn_lanes_post_read_valid = '0;
     learn_lanes_post_read_index = '0;
     for (int k = 0; k < ENTRIES; k++) begin
-      read_bank[k] = unpack_learn_target[k][BANK_W-1:0];
-      if (unpack_learn_valid[k] && !issued_q[k] && !taken[read_bank[k]]) begin
-        grant[k] = 1'b1;
-        taken[read_bank[k]] = 1'b1;
-        learn_lanes_post_read_valid[read_bank[k]] = 1'b1;
-        learn_lanes_post_read_index[read_bank[k]] = unpack_learn_target[k][NEURON_W-1:BANK_W];
+      logic [BANK_W-1:0] bank;
+      bank = r_entry_q[k].target[BANK_W-1:0];
+      if (r_lane_q[k] && !r_issued_q[k] && !taken[bank]) begin
+        r_grant[k] = 1'b1;
+        taken[bank] = 1'b1;
+        learn_lanes_post_read_valid[bank] = 1'b1;
+        learn_lanes_post_read_index[bank] = r_entry_q[k].target[NEURON_W-1:BANK_W];
+      end
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      logic [BANK_W-1:0] bank;
+      bank = in_entry[k].target[BANK_W-1:0];
+      if (unpack_learn_valid[k] && !in_issued_q[k] && !taken[bank]) begin
+        in_grant[k] = 1'b1;
+        taken[bank] = 1'b1;
+        learn_lanes_post_read_valid[bank] = 1'b1;
+        learn_lanes_post_read_index[bank] = in_entry[k].target[NEURON_W-1:BANK_W];
       end
     end
   end
 
+  assign covered = (r_lane_q & ~(r_issued_q | r_grant)) == '0;
+  assign move = flow && r_valid_q && covered;
   assign any_valid = unpack_learn_valid != '0;
-  assign covered = (unpack_learn_valid & ~(issued_q | grant)) == '0;
-  assign move = flow && any_valid && covered;
-  assign learn_unpack_advance = flow && covered;
+  assign in_move = any_valid && (!r_valid_q || move);
+  assign learn_unpack_advance = !any_valid || in_move;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_q <= '0;
-      grant_q  <= '0;
-      moved_q  <= 1'b0;
+      in_issued_q <= '0;
+      in_late_q <= '0;
+      r_valid_q <= 1'b0;
+      r_lane_q <= '0;
+      r_issued_q <= '0;
+      r_late_q <= '0;
     end else begin
-      issued_q <= learn_unpack_advance ? '0 : (issued_q | grant);
-      grant_q  <= grant;
-      moved_q  <= move;
+      if (learn_unpack_advance) begin
+        in_issued_q <= '0;
+        in_late_q   <= '0;
+      end else begin
+        in_issued_q <= in_issued_q | in_grant;
+        in_late_q   <= in_grant;
+      end
+      if (in_move) begin
+        r_valid_q  <= 1'b1;
+        r_lane_q   <= unpack_learn_valid;
+        r_issued_q <= in_issued_q | in_grant;
+        r_late_q   <= in_grant;
+      end else if (move) begin
+        r_valid_q <= 1'b0;
+        r_lane_q  <= '0;
+        r_late_q  <= '0;
+      end else begin
+        r_issued_q <= r_issued_q | r_grant;
+        r_late_q   <= r_grant;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      if (grant_q[k] && !moved_q) begin
-        hold_q[k] <= lanes_learn_post_read_data[read_bank[k]];
-      end
+    if (!learn_unpack_advance) begin
+      in_hold_q <= in_data;
+    end
+    if (in_move) begin
+      r_origin_q <= unpack_learn_origin;
+      r_length_q <= unpack_learn_length;
+      r_entry_q  <= in_entry;
+      r_hold_q   <= in_data;
+    end else begin
+      r_hold_q <= r_data;
     end
   end
 
@@ -162,14 +256,15 @@ module chw_learn_sweep
   always_comb begin
     sweep_pre_consumed_tag = '0;
     for (int k = 0; k < ENTRIES; k++) begin
-      sweep_pre_tag[k] = unpack_learn_tag[k];
-      if (unpack_learn_valid[k]) begin
-        sweep_pre_consumed_tag = unpack_learn_tag[k];
+      sweep_pre_tag[k] = r_entry_q[k].tag;
+      if (r_lane_q[k]) begin
+        sweep_pre_consumed_tag = r_entry_q[k].tag;
       end
     end
   end
 
   assign sweep_pre_consumed = move;
+  assign sweep_read_idle = !r_valid_q;
 
   // Decode stage
   logic d_valid_q;
@@ -195,26 +290,24 @@ module chw_learn_sweep
     end else begin
       if (flow) begin
         d_valid_q <= move;
-        d_lane_valid_q <= move ? unpack_learn_valid : '0;
+        d_lane_valid_q <= move ? r_lane_q : '0;
       end
-      d_late_q <= move ? grant : '0;
+      d_late_q <= move ? r_grant : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (move) begin
-      d_origin_q <= unpack_learn_origin;
-      d_length_q <= unpack_learn_length;
+      d_origin_q <= r_origin_q;
+      d_length_q <= r_length_q;
       for (int k = 0; k < ENTRIES; k++) begin
-        d_bank_q[k] <= read_bank[k];
-        d_post_q[k] <= (grant_q[k] && !moved_q) ? lanes_learn_post_read_data[read_bank[k]] :
-            hold_q[k];
+        d_bank_q[k] <= r_entry_q[k].target[BANK_W-1:0];
+        d_post_q[k] <= r_data[k];
         d_pre_q[k] <= pre_sweep_word[k];
-        d_field_q[k] <= unpack_learn_field[k];
-        d_width_m1_q[k] <= unpack_learn_width_m1[k];
-        d_signed_q[k] <= unpack_learn_signed[k];
-        d_pos_q[k] <= POS_W'(unpack_learn_origin[7:0]) + POS_W'(unpack_learn_offset[k]) +
-            POS_W'(NEURON_W) + POS_W'(unpack_learn_delay_w[k]);
+        d_field_q[k] <= r_entry_q[k].field;
+        d_width_m1_q[k] <= r_entry_q[k].width_m1;
+        d_signed_q[k] <= r_entry_q[k].is_signed;
+        d_pos_q[k] <= r_entry_q[k].pos;
       end
     end else begin
       for (int k = 0; k < ENTRIES; k++) begin
@@ -460,6 +553,7 @@ module chw_learn_sweep
     pending_valid = {
       unpack_learn_stage_valid,
       any_valid,
+      r_valid_q,
       d_valid_q,
       chain_valid_q,
       m1_valid_q,
@@ -469,6 +563,7 @@ module chw_learn_sweep
     pending_origin = {
       unpack_learn_stage_origin,
       unpack_learn_origin,
+      r_origin_q,
       d_origin_q,
       chain_origin_q,
       m1_origin_q,
@@ -478,6 +573,7 @@ module chw_learn_sweep
     pending_length = {
       unpack_learn_stage_length,
       unpack_learn_length,
+      r_length_q,
       d_length_q,
       chain_length_q,
       m1_length_q,
@@ -499,7 +595,7 @@ module chw_learn_sweep
   end
 
   always_comb begin
-    sweep_idle = !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;
+    sweep_idle = !r_valid_q && !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;
   end
 
 endmodule

@@ -104,6 +104,7 @@ module chw_learning_engine
   logic [ENTRIES-1:0][LIST_TAG_W-1:0] pre_tag;
   chw_trace_t [ENTRIES-1:0] pre_word;
   logic pre_consumed;
+  logic read_idle;
   logic [LIST_TAG_W-1:0] pre_consumed_tag;
 
   chw_learn_pre u_pre (
@@ -123,7 +124,7 @@ module chw_learning_engine
       .learn_fetch_axon      (learn_fetch_axon),
       .learn_fetch_tag       (learn_fetch_tag),
       .fetch_learn_ready     (fetch_learn_ready),
-      .sweep_pre_pipe_idle   (syn_learn_idle),
+      .sweep_pre_pipe_idle   (syn_learn_idle && read_idle),
       .pre_sweep_done        (pre_done),
       .sweep_pre_tag         (pre_tag),
       .pre_sweep_word        (pre_word),
@@ -185,6 +186,7 @@ module chw_learning_engine
       .sweep_pre_tag              (pre_tag),
       .pre_sweep_word             (pre_word),
       .sweep_pre_consumed         (pre_consumed),
+      .sweep_read_idle            (read_idle),
       .sweep_pre_consumed_tag     (pre_consumed_tag),
       .sweep_cache_valid          (cache_valid),
       .sweep_cache_row            (cache_row),

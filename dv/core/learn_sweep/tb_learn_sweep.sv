@@ -290,13 +290,15 @@ module tb_learn_sweep;
   always @(posedge clk) begin
     post_reads <= post_reads + longint'($countones(learn_lanes_post_read_valid));
     if (u_learn.u_sweep.move) batches <= batches + 1;
-    if (u_learn.u_sweep.any_valid && !u_learn.u_sweep.covered) begin
+    if (u_learn.u_sweep.r_valid_q && !u_learn.u_sweep.covered) begin
       conflict_cycles <= conflict_cycles + 1;
     end
     if (u_learn.u_sweep.sweep_cache_valid && !u_learn.u_sweep.cache_sweep_merge) begin
       cache_stall_cycles <= cache_stall_cycles + 1;
     end
-    if (learn_syn_sweep && learn_syn_plan_hold) hazard_cycles <= hazard_cycles + 1;
+    if (learn_syn_sweep && learn_syn_plan_hold && u_syn.u_unpack.have_first && u_syn.u_unpack.resident) begin
+      hazard_cycles <= hazard_cycles + 1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
