@@ -39,7 +39,7 @@ module chw_core
     output logic          core_leaf_release_ready
 );
 
-  localparam int unsigned UNITS = 9;
+  localparam int unsigned UNITS = 11;
   localparam int unsigned OFFSET_W = SYN_WORD_ADDR_W;
 
   localparam int unsigned U_SYNAPSE = 0;
@@ -51,6 +51,8 @@ module chw_core
   localparam int unsigned U_PAYLOAD = 6;
   localparam int unsigned U_ACC = 7;
   localparam int unsigned U_INBOX = 8;
+  localparam int unsigned U_PRE = 9;
+  localparam int unsigned U_POST = 10;
 
   // Sequencer to the datapath
   logic seq_syn_start;
@@ -343,7 +345,9 @@ module chw_core
   );
 
   // Neuron lanes
-  chw_neuron_lanes u_lanes (
+  chw_neuron_lanes #(
+      .LEARNING(LEARNING)
+  ) u_lanes (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .seq_lane_start             (seq_lane_start),
@@ -391,7 +395,23 @@ module chw_core
       .payload_mgmt_rvalid        (unit_mgmt_rvalid[U_PAYLOAD]),
       .payload_mgmt_rdata         (unit_mgmt_rdata[U_PAYLOAD]),
       .mgmt_lanes_init            (mgmt_lanes_init),
-      .lanes_mgmt_init_busy       (lanes_mgmt_init_busy)
+      .lanes_mgmt_init_busy       (lanes_mgmt_init_busy),
+      .seq_lanes_epoch_pos        (seq_learn_epoch_pos),
+      .seq_lanes_learn_active     (seq_learn_active),
+      .seq_lanes_epoch_len        (seq_learn_epoch_len),
+      .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+      .learn_lanes_post_read_index(learn_lanes_post_read_index),
+      .lanes_learn_post_read_data (lanes_learn_post_read_data),
+      .learn_lanes_close_start    (learn_lanes_close_start),
+      .mgmt_learn_config          (mgmt_learn_config),
+      .lanes_learn_close_done     (lanes_learn_close_done),
+      .mgmt_post_valid            (mgmt_unit_valid[U_POST]),
+      .mgmt_post_write            (mgmt_unit_write),
+      .mgmt_post_addr             (mgmt_unit_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
+      .mgmt_post_wdata            (mgmt_unit_wdata),
+      .post_mgmt_ready            (unit_mgmt_ready[U_POST]),
+      .post_mgmt_rvalid           (unit_mgmt_rvalid[U_POST]),
+      .post_mgmt_rdata            (unit_mgmt_rdata[U_POST])
   );
 
   // Spike emitter
@@ -424,7 +444,9 @@ module chw_core
   );
 
   // Management engine
-  chw_mgmt_engine u_mgmt (
+  chw_mgmt_engine #(
+      .LEARNING(LEARNING)
+  ) u_mgmt (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ni_core_req_valid    (ni_core_req_valid),
@@ -454,7 +476,8 @@ module chw_core
       .seq_mgmt_phase       (seq_mgmt_phase),
       .seq_mgmt_done        (seq_mgmt_done),
       .seq_mgmt_step_count  (seq_mgmt_step_count),
-      .seq_mgmt_total_count (seq_mgmt_total_count)
+      .seq_mgmt_total_count (seq_mgmt_total_count),
+      .mgmt_learn_config    (mgmt_learn_config)
   );
 
   // Learning engine
@@ -572,16 +595,11 @@ module chw_core
                                pre_mgmt_rvalid, pre_mgmt_rdata};
   end
 
-  // Not yet brought in by the lanes and the management engine
-  assign mgmt_learn_config = '0;
-  assign lanes_learn_post_read_data = '0;
-  assign lanes_learn_close_done = 1'b0;
-  assign mgmt_pre_valid = 1'b0;
-
-  logic unused_pending;
-  assign unused_pending = ^{learn_lanes_post_read_valid, learn_lanes_post_read_index,
-                            learn_lanes_close_start, pre_mgmt_ready, pre_mgmt_rvalid,
-                            pre_mgmt_rdata};
+  // Pre trace window
+  assign mgmt_pre_valid = mgmt_unit_valid[U_PRE];
+  assign unit_mgmt_ready[U_PRE] = pre_mgmt_ready;
+  assign unit_mgmt_rvalid[U_PRE] = pre_mgmt_rvalid;
+  assign unit_mgmt_rdata[U_PRE] = pre_mgmt_rdata;
 
   // The lanes take the accumulator values on a fixed two-cycle schedule and need no valid
   logic unused_read_valid;
