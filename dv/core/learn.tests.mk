@@ -31,3 +31,11 @@ learn_overlap_FILES := dv/core/learn_sweep/tb_learn_sweep.f
 learn_overlap_TOP   := tb_learn_sweep
 learn_overlap_ARGS  := +overlap
 learn_overlap_SEED  := 4
+
+# The core testbench on the learning build with learning off: it must match the inference model
+TESTS += core_learning_off
+core_learning_off_FILES  := dv/core/core/tb_core.f
+core_learning_off_TOP    := tb_core
+core_learning_off_PARAMS := LEARNING=1
+core_learning_off_ARGS   := +steps=20 +stall=30
+core_learning_off_SEED   := 5

@@ -6,6 +6,9 @@
 module tb_core;
   import chw_pkg::*;
 
+  // The learning build with learning off (every release carries E = 0) must behave as this model
+  parameter bit LEARNING = 1'b0;
+
   localparam real CLOCK_PERIOD = 2.5;
   localparam int unsigned SYN_BITS = 1 << SYN_BIT_ADDR_W;
   localparam int unsigned WATCHDOG_DEFAULT = 4_000_000;
@@ -55,7 +58,9 @@ module tb_core;
   chw_release_t leaf_core_release;
   logic core_leaf_release_ready;
 
-  chw_core dut (
+  chw_core #(
+      .LEARNING(LEARNING)
+  ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ni_core_spike_valid    (ni_core_spike_valid),
@@ -650,15 +655,17 @@ module tb_core;
     mgmt_expect_error(MGMT_READ, 17'h06810);
     mgmt_expect_error(MGMT_WRITE, 17'h09000);
     mgmt_expect_error(MGMT_READ, WIN_PROFILE + 17'(WIN_PROFILE_WORDS));
-    mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_LEARN_CONFIG));
+    if (!LEARNING) mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_LEARN_CONFIG));
     mgmt_expect_error(MGMT_WRITE, WIN_CORE_REG + 17'd3);
     mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_STEP_COUNT + CORE_COUNTERS));
     mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'd31);
     mgmt_expect_error(MGMT_READ, WIN_FIRED + 17'(WIN_FIRED_WORDS));
     mgmt_expect_error(MGMT_READ, WIN_FIRED_PAYLOAD + 17'(WIN_FIRED_PAYLOAD_WORDS));
     mgmt_expect_error(MGMT_READ, WIN_ACC - 17'd1);
-    mgmt_expect_error(MGMT_READ, WIN_PRE_TRACE);
-    mgmt_expect_error(MGMT_WRITE, WIN_POST_TRACE + 17'd5);
+    if (!LEARNING) begin
+      mgmt_expect_error(MGMT_READ, WIN_PRE_TRACE);
+      mgmt_expect_error(MGMT_WRITE, WIN_POST_TRACE + 17'd5);
+    end
     mgmt_expect_error(MGMT_READ, WIN_ROUTER);
     mgmt_expect_error(MGMT_READ, 17'h1FFFF);
     mgmt_expect_error(chw_mgmt_op_e'(2'd2), WIN_SYNAPSE);
