@@ -174,8 +174,11 @@ First review
      - major
      - The sweep forwards a row it has changed but not yet written to any
        later read of that row.
-     - ``learn_sweep_shared_rows`` against the reference model (planned,
-       learning engine not built).
+     - ``learn_sweep_shared_rows`` against the reference model (planned).
+       ``learn_sweep`` and ``learn_overlap`` against the rule computed in the
+       testbench, with lists packed back to back and lists sharing bits, and
+       the sweep checkers' assertions that a row held by both the cache and the
+       row buffer reads the same in both.
    * - 13
      - After a watchdog timeout or an abort, flits of the old step stay in the
        network and are taken as spikes of a later run. After a mesh reset,

@@ -1250,17 +1250,19 @@ entries go to the learning engine instead of the contribution stages, with
 each entry's target, weight field, width, signedness and the bit address of
 the field. The stages are:
 
-1. The walker reads the pre trace memory a row at a time and hands one axon a
-   cycle to the fetch, all 4,096 in order, with the axon's low nine bits as the
+1. The walker reads the pre trace memory a row at a time, one row ahead, and
+   hands one axon a cycle to the fetch, all 4,096 in order, with the axon's low nine bits as the
    list's tag in place of the payload. The old trace words of the last 32
    axons stay in a ring indexed by tag, and the walker waits rather than
    overwrite the word of an axon whose entries are still on their way.
 2. The fetch and the unpacker parse the lists as in integrate, up to four
    entries a cycle.
 3. The entry pipeline reads the post trace word of each entry's target from
-   its lane bank (neuron n in bank ``n mod 8``). One read per bank per cycle:
-   when two entries of a cycle name one bank, the later one reads in the next
-   cycle and the unpacker holds.
+   its lane bank (neuron n in bank ``n mod 8``), one read per bank per cycle.
+   Two batches of up to four entries read at once: the one in the read stage
+   first, then the one at the unpacker's output on the banks left over. A batch
+   leaves the read stage when every entry has its read, and the unpacker holds
+   while the read stage is full.
 4. Eight chain stages rebuild P and Q step by step and add up LTP and LTD, one
    multiply per trace per stage. Two more stages scale the difference and
    clamp the new field.
@@ -1268,7 +1270,7 @@ the field. The stages are:
    of each cycle's entries, which span at most two rows. Changed rows go back
    to the synapse SRAM when their slot is needed or at the end of the sweep,
    and free port cycles are used to write back and fill the rows of the next
-   two batches ahead. Rows are written in place, and a field unchanged by the
+   four batches. Rows are written in place, and a field unchanged by the
    rule leaves its row untouched.
 6. In parallel, an eight-stage chain writes each row of the pre trace memory
    back as ``{history 0, start T(E-1)}`` once its sixteen words have passed.
@@ -1296,10 +1298,10 @@ unpacker plans (at least entries / 4, plus one per in-stream descriptor and per
 list that does not start where the one before it ends), C the extra cycles of
 lane bank conflicts, W the cycles a batch waits for its rows in the cache, less
 the cycles in which a conflict and a wait fall together, and 20 the pipeline's
-length. For four random targets a plan takes 1.62 read cycles on average, so C
-is about 0.62 B. The walker hands out 16 axons in 19 cycles, so a sweep takes
-at least about 4,900 cycles however few synapses there are. The lanes' close
-pass adds 137 cycles.
+length. With the read window, C stays small until the targets crowd on a few
+banks (for random targets C is about 0.12 B). The walker hands out about one axon a cycle, so a sweep takes at least about
+4,400 cycles however few synapses there are. The lanes' close pass adds 137
+cycles.
 
 The sweep must handle at least one synapse entry per core cycle. It is
 measured with the synapse benchmark's memory (47,600 entries of 8-bit weights

@@ -254,6 +254,28 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        the values written before it.
      - Host interface, learning registers
      - exists
+   * - ``learn_sweep``, ``learn_sweep_seed2``, ``learn_history``, ``learn_overlap``
+     - The learning engine with the synapse engine, the testbench playing the
+       lanes and the sequencer, against the learning rule computed in the
+       testbench from the specification: random lists in every format and in
+       random order, random traces, decays, bump, shift, reward and E, the
+       whole synapse memory and every pre trace word read back after the sweep.
+       ``learn_history`` marks histories by three integrate walks and reads
+       them back, over two rounds of new memory. ``learn_overlap`` gives the
+       next axon a list that shares or starts inside the one before it.
+     - Learning engine, sweep mode of the synapse engine
+     - exists
+   * - ``learn_sweep_bench``
+     - The synapse benchmark's full memory swept with E = 8
+       (``FIGURE learn_sweep_entries_per_cycle``, target >= 1.0, and
+       ``FIGURE learn_sweep_cycles``).
+     - Learning engine, sweep throughput
+     - exists
+   * - ``core_learning_off``
+     - The core testbench on the learning build, where every release carries
+       E = 0, against the inference model.
+     - Core, learning build
+     - exists
    * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
      - Causal and anti-causal pairs (the second review's example both ways
        round), reward sign, clamping at both ends of every width, lists

@@ -39,3 +39,10 @@ core_learning_off_TOP    := tb_core
 core_learning_off_PARAMS := LEARNING=1
 core_learning_off_ARGS   := +steps=20 +stall=30
 core_learning_off_SEED   := 5
+
+# No lists at all: every pre trace is still rewritten, and the walk alone sets the sweep's length
+TESTS += learn_sweep_empty
+learn_sweep_empty_FILES := dv/core/learn_sweep/tb_learn_sweep.f
+learn_sweep_empty_TOP   := tb_learn_sweep
+learn_sweep_empty_ARGS  := +empty
+learn_sweep_empty_SEED  := 6

@@ -196,14 +196,19 @@ module chw_learn_pre
   end
 
   // Sweep walk
-  // The walker holds one row of old words and hands one axon a cycle to the fetch. A word stays
-  // in the ring until the entry pipeline has passed its axon, which we know from the tag of the
-  // last entry it took, or from the whole pipe being empty.
+  // The walker holds one row of old words, reads the next one ahead, and hands one axon a cycle
+  // to the fetch. A word stays in the ring until the entry pipeline has passed its axon, which we
+  // know from the tag of the last entry it took, or from the whole pipe being empty.
   logic sweeping_q;
   logic [AXON_W:0] walk_axon_q;
   logic walk_row_valid_q;
   logic walk_row_read_q;
   trace_row_t walk_row_q;
+  logic walk_next_valid_q;
+  trace_row_t walk_next_q;
+  logic [ROW_ADDR_W:0] walk_read_row_q;
+  logic walk_vacate;
+  logic walk_transfer;
   logic out_valid_q;
   logic [AXON_W-1:0] out_axon_q;
   logic [LIST_TAG_W-1:0] consumed_q;
@@ -221,6 +226,8 @@ module chw_learn_pre
   assign ring_free = pipe_idle || ((walk_tag - consumed_q) < LIST_TAG_W'(RING));
   assign issue_ok = !out_valid_q || fetch_learn_ready;
   assign issue = walk_more && walk_row_valid_q && ring_free && issue_ok;
+  assign walk_vacate = issue && (walk_axon_q[WORD_SEL_W-1:0] == '1);
+  assign walk_transfer = (!walk_row_valid_q || walk_vacate) && walk_next_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +235,8 @@ module chw_learn_pre
       walk_axon_q <= '0;
       walk_row_valid_q <= 1'b0;
       walk_row_read_q <= 1'b0;
+      walk_next_valid_q <= 1'b0;
+      walk_read_row_q <= '0;
       out_valid_q <= 1'b0;
       out_axon_q <= '0;
       consumed_q <= '0;
@@ -237,15 +246,25 @@ module chw_learn_pre
         sweeping_q <= 1'b1;
         walk_axon_q <= '0;
         walk_row_valid_q <= 1'b0;
+        walk_next_valid_q <= 1'b0;
+        walk_read_row_q <= '0;
         consumed_q <= '0;
       end else begin
         if (pre_sweep_done) begin
           sweeping_q <= 1'b0;
         end
-        if (walk_row_read_q) begin
+        if (walk_transfer) begin
           walk_row_valid_q <= 1'b1;
-        end else if (issue && (walk_axon_q[WORD_SEL_W-1:0] == '1)) begin
+        end else if (walk_vacate) begin
           walk_row_valid_q <= 1'b0;
+        end
+        if (walk_row_read_q) begin
+          walk_next_valid_q <= 1'b1;
+        end else if (walk_transfer) begin
+          walk_next_valid_q <= 1'b0;
+        end
+        if (walk_row_read) begin
+          walk_read_row_q <= walk_read_row_q + (ROW_ADDR_W + 1)'(1);
         end
         if (issue) begin
           walk_axon_q <= walk_axon_q + (AXON_W + 1)'(1);
@@ -267,7 +286,10 @@ module chw_learn_pre
 
   always_ff @(posedge clk) begin
     if (walk_row_read_q) begin
-      walk_row_q <= ram_read_data;
+      walk_next_q <= ram_read_data;
+    end
+    if (walk_transfer) begin
+      walk_row_q <= walk_next_q;
     end
   end
 
@@ -391,7 +413,8 @@ module chw_learn_pre
   // Port
   // The sweep's write-back comes first, because its chain cannot wait. The walk and management
   // never meet a sweep, and management waits for the history walk.
-  assign walk_row_read  = walk_more && !walk_row_valid_q && !walk_row_read_q && !back_write;
+  assign walk_row_read = sweeping_q && !walk_read_row_q[ROW_ADDR_W] && !walk_next_valid_q &&
+      !walk_row_read_q && !back_write;
 
   always_comb begin
     ram_req = 1'b0;
@@ -408,7 +431,8 @@ module chw_learn_pre
       ram_addr = back_row_addr;
       ram_write_data = back_row;
     end else if (walk_row_read) begin
-      ram_req = 1'b1;
+      ram_req  = 1'b1;
+      ram_addr = walk_read_row_q[ROW_ADDR_W-1:0];
     end else if (history_write_q) begin
       ram_req = 1'b1;
       ram_write = 1'b1;

@@ -645,6 +645,7 @@ module tb_learn_sweep;
     logic [63:0] rdata;
     bit full;
     bit history;
+    bit empty;
     int rounds;
     real rate;
 
@@ -659,6 +660,7 @@ module tb_learn_sweep;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     full = $test$plusargs("full");
     history = $test$plusargs("history");
+    empty = $test$plusargs("empty");
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
     void'($urandom(seed));
     model = new();
@@ -723,7 +725,7 @@ module tb_learn_sweep;
 
       // Configuration
       if (full) build_full();
-      else build_random(3, 12);
+      else if (!empty) build_random(3, 12);
       if ($test$plusargs("overlap")) add_overlaps(60);
       for (int unsigned w = 0; w < SYN_WORDS; w++) synapse_access(1'b1, w, model.words[w], rdata);
       for (int unsigned a = 0; a < AXONS; a++) axon_write(a, model.axons[a]);
@@ -797,7 +799,9 @@ module tb_learn_sweep;
                    rate, TARGET_RATE);
         end
       end
-      if (changed == 0) begin
+      if (empty) begin
+        $display("FIGURE learn_sweep_cycles_empty %0d cycles with no synapse", sweep_cycles);
+      end else if (changed == 0) begin
         errors++;
         $error("no weight changed, so the test shows nothing");
       end
