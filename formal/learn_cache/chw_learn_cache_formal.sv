@@ -1,0 +1,105 @@
+// Proof harness: the sweep's row cache with every input free, except that the row buffer grants
+// the port only when asked and the flush comes with no batch to merge
+
+module chw_learn_cache_formal
+  import chw_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           sweep_cache_start,
+    input logic                                           sweep_cache_flush,
+    input logic                                           sweep_cache_valid,
+    input logic [SYN_ROW_ADDR_W-1:0]                      sweep_cache_row,
+    input logic [  UNPACK_WIDTH-1:0]                      sweep_cache_change,
+    input logic [  UNPACK_WIDTH-1:0][                8:0] sweep_cache_pos,
+    input logic [  UNPACK_WIDTH-1:0][                2:0] sweep_cache_width_m1,
+    input logic [  UNPACK_WIDTH-1:0][        TRACE_W-1:0] sweep_cache_field,
+    input logic [               3:0]                      sweep_cache_ahead_valid,
+    input logic [               3:0][SYN_ROW_ADDR_W-1:0]  sweep_cache_ahead_row,
+    input logic [               3:0][                1:0] sweep_cache_ahead_need,
+    input logic                                           rows_cache_grant,
+    input logic [     SYN_ROW_W-1:0]                      rows_cache_rdata
+);
+
+  logic cache_clean;
+  logic cache_sweep_merge;
+  logic cache_rows_req;
+  logic cache_rows_write;
+  logic [SYN_ROW_ADDR_W-1:0] cache_rows_addr;
+  logic [SYN_ROW_W-1:0] cache_rows_wdata;
+  logic [3:0] slot_valid;
+  logic [3:0][SYN_ROW_ADDR_W-1:0] slot_row;
+  logic [3:0][SYN_ROW_W-1:0] slot_data;
+  logic [3:0] slot_changed;
+
+  chw_learn_cache dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sweep_cache_start      (sweep_cache_start),
+      .sweep_cache_flush      (sweep_cache_flush),
+      .cache_clean            (cache_clean),
+      .sweep_cache_valid      (sweep_cache_valid),
+      .sweep_cache_row        (sweep_cache_row),
+      .sweep_cache_change     (sweep_cache_change),
+      .sweep_cache_pos        (sweep_cache_pos),
+      .sweep_cache_width_m1   (sweep_cache_width_m1),
+      .sweep_cache_field      (sweep_cache_field),
+      .sweep_cache_ahead_valid(sweep_cache_ahead_valid),
+      .sweep_cache_ahead_row  (sweep_cache_ahead_row),
+      .sweep_cache_ahead_need (sweep_cache_ahead_need),
+      .cache_sweep_merge      (cache_sweep_merge),
+      .cache_rows_req         (cache_rows_req),
+      .cache_rows_write       (cache_rows_write),
+      .cache_rows_addr        (cache_rows_addr),
+      .cache_rows_wdata       (cache_rows_wdata),
+      .rows_cache_grant       (rows_cache_grant),
+      .rows_cache_rdata       (rows_cache_rdata),
+      .cache_rows_slot_valid  (slot_valid),
+      .cache_rows_slot_row    (slot_row),
+      .cache_rows_slot_data   (slot_data),
+      .cache_rows_slot_changed(slot_changed)
+  );
+
+  // Reset at the start
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (start_q) assume (!rst_n);
+    assume (!rows_cache_grant || cache_rows_req);
+    assume (!sweep_cache_flush || !sweep_cache_valid);
+  end
+
+  // Properties, each also a concurrent assertion of the cache's checker
+  logic [SYN_ROW_ADDR_W-1:0] row_hi;
+  logic [1:0] slot_lo;
+  logic [1:0] slot_hi;
+
+  assign row_hi  = sweep_cache_row + SYN_ROW_ADDR_W'(1);
+  assign slot_lo = sweep_cache_row[1:0];
+  assign slot_hi = row_hi[1:0];
+
+  always_ff @(posedge clk) begin
+    if (!start_q && rst_n) begin
+      a_merge_present : assert (!cache_sweep_merge || ((slot_valid[slot_lo] && (slot_row[slot_lo] == sweep_cache_row)) || !dut.need[0]));
+      a_merge_present_hi : assert (!cache_sweep_merge || ((slot_valid[slot_hi] && (slot_row[slot_hi] == row_hi)) || !dut.need[1]));
+      a_write_dirty : assert (!(cache_rows_req && cache_rows_write) || (dut.dirty_q[dut.act_slot] && (slot_row[dut.act_slot] == cache_rows_addr)));
+      a_dirty_valid : assert ((dut.dirty_q & ~slot_valid) == '0);
+      a_filling_invalid : assert ((dut.filling_q & slot_valid) == '0);
+      a_clean : assert (!cache_clean || (dut.dirty_q == '0));
+    end
+  end
+
+  for (genvar s = 0; s < 4; s++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (!start_q && rst_n) begin
+        a_slot_of_row : assert (!slot_valid[s] || (slot_row[s][1:0] == 2'(s)));
+        a_changed_valid : assert (!slot_changed[s] || slot_valid[s]);
+      end
+    end
+  end
+
+endmodule
