@@ -290,13 +290,15 @@ module tb_learn_sweep;
   always @(posedge clk) begin
     post_reads <= post_reads + longint'($countones(learn_lanes_post_read_valid));
     if (u_learn.u_sweep.move) batches <= batches + 1;
-    if (u_learn.u_sweep.any_valid && !u_learn.u_sweep.covered) begin
+    if (u_learn.u_sweep.r_valid_q && !u_learn.u_sweep.covered) begin
       conflict_cycles <= conflict_cycles + 1;
     end
     if (u_learn.u_sweep.sweep_cache_valid && !u_learn.u_sweep.cache_sweep_merge) begin
       cache_stall_cycles <= cache_stall_cycles + 1;
     end
-    if (learn_syn_sweep && learn_syn_plan_hold) hazard_cycles <= hazard_cycles + 1;
+    if (learn_syn_sweep && learn_syn_plan_hold && u_syn.u_unpack.have_first && u_syn.u_unpack.resident) begin
+      hazard_cycles <= hazard_cycles + 1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -643,6 +645,7 @@ module tb_learn_sweep;
     logic [63:0] rdata;
     bit full;
     bit history;
+    bit empty;
     int rounds;
     real rate;
 
@@ -657,6 +660,7 @@ module tb_learn_sweep;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     full = $test$plusargs("full");
     history = $test$plusargs("history");
+    empty = $test$plusargs("empty");
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
     void'($urandom(seed));
     model = new();
@@ -721,7 +725,7 @@ module tb_learn_sweep;
 
       // Configuration
       if (full) build_full();
-      else build_random(3, 12);
+      else if (!empty) build_random(3, 12);
       if ($test$plusargs("overlap")) add_overlaps(60);
       for (int unsigned w = 0; w < SYN_WORDS; w++) synapse_access(1'b1, w, model.words[w], rdata);
       for (int unsigned a = 0; a < AXONS; a++) axon_write(a, model.axons[a]);
@@ -795,7 +799,9 @@ module tb_learn_sweep;
                    rate, TARGET_RATE);
         end
       end
-      if (changed == 0) begin
+      if (empty) begin
+        $display("FIGURE learn_sweep_cycles_empty %0d cycles with no synapse", sweep_cycles);
+      end else if (changed == 0) begin
         errors++;
         $error("no weight changed, so the test shows nothing");
       end
