@@ -666,6 +666,30 @@ module tb_core;
       mgmt_expect_error(MGMT_READ, WIN_PRE_TRACE);
       mgmt_expect_error(MGMT_WRITE, WIN_POST_TRACE + 17'd5);
     end
+    mgmt_expect_error(MGMT_READ, WIN_POST_TRACE + 17'(WIN_POST_TRACE_WORDS));
+
+    // Learning configuration and the trace windows: 28 configuration bits and 16 trace bits
+    // kept, byte strobes merged, neuron n of the post window in lane n mod 8
+    if (LEARNING) begin
+      mgmt_expect(WIN_CORE_REG + 17'(CREG_LEARN_CONFIG), 64'h0,
+                  "learning configuration after reset");
+      mgmt_write(WIN_CORE_REG + 17'(CREG_LEARN_CONFIG), 64'hFFFF_FFFF_F234_5678);
+      mgmt_expect(WIN_CORE_REG + 17'(CREG_LEARN_CONFIG), 64'h0234_5678, "learning configuration");
+      mgmt_write(WIN_CORE_REG + 17'(CREG_LEARN_CONFIG), 64'h0000_0000_00AB_0000, 8'b0000_0100);
+      mgmt_expect(WIN_CORE_REG + 17'(CREG_LEARN_CONFIG), 64'h02AB_5678,
+                  "learning configuration strobe merge");
+      for (int k = 0; k < 16; k++) begin
+        mgmt_write(WIN_POST_TRACE + 17'(k * 67), 64'hFFFF_0000_0000_0000 | 64'(16'hA500 + k));
+      end
+      for (int k = 0; k < 16; k++) begin
+        mgmt_expect(WIN_POST_TRACE + 17'(k * 67), 64'(16'hA500 + k), "post trace word");
+      end
+      mgmt_write(WIN_POST_TRACE + 17'd1023, 64'h0000_0000_0000_CC00, 8'b0000_0010);
+      mgmt_read(WIN_POST_TRACE + 17'd1023, data);
+      if (data[63:16] != '0 || data[15:8] != 8'hCC) fail("post trace strobe merge");
+      mgmt_write(WIN_PRE_TRACE + 17'd4095, 64'hFFFF_FFFF_FFFF_5AA5);
+      mgmt_expect(WIN_PRE_TRACE + 17'd4095, 64'h5AA5, "pre trace word");
+    end
     mgmt_expect_error(MGMT_READ, WIN_ROUTER);
     mgmt_expect_error(MGMT_READ, 17'h1FFFF);
     mgmt_expect_error(chw_mgmt_op_e'(2'd2), WIN_SYNAPSE);
@@ -688,6 +712,15 @@ module tb_core;
       if (data[PAYLOAD_W] != 1'b0) fail("inbox buffer 1 valid after init");
     end
     mgmt_expect(WIN_PROFILE + 17'd6, 64'h1234_5678_9ABC_DEF0, "profile after init");
+    if (LEARNING) begin
+      for (int k = 0; k < 16; k++) begin
+        mgmt_expect(WIN_POST_TRACE + 17'(k * 67), 64'h0, "post trace after init");
+      end
+      mgmt_expect(WIN_POST_TRACE + 17'd1023, 64'h0, "post trace after init");
+      mgmt_expect(WIN_PRE_TRACE + 17'd4095, 64'h0, "pre trace after init");
+      mgmt_expect(WIN_CORE_REG + 17'(CREG_LEARN_CONFIG), 64'h02AB_5678,
+                  "learning configuration kept by init");
+    end
     mgmt_read(WIN_STATE + 17'd9, data);
     if (data != 64'hF002_0304_0506_07F0) fail("neuron state changed by init");
   endtask
