@@ -24,3 +24,11 @@ host_irq_clear_race_FILES := dv/host/tb_host_if.f
 host_irq_clear_race_TOP   := tb_host_if
 host_irq_clear_race_ARGS  := +host_period=2.5 +mesh_period=1.667
 host_irq_clear_race_SEED  := 1
+
+# Learning build: the learning registers and their commands to the root
+TESTS += host_if_learning
+host_if_learning_FILES  := dv/host/tb_host_if.f
+host_if_learning_TOP    := tb_host_if
+host_if_learning_ARGS   := +host_period=2.5 +mesh_period=1.667
+host_if_learning_PARAMS := LEARNING=1
+host_if_learning_SEED   := 3

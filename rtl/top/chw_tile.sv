@@ -11,6 +11,7 @@ module chw_tile
 #(
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
+    parameter bit LEARNING = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
     parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
@@ -40,6 +41,10 @@ module chw_tile
     input chw_release_kind_e              parent_node_kind,
     input logic              [STEP_W-1:0] parent_node_step,
 
+    // Barrier tree, epoch length and reward from the parent
+    input logic [ EPOCH_W-1:0] parent_node_epoch,
+    input logic [REWARD_W-1:0] parent_node_reward,
+
     // Barrier tree, to the parent
     output logic             node_parent_valid,
     output logic             node_parent_done,
@@ -51,6 +56,10 @@ module chw_tile
     output logic                           node_child_release,
     output chw_release_kind_e              node_child_kind,
     output logic              [STEP_W-1:0] node_child_step,
+
+    // Barrier tree, epoch length and reward to the children
+    output logic [ EPOCH_W-1:0] node_child_epoch,
+    output logic [REWARD_W-1:0] node_child_reward,
 
     // Barrier tree, from the east and north children, each there only if its strap is set
     input logic             tree_has_east,
@@ -317,6 +326,8 @@ module chw_tile
       .parent_node_release    (parent_node_release),
       .parent_node_kind       (parent_node_kind),
       .parent_node_step       (parent_node_step),
+      .parent_node_epoch      (parent_node_epoch),
+      .parent_node_reward     (parent_node_reward),
       .node_parent_valid      (node_parent_valid),
       .node_parent_done       (node_parent_done),
       .node_parent_expected   (node_parent_expected),
@@ -326,6 +337,8 @@ module chw_tile
       .node_child_kind        (node_child_kind),
       .node_child_step        (node_child_step),
       .east_node_present      (tree_has_east),
+      .node_child_epoch       (node_child_epoch),
+      .node_child_reward      (node_child_reward),
       .east_node_valid        (east_node_valid),
       .east_node_done         (east_node_done),
       .east_node_expected     (east_node_expected),
@@ -376,7 +389,9 @@ module chw_tile
   );
 
   // Core
-  chw_core u_core (
+  chw_core #(
+      .LEARNING(LEARNING)
+  ) u_core (
       .clk                    (clk_core),
       .rst_n                  (core_rst_n),
       .ni_core_spike_valid    (ni_core_spike_valid),
