@@ -259,11 +259,13 @@ module chw_core_seq
         record_sent_q <= '0;
       end else if (integrate_end && discard_q && report_q && !abort_q) begin
         record_done_q <= 1'b1;
-      end else if (update_end && !abort_q) begin
-        record_done_q <= !sweep_due;
+      end else if (update_end && !abort_q && !sweep_due) begin
+        record_done_q <= 1'b1;
         record_sent_q <= emit_seq_flits;
       end else if (sweep_end && !abort_q) begin
+        // The emitter's count holds through the sweep, and the record changes only with done
         record_done_q <= 1'b1;
+        record_sent_q <= emit_seq_flits;
       end
     end
   end
