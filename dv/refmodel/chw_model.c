@@ -78,7 +78,13 @@ extern "C" {
 #define REG_STATUS 0x018
 #define REG_STEP 0x020
 #define REG_ERROR_COUNT 0x050
+#define REG_LEARN_EPOCH 0x058
+#define REG_LEARN_REWARD 0x060
 #define REG_STEPS_LEFT 0x068
+
+/* Learning build */
+#define EPOCH_MAX 8
+#define TRACE_MAX 255
 
 typedef struct {
   uint64_t *items;
@@ -110,10 +116,16 @@ typedef struct {
   uint16_t inbox_payload[2][AXONS];
   int scratch_unknown;
 
-  /* Learning build */
+  /* Learning build: trace words {history, start}, the epoch position and what the epoch latched */
   uint16_t pre_trace[AXONS];
   uint16_t post_trace[NEURONS];
+  uint8_t pre_known[AXONS];
+  uint8_t post_known[NEURONS];
   uint64_t learn_config;
+  int epoch_pos;
+  int epoch_len;
+  int epoch_reward;
+  uint32_t sweeps;
 
   /* Sequencer */
   uint32_t step_count[CORE_COUNTERS];
@@ -167,6 +179,8 @@ static struct {
   int input_capacity;
 
   uint32_t error_count;
+  int learn_epoch;
+  int learn_reward;
   int step_status;
   int reached;
 
@@ -395,6 +409,7 @@ static void integrate(tile_t *tile, uint32_t step) {
   for (axon = 0; axon < AXONS; axon++) {
     if (tile->inbox_valid[buffer][axon]) {
       int payload = tile->inbox_payload[buffer][axon];
+      if (tile->epoch_len) tile->pre_trace[axon] |= (uint16_t)(1u << (8 + tile->epoch_pos));
       tile->inbox_valid[buffer][axon] = 0;
       tile->inbox_payload[buffer][axon] = 0;
       integrate_axon(tile, axon, payload, step);
@@ -419,11 +434,149 @@ static void update(tile_t *tile, uint32_t step) {
     tile->acc[n][slot] = 0;
     tile->fired[n] = (uint8_t)fired;
     tile->fired_payload[n] = (uint16_t)(fired ? payload : 0);
+    if (fired && tile->epoch_len) tile->post_trace[n] |= (uint16_t)(1u << (8 + tile->epoch_pos));
     if (fired) {
       tile->fired_in_step++;
       tile->step_count[CCNT_FIRED]++;
       tile->total_count[CCNT_FIRED]++;
     }
+  }
+}
+
+
+/* Learning: the trace rebuild, the end-of-epoch sweep and the epoch position */
+static int trace_decay(int trace, int decay) { return (trace * (256 - decay)) >> 8; }
+
+static int trace_step(int trace, int decay, int bump, int spiked) {
+  int next = trace_decay(trace, decay) + (spiked ? bump : 0);
+  return next > TRACE_MAX ? TRACE_MAX : next;
+}
+
+/* T(k) for k = 0 to length-1 from a trace word */
+static void trace_rebuild(uint16_t word, int length, int decay, int bump, int *trace) {
+  int previous = word & 0xFF;
+  int k;
+  for (k = 0; k < length; k++) {
+    previous = trace_step(previous, decay, bump, (word >> (8 + k)) & 1);
+    trace[k] = previous;
+  }
+}
+
+static void syn_put_bits(tile_t *tile, uint32_t bit_addr, int width, uint64_t value) {
+  int i;
+  for (i = 0; i < width; i++) {
+    uint32_t b = (bit_addr + (uint32_t)i) & (SYN_BITS - 1);
+    uint64_t mask = 1ULL << (b & 63);
+    tile->syn[b >> 6] = ((value >> i) & 1) ? tile->syn[b >> 6] | mask : tile->syn[b >> 6] & ~mask;
+  }
+}
+
+/* New weight field of one synapse; exported for the self-test of the clamps */
+int model_learn_weight(int field, int width, int is_signed, int reward, int ltp, int ltd, int shift) {
+  int64_t low = is_signed ? -(1LL << (width - 1)) : 0;
+  int64_t high = is_signed ? (1LL << (width - 1)) - 1 : (1LL << width) - 1;
+  int64_t value = is_signed ? sext((uint64_t)field, width) : (int64_t)(field & ((1 << width) - 1));
+  /* C division truncates toward zero, which is the rule for the scaled product */
+  value += ((int64_t)reward * (int64_t)(ltp - ltd)) / (1LL << shift);
+  if (value < low) value = low;
+  if (value > high) value = high;
+  return (int)((uint64_t)value & ((1ULL << width) - 1));
+}
+
+/* Every list in ascending axon order, each entry rewritten in place before the next one is read, so a list
+ * that overlaps an earlier one is parsed from the rows as that one left them */
+static void learn_sweep(tile_t *tile) {
+  static int pre[AXONS][EPOCH_MAX];
+  static int post[NEURONS][EPOCH_MAX];
+  static int post_before[NEURONS][EPOCH_MAX];
+  int length = tile->epoch_len;
+  int decay_pre = (int)(tile->learn_config & 0xFF);
+  int decay_post = (int)((tile->learn_config >> 8) & 0xFF);
+  int bump = (int)((tile->learn_config >> 16) & 0xFF);
+  int shift = (int)((tile->learn_config >> 24) & 0xF);
+  int reward = tile->epoch_reward;
+  int axon;
+  int n;
+  int k;
+
+  tile->sweeps++;
+  for (axon = 0; axon < AXONS; axon++) {
+    if (!tile->pre_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
+  }
+  for (n = 0; n < NEURONS; n++) {
+    if (!tile->post_known[n]) model.step_status |= MODEL_STEP_UNINIT;
+  }
+  for (axon = 0; axon < AXONS; axon++) trace_rebuild(tile->pre_trace[axon], length, decay_pre, bump, pre[axon]);
+  for (n = 0; n < NEURONS; n++) {
+    trace_rebuild(tile->post_trace[n], length, decay_post, bump, post[n]);
+    /* Q(k-1) decayed to step k, with Q(-1) the start value */
+    for (k = 0; k < length; k++) {
+      post_before[n][k] = trace_decay(k == 0 ? tile->post_trace[n] & 0xFF : post[n][k - 1], decay_post);
+    }
+  }
+
+  for (axon = 0; axon < AXONS; axon++) {
+    uint64_t entry = tile->axon_in[axon];
+    uint32_t position;
+    uint32_t desc;
+    int groups;
+    int g;
+    if (!tile->axon_in_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
+    if (!((entry >> 53) & 1)) continue;
+    groups = (int)((entry >> 45) & 0xFF);
+    position = (uint32_t)((entry >> 25) & 0xFFFFF);
+    desc = (uint32_t)(entry & 0x1FFFFFF);
+    for (g = 0; g < groups; g++) {
+      int count;
+      int weight_w;
+      int delay_w;
+      int is_signed;
+      int i;
+      if (g > 0) {
+        desc = (uint32_t)syn_bits(tile, position, 25);
+        position = (position + 25) & (SYN_BITS - 1);
+      }
+      count = (int)((desc >> 14) & 0x7FF);
+      weight_w = (int)((desc >> 11) & 7) + 1;
+      delay_w = (int)((desc >> 8) & 7);
+      if (delay_w > 4) delay_w = 4;
+      is_signed = (int)((desc >> 7) & 1);
+      for (i = 0; i < count; i++) {
+        int entry_w = 10 + delay_w + weight_w;
+        uint32_t field_addr = (position + 10u + (uint32_t)delay_w) & (SYN_BITS - 1);
+        int target = (int)(syn_bits(tile, position, 10) & 0x3FF);
+        int field = (int)syn_bits(tile, field_addr, weight_w);
+        int ltp = 0;
+        int ltd = 0;
+        for (k = 0; k < length; k++) {
+          if ((tile->post_trace[target] >> (8 + k)) & 1) ltp += pre[axon][k];
+          if ((tile->pre_trace[axon] >> (8 + k)) & 1) ltd += post_before[target][k];
+        }
+        syn_put_bits(tile, field_addr, weight_w,
+                     (uint64_t)model_learn_weight(field, weight_w, is_signed, reward, ltp, ltd, shift));
+        position = (position + (uint32_t)entry_w) & (SYN_BITS - 1);
+      }
+    }
+  }
+
+  for (axon = 0; axon < AXONS; axon++) tile->pre_trace[axon] = (uint16_t)pre[axon][length - 1];
+  for (n = 0; n < NEURONS; n++) tile->post_trace[n] = (uint16_t)post[n][length - 1];
+}
+
+/* A release taken at epoch position 0 starts an epoch with the length and reward it carries */
+static void learn_release(tile_t *tile, int epoch, int reward) {
+  if (!model.learning || tile->epoch_pos != 0) return;
+  tile->epoch_len = epoch;
+  tile->epoch_reward = (int)(int8_t)(uint8_t)reward;
+}
+
+/* After update: the position counts updates, and the update of position E-1 ends the epoch */
+static void learn_after_update(tile_t *tile) {
+  if (!tile->epoch_len) return;
+  tile->epoch_pos++;
+  if (tile->epoch_pos == tile->epoch_len) {
+    learn_sweep(tile);
+    tile->epoch_pos = 0;
   }
 }
 
@@ -623,6 +776,9 @@ static void clear_scratch(tile_t *tile) {
   memset(tile->buffer_collisions, 0, sizeof(tile->buffer_collisions));
   memset(tile->pre_trace, 0, sizeof(tile->pre_trace));
   memset(tile->post_trace, 0, sizeof(tile->post_trace));
+  memset(tile->pre_known, 1, sizeof(tile->pre_known));
+  memset(tile->post_known, 1, sizeof(tile->post_known));
+  tile->epoch_pos = 0;
   tile->scratch_unknown = 0;
 }
 
@@ -638,6 +794,12 @@ static void reset_core(tile_t *tile) {
   tile->enable_written = 0;
   tile->enable_force = 0;
   tile->scratch_unknown = 1;
+  memset(tile->pre_known, 0, sizeof(tile->pre_known));
+  memset(tile->post_known, 0, sizeof(tile->post_known));
+  tile->learn_config = 0;
+  tile->epoch_pos = 0;
+  tile->epoch_len = 0;
+  tile->epoch_reward = 0;
 }
 
 static void reset_mesh_side(tile_t *tile) {
@@ -691,6 +853,8 @@ void model_array_reset(void) {
   model.run_length = 0;
   model.error_count = 0;
   model.step_status = 0;
+  model.learn_epoch = 0;
+  model.learn_reward = 0;
   model.input_head = 0;
   model.input_count = 0;
   model.eos_started = 0;
@@ -866,9 +1030,11 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
     *unknown = tile->scratch_unknown;
     return inbox_word(tile, addr - WIN_INBOX);
   }
-  /* Traces: the learning engine is not modelled yet */
-  *unknown = 1;
-  if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) return tile->pre_trace[addr - WIN_PRE_TRACE];
+  if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) {
+    *unknown = !tile->pre_known[addr - WIN_PRE_TRACE];
+    return tile->pre_trace[addr - WIN_PRE_TRACE];
+  }
+  *unknown = !tile->post_known[addr - WIN_POST_TRACE];
   return tile->post_trace[addr - WIN_POST_TRACE];
 }
 
@@ -926,8 +1092,10 @@ static void poke(tile_t *tile, int addr, uint64_t data, int strobe) {
     tile->inbox_payload[w >> 12][w & 0xFFF] = (uint16_t)(value & 0x1FF);
   } else if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) {
     tile->pre_trace[addr - WIN_PRE_TRACE] = (uint16_t)value;
+    tile->pre_known[addr - WIN_PRE_TRACE] |= (uint8_t)((strobe & 3) == 3);
   } else if (addr >= WIN_POST_TRACE && addr < WIN_POST_TRACE + NEURONS) {
     tile->post_trace[addr - WIN_POST_TRACE] = (uint16_t)value;
+    tile->post_known[addr - WIN_POST_TRACE] |= (uint8_t)((strobe & 3) == 3);
   }
 }
 
@@ -970,9 +1138,19 @@ long long model_reg_read(int offset) {
       return (long long)model.error_count;
     case REG_STEPS_LEFT:
       return (long long)model.steps_left;
+    case REG_LEARN_EPOCH:
+      return model.learning ? model.learn_epoch : 0;
+    case REG_LEARN_REWARD:
+      return model.learning ? model.learn_reward : 0;
     default:
       return 0;
   }
+}
+
+void model_reg_write(int offset, long long value) {
+  if (!model.learning) return;
+  if (offset == REG_LEARN_EPOCH) model.learn_epoch = (value & 0xF) > EPOCH_MAX ? EPOCH_MAX : (int)(value & 0xF);
+  if (offset == REG_LEARN_REWARD) model.learn_reward = (int)(value & 0xFF);
 }
 
 /* Runs and steps */
@@ -1009,8 +1187,20 @@ static void release_tiles(uint32_t step, int stop) {
     tile->core_step = step;
     tile->core_released = 1;
     tile->core_enabled = tile->enable_force;
-    if (!stop) memset(tile->step_count, 0, sizeof(tile->step_count));
+    if (!stop) {
+      memset(tile->step_count, 0, sizeof(tile->step_count));
+      learn_release(tile, model.learn_epoch, model.learn_reward);
+    }
   }
+}
+
+/* A disabled core drops the buffer that integrate of the step would walk */
+static void discard_buffer(tile_t *tile, uint32_t step) {
+  int buffer = (int)((step - 1) & 1);
+  memset(tile->inbox_valid[buffer], 0, sizeof(tile->inbox_valid[buffer]));
+  memset(tile->inbox_payload[buffer], 0, sizeof(tile->inbox_payload[buffer]));
+  tile->buffer_flits[buffer] = 0;
+  tile->buffer_collisions[buffer] = 0;
 }
 
 int model_run_step(void) {
@@ -1031,12 +1221,9 @@ int model_run_step(void) {
       if (tile->scratch_unknown) model.step_status |= MODEL_STEP_UNINIT;
       integrate(tile, step);
       update(tile, step);
+      learn_after_update(tile);
     } else {
-      int buffer = (int)((step - 1) & 1);
-      memset(tile->inbox_valid[buffer], 0, sizeof(tile->inbox_valid[buffer]));
-      memset(tile->inbox_payload[buffer], 0, sizeof(tile->inbox_payload[buffer]));
-      tile->buffer_flits[buffer] = 0;
-      tile->buffer_collisions[buffer] = 0;
+      discard_buffer(tile, step);
     }
   }
   for (i = 0; i < tile_count(); i++) {
@@ -1054,6 +1241,50 @@ int model_run_step(void) {
 }
 
 int model_step(void) { return (int)model.step; }
+
+/* One core driven at its own ports: a spike flit, and a release with its epoch length and reward */
+void model_core_spike(int tile_x, int tile_y, int spike) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  int parity = (spike >> 21) & 1;
+  int axon = (spike >> 9) & 0xFFF;
+  int payload = spike & 0x1FF;
+  if (!tile) return;
+  if (tile->inbox_valid[parity][axon]) {
+    tile->buffer_collisions[parity]++;
+    if (payload > tile->inbox_payload[parity][axon]) tile->inbox_payload[parity][axon] = (uint16_t)payload;
+  } else {
+    tile->inbox_valid[parity][axon] = 1;
+    tile->inbox_payload[parity][axon] = (uint16_t)payload;
+  }
+  tile->buffer_flits[parity]++;
+}
+
+int model_core_step(int tile_x, int tile_y, int step, int enabled, int epoch, int reward) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  uint32_t sweeps;
+  if (!tile) return -1;
+  model.step_status = 0;
+  sweeps = tile->sweeps;
+  tile->core_step = (uint32_t)step;
+  tile->core_released = 1;
+  tile->core_enabled = enabled;
+  memset(tile->step_count, 0, sizeof(tile->step_count));
+  learn_release(tile, epoch, reward);
+  if (enabled) {
+    if (tile->scratch_unknown) model.step_status |= MODEL_STEP_UNINIT;
+    integrate(tile, (uint32_t)step);
+    update(tile, (uint32_t)step);
+    learn_after_update(tile);
+  } else {
+    discard_buffer(tile, (uint32_t)step);
+  }
+  return (int)(tile->sweeps - sweeps);
+}
+
+int model_epoch_position(int tile_x, int tile_y) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  return tile ? tile->epoch_pos : -1;
+}
 
 int model_run_active(void) { return model.run_active; }
 

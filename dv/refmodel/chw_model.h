@@ -35,6 +35,7 @@ int model_read(int tile_x, int tile_y, int word_addr, long long *data);
 
 /* Global registers the model follows */
 long long model_reg_read(int offset);
+void model_reg_write(int offset, long long value);
 
 /* Runs and steps */
 int model_run_start(int steps, int gating);
@@ -46,6 +47,11 @@ int model_step_status(void);
 int model_step_fired(int tile_x, int tile_y);
 int model_get_fired(int tile_x, int tile_y, int neuron);
 int model_output_count(int step);
+
+/* One core driven at its own ports; model_core_step returns the number of sweeps it ran */
+void model_core_spike(int tile_x, int tile_y, int spike);
+int model_core_step(int tile_x, int tile_y, int step, int enabled, int epoch, int reward);
+int model_epoch_position(int tile_x, int tile_y);
 
 /* Output stream, compared per step as a multiset */
 void model_observe_output(long long beat);
@@ -64,6 +70,7 @@ int model_selftest(void);
 uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value, int *fired,
                           int *payload);
 int model_contribution(int weight_value, int payload);
+int model_learn_weight(int field, int width, int is_signed, int reward, int ltp, int ltd, int shift);
 
 #ifdef __cplusplus
 }

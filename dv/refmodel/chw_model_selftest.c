@@ -22,14 +22,19 @@ extern "C" {
 #define WIN_FIRED_PAYLOAD 0x06880
 #define WIN_ACC 0x08000
 #define WIN_INBOX 0x0C000
+#define WIN_PRE_TRACE 0x0E000
+#define WIN_POST_TRACE 0x0F000
 #define WIN_MCAST 0x1E000
 #define WIN_ROUTER_COUNT 0x1E200
 #define WIN_TILE_CTRL 0x1E400
 
+#define CREG_LEARN_CONFIG 2
 #define CREG_STEP_COUNT 8
 #define CREG_TOTAL_COUNT 16
 
 #define BEAT_EOS (1ULL << 62)
+#define REG_LEARN_EPOCH 0x058
+#define REG_LEARN_REWARD 0x060
 
 static int failures;
 static const char *current_case;
@@ -485,6 +490,157 @@ static void case_random_networks(void) {
   }
 }
 
+
+/* Learning: one core of a learning array whose neurons fire only when their voltage is written to the rail */
+static void learning_core(unsigned long long config) {
+  int i;
+  model_reset(2, 2, 1);
+  poke(0, 0, WIN_TILE_CTRL, 1);
+  for (i = 0; i < 4096; i++) poke(0, 0, WIN_AXON_IN + i, 0);
+  for (i = 0; i < 2048; i++) poke(0, 0, WIN_AXON_OUT + i, 0);
+  for (i = 0; i < 1024; i++) poke(0, 0, WIN_STATE + i, 0);
+  for (i = 0; i < 16384; i++) poke(0, 0, WIN_SYNAPSE + i, 0);
+  for (i = 0; i < 16; i++) {
+    poke(0, 0, WIN_PROFILE + 2 * i, profile_lo(4095, 0, 0, 0, 0, 0, 0));
+    poke(0, 0, WIN_PROFILE + 2 * i + 1, 1000000);
+  }
+  poke(0, 0, WIN_CORE_REG, 1);
+  poke(0, 0, WIN_CORE_REG + CREG_LEARN_CONFIG, config);
+}
+
+static void force_fire(int neuron) { poke(0, 0, WIN_STATE + neuron, neuron_state(0, 0, 0x7FFFFF, 0)); }
+
+static void core_spike(int step, int axon) { model_core_spike(0, 0, ((step & 1) << 21) | (axon << 9) | 256); }
+
+/* Axon 3 holds synapses to neuron 7 (8-bit unsigned weight 100) and neuron 8 (8-bit unsigned weight 250) */
+static void example_list(void) {
+  unsigned long long image[1] = {0};
+  put_bits(image, 0, 7 | (100ULL << 10), 18);
+  put_bits(image, 18, 8 | (250ULL << 10), 18);
+  poke(0, 0, WIN_SYNAPSE, image[0]);
+  poke(0, 0, WIN_AXON_IN + 3, axon_entry(1, 1, 0, group_desc(2, 8, 0, 0, 0, 0)));
+}
+
+/* The worked example of the rule: bump 128, decay 128, epoch of 5 steps. Steps 1 to 5 are positions 0 to 4, and
+ * a spike delivered in step s is integrated in step s+1 */
+static void run_example(int pre_position, int post_position, int reward) {
+  int step;
+  learning_core((128ULL << 16) | (128ULL << 8) | 128ULL);
+  example_list();
+  for (step = 1; step <= 5; step++) {
+    int sweeps;
+    if (step == pre_position) core_spike(step, 3);
+    if (step == post_position + 1) {
+      force_fire(7);
+      force_fire(8);
+    }
+    sweeps = model_core_step(0, 0, step, 1, 5, reward);
+    expect(sweeps, step == 5, "sweeps of the step");
+    if (model_step_status() != 0) {
+      printf("selftest %s: step %d status %d\n", current_case, step, model_step_status());
+      failures++;
+    }
+  }
+  expect(model_epoch_position(0, 0), 0, "epoch position after the epoch");
+}
+
+static void case_learn_example(void) {
+  long long word;
+  current_case = "learn_example_causal";
+  /* Pre at position 2, post at 4: P(4) = 32, LTD = 0, so 100 + 32 and 250 + 32 clamped to 255 */
+  run_example(2, 4, 1);
+  word = peek(0, 0, WIN_SYNAPSE);
+  expect((word >> 10) & 0xFF, 132, "weight to neuron 7");
+  expect((word >> 28) & 0xFF, 255, "weight to neuron 8, clamped at the top");
+  expect(peek(0, 0, WIN_PRE_TRACE + 3), 32, "pre trace word after the sweep");
+  expect(peek(0, 0, WIN_POST_TRACE + 7), 128, "post trace word after the sweep");
+  expect(peek(0, 0, WIN_PRE_TRACE + 4), 0, "trace of a silent axon");
+
+  current_case = "learn_example_acausal";
+  /* Post at position 2, pre at 4: LTP = 0 and LTD = Q(3) decayed = 64 / 2 = 32 */
+  run_example(4, 2, 1);
+  word = peek(0, 0, WIN_SYNAPSE);
+  expect((word >> 10) & 0xFF, 68, "weight to neuron 7");
+  expect((word >> 28) & 0xFF, 218, "weight to neuron 8");
+  expect(peek(0, 0, WIN_PRE_TRACE + 3), 128, "pre trace word after the sweep");
+  expect(peek(0, 0, WIN_POST_TRACE + 7), 32, "post trace word after the sweep");
+
+  current_case = "learn_example_negative_reward";
+  /* Reward -4 (0xFC): 100 - 128 clamps to 0, 250 - 128 = 122 */
+  run_example(2, 4, 0xFC);
+  word = peek(0, 0, WIN_SYNAPSE);
+  expect((word >> 10) & 0xFF, 0, "weight to neuron 7, clamped at the bottom");
+  expect((word >> 28) & 0xFF, 122, "weight to neuron 8");
+
+  current_case = "learn_example_same_step";
+  /* Pre and post both at position 4: LTP = P(4) = 128 counts the same step, LTD = Q(3) decayed = 0 */
+  run_example(4, 4, 1);
+  word = peek(0, 0, WIN_SYNAPSE);
+  expect((word >> 10) & 0xFF, 228, "weight to neuron 7");
+  expect(word >> 36, 0, "bits after the list");
+}
+
+/* History and position through the array path, with the epoch length and reward latched at the epoch start */
+static void case_learn_latch(void) {
+  long long word;
+  current_case = "learn_latch";
+  learning_core((128ULL << 16) | (128ULL << 8) | 128ULL);
+  example_list();
+  model_reg_write(REG_LEARN_EPOCH, 12);
+  expect(model_reg_read(REG_LEARN_EPOCH), 8, "epoch length above 8");
+  model_reg_write(REG_LEARN_EPOCH, 3);
+  model_reg_write(REG_LEARN_REWARD, 1);
+  force_fire(7);
+  run(1, NULL, 0);
+  /* Written in mid-epoch, so the epoch that runs keeps length 3 and reward 1 */
+  model_reg_write(REG_LEARN_EPOCH, 0);
+  model_reg_write(REG_LEARN_REWARD, 0x80);
+  expect(peek(0, 0, WIN_POST_TRACE + 7), 0x100, "history of a post spike at position 0");
+  expect(model_epoch_position(0, 0), 1, "position after one update");
+  run(2, NULL, 0);
+  expect(model_epoch_position(0, 0), 0, "position after the sweep");
+  /* Q(0) = 128, Q(1) = 64, Q(2) = 32, and no pre spike, so the weight is kept */
+  expect(peek(0, 0, WIN_POST_TRACE + 7), 32, "post trace after the sweep");
+  word = peek(0, 0, WIN_SYNAPSE);
+  expect((word >> 10) & 0xFF, 100, "weight with no pre spike");
+  /* Learning is now off: no history, no position */
+  force_fire(7);
+  run(2, NULL, 0);
+  expect(peek(0, 0, WIN_POST_TRACE + 7), 32, "post trace with learning off");
+  expect(model_epoch_position(0, 0), 0, "position with learning off");
+  expect(model_read(0, 0, WIN_PRE_TRACE + 4095, &word), 0, "last pre trace word");
+  expect(model_read(0, 0, WIN_POST_TRACE + 1024, &word) & 3, 1, "after the post traces");
+}
+
+/* The clamps of every width, worked by hand */
+static void case_learn_clamps(void) {
+  int width;
+  current_case = "learn_clamps";
+  for (width = 1; width <= 8; width++) {
+    int top = (1 << width) - 1;
+    int signed_top = (1 << (width - 1)) - 1;
+    int signed_bottom = 1 << (width - 1);
+    expect(model_learn_weight(top, width, 0, 1, 300, 0, 0), top, "unsigned at the top");
+    expect(model_learn_weight(0, width, 0, -1, 300, 0, 0), 0, "unsigned at the bottom");
+    expect(model_learn_weight(signed_top, width, 1, 1, 300, 0, 0), signed_top, "signed at the top");
+    expect(model_learn_weight(signed_bottom, width, 1, 1, 0, 300, 0), signed_bottom, "signed at the bottom");
+  }
+  expect(model_learn_weight(6, 3, 0, 1, 32, 0, 0), 7, "3-bit unsigned 6 + 32");
+  expect(model_learn_weight(1, 3, 0, -1, 32, 0, 0), 0, "3-bit unsigned 1 - 32");
+  expect(model_learn_weight(6, 4, 1, 1, 32, 0, 0), 7, "4-bit signed 6 + 32");
+  expect(model_learn_weight(10, 4, 1, 1, 0, 32, 0), 8, "4-bit signed -6 - 32");
+  expect(model_learn_weight(1, 1, 1, 1, 5, 0, 0), 0, "1-bit signed -1 + 5");
+  expect(model_learn_weight(0, 1, 1, 1, 0, 5, 0), 1, "1-bit signed 0 - 5");
+  expect(model_learn_weight(0x7F, 8, 1, 127, 2040, 0, 15), 0x7F, "8-bit signed 127 + 7");
+  expect(model_learn_weight(0x80, 8, 1, -128, 2040, 0, 0), 0x80, "8-bit signed -128 - 261,120");
+  expect(model_learn_weight(0x80, 8, 1, -128, 0, 2040, 0), 0x7F, "8-bit signed -128 + 261,120");
+  /* Truncation toward zero, not a floor: -3 / 2 = -1 and 3 / 2 = 1 */
+  expect(model_learn_weight(5, 4, 0, -3, 1, 0, 1), 4, "-3 / 2");
+  expect(model_learn_weight(5, 4, 0, 3, 1, 0, 1), 6, "3 / 2");
+  expect(model_learn_weight(5, 4, 0, 0, 2040, 0, 0), 5, "reward 0");
+  expect(model_learn_weight(5, 4, 0, -1, 15, 0, 4), 5, "-15 / 16");
+}
+
 int model_selftest(void) {
   failures = 0;
   case_empty_axon();
@@ -494,6 +650,9 @@ int model_selftest(void) {
   case_rails();
   case_addresses();
   case_random_networks();
+  case_learn_example();
+  case_learn_latch();
+  case_learn_clamps();
   model_reset(2, 2, 0);
   return failures;
 }
