@@ -1,0 +1,15 @@
+-f rtl/common.f
+-f rtl/macros.f
+-f rtl/core/core.f
+dv/bind/chw_synapse_checker.sv
+dv/bind/chw_inbox_checker.sv
+dv/bind/chw_syn_fetch_checker.sv
+dv/bind/chw_syn_rows_checker.sv
+dv/bind/chw_dendrite_acc_checker.sv
+dv/bind/chw_lif_lane_checker.sv
+dv/bind/chw_neuron_lanes_checker.sv
+dv/bind/chw_spike_emitter_checker.sv
+dv/bind/chw_core_seq_checker.sv
+dv/bind/chw_mgmt_engine_checker.sv
+dv/refmodel/chw_model.c
+dv/core/learn/tb_core_learn.sv
