@@ -26,6 +26,8 @@ extern "C" {
 #define WIN_AXON_OUT 0x05000
 #define WIN_STATE 0x06000
 #define WIN_PROFILE 0x06400
+#define WIN_CORE_REG 0x06600
+#define CREG_LEARN_CONFIG 2
 #define WIN_MCAST 0x1E000
 
 #define PORT_L 0
@@ -67,6 +69,9 @@ static knob_t knobs[] = {
     {"disable_percent", 0, "cores left disabled"},
     {"threshold_min", 2000, "smallest threshold"},
     {"threshold_max", 400000, "largest threshold"},
+    {"learning", 0, "1 writes a random learning configuration to every core and draws epochs and rewards"},
+    {"learn_epoch", 0, "epoch length, 0 draws one from 1 to 8"},
+    {"learn_shift_max", 6, "largest reward shift"},
 };
 
 #define KNOB_COUNT ((int)(sizeof(knobs) / sizeof(knobs[0])))
@@ -98,6 +103,8 @@ static struct {
   int *beat_count;
 
   uint8_t enabled[MAX_TILES];
+  int learn_epoch;
+  int *learn_reward;
   tree_t trees[MAX_TILES + 1][MAX_TREES];
   int tree_count[MAX_TILES + 1];
 
@@ -390,6 +397,28 @@ static void build_tile(int x, int y) {
     add_write(x, y, WIN_STATE + n, state);
   }
   free(entries);
+
+  /* Learning configuration, drawn only when asked for so that other networks keep their seeds. The sweep
+   * parses every axon entry, so the ones without spikes are written empty. */
+  if (knob("learning")) {
+    uint64_t config = (uint64_t)uniform(0, knob("learn_shift_max")) << 24;
+    int k;
+    for (a = axons; a < AXONS; a++) add_write(x, y, WIN_AXON_IN + a, 0);
+    for (k = 0; k < 3; k++) {
+      int pick = uniform(0, 9);
+      int value = pick == 0 ? 0 : pick == 1 ? 255 : uniform(1, 254);
+      config |= (uint64_t)value << (8 * k);
+    }
+    add_write(x, y, WIN_CORE_REG + CREG_LEARN_CONFIG, config);
+  }
+}
+
+/* One reward per step index: the testbench writes the one of the step that starts each run */
+static void build_learning(void) {
+  int i;
+  gen.learn_epoch = knob("learn_epoch") ? knob("learn_epoch") : uniform(1, 8);
+  gen.learn_reward = (int *)calloc((size_t)(gen.steps > 0 ? gen.steps : 1), sizeof(int));
+  for (i = 0; i < gen.steps; i++) gen.learn_reward[i] = percent(10) ? 0 : uniform(0, 255);
 }
 
 static void build_beats(void) {
@@ -427,6 +456,8 @@ static void release(void) {
   free(gen.beats);
   free(gen.beat_count);
   free(gen.writes);
+  free(gen.learn_reward);
+  gen.learn_reward = NULL;
   gen.beats = NULL;
   gen.beat_count = NULL;
   gen.writes = NULL;
@@ -463,6 +494,7 @@ int gen_build(int seed, int mesh_x, int mesh_y, int steps) {
     }
   }
   build_beats();
+  if (knob("learning")) build_learning();
   return gen.write_count;
 }
 
@@ -484,6 +516,13 @@ int gen_beat_count(int step_index) {
 long long gen_get_beat(int step_index, int index) { return (long long)gen.beats[step_index][index]; }
 
 int gen_core_enabled(int tile_x, int tile_y) { return gen.enabled[tile_y * gen.mesh_x + tile_x]; }
+
+int gen_learn_epoch(void) { return gen.learn_reward ? gen.learn_epoch : 0; }
+
+int gen_learn_reward(int step_index) {
+  if (!gen.learn_reward || step_index < 0 || step_index >= gen.steps) return 0;
+  return gen.learn_reward[step_index];
+}
 
 #ifdef CHW_GEN_MAIN
 /* Command line: chw_gen SEED MESH_X MESH_Y STEPS [knob=value ...] */

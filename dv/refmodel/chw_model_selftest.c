@@ -641,6 +641,72 @@ static void case_learn_clamps(void) {
   expect(model_learn_weight(5, 4, 0, -1, 15, 0, 4), 5, "-15 / 16");
 }
 
+/* A generated learning network: every run of one epoch ends in a sweep that changes some weights */
+static void case_learn_random_network(void) {
+  int steps = 12;
+  int writes;
+  int changed = 0;
+  int i;
+  int x;
+  int y;
+  current_case = "learn_random_network";
+  model_reset(2, 2, 1);
+  gen_set_knob("learning", 1);
+  gen_set_knob("learn_epoch", 3);
+  writes = gen_build(11, 2, 2, steps);
+  gen_set_knob("learning", 0);
+  gen_set_knob("learn_epoch", 0);
+  expect(gen_learn_epoch(), 3, "generated epoch length");
+  for (y = 0; y < 2; y++) {
+    for (x = 0; x < 2; x++) model_write(x, y, WIN_TILE_CTRL, gen_core_enabled(x, y), FULL);
+  }
+  for (i = 0; i < writes; i++) {
+    int addr;
+    long long data;
+    gen_get_write(i, &x, &y, &addr, &data);
+    if (model_write(x, y, addr, data, FULL) != 0 && gen_core_enabled(x, y)) {
+      printf("selftest %s: generated write %#x at (%d,%d) refused\n", current_case, addr, x, y);
+      failures++;
+    }
+  }
+  for (y = 0; y < 2; y++) {
+    for (x = 0; x < 2; x++) model_write(x, y, WIN_CORE_REG, 1, FULL);
+  }
+  model_reg_write(REG_LEARN_EPOCH, gen_learn_epoch());
+  for (i = 0; i < steps; i += 3) {
+    int k;
+    int j;
+    model_reg_write(REG_LEARN_REWARD, gen_learn_reward(i) | 1);
+    for (j = i; j < i + 3; j++) {
+      for (k = 0; k < gen_beat_count(j); k++) model_input_beat(gen_get_beat(j, k));
+      model_input_beat((long long)BEAT_EOS);
+    }
+    model_run_start(3, 1);
+    for (j = 0; j < 3; j++) {
+      model_run_step();
+      if (model_step_status() != 0) {
+        printf("selftest %s: step %d status %d\n", current_case, model_step(), model_step_status());
+        failures++;
+      }
+    }
+    for (y = 0; y < 2; y++) {
+      for (x = 0; x < 2; x++) expect(model_epoch_position(x, y), 0, "position after a run of one epoch");
+    }
+  }
+  for (i = 0; i < writes; i++) {
+    int addr;
+    long long data;
+    long long now;
+    gen_get_write(i, &x, &y, &addr, &data);
+    if (addr < 0x4000 && gen_core_enabled(x, y) && model_read(x, y, addr, &now) == 0 && now != data) changed++;
+  }
+  printf("selftest %s: %d synapse words changed by learning\n", current_case, changed);
+  if (changed == 0) {
+    printf("selftest %s: no weight changed\n", current_case);
+    failures++;
+  }
+}
+
 int model_selftest(void) {
   failures = 0;
   case_empty_axon();
@@ -653,6 +719,7 @@ int model_selftest(void) {
   case_learn_example();
   case_learn_latch();
   case_learn_clamps();
+  case_learn_random_network();
   model_reset(2, 2, 0);
   return failures;
 }
