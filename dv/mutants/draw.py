@@ -22,6 +22,7 @@ UNITS = [
     ("spike_emitter", ["rtl/core/chw_spike_emitter.sv"], ["spike_emitter_*", "neuron_lanes"]),
     ("synapse", ["rtl/core/chw_inbox.sv", "rtl/core/chw_syn_*.sv", "rtl/core/chw_synapse_engine.sv"],
      ["syn_*"]),
+    ("learning", ["rtl/core/chw_learning_engine.sv", "rtl/core/chw_learn_*.sv"], ["learn_*"]),
     ("core", ["rtl/core/chw_core_seq.sv", "rtl/core/chw_mgmt_engine.sv", "rtl/core/chw_core.sv"],
      ["core", "core_*"]),
     ("router", ["rtl/mesh/chw_router*.sv", "rtl/mesh/chw_rr_arbiter.sv"], ["router_*"]),
