@@ -165,17 +165,18 @@ First review
      - Lint and elaboration of both builds (``make lint``, ``make elab``,
        planned: they cover the common and neuron units until the top is
        complete). ``top_learning_off`` compares the learning build with
-       learning off against the model.
-       Learning tests against the reference model (planned, learning engine
-       not built).
+       learning off against the model. ``learn_random`` and
+       ``learn_epoch_8`` read both trace windows back against the model
+       after every epoch.
    * - 12
      - Lists share synapse rows. The learning sweep rewrites a row from a stale
        copy and loses the previous list's update.
      - major
      - The sweep forwards a row it has changed but not yet written to any
        later read of that row.
-     - ``learn_sweep_shared_rows`` against the reference model (planned,
-       learning engine not built).
+     - ``learn_sweep_shared_rows``: lists packed several to a row,
+       duplicated and overlapping, against the reference model after every
+       epoch.
    * - 13
      - After a watchdog timeout or an abort, flits of the old step stay in the
        network and are taken as spikes of a later run. After a mesh reset,
@@ -223,7 +224,9 @@ Second review
        applies the pre trace as it stood at each post spike and the post trace
        as it stood at each pre spike.
      - ``learn_stdp_pairs`` with the example both ways round, against a model
-       written from the specification (planned, learning engine not built).
+       written from the specification and against the weights worked by
+       hand (132 and 68 from 100 with reward 1). ``refmodel_selftest``
+       checks the model on the same example.
    * - 16
      - A core is reset while the array is stopped after a step in which its
        mesh side delivered five spikes. The next release carries 5, the reset

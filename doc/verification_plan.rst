@@ -230,12 +230,40 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        resets. The second runs the mesh clock at a quarter of its speed.
      - Host interface
      - exists
-   * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
-     - Causal and anti-causal pairs (the second review's example both ways
-       round), reward sign, clamping at both ends of every width, lists
-       sharing rows.
+   * - ``learn_stdp_pairs``
+     - One core of the learning build with the NI and leaf played by the
+       testbench. The second review's example both ways round and with pre
+       and post in the same step, each with rewards 1, 0 and -1, checked
+       against the model and against the weights and traces worked by hand.
+       Then lists of every weight width 1 to 8, signed and unsigned, pushed
+       to both ends of their range.
      - Learning engine
-     - planned, not built
+     - exists
+   * - ``learn_sweep_shared_rows``
+     - Short lists packed so that every row holds several, lists duplicated
+       so that a later one rewrites what an earlier one left, and lists that
+       start inside another one. Synapse memory and both trace windows
+       against the model after every epoch.
+     - Learning engine, review case 12
+     - exists
+   * - ``learn_epoch_1``, ``learn_epoch_8``, ``learn_decays``,
+       ``learn_random``
+     - Epochs of 1 and 8 steps. Decays 0 and 255 and bumps 0 and 255, with
+       whole and partial writes to both trace windows. Random lists,
+       configuration, epoch lengths and rewards, where every release carries
+       its own length and reward and only those at an epoch start count, with
+       disabled steps in mid-epoch.
+     - Learning engine
+     - exists
+   * - ``learn_sweep_mgmt``, ``learn_sweep_mesh_reset``,
+       ``learn_sweep_core_reset``
+     - Events while the sweep runs, found by polling the core status. Reads
+       and writes of the synapse memory and both trace windows wait for the
+       sweep and the close pass. A mesh reset lets the sweep finish. A core
+       reset leaves every row either as it was or as the sweep wrote it, and
+       an init and a clean epoch follow.
+     - Learning engine, resets
+     - exists
 
 
 Top-level tests
@@ -279,6 +307,14 @@ AXI-Stream stalls.
      - The learning build with learning off against the model.
      - Two builds
      - exists
+   * - ``top_learning_2_3``, ``top_learning_1_3``, ``top_learning_3x2``
+     - Random learning networks over several epochs, one run per epoch with
+       its own reward, at the ratios 2:3 and 1:3 on 2x2 and at 1:3 on 3x2.
+       After every epoch the synapse memory in use, both trace windows and
+       the learning configuration of every tile are read over AXI and
+       compared with the model.
+     - Learning, bit-exact across ratios
+     - planned
    * - ``top_multicast``
      - Trees including the source's local port and the host port.
      - Router, corner cases

@@ -1242,6 +1242,14 @@ int model_run_step(void) {
 
 int model_step(void) { return (int)model.step; }
 
+/* A run stopped by the host after its current step: the root sends a stop instead of the next release */
+void model_run_stop(void) {
+  if (!model.run_active) return;
+  model.steps_left = 0;
+  model.run_active = 0;
+  release_tiles(model.step, 1);
+}
+
 /* One core driven at its own ports: a spike flit, and a release with its epoch length and reward */
 void model_core_spike(int tile_x, int tile_y, int spike) {
   tile_t *tile = tile_at(tile_x, tile_y);

@@ -42,6 +42,7 @@ int model_run_start(int steps, int gating);
 void model_input_beat(long long beat);
 int model_run_step(void);
 int model_step(void);
+void model_run_stop(void);
 int model_run_active(void);
 int model_step_status(void);
 int model_step_fired(int tile_x, int tile_y);
