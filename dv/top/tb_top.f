@@ -3,4 +3,5 @@
 dv/refmodel/chw_model.c
 dv/refmodel/chw_gen.c
 dv/top/chw_router_monitor.sv
++incdir+dv/top
 dv/top/tb_top.sv

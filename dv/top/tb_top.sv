@@ -1,4 +1,4 @@
-// Top-level random network test: configuration over AXI4, spikes over AXI4-Stream, every step checked against the model
+// Top-level tests: configuration over AXI4, spikes over AXI4-Stream, every step checked against the model
 `timescale 1ns / 1ps
 
 module tb_top;
@@ -81,6 +81,7 @@ module tb_top;
 
   // Knobs
   string test_name;
+  string scenario;
   int seed;
   int steps;
   int steps_per_run;
@@ -241,6 +242,7 @@ module tb_top;
     real mesh_ps;
     real host_ps;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "network";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("steps=%d", steps)) steps = 8;
     if (!$value$plusargs("steps_per_run=%d", steps_per_run)) steps_per_run = 1;
@@ -248,7 +250,7 @@ module tb_top;
     if (!$value$plusargs("stall_percent=%d", stall_percent)) stall_percent = 20;
     if (!$value$plusargs("router_monitor=%d", router_monitor)) router_monitor = 1;
     if (!$value$plusargs("full_payloads=%d", full_payloads)) full_payloads = 0;
-    if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 20_000_000;
+    if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 6_000_000;
     if (!$value$plusargs("mesh_ps=%f", mesh_ps)) mesh_ps = 1667.0;
     if (!$value$plusargs("host_ps=%f", host_ps)) host_ps = 2500.0;
     if (!$value$plusargs("ratio=%s", ratio)) ratio = "2_3";
@@ -259,6 +261,7 @@ module tb_top;
     case (ratio)
       "1_4":   core_period = mesh_period * 4.0;
       "1_3":   core_period = mesh_period * 3.0;
+      "1_2":   core_period = mesh_period * 2.0;
       "2_3":   core_period = mesh_period * 1.5;
       "1_1":   core_period = mesh_period;
       default: fail($sformatf("unknown ratio %s", ratio));
@@ -269,8 +272,8 @@ module tb_top;
         void'(gen_set_knob(generator_knobs[i], value));
       end
     end
-    $display("%s: seed %0d, %0dx%0d, ratio %s, %0d steps in runs of %0d, stalls %0d%%", test_name,
-             seed, MESH_X, MESH_Y, ratio, steps, steps_per_run, stall_percent);
+    $display("%s: %s, seed %0d, %0dx%0d, ratio %s, %0d steps in runs of %0d, stalls %0d%%",
+             test_name, scenario, seed, MESH_X, MESH_Y, ratio, steps, steps_per_run, stall_percent);
   endtask
 
 
@@ -296,8 +299,10 @@ module tb_top;
     end
   end
 
-  // Watchdog in mesh cycles
-  longint mesh_cycles;
+  // Watchdog
+  // Every test ends here at the latest, well inside the wall-clock time-out, so that a hung
+  // array fails the test instead of timing it out (+max_mesh_cycles sets the budget).
+  longint mesh_cycles = 0;
   always @(posedge clk_mesh) begin
     mesh_cycles <= mesh_cycles + 1;
     if (mesh_cycles > max_mesh_cycles)
@@ -566,39 +571,39 @@ module tb_top;
     reg_write(REG_IRQ_STATUS, status);
   endtask
 
-  // Configuration from the generator, in bursts of consecutive words
-  task automatic configure();
-    int writes = gen_build(seed, MESH_X, MESH_Y, steps);
+  // Writes a list of (tile, word, data) writes in bursts of consecutive words
+  task automatic write_list(input int list_x[$], input int list_y[$], input int list_word[$],
+                            input longint list_data[$]);
     int index = 0;
-    if (writes < 0) fail("the generator refused its knobs");
-    for (int y = 0; y < MESH_Y; y++) begin
-      for (int x = 0; x < MESH_X; x++) begin
-        longint enable[$];
-        enable.push_back(longint'(gen_core_enabled(x, y)));
-        tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
-      end
-    end
-    while (index < writes) begin
-      int x;
-      int y;
-      int word;
-      longint data;
+    while (index < list_data.size()) begin
+      int x = list_x[index];
+      int y = list_y[index];
+      int word = list_word[index];
       longint values[$];
-      gen_get_write(index, x, y, word, data);
-      values.push_back(data);
+      values.push_back(list_data[index]);
       index++;
-      while (index < writes && values.size() < 256) begin
-        int next_x;
-        int next_y;
-        int next_word;
-        longint next_data;
-        gen_get_write(index, next_x, next_y, next_word, next_data);
-        if (next_x != x || next_y != y || next_word != word + values.size()) break;
-        values.push_back(next_data);
+      while (index < list_data.size() && values.size() < 256) begin
+        if (list_x[index] != x || list_y[index] != y || list_word[index] != word + values.size())
+          break;
+        values.push_back(list_data[index]);
         index++;
       end
       tile_write(x, y, word, values);
     end
+  endtask
+
+  task automatic enable_cores(input bit enabled[MESH_X][MESH_Y]);
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        longint enable[$];
+        enable.push_back(longint'(enabled[x][y]));
+        tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+      end
+    end
+  endtask
+
+  // Configuration done: every core takes its new settings
+  task automatic commit_configuration();
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
         longint command[$];
@@ -606,8 +611,57 @@ module tb_top;
         tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, command);
       end
     end
+  endtask
+
+  // Configuration from the generator
+  task automatic configure();
+    int writes = gen_build(seed, MESH_X, MESH_Y, steps);
+    bit enabled[MESH_X][MESH_Y];
+    int list_x[$];
+    int list_y[$];
+    int list_word[$];
+    longint list_data[$];
+    if (writes < 0) fail("the generator refused its knobs");
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) enabled[x][y] = gen_core_enabled(x, y) != 0;
+    end
+    enable_cores(enabled);
+    for (int index = 0; index < writes; index++) begin
+      int x;
+      int y;
+      int word;
+      longint data;
+      gen_get_write(index, x, y, word, data);
+      list_x.push_back(x);
+      list_y.push_back(y);
+      list_word.push_back(word);
+      list_data.push_back(data);
+    end
+    write_list(list_x, list_y, list_word, list_data);
+    commit_configuration();
     $display("%s: %0d configuration words written", test_name, writes);
   endtask
+
+  // Input beats of each step: from the generator, or queued by a directed test
+  bit inputs_from_generator = 1'b1;
+  longint directed_beats[$];
+  int directed_step_of_beat[$];
+
+  task automatic queue_input(input int step_index, input longint beat);
+    directed_beats.push_back(beat);
+    directed_step_of_beat.push_back(step_index);
+  endtask
+
+  function automatic void step_inputs(input int step_index, output longint beats[$]);
+    beats.delete();
+    if (inputs_from_generator) begin
+      for (int i = 0; i < gen_beat_count(step_index); i++) beats.push_back(gen_get_beat(step_index, i));
+    end else begin
+      foreach (directed_beats[i]) begin
+        if (directed_step_of_beat[i] == step_index) beats.push_back(directed_beats[i]);
+      end
+    end
+  endfunction
 
   // Checks after a run, with the array stopped
   task automatic check_run(input int run, input bit dump_state);
@@ -659,14 +713,9 @@ module tb_top;
       report_error($sformatf("REG_ERROR_COUNT is %0d", value));
   endtask
 
-  // Test sequence
-  initial begin
+  // Resets
+  task automatic reset_array();
     longint value;
-    automatic int run = 0;
-    automatic int done_steps = 0;
-    automatic int fired = 0;
-    automatic int outputs = 0;
-    errors = 0;
     // Resets fall before the first clock edge, so two-state simulation sees an edge on them.
     // The host's goes first, because it clears the array-reset request that joins the others.
     #0.001;
@@ -689,31 +738,40 @@ module tb_top;
 
     reg_read(REG_ID, value);
     if (value[16:0] != model_reg_read(REG_ID)) fail($sformatf("REG_ID is %h", value));
+  endtask
 
-    configure();
+  task automatic start_array();
     reg_write(REG_INPUT_GATING, 1);
     reg_write(REG_WATCHDOG, 500_000);
     reg_write(REG_IRQ_ENABLE, (1 << IRQ_RUN_DONE) | IRQ_FAILURES);
+  endtask
 
-    while (done_steps < steps) begin
-      automatic
-      int
-      length = steps - done_steps < steps_per_run ? steps - done_steps : steps_per_run;
+  // Runs of steps, each step checked against the model
+  int run = 0;
+  int done_steps = 0;
+  int fired = 0;
+  int outputs = 0;
+
+  task automatic run_steps(input int count, input int per_run, input int dump_every);
+    int last = done_steps + count;
+    while (done_steps < last) begin
+      automatic int length = last - done_steps < per_run ? last - done_steps : per_run;
       void'(model_run_start(length, 1));
       for (int k = 0; k < length; k++) begin
         int step;
-        for (int i = 0; i < gen_beat_count(done_steps + k); i++) begin
-          automatic longint beat = gen_get_beat(done_steps + k, i);
-          model_input_beat(beat);
-          input_beats.push_back(beat);
+        longint beats[$];
+        step_inputs(done_steps + k, beats);
+        foreach (beats[i]) begin
+          model_input_beat(beats[i]);
+          input_beats.push_back(beats[i]);
         end
         model_input_beat(64'(BEAT_END_OF_STEP) << 62);
         input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
-        inputs_pending += gen_beat_count(done_steps + k) + 1;
+        inputs_pending += beats.size() + 1;
         step = model_run_step();
         if (model_step_status() != 0)
           fail($sformatf(
-               "the generated network cannot close step %0d (status %0d)", step, model_step_status()
+               "the model cannot close step %0d (status %0d)", step, model_step_status()
                ));
         outputs += model_output_count(step);
         for (int y = 0; y < MESH_Y; y++) begin
@@ -734,14 +792,49 @@ module tb_top;
         end
       end
       done_steps += length;
-      check_run(run, state_every > 0 && (run % state_every) == state_every - 1);
+      check_run(run, dump_every > 0 && (run % dump_every) == dump_every - 1);
       run++;
     end
+  endtask
 
+  // Random network
+  task automatic network_test();
+    configure();
+    start_array();
+    run_steps(steps, steps_per_run, state_every);
     final_checks();
-    $display("%s: %0d steps, %0d neurons fired, %0d output spikes", test_name, steps, fired,
-             outputs);
     if (fired == 0) report_error("no neuron fired, so the test checked little");
+  endtask
+
+  // Directed tests
+  // Each area keeps its own in an include file. A file's initial block waits for scenario_go,
+  // and when scenario names one of its tests it adds one to scenario_takers, runs the test
+  // after the resets and sets scenario_done.
+  bit scenario_go = 1'b0;
+  bit scenario_done = 1'b0;
+  int scenario_takers = 0;
+
+  `include "tests_range.svh"
+  `include "tests_mgmt.svh"
+  `include "tests_learning.svh"
+
+  task automatic run_scenario();
+    scenario_go = 1'b1;
+    repeat (2) @(posedge clk_host);
+    if (scenario_takers != 1)
+      fail($sformatf("%0d test files take scenario %s", scenario_takers, scenario));
+    wait (scenario_done);
+  endtask
+
+  // Test sequence
+  initial begin
+    errors = 0;
+    reset_array();
+    if (scenario == "network") network_test();
+    else run_scenario();
+
+    $display("%s: %0d steps, %0d neurons fired, %0d output spikes, %0d mesh cycles", test_name,
+             done_steps, fired, outputs, mesh_cycles);
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS %s", test_name);
     $finish;

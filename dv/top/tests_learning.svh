@@ -1,0 +1,1 @@
+// Learning build tests at the top level

@@ -1,0 +1,1 @@
+// Management path, resets and host interface tests at the top level

@@ -1,0 +1,1 @@
+// Range sweeps and corner cases at the top level
