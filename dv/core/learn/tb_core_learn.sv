@@ -130,7 +130,7 @@ module tb_core_learn;
 
   function automatic void fail(input string message);
     errors++;
-    if (errors <= 40) $error("FAIL %s: %s", test_name, message);
+    if (errors <= 40) $display("FAIL %s at %0t: %s", test_name, $realtime, message);
   endfunction
 
   function automatic bit chance(input int unsigned percent);
