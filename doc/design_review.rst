@@ -176,7 +176,10 @@ First review
        later read of that row.
      - ``learn_sweep_shared_rows``: lists packed several to a row,
        duplicated and overlapping, against the reference model after every
-       epoch.
+       epoch. ``learn_sweep`` and ``learn_overlap`` against the rule computed
+       in the testbench, with lists packed back to back and lists sharing
+       bits, and the sweep checkers' assertions that a row held by both the
+       cache and the row buffer reads the same in both.
    * - 13
      - After a watchdog timeout or an abort, flits of the old step stay in the
        network and are taken as spikes of a later run. After a mesh reset,

@@ -39,7 +39,7 @@ module chw_core
     output logic          core_leaf_release_ready
 );
 
-  localparam int unsigned UNITS = 9;
+  localparam int unsigned UNITS = 11;
   localparam int unsigned OFFSET_W = SYN_WORD_ADDR_W;
 
   localparam int unsigned U_SYNAPSE = 0;
@@ -51,6 +51,8 @@ module chw_core
   localparam int unsigned U_PAYLOAD = 6;
   localparam int unsigned U_ACC = 7;
   localparam int unsigned U_INBOX = 8;
+  localparam int unsigned U_PRE = 9;
+  localparam int unsigned U_POST = 10;
 
   // Sequencer to the datapath
   logic seq_syn_start;
@@ -117,8 +119,6 @@ module chw_core
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count;
 
   // Learning engine
-  logic [EPOCH_W-1:0] leaf_core_learn_epoch;
-  logic [REWARD_W-1:0] leaf_core_learn_reward;
   logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos;
   logic seq_learn_active;
   logic [EPOCH_W-1:0] seq_learn_epoch_len;
@@ -213,8 +213,6 @@ module chw_core
       .seq_mgmt_done          (seq_mgmt_done),
       .seq_mgmt_step_count    (seq_mgmt_step_count),
       .seq_mgmt_total_count   (seq_mgmt_total_count),
-      .leaf_core_learn_epoch  (leaf_core_learn_epoch),
-      .leaf_core_learn_reward (leaf_core_learn_reward),
       .seq_learn_epoch_pos    (seq_learn_epoch_pos),
       .seq_learn_active       (seq_learn_active),
       .seq_learn_epoch_len    (seq_learn_epoch_len),
@@ -228,82 +226,82 @@ module chw_core
   chw_synapse_engine #(
       .LEARNING(LEARNING)
   ) u_synapse (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ni_core_spike_valid(ni_core_spike_valid),
-      .ni_core_spike      (ni_core_spike),
-      .core_ni_spike_ready(core_ni_spike_ready),
-      .seq_syn_start      (seq_syn_start),
-      .seq_syn_step       (seq_syn_step),
-      .seq_syn_needed     (seq_syn_needed),
-      .syn_seq_done       (syn_seq_done),
-      .syn_seq_spikes     (syn_seq_spikes),
-      .syn_seq_collisions (syn_seq_collisions),
-      .syn_seq_events     (syn_seq_events),
-      .syn_seq_stalls     (syn_seq_stalls),
-      .syn_acc_valid      (syn_acc_valid),
-      .syn_acc_event      (syn_acc_event),
-      .acc_syn_taken      (steer_syn_taken),
-      .mgmt_synapse_valid (mgmt_unit_valid[U_SYNAPSE]),
-      .mgmt_synapse_write (mgmt_unit_write),
-      .mgmt_synapse_addr  (mgmt_unit_addr[SYN_WORD_ADDR_W-1:0]),
-      .mgmt_synapse_wdata (mgmt_unit_wdata),
-      .synapse_mgmt_ready (unit_mgmt_ready[U_SYNAPSE]),
-      .synapse_mgmt_rvalid(unit_mgmt_rvalid[U_SYNAPSE]),
-      .synapse_mgmt_rdata (unit_mgmt_rdata[U_SYNAPSE]),
-      .mgmt_axon_in_valid (mgmt_unit_valid[U_AXON_IN]),
-      .mgmt_axon_in_write (mgmt_unit_write),
-      .mgmt_axon_in_addr  (mgmt_unit_addr[AXON_W-1:0]),
-      .mgmt_axon_in_wdata (mgmt_unit_wdata),
-      .axon_in_mgmt_ready (unit_mgmt_ready[U_AXON_IN]),
-      .axon_in_mgmt_rvalid(unit_mgmt_rvalid[U_AXON_IN]),
-      .axon_in_mgmt_rdata (unit_mgmt_rdata[U_AXON_IN]),
-      .mgmt_inbox_valid   (mgmt_unit_valid[U_INBOX]),
-      .mgmt_inbox_write   (mgmt_unit_write),
-      .mgmt_inbox_addr    (mgmt_unit_addr[AXON_W:0]),
-      .mgmt_inbox_wdata   (mgmt_unit_wdata),
-      .inbox_mgmt_ready   (unit_mgmt_ready[U_INBOX]),
-      .inbox_mgmt_rvalid  (unit_mgmt_rvalid[U_INBOX]),
-      .inbox_mgmt_rdata   (unit_mgmt_rdata[U_INBOX]),
-      .mgmt_inbox_clear   (mgmt_inbox_clear),
-      .inbox_learn_word_valid(inbox_learn_word_valid),
-      .inbox_learn_word_index(inbox_learn_word_index),
-      .inbox_learn_word_bits (inbox_learn_word_bits),
-      .learn_inbox_stall     (learn_inbox_stall),
-      .learn_syn_sweep       (learn_syn_sweep),
-      .learn_syn_hold        (learn_syn_hold),
-      .learn_syn_sweep_start (learn_syn_sweep_start),
-      .learn_fetch_valid     (learn_fetch_valid),
-      .learn_fetch_axon      (learn_fetch_axon),
-      .learn_fetch_tag       (learn_fetch_tag),
-      .fetch_learn_ready     (fetch_learn_ready),
-      .learn_syn_advance     (learn_syn_advance),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ni_core_spike_valid    (ni_core_spike_valid),
+      .ni_core_spike          (ni_core_spike),
+      .core_ni_spike_ready    (core_ni_spike_ready),
+      .seq_syn_start          (seq_syn_start),
+      .seq_syn_step           (seq_syn_step),
+      .seq_syn_needed         (seq_syn_needed),
+      .syn_seq_done           (syn_seq_done),
+      .syn_seq_spikes         (syn_seq_spikes),
+      .syn_seq_collisions     (syn_seq_collisions),
+      .syn_seq_events         (syn_seq_events),
+      .syn_seq_stalls         (syn_seq_stalls),
+      .syn_acc_valid          (syn_acc_valid),
+      .syn_acc_event          (syn_acc_event),
+      .acc_syn_taken          (steer_syn_taken),
+      .mgmt_synapse_valid     (mgmt_unit_valid[U_SYNAPSE]),
+      .mgmt_synapse_write     (mgmt_unit_write),
+      .mgmt_synapse_addr      (mgmt_unit_addr[SYN_WORD_ADDR_W-1:0]),
+      .mgmt_synapse_wdata     (mgmt_unit_wdata),
+      .synapse_mgmt_ready     (unit_mgmt_ready[U_SYNAPSE]),
+      .synapse_mgmt_rvalid    (unit_mgmt_rvalid[U_SYNAPSE]),
+      .synapse_mgmt_rdata     (unit_mgmt_rdata[U_SYNAPSE]),
+      .mgmt_axon_in_valid     (mgmt_unit_valid[U_AXON_IN]),
+      .mgmt_axon_in_write     (mgmt_unit_write),
+      .mgmt_axon_in_addr      (mgmt_unit_addr[AXON_W-1:0]),
+      .mgmt_axon_in_wdata     (mgmt_unit_wdata),
+      .axon_in_mgmt_ready     (unit_mgmt_ready[U_AXON_IN]),
+      .axon_in_mgmt_rvalid    (unit_mgmt_rvalid[U_AXON_IN]),
+      .axon_in_mgmt_rdata     (unit_mgmt_rdata[U_AXON_IN]),
+      .mgmt_inbox_valid       (mgmt_unit_valid[U_INBOX]),
+      .mgmt_inbox_write       (mgmt_unit_write),
+      .mgmt_inbox_addr        (mgmt_unit_addr[AXON_W:0]),
+      .mgmt_inbox_wdata       (mgmt_unit_wdata),
+      .inbox_mgmt_ready       (unit_mgmt_ready[U_INBOX]),
+      .inbox_mgmt_rvalid      (unit_mgmt_rvalid[U_INBOX]),
+      .inbox_mgmt_rdata       (unit_mgmt_rdata[U_INBOX]),
+      .mgmt_inbox_clear       (mgmt_inbox_clear),
+      .inbox_learn_word_valid (inbox_learn_word_valid),
+      .inbox_learn_word_index (inbox_learn_word_index),
+      .inbox_learn_word_bits  (inbox_learn_word_bits),
+      .learn_inbox_stall      (learn_inbox_stall),
+      .learn_syn_sweep        (learn_syn_sweep),
+      .learn_syn_hold         (learn_syn_hold),
+      .learn_syn_sweep_start  (learn_syn_sweep_start),
+      .learn_fetch_valid      (learn_fetch_valid),
+      .learn_fetch_axon       (learn_fetch_axon),
+      .learn_fetch_tag        (learn_fetch_tag),
+      .fetch_learn_ready      (fetch_learn_ready),
+      .learn_syn_advance      (learn_syn_advance),
       .learn_syn_plan_hold    (learn_syn_plan_hold),
-      .syn_learn_valid       (syn_learn_valid),
-      .syn_learn_target      (syn_learn_target),
-      .syn_learn_field       (syn_learn_field),
-      .syn_learn_width_m1    (syn_learn_width_m1),
-      .syn_learn_signed      (syn_learn_signed),
-      .syn_learn_tag         (syn_learn_tag),
-      .syn_learn_offset      (syn_learn_offset),
-      .syn_learn_delay_w     (syn_learn_delay_w),
-      .syn_learn_origin      (syn_learn_origin),
+      .syn_learn_valid        (syn_learn_valid),
+      .syn_learn_target       (syn_learn_target),
+      .syn_learn_field        (syn_learn_field),
+      .syn_learn_width_m1     (syn_learn_width_m1),
+      .syn_learn_signed       (syn_learn_signed),
+      .syn_learn_tag          (syn_learn_tag),
+      .syn_learn_offset       (syn_learn_offset),
+      .syn_learn_delay_w      (syn_learn_delay_w),
+      .syn_learn_origin       (syn_learn_origin),
       .syn_learn_length       (syn_learn_length),
       .syn_learn_plan_origin  (syn_learn_plan_origin),
       .syn_learn_plan_length  (syn_learn_plan_length),
       .syn_learn_stage_valid  (syn_learn_stage_valid),
       .syn_learn_stage_origin (syn_learn_stage_origin),
       .syn_learn_stage_length (syn_learn_stage_length),
-      .syn_learn_idle        (syn_learn_idle),
-      .cache_rows_req        (cache_rows_req),
-      .cache_rows_write      (cache_rows_write),
-      .cache_rows_addr       (cache_rows_addr),
-      .cache_rows_wdata      (cache_rows_wdata),
-      .rows_cache_grant      (rows_cache_grant),
-      .rows_cache_rdata      (rows_cache_rdata),
-      .cache_rows_slot_valid (cache_rows_slot_valid),
-      .cache_rows_slot_row   (cache_rows_slot_row),
-      .cache_rows_slot_data  (cache_rows_slot_data),
+      .syn_learn_idle         (syn_learn_idle),
+      .cache_rows_req         (cache_rows_req),
+      .cache_rows_write       (cache_rows_write),
+      .cache_rows_addr        (cache_rows_addr),
+      .cache_rows_wdata       (cache_rows_wdata),
+      .rows_cache_grant       (rows_cache_grant),
+      .rows_cache_rdata       (rows_cache_rdata),
+      .cache_rows_slot_valid  (cache_rows_slot_valid),
+      .cache_rows_slot_row    (cache_rows_slot_row),
+      .cache_rows_slot_data   (cache_rows_slot_data),
       .cache_rows_slot_changed(cache_rows_slot_changed)
   );
 
@@ -347,7 +345,9 @@ module chw_core
   );
 
   // Neuron lanes
-  chw_neuron_lanes u_lanes (
+  chw_neuron_lanes #(
+      .LEARNING(LEARNING)
+  ) u_lanes (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .seq_lane_start             (seq_lane_start),
@@ -395,7 +395,23 @@ module chw_core
       .payload_mgmt_rvalid        (unit_mgmt_rvalid[U_PAYLOAD]),
       .payload_mgmt_rdata         (unit_mgmt_rdata[U_PAYLOAD]),
       .mgmt_lanes_init            (mgmt_lanes_init),
-      .lanes_mgmt_init_busy       (lanes_mgmt_init_busy)
+      .lanes_mgmt_init_busy       (lanes_mgmt_init_busy),
+      .seq_lanes_epoch_pos        (seq_learn_epoch_pos),
+      .seq_lanes_learn_active     (seq_learn_active),
+      .seq_lanes_epoch_len        (seq_learn_epoch_len),
+      .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
+      .learn_lanes_post_read_index(learn_lanes_post_read_index),
+      .lanes_learn_post_read_data (lanes_learn_post_read_data),
+      .learn_lanes_close_start    (learn_lanes_close_start),
+      .mgmt_learn_config          (mgmt_learn_config),
+      .lanes_learn_close_done     (lanes_learn_close_done),
+      .mgmt_post_valid            (mgmt_unit_valid[U_POST]),
+      .mgmt_post_write            (mgmt_unit_write),
+      .mgmt_post_addr             (mgmt_unit_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
+      .mgmt_post_wdata            (mgmt_unit_wdata),
+      .post_mgmt_ready            (unit_mgmt_ready[U_POST]),
+      .post_mgmt_rvalid           (unit_mgmt_rvalid[U_POST]),
+      .post_mgmt_rdata            (unit_mgmt_rdata[U_POST])
   );
 
   // Spike emitter
@@ -428,7 +444,9 @@ module chw_core
   );
 
   // Management engine
-  chw_mgmt_engine u_mgmt (
+  chw_mgmt_engine #(
+      .LEARNING(LEARNING)
+  ) u_mgmt (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ni_core_req_valid    (ni_core_req_valid),
@@ -458,7 +476,8 @@ module chw_core
       .seq_mgmt_phase       (seq_mgmt_phase),
       .seq_mgmt_done        (seq_mgmt_done),
       .seq_mgmt_step_count  (seq_mgmt_step_count),
-      .seq_mgmt_total_count (seq_mgmt_total_count)
+      .seq_mgmt_total_count (seq_mgmt_total_count),
+      .mgmt_learn_config    (mgmt_learn_config)
   );
 
   // Learning engine
@@ -490,7 +509,7 @@ module chw_core
         .learn_fetch_tag            (learn_fetch_tag),
         .fetch_learn_ready          (fetch_learn_ready),
         .learn_syn_advance          (learn_syn_advance),
-        .learn_syn_plan_hold    (learn_syn_plan_hold),
+        .learn_syn_plan_hold        (learn_syn_plan_hold),
         .syn_learn_valid            (syn_learn_valid),
         .syn_learn_target           (syn_learn_target),
         .syn_learn_field            (syn_learn_field),
@@ -500,12 +519,12 @@ module chw_core
         .syn_learn_offset           (syn_learn_offset),
         .syn_learn_delay_w          (syn_learn_delay_w),
         .syn_learn_origin           (syn_learn_origin),
-        .syn_learn_length       (syn_learn_length),
-        .syn_learn_plan_origin  (syn_learn_plan_origin),
-        .syn_learn_plan_length  (syn_learn_plan_length),
-        .syn_learn_stage_valid  (syn_learn_stage_valid),
-        .syn_learn_stage_origin (syn_learn_stage_origin),
-        .syn_learn_stage_length (syn_learn_stage_length),
+        .syn_learn_length           (syn_learn_length),
+        .syn_learn_plan_origin      (syn_learn_plan_origin),
+        .syn_learn_plan_length      (syn_learn_plan_length),
+        .syn_learn_stage_valid      (syn_learn_stage_valid),
+        .syn_learn_stage_origin     (syn_learn_stage_origin),
+        .syn_learn_stage_length     (syn_learn_stage_length),
         .syn_learn_idle             (syn_learn_idle),
         .cache_rows_req             (cache_rows_req),
         .cache_rows_write           (cache_rows_write),
@@ -576,18 +595,11 @@ module chw_core
                                pre_mgmt_rvalid, pre_mgmt_rdata};
   end
 
-  // Not yet brought in by the barrier, the lanes and the management engine
-  assign leaf_core_learn_epoch = '0;
-  assign leaf_core_learn_reward = '0;
-  assign mgmt_learn_config = '0;
-  assign lanes_learn_post_read_data = '0;
-  assign lanes_learn_close_done = 1'b0;
-  assign mgmt_pre_valid = 1'b0;
-
-  logic unused_pending;
-  assign unused_pending = ^{learn_lanes_post_read_valid, learn_lanes_post_read_index,
-                            learn_lanes_close_start, pre_mgmt_ready, pre_mgmt_rvalid,
-                            pre_mgmt_rdata};
+  // Pre trace window
+  assign mgmt_pre_valid = mgmt_unit_valid[U_PRE];
+  assign unit_mgmt_ready[U_PRE] = pre_mgmt_ready;
+  assign unit_mgmt_rvalid[U_PRE] = pre_mgmt_rvalid;
+  assign unit_mgmt_rdata[U_PRE] = pre_mgmt_rdata;
 
   // The lanes take the accumulator values on a fixed two-cycle schedule and need no valid
   logic unused_read_valid;

@@ -8,9 +8,10 @@ module chw_learn_sweep
   import chw_pkg::*;
 #(
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
-    localparam int unsigned LIST_TAG_W   = PAYLOAD_W,
-    localparam int unsigned POS_W   = 9,
-    localparam int unsigned SUM_W   = 11
+    localparam int unsigned LIST_TAG_W = PAYLOAD_W,
+    localparam int unsigned POS_W = 9,
+    localparam int unsigned SUM_W = 11,
+    localparam int unsigned AHEAD = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,17 +25,17 @@ module chw_learn_sweep
     input logic [      TRACE_W-1:0] learn_bump,
 
     // Raw entries from the unpacker
-    input  logic [ENTRIES-1:0]                    unpack_learn_valid,
-    input  logic [ENTRIES-1:0][     NEURON_W-1:0] unpack_learn_target,
-    input  logic [ENTRIES-1:0][ WEIGHT_MAX_W-1:0] unpack_learn_field,
-    input  logic [ENTRIES-1:0][              2:0] unpack_learn_width_m1,
-    input  logic [ENTRIES-1:0]                    unpack_learn_signed,
-    input  logic [ENTRIES-1:0][        LIST_TAG_W-1:0] unpack_learn_tag,
-    input  logic [ENTRIES-1:0][              6:0] unpack_learn_offset,
-    input  logic [ENTRIES-1:0][              2:0] unpack_learn_delay_w,
-    input  logic [SYN_BIT_ADDR_W-1:0]             unpack_learn_origin,
-    input  logic [               7:0]             unpack_learn_length,
-    output logic                                  learn_unpack_advance,
+    input  logic [       ENTRIES-1:0]                   unpack_learn_valid,
+    input  logic [       ENTRIES-1:0][    NEURON_W-1:0] unpack_learn_target,
+    input  logic [       ENTRIES-1:0][WEIGHT_MAX_W-1:0] unpack_learn_field,
+    input  logic [       ENTRIES-1:0][             2:0] unpack_learn_width_m1,
+    input  logic [       ENTRIES-1:0]                   unpack_learn_signed,
+    input  logic [       ENTRIES-1:0][  LIST_TAG_W-1:0] unpack_learn_tag,
+    input  logic [       ENTRIES-1:0][             6:0] unpack_learn_offset,
+    input  logic [       ENTRIES-1:0][             2:0] unpack_learn_delay_w,
+    input  logic [SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
+    input  logic [               7:0]                   unpack_learn_length,
+    output logic                                        learn_unpack_advance,
 
     // Bits the unpacker plans to read, and those its first two stages have read
     input  logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
@@ -50,23 +51,24 @@ module chw_learn_sweep
     input  chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
 
     // Old pre trace words
-    output logic       [ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
-    input  chw_trace_t [ENTRIES-1:0]            pre_sweep_word,
-    output logic                                sweep_pre_consumed,
-    output logic       [  LIST_TAG_W-1:0]            sweep_pre_consumed_tag,
+    output logic       [   ENTRIES-1:0][LIST_TAG_W-1:0] sweep_pre_tag,
+    input  chw_trace_t [   ENTRIES-1:0]                 pre_sweep_word,
+    output logic                                        sweep_pre_consumed,
+    output logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
+    output logic                                        sweep_read_idle,
 
-    // Row cache: the batch to write, and the rows of the two batches behind it
-    output logic                                     sweep_cache_valid,
-    output logic [SYN_ROW_ADDR_W-1:0]                sweep_cache_row,
-    output logic [       ENTRIES-1:0]                sweep_cache_change,
-    output logic [       ENTRIES-1:0][    POS_W-1:0] sweep_cache_pos,
-    output logic [       ENTRIES-1:0][          2:0] sweep_cache_width_m1,
-    output logic [       ENTRIES-1:0][TRACE_W-1:0]   sweep_cache_field,
-    output logic [               1:0]                sweep_cache_ahead_valid,
-    output logic [               1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    output logic [               1:0][          1:0] sweep_cache_ahead_need,
-    input  logic                                     cache_sweep_merge,
-    output logic                                     sweep_idle
+    // Row cache: the batch to write, and the rows of the four batches behind it
+    output logic                                          sweep_cache_valid,
+    output logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
+    output logic [       ENTRIES-1:0]                     sweep_cache_change,
+    output logic [       ENTRIES-1:0][         POS_W-1:0] sweep_cache_pos,
+    output logic [       ENTRIES-1:0][               2:0] sweep_cache_width_m1,
+    output logic [       ENTRIES-1:0][       TRACE_W-1:0] sweep_cache_field,
+    output logic [         AHEAD-1:0]                     sweep_cache_ahead_valid,
+    output logic [         AHEAD-1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    output logic [         AHEAD-1:0][               1:0] sweep_cache_ahead_need,
+    input  logic                                          cache_sweep_merge,
+    output logic                                          sweep_idle
 );
 
   localparam int unsigned CHAIN = EPOCH_MAX;
@@ -96,64 +98,157 @@ module chw_learn_sweep
     logic [1:0]                need;
   } batch_t;
 
-  localparam int unsigned PENDING = CHAIN + 7;
+  localparam int unsigned PENDING = CHAIN + 8;
 
-  // Pipe enable: everything from the read stage on moves unless the cache holds the last stage
+  // Pipe enable: everything from the decode stage on moves unless the cache holds the last stage
   logic flow;
 
-  // Read stage, on the unpacker's output registers
-  // Each cycle grants a read to every pending entry whose bank no earlier entry took. Data of a
-  // grant comes back one cycle later, into the hold registers while the batch waits here, or into
-  // the next stage when the batch moved in the grant cycle.
-  logic [ENTRIES-1:0] issued_q;
-  logic [ENTRIES-1:0] grant;
-  logic [ENTRIES-1:0] grant_q;
-  logic moved_q;
-  logic [ENTRIES-1:0][BANK_W-1:0] read_bank;
-  chw_trace_t [ENTRIES-1:0] hold_q;
+  // Read window
+  // Two batches read post traces at once: the one in the read stage first, then the one at the
+  // unpacker's output on the banks left over. A grant's data comes back one cycle later and
+  // follows its entry, so an entry may move on in the cycle of its grant.
+  typedef struct packed {
+    logic [NEURON_W-1:0]     target;
+    logic [WEIGHT_MAX_W-1:0] field;
+    logic [2:0]              width_m1;
+    logic                    is_signed;
+    logic [LIST_TAG_W-1:0]   tag;
+    logic [POS_W-1:0]        pos;
+  } entry_t;
+
+  entry_t [ENTRIES-1:0] in_entry;
+  logic [ENTRIES-1:0] in_issued_q;
+  logic [ENTRIES-1:0] in_late_q;
+  chw_trace_t [ENTRIES-1:0] in_hold_q;
+  chw_trace_t [ENTRIES-1:0] in_data;
+  logic [ENTRIES-1:0] in_grant;
+  logic any_valid;
+  logic in_move;
+
+  logic r_valid_q;
+  logic [SYN_BIT_ADDR_W-1:0] r_origin_q;
+  logic [7:0] r_length_q;
+  logic [ENTRIES-1:0] r_lane_q;
+  entry_t [ENTRIES-1:0] r_entry_q;
+  logic [ENTRIES-1:0] r_issued_q;
+  logic [ENTRIES-1:0] r_late_q;
+  chw_trace_t [ENTRIES-1:0] r_hold_q;
+  chw_trace_t [ENTRIES-1:0] r_data;
+  logic [ENTRIES-1:0] r_grant;
   logic covered;
   logic move;
-  logic any_valid;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      in_entry[k] = '{
+          target: unpack_learn_target[k],
+          field: unpack_learn_field[k],
+          width_m1: unpack_learn_width_m1[k],
+          is_signed: unpack_learn_signed[k],
+          tag: unpack_learn_tag[k],
+          pos:
+          POS_W
+          '(
+          unpack_learn_origin[7:0]
+          ) +
+          POS_W
+          '(
+          unpack_learn_offset[k]
+          ) +
+          POS_W
+          '(
+          NEURON_W
+          ) +
+          POS_W
+          '(
+          unpack_learn_delay_w[k]
+          )
+      };
+      in_data[k] = in_late_q[k] ? lanes_learn_post_read_data[in_entry[k].target[BANK_W-1:0]] :
+          in_hold_q[k];
+      r_data[k] = r_late_q[k] ? lanes_learn_post_read_data[r_entry_q[k].target[BANK_W-1:0]] :
+          r_hold_q[k];
+    end
+  end
 
   always_comb begin
     logic [LANES-1:0] taken;
     taken = '0;
-    grant = '0;
+    r_grant = '0;
+    in_grant = '0;
     learn_lanes_post_read_valid = '0;
     learn_lanes_post_read_index = '0;
     for (int k = 0; k < ENTRIES; k++) begin
-      read_bank[k] = unpack_learn_target[k][BANK_W-1:0];
-      if (unpack_learn_valid[k] && !issued_q[k] && !taken[read_bank[k]]) begin
-        grant[k] = 1'b1;
-        taken[read_bank[k]] = 1'b1;
-        learn_lanes_post_read_valid[read_bank[k]] = 1'b1;
-        learn_lanes_post_read_index[read_bank[k]] = unpack_learn_target[k][NEURON_W-1:BANK_W];
+      logic [BANK_W-1:0] bank;
+      bank = r_entry_q[k].target[BANK_W-1:0];
+      if (r_lane_q[k] && !r_issued_q[k] && !taken[bank]) begin
+        r_grant[k] = 1'b1;
+        taken[bank] = 1'b1;
+        learn_lanes_post_read_valid[bank] = 1'b1;
+        learn_lanes_post_read_index[bank] = r_entry_q[k].target[NEURON_W-1:BANK_W];
+      end
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      logic [BANK_W-1:0] bank;
+      bank = in_entry[k].target[BANK_W-1:0];
+      if (unpack_learn_valid[k] && !in_issued_q[k] && !taken[bank]) begin
+        in_grant[k] = 1'b1;
+        taken[bank] = 1'b1;
+        learn_lanes_post_read_valid[bank] = 1'b1;
+        learn_lanes_post_read_index[bank] = in_entry[k].target[NEURON_W-1:BANK_W];
       end
     end
   end
 
+  assign covered = (r_lane_q & ~(r_issued_q | r_grant)) == '0;
+  assign move = flow && r_valid_q && covered;
   assign any_valid = unpack_learn_valid != '0;
-  assign covered = (unpack_learn_valid & ~(issued_q | grant)) == '0;
-  assign move = flow && any_valid && covered;
-  assign learn_unpack_advance = flow && covered;
+  assign in_move = any_valid && (!r_valid_q || move);
+  assign learn_unpack_advance = !any_valid || in_move;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_q <= '0;
-      grant_q <= '0;
-      moved_q <= 1'b0;
+      in_issued_q <= '0;
+      in_late_q <= '0;
+      r_valid_q <= 1'b0;
+      r_lane_q <= '0;
+      r_issued_q <= '0;
+      r_late_q <= '0;
     end else begin
-      issued_q <= learn_unpack_advance ? '0 : (issued_q | grant);
-      grant_q <= grant;
-      moved_q <= move;
+      if (learn_unpack_advance) begin
+        in_issued_q <= '0;
+        in_late_q   <= '0;
+      end else begin
+        in_issued_q <= in_issued_q | in_grant;
+        in_late_q   <= in_grant;
+      end
+      if (in_move) begin
+        r_valid_q  <= 1'b1;
+        r_lane_q   <= unpack_learn_valid;
+        r_issued_q <= in_issued_q | in_grant;
+        r_late_q   <= in_grant;
+      end else if (move) begin
+        r_valid_q <= 1'b0;
+        r_lane_q  <= '0;
+        r_late_q  <= '0;
+      end else begin
+        r_issued_q <= r_issued_q | r_grant;
+        r_late_q   <= r_grant;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      if (grant_q[k] && !moved_q) begin
-        hold_q[k] <= lanes_learn_post_read_data[read_bank[k]];
-      end
+    if (!learn_unpack_advance) begin
+      in_hold_q <= in_data;
+    end
+    if (in_move) begin
+      r_origin_q <= unpack_learn_origin;
+      r_length_q <= unpack_learn_length;
+      r_entry_q  <= in_entry;
+      r_hold_q   <= in_data;
+    end else begin
+      r_hold_q <= r_data;
     end
   end
 
@@ -161,14 +256,15 @@ module chw_learn_sweep
   always_comb begin
     sweep_pre_consumed_tag = '0;
     for (int k = 0; k < ENTRIES; k++) begin
-      sweep_pre_tag[k] = unpack_learn_tag[k];
-      if (unpack_learn_valid[k]) begin
-        sweep_pre_consumed_tag = unpack_learn_tag[k];
+      sweep_pre_tag[k] = r_entry_q[k].tag;
+      if (r_lane_q[k]) begin
+        sweep_pre_consumed_tag = r_entry_q[k].tag;
       end
     end
   end
 
   assign sweep_pre_consumed = move;
+  assign sweep_read_idle = !r_valid_q;
 
   // Decode stage
   logic d_valid_q;
@@ -194,26 +290,24 @@ module chw_learn_sweep
     end else begin
       if (flow) begin
         d_valid_q <= move;
-        d_lane_valid_q <= move ? unpack_learn_valid : '0;
+        d_lane_valid_q <= move ? r_lane_q : '0;
       end
-      d_late_q <= move ? grant : '0;
+      d_late_q <= move ? r_grant : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (move) begin
-      d_origin_q <= unpack_learn_origin;
-      d_length_q <= unpack_learn_length;
+      d_origin_q <= r_origin_q;
+      d_length_q <= r_length_q;
       for (int k = 0; k < ENTRIES; k++) begin
-        d_bank_q[k] <= read_bank[k];
-        d_post_q[k] <= (grant_q[k] && !moved_q) ? lanes_learn_post_read_data[read_bank[k]] :
-            hold_q[k];
+        d_bank_q[k] <= r_entry_q[k].target[BANK_W-1:0];
+        d_post_q[k] <= r_data[k];
         d_pre_q[k] <= pre_sweep_word[k];
-        d_field_q[k] <= unpack_learn_field[k];
-        d_width_m1_q[k] <= unpack_learn_width_m1[k];
-        d_signed_q[k] <= unpack_learn_signed[k];
-        d_pos_q[k] <= POS_W'(unpack_learn_origin[7:0]) + POS_W'(unpack_learn_offset[k]) +
-            POS_W'(NEURON_W) + POS_W'(unpack_learn_delay_w[k]);
+        d_field_q[k] <= r_entry_q[k].field;
+        d_width_m1_q[k] <= r_entry_q[k].width_m1;
+        d_signed_q[k] <= r_entry_q[k].is_signed;
+        d_pos_q[k] <= r_entry_q[k].pos;
       end
     end else begin
       for (int k = 0; k < ENTRIES; k++) begin
@@ -249,7 +343,12 @@ module chw_learn_sweep
   logic [CHAIN-1:0][1:0] chain_need_q;
 
   assign epoch_mask = TRACE_W'((9'h1 << seq_learn_epoch_len) - 9'h1);
-  assign chain_batch_in = '{valid: d_valid_q, origin: d_origin_q, length: d_length_q, need: d_need};
+  assign chain_batch_in = '{
+          valid: d_valid_q,
+          origin: d_origin_q,
+          length: d_length_q,
+          need: d_need
+      };
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
@@ -282,7 +381,7 @@ module chw_learn_sweep
       for (int s = 0; s < CHAIN; s++) begin
         chain_origin_q[s] <= (s == 0) ? chain_batch_in.origin : chain_origin_q[s-1];
         chain_length_q[s] <= (s == 0) ? chain_batch_in.length : chain_length_q[s-1];
-        chain_need_q[s] <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
+        chain_need_q[s]   <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
         for (int k = 0; k < ENTRIES; k++) begin
           chain_lane_t lane;
           logic [TRACE_W-1:0] post_decayed;
@@ -292,8 +391,7 @@ module chw_learn_sweep
           pre_next = trace_step(lane.p, learn_decay_pre, learn_bump, lane.pre_history[s]);
           chain_q[s][k] <= lane;
           chain_q[s][k].p <= pre_next;
-          chain_q[s][k].q <= trace_step(lane.q, learn_decay_post, learn_bump,
-                                        lane.post_history[s]);
+          chain_q[s][k].q <= trace_step(lane.q, learn_decay_post, learn_bump, lane.post_history[s]);
           chain_q[s][k].ltp <= lane.ltp + (lane.post_history[s] ? SUM_W'(pre_next) : '0);
           chain_q[s][k].ltd <= lane.ltd + (lane.pre_history[s] ? SUM_W'(post_decayed) : '0);
         end
@@ -325,12 +423,15 @@ module chw_learn_sweep
     if (flow) begin
       m1_origin_q <= chain_origin_q[CHAIN-1];
       m1_length_q <= chain_length_q[CHAIN-1];
-      m1_need_q <= chain_need_q[CHAIN-1];
+      m1_need_q   <= chain_need_q[CHAIN-1];
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [DIFF_W-1:0] difference;
-        difference = $signed({1'b0, chain_q[CHAIN-1][k].ltp}) - $signed({1'b0, chain_q[CHAIN-1][k].ltd});
+        difference = $signed({1'b0, chain_q[CHAIN-1][k].ltp}) -
+            $signed({1'b0, chain_q[CHAIN-1][k].ltd});
         m1_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
-        m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(seq_learn_reward)) * PRODUCT_W'(difference));
+        m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
+            seq_learn_reward
+        )) * PRODUCT_W'(difference));
         m1_field_q[k] <= chain_q[CHAIN-1][k].field;
         m1_width_m1_q[k] <= chain_q[CHAIN-1][k].width_m1;
         m1_signed_q[k] <= chain_q[CHAIN-1][k].is_signed;
@@ -361,7 +462,7 @@ module chw_learn_sweep
     if (flow) begin
       m2_origin_q <= m1_origin_q;
       m2_length_q <= m1_length_q;
-      m2_need_q <= m1_need_q;
+      m2_need_q   <= m1_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [PRODUCT_W-1:0] bias;
         logic signed [PRODUCT_W-1:0] delta;
@@ -375,14 +476,14 @@ module chw_learn_sweep
             $signed((PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1)) : '0;
         delta = ($signed(m1_product_q[k]) + bias) >>> learn_shift;
         if (m1_signed_q[k]) begin
-          value = VALUE_W'($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>>
-                           (3'd7 - m1_width_m1_q[k]));
+          value = VALUE_W
+              '($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>> (3'd7 - m1_width_m1_q[k]));
           high = VALUE_W'(width_mask >> 1);
           low = -high - VALUE_W'(1);
         end else begin
           value = VALUE_W'({1'b0, m1_field_q[k]});
-          high = VALUE_W'({1'b0, width_mask});
-          low = '0;
+          high  = VALUE_W'({1'b0, width_mask});
+          low   = '0;
         end
         value = value + VALUE_W'(delta);
         if (value > high) begin
@@ -427,12 +528,18 @@ module chw_learn_sweep
 
   assign sweep_cache_valid = w_valid_q;
   assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
-  assign sweep_cache_ahead_valid = {m1_valid_q, m2_valid_q};
-  assign sweep_cache_ahead_row = {
-    m1_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W],
-    m2_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W]
+  assign sweep_cache_ahead_valid = {
+    chain_valid_q[CHAIN-2], chain_valid_q[CHAIN-1], m1_valid_q, m2_valid_q
   };
-  assign sweep_cache_ahead_need = {m1_need_q, m2_need_q};
+  assign sweep_cache_ahead_row = {
+    chain_origin_q[CHAIN-2][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    chain_origin_q[CHAIN-1][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    m1_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    m2_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W]
+  };
+  assign sweep_cache_ahead_need = {
+    chain_need_q[CHAIN-2], chain_need_q[CHAIN-1], m1_need_q, m2_need_q
+  };
 
   // Read hazard
   // A plan waits while its bits meet those of a batch not yet merged, so every rewrite is seen by
@@ -443,12 +550,36 @@ module chw_learn_sweep
   logic [PENDING*8-1:0] pending_length;
 
   always_comb begin
-    pending_valid = {unpack_learn_stage_valid, any_valid, d_valid_q, chain_valid_q, m1_valid_q,
-                     m2_valid_q, w_valid_q};
-    pending_origin = {unpack_learn_stage_origin, unpack_learn_origin, d_origin_q, chain_origin_q,
-                      m1_origin_q, m2_origin_q, w_origin_q};
-    pending_length = {unpack_learn_stage_length, unpack_learn_length, d_length_q, chain_length_q,
-                      m1_length_q, m2_length_q, w_length_q};
+    pending_valid = {
+      unpack_learn_stage_valid,
+      any_valid,
+      r_valid_q,
+      d_valid_q,
+      chain_valid_q,
+      m1_valid_q,
+      m2_valid_q,
+      w_valid_q
+    };
+    pending_origin = {
+      unpack_learn_stage_origin,
+      unpack_learn_origin,
+      r_origin_q,
+      d_origin_q,
+      chain_origin_q,
+      m1_origin_q,
+      m2_origin_q,
+      w_origin_q
+    };
+    pending_length = {
+      unpack_learn_stage_length,
+      unpack_learn_length,
+      r_length_q,
+      d_length_q,
+      chain_length_q,
+      m1_length_q,
+      m2_length_q,
+      w_length_q
+    };
     learn_unpack_hold = 1'b0;
     for (int i = 0; i < PENDING; i++) begin
       logic [SYN_BIT_ADDR_W-1:0] after_pending;
@@ -464,7 +595,7 @@ module chw_learn_sweep
   end
 
   always_comb begin
-    sweep_idle = !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;
+    sweep_idle = !r_valid_q && !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;
   end
 
 endmodule

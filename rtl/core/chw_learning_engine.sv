@@ -7,21 +7,21 @@
 module chw_learning_engine
   import chw_pkg::*;
 #(
-    localparam int unsigned ENTRIES   = UNPACK_WIDTH,
-    localparam int unsigned LIST_TAG_W     = PAYLOAD_W,
-    localparam int unsigned ROW_SLOTS = 4
+    localparam int unsigned ENTRIES    = UNPACK_WIDTH,
+    localparam int unsigned LIST_TAG_W = PAYLOAD_W,
+    localparam int unsigned ROW_SLOTS  = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     // Sequencer
-    input  logic                   seq_learn_sweep_start,
-    output logic                   learn_seq_done,
-    output logic                   learn_seq_walk_busy,
-    input  logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos,
-    input  logic [    EPOCH_W-1:0] seq_learn_epoch_len,
-    input  logic [   REWARD_W-1:0] seq_learn_reward,
-    input  chw_learn_config_t      mgmt_learn_config,
+    input  logic                                seq_learn_sweep_start,
+    output logic                                learn_seq_done,
+    output logic                                learn_seq_walk_busy,
+    input  logic              [EPOCH_POS_W-1:0] seq_learn_epoch_pos,
+    input  logic              [    EPOCH_W-1:0] seq_learn_epoch_len,
+    input  logic              [   REWARD_W-1:0] seq_learn_reward,
+    input  chw_learn_config_t                   mgmt_learn_config,
 
     // Inbox words of the integrate walk
     input  logic              inbox_learn_word_valid,
@@ -30,43 +30,43 @@ module chw_learning_engine
     output logic              learn_inbox_stall,
 
     // Synapse engine in sweep mode
-    output logic                                      learn_syn_sweep,
-    output logic                                      learn_syn_hold,
-    output logic                                      learn_syn_sweep_start,
-    output logic                                      learn_fetch_valid,
-    output logic [        AXON_W-1:0]                 learn_fetch_axon,
-    output logic [         LIST_TAG_W-1:0]                 learn_fetch_tag,
-    input  logic                                      fetch_learn_ready,
-    output logic                                      learn_syn_advance,
-    input  logic [       ENTRIES-1:0]                 syn_learn_valid,
-    input  logic [       ENTRIES-1:0][  NEURON_W-1:0] syn_learn_target,
-    input  logic [       ENTRIES-1:0][WEIGHT_MAX_W-1:0] syn_learn_field,
-    input  logic [       ENTRIES-1:0][           2:0] syn_learn_width_m1,
-    input  logic [       ENTRIES-1:0]                 syn_learn_signed,
-    input  logic [       ENTRIES-1:0][     LIST_TAG_W-1:0] syn_learn_tag,
-    input  logic [       ENTRIES-1:0][           6:0] syn_learn_offset,
-    input  logic [       ENTRIES-1:0][           2:0] syn_learn_delay_w,
-    input  logic [SYN_BIT_ADDR_W-1:0]                 syn_learn_origin,
-    input  logic [               7:0]                 syn_learn_length,
-    input  logic [SYN_BIT_ADDR_W-1:0]                 syn_learn_plan_origin,
-    input  logic [               7:0]                 syn_learn_plan_length,
-    input  logic [               1:0]                 syn_learn_stage_valid,
+    output logic                                          learn_syn_sweep,
+    output logic                                          learn_syn_hold,
+    output logic                                          learn_syn_sweep_start,
+    output logic                                          learn_fetch_valid,
+    output logic [        AXON_W-1:0]                     learn_fetch_axon,
+    output logic [    LIST_TAG_W-1:0]                     learn_fetch_tag,
+    input  logic                                          fetch_learn_ready,
+    output logic                                          learn_syn_advance,
+    input  logic [       ENTRIES-1:0]                     syn_learn_valid,
+    input  logic [       ENTRIES-1:0][      NEURON_W-1:0] syn_learn_target,
+    input  logic [       ENTRIES-1:0][  WEIGHT_MAX_W-1:0] syn_learn_field,
+    input  logic [       ENTRIES-1:0][               2:0] syn_learn_width_m1,
+    input  logic [       ENTRIES-1:0]                     syn_learn_signed,
+    input  logic [       ENTRIES-1:0][    LIST_TAG_W-1:0] syn_learn_tag,
+    input  logic [       ENTRIES-1:0][               6:0] syn_learn_offset,
+    input  logic [       ENTRIES-1:0][               2:0] syn_learn_delay_w,
+    input  logic [SYN_BIT_ADDR_W-1:0]                     syn_learn_origin,
+    input  logic [               7:0]                     syn_learn_length,
+    input  logic [SYN_BIT_ADDR_W-1:0]                     syn_learn_plan_origin,
+    input  logic [               7:0]                     syn_learn_plan_length,
+    input  logic [               1:0]                     syn_learn_stage_valid,
     input  logic [               1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin,
     input  logic [               1:0][               7:0] syn_learn_stage_length,
-    output logic                                      learn_syn_plan_hold,
-    input  logic                                      syn_learn_idle,
+    output logic                                          learn_syn_plan_hold,
+    input  logic                                          syn_learn_idle,
 
     // Synapse SRAM port and the cached rows
-    output logic                                     cache_rows_req,
-    output logic                                     cache_rows_write,
-    output logic [SYN_ROW_ADDR_W-1:0]                cache_rows_addr,
-    output logic [     SYN_ROW_W-1:0]                cache_rows_wdata,
-    input  logic                                     rows_cache_grant,
-    input  logic [     SYN_ROW_W-1:0]                rows_cache_rdata,
-    output logic [     ROW_SLOTS-1:0]                cache_rows_slot_valid,
+    output logic                                          cache_rows_req,
+    output logic                                          cache_rows_write,
+    output logic [SYN_ROW_ADDR_W-1:0]                     cache_rows_addr,
+    output logic [     SYN_ROW_W-1:0]                     cache_rows_wdata,
+    input  logic                                          rows_cache_grant,
+    input  logic [     SYN_ROW_W-1:0]                     rows_cache_rdata,
+    output logic [     ROW_SLOTS-1:0]                     cache_rows_slot_valid,
     output logic [     ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row,
-    output logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] cache_rows_slot_data,
-    output logic [     ROW_SLOTS-1:0]                cache_rows_slot_changed,
+    output logic [     ROW_SLOTS-1:0][     SYN_ROW_W-1:0] cache_rows_slot_data,
+    output logic [     ROW_SLOTS-1:0]                     cache_rows_slot_changed,
 
     // Lanes: post trace reads and the close pass
     output logic       [LANES-1:0]                    learn_lanes_post_read_valid,
@@ -104,6 +104,7 @@ module chw_learning_engine
   logic [ENTRIES-1:0][LIST_TAG_W-1:0] pre_tag;
   chw_trace_t [ENTRIES-1:0] pre_word;
   logic pre_consumed;
+  logic read_idle;
   logic [LIST_TAG_W-1:0] pre_consumed_tag;
 
   chw_learn_pre u_pre (
@@ -123,7 +124,7 @@ module chw_learning_engine
       .learn_fetch_axon      (learn_fetch_axon),
       .learn_fetch_tag       (learn_fetch_tag),
       .fetch_learn_ready     (fetch_learn_ready),
-      .sweep_pre_pipe_idle   (syn_learn_idle),
+      .sweep_pre_pipe_idle   (syn_learn_idle && read_idle),
       .pre_sweep_done        (pre_done),
       .sweep_pre_tag         (pre_tag),
       .pre_sweep_word        (pre_word),
@@ -147,9 +148,9 @@ module chw_learning_engine
   logic [ENTRIES-1:0][8:0] cache_pos;
   logic [ENTRIES-1:0][2:0] cache_width_m1;
   logic [ENTRIES-1:0][TRACE_W-1:0] cache_field;
-  logic [1:0] ahead_valid;
-  logic [1:0][SYN_ROW_ADDR_W-1:0] ahead_row;
-  logic [1:0][1:0] ahead_need;
+  logic [3:0] ahead_valid;
+  logic [3:0][SYN_ROW_ADDR_W-1:0] ahead_row;
+  logic [3:0][1:0] ahead_need;
   logic cache_merge;
   logic sweep_idle;
 
@@ -185,6 +186,7 @@ module chw_learning_engine
       .sweep_pre_tag              (pre_tag),
       .pre_sweep_word             (pre_word),
       .sweep_pre_consumed         (pre_consumed),
+      .sweep_read_idle            (read_idle),
       .sweep_pre_consumed_tag     (pre_consumed_tag),
       .sweep_cache_valid          (cache_valid),
       .sweep_cache_row            (cache_row),
