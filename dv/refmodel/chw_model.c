@@ -566,7 +566,7 @@ static void learn_sweep(tile_t *tile) {
 /* A release taken at epoch position 0 starts an epoch with the length and reward it carries */
 static void learn_release(tile_t *tile, int epoch, int reward) {
   if (!model.learning || tile->epoch_pos != 0) return;
-  tile->epoch_len = epoch;
+  tile->epoch_len = (epoch & 0xF) > EPOCH_MAX ? EPOCH_MAX : (epoch & 0xF);
   tile->epoch_reward = (int)(int8_t)(uint8_t)reward;
 }
 

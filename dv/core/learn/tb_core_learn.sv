@@ -785,7 +785,8 @@ module tb_core_learn;
     if (sweeps != 1) fail("model did not sweep at the end of the epoch");
   endtask
 
-  // Lists on rows of their own, long enough that the sweep takes thousands of cycles
+  // Lists on rows of their own, on axons spread over the whole walk, so that a sweep rewrites rows
+  // from its start to its end
   task automatic build_row_lists();
     longint unsigned address;
     target_count = 64;
@@ -794,7 +795,7 @@ module tb_core_learn;
       chw_group_desc_t descs[$];
       int unsigned fields[$];
       descs = {random_desc($urandom_range(8, 20))};
-      address = place_list(300 + i, address, descs, fields);
+      address = place_list((AXONS / random_axons) * i + 5, address, descs, fields);
       address = ((address + ROW_BITS - 1) / ROW_BITS) * ROW_BITS;
     end
     syn_words_used = int'(address / 64) + 4;
@@ -886,7 +887,7 @@ module tb_core_learn;
     run_random_epoch(2, 50, 1'b0);
     start_last_step(2, 50);
     wait_sweep(step_number, seen);
-    repeat ($urandom_range(0, 200)) @(posedge clk);
+    repeat ($urandom_range(1500, 3000)) @(posedge clk);
     rst_n <= 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
@@ -918,6 +919,7 @@ module tb_core_learn;
       for (int j = 0; j < 4; j++) void'(model_write(0, 0, int'(WIN_SYNAPSE) + 4 * r + j, longint'(row[j]), 8'hFF));
     end
     $display("core reset during the sweep: %0d rows rewritten, %0d not yet", rows_new, rows_old);
+    if (rows_new == 0 || rows_old == 0) fail("the core reset did not fall in the middle of the sweep's writes");
     addrs = {WIN_CORE_REG + MGMT_ADDR_W'(CREG_LEARN_CONFIG)};
     compare_words(addrs, "learning configuration after a core reset", rows_new);
     read_word(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STATUS), data);
