@@ -22,7 +22,11 @@ UNITS = [
     ("spike_emitter", ["rtl/core/chw_spike_emitter.sv"], ["spike_emitter_*", "neuron_lanes"]),
     ("synapse", ["rtl/core/chw_inbox.sv", "rtl/core/chw_syn_*.sv", "rtl/core/chw_synapse_engine.sv"],
      ["syn_*"]),
-    ("learning", ["rtl/core/chw_learning_engine.sv", "rtl/core/chw_learn_*.sv"], ["learn_*"]),
+    # The sweep benchmark takes minutes, so it is left out here
+    ("learning", ["rtl/core/chw_learning_engine.sv", "rtl/core/chw_learn_*.sv", "rtl/core/chw_post_traces.sv"],
+     ["learn_stdp_pairs", "learn_sweep_shared_rows", "learn_epoch_*", "learn_decays", "learn_random",
+      "learn_sweep_mgmt", "learn_sweep_mesh_reset", "learn_sweep_core_reset", "learn_sweep", "learn_sweep_seed2",
+      "learn_history", "learn_overlap"]),
     ("core", ["rtl/core/chw_core_seq.sv", "rtl/core/chw_mgmt_engine.sv", "rtl/core/chw_core.sv"],
      ["core", "core_*"]),
     ("router", ["rtl/mesh/chw_router*.sv", "rtl/mesh/chw_rr_arbiter.sv"], ["router_*"]),
