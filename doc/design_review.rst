@@ -99,8 +99,10 @@ First review
        keeps the larger payload.
      - ``syn_inbox``: collisions with payloads 0, 255 and 256, and a walk with
        the binary payload. ``core``: graded and binary sources against the
-       core model. ``top_payload_mix`` with payloads 0, 255 and 256 into one
-       axon at the top level (planned).
+       core model. ``top_payload_mix``: binary and graded cores and the host
+       send payloads 0, 255 and 256 into one axon in every step, into a
+       negative weight. ``top_formats``: collisions with the larger payload
+       first, last and equal.
    * - 6
      - An 8-bit destination count wraps on a 16x16 mesh (257 destinations with
        the host), so expected is wrong and the step closes early or never.
@@ -195,9 +197,11 @@ First review
        the end-of-step boundary are exact. A fixed order would need a
        4,096-axon sort buffer at the host and would limit the host to 4,096
        sources per step.
-     - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3`` and
-       ``top_ratio_1_1`` check the output stream of each step as a multiset
-       against the model.
+     - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_1_2``,
+       ``top_ratio_2_3`` and ``top_ratio_1_1`` check the output stream of each
+       step as a multiset against the model. ``top_ratio_sweep`` runs one
+       network at three ratios and stall patterns and compares the fired
+       state read in each pass with the first.
 
 Second review
 =============
@@ -241,8 +245,11 @@ Second review
        ``ni_ratio_*``: delivered counts restart at 0 when a crossing reopens.
        ``core``: init after a stop drops the needed count with the buffers.
        ``host_if``: host reset while stopped, then a word of count 0.
-       Participant reset in the termination model. ``top_reset_stopped_core``
-       and ``top_host_reset_mid_step`` (planned).
+       Participant reset in the termination model. ``top_core_reset_held``: a
+       core reset while stopped after a step in which the host's spikes were
+       delivered to it, held over a step, then enabled and initialized, and
+       the next steps against the model. ``top_reset_stopped_core`` and
+       ``top_host_reset_mid_step`` (planned).
    * - 17
      - The host disables a core while it integrates. The barrier counts it
        done at once and releases the next step, and the core then emits flits

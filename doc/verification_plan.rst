@@ -252,11 +252,31 @@ AXI-Stream stalls.
      - Checks
      - Requirement
      - Status
-   * - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3``, ``top_ratio_1_1``
+   * - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_1_2``, ``top_ratio_2_3``, ``top_ratio_1_1``
      - A random network from the host stream through every unit and back, at
        each ratio, with random stalls. Each step against the model: output
        multiset per step, state.
      - Build order, semantics, bit-exact across ratios
+     - exists
+   * - ``top_ratio_sweep``
+     - One random network and input run three times, separated by array
+       resets, at 1:4 without stalls, 1:1 with 40% random stalls and 1:2 with
+       bursts of stalls. Each pass against the model, and the fired bitmaps,
+       payloads and neuron states read in every pass equal to those of the
+       first. Runs in the simulator only.
+     - Bit-exact across ratios and backpressure
+     - exists
+   * - ``top_range_formats``
+     - A random network with five groups a list, a quarter of the groups on
+       the reserved delay width codes, and input payloads of 0, 1, 255, 256,
+       257 and 511 among the random ones.
+     - Range
+     - exists
+   * - ``top_range_decay``
+     - A random network where each profile has one decay at 0 or 4,095 and the
+       other in between, and profiles at the four corners of bias and
+       threshold and at payload shifts 0 and 31, with bursts of stalls.
+     - Range
      - exists
    * - ``top_multistep``
      - Runs of four steps, output stream and state checked at the end of each
@@ -280,15 +300,34 @@ AXI-Stream stalls.
      - Two builds
      - exists
    * - ``top_multicast``
-     - Trees including the source's local port and the host port.
+     - A tree from a core through its own local port to two other cores, a
+       tree from a core to three cores and the host port, a tree from the host
+       to every core, and a tree to the source core alone. Delivery sets per
+       router, the output stream, and the receiving neurons' state.
      - Router, corner cases
-     - planned
+     - exists
    * - ``top_formats``
-     - Weight widths 1 to 8 signed and unsigned, exponents 0 to 7, delays 0 to
-       15 with delay 0 and 15 in one slot, a width change inside one synapse
-       word, an axon with no synapses.
+     - One list with the sixteen weight formats, every exponent and every
+       delay width code (the reserved ones acting as 4), crossing a row
+       boundary. A 3-bit entry, a descriptor and an 8-bit entry in one
+       synapse word. A list that runs past the end of the synapse memory.
+       Input payloads 0, 1, 255, 256, 300 and 511, and collisions with the
+       larger payload first, last and equal.
      - Range, corner cases
-     - planned
+     - exists
+   * - ``top_axon_empty``
+     - Spikes to a valid axon with no groups, to an invalid entry whose other
+       fields are not zero, and to a list whose group has a count of 0, beside
+       a list that works. Synapse events, counters and state.
+     - Corner cases
+     - exists
+   * - ``top_delay_slot``
+     - Delay 15 (by base delay, by base plus field, and clamped from 18) from
+       a spike integrated in step 2 and delay 0 from one integrated in step 17,
+       summed in one slot before update reads it, up to both accumulator
+       rails.
+     - Corner cases
+     - exists
    * - ``top_mgmt_all_memories``
      - Read and write of every block of the tile window, strobes, bursts of
        every type, DECERR and SLVERR cases, eight outstanding.
@@ -314,10 +353,10 @@ AXI-Stream stalls.
      - Resets
      - planned
    * - ``top_payload_mix``
-     - Binary and graded sources into one axon with payloads 0, 255 and 256.
-       Review case 5.
+     - Binary and graded sources into one axon with payloads 0, 255 and 256,
+       from three cores and the host, into a negative weight. Review case 5.
      - Payload encoding
-     - planned
+     - exists
    * - ``top_broadcast``
      - A tree to every core and the host at the largest mesh the testbench
        runs. Review case 6.
@@ -352,10 +391,19 @@ AXI-Stream stalls.
      - Corner cases
      - planned
    * - ``top_saturation_refractory``
-     - Saturation at both rails with refractory expiry in the same step, at
-       the top level.
+     - Current at both rails in the step in which the refractory period
+       expires, voltage at both rails in the next, accumulators at both rails,
+       and profiles at the rails of bias and threshold.
      - Corner cases
-     - planned
+     - exists
+   * - ``top_core_reset_held``
+     - One core held in reset over a step of a run: its accesses answer
+       SLVERR, ``TCTL_STATUS`` shows the reset, its spikes are dropped and
+       counted, and the array runs on. After the reset the core is disabled
+       with its counters cleared, and after an enable and an init it matches
+       the model again.
+     - Resets
+     - exists
    * - ``top_netlist_smoke``
      - One top-level test on the synthesized netlist, started from X, every
        control output known after reset.
@@ -404,7 +452,7 @@ profile                       all 16 in use, every reset mode, graded and binary
 saturation                    u and v at each rail, accumulator at each rail, refractory expiry in the same step
 multicast mask                legal, empty, U-turn, E or W after N or S, each missing neighbour, W at (0,0) from N
 route                         unprogrammed group, off-mesh x, off-mesh y, host bit away from (0,0)
-clock ratio                   1:4, 1:3, 2:3, 1:1
+clock ratio                   1:4, 1:3, 1:2, 2:3, 1:1
 reset                         each domain in mid-traffic, first-cycle access after each
 barrier                       a round with unequal sums, a round with changed sums, a participant in reset, a disabled participant, the watchdog
 AXI                           each burst type, each size, partial strobes, 8 outstanding, DECERR, SLVERR
@@ -448,7 +496,16 @@ Coverage
 
 Verilator measures line and branch coverage over the test list. The target is
 90% of the RTL's lines and branches, with every exclusion listed with its
-reason, and every cover point above hit. Coverage is not collected yet.
+reason, and every cover point above hit.
+
+The top-level testbench samples covergroups for the weight format, exponent,
+delay, slots, list shape, payload, decay, profile, saturation, tree shapes
+(under multicast mask) and clock ratio groups. The reference model counts what
+each step really integrated, updated and routed, and the testbench takes the
+counts after the step's checks, so a bin is hit only by stimulus that reached
+the datapath and was compared. ``make coverage`` collects them with
+``--coverage-user``. The list shape group has no bins yet for lists sharing a
+row or a cycle, which only the RTL can observe.
 
 
 Mutants

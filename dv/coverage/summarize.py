@@ -208,6 +208,14 @@ def main():
             label = fields.get("o", "") or fields.get("page", "")
             user[(path, int(fields["l"]), label)] += count
             continue
+        # A covergroup bin is named by its group, point and bin (cg_delay.value.value[3])
+        if kind == "covergroup":
+            label = " ".join(part for part in (fields.get("page", ""), fields.get("h", "")) if part)
+            if not fields.get("h"):
+                problems.append(f"covergroup bin without a name at {path}:{fields['l']}")
+                continue
+            user[(path, int(fields["l"]), label)] += count
+            continue
         if kind not in COUNTED_TYPES:
             problems.append(f"point of unknown type {kind!r} at {path}:{fields['l']}")
             continue

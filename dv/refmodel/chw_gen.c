@@ -67,6 +67,8 @@ static knob_t knobs[] = {
     {"disable_percent", 0, "cores left disabled"},
     {"threshold_min", 2000, "smallest threshold"},
     {"threshold_max", 400000, "largest threshold"},
+    {"edge_payload_percent", 0, "input payloads drawn from 0, 1, 255, 256 and above 256"},
+    {"extreme_profiles", 0, "1: profiles 10 to 13 also at the bias and threshold rails and shifts 0 and 31"},
 };
 
 #define KNOB_COUNT ((int)(sizeof(knobs) / sizeof(knobs[0])))
@@ -292,6 +294,13 @@ static uint64_t random_profile_lo(int p, int *threshold) {
   choices[2] = uniform(1, 4094);
   du = mode == 1 ? 0 : mode == 2 ? 4095 : choices[uniform(0, 2)];
   dv = mode == 1 ? 0 : mode == 2 ? 4095 : choices[uniform(0, 2)];
+
+  /* Mode 3: one decay at 0 or 4,095 and the other between, taking turns over the profiles */
+  if (mode == 3) {
+    int extreme = (p >> 1) & 1 ? 4095 : 0;
+    du = p & 1 ? uniform(1, 4094) : extreme;
+    dv = p & 1 ? extreme : uniform(1, 4094);
+  }
   *threshold = uniform(range_low, range_high);
   bias = uniform(-*threshold / 8, *threshold / 4);
   refractory_period = percent(10) ? 255 : uniform(0, 4);
@@ -305,9 +314,32 @@ static uint64_t random_profile_lo(int p, int *threshold) {
     bias = -0x800000;
     refractory_period = uniform(0, 2);
   }
-  return ((uint64_t)du << 52) | ((uint64_t)dv << 40) | ((uint64_t)(bias & 0xFFFFFF) << 16) |
-         ((uint64_t)refractory_period << 8) | ((uint64_t)uniform(0, 3) << 6) |
-         ((uint64_t)percent(knob("graded_percent")) << 5) | (uint64_t)(percent(70) ? uniform(0, 12) : uniform(0, 31));
+  {
+    int reset_mode = uniform(0, 3);
+    int graded = percent(knob("graded_percent"));
+    int shift = percent(70) ? uniform(0, 12) : uniform(0, 31);
+
+    /* The other two corners of bias and threshold, and the extreme payload shifts */
+    if (knob("extreme_profiles")) {
+      if (p == 13) {
+        *threshold = 0x7FFFFF;
+        bias = -0x800000;
+      } else if (p == 12) {
+        *threshold = -0x800000;
+        bias = 0x7FFFFF;
+        refractory_period = 1;
+      } else if (p == 11) {
+        graded = 1;
+        shift = 31;
+      } else if (p == 10) {
+        graded = 1;
+        shift = 0;
+      }
+    }
+    return ((uint64_t)du << 52) | ((uint64_t)dv << 40) | ((uint64_t)(bias & 0xFFFFFF) << 16) |
+           ((uint64_t)refractory_period << 8) | ((uint64_t)reset_mode << 6) | ((uint64_t)graded << 5) |
+           (uint64_t)shift;
+  }
 }
 
 static uint32_t random_target(int source) {
@@ -403,6 +435,10 @@ static void build_beats(void) {
       int payload = percent(knob("over_payload_percent")) ? uniform(257, 511)
                     : percent(knob("graded_percent"))      ? uniform(0, 255)
                                                            : 256;
+      if (knob("edge_payload_percent") && percent(knob("edge_payload_percent"))) {
+        static const int edges[6] = {0, 1, 255, 256, 257, 511};
+        payload = edges[uniform(0, 5)];
+      }
       uint32_t route;
       int dcount;
       if (gen.tree_count[tiles] > 0 && percent(knob("mcast_percent"))) {

@@ -141,6 +141,12 @@ typedef struct {
   key_list_t expected[2];
   key_list_t observed[2];
   int monitored;
+
+  /* Core reset input held low (TCTL_STATUS bit 32) */
+  int core_in_reset;
+
+  /* Coverage: delays 0 and 15 seen in each slot since update last cleared it */
+  uint8_t slot_delays[NEURONS][SLOTS];
 } tile_t;
 
 typedef struct {
@@ -176,6 +182,15 @@ static struct {
   uint32_t next_eos_step;
   int eos_started;
 } model;
+
+/* Coverage tallies, kept apart from the model state */
+static void cover_count(int kind, int value);
+static void cover_slot(tile_t *tile, int neuron, int slot, int delay, uint32_t step);
+static void cover_update(uint64_t state, uint64_t new_state, uint64_t profile_lo, uint64_t profile_hi, int fired);
+static int cover_source_x = -1;
+static int cover_source_y = -1;
+static int cover_self_local;
+static int cover_host_reached;
 
 /* Lists and helpers */
 static void list_push(key_list_t *list, uint64_t key) {
@@ -335,12 +350,19 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
   uint32_t desc;
   int groups;
   int g;
+  int previous_weight_w = 0;
+  uint32_t previous_end = 0;
 
   if (!tile->axon_in_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
-  if (!((entry >> 53) & 1)) return;
+  cover_count(MODEL_COVER_PAYLOAD, payload == 0 ? 0 : payload == 1 ? 1 : payload < 255 ? 2 : payload == 255 ? 3 : payload == 256 ? 4 : 5);
+  if (!((entry >> 53) & 1)) {
+    cover_count(MODEL_COVER_LIST, MODEL_LIST_INVALID);
+    return;
+  }
   groups = (int)((entry >> 45) & 0xFF);
   position = (uint32_t)((entry >> 25) & 0xFFFFF);
   desc = (uint32_t)(entry & 0x1FFFFFF);
+  if (groups == 0) cover_count(MODEL_COVER_LIST, MODEL_LIST_NO_GROUPS);
 
   for (g = 0; g < groups; g++) {
     int count;
@@ -351,12 +373,21 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
     int base_delay;
     int i;
     if (g > 0) {
+      if ((position >> 6) == ((position + 24) >> 6)) cover_count(MODEL_COVER_LIST, MODEL_LIST_DESC_IN_WORD);
       desc = (uint32_t)syn_bits(tile, position, 25);
+      if (position + 25 > SYN_BITS) cover_count(MODEL_COVER_LIST, MODEL_LIST_WRAPS);
       position = (position + 25) & (SYN_BITS - 1);
     }
     count = (int)((desc >> 14) & 0x7FF);
     weight_w = (int)((desc >> 11) & 7) + 1;
     delay_w = (int)((desc >> 8) & 7);
+    if (count == 0) cover_count(MODEL_COVER_LIST, MODEL_LIST_EMPTY_GROUP);
+    if (g > 0 && count > 0 && previous_weight_w != weight_w && (previous_end >> 6) == (position >> 6)) {
+      cover_count(MODEL_COVER_LIST, MODEL_LIST_WIDTH_CHANGE);
+    }
+    if (count > 0) cover_count(MODEL_COVER_DELAY_CODE, delay_w);
+    if (count > 0 && (desc & 15) == 0) cover_count(MODEL_COVER_DELAY_CODE, 8);
+    if (count > 0 && (desc & 15) == 15) cover_count(MODEL_COVER_DELAY_CODE, 9);
     if (delay_w > 4) delay_w = 4;
     is_signed = (int)((desc >> 7) & 1);
     exponent = (int)((desc >> 4) & 7);
@@ -371,14 +402,27 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
       int value = is_signed ? (int)sext(weight_field, weight_w) : (int)weight_field;
       int delay = base_delay + delay_field;
       int slot;
+      if (position + (uint32_t)entry_w > SYN_BITS) cover_count(MODEL_COVER_LIST, MODEL_LIST_WRAPS);
       position = (position + (uint32_t)entry_w) & (SYN_BITS - 1);
       value *= 1 << exponent;
+      cover_count(MODEL_COVER_WEIGHT, is_signed * 8 + weight_w - 1);
+      cover_count(MODEL_COVER_EXPONENT, exponent);
+      cover_count(MODEL_COVER_DELAY, delay > 15 ? 16 : delay);
       if (delay > 15) delay = 15;
       slot = (int)((step + (uint32_t)delay) & 15);
-      tile->acc[target][slot] =
-          (int16_t)saturate((int64_t)tile->acc[target][slot] + model_contribution(value, payload), 16);
+      cover_slot(tile, target, slot, delay, step);
+      {
+        int64_t sum = (int64_t)tile->acc[target][slot] + model_contribution(value, payload);
+        if (sum > 32767) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_ACC_HIGH);
+        if (sum < -32768) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_ACC_LOW);
+        tile->acc[target][slot] = (int16_t)saturate(sum, 16);
+      }
       tile->step_count[CCNT_SYN_EVENTS]++;
       tile->total_count[CCNT_SYN_EVENTS]++;
+    }
+    if (count > 0) {
+      previous_weight_w = weight_w;
+      previous_end = (position - 1) & (SYN_BITS - 1);
     }
   }
 }
@@ -416,7 +460,9 @@ static void update(tile_t *tile, uint32_t step) {
     }
     tile->state[n] = model_lif_update(state & 0x0FFFFFFFFFFFFFFFULL, tile->profile[2 * profile],
                                       tile->profile[2 * profile + 1], tile->acc[n][slot], &fired, &payload);
+    cover_update(state, tile->state[n], tile->profile[2 * profile], tile->profile[2 * profile + 1], fired);
     tile->acc[n][slot] = 0;
+    tile->slot_delays[n][slot] = 0;
     tile->fired[n] = (uint8_t)fired;
     tile->fired_payload[n] = (uint16_t)(fired ? payload : 0);
     if (fired) {
@@ -455,6 +501,9 @@ static void deliver_core(tile_t *tile, int spike) {
     return;
   }
   if (tile->inbox_valid[parity][axon]) {
+    cover_count(MODEL_COVER_COLLISION, payload > tile->inbox_payload[parity][axon]   ? 0
+                                       : payload < tile->inbox_payload[parity][axon] ? 1
+                                                                                      : 2);
     tile->buffer_collisions[parity]++;
     if (payload > tile->inbox_payload[parity][axon]) tile->inbox_payload[parity][axon] = (uint16_t)payload;
   } else {
@@ -466,10 +515,12 @@ static void deliver_core(tile_t *tile, int spike) {
 
 static void deliver_host(int spike) {
   step_output_t *out = &model.outputs[model.step];
+  cover_host_reached = 1;
   list_push(&out->beats, (uint64_t)(spike & 0x1FFFFF));
 }
 
 static void route_flit(int x, int y, int in_port, int route, int spike);
+static void cover_tree(int from_host, int mcast, int reached, int dropped);
 
 static void send_flit(int x, int y, int port, int route, int spike) {
   tile_t *tile = tile_at(x, y);
@@ -478,6 +529,7 @@ static void send_flit(int x, int y, int port, int route, int spike) {
   if (model.verbose > 1) printf("model: flit %#x %#x leaves (%d,%d) on port %d\n", route, spike, x, y, port);
   switch (port) {
     case PORT_L:
+      if (x == cover_source_x && y == cover_source_y) cover_self_local = 1;
       model.reached++;
       deliver_core(tile, spike);
       break;
@@ -563,7 +615,12 @@ static void route_flit(int x, int y, int in_port, int route, int spike) {
 static void inject(int x, int y, int in_port, int route, int spike, int dcount) {
   int before = model.step_status;
   model.reached = 0;
+  cover_source_x = in_port == PORT_L ? x : -1;
+  cover_source_y = in_port == PORT_L ? y : -1;
+  cover_self_local = 0;
+  cover_host_reached = 0;
   route_flit(x, y, in_port, route, spike);
+  cover_tree(in_port == PORT_W, (route >> 10) & 1, model.reached, (model.step_status & ~before) & MODEL_STEP_DROP);
   if (!((model.step_status & ~before) & MODEL_STEP_DROP) && model.reached != dcount) {
     model.step_status |= MODEL_STEP_DCOUNT;
     if (model.verbose) {
@@ -607,6 +664,13 @@ static void host_inputs(uint32_t step) {
       int dcount = (int)((beat >> 32) & 0x1FF);
       int route = (int)((beat >> 21) & 0x7FF);
       int spike = (int)((step & 1) << 21) | (int)(beat & 0x1FFFFF);
+      int payload = (int)(beat & 0x1FF);
+      cover_count(MODEL_COVER_INPUT_PAYLOAD, payload == 0     ? 0
+                                             : payload == 1   ? 1
+                                             : payload < 255  ? 2
+                                             : payload == 255 ? 3
+                                             : payload == 256 ? 4
+                                                              : 5);
       inject(0, 0, PORT_W, route, spike, dcount);
     }
   }
@@ -727,6 +791,14 @@ void model_core_reset(int tile_x, int tile_y) {
   if (tile) reset_core(tile);
 }
 
+/* The core reset input of one tile: the core resets as it falls and stays disabled while it is low */
+void model_core_reset_input(int tile_x, int tile_y, int asserted) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  if (!tile) return;
+  if (asserted) reset_core(tile);
+  tile->core_in_reset = asserted != 0;
+}
+
 void model_set_verbose(int level) { model.verbose = level; }
 
 /* Management */
@@ -804,7 +876,8 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
       case TCTL_DROP_REQUESTS:
         return tile->drop_requests;
       default:
-        return (uint64_t)tile->node_step | ((uint64_t)tile->node_active << 33);
+        return (uint64_t)tile->node_step | ((uint64_t)(tile->core_in_reset ? 1 : 0) << 32) |
+               ((uint64_t)tile->node_active << 33);
     }
   }
   if (addr < WIN_SYNAPSE + SYN_WORDS) {
@@ -1172,6 +1245,83 @@ int model_get_delivery(int step, int tile_x, int tile_y, int port) {
     uint64_t key = tile->expected[parity].items[i];
     if ((int)(key >> 40) == port) count++;
   }
+  return count;
+}
+
+/* Coverage tallies
+ * The model counts what the stimulus really exercised as it integrates, updates and routes, and the
+ * testbench takes the counts after every step to sample its covergroups. */
+static uint32_t cover_tally[MODEL_COVER_KINDS][MODEL_COVER_VALUES];
+
+static void cover_count(int kind, int value) {
+  if (kind >= 0 && kind < MODEL_COVER_KINDS && value >= 0 && value < MODEL_COVER_VALUES) cover_tally[kind][value]++;
+}
+
+static void cover_slot(tile_t *tile, int neuron, int slot, int delay, uint32_t step) {
+  (void)step;
+  if (delay == 0) tile->slot_delays[neuron][slot] |= 1;
+  if (delay == 15) tile->slot_delays[neuron][slot] |= 2;
+  if (tile->slot_delays[neuron][slot] == 3) cover_count(MODEL_COVER_SLOTS, 0);
+}
+
+static int decay_class(int decay_constant) { return decay_constant == 0 ? 0 : decay_constant == 4095 ? 2 : 1; }
+
+static int rail_class(int64_t value) { return value == -0x800000 ? 0 : value == 0x7FFFFF ? 2 : 1; }
+
+static void cover_update(uint64_t state, uint64_t new_state, uint64_t profile_lo, uint64_t profile_hi, int fired) {
+  int64_t u = sext(state, 24);
+  int64_t v = sext(state >> 24, 24);
+  int64_t u_new = sext(new_state, 24);
+  int64_t v_new = sext(new_state >> 24, 24);
+  int refractory = (int)((state >> 48) & 0xFF);
+  int expiry = refractory == 1 ? 4 : 0;
+  int profile = (int)((state >> 56) & 0xF);
+  int64_t bias = sext(profile_lo >> 16, 24);
+  int64_t threshold = sext(profile_hi, 24);
+
+  /* A decay is exercised only on a non-zero value it decays */
+  if (u != 0) cover_count(MODEL_COVER_DECAY, decay_class((int)((profile_lo >> 52) & 0xFFF)));
+  if (v != 0 && !refractory) cover_count(MODEL_COVER_DECAY, 3 + decay_class((int)((profile_lo >> 40) & 0xFFF)));
+  if (u != 0 && v != 0 && !refractory) {
+    cover_count(MODEL_COVER_DECAY, 6 + 3 * decay_class((int)((profile_lo >> 52) & 0xFFF)) +
+                                       decay_class((int)((profile_lo >> 40) & 0xFFF)));
+  }
+
+  if (u_new == 0x7FFFFF) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_U_HIGH + expiry);
+  if (u_new == -0x800000) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_U_LOW + expiry);
+  if (v_new == 0x7FFFFF && !refractory) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_V_HIGH);
+  if (v_new == -0x800000 && !refractory) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_V_LOW);
+  if (refractory == 1 && (v == 0x7FFFFF || v == -0x800000)) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_V_HELD);
+
+  if (!refractory) cover_count(MODEL_COVER_BIAS_THRESHOLD, 3 * rail_class(bias) + rail_class(threshold));
+  if (fired) {
+    cover_count(MODEL_COVER_PROFILE, profile);
+    cover_count(MODEL_COVER_RESET_MODE, (int)((profile_lo >> 6) & 3));
+    cover_count(MODEL_COVER_PAYLOAD_KIND, (profile_lo >> 5) & 1 ? ((profile_lo & 31) == 0 ? 0 : (profile_lo & 31) == 31 ? 1 : 2) : 3);
+  }
+}
+
+static void cover_tree(int from_host, int mcast, int reached, int dropped) {
+  if (dropped) return;
+  if (!mcast) {
+    cover_count(MODEL_COVER_TREE, cover_host_reached ? MODEL_TREE_UNICAST_HOST : MODEL_TREE_UNICAST);
+    return;
+  }
+  if (from_host) {
+    cover_count(MODEL_COVER_TREE, MODEL_TREE_FROM_HOST);
+  } else {
+    if (cover_self_local) cover_count(MODEL_COVER_TREE, MODEL_TREE_SELF);
+    if (cover_host_reached) cover_count(MODEL_COVER_TREE, MODEL_TREE_HOST);
+    if (!cover_self_local && !cover_host_reached) cover_count(MODEL_COVER_TREE, MODEL_TREE_CORES);
+  }
+  if (reached >= 4) cover_count(MODEL_COVER_TREE, MODEL_TREE_WIDE);
+}
+
+int model_cover_take(int kind, int value) {
+  int count;
+  if (kind < 0 || kind >= MODEL_COVER_KINDS || value < 0 || value >= MODEL_COVER_VALUES) return 0;
+  count = (int)cover_tally[kind][value];
+  cover_tally[kind][value] = 0;
   return count;
 }
 

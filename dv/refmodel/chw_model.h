@@ -27,6 +27,7 @@ extern "C" {
 void model_reset(int mesh_x, int mesh_y, int learning);
 void model_array_reset(void);
 void model_core_reset(int tile_x, int tile_y);
+void model_core_reset_input(int tile_x, int tile_y, int asserted);
 void model_set_verbose(int level);
 
 /* Management transactions on a tile window, one call per request */
@@ -56,6 +57,55 @@ void model_monitor_register(int tile_x, int tile_y);
 void model_observe_flit(int tile_x, int tile_y, int port, int route, int spike, int upper_nonzero);
 int model_check_deliveries(void);
 int model_get_delivery(int step, int tile_x, int tile_y, int port);
+
+/* Coverage tallies since the last take, for the testbench's covergroups */
+enum {
+  MODEL_COVER_WEIGHT,          /* signed * 8 + width - 1, per synapse event */
+  MODEL_COVER_EXPONENT,        /* exponent, per synapse event */
+  MODEL_COVER_DELAY,           /* delay 0 to 15, 16 when base plus field was clamped */
+  MODEL_COVER_DELAY_CODE,      /* delay width code 0 to 7 of a group with entries, 8 base delay 0, 9 base 15 */
+  MODEL_COVER_SLOTS,           /* 0: delays 0 and 15 summed in one slot */
+  MODEL_COVER_LIST,            /* MODEL_LIST_* */
+  MODEL_COVER_PAYLOAD,         /* integrated payload: 0, 1, 2 to 254, 255, 256, above 256 */
+  MODEL_COVER_INPUT_PAYLOAD,   /* the same classes for spike beats injected by the host */
+  MODEL_COVER_COLLISION,       /* 0 later payload larger, 1 smaller, 2 equal */
+  MODEL_COVER_DECAY,           /* du class, 3 + dv class, 6 + 3 du class + dv class (0, between, 4095) */
+  MODEL_COVER_SATURATION,      /* MODEL_SAT_* */
+  MODEL_COVER_BIAS_THRESHOLD,  /* 3 bias class + threshold class (minimum, between, maximum) */
+  MODEL_COVER_PROFILE,         /* profile of a neuron that fired */
+  MODEL_COVER_RESET_MODE,      /* reset mode of a neuron that fired */
+  MODEL_COVER_PAYLOAD_KIND,    /* fired: graded shift 0, graded shift 31, graded other shift, binary */
+  MODEL_COVER_TREE,            /* MODEL_TREE_* */
+  MODEL_COVER_KINDS
+};
+#define MODEL_COVER_VALUES 32
+
+#define MODEL_LIST_INVALID 0
+#define MODEL_LIST_NO_GROUPS 1
+#define MODEL_LIST_EMPTY_GROUP 2
+#define MODEL_LIST_DESC_IN_WORD 3
+#define MODEL_LIST_WIDTH_CHANGE 4
+#define MODEL_LIST_WRAPS 5
+
+#define MODEL_SAT_U_HIGH 0
+#define MODEL_SAT_U_LOW 1
+#define MODEL_SAT_V_HIGH 2
+#define MODEL_SAT_V_LOW 3
+#define MODEL_SAT_U_HIGH_EXPIRY 4
+#define MODEL_SAT_U_LOW_EXPIRY 5
+#define MODEL_SAT_V_HELD 6
+#define MODEL_SAT_ACC_HIGH 8
+#define MODEL_SAT_ACC_LOW 9
+
+#define MODEL_TREE_UNICAST 0
+#define MODEL_TREE_UNICAST_HOST 1
+#define MODEL_TREE_CORES 2
+#define MODEL_TREE_SELF 3
+#define MODEL_TREE_HOST 4
+#define MODEL_TREE_FROM_HOST 5
+#define MODEL_TREE_WIDE 6
+
+int model_cover_take(int kind, int value);
 
 /* Directed self-test of the model, returns the number of failures */
 int model_selftest(void);

@@ -79,6 +79,8 @@ module tb_top;
     input int tile_y
   );
 
+  `include "top_coverage.svh"
+
   // Knobs
   string test_name;
   string scenario;
@@ -87,11 +89,13 @@ module tb_top;
   int steps_per_run;
   int state_every;
   int stall_percent;
+  int stall_burst;
   int router_monitor;
   int full_payloads;
   longint max_mesh_cycles;
   realtime mesh_period;
   realtime core_period;
+  int ratio_code;
   realtime host_period;
 
   // Clocks and resets
@@ -235,6 +239,21 @@ module tb_top;
       "threshold_max"
   };
 
+  // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
+  string ratio_names[5] = '{"1_4", "1_3", "1_2", "2_3", "1_1"};
+  real ratio_periods[5] = '{4.0, 3.0, 2.0, 1.5, 1.0};
+
+  task automatic set_ratio(input string ratio);
+    ratio_code = -1;
+    foreach (ratio_names[i]) begin
+      if (ratio == ratio_names[i]) begin
+        ratio_code  = i;
+        core_period = mesh_period * ratio_periods[i];
+      end
+    end
+    if (ratio_code < 0) fail($sformatf("unknown ratio %s", ratio));
+  endtask
+
   // Knobs from plusargs
   task automatic read_knobs();
     string ratio;
@@ -248,6 +267,7 @@ module tb_top;
     if (!$value$plusargs("steps_per_run=%d", steps_per_run)) steps_per_run = 1;
     if (!$value$plusargs("state_every=%d", state_every)) state_every = 4;
     if (!$value$plusargs("stall_percent=%d", stall_percent)) stall_percent = 20;
+    if (!$value$plusargs("stall_burst=%d", stall_burst)) stall_burst = 0;
     if (!$value$plusargs("router_monitor=%d", router_monitor)) router_monitor = 1;
     if (!$value$plusargs("full_payloads=%d", full_payloads)) full_payloads = 0;
     if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 6_000_000;
@@ -256,16 +276,7 @@ module tb_top;
     if (!$value$plusargs("ratio=%s", ratio)) ratio = "2_3";
     mesh_period = mesh_ps / 1000.0;
     host_period = host_ps / 1000.0;
-
-    // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
-    case (ratio)
-      "1_4":   core_period = mesh_period * 4.0;
-      "1_3":   core_period = mesh_period * 3.0;
-      "1_2":   core_period = mesh_period * 2.0;
-      "2_3":   core_period = mesh_period * 1.5;
-      "1_1":   core_period = mesh_period;
-      default: fail($sformatf("unknown ratio %s", ratio));
-    endcase
+    set_ratio(ratio);
 
     foreach (generator_knobs[i]) begin
       if ($value$plusargs({"gen_", generator_knobs[i], "=%d"}, value)) begin
@@ -288,14 +299,13 @@ module tb_top;
     forever #(host_period / 2.0) clk_host = ~clk_host;
   end
 
-  // Each core gets its own small period offset and phase, so no two cores share edges
+  // Each core gets its own small period offset and phase, so no two cores share edges.
+  // The period is read every half cycle, so a test can change the ratio between runs.
   for (genvar i = 0; i < CORES; i++) begin : gen_core_clock
     initial begin
-      realtime period;
       #0.002;
-      period = core_period + 0.007 * i;
       #(0.013 * i);
-      forever #(period / 2.0) clk_core[i] = ~clk_core[i];
+      forever #((core_period + 0.007 * i) / 2.0) clk_core[i] = ~clk_core[i];
     end
   end
 
@@ -310,7 +320,12 @@ module tb_top;
   end
 
   // Random stalls
+  // With stall_burst set, every stream also stops for stall_burst host cycles in every 4 * stall_burst.
+  longint host_cycles = 0;
+  always @(posedge clk_host) host_cycles <= host_cycles + 1;
+
   function automatic bit stall();
+    if (stall_burst > 0 && (host_cycles / stall_burst) % 4 == 3) return 1'b1;
     return $urandom_range(99) < stall_percent;
   endfunction
 
@@ -468,6 +483,11 @@ module tb_top;
     end
   endtask
 
+  // Words read by the checks of the fired state and the neuron state, kept while capture_reads is set,
+  // so a test can compare the rasters of two runs of one network with each other
+  bit capture_reads = 1'b0;
+  longint captured[$];
+
   // Reads words of one tile and compares each with the model
   task automatic tile_check(input int x, input int y, input int word, input int words,
                             input string what);
@@ -478,6 +498,9 @@ module tb_top;
       longint data[$];
       logic [1:0] resp[$];
       axi_read(tile_address(x, y, word + done), beats, data, resp);
+      if (capture_reads && (what.substr(0, 4) == "fired" || what == "neuron state")) begin
+        foreach (data[i]) captured.push_back(data[i]);
+      end
       for (int i = 0; i < beats; i++) begin
         longint expected;
         int status = model_read(x, y, word + done + i, expected);
@@ -639,7 +662,7 @@ module tb_top;
     end
     write_list(list_x, list_y, list_word, list_data);
     commit_configuration();
-    $display("%s: %0d configuration words written", test_name, writes);
+    $display("%s: %0d configuration words written by mesh cycle %0d", test_name, writes, mesh_cycles);
   endtask
 
   // Input beats of each step: from the generator, or queued by a directed test
@@ -793,6 +816,7 @@ module tb_top;
       end
       done_steps += length;
       check_run(run, dump_every > 0 && (run % dump_every) == dump_every - 1);
+      sample_step_coverage(ratio_code);
       run++;
     end
   endtask
@@ -802,6 +826,7 @@ module tb_top;
     configure();
     start_array();
     run_steps(steps, steps_per_run, state_every);
+    $display("%s: %0d steps run and checked by mesh cycle %0d", test_name, steps, mesh_cycles);
     final_checks();
     if (fired == 0) report_error("no neuron fired, so the test checked little");
   endtask
