@@ -6,7 +6,7 @@ SIM         ?= poppy
 SIM_THREADS ?= 1
 
 # $(call SIM_RUN,file list,top,seed,parameters,plusargs,work folder)
-SIM_RUN = $(SIM) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --cache $(6)/cache \
+SIM_RUN = $(SIM) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --stop-after-errors 10 --cache $(6)/cache \
 	$(addprefix -f ,$(1)) --top $(2) --seed $(3) $(addprefix -G ,$(4)) $(5)
 
 # Report lines of the simulator that fail a test (extended regular expression)
