@@ -427,12 +427,18 @@ task automatic range_formats();
   range_entry(0, 0, wrap, 60, 5, 255);
   range_entry(0, 0, wrap, 61, 15, 1);
   range_entry(0, 0, wrap, 62, 0, 128);
-  range_cursor = range_cursor % (SYN_WORDS * 64);
+
+  // Axon 23: every delay 0 to 15 from a 4-bit field
+  range_cursor = 64 * 700 + 33;
+  format = range_desc(16, 2, 4, 1'b0, 0, 0);
+  range_axon(0, 0, 23, 1'b1, 1, range_cursor, format);
+  for (int delay = 0; delay < 16; delay++) range_entry(0, 0, format, 70 + delay, delay, 3);
 
   // Payloads 255, 256 and 1, then 0, above 256 and 511, then collisions in both orders and equal
   queue_input(0, range_beat(route, 1, 20, 255));
   queue_input(0, range_beat(route, 1, 21, 256));
   queue_input(0, range_beat(route, 1, 22, 1));
+  queue_input(0, range_beat(route, 1, 23, 256));
   queue_input(1, range_beat(route, 1, 20, 0));
   queue_input(1, range_beat(route, 1, 21, 300));
   queue_input(1, range_beat(route, 1, 22, 511));
@@ -445,12 +451,13 @@ task automatic range_formats();
   range_run(4, 1, 0);
   range_expect_model(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_COLLISIONS, 64'hFFFF_FFFF, 3,
                      "three collisions");
-  range_expect_model(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SYN_EVENTS, 64'hFFFF_FFFF, 3 * 22,
-                     "every entry of the three lists in each of three steps");
+  range_expect_model(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SYN_EVENTS, 64'hFFFF_FFFF, 3 * 22 + 16,
+                     "every entry of the three lists in each of three steps, and the delay list once");
   tile_check(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
   range_check_neurons(0, 0, 30, 3);
   range_check_neurons(0, 0, 40, 16);
   range_check_neurons(0, 0, 60, 3);
+  range_check_neurons(0, 0, 70, 16);
 endtask
 
 // Binary and graded sources into one axon, with payloads 0, 255 and 256 meeting in collisions
