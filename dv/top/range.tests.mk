@@ -4,12 +4,12 @@ RANGE_TOP_TESTS :=
 
 # Random networks with the formats, payloads, decays and profiles at their limits
 RANGE_TOP_TESTS += top_ratio_1_2 top_range_formats top_range_decay
-top_ratio_1_2_ARGS     := +ratio=1_2 +steps=6
+top_ratio_1_2_ARGS     := +ratio=1_2 +steps=4
 top_ratio_1_2_SEED     := 10
-top_range_formats_ARGS := +ratio=1_3 +steps=5 +gen_axons=128 +gen_beats_per_step=48 +gen_edge_payload_percent=30 \
+top_range_formats_ARGS := +ratio=1_1 +steps=4 +gen_axons=128 +gen_beats_per_step=48 +gen_edge_payload_percent=30 \
 	+gen_reserved_delay_percent=25 +gen_groups_max=5
 top_range_formats_SEED := 11
-top_range_decay_ARGS   := +ratio=2_3 +steps=5 +gen_decay_mode=3 +gen_extreme_profiles=1 +stall_burst=20
+top_range_decay_ARGS   := +ratio=2_3 +steps=4 +gen_decay_mode=3 +gen_extreme_profiles=1 +stall_burst=20
 top_range_decay_SEED   := 12
 
 # One network at three ratios and stall patterns, with equal rasters

@@ -12,6 +12,49 @@ import "DPI-C" function void model_core_reset_input(
 // A directed test enables the tiles it uses and puts all their neurons in the quiet profile 0. It then
 // writes only the lists, states, profiles and targets it needs. Every write also goes to the model, so
 // a word the test forgot makes the model refuse the step instead of passing unnoticed.
+//
+// A test is a script: its function queues actions, and range_play runs them. Verilator inlines every
+// call of a task that waits, so a test that called the AXI tasks directly would compile to megabytes
+// of C++; here each waiting task has one call site.
+
+typedef enum int {
+  RANGE_WRITE,
+  RANGE_CHECK,
+  RANGE_RUN,
+  RANGE_EXPECT,
+  RANGE_ENABLE,
+  RANGE_CORE_RESET,
+  RANGE_STEP_IS,
+  RANGE_OUTPUTS
+} range_action_e;
+
+range_action_e range_kinds[$];
+int range_xs[$];
+int range_ys[$];
+int range_words[$];
+int range_counts[$];
+longint range_datas[$];
+longint range_masks[$];
+string range_whats[$];
+
+function automatic void range_push(input range_action_e kind, input int x, input int y, input int word,
+                                   input int count, input longint data, input longint mask,
+                                   input string what);
+  range_kinds.push_back(kind);
+  range_xs.push_back(x);
+  range_ys.push_back(y);
+  range_words.push_back(word);
+  range_counts.push_back(count);
+  range_datas.push_back(data);
+  range_masks.push_back(mask);
+  range_whats.push_back(what);
+endfunction
+
+// A directed test that cannot be built as written stops here
+function automatic void range_refuse(input string reason);
+  $display("FAIL %s: %s", test_name, reason);
+  $fatal(1, "%s failed", test_name);
+endfunction
 
 localparam int RANGE_RAIL_HIGH = 24'h7F_FFFF;
 localparam int RANGE_RAIL_LOW = -24'h80_0000;
@@ -42,40 +85,42 @@ function automatic longint range_profile_lo(input int decay_current, input int d
   return 64'(lo);
 endfunction
 
-task automatic range_profile(input int x, input int y, input int profile, input longint lo,
-                             input int threshold);
-  longint words[$];
-  words.push_back(lo);
-  words.push_back(longint'(threshold) & 64'hFF_FFFF);
-  tile_write(x, y, WIN_PROFILE + 2 * profile, words);
-endtask
+function automatic void range_word(input int x, input int y, input int word, input longint value);
+  range_push(RANGE_WRITE, x, y, word, 1, value, 0, "");
+endfunction
 
-task automatic range_word(input int x, input int y, input int word, input longint value);
-  longint words[$];
-  words.push_back(value);
-  tile_write(x, y, word, words);
-endtask
+function automatic void range_profile(input int x, input int y, input int profile, input longint lo,
+                                      input int threshold);
+  range_word(x, y, WIN_PROFILE + 2 * profile, lo);
+  range_word(x, y, WIN_PROFILE + 2 * profile + 1, longint'(threshold) & 64'hFF_FFFF);
+endfunction
 
 // Enables the listed tiles and quiets their neurons; the others stay disabled
-task automatic range_tiles(input bit enabled[MESH_X][MESH_Y]);
+function automatic void range_enable(input bit enabled[MESH_X][MESH_Y]);
+  longint mask = 0;
+  for (int y = 0; y < MESH_Y; y++) begin
+    for (int x = 0; x < MESH_X; x++) mask[y*MESH_X+x] = enabled[x][y];
+  end
+  range_push(RANGE_ENABLE, 0, 0, 0, 0, mask, 0, "");
+endfunction
+
+function automatic void range_tiles(input bit enabled[MESH_X][MESH_Y]);
   inputs_from_generator = 1'b0;
-  enable_cores(enabled);
+  range_enable(enabled);
   for (int y = 0; y < MESH_Y; y++) begin
     for (int x = 0; x < MESH_X; x++) begin
-      longint states[$];
       if (!enabled[x][y]) continue;
       range_profile(x, y, 0, range_profile_lo(0, 0, 0, 0, RESET_ZERO, 1'b0, 0), RANGE_RAIL_HIGH);
-      for (int n = 0; n < NEURONS; n++) states.push_back(range_state(0, 0, 0, 0));
-      tile_write(x, y, WIN_STATE, states);
+      for (int n = 0; n < NEURONS; n++) range_word(x, y, WIN_STATE + n, range_state(0, 0, 0, 0));
     end
   end
-endtask
+endfunction
 
 // Synapse lists, built bit by bit into an image of each tile's memory and written at the end
 longint range_syn[int];
 int range_cursor;
 
-task automatic range_put_bits(input int x, input int y, input int bit_addr, input longint value,
+function automatic void range_put_bits(input int x, input int y, input int bit_addr, input longint value,
                               input int width);
   for (int i = 0; i < width; i++) begin
     int position = (bit_addr + i) % (SYN_WORDS * 64);
@@ -83,7 +128,7 @@ task automatic range_put_bits(input int x, input int y, input int bit_addr, inpu
     if (!range_syn.exists(key)) range_syn[key] = 0;
     range_syn[key][position%64] = value[i];
   end
-endtask
+endfunction
 
 function automatic chw_group_desc_t range_desc(input int count, input int weight_w,
                                                input int delay_code, input bit is_signed,
@@ -99,7 +144,7 @@ function automatic chw_group_desc_t range_desc(input int count, input int weight
 endfunction
 
 // Appends one entry of the group desc at the cursor
-task automatic range_entry(input int x, input int y, input chw_group_desc_t desc, input int target,
+function automatic void range_entry(input int x, input int y, input chw_group_desc_t desc, input int target,
                            input int delay_field, input int weight_field);
   int delay_w = desc.delay_w > 4 ? 4 : int'(desc.delay_w);
   int weight_w = int'(desc.weight_w_m1) + 1;
@@ -108,14 +153,14 @@ task automatic range_entry(input int x, input int y, input chw_group_desc_t desc
   value |= (longint'(weight_field) & ((64'd1 << weight_w) - 1)) << (10 + delay_w);
   range_put_bits(x, y, range_cursor, value, 10 + delay_w + weight_w);
   range_cursor += 10 + delay_w + weight_w;
-endtask
+endfunction
 
-task automatic range_stream_desc(input int x, input int y, input chw_group_desc_t desc);
+function automatic void range_stream_desc(input int x, input int y, input chw_group_desc_t desc);
   range_put_bits(x, y, range_cursor, 64'(desc), GROUP_DESC_W);
   range_cursor += GROUP_DESC_W;
-endtask
+endfunction
 
-task automatic range_axon(input int x, input int y, input int axon, input bit valid,
+function automatic void range_axon(input int x, input int y, input int axon, input bit valid,
                           input int groups, input int start, input chw_group_desc_t desc);
   chw_axon_entry_t entry;
   entry        = '0;
@@ -124,23 +169,15 @@ task automatic range_axon(input int x, input int y, input int axon, input bit va
   entry.start  = SYN_BIT_ADDR_W'(start);
   entry.desc   = desc;
   range_word(x, y, WIN_AXON_IN + axon, 64'(entry));
-endtask
+endfunction
 
-task automatic range_syn_flush();
-  int list_x[$];
-  int list_y[$];
-  int list_word[$];
-  longint list_data[$];
+function automatic void range_syn_flush();
   foreach (range_syn[key]) begin
     int tile = key / SYN_WORDS;
-    list_x.push_back(tile % MESH_X);
-    list_y.push_back(tile / MESH_X);
-    list_word.push_back(key % SYN_WORDS);
-    list_data.push_back(range_syn[key]);
+    range_word(tile % MESH_X, tile / MESH_X, key % SYN_WORDS, range_syn[key]);
   end
-  write_list(list_x, list_y, list_word, list_data);
   range_syn.delete();
-endtask
+endfunction
 
 // Output targets and multicast tables
 function automatic chw_target_t range_target(input int dcount, input bit unicast, input int dest,
@@ -162,15 +199,15 @@ function automatic int range_unicast(input int x, input int y, input bit host);
   return int'(dest);
 endfunction
 
-task automatic range_targets(input int x, input int y, input int neuron,
+function automatic void range_targets(input int x, input int y, input int neuron,
                              input chw_target_t targets[TARGETS]);
   range_word(x, y, WIN_AXON_OUT + 2 * neuron, {32'(targets[1]), 32'(targets[0])});
   range_word(x, y, WIN_AXON_OUT + 2 * neuron + 1, {32'(targets[3]), 32'(targets[2])});
-endtask
+endfunction
 
 longint range_mcast_rows[int];
 
-task automatic range_mcast(input int x, input int y, input int group, input chw_port_mask_t mask);
+function automatic void range_mcast(input int x, input int y, input int group, input chw_port_mask_t mask);
   int key = (y * MESH_X + x) * MCAST_ROWS + group / 8;
   chw_mcast_entry_t entry;
   entry.valid = 1'b1;
@@ -178,7 +215,7 @@ task automatic range_mcast(input int x, input int y, input int group, input chw_
   if (!range_mcast_rows.exists(key)) range_mcast_rows[key] = 0;
   range_mcast_rows[key][6*(group%8)+:6] = 6'(entry);
   range_word(x, y, WIN_MCAST + group / 8, range_mcast_rows[key]);
-endtask
+endfunction
 
 function automatic chw_port_mask_t range_ports(input bit local_port, input bit north, input bit east,
                                                input bit south, input bit west);
@@ -202,36 +239,115 @@ function automatic int range_group_route(input int group);
   return (1 << GROUP_W) | group;
 endfunction
 
-// Runs
-bit range_started = 1'b0;
+// Script actions
+function automatic void range_input(input int step_index, input longint beat);
+  directed_beats.push_back(beat);
+  directed_step_of_beat.push_back(step_index);
+endfunction
 
-task automatic range_run(input int count, input int per_run, input int dump_every);
-  if (!range_started) begin
-    range_syn_flush();
-    commit_configuration();
-    start_array();
-    range_started = 1'b1;
-  end
-  run_steps(count, per_run, dump_every);
-endtask
+// Steps in runs of per_run, dumping every neuron state after every dump_every runs (0: never)
+function automatic void range_run(input int count, input int per_run, input int dump_every);
+  range_syn_flush();
+  range_push(RANGE_RUN, per_run, dump_every, 0, count, 0, 0, "");
+endfunction
+
+function automatic void range_check(input int x, input int y, input int word, input int count,
+                                    input string what);
+  range_push(RANGE_CHECK, x, y, word, count, 0, 0, what);
+endfunction
+
+function automatic void range_check_neurons(input int x, input int y, input int first, input int count);
+  range_check(x, y, WIN_STATE + first, count, "neuron state");
+  range_check(x, y, WIN_ACC + 4 * first, 4 * count, "accumulators");
+endfunction
 
 // A word of the model that the test needs at a given value, so the stimulus provably reached it
-task automatic range_expect_model(input int x, input int y, input int word, input longint mask,
-                                  input longint value, input string what);
-  longint data;
-  int status = model_read(x, y, word, data);
-  if (status != MGMT_OK || (data & mask) != (value & mask))
-    fail($sformatf("the stimulus misses its aim: %s (model word %h is %h, status %0d)", what, word, data,
-                   status));
-endtask
+function automatic void range_expect(input int x, input int y, input int word, input longint mask,
+                                     input longint value, input string what);
+  range_push(RANGE_EXPECT, x, y, word, 0, value, mask, what);
+endfunction
 
-task automatic range_check_neurons(input int x, input int y, input int first, input int count);
-  tile_check(x, y, WIN_STATE + first, count, "neuron state");
-  tile_check(x, y, WIN_ACC + 4 * first, 4 * count, "accumulators");
+function automatic void range_core_reset(input int x, input int y, input bit asserted);
+  range_push(RANGE_CORE_RESET, x, y, 0, int'(asserted), 0, 0, "");
+endfunction
+
+function automatic void range_step_is(input int step);
+  range_push(RANGE_STEP_IS, 0, 0, 0, 0, step, 0, "");
+endfunction
+
+// The player
+bit range_started = 1'b0;
+
+task automatic range_play();
+  int index = 0;
+  while (index < range_kinds.size()) begin
+    case (range_kinds[index])
+      RANGE_WRITE: begin
+        int list_x[$];
+        int list_y[$];
+        int list_word[$];
+        longint list_data[$];
+        while (index < range_kinds.size() && range_kinds[index] == RANGE_WRITE) begin
+          list_x.push_back(range_xs[index]);
+          list_y.push_back(range_ys[index]);
+          list_word.push_back(range_words[index]);
+          list_data.push_back(range_datas[index]);
+          index++;
+        end
+        write_list(list_x, list_y, list_word, list_data);
+        continue;
+      end
+      RANGE_CHECK: begin
+        tile_check(range_xs[index], range_ys[index], range_words[index], range_counts[index],
+                   range_whats[index]);
+      end
+      RANGE_RUN: begin
+        if (!range_started) begin
+          commit_configuration();
+          start_array();
+          range_started = 1'b1;
+        end
+        run_steps(range_counts[index], range_xs[index], range_ys[index]);
+      end
+      RANGE_EXPECT: begin
+        longint data;
+        int status = model_read(range_xs[index], range_ys[index], range_words[index], data);
+        if (status != MGMT_OK || (data & range_masks[index]) != (range_datas[index] & range_masks[index]))
+          fail($sformatf("the stimulus misses its aim: %s (model word %h is %h, status %0d)",
+                         range_whats[index], range_words[index], data, status));
+      end
+      RANGE_ENABLE: begin
+        bit enabled[MESH_X][MESH_Y];
+        for (int y = 0; y < MESH_Y; y++) begin
+          for (int x = 0; x < MESH_X; x++) enabled[x][y] = range_datas[index][y*MESH_X+x];
+        end
+        enable_cores(enabled);
+      end
+      RANGE_CORE_RESET: begin
+        // The reset input changes while the core's clock is low, away from its edges
+        int core = range_ys[index] * MESH_X + range_xs[index];
+        while (clk_core[core]) #0.01;
+        rst_core_n[core] = range_counts[index] == 0;
+        model_core_reset_input(range_xs[index], range_ys[index], range_counts[index]);
+        repeat (20) @(posedge clk_host);
+      end
+      RANGE_OUTPUTS: begin
+        if (model_output_count(int'(range_datas[index])) != range_counts[index])
+          fail($sformatf("the stimulus misses its aim: %s", range_whats[index]));
+      end
+      default: begin
+        longint value;
+        reg_read(REG_STEP, value);
+        if (value != range_datas[index])
+          report_error($sformatf("REG_STEP is %0d, the test ran %0d steps", value, range_datas[index]));
+      end
+    endcase
+    index++;
+  end
 endtask
 
 // Spikes to an axon with an empty list and to an invalid axon entry
-task automatic range_axon_empty();
+function automatic void range_test_axon_empty();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b0};
   chw_group_desc_t garbage = chw_group_desc_t'(25'h0ABCDEF);
   chw_group_desc_t empty = range_desc(0, 4, 1, 1'b0, 0, 0);
@@ -259,25 +375,25 @@ task automatic range_axon_empty();
   range_targets(1, 0, 6, none);
 
   for (int step = 0; step < 2; step++) begin
-    for (int axon = 10; axon <= 14; axon++) queue_input(step, range_beat(route, 1, axon, step == 0 ? 256 : 100));
+    for (int axon = 10; axon <= 14; axon++) range_input(step, range_beat(route, 1, axon, step == 0 ? 256 : 100));
   end
   range_run(3, 1, 3);
-  range_expect_model(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SYN_EVENTS, 64'hFFFF_FFFF, 6,
+  range_expect(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SYN_EVENTS, 64'hFFFF_FFFF, 6,
                      "6 synapse events, all from axons 13 and 14");
-  range_expect_model(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SPIKES_IN, 64'hFFFF_FFFF, 10,
+  range_expect(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SPIKES_IN, 64'hFFFF_FFFF, 10,
                      "10 spikes integrated");
-  tile_check(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
+  range_check(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
   range_check_neurons(1, 0, 0, 16);
-  tile_check(1, 0, WIN_INBOX + 8, 8, "inbox");
-  tile_check(1, 0, WIN_INBOX + AXONS + 8, 8, "inbox");
-endtask
+  range_check(1, 0, WIN_INBOX + 8, 8, "inbox");
+  range_check(1, 0, WIN_INBOX + AXONS + 8, 8, "inbox");
+endfunction
 
 // Multicast trees through the source's own local port, to the host port and from the host
-task automatic range_multicast();
+function automatic void range_test_multicast();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b1};
   chw_group_desc_t one = range_desc(1, 4, 0, 1'b0, 0, 0);
   chw_target_t targets[TARGETS];
-  if (MESH_X != 2 || MESH_Y != 2) fail("the multicast test is written for a 2x2 mesh");
+  if (MESH_X != 2 || MESH_Y != 2) range_refuse("the multicast test is written for a 2x2 mesh");
   range_tiles(enabled);
 
   // Group 1 from (1,1) to itself, (0,1) and (1,0)
@@ -327,18 +443,18 @@ task automatic range_multicast();
     end
   end
 
-  for (int step = 0; step < 3; step++) queue_input(step, range_beat(range_group_route(3), 4, 10, 128));
+  for (int step = 0; step < 3; step++) range_input(step, range_beat(range_group_route(3), 4, 10, 128));
   range_run(3, 1, 3);
-  range_expect_model(1, 1, WIN_STATE + 27, 64'hFF_FFFF, 2 * 7 * 256 / 256, "own-port delivery at (1,1)");
-  range_expect_model(0, 1, WIN_STATE + 29, 64'hFF_FFFF, 2 * 9, "own-port delivery at (0,1)");
-  if (model_output_count(2) != 2) fail("the stimulus misses its aim: two host spikes a step");
+  range_expect(1, 1, WIN_STATE + 27, 64'hFF_FFFF, 2 * 7 * 256 / 256, "own-port delivery at (1,1)");
+  range_expect(0, 1, WIN_STATE + 29, 64'hFF_FFFF, 2 * 9, "own-port delivery at (0,1)");
+  range_push(RANGE_OUTPUTS, 0, 0, 0, 2, 2, 0, "two spikes to the host port in step 2");
   for (int y = 0; y < MESH_Y; y++) begin
     for (int x = 0; x < MESH_X; x++) range_check_neurons(x, y, 24, 8);
   end
-endtask
+endfunction
 
 // Delay 15 and delay 0 landing in one slot
-task automatic range_delay_slot();
+function automatic void range_test_delay_slot();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b0};
   chw_group_desc_t late = range_desc(3, 8, 0, 1'b0, 7, 15);
   chw_group_desc_t late_field = range_desc(1, 8, 2, 1'b0, 0, 12);
@@ -378,21 +494,21 @@ task automatic range_delay_slot();
   range_entry(0, 0, negative_now, 7, 0, -128);
 
   // Injected in steps 1 and 16, integrated in steps 2 and 17, both read by update in step 17
-  queue_input(0, range_beat(route, 1, 1, 256));
-  queue_input(15, range_beat(route, 1, 2, 256));
+  range_input(0, range_beat(route, 1, 1, 256));
+  range_input(15, range_beat(route, 1, 2, 256));
   range_run(16, 8, 0);
-  range_expect_model(0, 0, WIN_ACC + 4 * 4, 64'hFFFF_0000, 64'd25600 << 16,
+  range_expect(0, 0, WIN_ACC + 4 * 4, 64'hFFFF_0000, 64'd25600 << 16,
                      "neuron 4 holds its delay-15 event in slot 1");
   range_check_neurons(0, 0, 0, 16);
   range_run(1, 1, 0);
-  range_expect_model(0, 0, WIN_STATE + 4, 64'hFF_FFFF, 32767, "neuron 4 sums both into a saturated slot");
-  range_expect_model(0, 0, WIN_STATE + 7, 64'hFF_FFFF, -32768, "neuron 7 sums both into the low rail");
-  range_expect_model(0, 0, WIN_STATE + 3, 64'hFF_FFFF, 12800 + 6400, "neuron 3 sums both");
+  range_expect(0, 0, WIN_STATE + 4, 64'hFF_FFFF, 32767, "neuron 4 sums both into a saturated slot");
+  range_expect(0, 0, WIN_STATE + 7, 64'hFF_FFFF, -32768, "neuron 7 sums both into the low rail");
+  range_expect(0, 0, WIN_STATE + 3, 64'hFF_FFFF, 12800 + 6400, "neuron 3 sums both");
   range_check_neurons(0, 0, 0, 16);
-endtask
+endfunction
 
 // Weight width changes inside one word, every format, a list across the end of the memory, payloads
-task automatic range_formats();
+function automatic void range_test_formats();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b0};
   chw_group_desc_t first = range_desc(1, 3, 2, 1'b0, 1, 4);
   chw_group_desc_t second = range_desc(2, 8, 0, 1'b1, 0, 0);
@@ -435,37 +551,37 @@ task automatic range_formats();
   for (int delay = 0; delay < 16; delay++) range_entry(0, 0, format, 70 + delay, delay, 3);
 
   // Payloads 255, 256 and 1, then 0, above 256 and 511, then collisions in both orders and equal
-  queue_input(0, range_beat(route, 1, 20, 255));
-  queue_input(0, range_beat(route, 1, 21, 256));
-  queue_input(0, range_beat(route, 1, 22, 1));
-  queue_input(0, range_beat(route, 1, 23, 256));
-  queue_input(1, range_beat(route, 1, 20, 0));
-  queue_input(1, range_beat(route, 1, 21, 300));
-  queue_input(1, range_beat(route, 1, 22, 511));
-  queue_input(2, range_beat(route, 1, 20, 100));
-  queue_input(2, range_beat(route, 1, 20, 200));
-  queue_input(2, range_beat(route, 1, 21, 200));
-  queue_input(2, range_beat(route, 1, 21, 100));
-  queue_input(2, range_beat(route, 1, 22, 50));
-  queue_input(2, range_beat(route, 1, 22, 50));
+  range_input(0, range_beat(route, 1, 20, 255));
+  range_input(0, range_beat(route, 1, 21, 256));
+  range_input(0, range_beat(route, 1, 22, 1));
+  range_input(0, range_beat(route, 1, 23, 256));
+  range_input(1, range_beat(route, 1, 20, 0));
+  range_input(1, range_beat(route, 1, 21, 300));
+  range_input(1, range_beat(route, 1, 22, 511));
+  range_input(2, range_beat(route, 1, 20, 100));
+  range_input(2, range_beat(route, 1, 20, 200));
+  range_input(2, range_beat(route, 1, 21, 200));
+  range_input(2, range_beat(route, 1, 21, 100));
+  range_input(2, range_beat(route, 1, 22, 50));
+  range_input(2, range_beat(route, 1, 22, 50));
   range_run(4, 1, 0);
-  range_expect_model(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_COLLISIONS, 64'hFFFF_FFFF, 3,
+  range_expect(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_COLLISIONS, 64'hFFFF_FFFF, 3,
                      "three collisions");
-  range_expect_model(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SYN_EVENTS, 64'hFFFF_FFFF, 3 * 22 + 16,
+  range_expect(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_SYN_EVENTS, 64'hFFFF_FFFF, 3 * 22 + 16,
                      "every entry of the three lists in each of three steps, and the delay list once");
-  tile_check(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
+  range_check(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
   range_check_neurons(0, 0, 30, 3);
   range_check_neurons(0, 0, 40, 16);
   range_check_neurons(0, 0, 60, 3);
   range_check_neurons(0, 0, 70, 16);
-endtask
+endfunction
 
 // Binary and graded sources into one axon, with payloads 0, 255 and 256 meeting in collisions
-task automatic range_payload_mix();
+function automatic void range_test_payload_mix();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b1};
   chw_group_desc_t negative = range_desc(1, 8, 0, 1'b1, 0, 0);
   chw_target_t targets[TARGETS];
-  if (MESH_X != 2 || MESH_Y != 2) fail("the payload test is written for a 2x2 mesh");
+  if (MESH_X != 2 || MESH_Y != 2) range_refuse("the payload test is written for a 2x2 mesh");
   range_tiles(enabled);
 
   // Sources that fire every step: binary, graded at exactly the threshold (payload 0), graded far above (255)
@@ -500,20 +616,20 @@ task automatic range_payload_mix();
 
   // The host adds payload 0 to axon 3 and 255 to axon 4 in every step
   for (int step = 0; step < 3; step++) begin
-    queue_input(step, range_beat(range_unicast(0, 0, 1'b0), 1, 3, 0));
-    queue_input(step, range_beat(range_unicast(0, 0, 1'b0), 1, 4, 255));
+    range_input(step, range_beat(range_unicast(0, 0, 1'b0), 1, 3, 0));
+    range_input(step, range_beat(range_unicast(0, 0, 1'b0), 1, 4, 255));
   end
   range_run(3, 1, 0);
-  range_expect_model(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_COLLISIONS, 64'hFFFF_FFFF, 2 * 4,
+  range_expect(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT + CCNT_COLLISIONS, 64'hFFFF_FFFF, 2 * 4,
                      "three collisions on axon 3 and one on axon 4 in each integrated step");
-  range_expect_model(0, 0, WIN_STATE + 13, 64'hFF_FFFF, -200, "binary wins on axon 3");
-  range_expect_model(0, 0, WIN_STATE + 14, 64'hFF_FFFF, 2 * (-100 * 255 / 256), "255 wins on axon 4");
-  tile_check(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
+  range_expect(0, 0, WIN_STATE + 13, 64'hFF_FFFF, -200, "binary wins on axon 3");
+  range_expect(0, 0, WIN_STATE + 14, 64'hFF_FFFF, 2 * (-100 * 255 / 256), "255 wins on axon 4");
+  range_check(0, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
   range_check_neurons(0, 0, 8, 8);
-endtask
+endfunction
 
 // Current and voltage at both rails, accumulators at both rails, refractory expiry in the same step
-task automatic range_saturation();
+function automatic void range_test_saturation();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b0};
   chw_group_desc_t high = range_desc(3, 8, 0, 1'b0, 7, 0);
   chw_group_desc_t low = range_desc(3, 8, 0, 1'b1, 7, 0);
@@ -549,28 +665,26 @@ task automatic range_saturation();
   range_entry(0, 0, low, 101, 0, -128);
   range_entry(0, 0, low, 101, 0, -128);
 
-  queue_input(0, range_beat(route, 1, 0, 256));
+  range_input(0, range_beat(route, 1, 0, 256));
   range_run(2, 1, 0);
-  range_expect_model(0, 0, WIN_STATE + 100, 64'hFF_FFFF_FFFF_FFFF, {8'd0, 24'h7F_FFF0, 24'h7F_FFFF},
+  range_expect(0, 0, WIN_STATE + 100, 64'hFF_FFFF_FFFF_FFFF, {8'd0, 24'h7F_FFF0, 24'h7F_FFFF},
                      "neuron 100: u at the high rail as its refractory period expires");
-  range_expect_model(0, 0, WIN_STATE + 101, 64'hFF_FFFF_FFFF_FFFF, {8'd0, -24'sh7F_FFF0, 24'h80_0000},
+  range_expect(0, 0, WIN_STATE + 101, 64'hFF_FFFF_FFFF_FFFF, {8'd0, -24'sh7F_FFF0, 24'h80_0000},
                      "neuron 101: u at the low rail as its refractory period expires");
   range_check_neurons(0, 0, 100, 6);
   range_run(2, 1, 0);
-  range_expect_model(0, 0, WIN_STATE + 101, 64'hFFFF_FF00_0000, {24'h80_0000, 24'h0},
+  range_expect(0, 0, WIN_STATE + 101, 64'hFFFF_FF00_0000, {24'h80_0000, 24'h0},
                      "neuron 101: v at the low rail");
-  range_expect_model(0, 0, WIN_STATE + 103, 64'hFFFF_FF00_0000, {24'h80_0000, 24'h0},
+  range_expect(0, 0, WIN_STATE + 103, 64'hFFFF_FF00_0000, {24'h80_0000, 24'h0},
                      "neuron 103: v at the low rail");
   range_check_neurons(0, 0, 100, 6);
-endtask
+endfunction
 
 // Reset of one core while the array is stopped: the core leaves the array and comes back after an init
-task automatic range_core_reset();
+function automatic void range_test_core_reset();
   bit enabled[MESH_X][MESH_Y] = '{default: 1'b0};
   chw_group_desc_t one = range_desc(1, 4, 0, 1'b0, 0, 0);
   chw_target_t targets[TARGETS] = '{default: '0};
-  int index = 1;
-  longint status;
   enabled[0][0] = 1'b1;
   enabled[1][0] = 1'b1;
   range_tiles(enabled);
@@ -586,41 +700,30 @@ task automatic range_core_reset();
   range_cursor = 64 * 20;
   range_axon(1, 0, 6, 1'b1, 1, range_cursor, one);
   range_entry(1, 0, one, 8, 0, 5);
-  for (int step = 0; step < 6; step++) queue_input(step, range_beat(range_unicast(1, 0, 1'b0), 1, 6, 256));
+  for (int step = 0; step < 6; step++) range_input(step, range_beat(range_unicast(1, 0, 1'b0), 1, 6, 256));
   range_run(2, 1, 0);
 
-  // Core (1,0) held in reset for a step: it answers SLVERR, counts as done and drops its spikes
-  rst_core_n[index] = 1'b0;
-  model_core_reset_input(1, 0, 1);
-  repeat (20) @(posedge clk_host);
-  tile_address_check_reset(1, 0, 1'b1);
-  tile_check(1, 0, WIN_CORE_REG + CREG_STATUS, 1, "core status in reset");
+  // Core (1,0) held in reset for a step: it answers SLVERR, TCTL_STATUS bit 32 is set, it counts as
+  // done and its spikes are dropped
+  range_core_reset(1, 0, 1'b1);
+  range_check(1, 0, WIN_TILE_CTRL + TCTL_STATUS, 1, "tile status in reset");
+  range_check(1, 0, WIN_CORE_REG + CREG_STATUS, 1, "core status in reset");
   range_run(1, 1, 0);
-  tile_check(1, 0, WIN_TILE_CTRL, 4, "tile control in reset");
+  range_check(1, 0, WIN_TILE_CTRL, 4, "tile control in reset");
 
-  // Back out of reset: disabled, counters cleared, and after an init it matches the model again
-  @(posedge clk_core[1]);
-  rst_core_n[index] = 1'b1;
-  model_core_reset_input(1, 0, 0);
-  repeat (20) @(posedge clk_host);
-  tile_address_check_reset(1, 0, 1'b0);
-  tile_check(1, 0, WIN_TILE_CTRL, 4, "tile control after reset");
-  tile_check(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters after reset");
-  enable_cores(enabled);
+  // Back out of reset: disabled, counters cleared, and after an enable and an init it matches again
+  range_core_reset(1, 0, 1'b0);
+  range_check(1, 0, WIN_TILE_CTRL, 4, "tile control after reset");
+  range_check(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters after reset");
+  range_enable(enabled);
   range_word(1, 0, WIN_CORE_REG + CREG_COMMAND, 64'd1);
-  tile_check(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters after reset");
-  tile_check(1, 0, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters after reset");
+  range_check(1, 0, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters after reset");
+  range_check(1, 0, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters after reset");
   range_run(3, 1, 0);
   range_check_neurons(1, 0, 0, 16);
   range_check_neurons(0, 0, 0, 16);
-  reg_read(REG_STEP, status);
-  if (status != 6) report_error($sformatf("REG_STEP is %0d after six steps", status));
-endtask
-
-// TCTL_STATUS bit 32 follows the core reset input
-task automatic tile_address_check_reset(input int x, input int y, input bit in_reset);
-  tile_check(x, y, WIN_TILE_CTRL + TCTL_STATUS, 1, in_reset ? "tile status in reset" : "tile status");
-endtask
+  range_step_is(6);
+endfunction
 
 // One network at several clock ratios and stall patterns: the rasters of every pass must be equal
 task automatic range_array_reset();
@@ -698,21 +801,19 @@ endtask
 initial begin : range_tests
   wait (scenario_go);
   case (scenario)
-    "axon_empty", "multicast", "delay_slot", "formats", "payload_mix", "saturation", "core_reset",
-        "ratio_sweep": begin
-      scenario_takers++;
-      case (scenario)
-        "axon_empty": range_axon_empty();
-        "multicast": range_multicast();
-        "delay_slot": range_delay_slot();
-        "formats": range_formats();
-        "payload_mix": range_payload_mix();
-        "saturation": range_saturation();
-        "core_reset": range_core_reset();
-        default: range_ratio_sweep();
-      endcase
-      scenario_done = 1'b1;
-    end
+    "axon_empty": range_test_axon_empty();
+    "multicast": range_test_multicast();
+    "delay_slot": range_test_delay_slot();
+    "formats": range_test_formats();
+    "payload_mix": range_test_payload_mix();
+    "saturation": range_test_saturation();
+    "core_reset": range_test_core_reset();
     default: ;
   endcase
+  if (range_kinds.size() != 0 || scenario == "ratio_sweep") begin
+    scenario_takers++;
+    if (scenario == "ratio_sweep") range_ratio_sweep();
+    else range_play();
+    scenario_done = 1'b1;
+  end
 end
