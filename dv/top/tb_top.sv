@@ -271,6 +271,7 @@ module tb_top;
     if (!$value$plusargs("router_monitor=%d", router_monitor)) router_monitor = 1;
     if (!$value$plusargs("full_payloads=%d", full_payloads)) full_payloads = 0;
     if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 6_000_000;
+    if (!$value$plusargs("max_idle_cycles=%d", max_idle_cycles)) max_idle_cycles = 1_000_000;
     if (!$value$plusargs("mesh_ps=%f", mesh_ps)) mesh_ps = 1667.0;
     if (!$value$plusargs("host_ps=%f", host_ps)) host_ps = 2500.0;
     if (!$value$plusargs("ratio=%s", ratio)) ratio = "2_3";
@@ -309,14 +310,27 @@ module tb_top;
     end
   end
 
-  // Watchdog
-  // Every test ends here at the latest, well inside the wall-clock time-out, so that a hung
-  // array fails the test instead of timing it out (+max_mesh_cycles sets the budget).
+  // Watchdogs
+  // A hung array moves no AXI response and no stream beat, so the idle watchdog ends the test long
+  // before the wall-clock time-out in either simulator. The total budget ends a test that keeps
+  // moving but never finishes (+max_mesh_cycles and +max_idle_cycles set them).
   longint mesh_cycles = 0;
+  longint last_transfer = 0;
+  longint max_idle_cycles;
+
+  always @(posedge clk_host) begin
+    if ((s_axi_bvalid && s_axi_bready) || (s_axi_rvalid && s_axi_rready) ||
+        (s_axis_tvalid && s_axis_tready) || (m_axis_tvalid && m_axis_tready))
+      last_transfer <= mesh_cycles;
+  end
+
   always @(posedge clk_mesh) begin
     mesh_cycles <= mesh_cycles + 1;
     if (mesh_cycles > max_mesh_cycles)
       fail($sformatf("watchdog after %0d mesh cycles", mesh_cycles));
+    if (mesh_cycles - last_transfer > max_idle_cycles)
+      fail($sformatf("watchdog: no AXI response or stream beat for %0d mesh cycles",
+                     mesh_cycles - last_transfer));
   end
 
   // Random stalls
