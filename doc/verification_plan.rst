@@ -380,7 +380,14 @@ AXI-Stream stalls.
        the learning configuration of every tile are read over AXI and
        compared with the model.
      - Learning, bit-exact across ratios
-     - planned
+     - exists
+   * - ``top_learning_stop``, ``top_learning_disable``
+     - A stop, and a core disable, written while a core sweeps (found by
+       polling its status over AXI). The run ends after the sweeping step or
+       the next one, and the disable takes effect at the next boundary. Both
+       continue against the model.
+     - Learning, run control, core enable
+     - exists
    * - ``top_multicast``
      - A tree from a core through its own local port to two other cores, a
        tree from a core to three cores and the host port, a tree from the host
