@@ -102,8 +102,10 @@ First review
        keeps the larger payload.
      - ``syn_inbox``: collisions with payloads 0, 255 and 256, and a walk with
        the binary payload. ``core``: graded and binary sources against the
-       core model. ``top_payload_mix`` with payloads 0, 255 and 256 into one
-       axon at the top level (planned).
+       core model. ``top_payload_mix``: binary and graded cores and the host
+       send payloads 0, 255 and 256 into one axon in every step, into a
+       negative weight. ``top_formats``: collisions with the larger payload
+       first, last and equal.
    * - 6
      - An 8-bit destination count wraps on a 16x16 mesh (257 destinations with
        the host), so expected is wrong and the step closes early or never.
@@ -169,20 +171,21 @@ First review
      - Lint and elaboration of both builds (``make lint``, ``make elab``,
        planned: they cover the common and neuron units until the top is
        complete). ``top_learning_off`` compares the learning build with
-       learning off against the model.
-       Learning tests against the reference model (planned, learning engine
-       not built).
+       learning off against the model. ``learn_random`` and
+       ``learn_epoch_8`` read both trace windows back against the model
+       after every epoch.
    * - 12
      - Lists share synapse rows. The learning sweep rewrites a row from a stale
        copy and loses the previous list's update.
      - major
      - The sweep forwards a row it has changed but not yet written to any
        later read of that row.
-     - ``learn_sweep_shared_rows`` against the reference model (planned).
-       ``learn_sweep`` and ``learn_overlap`` against the rule computed in the
-       testbench, with lists packed back to back and lists sharing bits, and
-       the sweep checkers' assertions that a row held by both the cache and the
-       row buffer reads the same in both.
+     - ``learn_sweep_shared_rows``: lists packed several to a row,
+       duplicated and overlapping, against the reference model after every
+       epoch. ``learn_sweep`` and ``learn_overlap`` against the rule computed
+       in the testbench, with lists packed back to back and lists sharing
+       bits, and the sweep checkers' assertions that a row held by both the
+       cache and the row buffer reads the same in both.
    * - 13
      - After a watchdog timeout or an abort, flits of the old step stay in the
        network and are taken as spikes of a later run. After a mesh reset,
@@ -202,9 +205,11 @@ First review
        the end-of-step boundary are exact. A fixed order would need a
        4,096-axon sort buffer at the host and would limit the host to 4,096
        sources per step.
-     - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3`` and
-       ``top_ratio_1_1`` check the output stream of each step as a multiset
-       against the model.
+     - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_1_2``,
+       ``top_ratio_2_3`` and ``top_ratio_1_1`` check the output stream of each
+       step as a multiset against the model. ``top_ratio_sweep`` runs one
+       network at three ratios and stall patterns and compares the fired
+       state read in each pass with the first.
 
 Second review
 =============
@@ -230,7 +235,9 @@ Second review
        applies the pre trace as it stood at each post spike and the post trace
        as it stood at each pre spike.
      - ``learn_stdp_pairs`` with the example both ways round, against a model
-       written from the specification (planned, learning engine not built).
+       written from the specification and against the weights worked by
+       hand (132 and 68 from 100 with reward 1). ``refmodel_selftest``
+       checks the model on the same example.
    * - 16
      - A core is reset while the array is stopped after a step in which its
        mesh side delivered five spikes. The next release carries 5, the reset
@@ -248,8 +255,11 @@ Second review
        ``ni_ratio_*``: delivered counts restart at 0 when a crossing reopens.
        ``core``: init after a stop drops the needed count with the buffers.
        ``host_if``: host reset while stopped, then a word of count 0.
-       Participant reset in the termination model. ``top_reset_stopped_core``
-       and ``top_host_reset_mid_step`` (planned).
+       Participant reset in the termination model. ``top_core_reset_held``: a
+       core reset while stopped after a step in which the host's spikes were
+       delivered to it, held over a step, then enabled and initialized, and
+       the next steps against the model. ``top_reset_stopped_core`` and
+       ``top_host_reset_mid_step`` (planned).
    * - 17
      - The host disables a core while it integrates. The barrier counts it
        done at once and releases the next step, and the core then emits flits

@@ -335,12 +335,40 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        E = 0, against the inference model.
      - Core, learning build
      - exists
-   * - ``learn_stdp_pairs``, ``learn_sweep_shared_rows``
-     - Causal and anti-causal pairs (the second review's example both ways
-       round), reward sign, clamping at both ends of every width, lists
-       sharing rows.
+   * - ``learn_stdp_pairs``
+     - One core of the learning build with the NI and leaf played by the
+       testbench. The second review's example both ways round and with pre
+       and post in the same step, each with rewards 1, 0 and -1, checked
+       against the model and against the weights and traces worked by hand.
+       Then lists of every weight width 1 to 8, signed and unsigned, pushed
+       to both ends of their range.
      - Learning engine
-     - planned, not built
+     - exists
+   * - ``learn_sweep_shared_rows``
+     - Short lists packed so that every row holds several, lists duplicated
+       so that a later one rewrites what an earlier one left, and lists that
+       start inside another one. Synapse memory and both trace windows
+       against the model after every epoch.
+     - Learning engine, review case 12
+     - exists
+   * - ``learn_epoch_1``, ``learn_epoch_8``, ``learn_decays``,
+       ``learn_random``
+     - Epochs of 1 and 8 steps. Decays 0 and 255 and bumps 0 and 255, with
+       whole and partial writes to both trace windows. Random lists,
+       configuration, epoch lengths and rewards, where every release carries
+       its own length and reward and only those at an epoch start count, with
+       disabled steps in mid-epoch.
+     - Learning engine
+     - exists
+   * - ``learn_sweep_mgmt``, ``learn_sweep_mesh_reset``,
+       ``learn_sweep_core_reset``
+     - Events while the sweep runs, found by polling the core status. Reads
+       and writes of the synapse memory and both trace windows wait for the
+       sweep and the close pass. A mesh reset lets the sweep finish. A core
+       reset leaves every row either as it was or as the sweep wrote it, and
+       an init and a clean epoch follow.
+     - Learning engine, resets
+     - exists
 
 
 Top-level tests
@@ -357,11 +385,31 @@ AXI-Stream stalls.
      - Checks
      - Requirement
      - Status
-   * - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_2_3``, ``top_ratio_1_1``
+   * - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_1_2``, ``top_ratio_2_3``, ``top_ratio_1_1``
      - A random network from the host stream through every unit and back, at
        each ratio, with random stalls. Each step against the model: output
        multiset per step, state.
      - Build order, semantics, bit-exact across ratios
+     - exists
+   * - ``top_ratio_sweep``
+     - One random network and input run three times, separated by array
+       resets, at 1:4 without stalls, 1:1 with 40% random stalls and 1:2 with
+       bursts of stalls. Each pass against the model, and the fired bitmaps,
+       payloads and neuron states read in every pass equal to those of the
+       first. Runs in the simulator only.
+     - Bit-exact across ratios and backpressure
+     - exists
+   * - ``top_range_formats``
+     - A random network with five groups a list, a quarter of the groups on
+       the reserved delay width codes, and input payloads of 0, 1, 255, 256,
+       257 and 511 among the random ones.
+     - Range
+     - exists
+   * - ``top_range_decay``
+     - A random network where each profile has one decay at 0 or 4,095 and the
+       other in between, and profiles at the four corners of bias and
+       threshold and at payload shifts 0 and 31, with bursts of stalls.
+     - Range
      - exists
    * - ``top_multistep``
      - Runs of four steps, output stream and state checked at the end of each
@@ -384,16 +432,50 @@ AXI-Stream stalls.
      - The learning build with learning off against the model.
      - Two builds
      - exists
+   * - ``top_learning_2_3``, ``top_learning_1_3``, ``top_learning_3x2``
+     - Random learning networks over several epochs, one run per epoch with
+       its own reward, at the ratios 2:3 and 1:3 on 2x2 and at 1:3 on 3x2.
+       After every epoch the synapse memory in use, both trace windows and
+       the learning configuration of every tile are read over AXI and
+       compared with the model.
+     - Learning, bit-exact across ratios
+     - exists
+   * - ``top_learning_stop``, ``top_learning_disable``
+     - A stop, and a core disable, written while a core sweeps (found by
+       polling its status over AXI). The run ends after the sweeping step or
+       the next one, and the disable takes effect at the next boundary. Both
+       continue against the model.
+     - Learning, run control, core enable
+     - exists
    * - ``top_multicast``
-     - Trees including the source's local port and the host port.
+     - A tree from a core through its own local port to two other cores, a
+       tree from a core to three cores and the host port, a tree from the host
+       to every core, and a tree to the source core alone. Delivery sets per
+       router, the output stream, and the receiving neurons' state.
      - Router, corner cases
-     - planned
+     - exists
    * - ``top_formats``
-     - Weight widths 1 to 8 signed and unsigned, exponents 0 to 7, delays 0 to
-       15 with delay 0 and 15 in one slot, a width change inside one synapse
-       word, an axon with no synapses.
+     - One list with the sixteen weight formats, every exponent and every
+       delay width code (the reserved ones acting as 4), crossing a row
+       boundary. A 4-bit delay field with every delay from 0 to 15. A 3-bit
+       entry, a descriptor and an 8-bit entry in one synapse word. A list that runs past the end of the synapse memory.
+       Input payloads 0, 1, 255, 256, 300 and 511, and collisions with the
+       larger payload first, last and equal.
      - Range, corner cases
-     - planned
+     - exists
+   * - ``top_axon_empty``
+     - Spikes to a valid axon with no groups, to an invalid entry whose other
+       fields are not zero, and to a list whose group has a count of 0, beside
+       a list that works. Synapse events, counters and state.
+     - Corner cases
+     - exists
+   * - ``top_delay_slot``
+     - Delay 15 (by base delay, by base plus field, and clamped from 18) from
+       a spike integrated in step 2 and delay 0 from one integrated in step 17,
+       summed in one slot before update reads it, up to both accumulator
+       rails.
+     - Corner cases
+     - exists
    * - ``top_mgmt_all_memories``
      - Read and write of every block of the tile window, strobes, bursts of
        every type, DECERR and SLVERR cases, eight outstanding.
@@ -419,10 +501,10 @@ AXI-Stream stalls.
      - Resets
      - planned
    * - ``top_payload_mix``
-     - Binary and graded sources into one axon with payloads 0, 255 and 256.
-       Review case 5.
+     - Binary and graded sources into one axon with payloads 0, 255 and 256,
+       from three cores and the host, into a negative weight. Review case 5.
      - Payload encoding
-     - planned
+     - exists
    * - ``top_broadcast``
      - A tree to every core and the host at the largest mesh the testbench
        runs. Review case 6.
@@ -457,10 +539,19 @@ AXI-Stream stalls.
      - Corner cases
      - planned
    * - ``top_saturation_refractory``
-     - Saturation at both rails with refractory expiry in the same step, at
-       the top level.
+     - Current at both rails in the step in which the refractory period
+       expires, voltage at both rails in the next, accumulators at both rails,
+       and profiles at the rails of bias and threshold.
      - Corner cases
-     - planned
+     - exists
+   * - ``top_core_reset_held``
+     - One core held in reset over a step of a run: its accesses answer
+       SLVERR, ``TCTL_STATUS`` shows the reset, its spikes are dropped and
+       counted, and the array runs on. After the reset the core is disabled
+       with its counters cleared, and after an enable and an init it matches
+       the model again.
+     - Resets
+     - exists
    * - ``top_netlist_smoke``
      - One top-level test on the synthesized netlist, started from X, every
        control output known after reset.
@@ -509,7 +600,7 @@ profile                       all 16 in use, every reset mode, graded and binary
 saturation                    u and v at each rail, accumulator at each rail, refractory expiry in the same step
 multicast mask                legal, empty, U-turn, E or W after N or S, each missing neighbour, W at (0,0) from N
 route                         unprogrammed group, off-mesh x, off-mesh y, host bit away from (0,0)
-clock ratio                   1:4, 1:3, 2:3, 1:1
+clock ratio                   1:4, 1:3, 1:2, 2:3, 1:1
 reset                         each domain in mid-traffic, first-cycle access after each
 barrier                       a round with unequal sums, a round with changed sums, a participant in reset, a disabled participant, the watchdog
 AXI                           each burst type, each size, partial strobes, 8 outstanding, DECERR, SLVERR
@@ -557,7 +648,16 @@ Coverage
 
 Verilator measures line and branch coverage over the test list. The target is
 90% of the RTL's lines and branches, with every exclusion listed with its
-reason, and every cover point above hit. Coverage is not collected yet.
+reason, and every cover point above hit.
+
+The top-level testbench samples covergroups for the weight format, exponent,
+delay, slots, list shape, payload, decay, profile, saturation, tree shapes
+(under multicast mask) and clock ratio groups. The reference model counts what
+each step really integrated, updated and routed, and the testbench takes the
+counts after the step's checks, so a bin is hit only by stimulus that reached
+the datapath and was compared. ``make coverage`` collects them with
+``--coverage-user``. The list shape group has no bins yet for lists sharing a
+row or a cycle, which only the RTL can observe.
 
 
 Mutants

@@ -26,6 +26,8 @@ extern "C" {
 #define WIN_AXON_OUT 0x05000
 #define WIN_STATE 0x06000
 #define WIN_PROFILE 0x06400
+#define WIN_CORE_REG 0x06600
+#define CREG_LEARN_CONFIG 2
 #define WIN_MCAST 0x1E000
 
 #define PORT_L 0
@@ -67,6 +69,11 @@ static knob_t knobs[] = {
     {"disable_percent", 0, "cores left disabled"},
     {"threshold_min", 2000, "smallest threshold"},
     {"threshold_max", 400000, "largest threshold"},
+    {"edge_payload_percent", 0, "input payloads drawn from 0, 1, 255, 256 and above 256"},
+    {"extreme_profiles", 0, "1: profiles 10 to 13 also at the bias and threshold rails and shifts 0 and 31"},
+    {"learning", 0, "1 writes a random learning configuration to every core and draws epochs and rewards"},
+    {"learn_epoch", 0, "epoch length, 0 draws one from 1 to 8"},
+    {"learn_shift_max", 6, "largest reward shift"},
 };
 
 #define KNOB_COUNT ((int)(sizeof(knobs) / sizeof(knobs[0])))
@@ -98,6 +105,8 @@ static struct {
   int *beat_count;
 
   uint8_t enabled[MAX_TILES];
+  int learn_epoch;
+  int *learn_reward;
   tree_t trees[MAX_TILES + 1][MAX_TREES];
   int tree_count[MAX_TILES + 1];
 
@@ -292,6 +301,13 @@ static uint64_t random_profile_lo(int p, int *threshold) {
   choices[2] = uniform(1, 4094);
   du = mode == 1 ? 0 : mode == 2 ? 4095 : choices[uniform(0, 2)];
   dv = mode == 1 ? 0 : mode == 2 ? 4095 : choices[uniform(0, 2)];
+
+  /* Mode 3: one decay at 0 or 4,095 and the other between, taking turns over the profiles */
+  if (mode == 3) {
+    int extreme = (p >> 1) & 1 ? 4095 : 0;
+    du = p & 1 ? uniform(1, 4094) : extreme;
+    dv = p & 1 ? extreme : uniform(1, 4094);
+  }
   *threshold = uniform(range_low, range_high);
   bias = uniform(-*threshold / 8, *threshold / 4);
   refractory_period = percent(10) ? 255 : uniform(0, 4);
@@ -305,9 +321,32 @@ static uint64_t random_profile_lo(int p, int *threshold) {
     bias = -0x800000;
     refractory_period = uniform(0, 2);
   }
-  return ((uint64_t)du << 52) | ((uint64_t)dv << 40) | ((uint64_t)(bias & 0xFFFFFF) << 16) |
-         ((uint64_t)refractory_period << 8) | ((uint64_t)uniform(0, 3) << 6) |
-         ((uint64_t)percent(knob("graded_percent")) << 5) | (uint64_t)(percent(70) ? uniform(0, 12) : uniform(0, 31));
+  {
+    int reset_mode = uniform(0, 3);
+    int graded = percent(knob("graded_percent"));
+    int shift = percent(70) ? uniform(0, 12) : uniform(0, 31);
+
+    /* The other two corners of bias and threshold, and the extreme payload shifts */
+    if (knob("extreme_profiles")) {
+      if (p == 13) {
+        *threshold = 0x7FFFFF;
+        bias = -0x800000;
+      } else if (p == 12) {
+        *threshold = -0x800000;
+        bias = 0x7FFFFF;
+        refractory_period = 1;
+      } else if (p == 11) {
+        graded = 1;
+        shift = 31;
+      } else if (p == 10) {
+        graded = 1;
+        shift = 0;
+      }
+    }
+    return ((uint64_t)du << 52) | ((uint64_t)dv << 40) | ((uint64_t)(bias & 0xFFFFFF) << 16) |
+           ((uint64_t)refractory_period << 8) | ((uint64_t)reset_mode << 6) | ((uint64_t)graded << 5) |
+           (uint64_t)shift;
+  }
 }
 
 static uint32_t random_target(int source) {
@@ -390,6 +429,28 @@ static void build_tile(int x, int y) {
     add_write(x, y, WIN_STATE + n, state);
   }
   free(entries);
+
+  /* Learning configuration, drawn only when asked for so that other networks keep their seeds. The sweep
+   * parses every axon entry, so the ones without spikes are written empty. */
+  if (knob("learning")) {
+    uint64_t config = (uint64_t)uniform(0, knob("learn_shift_max")) << 24;
+    int k;
+    for (a = axons; a < AXONS; a++) add_write(x, y, WIN_AXON_IN + a, 0);
+    for (k = 0; k < 3; k++) {
+      int pick = uniform(0, 9);
+      int value = pick == 0 ? 0 : pick == 1 ? 255 : uniform(1, 254);
+      config |= (uint64_t)value << (8 * k);
+    }
+    add_write(x, y, WIN_CORE_REG + CREG_LEARN_CONFIG, config);
+  }
+}
+
+/* One reward per step index: the testbench writes the one of the step that starts each run */
+static void build_learning(void) {
+  int i;
+  gen.learn_epoch = knob("learn_epoch") ? knob("learn_epoch") : uniform(1, 8);
+  gen.learn_reward = (int *)calloc((size_t)(gen.steps > 0 ? gen.steps : 1), sizeof(int));
+  for (i = 0; i < gen.steps; i++) gen.learn_reward[i] = percent(10) ? 0 : uniform(0, 255);
 }
 
 static void build_beats(void) {
@@ -403,6 +464,10 @@ static void build_beats(void) {
       int payload = percent(knob("over_payload_percent")) ? uniform(257, 511)
                     : percent(knob("graded_percent"))      ? uniform(0, 255)
                                                            : 256;
+      if (knob("edge_payload_percent") && percent(knob("edge_payload_percent"))) {
+        static const int edges[6] = {0, 1, 255, 256, 257, 511};
+        payload = edges[uniform(0, 5)];
+      }
       uint32_t route;
       int dcount;
       if (gen.tree_count[tiles] > 0 && percent(knob("mcast_percent"))) {
@@ -427,6 +492,8 @@ static void release(void) {
   free(gen.beats);
   free(gen.beat_count);
   free(gen.writes);
+  free(gen.learn_reward);
+  gen.learn_reward = NULL;
   gen.beats = NULL;
   gen.beat_count = NULL;
   gen.writes = NULL;
@@ -463,6 +530,7 @@ int gen_build(int seed, int mesh_x, int mesh_y, int steps) {
     }
   }
   build_beats();
+  if (knob("learning")) build_learning();
   return gen.write_count;
 }
 
@@ -484,6 +552,13 @@ int gen_beat_count(int step_index) {
 long long gen_get_beat(int step_index, int index) { return (long long)gen.beats[step_index][index]; }
 
 int gen_core_enabled(int tile_x, int tile_y) { return gen.enabled[tile_y * gen.mesh_x + tile_x]; }
+
+int gen_learn_epoch(void) { return gen.learn_reward ? gen.learn_epoch : 0; }
+
+int gen_learn_reward(int step_index) {
+  if (!gen.learn_reward || step_index < 0 || step_index >= gen.steps) return 0;
+  return gen.learn_reward[step_index];
+}
 
 #ifdef CHW_GEN_MAIN
 /* Command line: chw_gen SEED MESH_X MESH_Y STEPS [knob=value ...] */

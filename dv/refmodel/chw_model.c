@@ -80,7 +80,13 @@ extern "C" {
 #define REG_STATUS 0x018
 #define REG_STEP 0x020
 #define REG_ERROR_COUNT 0x050
+#define REG_LEARN_EPOCH 0x058
+#define REG_LEARN_REWARD 0x060
 #define REG_STEPS_LEFT 0x068
+
+/* Learning build */
+#define EPOCH_MAX 8
+#define TRACE_MAX 255
 
 typedef struct {
   uint64_t *items;
@@ -112,10 +118,16 @@ typedef struct {
   uint16_t inbox_payload[2][AXONS];
   int scratch_unknown;
 
-  /* Learning build */
+  /* Learning build: trace words {history, start}, the epoch position and what the epoch latched */
   uint16_t pre_trace[AXONS];
   uint16_t post_trace[NEURONS];
+  uint8_t pre_known[AXONS];
+  uint8_t post_known[NEURONS];
   uint64_t learn_config;
+  int epoch_pos;
+  int epoch_len;
+  int epoch_reward;
+  uint32_t sweeps;
 
   /* Sequencer */
   uint32_t step_count[CORE_COUNTERS];
@@ -143,6 +155,12 @@ typedef struct {
   key_list_t expected[2];
   key_list_t observed[2];
   int monitored;
+
+  /* Core reset input held low (TCTL_STATUS bit 32) */
+  int core_in_reset;
+
+  /* Coverage: delays 0 and 15 seen in each slot since update last cleared it */
+  uint8_t slot_delays[NEURONS][SLOTS];
 } tile_t;
 
 typedef struct {
@@ -169,6 +187,8 @@ static struct {
   int input_capacity;
 
   uint32_t error_count;
+  int learn_epoch;
+  int learn_reward;
   int step_status;
   int reached;
 
@@ -178,6 +198,15 @@ static struct {
   uint32_t next_eos_step;
   int eos_started;
 } model;
+
+/* Coverage tallies, kept apart from the model state */
+static void cover_count(int kind, int value);
+static void cover_slot(tile_t *tile, int neuron, int slot, int delay, uint32_t step);
+static void cover_update(uint64_t state, uint64_t new_state, uint64_t profile_lo, uint64_t profile_hi, int fired);
+static int cover_source_x = -1;
+static int cover_source_y = -1;
+static int cover_self_local;
+static int cover_host_reached;
 
 /* Lists and helpers */
 static void list_push(key_list_t *list, uint64_t key) {
@@ -337,12 +366,19 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
   uint32_t desc;
   int groups;
   int g;
+  int previous_weight_w = 0;
+  uint32_t previous_end = 0;
 
   if (!tile->axon_in_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
-  if (!((entry >> 53) & 1)) return;
+  cover_count(MODEL_COVER_PAYLOAD, payload == 0 ? 0 : payload == 1 ? 1 : payload < 255 ? 2 : payload == 255 ? 3 : payload == 256 ? 4 : 5);
+  if (!((entry >> 53) & 1)) {
+    cover_count(MODEL_COVER_LIST, MODEL_LIST_INVALID);
+    return;
+  }
   groups = (int)((entry >> 45) & 0xFF);
   position = (uint32_t)((entry >> 25) & 0xFFFFF);
   desc = (uint32_t)(entry & 0x1FFFFFF);
+  if (groups == 0) cover_count(MODEL_COVER_LIST, MODEL_LIST_NO_GROUPS);
 
   for (g = 0; g < groups; g++) {
     int count;
@@ -353,12 +389,21 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
     int base_delay;
     int i;
     if (g > 0) {
+      if ((position >> 6) == ((position + 24) >> 6)) cover_count(MODEL_COVER_LIST, MODEL_LIST_DESC_IN_WORD);
       desc = (uint32_t)syn_bits(tile, position, 25);
+      if (position + 25 > SYN_BITS) cover_count(MODEL_COVER_LIST, MODEL_LIST_WRAPS);
       position = (position + 25) & (SYN_BITS - 1);
     }
     count = (int)((desc >> 14) & 0x7FF);
     weight_w = (int)((desc >> 11) & 7) + 1;
     delay_w = (int)((desc >> 8) & 7);
+    if (count == 0) cover_count(MODEL_COVER_LIST, MODEL_LIST_EMPTY_GROUP);
+    if (g > 0 && count > 0 && previous_weight_w != weight_w && (previous_end >> 6) == (position >> 6)) {
+      cover_count(MODEL_COVER_LIST, MODEL_LIST_WIDTH_CHANGE);
+    }
+    if (count > 0) cover_count(MODEL_COVER_DELAY_CODE, delay_w);
+    if (count > 0 && (desc & 15) == 0) cover_count(MODEL_COVER_DELAY_CODE, 8);
+    if (count > 0 && (desc & 15) == 15) cover_count(MODEL_COVER_DELAY_CODE, 9);
     if (delay_w > 4) delay_w = 4;
     is_signed = (int)((desc >> 7) & 1);
     exponent = (int)((desc >> 4) & 7);
@@ -373,14 +418,27 @@ static void integrate_axon(tile_t *tile, int axon, int payload, uint32_t step) {
       int value = is_signed ? (int)sext(weight_field, weight_w) : (int)weight_field;
       int delay = base_delay + delay_field;
       int slot;
+      if (position + (uint32_t)entry_w > SYN_BITS) cover_count(MODEL_COVER_LIST, MODEL_LIST_WRAPS);
       position = (position + (uint32_t)entry_w) & (SYN_BITS - 1);
       value *= 1 << exponent;
+      cover_count(MODEL_COVER_WEIGHT, is_signed * 8 + weight_w - 1);
+      cover_count(MODEL_COVER_EXPONENT, exponent);
+      cover_count(MODEL_COVER_DELAY, delay > 15 ? 16 : delay);
       if (delay > 15) delay = 15;
       slot = (int)((step + (uint32_t)delay) & 15);
-      tile->acc[target][slot] =
-          (int16_t)saturate((int64_t)tile->acc[target][slot] + model_contribution(value, payload), 16);
+      cover_slot(tile, target, slot, delay, step);
+      {
+        int64_t sum = (int64_t)tile->acc[target][slot] + model_contribution(value, payload);
+        if (sum > 32767) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_ACC_HIGH);
+        if (sum < -32768) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_ACC_LOW);
+        tile->acc[target][slot] = (int16_t)saturate(sum, 16);
+      }
       tile->step_count[CCNT_SYN_EVENTS]++;
       tile->total_count[CCNT_SYN_EVENTS]++;
+    }
+    if (count > 0) {
+      previous_weight_w = weight_w;
+      previous_end = (position - 1) & (SYN_BITS - 1);
     }
   }
 }
@@ -397,6 +455,7 @@ static void integrate(tile_t *tile, uint32_t step) {
   for (axon = 0; axon < AXONS; axon++) {
     if (tile->inbox_valid[buffer][axon]) {
       int payload = tile->inbox_payload[buffer][axon];
+      if (tile->epoch_len) tile->pre_trace[axon] |= (uint16_t)(1u << (8 + tile->epoch_pos));
       tile->inbox_valid[buffer][axon] = 0;
       tile->inbox_payload[buffer][axon] = 0;
       integrate_axon(tile, axon, payload, step);
@@ -418,14 +477,154 @@ static void update(tile_t *tile, uint32_t step) {
     }
     tile->state[n] = model_lif_update(state & 0x0FFFFFFFFFFFFFFFULL, tile->profile[2 * profile],
                                       tile->profile[2 * profile + 1], tile->acc[n][slot], &fired, &payload);
+    cover_update(state, tile->state[n], tile->profile[2 * profile], tile->profile[2 * profile + 1], fired);
     tile->acc[n][slot] = 0;
+    tile->slot_delays[n][slot] = 0;
     tile->fired[n] = (uint8_t)fired;
     tile->fired_payload[n] = (uint16_t)(fired ? payload : 0);
+    if (fired && tile->epoch_len) tile->post_trace[n] |= (uint16_t)(1u << (8 + tile->epoch_pos));
     if (fired) {
       tile->fired_in_step++;
       tile->step_count[CCNT_FIRED]++;
       tile->total_count[CCNT_FIRED]++;
     }
+  }
+}
+
+
+/* Learning: the trace rebuild, the end-of-epoch sweep and the epoch position */
+static int trace_decay(int trace, int decay) { return (trace * (256 - decay)) >> 8; }
+
+static int trace_step(int trace, int decay, int bump, int spiked) {
+  int next = trace_decay(trace, decay) + (spiked ? bump : 0);
+  return next > TRACE_MAX ? TRACE_MAX : next;
+}
+
+/* T(k) for k = 0 to length-1 from a trace word */
+static void trace_rebuild(uint16_t word, int length, int decay, int bump, int *trace) {
+  int previous = word & 0xFF;
+  int k;
+  for (k = 0; k < length; k++) {
+    previous = trace_step(previous, decay, bump, (word >> (8 + k)) & 1);
+    trace[k] = previous;
+  }
+}
+
+static void syn_put_bits(tile_t *tile, uint32_t bit_addr, int width, uint64_t value) {
+  int i;
+  for (i = 0; i < width; i++) {
+    uint32_t b = (bit_addr + (uint32_t)i) & (SYN_BITS - 1);
+    uint64_t mask = 1ULL << (b & 63);
+    tile->syn[b >> 6] = ((value >> i) & 1) ? tile->syn[b >> 6] | mask : tile->syn[b >> 6] & ~mask;
+  }
+}
+
+/* New weight field of one synapse; exported for the self-test of the clamps */
+int model_learn_weight(int field, int width, int is_signed, int reward, int ltp, int ltd, int shift) {
+  int64_t low = is_signed ? -(1LL << (width - 1)) : 0;
+  int64_t high = is_signed ? (1LL << (width - 1)) - 1 : (1LL << width) - 1;
+  int64_t value = is_signed ? sext((uint64_t)field, width) : (int64_t)(field & ((1 << width) - 1));
+  /* C division truncates toward zero, which is the rule for the scaled product */
+  value += ((int64_t)reward * (int64_t)(ltp - ltd)) / (1LL << shift);
+  if (value < low) value = low;
+  if (value > high) value = high;
+  return (int)((uint64_t)value & ((1ULL << width) - 1));
+}
+
+/* Every list in ascending axon order, each entry rewritten in place before the next one is read, so a list
+ * that overlaps an earlier one is parsed from the rows as that one left them */
+static void learn_sweep(tile_t *tile) {
+  static int pre[AXONS][EPOCH_MAX];
+  static int post[NEURONS][EPOCH_MAX];
+  static int post_before[NEURONS][EPOCH_MAX];
+  int length = tile->epoch_len;
+  int decay_pre = (int)(tile->learn_config & 0xFF);
+  int decay_post = (int)((tile->learn_config >> 8) & 0xFF);
+  int bump = (int)((tile->learn_config >> 16) & 0xFF);
+  int shift = (int)((tile->learn_config >> 24) & 0xF);
+  int reward = tile->epoch_reward;
+  int axon;
+  int n;
+  int k;
+
+  tile->sweeps++;
+  for (axon = 0; axon < AXONS; axon++) {
+    if (!tile->pre_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
+  }
+  for (n = 0; n < NEURONS; n++) {
+    if (!tile->post_known[n]) model.step_status |= MODEL_STEP_UNINIT;
+  }
+  for (axon = 0; axon < AXONS; axon++) trace_rebuild(tile->pre_trace[axon], length, decay_pre, bump, pre[axon]);
+  for (n = 0; n < NEURONS; n++) {
+    trace_rebuild(tile->post_trace[n], length, decay_post, bump, post[n]);
+    /* Q(k-1) decayed to step k, with Q(-1) the start value */
+    for (k = 0; k < length; k++) {
+      post_before[n][k] = trace_decay(k == 0 ? tile->post_trace[n] & 0xFF : post[n][k - 1], decay_post);
+    }
+  }
+
+  for (axon = 0; axon < AXONS; axon++) {
+    uint64_t entry = tile->axon_in[axon];
+    uint32_t position;
+    uint32_t desc;
+    int groups;
+    int g;
+    if (!tile->axon_in_known[axon]) model.step_status |= MODEL_STEP_UNINIT;
+    if (!((entry >> 53) & 1)) continue;
+    groups = (int)((entry >> 45) & 0xFF);
+    position = (uint32_t)((entry >> 25) & 0xFFFFF);
+    desc = (uint32_t)(entry & 0x1FFFFFF);
+    for (g = 0; g < groups; g++) {
+      int count;
+      int weight_w;
+      int delay_w;
+      int is_signed;
+      int i;
+      if (g > 0) {
+        desc = (uint32_t)syn_bits(tile, position, 25);
+        position = (position + 25) & (SYN_BITS - 1);
+      }
+      count = (int)((desc >> 14) & 0x7FF);
+      weight_w = (int)((desc >> 11) & 7) + 1;
+      delay_w = (int)((desc >> 8) & 7);
+      if (delay_w > 4) delay_w = 4;
+      is_signed = (int)((desc >> 7) & 1);
+      for (i = 0; i < count; i++) {
+        int entry_w = 10 + delay_w + weight_w;
+        uint32_t field_addr = (position + 10u + (uint32_t)delay_w) & (SYN_BITS - 1);
+        int target = (int)(syn_bits(tile, position, 10) & 0x3FF);
+        int field = (int)syn_bits(tile, field_addr, weight_w);
+        int ltp = 0;
+        int ltd = 0;
+        for (k = 0; k < length; k++) {
+          if ((tile->post_trace[target] >> (8 + k)) & 1) ltp += pre[axon][k];
+          if ((tile->pre_trace[axon] >> (8 + k)) & 1) ltd += post_before[target][k];
+        }
+        syn_put_bits(tile, field_addr, weight_w,
+                     (uint64_t)model_learn_weight(field, weight_w, is_signed, reward, ltp, ltd, shift));
+        position = (position + (uint32_t)entry_w) & (SYN_BITS - 1);
+      }
+    }
+  }
+
+  for (axon = 0; axon < AXONS; axon++) tile->pre_trace[axon] = (uint16_t)pre[axon][length - 1];
+  for (n = 0; n < NEURONS; n++) tile->post_trace[n] = (uint16_t)post[n][length - 1];
+}
+
+/* A release taken at epoch position 0 starts an epoch with the length and reward it carries */
+static void learn_release(tile_t *tile, int epoch, int reward) {
+  if (!model.learning || tile->epoch_pos != 0) return;
+  tile->epoch_len = (epoch & 0xF) > EPOCH_MAX ? EPOCH_MAX : (epoch & 0xF);
+  tile->epoch_reward = (int)(int8_t)(uint8_t)reward;
+}
+
+/* After update: the position counts updates, and the update of position E-1 ends the epoch */
+static void learn_after_update(tile_t *tile) {
+  if (!tile->epoch_len) return;
+  tile->epoch_pos++;
+  if (tile->epoch_pos == tile->epoch_len) {
+    learn_sweep(tile);
+    tile->epoch_pos = 0;
   }
 }
 
@@ -457,6 +656,9 @@ static void deliver_core(tile_t *tile, int spike) {
     return;
   }
   if (tile->inbox_valid[parity][axon]) {
+    cover_count(MODEL_COVER_COLLISION, payload > tile->inbox_payload[parity][axon]   ? 0
+                                       : payload < tile->inbox_payload[parity][axon] ? 1
+                                                                                      : 2);
     tile->buffer_collisions[parity]++;
     if (payload > tile->inbox_payload[parity][axon]) tile->inbox_payload[parity][axon] = (uint16_t)payload;
   } else {
@@ -468,10 +670,12 @@ static void deliver_core(tile_t *tile, int spike) {
 
 static void deliver_host(int spike) {
   step_output_t *out = &model.outputs[model.step];
+  cover_host_reached = 1;
   list_push(&out->beats, (uint64_t)(spike & 0x1FFFFF));
 }
 
 static void route_flit(int x, int y, int in_port, int route, int spike);
+static void cover_tree(int from_host, int mcast, int reached, int dropped);
 
 static void send_flit(int x, int y, int port, int route, int spike) {
   tile_t *tile = tile_at(x, y);
@@ -480,6 +684,7 @@ static void send_flit(int x, int y, int port, int route, int spike) {
   if (model.verbose > 1) printf("model: flit %#x %#x leaves (%d,%d) on port %d\n", route, spike, x, y, port);
   switch (port) {
     case PORT_L:
+      if (x == cover_source_x && y == cover_source_y) cover_self_local = 1;
       model.reached++;
       deliver_core(tile, spike);
       break;
@@ -565,7 +770,12 @@ static void route_flit(int x, int y, int in_port, int route, int spike) {
 static void inject(int x, int y, int in_port, int route, int spike, int dcount) {
   int before = model.step_status;
   model.reached = 0;
+  cover_source_x = in_port == PORT_L ? x : -1;
+  cover_source_y = in_port == PORT_L ? y : -1;
+  cover_self_local = 0;
+  cover_host_reached = 0;
   route_flit(x, y, in_port, route, spike);
+  cover_tree(in_port == PORT_W, (route >> 10) & 1, model.reached, (model.step_status & ~before) & MODEL_STEP_DROP);
   if (!((model.step_status & ~before) & MODEL_STEP_DROP) && model.reached != dcount) {
     model.step_status |= MODEL_STEP_DCOUNT;
     if (model.verbose) {
@@ -609,6 +819,13 @@ static void host_inputs(uint32_t step) {
       int dcount = (int)((beat >> 32) & 0x1FF);
       int route = (int)((beat >> 21) & 0x7FF);
       int spike = (int)((step & 1) << 21) | (int)(beat & 0x1FFFFF);
+      int payload = (int)(beat & 0x1FF);
+      cover_count(MODEL_COVER_INPUT_PAYLOAD, payload == 0     ? 0
+                                             : payload == 1   ? 1
+                                             : payload < 255  ? 2
+                                             : payload == 255 ? 3
+                                             : payload == 256 ? 4
+                                                              : 5);
       inject(0, 0, PORT_W, route, spike, dcount);
     }
   }
@@ -625,6 +842,9 @@ static void clear_scratch(tile_t *tile) {
   memset(tile->buffer_collisions, 0, sizeof(tile->buffer_collisions));
   memset(tile->pre_trace, 0, sizeof(tile->pre_trace));
   memset(tile->post_trace, 0, sizeof(tile->post_trace));
+  memset(tile->pre_known, 1, sizeof(tile->pre_known));
+  memset(tile->post_known, 1, sizeof(tile->post_known));
+  tile->epoch_pos = 0;
   tile->scratch_unknown = 0;
 }
 
@@ -640,6 +860,12 @@ static void reset_core(tile_t *tile) {
   tile->enable_written = 0;
   tile->enable_force = 0;
   tile->scratch_unknown = 1;
+  memset(tile->pre_known, 0, sizeof(tile->pre_known));
+  memset(tile->post_known, 0, sizeof(tile->post_known));
+  tile->learn_config = 0;
+  tile->epoch_pos = 0;
+  tile->epoch_len = 0;
+  tile->epoch_reward = 0;
 }
 
 static void reset_mesh_side(tile_t *tile) {
@@ -693,6 +919,8 @@ void model_array_reset(void) {
   model.run_length = 0;
   model.error_count = 0;
   model.step_status = 0;
+  model.learn_epoch = 0;
+  model.learn_reward = 0;
   model.input_head = 0;
   model.input_count = 0;
   model.eos_started = 0;
@@ -727,6 +955,14 @@ void model_reset(int mesh_x, int mesh_y, int learning) {
 void model_core_reset(int tile_x, int tile_y) {
   tile_t *tile = tile_at(tile_x, tile_y);
   if (tile) reset_core(tile);
+}
+
+/* The core reset input of one tile: the core resets as it falls and stays disabled while it is low */
+void model_core_reset_input(int tile_x, int tile_y, int asserted) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  if (!tile) return;
+  if (asserted) reset_core(tile);
+  tile->core_in_reset = asserted != 0;
 }
 
 void model_set_verbose(int level) { model.verbose = level; }
@@ -806,7 +1042,8 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
       case TCTL_DROP_REQUESTS:
         return tile->drop_requests;
       default:
-        return (uint64_t)tile->node_step | ((uint64_t)tile->node_active << 33);
+        return (uint64_t)tile->node_step | ((uint64_t)(tile->core_in_reset ? 1 : 0) << 32) |
+               ((uint64_t)tile->node_active << 33);
     }
   }
   if (addr < WIN_SYNAPSE + SYN_WORDS) {
@@ -872,9 +1109,11 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
     *unknown = tile->scratch_unknown;
     return inbox_word(tile, addr - WIN_INBOX);
   }
-  /* Traces: the learning engine is not modelled yet */
-  *unknown = 1;
-  if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) return tile->pre_trace[addr - WIN_PRE_TRACE];
+  if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) {
+    *unknown = !tile->pre_known[addr - WIN_PRE_TRACE];
+    return tile->pre_trace[addr - WIN_PRE_TRACE];
+  }
+  *unknown = !tile->post_known[addr - WIN_POST_TRACE];
   return tile->post_trace[addr - WIN_POST_TRACE];
 }
 
@@ -932,8 +1171,10 @@ static void poke(tile_t *tile, int addr, uint64_t data, int strobe) {
     tile->inbox_payload[w >> 12][w & 0xFFF] = (uint16_t)(value & 0x1FF);
   } else if (addr >= WIN_PRE_TRACE && addr < WIN_PRE_TRACE + AXONS) {
     tile->pre_trace[addr - WIN_PRE_TRACE] = (uint16_t)value;
+    tile->pre_known[addr - WIN_PRE_TRACE] |= (uint8_t)((strobe & 3) == 3);
   } else if (addr >= WIN_POST_TRACE && addr < WIN_POST_TRACE + NEURONS) {
     tile->post_trace[addr - WIN_POST_TRACE] = (uint16_t)value;
+    tile->post_known[addr - WIN_POST_TRACE] |= (uint8_t)((strobe & 3) == 3);
   }
 }
 
@@ -976,9 +1217,19 @@ long long model_reg_read(int offset) {
       return (long long)model.error_count;
     case REG_STEPS_LEFT:
       return (long long)model.steps_left;
+    case REG_LEARN_EPOCH:
+      return model.learning ? model.learn_epoch : 0;
+    case REG_LEARN_REWARD:
+      return model.learning ? model.learn_reward : 0;
     default:
       return 0;
   }
+}
+
+void model_reg_write(int offset, long long value) {
+  if (!model.learning) return;
+  if (offset == REG_LEARN_EPOCH) model.learn_epoch = (value & 0xF) > EPOCH_MAX ? EPOCH_MAX : (int)(value & 0xF);
+  if (offset == REG_LEARN_REWARD) model.learn_reward = (int)(value & 0xFF);
 }
 
 /* Runs and steps */
@@ -1015,8 +1266,20 @@ static void release_tiles(uint32_t step, int stop) {
     tile->core_step = step;
     tile->core_released = 1;
     tile->core_enabled = tile->enable_force;
-    if (!stop) memset(tile->step_count, 0, sizeof(tile->step_count));
+    if (!stop) {
+      memset(tile->step_count, 0, sizeof(tile->step_count));
+      learn_release(tile, model.learn_epoch, model.learn_reward);
+    }
   }
+}
+
+/* A disabled core drops the buffer that integrate of the step would walk */
+static void discard_buffer(tile_t *tile, uint32_t step) {
+  int buffer = (int)((step - 1) & 1);
+  memset(tile->inbox_valid[buffer], 0, sizeof(tile->inbox_valid[buffer]));
+  memset(tile->inbox_payload[buffer], 0, sizeof(tile->inbox_payload[buffer]));
+  tile->buffer_flits[buffer] = 0;
+  tile->buffer_collisions[buffer] = 0;
 }
 
 int model_run_step(void) {
@@ -1037,12 +1300,9 @@ int model_run_step(void) {
       if (tile->scratch_unknown) model.step_status |= MODEL_STEP_UNINIT;
       integrate(tile, step);
       update(tile, step);
+      learn_after_update(tile);
     } else {
-      int buffer = (int)((step - 1) & 1);
-      memset(tile->inbox_valid[buffer], 0, sizeof(tile->inbox_valid[buffer]));
-      memset(tile->inbox_payload[buffer], 0, sizeof(tile->inbox_payload[buffer]));
-      tile->buffer_flits[buffer] = 0;
-      tile->buffer_collisions[buffer] = 0;
+      discard_buffer(tile, step);
     }
   }
   for (i = 0; i < tile_count(); i++) {
@@ -1060,6 +1320,58 @@ int model_run_step(void) {
 }
 
 int model_step(void) { return (int)model.step; }
+
+/* A run stopped by the host after its current step: the root sends a stop instead of the next release */
+void model_run_stop(void) {
+  if (!model.run_active) return;
+  model.steps_left = 0;
+  model.run_active = 0;
+  release_tiles(model.step, 1);
+}
+
+/* One core driven at its own ports: a spike flit, and a release with its epoch length and reward */
+void model_core_spike(int tile_x, int tile_y, int spike) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  int parity = (spike >> 21) & 1;
+  int axon = (spike >> 9) & 0xFFF;
+  int payload = spike & 0x1FF;
+  if (!tile) return;
+  if (tile->inbox_valid[parity][axon]) {
+    tile->buffer_collisions[parity]++;
+    if (payload > tile->inbox_payload[parity][axon]) tile->inbox_payload[parity][axon] = (uint16_t)payload;
+  } else {
+    tile->inbox_valid[parity][axon] = 1;
+    tile->inbox_payload[parity][axon] = (uint16_t)payload;
+  }
+  tile->buffer_flits[parity]++;
+}
+
+int model_core_step(int tile_x, int tile_y, int step, int enabled, int epoch, int reward) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  uint32_t sweeps;
+  if (!tile) return -1;
+  model.step_status = 0;
+  sweeps = tile->sweeps;
+  tile->core_step = (uint32_t)step;
+  tile->core_released = 1;
+  tile->core_enabled = enabled;
+  memset(tile->step_count, 0, sizeof(tile->step_count));
+  learn_release(tile, epoch, reward);
+  if (enabled) {
+    if (tile->scratch_unknown) model.step_status |= MODEL_STEP_UNINIT;
+    integrate(tile, (uint32_t)step);
+    update(tile, (uint32_t)step);
+    learn_after_update(tile);
+  } else {
+    discard_buffer(tile, (uint32_t)step);
+  }
+  return (int)(tile->sweeps - sweeps);
+}
+
+int model_epoch_position(int tile_x, int tile_y) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  return tile ? tile->epoch_pos : -1;
+}
 
 int model_run_active(void) { return model.run_active; }
 
@@ -1178,6 +1490,83 @@ int model_get_delivery(int step, int tile_x, int tile_y, int port) {
     uint64_t key = tile->expected[parity].items[i];
     if ((int)(key >> 40) == port) count++;
   }
+  return count;
+}
+
+/* Coverage tallies
+ * The model counts what the stimulus really exercised as it integrates, updates and routes, and the
+ * testbench takes the counts after every step to sample its covergroups. */
+static uint32_t cover_tally[MODEL_COVER_KINDS][MODEL_COVER_VALUES];
+
+static void cover_count(int kind, int value) {
+  if (kind >= 0 && kind < MODEL_COVER_KINDS && value >= 0 && value < MODEL_COVER_VALUES) cover_tally[kind][value]++;
+}
+
+static void cover_slot(tile_t *tile, int neuron, int slot, int delay, uint32_t step) {
+  (void)step;
+  if (delay == 0) tile->slot_delays[neuron][slot] |= 1;
+  if (delay == 15) tile->slot_delays[neuron][slot] |= 2;
+  if (tile->slot_delays[neuron][slot] == 3) cover_count(MODEL_COVER_SLOTS, 0);
+}
+
+static int decay_class(int decay_constant) { return decay_constant == 0 ? 0 : decay_constant == 4095 ? 2 : 1; }
+
+static int rail_class(int64_t value) { return value == -0x800000 ? 0 : value == 0x7FFFFF ? 2 : 1; }
+
+static void cover_update(uint64_t state, uint64_t new_state, uint64_t profile_lo, uint64_t profile_hi, int fired) {
+  int64_t u = sext(state, 24);
+  int64_t v = sext(state >> 24, 24);
+  int64_t u_new = sext(new_state, 24);
+  int64_t v_new = sext(new_state >> 24, 24);
+  int refractory = (int)((state >> 48) & 0xFF);
+  int expiry = refractory == 1 ? 4 : 0;
+  int profile = (int)((state >> 56) & 0xF);
+  int64_t bias = sext(profile_lo >> 16, 24);
+  int64_t threshold = sext(profile_hi, 24);
+
+  /* A decay is exercised only on a non-zero value it decays */
+  if (u != 0) cover_count(MODEL_COVER_DECAY, decay_class((int)((profile_lo >> 52) & 0xFFF)));
+  if (v != 0 && !refractory) cover_count(MODEL_COVER_DECAY, 3 + decay_class((int)((profile_lo >> 40) & 0xFFF)));
+  if (u != 0 && v != 0 && !refractory) {
+    cover_count(MODEL_COVER_DECAY, 6 + 3 * decay_class((int)((profile_lo >> 52) & 0xFFF)) +
+                                       decay_class((int)((profile_lo >> 40) & 0xFFF)));
+  }
+
+  if (u_new == 0x7FFFFF) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_U_HIGH + expiry);
+  if (u_new == -0x800000) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_U_LOW + expiry);
+  if (v_new == 0x7FFFFF && !refractory) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_V_HIGH);
+  if (v_new == -0x800000 && !refractory) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_V_LOW);
+  if (refractory == 1 && (v == 0x7FFFFF || v == -0x800000)) cover_count(MODEL_COVER_SATURATION, MODEL_SAT_V_HELD);
+
+  if (!refractory) cover_count(MODEL_COVER_BIAS_THRESHOLD, 3 * rail_class(bias) + rail_class(threshold));
+  if (fired) {
+    cover_count(MODEL_COVER_PROFILE, profile);
+    cover_count(MODEL_COVER_RESET_MODE, (int)((profile_lo >> 6) & 3));
+    cover_count(MODEL_COVER_PAYLOAD_KIND, (profile_lo >> 5) & 1 ? ((profile_lo & 31) == 0 ? 0 : (profile_lo & 31) == 31 ? 1 : 2) : 3);
+  }
+}
+
+static void cover_tree(int from_host, int mcast, int reached, int dropped) {
+  if (dropped) return;
+  if (!mcast) {
+    cover_count(MODEL_COVER_TREE, cover_host_reached ? MODEL_TREE_UNICAST_HOST : MODEL_TREE_UNICAST);
+    return;
+  }
+  if (from_host) {
+    cover_count(MODEL_COVER_TREE, MODEL_TREE_FROM_HOST);
+  } else {
+    if (cover_self_local) cover_count(MODEL_COVER_TREE, MODEL_TREE_SELF);
+    if (cover_host_reached) cover_count(MODEL_COVER_TREE, MODEL_TREE_HOST);
+    if (!cover_self_local && !cover_host_reached) cover_count(MODEL_COVER_TREE, MODEL_TREE_CORES);
+  }
+  if (reached >= 4) cover_count(MODEL_COVER_TREE, MODEL_TREE_WIDE);
+}
+
+int model_cover_take(int kind, int value) {
+  int count;
+  if (kind < 0 || kind >= MODEL_COVER_KINDS || value < 0 || value >= MODEL_COVER_VALUES) return 0;
+  count = (int)cover_tally[kind][value];
+  cover_tally[kind][value] = 0;
   return count;
 }
 
