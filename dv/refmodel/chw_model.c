@@ -181,6 +181,8 @@ static struct {
   key_list_t observed_output;
   uint32_t next_eos_step;
   int eos_started;
+  int output_unchecked;
+  int host_reset_pending;
 } model;
 
 /* Coverage tallies, kept apart from the model state */
@@ -851,7 +853,9 @@ static uint64_t acc_word(tile_t *tile, int w) {
 static uint64_t inbox_word(tile_t *tile, int w) {
   int buffer = w >> 12;
   int axon = w & 0xFFF;
-  return ((uint64_t)tile->inbox_valid[buffer][axon] << 9) | tile->inbox_payload[buffer][axon];
+  /* A cleared entry reads 0 whatever payload it was written with */
+  if (!tile->inbox_valid[buffer][axon]) return 0;
+  return (1ULL << 9) | tile->inbox_payload[buffer][axon];
 }
 
 /* Current value of a word the model keeps, with a flag when it cannot be predicted */
@@ -1008,7 +1012,8 @@ static void poke(tile_t *tile, int addr, uint64_t data, int strobe) {
 static int access_status(tile_t *tile, int addr) {
   if (!tile || addr < 0 || addr >= (1 << 17)) return MODEL_ERR_ADDR;
   if (addr >= WIN_ROUTER) return agent_window_valid(addr) ? MODEL_OK : MODEL_ERR_ADDR;
-  if (!tile->enable_force) {
+  /* Refusal follows the written enable, not the one in force */
+  if (!tile->enable_written) {
     tile->drop_requests++;
     return MODEL_ERR_CORE;
   }
@@ -1160,9 +1165,34 @@ int model_check_output(long long eos_beat) {
   int i;
   key_list_t expected = {NULL, 0, 0};
 
+  if (model.output_unchecked) {
+    list_free(&model.observed_output);
+    model.eos_started = 0;
+    return 0;
+  }
   if (kind != 1) {
     printf("model: end-of-step word %#llx has kind %d\n", (unsigned long long)eos_beat, kind);
     mismatches++;
+  }
+
+  /* The first word after a host reset closes a step the host saw only in part, with count 0 */
+  if (model.host_reset_pending) {
+    uint32_t first = model.eos_started && model.next_eos_step > 0 ? model.next_eos_step - 1 : 1;
+    model.host_reset_pending = 0;
+    if (count != 0 || model.observed_output.count != 0) {
+      printf("model: first end-of-step word after a host reset counts %d spikes, %d beats seen, 0 expected\n", count,
+             model.observed_output.count);
+      mismatches++;
+    }
+    if (step < first || step > model.step) {
+      printf("model: first end-of-step word after a host reset is for step %u, %u to %u expected\n", step, first,
+             model.step);
+      mismatches++;
+    }
+    list_free(&model.observed_output);
+    model.eos_started = 1;
+    model.next_eos_step = step + 1;
+    return mismatches;
   }
   if (model.eos_started && step != model.next_eos_step) {
     printf("model: end-of-step word for step %u, step %u expected\n", step, model.next_eos_step);
@@ -1194,6 +1224,18 @@ int model_check_output(long long eos_beat) {
   list_free(&model.observed_output);
   model.outputs[step].closed = 1;
   return mismatches;
+}
+
+/* Disturbed runs: end-of-step words are taken without a check until checking is turned on again */
+void model_output_unchecked(int on) {
+  model.output_unchecked = on;
+  list_free(&model.observed_output);
+}
+
+/* A host reset drops the output spikes of the step in progress, and the host's next word has count 0 */
+void model_host_reset(void) {
+  model.host_reset_pending = 1;
+  list_free(&model.observed_output);
 }
 
 /* Router delivery sets */

@@ -51,6 +51,8 @@ int model_output_count(int step);
 /* Output stream, compared per step as a multiset */
 void model_observe_output(long long beat);
 int model_check_output(long long eos_beat);
+void model_output_unchecked(int on);
+void model_host_reset(void);
 
 /* Router delivery sets, observed by monitors at the router outputs */
 void model_monitor_register(int tile_x, int tile_y);
