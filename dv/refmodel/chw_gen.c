@@ -49,6 +49,7 @@ static knob_t knobs[] = {
     {"entries_max", 24, "entries per group"},
     {"weight_w_min", 1, "narrowest weight field"},
     {"weight_w_max", 8, "widest weight field"},
+    {"delay_w_min", 0, "narrowest delay field"},
     {"delay_w_max", 4, "widest delay field"},
     {"reserved_delay_percent", 5, "groups with a reserved delay width code (5 to 7)"},
     {"exponent_max", 7, "largest weight exponent"},
@@ -247,7 +248,7 @@ static uint32_t group_desc(int count, int weight_w, int delay_code, int is_signe
 static uint32_t random_desc(int *entry_w) {
   int count = uniform(0, knob("entries_max"));
   int weight_w = uniform(knob("weight_w_min"), knob("weight_w_max"));
-  int delay_code = percent(knob("reserved_delay_percent")) ? uniform(5, 7) : uniform(0, knob("delay_w_max"));
+  int delay_code = percent(knob("reserved_delay_percent")) ? uniform(5, 7) : uniform(knob("delay_w_min"), knob("delay_w_max"));
   int delay_w = delay_code > 4 ? 4 : delay_code;
   *entry_w = 10 + delay_w + weight_w;
   return group_desc(count, weight_w, delay_code, uniform(0, 1), uniform(0, knob("exponent_max")), uniform(0, 15));
