@@ -21,3 +21,6 @@ dv/bind/chw_mgmt_engine_checker.sv
 dv/bind/chw_host_if_checker.sv
 dv/bind/chw_top_checker.sv
 dv/top/chw_router_monitor_bind.sv
+dv/bind/chw_async_fifo_port_checker.sv
+dv/bind/chw_hs_cross_port_checker.sv
+dv/bind/chw_top_port_checker.sv

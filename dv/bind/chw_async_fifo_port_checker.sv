@@ -1,0 +1,53 @@
+// Asynchronous FIFO ports: no side accepts or offers an entry in its own reset, and each side stops
+// within the synchronizer latency after the other side's reset
+
+module chw_async_fifo_port_checker (
+    input logic wr_clk,
+    input logic wr_rst_n,
+    input logic wr_ready,
+    input logic rd_clk,
+    input logic rd_rst_n,
+    input logic rd_valid
+);
+
+  bit wr_was_reset = 1'b0;
+  bit rd_was_reset = 1'b0;
+  logic checks_off;
+
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) wr_was_reset <= 1'b1;
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) rd_was_reset <= 1'b1;
+  end
+
+  assign checks_off = !wr_was_reset || !rd_was_reset;
+
+  wr_closed_in_own_reset :
+  assert property (@(posedge wr_clk) disable iff (checks_off) !wr_rst_n |-> !wr_ready)
+  else $error("chw_async_fifo ports: wr_ready high in the write side's reset");
+
+  rd_closed_in_own_reset :
+  assert property (@(posedge rd_clk) disable iff (checks_off) !rd_rst_n |-> !rd_valid)
+  else $error("chw_async_fifo ports: rd_valid high in the read side's reset");
+
+  // At most 3 edges of the other side's clock pass before it stops
+  wr_closed_in_read_reset :
+  assert property (@(posedge wr_clk) disable iff (checks_off) (!rd_rst_n) [* 4] |-> !wr_ready)
+  else $error("chw_async_fifo ports: wr_ready high 4 write edges into the read side's reset");
+
+  rd_closed_in_write_reset :
+  assert property (@(posedge rd_clk) disable iff (checks_off) (!wr_rst_n) [* 4] |-> !rd_valid)
+  else $error("chw_async_fifo ports: rd_valid high 4 read edges into the write side's reset");
+
+endmodule
+
+bind chw_async_fifo chw_async_fifo_port_checker u_chw_async_fifo_port_checker (
+    .wr_clk  (wr_clk),
+    .wr_rst_n(wr_rst_n),
+    .wr_ready(wr_ready),
+    .rd_clk  (rd_clk),
+    .rd_rst_n(rd_rst_n),
+    .rd_valid(rd_valid)
+);

@@ -1,0 +1,49 @@
+// Handshake crossing ports: no record is taken or offered by a side in reset, and the source stops
+// taking records within the synchronizer latency after the destination's reset
+
+module chw_hs_cross_port_checker (
+    input logic src_clk,
+    input logic src_rst_n,
+    input logic src_ready,
+    input logic dst_clk,
+    input logic dst_rst_n,
+    input logic dst_valid
+);
+
+  bit src_was_reset = 1'b0;
+  bit dst_was_reset = 1'b0;
+  logic checks_off;
+
+  always @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) src_was_reset <= 1'b1;
+  end
+
+  always @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) dst_was_reset <= 1'b1;
+  end
+
+  assign checks_off = !src_was_reset || !dst_was_reset;
+
+  src_closed_in_own_reset :
+  assert property (@(posedge src_clk) disable iff (checks_off) !src_rst_n |-> !src_ready)
+  else $error("chw_hs_cross ports: src_ready high in the source's reset");
+
+  dst_closed_in_own_reset :
+  assert property (@(posedge dst_clk) disable iff (checks_off) !dst_rst_n |-> !dst_valid)
+  else $error("chw_hs_cross ports: dst_valid high in the destination's reset");
+
+  // The destination's live flag takes at most 3 source edges to fall
+  src_closed_in_destination_reset :
+  assert property (@(posedge src_clk) disable iff (checks_off) (!dst_rst_n) [* 4] |-> !src_ready)
+  else $error("chw_hs_cross ports: src_ready high 4 source edges into the destination's reset");
+
+endmodule
+
+bind chw_hs_cross chw_hs_cross_port_checker u_chw_hs_cross_port_checker (
+    .src_clk  (src_clk),
+    .src_rst_n(src_rst_n),
+    .src_ready(src_ready),
+    .dst_clk  (dst_clk),
+    .dst_rst_n(dst_rst_n),
+    .dst_valid(dst_valid)
+);
