@@ -1232,9 +1232,11 @@ void model_output_unchecked(int on) {
   list_free(&model.observed_output);
 }
 
-/* A host reset drops the output spikes of the step in progress, and the host's next word has count 0 */
+/* A host reset drops the output spikes of the step in progress, the host's next word has count 0,
+   and REG_ERROR_COUNT starts again from 0 */
 void model_host_reset(void) {
   model.host_reset_pending = 1;
+  model.error_count = 0;
   list_free(&model.observed_output);
 }
 

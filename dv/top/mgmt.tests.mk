@@ -8,20 +8,22 @@ top_mgmt_all_memories_ARGS := +scenario=mgmt_all_memories +ratio=2_3
 top_mgmt_all_memories_SEED := 21
 
 # Each domain reset alone in mid-traffic, accesses in the first cycle after it, then a clean run
-MGMT_TOP_TESTS += top_core_reset_emit top_host_reset_reads top_host_reset_mid_step top_mesh_reset_mgmt
+MGMT_TOP_TESTS += top_core_reset_integrate top_core_reset_emit top_host_reset_reads top_host_reset_mid_step top_mesh_reset_mgmt
 MGMT_TOP_TESTS += top_disable_mid_step top_array_reset_enable
+top_core_reset_integrate_ARGS := +scenario=core_reset_integrate +ratio=1_3 +steps=10
 top_core_reset_emit_ARGS     := +scenario=core_reset_emit +ratio=1_3 +steps=10
 top_host_reset_reads_ARGS    := +scenario=host_reset_reads +ratio=2_3 +steps=6
 top_host_reset_mid_step_ARGS := +scenario=host_reset_mid_step +ratio=1_3 +steps=9
 top_mesh_reset_mgmt_ARGS     := +scenario=mesh_reset_mgmt +ratio=2_3 +steps=10
 top_disable_mid_step_ARGS    := +scenario=disable_mid_step +ratio=1_3 +steps=8
-top_array_reset_enable_ARGS  := +scenario=array_reset_enable +ratio=1_3 +steps=4
+top_array_reset_enable_ARGS  := +scenario=array_reset_enable +ratio=1_3 +steps=12
+top_core_reset_integrate_SEED := 35
 top_core_reset_emit_SEED     := 22
 top_host_reset_reads_SEED    := 23
 top_host_reset_mid_step_SEED := 24
 top_mesh_reset_mgmt_SEED     := 25
 top_disable_mid_step_SEED    := 26
-top_array_reset_enable_SEED  := 34
+top_array_reset_enable_SEED  := 1
 
 # Input gating at every clock ratio, with beats queued behind each end-of-step marker
 MGMT_TOP_TESTS += top_gating_eos_1_4 top_gating_eos_1_3 top_gating_eos_1_2 top_gating_eos_2_3 top_gating_eos_1_1
@@ -30,6 +32,11 @@ top_gating_eos_1_3_ARGS := +scenario=gating_eos +ratio=1_3 +steps=10
 top_gating_eos_1_2_ARGS := +scenario=gating_eos +ratio=1_2 +steps=10
 top_gating_eos_2_3_ARGS := +scenario=gating_eos +ratio=2_3 +steps=10
 top_gating_eos_1_1_ARGS := +scenario=gating_eos +ratio=1_1 +steps=10
+# The end ratios and 1:1 run in Verilator alone, since the gating logic is the same at every ratio
+# and 1:2 and 2:3 run in both simulators
+top_gating_eos_1_4_SIMS := verilator
+top_gating_eos_1_3_SIMS := verilator
+top_gating_eos_1_1_SIMS := verilator
 top_gating_eos_1_4_SEED := 27
 top_gating_eos_1_3_SEED := 28
 top_gating_eos_1_2_SEED := 29
@@ -45,6 +52,8 @@ top_barrier_mgmt_SEED := 32
 MGMT_TOP_TESTS += top_core_figures
 top_core_figures_ARGS := +scenario=core_figures +ratio=2_3 +steps=4 +stall_percent=0
 top_core_figures_SEED := 33
+# Cycle counts do not depend on the simulator, so Verilator alone measures them
+top_core_figures_SIMS := verilator
 
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(MGMT_TOP_TESTS)

@@ -782,6 +782,7 @@
   task automatic array_reset_and_reload();
     longint value;
     longint start = mesh_cycles;
+    sample_reset(3, 0);
     reg_write(REG_ARRAY_RESET, 1);
     do begin
       reg_read(REG_ARRAY_RESET, value);
@@ -798,6 +799,10 @@
 
   // Writes the generator's neuron state again, of one tile or of all (x < 0)
   task automatic reload_state(input int only_x, input int only_y);
+    int list_x[$];
+    int list_y[$];
+    int list_word[$];
+    longint list_data[$];
     for (int index = 0; index < gen_write_count(); index++) begin
       int x;
       int y;
@@ -806,11 +811,13 @@
       gen_get_write(index, x, y, word, data);
       if (word >= WIN_STATE && word < WIN_STATE + WIN_STATE_WORDS && (only_x < 0 || (x == only_x && y == only_y)))
       begin
-        longint values[$];
-        values.push_back(data);
-        tile_write(x, y, word, values);
+        list_x.push_back(x);
+        list_y.push_back(y);
+        list_word.push_back(word);
+        list_data.push_back(data);
       end
     end
+    write_list(list_x, list_y, list_word, list_data);
   endtask
 
   // Host-side traffic in the first host cycle after a reset ends: a tile read, a tile write and a
@@ -1011,8 +1018,8 @@
 
     // Beats for the first steps; the marker of step 3 is held back, then the host is reset, so the
     // model gets no beats after step 3
-    for (int k = 0; k < length; k++) begin
-      if (k < 3) queue_beats(next_index + k, k < 2);
+    for (int k = 0; k < 3; k++) begin
+      queue_beats(next_index + k, k < 2);
       void'(model_run_step());
     end
     start_run(length);
@@ -1026,7 +1033,10 @@
     rst_host_n = 1'b1;
     shadow_host_reset();
 
-    // The marker was never taken, so it is dropped from the queue along with the host's step
+    // The error count starts again at the reset, so the model runs the later steps only now
+    for (int k = 3; k < length; k++) void'(model_run_step());
+
+    // The withheld marker is never sent: after the reset the host is done at every release
     first_cycle_accesses("host reset in a run", 0, 1, WIN_SYNAPSE + 5);
     setup_host();
     shadow_gating = 1;
@@ -1114,14 +1124,17 @@
     queue_beats(next_index + 1, 1'b0);
     start_run(length);
 
-    // Step 2 stays open at the host until the write has landed, so its release is the boundary
+    // Step 2 stays open at the host until the write has landed, so the release of step 3 is the
+    // boundary. The model runs step 2, whose release came before the write, ahead of it.
     wait_phase(x, y, 2, 1, phase);
+    model_input_beat(64'(BEAT_END_OF_STEP) << 62);
+    void'(model_run_step());
     value.push_back(0);
     tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
     $display("%s: enable cleared in phase %0d", test_name, phase);
     tile_check(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, 1, "enable before the boundary");
-    queue_marker();
-    void'(model_run_step());
+    input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
+    inputs_pending++;
     for (int k = 2; k < length; k++) begin
       queue_beats(next_index + k, 1'b1);
       void'(model_run_step());
@@ -1336,29 +1349,40 @@
     end
   endtask
 
-  // State written after an array reset stays as written when the core is enabled
+  // State written after an array reset stays as written when the cores are enabled. The array reset
+  // follows the end of a run after a few host cycles, a different number each round, because what it
+  // meets in flight depends on that.
   task automatic test_array_reset_enable();
-    longint value;
-    longint values[$];
-    void'(model_run_start(4, 1));
-    for (int k = 0; k < 4; k++) begin
-      queue_beats(next_index + k, 1'b1);
-      void'(model_run_step());
+    int waits[] = '{0, 2, 5, 9};
+    foreach (waits[round]) begin
+      longint value;
+      void'(model_run_start(2, 1));
+      for (int k = 0; k < 2; k++) begin
+        queue_beats(next_index + k, 1'b1);
+        void'(model_run_step());
+      end
+      next_index += 2;
+      start_run(2);
+      wait (irq);
+      repeat (waits[round]) @(posedge clk_host);
+      sample_reset(3, 0);
+      reg_write(REG_ARRAY_RESET, 1);
+      do reg_read(REG_ARRAY_RESET, value); while (value[0]);
+      model_array_reset();
+      model_output_unchecked(1);
+      wait_inputs_taken("array reset round");
+      reload_state(-1, -1);
+      for (int y = 0; y < MESH_Y; y++)
+        for (int x = 0; x < MESH_X; x++)
+          tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "state written after the array reset");
+      enable_and_init();
+      repeat (200) @(posedge clk_host);
+      for (int y = 0; y < MESH_Y; y++)
+        for (int x = 0; x < MESH_X; x++)
+          tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after enable and init, round %0d", round));
+      reg_write(REG_IRQ_STATUS, -1);
+      shadow_run = 0;
     end
-    start_run(4);
-    finish_run(0, 1'b0);
-    reg_write(REG_ARRAY_RESET, 1);
-    do reg_read(REG_ARRAY_RESET, value); while (value[0]);
-    model_array_reset();
-    model_output_unchecked(1);
-    reload_state(0, 1);
-    tile_check(0, 1, WIN_STATE, WIN_STATE_WORDS, "state written after the array reset");
-    values.push_back(1);
-    tile_write(0, 1, WIN_TILE_CTRL + TCTL_CORE_ENABLE, values);
-    repeat (500) @(posedge clk_host);
-    tile_check(0, 1, WIN_STATE, WIN_STATE_WORDS, "state after the enable");
-    tile_write(0, 1, WIN_CORE_REG + CREG_COMMAND, values);
-    tile_check(0, 1, WIN_STATE, WIN_STATE_WORDS, "state after init");
   endtask
 
   // Scenarios of this file

@@ -1,3 +1,4 @@
 -f rtl/common.f
 dv/bind/chw_async_fifo_checker.sv
+dv/bind/chw_async_fifo_port_checker.sv
 dv/common/async_fifo/tb_async_fifo.sv
