@@ -60,7 +60,9 @@ First review
        participant reset in mid-step, done published while the last flit waits
        to leave the NI. Participant reset and the done/flit race in the
        termination model. ``top_core_reset_integrate`` and
-       ``top_core_reset_emit`` on 2x2 at 1:3 (planned).
+       ``top_core_reset_emit`` on 2x2 at 1:3: a core reset in integrate or in
+       update and emit with its step held open, the run completing with the
+       rest of the array.
    * - 3
      - A core resets with management reads queued in it. Their responses never
        come, responses are in order, and after eight the AXI slave blocks
@@ -75,8 +77,12 @@ First review
      - ``ni_ratio_*``: core reset with requests held in the core, each
        answered once with ``MGMT_ERR_CORE``. ``host_if``: host reset with reads
        outstanding, an old response told apart only by its generation, and a
-       read in the first cycle after the reset. ``top_mgmt_core_reset_8reads``
-       and ``top_host_reset_reads`` (planned).
+       read in the first cycle after the reset. ``top_core_reset_emit`` and
+       ``top_core_reset_integrate``: eight reads issued to a core as it is
+       reset, each answered once, and the refusals counted.
+       ``top_host_reset_reads``: a host reset with eight reads in flight,
+       none of their answers seen afterwards, and a read in the first host
+       cycle after it.
    * - 4
      - A multicast table in flops read in the allocation cycle takes about
        1.8 ns plus 1.2 ns of allocation against a 1.67 ns mesh cycle, and
@@ -123,8 +129,11 @@ First review
        the mesh, takes responses, and has no tile management agent.
      - ``ni_ratio_*``: a host-role and a core-role NI joined link to link,
        with requests and responses both ways and an access in the first cycle
-       after each reset. ``top_axi_first_cycle``: an AXI read and write on 2x2
-       in the first cycle after reset (planned).
+       after each reset. An AXI read and write on 2x2 in the first host cycle
+       after a core, host or mesh reset ends, in ``top_core_reset_emit``,
+       ``top_host_reset_reads``, ``top_host_reset_mid_step`` and
+       ``top_mesh_reset_mgmt`` (after the mesh reset both answer SLVERR,
+       listed in the known issues).
    * - 8
      - A management write to neuron state or an accumulator word lands between
        a pipeline's read and its write-back, is overwritten and is still
@@ -137,8 +146,11 @@ First review
        every core window against running phases. ``syn_unpack``,
        ``syn_unpack_seed2`` and ``syn_row_write``: management traffic during
        integrate within the bound, leaving the event stream as the memory
-       says. ``top_mgmt_all_memories`` (planned). Outcomes in the Interface
-       document under Where requests meet.
+       says. ``top_barrier_mgmt``: neuron state read during a run returns a
+       value the model held at a step boundary, and synapse, axon table and
+       multicast table traffic leaves the run as the model has it.
+       ``top_mgmt_all_memories``: every block read and written with the array
+       stopped. Outcomes in the Interface document under Where requests meet.
    * - 9
      - Measured from release to release, the synapse rate is capped near 2.84
        per cycle, because integrate cannot overlap delivery and the fixed
@@ -187,8 +199,10 @@ First review
        outbound flits on a mesh reset and wait for a release.
      - ``core``: a mesh reset in update, then a run that starts again at step
        1. ``ni_ratio_*``: a mesh reset in mid-traffic, then a clean step.
-       ``top_watchdog_array_reset``: an illegal mask, the watchdog, an array
-       reset, then a clean run matching the model (planned).
+       ``top_mesh_reset_mgmt``: a mesh reset in integrate, then an array reset and
+       a clean run matching the model. ``top_watchdog_array_reset``: an
+       illegal mask, the watchdog, an array reset, then a clean run matching
+       the model (planned).
    * - 14
      - The order of spikes within one step on the output stream depends on
        the clock ratio and stalls.

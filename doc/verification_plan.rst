@@ -329,29 +329,56 @@ AXI-Stream stalls.
      - Corner cases
      - exists
    * - ``top_mgmt_all_memories``
-     - Read and write of every block of the tile window, strobes, bursts of
-       every type, DECERR and SLVERR cases, eight outstanding.
+     - The first, last and a middle word of every block of each tile window
+       written whole, with a random strobe and with no strobe, and read back
+       against the model, and small blocks read whole. Every global register,
+       with byte and word strobes on the writable ones. INCR and FIXED bursts
+       of sizes 1 to 8 bytes and up to 256 beats, WRAP of 2, 4, 8 and 16 beats
+       at every size, the reserved burst type, 16-byte beats and WRAP of 3, 5
+       and 7 beats answering SLVERR on every beat. DECERR for holes, tiles
+       outside the mesh, unmapped space and the learning registers, and in a
+       burst that runs off a block. SLVERR from a disabled core, with the
+       router blocks still served. Twenty reads and twelve writes in flight.
+       Two writes to one word in flight, and a read beside a write to one word.
      - Management, interface
-     - planned
-   * - ``top_gating_eos``
-     - Gating on and off, beats queued behind each end-of-step marker, at
-       every ratio. Review case 1.
+     - exists
+   * - ``top_gating_eos_1_4``, ``_1_3``, ``_1_2``, ``_2_3``, ``_1_1``
+     - At each ratio, a run whose next run's beats wait behind its last
+       marker and are not taken between the runs, that next run, a run with
+       gating off in which ``s_axis_tready`` stays low and nothing is taken,
+       and a run with gating on that starts with the beats left waiting. Every
+       step against the model. The 1:4, 1:3 and 1:1 runs are in Verilator
+       only. Review case 1.
      - Barrier, host stream
-     - planned
+     - exists
    * - ``top_core_reset_integrate``, ``top_core_reset_emit``
-     - Core reset during integrate and during emit on 2x2 at 1:3, run
-       completes. Review case 2.
-     - Resets
-     - planned
-   * - ``top_mgmt_core_reset_8reads``, ``top_host_reset_reads``
-     - Core reset with eight reads outstanding. Host reset with reads
-       outstanding, then a read in the first cycle after reset. Review case 3.
+     - At 1:3, each step is held open at the host (marker withheld) until core
+       (1,0) is seen in integrate, or in update and emit. Eight state reads are
+       issued to it and the core is reset: each read answers OKAY or SLVERR,
+       reads in the reset answer SLVERR and ``TCTL_DROP_REQUESTS`` counts every
+       refusal, the router blocks are served. In the first host cycle after
+       the reset a tile read and write and the held step's marker, and the run
+       completes with ``REG_STEP`` at its end. Then an array reset, a reload
+       and a clean run against the model. Review cases 2 and 3.
      - Resets, management
-     - planned
-   * - ``top_axi_first_cycle``
-     - AXI read and write in the first cycle after each reset. Review case 7.
+     - exists
+   * - ``top_host_reset_reads``
+     - Eight reads in flight to every core when the host is reset with the
+       array stopped: every ready, valid and ``irq`` output low in the reset,
+       in the first host cycle after it a tile read, a tile write and a
+       register read, old answers never seen, ten reads in flight, and the
+       next run's first end-of-step word of count 0 for the previous run's
+       last step, then the run against the model. Review case 3.
+     - Resets, management
+     - exists
+   * - First cycle after each reset
+     - A tile read and a tile write issued in the first host cycle after the
+       reset ends, in ``top_core_reset_integrate``, ``top_core_reset_emit``,
+       ``top_host_reset_reads``, ``top_host_reset_mid_step`` and
+       ``top_mesh_reset_mgmt``. The power-on reset is not covered. Review
+       case 7.
      - Resets
-     - planned
+     - exists
    * - ``top_payload_mix``
      - Binary and graded sources into one axon with payloads 0, 255 and 256,
        from three cores and the host, into a negative weight. Review case 5.
@@ -366,30 +393,73 @@ AXI-Stream stalls.
      - Illegal mask, watchdog, array reset, then a clean run. Review case 13.
      - Errors, recovery
      - planned
-   * - ``top_reset_stopped_core``, ``top_host_reset_mid_step``
-     - Core reset while stopped, then a new run. Host reset in mid-step, output
-       stream continues. Review case 16.
+   * - ``top_reset_stopped_core``
+     - Core reset while stopped, then a new run. Review case 16.
      - Resets
      - planned
+   * - ``top_host_reset_mid_step``
+     - Host reset in step 3 of a five-step run after the step's beats were
+       taken and with its marker withheld. The run goes on without the host,
+       the next end-of-step word has count 0 and no spikes before it, and
+       every later step, the state and the counters match the model. Review
+       case 16.
+     - Resets
+     - exists
    * - ``top_disable_mid_step``
-     - Enable cleared during integrate, no hang, change at the boundary.
-       Review case 17.
+     - Core (1,1) disabled while step 2 is held open at the host with the
+       core in integrate: ``TCTL_CORE_ENABLE`` shows the write but not yet the
+       change, the change comes at the release of step 3 as the model has it,
+       and the run, the state and the counters match the model. Enabled again
+       while stopped for a clean run. Review case 17.
      - Core enable
-     - planned
-   * - ``top_host_double_reset``, ``top_mesh_reset_mgmt``
+     - exists
+   * - ``top_host_double_reset``
      - Two host resets with a read held in a busy core, then a read with the
-       same tag. Mesh reset with requests held in cores. Review case 18.
+       same tag. Review case 18.
      - Resets, management
      - planned
+   * - ``top_mesh_reset_mgmt``
+     - Mesh reset in integrate of step 3 with eight state reads at core (1,1).
+       In the reset: tile reads answer SLVERR, ``REG_STATUS.mesh_reset`` is
+       set, ``REG_RUN`` answers SLVERR, ``s_axis_tready`` is low. After it: a
+       tile read and write in the first host cycle, the abort cause, step 0,
+       every enable and tile counter 0, then an array reset, a reload and a
+       clean run against the model. Review cases 13 and 18.
+     - Resets, management
+     - exists
+   * - ``top_array_reset_enable``
+     - A run, an array reset at once, the neuron state of tile (0,1) written
+       and read back, then the core enabled while stopped and the state read
+       again, and again after an init command: it must not change.
+     - Resets, core enable
+     - exists
    * - ``top_stop_during_run``
      - Stop written at random points, the run ends at one of the two allowed
        boundaries, a new run continues bit-exactly.
      - Run control
      - planned
    * - ``top_barrier_mgmt``
-     - The barrier closing while management traffic is in flight.
-     - Corner cases
-     - planned
+     - A four-step run with reads and writes to the multicast tables, synapse
+       memories and axon tables of every tile, and reads of neuron state,
+       until after the run has ended, so steps close and the run stops with
+       requests in flight. Writes put back the word the model holds or carry
+       no strobe. Each state read must equal the model's value at one of the
+       run's step boundaries, and the run, the state and the counters match
+       the model.
+     - Corner cases, management
+     - exists
+   * - ``top_core_figures``
+     - A dense 2x2 network (1,024 axons a core, lists of up to 80 entries of
+       8-bit weights and 4-bit delays to random neurons, about 200 input beats
+       a step) run one step at a time. Core (1,1)'s step counters are read
+       through the AXI slave after each step, its synapse events against the
+       model, and the synapse events over the integrate cycles of all steps
+       (``FIGURE top_synapse_events_per_cycle``, target >= 3.2) and the
+       largest update cycle count (``FIGURE top_neuron_update_cycles``,
+       target <= 140) are printed. Needs ``CCNT_INTEGRATE_CYCLES`` and
+       ``CCNT_UPDATE_CYCLES``. Runs in Verilator only.
+     - Synapse and update targets
+     - exists
    * - ``top_saturation_refractory``
      - Current at both rails in the step in which the refractory period
        expires, voltage at both rails in the next, accumulators at both rails,
@@ -430,6 +500,12 @@ test that contains the unit.
 * The synapse stream is never reordered, and an untaken event is offered again
   first.
 * Every management request gets exactly one response.
+* No port takes or offers a transfer while the logic behind it is in reset:
+  at the top, every ready, valid and ``irq`` output is low in the host reset
+  and ``s_axis_tready`` is low from four host edges into a mesh reset, and at
+  every ``chw_async_fifo`` and ``chw_hs_cross`` a side in reset neither
+  accepts nor offers, and the other side stops within four of its own clock
+  edges. These checkers connect to the ports only.
 
 
 Cover points
@@ -453,7 +529,7 @@ saturation                    u and v at each rail, accumulator at each rail, re
 multicast mask                legal, empty, U-turn, E or W after N or S, each missing neighbour, W at (0,0) from N
 route                         unprogrammed group, off-mesh x, off-mesh y, host bit away from (0,0)
 clock ratio                   1:4, 1:3, 1:2, 2:3, 1:1
-reset                         each domain in mid-traffic, first-cycle access after each
+reset                         each domain in mid-traffic, first-cycle access after each, and which phase of core (1,0), (0,0) or (1,1) each domain's reset hit (core, mesh, host, array by waiting, integrate, update and emit)
 barrier                       a round with unequal sums, a round with changed sums, a participant in reset, a disabled participant, the watchdog
 AXI                           each burst type, each size, partial strobes, 8 outstanding, DECERR, SLVERR
 streams                       TREADY low after marker with a beat waiting, output backpressure, step with no output spikes
