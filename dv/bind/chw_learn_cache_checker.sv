@@ -9,10 +9,10 @@ module chw_learn_cache_checker
     input logic [               3:0]                     dirty_q,
     input logic [               3:0]                     filling_q,
     input logic [               3:0][SYN_ROW_ADDR_W-1:0] row_q,
-    input logic                                          act,
-    input logic                                          act_write,
-    input logic [               1:0]                     act_slot,
-    input logic [SYN_ROW_ADDR_W-1:0]                     act_row,
+    input logic                                          req_q,
+    input logic                                          req_write_q,
+    input logic [               1:0]                     req_slot_q,
+    input logic [SYN_ROW_ADDR_W-1:0]                     req_row_q,
     input logic                                          rows_cache_grant,
     input logic                                          cache_sweep_merge,
     input logic [               1:0]                     need,
@@ -36,13 +36,13 @@ module chw_learn_cache_checker
   // Only a changed row goes back, and a fill never replaces a changed row
   a_write_dirty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      act && act_write |-> dirty_q[act_slot] && (row_q[act_slot] == act_row));
+      req_q && req_write_q |-> dirty_q[req_slot_q] && (row_q[req_slot_q] == req_row_q));
 
   a_fill_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) act && !act_write |-> !dirty_q[act_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) req_q && !req_write_q |-> !dirty_q[req_slot_q]);
 
   a_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_cache_grant |-> act);
+  assert property (@(posedge clk) disable iff (!rst_n) rows_cache_grant |-> req_q);
 
   // A merge finds every row it changes in its slot
   a_merge_rows :
@@ -64,10 +64,10 @@ bind chw_learn_cache chw_learn_cache_checker u_chw_learn_cache_checker (
     .dirty_q          (dirty_q),
     .filling_q        (filling_q),
     .row_q            (row_q),
-    .act              (act),
-    .act_write        (act_write),
-    .act_slot         (act_slot),
-    .act_row          (act_row),
+    .req_q            (req_q),
+    .req_write_q      (req_write_q),
+    .req_slot_q       (req_slot_q),
+    .req_row_q        (req_row_q),
     .rows_cache_grant (rows_cache_grant),
     .cache_sweep_merge(cache_sweep_merge),
     .need             (need),

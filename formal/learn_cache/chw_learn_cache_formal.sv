@@ -4,21 +4,21 @@
 module chw_learn_cache_formal
   import chw_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           sweep_cache_start,
-    input logic                                           sweep_cache_flush,
-    input logic                                           sweep_cache_valid,
-    input logic [SYN_ROW_ADDR_W-1:0]                      sweep_cache_row,
-    input logic [  UNPACK_WIDTH-1:0]                      sweep_cache_change,
-    input logic [  UNPACK_WIDTH-1:0][                8:0] sweep_cache_pos,
-    input logic [  UNPACK_WIDTH-1:0][                2:0] sweep_cache_width_m1,
-    input logic [  UNPACK_WIDTH-1:0][        TRACE_W-1:0] sweep_cache_field,
-    input logic [               3:0]                      sweep_cache_ahead_valid,
-    input logic [               3:0][SYN_ROW_ADDR_W-1:0]  sweep_cache_ahead_row,
-    input logic [               3:0][                1:0] sweep_cache_ahead_need,
-    input logic                                           rows_cache_grant,
-    input logic [     SYN_ROW_W-1:0]                      rows_cache_rdata
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          sweep_cache_start,
+    input logic                                          sweep_cache_flush,
+    input logic                                          sweep_cache_valid,
+    input logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
+    input logic [  UNPACK_WIDTH-1:0]                     sweep_cache_change,
+    input logic [  UNPACK_WIDTH-1:0][               8:0] sweep_cache_pos,
+    input logic [  UNPACK_WIDTH-1:0][               2:0] sweep_cache_width_m1,
+    input logic [  UNPACK_WIDTH-1:0][       TRACE_W-1:0] sweep_cache_field,
+    input logic [               5:0]                     sweep_cache_ahead_valid,
+    input logic [               5:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    input logic [               5:0][               1:0] sweep_cache_ahead_need,
+    input logic                                          rows_cache_grant,
+    input logic [     SYN_ROW_W-1:0]                     rows_cache_rdata
 );
 
   logic cache_clean;
@@ -84,9 +84,12 @@ module chw_learn_cache_formal
 
   always_ff @(posedge clk) begin
     if (!start_q && rst_n) begin
-      a_merge_present : assert (!cache_sweep_merge || ((slot_valid[slot_lo] && (slot_row[slot_lo] == sweep_cache_row)) || !dut.need[0]));
-      a_merge_present_hi : assert (!cache_sweep_merge || ((slot_valid[slot_hi] && (slot_row[slot_hi] == row_hi)) || !dut.need[1]));
-      a_write_dirty : assert (!(cache_rows_req && cache_rows_write) || (dut.dirty_q[dut.act_slot] && (slot_row[dut.act_slot] == cache_rows_addr)));
+      a_merge_present :
+      assert (!cache_sweep_merge || ((slot_valid[slot_lo] && (slot_row[slot_lo] == sweep_cache_row)) || !dut.need[0]));
+      a_merge_present_hi :
+      assert (!cache_sweep_merge || ((slot_valid[slot_hi] && (slot_row[slot_hi] == row_hi)) || !dut.need[1]));
+      a_write_dirty :
+      assert (!(cache_rows_req && cache_rows_write) || (dut.dirty_q[dut.req_slot_q] && (slot_row[dut.req_slot_q] == cache_rows_addr)));
       a_dirty_valid : assert ((dut.dirty_q & ~slot_valid) == '0);
       a_filling_invalid : assert ((dut.filling_q & slot_valid) == '0);
       a_clean : assert (!cache_clean || (dut.dirty_q == '0));

@@ -1,7 +1,7 @@
 // Row cache of the sweep: four synapse rows, row r in slot r mod 4, that take the new weight fields
 // and go back to the SRAM when their slot is wanted or at the end of the sweep. A batch of entries
 // spans at most two rows, which must both sit in the cache before it merges. We use free port cycles
-// to evict and fill the rows of the four batches behind it. The slots are shown to the row buffer,
+// to evict and fill the rows of the six batches behind it. The slots are shown to the row buffer,
 // which takes a cached row in place of the SRAM's and copies every change into a buffered row.
 
 module chw_learn_cache
@@ -10,7 +10,7 @@ module chw_learn_cache
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
     localparam int unsigned CACHE_SLOTS = 4,
     localparam int unsigned POS_W = 9,
-    localparam int unsigned AHEAD = 4
+    localparam int unsigned AHEAD = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -97,52 +97,87 @@ module chw_learn_cache
   end
 
   // Port action
-  // A row a batch ahead wants never pushes out a row that an earlier candidate wants.
-  logic act;
-  logic act_write;
-  logic [CACHE_SLOT_W-1:0] act_slot;
-  logic [SYN_ROW_ADDR_W-1:0] act_row;
+  // We decide one access a cycle ahead and hold it in a register until the port takes it, which
+  // keeps the choice off the SRAM's inputs. The slot of a held access is left alone meanwhile,
+  // and a row a batch ahead wants never pushes out a row that an earlier candidate wants.
+  logic pick;
+  logic pick_write;
+  logic [CACHE_SLOT_W-1:0] pick_slot;
+  logic [SYN_ROW_ADDR_W-1:0] pick_row;
+  logic req_q;
+  logic req_write_q;
+  logic [CACHE_SLOT_W-1:0] req_slot_q;
+  logic [SYN_ROW_ADDR_W-1:0] req_row_q;
+  logic take;
+  logic [CACHE_SLOTS-1:0] held;
+
+  assign take = req_q && rows_cache_grant;
 
   always_comb begin
-    act = 1'b0;
-    act_write = 1'b0;
-    act_slot = '0;
-    act_row = '0;
+    held = filling_q;
+    if (req_q) begin
+      held[req_slot_q] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    pick = 1'b0;
+    pick_write = 1'b0;
+    pick_slot = '0;
+    pick_row = '0;
     for (int i = 0; i < CANDIDATES; i++) begin
       logic [CACHE_SLOT_W-1:0] slot;
       logic present;
       logic kept;
       slot = cand_row[i][CACHE_SLOT_W-1:0];
       present = valid_q[slot] && (row_q[slot] == cand_row[i]);
-      kept = filling_q[slot];
+      kept = held[slot];
       for (int j = 0; j < i; j++) begin
         if (i >= 2 && cand_want[j] && valid_q[slot] && (row_q[slot] == cand_row[j])) begin
           kept = 1'b1;
         end
       end
-      if (!act && cand_want[i] && !present && !kept) begin
-        act = 1'b1;
-        act_slot = slot;
-        act_write = valid_q[slot] && dirty_q[slot];
-        act_row = act_write ? row_q[slot] : cand_row[i];
+      if (!pick && cand_want[i] && !present && !kept) begin
+        pick = 1'b1;
+        pick_slot = slot;
+        pick_write = valid_q[slot] && dirty_q[slot];
+        pick_row = pick_write ? row_q[slot] : cand_row[i];
       end
     end
-    if (!act && sweep_cache_flush) begin
+    if (!pick && sweep_cache_flush) begin
       for (int s = CACHE_SLOTS - 1; s >= 0; s--) begin
-        if (valid_q[s] && dirty_q[s]) begin
-          act = 1'b1;
-          act_write = 1'b1;
-          act_slot = CACHE_SLOT_W'(s);
-          act_row = row_q[s];
+        if (valid_q[s] && dirty_q[s] && !held[s]) begin
+          pick = 1'b1;
+          pick_write = 1'b1;
+          pick_slot = CACHE_SLOT_W'(s);
+          pick_row = row_q[s];
         end
       end
     end
   end
 
-  assign cache_rows_req   = act;
-  assign cache_rows_write = act_write;
-  assign cache_rows_addr  = act_row;
-  assign cache_rows_wdata = data_q[act_slot];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+    end else if (sweep_cache_start) begin
+      req_q <= 1'b0;
+    end else if (!req_q || take) begin
+      req_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!req_q || take) begin
+      req_write_q <= pick_write;
+      req_slot_q  <= pick_slot;
+      req_row_q   <= pick_row;
+    end
+  end
+
+  assign cache_rows_req   = req_q;
+  assign cache_rows_write = req_write_q;
+  assign cache_rows_addr  = req_row_q;
+  assign cache_rows_wdata = data_q[req_slot_q];
 
   // Merge
   logic [CACHE_SLOT_W-1:0] slot_lo;
@@ -153,8 +188,10 @@ module chw_learn_cache
 
   assign slot_lo = sweep_cache_row[CACHE_SLOT_W-1:0];
   assign slot_hi = row_hi[CACHE_SLOT_W-1:0];
-  assign ready_lo = !need[0] || (valid_q[slot_lo] && (row_q[slot_lo] == sweep_cache_row));
-  assign ready_hi = !need[1] || (valid_q[slot_hi] && (row_q[slot_hi] == row_hi));
+  assign ready_lo = !need[0] ||
+      (valid_q[slot_lo] && (row_q[slot_lo] == sweep_cache_row) && !(req_q && (req_slot_q == slot_lo)));
+  assign ready_hi = !need[1] ||
+      (valid_q[slot_hi] && (row_q[slot_hi] == row_hi) && !(req_q && (req_slot_q == slot_hi)));
   assign cache_sweep_merge = sweep_cache_valid && ready_lo && ready_hi;
 
   // Each field is at most eight bits, so it touches two bytes of the row pair
@@ -194,15 +231,15 @@ module chw_learn_cache
       fill_q <= 1'b0;
     end else begin
       changed_q <= '0;
-      fill_q <= act && rows_cache_grant && !act_write;
+      fill_q <= take && !req_write_q;
       if (fill_q) begin
         valid_q[fill_slot_q]   <= 1'b1;
         filling_q[fill_slot_q] <= 1'b0;
       end
-      if (act && rows_cache_grant) begin
-        valid_q[act_slot]   <= 1'b0;
-        dirty_q[act_slot]   <= 1'b0;
-        filling_q[act_slot] <= !act_write;
+      if (take) begin
+        valid_q[req_slot_q]   <= 1'b0;
+        dirty_q[req_slot_q]   <= 1'b0;
+        filling_q[req_slot_q] <= !req_write_q;
       end
       if (cache_sweep_merge) begin
         if (need[0]) begin
@@ -218,9 +255,9 @@ module chw_learn_cache
   end
 
   always_ff @(posedge clk) begin
-    if (act && rows_cache_grant && !act_write) begin
-      fill_slot_q <= act_slot;
-      row_q[act_slot] <= act_row;
+    if (take && !req_write_q) begin
+      fill_slot_q <= req_slot_q;
+      row_q[req_slot_q] <= req_row_q;
     end
     if (fill_q) begin
       data_q[fill_slot_q] <= rows_cache_rdata;
@@ -235,7 +272,7 @@ module chw_learn_cache
     end
   end
 
-  assign cache_clean = (dirty_q == '0) && (filling_q == '0) && !fill_q;
+  assign cache_clean = (dirty_q == '0) && (filling_q == '0) && !fill_q && !req_q;
   assign cache_rows_slot_valid = valid_q;
   assign cache_rows_slot_row = row_q;
   assign cache_rows_slot_data = data_q;

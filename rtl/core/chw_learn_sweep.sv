@@ -1,8 +1,9 @@
 // Entry pipeline of the end-of-epoch sweep: takes up to four entries a cycle from the unpacker, reads
 // the post trace of each target from its lane bank, rebuilds both traces over the epoch in eight
-// stages and forms LTP, LTD and the new weight field, which the row cache writes back. A bank asked
-// twice in one cycle takes a second cycle and holds the unpacker, and a batch that waits for its rows
-// in the cache holds the whole pipe, so entries leave in the order they came.
+// stages and forms LTP, LTD and the new weight field, which the row cache writes back. Two batches
+// share the banks' read ports, and a batch that waits for its rows in the cache holds the whole
+// pipe, so entries leave in the order they came. We also hold an unpacker plan whose bits meet a
+// batch not yet merged.
 
 module chw_learn_sweep
   import chw_pkg::*;
@@ -11,7 +12,7 @@ module chw_learn_sweep
     localparam int unsigned LIST_TAG_W = PAYLOAD_W,
     localparam int unsigned POS_W = 9,
     localparam int unsigned SUM_W = 11,
-    localparam int unsigned AHEAD = 4
+    localparam int unsigned AHEAD = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,7 +58,7 @@ module chw_learn_sweep
     output logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
     output logic                                        sweep_read_idle,
 
-    // Row cache: the batch to write, and the rows of the four batches behind it
+    // Row cache: the batch to write, and the rows of the six batches behind it
     output logic                                          sweep_cache_valid,
     output logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
     output logic [       ENTRIES-1:0]                     sweep_cache_change,
@@ -529,16 +530,28 @@ module chw_learn_sweep
   assign sweep_cache_valid = w_valid_q;
   assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
   assign sweep_cache_ahead_valid = {
-    chain_valid_q[CHAIN-2], chain_valid_q[CHAIN-1], m1_valid_q, m2_valid_q
+    chain_valid_q[CHAIN-4],
+    chain_valid_q[CHAIN-3],
+    chain_valid_q[CHAIN-2],
+    chain_valid_q[CHAIN-1],
+    m1_valid_q,
+    m2_valid_q
   };
   assign sweep_cache_ahead_row = {
+    chain_origin_q[CHAIN-4][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    chain_origin_q[CHAIN-3][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-2][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-1][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     m1_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     m2_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W]
   };
   assign sweep_cache_ahead_need = {
-    chain_need_q[CHAIN-2], chain_need_q[CHAIN-1], m1_need_q, m2_need_q
+    chain_need_q[CHAIN-4],
+    chain_need_q[CHAIN-3],
+    chain_need_q[CHAIN-2],
+    chain_need_q[CHAIN-1],
+    m1_need_q,
+    m2_need_q
   };
 
   // Read hazard

@@ -148,9 +148,9 @@ module chw_learning_engine
   logic [ENTRIES-1:0][8:0] cache_pos;
   logic [ENTRIES-1:0][2:0] cache_width_m1;
   logic [ENTRIES-1:0][TRACE_W-1:0] cache_field;
-  logic [3:0] ahead_valid;
-  logic [3:0][SYN_ROW_ADDR_W-1:0] ahead_row;
-  logic [3:0][1:0] ahead_need;
+  logic [5:0] ahead_valid;
+  logic [5:0][SYN_ROW_ADDR_W-1:0] ahead_row;
+  logic [5:0][1:0] ahead_need;
   logic cache_merge;
   logic sweep_idle;
 
