@@ -1270,8 +1270,9 @@ the field. The stages are:
    of each cycle's entries, which span at most two rows. Changed rows go back
    to the synapse SRAM when their slot is needed or at the end of the sweep,
    and free port cycles are used to write back and fill the rows of the next
-   four batches. Rows are written in place, and a field unchanged by the
-   rule leaves its row untouched.
+   six batches. Each access is chosen a cycle before it goes to the SRAM.
+   Rows are written in place, and a field unchanged by the rule leaves its
+   row untouched.
 6. In parallel, an eight-stage chain writes each row of the pre trace memory
    back as ``{history 0, start T(E-1)}`` once its sixteen words have passed.
 
