@@ -1099,7 +1099,10 @@ state, inbox, fired state, and in the learning build the traces and the
 synapse memory during a sweep) are accessed only between phases, so a
 management write is never lost under a pipeline's write-back. In the learning
 build a sweep and its close pass count as one phase, and a synapse memory
-request that arrives while a sweep runs waits for both to end.
+request that arrives while a sweep runs waits for both to end. A synapse memory
+request that arrives outside a sweep holds back the start of the next phase,
+the sweep included, until it is served, because the sweep closes the synapse
+port.
 ``CREG_LEARN_CONFIG`` is read at once and written only between phases, so a
 sweep and its close pass always see one configuration. The profiles,
 which every update cycle reads, are also accessed only between phases, so one

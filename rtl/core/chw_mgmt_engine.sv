@@ -306,7 +306,10 @@ module chw_mgmt_engine
             state_q <= MGMT_HOLD;
             hold_q  <= 1'b1;
           end else begin
+            // A sweep closes the synapse port until it ends, so a synapse access under way keeps
+            // the next sweep from starting.
             state_q <= MGMT_ISSUE;
+            hold_q  <= LEARNING && (unit_q == UNIT_SYNAPSE);
           end
         end
         MGMT_HOLD: begin
