@@ -59,7 +59,8 @@ Timestep barrier                  ``chw_barrier_node``, ``_root``, ``_leaf``    
 Inbox                             ``chw_inbox``                                   core
 Synapse engine                    ``chw_synapse_engine`` and its submodules       core
 Dendritic accumulators            ``chw_dendrite_acc``                            core
-Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``          core
+Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``,         core
+                                  ``chw_post_traces`` (learning build)
 Spike emitter                     ``chw_spike_emitter``                           core
 Core sequencer                    ``chw_core_seq``                                core
 Management engine                 ``chw_mgmt_engine``                             core
