@@ -59,7 +59,8 @@ Timestep barrier                  ``chw_barrier_node``, ``_root``, ``_leaf``    
 Inbox                             ``chw_inbox``                                   core
 Synapse engine                    ``chw_synapse_engine`` and its submodules       core
 Dendritic accumulators            ``chw_dendrite_acc``                            core
-Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``          core
+Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``,         core
+                                  ``chw_post_traces`` (learning build)
 Spike emitter                     ``chw_spike_emitter``                           core
 Core sequencer                    ``chw_core_seq``                                core
 Management engine                 ``chw_mgmt_engine``                             core
@@ -1099,7 +1100,10 @@ state, inbox, fired state, and in the learning build the traces and the
 synapse memory during a sweep) are accessed only between phases, so a
 management write is never lost under a pipeline's write-back. In the learning
 build a sweep and its close pass count as one phase, and a synapse memory
-request that arrives while a sweep runs waits for both to end.
+request that arrives while a sweep runs waits for both to end. A synapse memory
+request that arrives outside a sweep holds back the start of the next phase,
+the sweep included, until it is served, because the sweep closes the synapse
+port.
 ``CREG_LEARN_CONFIG`` is read at once and written only between phases, so a
 sweep and its close pass always see one configuration. The profiles,
 which every update cycle reads, are also accessed only between phases, so one
