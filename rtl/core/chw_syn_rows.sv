@@ -63,7 +63,8 @@ module chw_syn_rows
   logic [WAIT_W-1:0] mgmt_wait_q;
   logic [SYN_ROW_W-1:0] merged_row;
   logic [SYN_ROW_ADDR_W-1:0] mgmt_row_q;
-  logic [SYN_ROW_ADDR_W-1:0] mgmt_row_offset;
+  logic [SLOT_SEL_W:0] mgmt_row_offset;
+  logic mgmt_row_near;
   logic mgmt_row_buffered;
   logic prefetch_wants;
   logic prefetch;
@@ -167,8 +168,17 @@ module chw_syn_rows
   // A row written by management is copied into its buffered slot, so a later list in this
   // stream reads the new data. The copy needs no landing check, because the port was busy
   // with the management read in the cycle before.
-  assign mgmt_row_offset   = mgmt_row_q - head_q;
-  assign mgmt_row_buffered = mgmt_row_offset < SYN_ROW_ADDR_W'(count_q);
+  // The row is buffered when its offset from the head is below the count. The offset is taken on
+  // the low bits only, and the high bits must be equal, or one more than the head's when the low
+  // bits wrap, which keeps a 12-bit subtract off the slot enables.
+  localparam int unsigned NEAR_W = SLOT_SEL_W + 1;
+
+  assign mgmt_row_offset = mgmt_row_q[NEAR_W-1:0] - head_q[NEAR_W-1:0];
+  assign mgmt_row_near = (mgmt_row_q[NEAR_W-1:0] < head_q[NEAR_W-1:0]) ?
+      (mgmt_row_q[SYN_ROW_ADDR_W-1:NEAR_W] == head_q[SYN_ROW_ADDR_W-1:NEAR_W] +
+       (SYN_ROW_ADDR_W - NEAR_W)'(1)) :
+      (mgmt_row_q[SYN_ROW_ADDR_W-1:NEAR_W] == head_q[SYN_ROW_ADDR_W-1:NEAR_W]);
+  assign mgmt_row_buffered = mgmt_row_near && (mgmt_row_offset < NEAR_W'(count_q));
 
   always_ff @(posedge clk) begin
     if (land_q) begin
