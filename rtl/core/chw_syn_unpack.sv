@@ -53,6 +53,7 @@ module chw_syn_unpack
   localparam int unsigned COUNT_FIELD_W = 11;
   localparam int unsigned ROW_BIT_W = SYN_BIT_ADDR_W - SYN_ROW_ADDR_W;
   localparam int unsigned SLOT_SEL_W = $clog2(ROW_SLOTS);
+  localparam int unsigned ROW_NEAR_W = SLOT_SEL_W + 1;
   localparam int unsigned LANE_SEL_W = $clog2(UNPACK_WIDTH + 1);
   localparam int unsigned OFFSETS = 2 ** LANE_SEL_W;
 
@@ -305,18 +306,27 @@ module chw_syn_unpack
 
   // Row residency of the 128-bit window at the origin
   logic [SYN_ROW_ADDR_W-1:0] origin_row;
-  logic [SYN_ROW_ADDR_W-1:0] row_offset;
+  logic [ROW_NEAR_W-1:0] row_offset;
+  logic row_near;
   logic need_next_row;
   logic origin_buffered;
   logic resident;
   logic plan;
 
   assign origin_row = origin[SYN_BIT_ADDR_W-1:ROW_BIT_W];
-  assign row_offset = origin_row - rows_unpack_head;
+  // The buffer holds at most four rows, so the origin's offset from the head is taken on the low
+  // row bits, and the high bits must be equal, or one more than the head's when the low bits
+  // wrap. This keeps a 12-bit subtract out of the residency test.
+  assign row_offset = origin_row[ROW_NEAR_W-1:0] - rows_unpack_head[ROW_NEAR_W-1:0];
+  assign row_near = (origin_row[ROW_NEAR_W-1:0] < rows_unpack_head[ROW_NEAR_W-1:0]) ?
+      (origin_row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == rows_unpack_head[SYN_ROW_ADDR_W-1:ROW_NEAR_W] +
+       (SYN_ROW_ADDR_W - ROW_NEAR_W)'(1)) :
+      (origin_row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == rows_unpack_head[SYN_ROW_ADDR_W-1:ROW_NEAR_W]);
   assign need_next_row = origin[ROW_BIT_W-1:0] > ROW_BIT_W'(SYN_ROW_W - WINDOW_W);
-  assign origin_buffered = row_offset < SYN_ROW_ADDR_W'(rows_unpack_count);
+  assign origin_buffered = row_near && (row_offset < ROW_NEAR_W'(rows_unpack_count));
   assign resident = origin_buffered &&
-      (!need_next_row || (row_offset + SYN_ROW_ADDR_W'(1) < SYN_ROW_ADDR_W'(rows_unpack_count)));
+      (!need_next_row || ((ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(1) <
+                          (ROW_NEAR_W + 1)'(rows_unpack_count)));
   assign plan = syn_unpack_advance && have_first && resident;
 
   // Rows behind the origin are released even when the plan must wait for the next row, because
