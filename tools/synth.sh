@@ -309,7 +309,7 @@ fi
 # Timing abstract for the units that take this one as a cell, from the same constraints
 if [ "$model" = 1 ]; then
   if ! ABSTRACT_LIBS="$cell_libs $macro_libs" ABSTRACT_NETLIST=$out/netlist.v ABSTRACT_TOP=$top \
-    ABSTRACT_SDC=$sdc ABSTRACT_OUT=$out/abstract.lib ABSTRACT_REPORT=$out/abstract_slack.tsv \
+    ABSTRACT_SDC=$sdc ABSTRACT_OUT=$out/abstract.lib \
     "${STA:-sta}" -no_init -exit "$script_dir/abstract.tcl" > "$out/abstract.log" 2>&1; then
     tail -n 20 "$out/abstract.log"
     echo "synth: the timing abstract of $top failed (log in $out/abstract.log)" >&2
