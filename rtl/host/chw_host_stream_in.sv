@@ -66,9 +66,11 @@ module chw_host_stream_in
 
   assign host_leaf_record = '{step: step_q, done: done_q, sent: sent_q};
 
-  // Input register
-  // The end-of-step beat counts as taken when it leaves this register, after every spike
-  // before it has gone to the interface, so done never overtakes a spike in the record.
+  // Input registers
+  // Two beats are held, so TREADY comes from flops and not from the network interface's ready
+  // of the same cycle. The end-of-step beat counts as taken when it leaves the head register,
+  // after every spike before it has gone to the interface, so done never overtakes a spike in
+  // the record, and no beat is taken behind it.
   typedef struct packed {
     chw_beat_kind_e       kind;
     logic [DCOUNT_W-1:0]  dcount;
@@ -83,7 +85,11 @@ module chw_host_stream_in
   /* verilator lint_on UNUSEDSIGNAL */
   logic         beat_valid_q;
   beat_t        beat_q;
+  logic         next_valid_q;
+  beat_t        next_q;
+  beat_t        beat_in;
   logic         beat_leave;
+  logic         marker_held;
   logic         stream_open;
   logic         beat_take;
 
@@ -91,33 +97,51 @@ module chw_host_stream_in
   assign marker_take = beat_valid_q && (beat_q.kind == BEAT_END_OF_STEP);
   assign beat_leave = beat_valid_q && ((beat_q.kind != BEAT_SPIKE) || ni_host_spike_ready);
 
+  assign marker_held = (beat_valid_q && (beat_q.kind == BEAT_END_OF_STEP)) ||
+      (next_valid_q && (next_q.kind == BEAT_END_OF_STEP));
   assign stream_open = in_step_q && regs_host_gating && !done_q && regs_host_mesh_up &&
-      !marker_take;
-  assign s_axis_tready = stream_open && (!beat_valid_q || beat_leave);
+      !marker_held;
+  assign s_axis_tready = stream_open && !next_valid_q;
   assign beat_take = s_axis_tvalid && s_axis_tready;
   assign in_beat = chw_in_beat_t'(s_axis_tdata);
-
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      beat_valid_q <= 1'b0;
-    end else if (!regs_host_mesh_up) begin
-      beat_valid_q <= 1'b0;
-    end else if (beat_take) begin
-      beat_valid_q <= 1'b1;
-    end else if (beat_leave) begin
-      beat_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_host) begin
-    if (beat_take) begin
-      beat_q <= '{
+  assign beat_in = '{
           kind: in_beat.kind,
           dcount: in_beat.dcount,
           route: in_beat.route,
           axon: in_beat.axon,
           payload: in_beat.payload
       };
+
+  // A beat goes to the head register when it is free or being left, else behind it
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      beat_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else if (!regs_host_mesh_up) begin
+      beat_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else if (next_valid_q) begin
+      if (beat_leave) begin
+        next_valid_q <= 1'b0;
+      end
+    end else if (beat_valid_q && !beat_leave) begin
+      next_valid_q <= beat_take;
+    end else begin
+      beat_valid_q <= beat_take;
+    end
+  end
+
+  always_ff @(posedge clk_host) begin
+    if (next_valid_q) begin
+      if (beat_leave) begin
+        beat_q <= next_q;
+      end
+    end else if (beat_take) begin
+      if (beat_valid_q && !beat_leave) begin
+        next_q <= beat_in;
+      end else begin
+        beat_q <= beat_in;
+      end
     end
   end
 
