@@ -99,7 +99,9 @@ module chw_spike_emitter_checker
 
   a_service_in_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick |-> picks_waited_q[pick_neuron] < pick_bound(pick_neuron))
+    pick |-> picks_waited_q[pick_neuron] < pick_bound(
+      pick_neuron
+  ))
   else $error("neuron %0d picked after %0d picks", pick_neuron, picks_waited_q[pick_neuron]);
 
   // Flit handshake with the network interface

@@ -102,7 +102,7 @@ module chw_async_fifo #(
       wr_view_q <= '0;
       wr_chosen_q <= 1'b0;
     end else begin
-      wr_view_q  <= rd_wr_flush_s2;
+      wr_view_q <= rd_wr_flush_s2;
 
       // Answer
       if (wr_settled) begin
@@ -179,7 +179,7 @@ module chw_async_fifo #(
       rd_view_q <= '0;
       rd_chosen_q <= 1'b0;
     end else begin
-      rd_view_q  <= wr_rd_flush_s2;
+      rd_view_q <= wr_rd_flush_s2;
 
       // Answer
       if (rd_settled) begin
