@@ -291,7 +291,7 @@
   endtask
 
   // One burst each way, checked against the model
-  task automatic check_write(input string what, input burst_t b);
+  task automatic serve_check_write(input string what, input burst_t b);
     logic [1:0] want = expect_write_burst(b);
     logic [1:0] resp;
     @(posedge clk_host);
@@ -303,7 +303,7 @@
     if (resp != want) report_error($sformatf("%s: write at %h answers %0d, expected %0d", what, b.addr, resp, want));
   endtask
 
-  task automatic check_read(input string what, input burst_t b);
+  task automatic serve_check_read(input string what, input burst_t b);
     read_expect_t e = expect_read_burst(b);
     longint data[$];
     logic [1:0] resp[$];
@@ -362,7 +362,7 @@
   endtask
 
   // Eight and more in flight: addresses first, then data, then the answers in order
-  task automatic outstanding_reads(input int count);
+  task automatic serve_outstanding_reads(input int count);
     burst_t bursts[$];
     read_expect_t expects[$];
     for (int i = 0; i < count; i++) begin
@@ -386,7 +386,7 @@
     join
   endtask
 
-  task automatic outstanding_writes(input int count);
+  task automatic serve_outstanding_writes(input int count);
     burst_t bursts[$];
     logic [1:0] wants[$];
     for (int i = 0; i < count; i++) begin
@@ -417,10 +417,10 @@
       for (int x = 0; x < MESH_X; x++) begin
         longint value[$];
         value.push_back(longint'(gen_core_enabled(x, y)));
-        tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
+        m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
         if (value[0] != 0) begin
           value[0] = 1;
-          tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, value);
+          m_tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, value);
         end
       end
     end
@@ -570,7 +570,7 @@
   endtask
 
   // Requests that meet on one address
-  task automatic check_meeting(input int x, input int y);
+  task automatic serve_check_meeting(input int x, input int y);
     logic [31:0] addr = tile_address(x, y, WIN_SYNAPSE + 4000 + $urandom_range(95));
     burst_t first = make_burst(addr, 0, 3, BURST_INCR);
     burst_t second = make_burst(addr, 0, 3, BURST_INCR);
@@ -608,7 +608,7 @@
     join
     if (resp_first != want_first || resp_second != want_second)
       report_error($sformatf("two writes to one address answer %0d and %0d", resp_first, resp_second));
-    check_read("two writes to one address", first);
+    serve_check_read("two writes to one address", first);
 
     // A read and a write on the two channels: the read sees the old or the new word
     void'(model_read(x, y, (addr - tile_address(x, y, 0)) / 8, old_value));
@@ -640,13 +640,13 @@
   task automatic check_disabled(input int x, input int y);
     longint value[$];
     value.push_back(0);
-    tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
     write_and_check("disabled core", tile_address(x, y, WIN_SYNAPSE + 7), 1, 3, BURST_INCR, 1'b0);
     write_and_check("disabled core", tile_address(x, y, WIN_STATE), 0, 3, BURST_INCR, 1'b0);
     write_and_check("disabled core router", tile_address(x, y, WIN_MCAST + 3), 0, 3, BURST_INCR, 1'b1);
     check_read("disabled core drops", make_burst(tile_address(x, y, WIN_TILE_CTRL), 3, 3, BURST_INCR));
     value[0] = 1;
-    tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
   endtask
 
   task automatic test_mgmt_all_memories();
@@ -665,7 +665,7 @@
         begin
           longint value[$];
           value.push_back(1);
-          tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
+          m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
         end
       end
     end
@@ -717,7 +717,7 @@
   // Waits for the end of the run and its last end-of-step word
   task automatic finish_run(input int run, input bit wait_output);
     longint start;
-    wait_run_done(run);
+    m_wait_run_done(run);
     start = mesh_cycles;
     while (wait_output && eos_step != model_step()) begin
       @(posedge clk_host);
@@ -727,18 +727,18 @@
 
   task automatic start_run(input int length);
     shadow_run = length;
-    reg_write(REG_RUN, length);
+    m_reg_write(REG_RUN, length);
   endtask
 
   task automatic setup_host();
-    start_array();
+    m_start_array();
   endtask
 
   // A run of the next steps of the generator, every step against the model
   int next_index;
 
   task automatic clean_run(input int run, input int length, input bit gating);
-    reg_write(REG_INPUT_GATING, gating);
+    m_reg_write(REG_INPUT_GATING, gating);
     void'(model_run_start(length, gating));
     for (int k = 0; k < length; k++) begin
       if (gating) queue_beats(next_index + k, 1'b1);
@@ -752,14 +752,14 @@
     finish_run(run, 1'b1);
     if (gating) wait_inputs_taken("clean run");
     next_index += length;
-    check_run(run, 1'b1);
+    m_check_run(run, 1'b1);
   endtask
 
   // Phase of a core from its status register
   task automatic core_phase(input int x, input int y, output int step, output int phase, output bit done);
     longint data[$];
     logic [1:0] resp[$];
-    axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
+    m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
     step = int'(data[0][31:0]);
     phase = int'(data[0][34:33]);
     done = data[0][35];
@@ -783,9 +783,9 @@
     longint value;
     longint start = mesh_cycles;
     sample_reset(3, 0);
-    reg_write(REG_ARRAY_RESET, 1);
+    m_reg_write(REG_ARRAY_RESET, 1);
     do begin
-      reg_read(REG_ARRAY_RESET, value);
+      m_reg_read(REG_ARRAY_RESET, value);
       if (mesh_cycles - start > 100_000) fail("REG_ARRAY_RESET never returned to 0");
     end while (value[0]);
     model_array_reset();
@@ -817,12 +817,12 @@
         list_data.push_back(data);
       end
     end
-    write_list(list_x, list_y, list_word, list_data);
+    m_write_list(list_x, list_y, list_word, list_data);
   endtask
 
   // Host-side traffic in the first host cycle after a reset ends: a tile read, a tile write and a
   // global read at once, each against the expected outcome
-  task automatic first_cycle_accesses(input string what, input int x, input int y, input int word);
+  task automatic serve_first_cycle_accesses(input string what, input int x, input int y, input int word);
     burst_t read = make_burst(tile_address(x, y, word), 0, 3, BURST_INCR);
     burst_t write = make_burst(tile_address(x, y, WIN_MCAST + $urandom_range(WIN_MCAST_WORDS - 1)), 0, 3,
                                BURST_INCR);
@@ -854,11 +854,11 @@
     join
     compare_read({what, ", first-cycle read"}, read, e, data, read_resp);
     if (resp != want) report_error($sformatf("%s, first-cycle write answers %0d, expected %0d", what, resp, want));
-    check_read({what, ", first-cycle write"}, write);
+    serve_check_read({what, ", first-cycle write"}, write);
   endtask
 
   // Reads of state words of one core, issued back to back and answered in any legal way
-  task automatic reads_at_core(input int x, input int y, input int count, input logic [1:0] allowed[$],
+  task automatic serve_reads_at_core(input int x, input int y, input int count, input logic [1:0] allowed[$],
                                output int refused);
     burst_t bursts[$];
     refused = 0;
@@ -880,7 +880,7 @@
 
   task automatic expect_status_bits(input string what, input longint mask, input longint want);
     longint value;
-    reg_read(REG_STATUS, value);
+    m_reg_read(REG_STATUS, value);
     if ((value & mask) != want) report_error($sformatf("%s: REG_STATUS is %h", what, value));
   endtask
 
@@ -931,7 +931,7 @@
     begin
       longint data[$];
       logic [1:0] resp[$];
-      axi_read(tile_address(x, y, WIN_TILE_CTRL + TCTL_DROP_REQUESTS), 1, data, resp);
+      m_axi_read(tile_address(x, y, WIN_TILE_CTRL + TCTL_DROP_REQUESTS), 1, data, resp);
       drops_after = data[0];
       if (drops_after != drops_before + refused)
         report_error($sformatf("TCTL_DROP_REQUESTS is %0d after %0d refused requests", drops_after,
@@ -946,13 +946,13 @@
     model_core_reset_input(x, y, 0);
     queue_marker();
     first_cycle_accesses("core reset", x, y, WIN_SYNAPSE + 3);
-    tile_check(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, 1, "enable after the reset");
+    m_tile_check(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, 1, "enable after the reset");
     for (int k = step + 1; k < length; k++) queue_beats(k, 1'b1);
     finish_run(0, 1'b0);
     wait_inputs_taken("core reset run");
     begin
       longint value;
-      reg_read(REG_STEP, value);
+      m_reg_read(REG_STEP, value);
       if (value != length) report_error($sformatf("REG_STEP is %0d after the run, %0d expected", value, length));
     end
 
@@ -1003,7 +1003,7 @@
 
     // The run after it: the first word repeats the last step with count 0
     clean_run(1, 2, 1'b1);
-    final_checks();
+    m_final_checks();
   endtask
 
   // Host reset in mid-step with input beats taken, the run going on without the host
@@ -1044,9 +1044,9 @@
     shadow_irq_enable = (1 << IRQ_RUN_DONE) | IRQ_FAILURES;
     finish_run(1, 1'b1);
     next_index += length;
-    check_run(1, 1'b1);
+    m_check_run(1, 1'b1);
     clean_run(2, 2, 1'b1);
-    final_checks();
+    m_final_checks();
   endtask
 
   // Mesh reset during a run with requests held in cores, then a clean run
@@ -1082,7 +1082,7 @@
     reads_at_core(0, 1, 3, slverr, refused);
     expect_status_bits("mesh in reset", 64'h10, 64'h10);
     data.push_back(3);
-    axi_write(GLOBAL_BASE + AXI_ADDR_W'(REG_RUN), data, 8'hFF, resp);
+    m_axi_write(GLOBAL_BASE + AXI_ADDR_W'(REG_RUN), data, 8'hFF, resp);
     if (resp != AXI_RESP_SLVERR) report_error($sformatf("REG_RUN during a mesh reset answers %0d", resp));
     if (s_axis_tready) report_error("s_axis_tready high during a mesh reset");
 
@@ -1092,15 +1092,15 @@
     model_array_reset();
     model_output_unchecked(1);
     first_cycle_accesses("mesh reset", 1, 0, WIN_MCAST + 5);
-    reg_read(REG_IRQ_STATUS, value);
+    m_reg_read(REG_IRQ_STATUS, value);
     if (!value[IRQ_ABORT]) report_error($sformatf("no abort cause after the mesh reset (%b)", value[IRQ_W-1:0]));
-    reg_write(REG_IRQ_STATUS, value);
+    m_reg_write(REG_IRQ_STATUS, value);
     expect_status_bits("after the mesh reset", 64'h5, 64'h4);
-    reg_read(REG_STEP, value);
+    m_reg_read(REG_STEP, value);
     if (value != 0) report_error($sformatf("REG_STEP is %0d after the mesh reset", value));
     for (int y = 0; y < MESH_Y; y++)
       for (int x = 0; x < MESH_X; x++)
-        tile_check(x, y, WIN_TILE_CTRL, 4, "tile control after the mesh reset");
+        m_tile_check(x, y, WIN_TILE_CTRL, 4, "tile control after the mesh reset");
 
     // The beats of the aborted run that were never taken wait for the next run, so the clean run
     // starts from the array reset with nothing queued
@@ -1130,9 +1130,9 @@
     model_input_beat(64'(BEAT_END_OF_STEP) << 62);
     void'(model_run_step());
     value.push_back(0);
-    tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
     $display("%s: enable cleared in phase %0d", test_name, phase);
-    tile_check(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, 1, "enable before the boundary");
+    m_tile_check(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, 1, "enable before the boundary");
     input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
     inputs_pending++;
     for (int k = 2; k < length; k++) begin
@@ -1142,14 +1142,14 @@
     finish_run(0, 1'b1);
     wait_inputs_taken("disable run");
     next_index += length;
-    check_run(0, 1'b1);
+    m_check_run(0, 1'b1);
 
     // Enabled again while stopped, in force at once
     value[0] = 1;
-    tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
-    tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, value);
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
+    m_tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, value);
     clean_run(1, 2, 1'b1);
-    final_checks();
+    m_final_checks();
   endtask
 
   // Input gating: beats queued behind every marker, a gap between runs and a run with gating off
@@ -1171,14 +1171,14 @@
     repeat (300) @(posedge clk_host);
     if (inputs_pending != pending)
       report_error($sformatf("%0d beats of the next run taken outside it", pending - inputs_pending));
-    check_run(0, 1'b1);
+    m_check_run(0, 1'b1);
     void'(model_run_start(length, 1));
     for (int k = 0; k < length; k++) void'(model_run_step());
     start_run(length);
     finish_run(1, 1'b1);
     wait_inputs_taken("second run");
     next_index += 2 * length;
-    check_run(1, 1'b1);
+    m_check_run(1, 1'b1);
 
     // Gating off: the stream is not read and the host is done at every release
     queue_beats(next_index, 1'b1);
@@ -1186,7 +1186,7 @@
     void'(model_run_start(2, 0));
     void'(model_run_step());
     void'(model_run_step());
-    reg_write(REG_INPUT_GATING, 0);
+    m_reg_write(REG_INPUT_GATING, 0);
     start_run(2);
     fork
       finish_run(2, 1'b1);
@@ -1195,11 +1195,11 @@
         if (s_axis_tready) report_error("s_axis_tready high with gating off");
       end
     join
-    check_run(2, 1'b1);
+    m_check_run(2, 1'b1);
     if (inputs_pending != pending) report_error("beats taken with gating off");
 
     // The waiting beats open the next run with gating on
-    reg_write(REG_INPUT_GATING, 1);
+    m_reg_write(REG_INPUT_GATING, 1);
     void'(model_run_start(2, 1));
     void'(model_run_step());
     queue_beats(next_index + 1, 1'b1);
@@ -1208,8 +1208,8 @@
     finish_run(3, 1'b1);
     wait_inputs_taken("gating on again");
     next_index += 2;
-    check_run(3, 1'b1);
-    final_checks();
+    m_check_run(3, 1'b1);
+    m_final_checks();
   endtask
 
   // Barrier closing with management traffic in flight
@@ -1217,7 +1217,7 @@
   // the model stays exact.
   bit traffic_stop;
 
-  task automatic mgmt_traffic(output int count);
+  task automatic serve_mgmt_traffic(output int count);
     count = 0;
     while (!traffic_stop) begin
       int x = $urandom_range(MESH_X - 1);
@@ -1243,9 +1243,9 @@
         void'(model_read(x, y, word, current));
         b.data.push_back(current);
         b.strobe.push_back($urandom_range(3) == 0 ? 8'h00 : 8'hFF);
-        check_write("traffic at the barrier", b);
+        serve_check_write("traffic at the barrier", b);
       end else begin
-        check_read("traffic at the barrier", b);
+        serve_check_read("traffic at the barrier", b);
       end
       count++;
     end
@@ -1296,9 +1296,9 @@
     finish_run(0, 1'b1);
     $display("%s: %0d management accesses during the run", test_name, count);
     next_index += length;
-    check_run(0, 1'b1);
+    m_check_run(0, 1'b1);
     clean_run(1, 2, 1'b1);
-    final_checks();
+    m_final_checks();
   endtask
 
   // Synapse and update figures of one core, from its step counters
@@ -1319,7 +1319,7 @@
       start_run(1);
       finish_run(run, 1'b1);
       next_index++;
-      axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STEP_COUNT), 8, data, resp);
+      m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STEP_COUNT), 8, data, resp);
       if (resp[CCNT_INTEGRATE_CYCLES] != AXI_RESP_OKAY || resp[CCNT_UPDATE_CYCLES] != AXI_RESP_OKAY) begin
         report_error($sformatf("the integrate and update cycle counters answer %0d and %0d",
                                resp[CCNT_INTEGRATE_CYCLES], resp[CCNT_UPDATE_CYCLES]));
@@ -1333,7 +1333,7 @@
         measured = 1'b1;
       end
       if (data[CCNT_UPDATE_CYCLES] > worst_update) worst_update = data[CCNT_UPDATE_CYCLES];
-      tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT + CCNT_SYN_EVENTS, 1, "synapse events");
+      m_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT + CCNT_SYN_EVENTS, 1, "synapse events");
     end
     if (!measured || worst_update == 0) begin
       report_error("no step gave a rate to measure");
@@ -1354,35 +1354,303 @@
   // meets in flight depends on that.
   task automatic test_array_reset_enable();
     int waits[] = '{0, 2, 5, 9};
+    int lengths[] = '{4, 2, 2, 2};
     foreach (waits[round]) begin
       longint value;
-      void'(model_run_start(2, 1));
-      for (int k = 0; k < 2; k++) begin
+      longint enable[$];
+      void'(model_run_start(lengths[round], 1));
+      for (int k = 0; k < lengths[round]; k++) begin
         queue_beats(next_index + k, 1'b1);
         void'(model_run_step());
       end
-      next_index += 2;
-      start_run(2);
+      next_index += lengths[round];
+      start_run(lengths[round]);
       wait (irq);
       repeat (waits[round]) @(posedge clk_host);
       sample_reset(3, 0);
-      reg_write(REG_ARRAY_RESET, 1);
-      do reg_read(REG_ARRAY_RESET, value); while (value[0]);
+      m_reg_write(REG_ARRAY_RESET, 1);
+      do m_reg_read(REG_ARRAY_RESET, value); while (value[0]);
       model_array_reset();
       model_output_unchecked(1);
       wait_inputs_taken("array reset round");
       reload_state(-1, -1);
       for (int y = 0; y < MESH_Y; y++)
         for (int x = 0; x < MESH_X; x++)
-          tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "state written after the array reset");
+          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "state written after the array reset");
+      // One core enabled alone first, then the others with the init command
+      enable.push_back(1);
+      m_tile_write(0, 1, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+      repeat (2000) @(posedge clk_host);
+      m_tile_check(0, 1, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after the enable alone, round %0d", round));
       enable_and_init();
       repeat (200) @(posedge clk_host);
       for (int y = 0; y < MESH_Y; y++)
         for (int x = 0; x < MESH_X; x++)
-          tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after enable and init, round %0d", round));
-      reg_write(REG_IRQ_STATUS, -1);
+          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after enable and init, round %0d", round));
+      m_reg_write(REG_IRQ_STATUS, -1);
       shadow_run = 0;
     end
+  endtask
+
+  // Action server
+  // Each call of a task that waits is inlined in Verilator with everything it calls, so the tests post
+  // actions to one thread that calls each waiting task from a single place.
+  typedef enum int {
+    ACT_CHECK_WRITE,
+    ACT_CHECK_READ,
+    ACT_OUTSTANDING_READS,
+    ACT_OUTSTANDING_WRITES,
+    ACT_MEETING,
+    ACT_FIRST_CYCLE,
+    ACT_READS_AT_CORE,
+    ACT_TRAFFIC,
+    ACT_TILE_WRITE,
+    ACT_TILE_CHECK,
+    ACT_AXI_READ,
+    ACT_AXI_WRITE,
+    ACT_REG_READ,
+    ACT_REG_WRITE,
+    ACT_CHECK_RUN,
+    ACT_FINAL_CHECKS,
+    ACT_CONFIGURE,
+    ACT_START_ARRAY,
+    ACT_WAIT_RUN_DONE,
+    ACT_WRITE_LIST
+  } action_kind_e;
+
+  typedef struct {
+    action_kind_e kind;
+    string what;
+    burst_t burst;
+    int x;
+    int y;
+    int word;
+    int count;
+    logic [31:0] addr;
+    longint value;
+    longint values[$];
+    logic [1:0] allowed[$];
+    int list_x[$];
+    int list_y[$];
+    int list_word[$];
+  } action_t;
+
+  action_t action;
+  int actions_posted = 0;
+  int actions_done = 0;
+
+  // Results of the last action
+  longint action_value;
+  longint action_data[$];
+  logic [1:0] action_resps[$];
+  logic [1:0] action_resp;
+  int action_count;
+
+  task automatic act(input action_t next);
+    action = next;
+    actions_posted++;
+    wait (actions_done == actions_posted);
+  endtask
+
+  initial begin
+    forever begin
+      wait (actions_posted != actions_done);
+      case (action.kind)
+        ACT_CHECK_WRITE: serve_check_write(action.what, action.burst);
+        ACT_CHECK_READ: serve_check_read(action.what, action.burst);
+        ACT_OUTSTANDING_READS: serve_outstanding_reads(action.count);
+        ACT_OUTSTANDING_WRITES: serve_outstanding_writes(action.count);
+        ACT_MEETING: serve_check_meeting(action.x, action.y);
+        ACT_FIRST_CYCLE: serve_first_cycle_accesses(action.what, action.x, action.y, action.word);
+        ACT_READS_AT_CORE: serve_reads_at_core(action.x, action.y, action.count, action.allowed, action_count);
+        ACT_TRAFFIC: serve_mgmt_traffic(action_count);
+        ACT_TILE_WRITE: tile_write(action.x, action.y, action.word, action.values);
+        ACT_TILE_CHECK: tile_check(action.x, action.y, action.word, action.count, action.what);
+        ACT_AXI_READ: axi_read(action.addr, action.count, action_data, action_resps);
+        ACT_AXI_WRITE: axi_write(action.addr, action.values, 8'(action.value), action_resp);
+        ACT_REG_READ: reg_read(action.addr[11:0], action_value);
+        ACT_REG_WRITE: reg_write(action.addr[11:0], action.value);
+        ACT_CHECK_RUN: check_run(action.count, action.value != 0);
+        ACT_FINAL_CHECKS: final_checks();
+        ACT_CONFIGURE: configure();
+        ACT_START_ARRAY: start_array();
+        ACT_WAIT_RUN_DONE: wait_run_done(action.count);
+        ACT_WRITE_LIST: write_list(action.list_x, action.list_y, action.list_word, action.values);
+        default: fail($sformatf("unknown action %0d", action.kind));
+      endcase
+      actions_done++;
+    end
+  end
+
+  // Posting side, one small task per action
+  task automatic check_write(input string what, input burst_t b);
+    action_t a;
+    a.kind = ACT_CHECK_WRITE;
+    a.what = what;
+    a.burst = b;
+    act(a);
+  endtask
+
+  task automatic check_read(input string what, input burst_t b);
+    action_t a;
+    a.kind = ACT_CHECK_READ;
+    a.what = what;
+    a.burst = b;
+    act(a);
+  endtask
+
+  task automatic outstanding_reads(input int count);
+    action_t a;
+    a.kind = ACT_OUTSTANDING_READS;
+    a.count = count;
+    act(a);
+  endtask
+
+  task automatic outstanding_writes(input int count);
+    action_t a;
+    a.kind = ACT_OUTSTANDING_WRITES;
+    a.count = count;
+    act(a);
+  endtask
+
+  task automatic check_meeting(input int x, input int y);
+    action_t a;
+    a.kind = ACT_MEETING;
+    a.x = x;
+    a.y = y;
+    act(a);
+  endtask
+
+  task automatic first_cycle_accesses(input string what, input int x, input int y, input int word);
+    action_t a;
+    a.kind = ACT_FIRST_CYCLE;
+    a.what = what;
+    a.x = x;
+    a.y = y;
+    a.word = word;
+    act(a);
+  endtask
+
+  task automatic reads_at_core(input int x, input int y, input int count, input logic [1:0] allowed[$],
+                               output int refused);
+    action_t a;
+    a.kind = ACT_READS_AT_CORE;
+    a.x = x;
+    a.y = y;
+    a.count = count;
+    a.allowed = allowed;
+    act(a);
+    refused = action_count;
+  endtask
+
+  task automatic mgmt_traffic(output int count);
+    action_t a;
+    a.kind = ACT_TRAFFIC;
+    act(a);
+    count = action_count;
+  endtask
+
+  task automatic m_tile_write(input int x, input int y, input int word, input longint values[$]);
+    action_t a;
+    a.kind = ACT_TILE_WRITE;
+    a.x = x;
+    a.y = y;
+    a.word = word;
+    a.values = values;
+    act(a);
+  endtask
+
+  task automatic m_tile_check(input int x, input int y, input int word, input int words, input string what);
+    action_t a;
+    a.kind = ACT_TILE_CHECK;
+    a.x = x;
+    a.y = y;
+    a.word = word;
+    a.count = words;
+    a.what = what;
+    act(a);
+  endtask
+
+  task automatic m_axi_read(input logic [31:0] addr, input int beats, output longint data[$],
+                            output logic [1:0] resp[$]);
+    action_t a;
+    a.kind = ACT_AXI_READ;
+    a.addr = addr;
+    a.count = beats;
+    act(a);
+    data = action_data;
+    resp = action_resps;
+  endtask
+
+  task automatic m_axi_write(input logic [31:0] addr, input longint data[$], input logic [7:0] strobe,
+                             output logic [1:0] resp);
+    action_t a;
+    a.kind = ACT_AXI_WRITE;
+    a.addr = addr;
+    a.values = data;
+    a.value = longint'(strobe);
+    act(a);
+    resp = action_resp;
+  endtask
+
+  task automatic m_reg_read(input logic [11:0] offset, output longint value);
+    action_t a;
+    a.kind = ACT_REG_READ;
+    a.addr = 32'(offset);
+    act(a);
+    value = action_value;
+  endtask
+
+  task automatic m_reg_write(input logic [11:0] offset, input longint value);
+    action_t a;
+    a.kind = ACT_REG_WRITE;
+    a.addr = 32'(offset);
+    a.value = value;
+    act(a);
+  endtask
+
+  task automatic m_check_run(input int run, input bit dump_state);
+    action_t a;
+    a.kind = ACT_CHECK_RUN;
+    a.count = run;
+    a.value = longint'(dump_state);
+    act(a);
+  endtask
+
+  task automatic m_final_checks();
+    action_t a;
+    a.kind = ACT_FINAL_CHECKS;
+    act(a);
+  endtask
+
+  task automatic m_configure();
+    action_t a;
+    a.kind = ACT_CONFIGURE;
+    act(a);
+  endtask
+
+  task automatic m_start_array();
+    action_t a;
+    a.kind = ACT_START_ARRAY;
+    act(a);
+  endtask
+
+  task automatic m_wait_run_done(input int run);
+    action_t a;
+    a.kind = ACT_WAIT_RUN_DONE;
+    a.count = run;
+    act(a);
+  endtask
+
+  task automatic m_write_list(input int list_x[$], input int list_y[$], input int list_word[$],
+                              input longint list_data[$]);
+    action_t a;
+    a.kind = ACT_WRITE_LIST;
+    a.list_x = list_x;
+    a.list_y = list_y;
+    a.list_word = list_word;
+    a.values = list_data;
+    act(a);
   endtask
 
   // Scenarios of this file
@@ -1424,8 +1692,8 @@
       void'(gen_set_knob("beats_per_step", 200));
       void'(gen_set_knob("target_percent", 2));
     end
-    configure();
-    start_array();
+    m_configure();
+    m_start_array();
     shadow_gating = 1;
     shadow_watchdog = 500_000;
     shadow_irq_enable = (1 << IRQ_RUN_DONE) | IRQ_FAILURES;
