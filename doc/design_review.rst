@@ -41,7 +41,10 @@ First review
      - ``host_if`` and ``host_if_slow_mesh``: ``s_axis_tready`` low from the
        end-of-step beat until the next release, and the stream not read with
        gating off. Host injection in the termination model (``make model``).
-       ``top_gating_eos`` at every clock ratio (planned).
+       ``top_gating_eos_1_4`` to ``top_gating_eos_1_1`` at every clock
+       ratio: the next run's beats wait behind a run's last marker and are
+       not taken between runs, and with gating off nothing is taken and
+       ``s_axis_tready`` stays low.
    * - 2
      - A core resets in mid-step. A flit counted as received sits in its
        inbound FIFO and is flushed, or a flit counted as sent is flushed
@@ -262,8 +265,10 @@ Second review
        Participant reset in the termination model. ``top_core_reset_held``: a
        core reset while stopped after a step in which the host's spikes were
        delivered to it, held over a step, then enabled and initialized, and
-       the next steps against the model. ``top_reset_stopped_core`` and
-       ``top_host_reset_mid_step`` (planned).
+       the next steps against the model. ``top_host_reset_mid_step``: a host
+       reset in step 3 of a run, the next end-of-step word of count 0 and
+       every later step against the model. ``top_reset_stopped_core``
+       (planned).
    * - 17
      - The host disables a core while it integrates. The barrier counts it
        done at once and releases the next step, and the core then emits flits
@@ -281,7 +286,9 @@ Second review
        ``barrier_disable_mid_step_r1_4`` and ``ni_disable_mid_step``: an
        enable cleared after the core has sent part of its flits stays out of
        force until the next release, and the later flits are still counted.
-       ``top_disable_mid_step`` (planned).
+       ``top_disable_mid_step``: an enable cleared while the core integrates
+       a step held open at the host, in force from the next release as the
+       model has it.
    * - 18
      - A read waits in a busy core for over 12,000 cycles while the host is
        reset twice, so the generation bit returns to its old value. A new read
@@ -297,8 +304,9 @@ Second review
        for the core. ``ni_ratio_*``: host reset with requests held in the
        core, whose old answers never reach the host. ``host_if``: an old response with the new
        read's tag and tile, told apart by its generation. ``core``: mesh reset
-       with a request held in the core. ``top_host_double_reset`` and
-       ``top_mesh_reset_mgmt`` (planned).
+       with a request held in the core. ``top_mesh_reset_mgmt``: a mesh reset
+       with eight reads issued to a core, each answered once.
+       ``top_host_double_reset`` (planned).
 
 Termination model
 =================
