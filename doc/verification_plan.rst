@@ -310,9 +310,10 @@ AXI-Stream stalls.
      - One list with the sixteen weight formats, every exponent and every
        delay width code (the reserved ones acting as 4), crossing a row
        boundary. A 4-bit delay field with every delay from 0 to 15. A 3-bit
-       entry, a descriptor and an 8-bit entry in one synapse word. A list that runs past the end of the synapse memory.
-       Input payloads 0, 1, 255, 256, 300 and 511, and collisions with the
-       larger payload first, last and equal.
+       entry, a descriptor and an 8-bit entry in one synapse word. A list
+       that runs past the end of the synapse memory. Input payloads 0, 1, 255,
+       256, 300 and 511, and collisions with the larger payload first, last
+       and equal.
      - Range, corner cases
      - exists
    * - ``top_axon_empty``
