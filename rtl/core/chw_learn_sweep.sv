@@ -172,31 +172,45 @@ module chw_learn_sweep
     end
   end
 
+  // Grants, in order of age: the read stage's entries, then the unpacker's. An entry is granted
+  // unless an older pending entry names its bank, which is the same as the bank being taken by an
+  // older grant, and the comparisons run side by side to keep them off the lanes' read path.
+  localparam int unsigned WINDOW = 2 * ENTRIES;
+
+  logic [WINDOW-1:0] window_pending;
+  logic [WINDOW-1:0][NEURON_W-1:0] window_target;
+  logic [WINDOW-1:0] window_grant;
+
   always_comb begin
-    logic [LANES-1:0] taken;
-    taken = '0;
-    r_grant = '0;
-    in_grant = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      window_pending[k] = r_lane_q[k] && !r_issued_q[k];
+      window_target[k] = r_entry_q[k].target;
+      window_pending[ENTRIES+k] = unpack_learn_valid[k] && !in_issued_q[k];
+      window_target[ENTRIES+k] = in_entry[k].target;
+    end
+    for (int k = 0; k < WINDOW; k++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        blocked = blocked || (window_pending[j] &&
+            (window_target[j][BANK_W-1:0] == window_target[k][BANK_W-1:0]));
+      end
+      window_grant[k] = window_pending[k] && !blocked;
+    end
+    r_grant  = window_grant[ENTRIES-1:0];
+    in_grant = window_grant[WINDOW-1:ENTRIES];
+  end
+
+  always_comb begin
     learn_lanes_post_read_valid = '0;
     learn_lanes_post_read_index = '0;
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic [BANK_W-1:0] bank;
-      bank = r_entry_q[k].target[BANK_W-1:0];
-      if (r_lane_q[k] && !r_issued_q[k] && !taken[bank]) begin
-        r_grant[k] = 1'b1;
-        taken[bank] = 1'b1;
-        learn_lanes_post_read_valid[bank] = 1'b1;
-        learn_lanes_post_read_index[bank] = r_entry_q[k].target[NEURON_W-1:BANK_W];
-      end
-    end
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic [BANK_W-1:0] bank;
-      bank = in_entry[k].target[BANK_W-1:0];
-      if (unpack_learn_valid[k] && !in_issued_q[k] && !taken[bank]) begin
-        in_grant[k] = 1'b1;
-        taken[bank] = 1'b1;
-        learn_lanes_post_read_valid[bank] = 1'b1;
-        learn_lanes_post_read_index[bank] = in_entry[k].target[NEURON_W-1:BANK_W];
+    for (int b = 0; b < LANES; b++) begin
+      for (int k = 0; k < WINDOW; k++) begin
+        if (window_grant[k] && (window_target[k][BANK_W-1:0] == BANK_W'(b))) begin
+          learn_lanes_post_read_valid[b] = 1'b1;
+          learn_lanes_post_read_index[b] = learn_lanes_post_read_index[b] |
+              window_target[k][NEURON_W-1:BANK_W];
+        end
       end
     end
   end
