@@ -1310,29 +1310,31 @@ the core reports done when it ends.
 Sweep time
 ~~~~~~~~~~
 
-The sweep takes about ``B + C + W + 20`` cycles, where B is the number of
+The sweep takes about ``B + C + W + 30`` cycles, where B is the number of
 unpacker plans (at least entries / 4, plus one per in-stream descriptor and per
 list that does not start where the one before it ends), C the extra cycles of
 lane bank conflicts, W the cycles a batch waits for its rows in the cache, less
-the cycles in which a conflict and a wait fall together, and 20 the pipeline's
-length. With the read window, C stays small until the targets crowd on a few
-banks (for random targets C is about 0.12 B). The walker hands out about one axon a cycle, so a sweep takes at least about
-4,400 cycles however few synapses there are. The lanes' close pass adds 137
-cycles.
+the cycles in which a conflict and a wait fall together, and 30 the pipeline's
+length. With the read window, C stays small unless the targets crowd on a few
+banks: for random targets it is about 0.12 B. The walker hands out about one
+axon a cycle, so a sweep takes at least about 4,400 cycles however few synapses
+there are. The lanes' close pass adds 137 cycles.
 
 The sweep must handle at least one synapse entry per core cycle. It is
 measured with the synapse benchmark's memory (47,600 entries of 8-bit weights
 and 4-bit delays in 1,047,200 bits, random targets) with E = 8 by ``make
-test``, test ``learn_sweep_bench``, from the sweep's start to the close pass:
+test``, test ``learn_sweep_bench``, from the sweep's start to the close pass,
+and with no synapse at all by test ``learn_sweep_empty``:
 
 =============================================  ==========  ===========================================
 Figure                                         Target      Measured
 =============================================  ==========  ===========================================
-sweep of a full synapse memory, core cycles    none        22,150 (Verilator and simulator)
-entries per core cycle over the sweep          >= 1.0      2.149 (Verilator and simulator)
+entries per core cycle over a full sweep       >= 1.0      3.551 (Verilator), 3.563 (simulator)
+sweep of a full synapse memory, core cycles    none        13,404 (Verilator), 13,361 (simulator)
+sweep with no synapse, core cycles             none        4,365 (both)
 =============================================  ==========  ===========================================
 
-In that run B = 11,900, C = 7,801 and W = 3,978.
+In the simulator's full run B = 11,900, C = 1,431 and W = 0.
 
 Host interface
 ==============
