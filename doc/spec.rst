@@ -1267,10 +1267,11 @@ each entry's target, weight field, width, signedness and the bit address of
 the field. The stages are:
 
 1. The walker reads the pre trace memory a row at a time, one row ahead, and
-   hands one axon a cycle to the fetch, all 4,096 in order, with the axon's low nine bits as the
-   list's tag in place of the payload. The old trace words of the last 32
-   axons stay in a ring indexed by tag, and the walker waits rather than
-   overwrite the word of an axon whose entries are still on their way.
+   hands one axon a cycle to the fetch, all 4,096 in order, with the axon's
+   low nine bits as the list's tag in place of the payload. The old trace
+   words of the last 32 axons stay in a ring indexed by tag, and the walker
+   waits rather than overwrite the word of an axon whose entries are still on
+   their way.
 2. The fetch and the unpacker parse the lists as in integrate, up to four
    entries a cycle.
 3. The entry pipeline reads the post trace word of each entry's target from
