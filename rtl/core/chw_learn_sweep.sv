@@ -613,9 +613,11 @@ module chw_learn_sweep
       logic [SYN_BIT_ADDR_W-1:0] after_plan;
       after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
       after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
+      // The plan's length settles late, so it meets only the low byte of a difference
       if (pending_valid[i] &&
           ((after_pending < SYN_BIT_ADDR_W'(pending_length[i*8+:8])) ||
-           (after_plan < SYN_BIT_ADDR_W'(unpack_learn_plan_length)))) begin
+           ((after_plan[SYN_BIT_ADDR_W-1:8] == '0) &&
+            (after_plan[7:0] < unpack_learn_plan_length)))) begin
         learn_unpack_hold = 1'b1;
       end
     end

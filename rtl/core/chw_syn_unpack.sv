@@ -500,7 +500,8 @@ module chw_syn_unpack
     logic plan_entries;
     logic window_entries;
 
-    assign plan_length = 8'(cursor_next - origin);
+    // The length comes from the plan's offsets, which keeps a 20-bit subtract off the plan path
+    assign plan_length = 8'(plan_desc_offset) + (plan_desc ? 8'(GROUP_DESC_W) : 8'd0);
 
     always_ff @(posedge clk) begin
       if (syn_unpack_advance) begin
