@@ -50,7 +50,7 @@ module tb_core_learn;
   localparam real CLOCK_PERIOD = 2.5;
   localparam int unsigned SYN_BITS = 1 << SYN_BIT_ADDR_W;
   localparam int unsigned ROW_BITS = 256;
-  localparam int unsigned WATCHDOG_DEFAULT = 20_000_000;
+  localparam int unsigned WATCHDOG_DEFAULT = 3_000_000;
   localparam int unsigned MODEL_UNKNOWN = 4;
   localparam int unsigned PHASE_SWEEP = 3;
   localparam logic [23:0] THRESHOLD_FORCED = 24'h40_0000;
@@ -75,10 +75,18 @@ module tb_core_learn;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
+  // A sweep of a full memory takes about 22,000 cycles, so a core that answers nothing for far longer is stuck
+  localparam int unsigned IDLE_LIMIT = 200_000;
+  longint unsigned progress_cycle = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > longint'(watchdog_limit)) begin
       $fatal(1, "FAIL %s: watchdog after %0d cycles", test_name, cycle);
+    end
+    if (core_ni_rsp_valid || core_leaf_release_ready || !rst_n) progress_cycle <= cycle;
+    if (cycle - progress_cycle > IDLE_LIMIT) begin
+      $fatal(1, "FAIL %s: no response and no release taken for %0d cycles", test_name, IDLE_LIMIT);
     end
   end
 
@@ -1004,8 +1012,8 @@ module tb_core_learn;
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
-    $display("%s: %0d steps, %0d sweeps in the model, %0d lists", test_name, step_number, sweep_count,
-             list_axons.size());
+    $display("%s: %0d steps, %0d sweeps in the model, %0d lists, %0d cycles", test_name, step_number,
+             sweep_count, list_axons.size(), cycle);
     if (sweep_count == 0) fail("no sweep ran");
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);
