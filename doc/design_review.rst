@@ -87,7 +87,10 @@ First review
        Unicast keeps two cycles per hop and multicast takes three.
      - ``router_mesh`` measures both zero-load latencies. ``make synth``
        times the router of an 8x8 mesh at 1,666 ps on the slow corner with
-       +31.7 ps of setup slack, from the netlist before placement.
+       +3.2 ps of setup slack, from the netlist before placement. Its
+       allocators start from flops (a head tag register in each VC FIFO and a
+       registered credit flag), because inside the tile the path from the
+       FIFO read mux through allocation to the pop missed the clock.
    * - 5
      - A graded spike with payload 0 and a binary spike cannot be told apart,
        because neither the flit nor the inbox nor the axon entry carries a
