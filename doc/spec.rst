@@ -1017,8 +1017,8 @@ Fired rows come from the lanes in row order, so a neuron fired in row r of its
 lane waits only for the pending neurons of lower rows in the same lane, at most
 r of them, and its lane is served at least once in every 8 picks. A fired
 neuron is therefore picked within (r + 1) x 8 picks of the emitter, 1,024 at
-most. A pick is lost to backpressure or to a management access of the axon
-table, so the bound is in picks and not in cycles.
+most. Backpressure and management accesses to the axon table take cycles
+without a pick, so the bound counts picks rather than cycles.
 
 When the NI's mesh side is in reset, the emitter drops the flits it still has
 for the step (they are never counted as sent).
