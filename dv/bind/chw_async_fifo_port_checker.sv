@@ -10,16 +10,22 @@ module chw_async_fifo_port_checker (
     input logic rd_valid
 );
 
+  // Checks start once each side has left its first reset. Before that a flop whose reset level
+  // was there from time zero has seen no reset edge, so its output is still the random start value.
+  bit wr_seen_low = 1'b0;
   bit wr_was_reset = 1'b0;
+  bit rd_seen_low = 1'b0;
   bit rd_was_reset = 1'b0;
   logic checks_off;
 
   always @(posedge wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) wr_was_reset <= 1'b1;
+    if (!wr_rst_n) wr_seen_low <= 1'b1;
+    else if (wr_seen_low) wr_was_reset <= 1'b1;
   end
 
   always @(posedge rd_clk or negedge rd_rst_n) begin
-    if (!rd_rst_n) rd_was_reset <= 1'b1;
+    if (!rd_rst_n) rd_seen_low <= 1'b1;
+    else if (rd_seen_low) rd_was_reset <= 1'b1;
   end
 
   assign checks_off = !wr_was_reset || !rd_was_reset;

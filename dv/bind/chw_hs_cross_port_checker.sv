@@ -10,16 +10,22 @@ module chw_hs_cross_port_checker (
     input logic dst_valid
 );
 
+  // Checks start once each side has left its first reset. Before that a flop whose reset level
+  // was there from time zero has seen no reset edge, so its output is still the random start value.
+  bit src_seen_low = 1'b0;
   bit src_was_reset = 1'b0;
+  bit dst_seen_low = 1'b0;
   bit dst_was_reset = 1'b0;
   logic checks_off;
 
   always @(posedge src_clk or negedge src_rst_n) begin
-    if (!src_rst_n) src_was_reset <= 1'b1;
+    if (!src_rst_n) src_seen_low <= 1'b1;
+    else if (src_seen_low) src_was_reset <= 1'b1;
   end
 
   always @(posedge dst_clk or negedge dst_rst_n) begin
-    if (!dst_rst_n) dst_was_reset <= 1'b1;
+    if (!dst_rst_n) dst_seen_low <= 1'b1;
+    else if (dst_seen_low) dst_was_reset <= 1'b1;
   end
 
   assign checks_off = !src_was_reset || !dst_was_reset;

@@ -15,17 +15,22 @@ module chw_top_port_checker (
     input logic irq
 );
 
-  // Checks start once both resets have been applied, since the ports are unknown before that
+  // Checks start once each side has left its first reset. Before that a flop whose reset level
+  // was there from time zero has seen no reset edge, so its output is still the random start value.
+  bit host_seen_low = 1'b0;
   bit host_was_reset = 1'b0;
+  bit mesh_seen_low = 1'b0;
   bit mesh_was_reset = 1'b0;
   logic checks_off;
 
   always @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) host_was_reset <= 1'b1;
+    if (!rst_host_n) host_seen_low <= 1'b1;
+    else if (host_seen_low) host_was_reset <= 1'b1;
   end
 
   always @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) mesh_was_reset <= 1'b1;
+    if (!rst_mesh_n) mesh_seen_low <= 1'b1;
+    else if (mesh_seen_low) mesh_was_reset <= 1'b1;
   end
 
   assign checks_off = !host_was_reset || !mesh_was_reset;
