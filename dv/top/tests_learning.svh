@@ -9,7 +9,6 @@ import "DPI-C" function int model_epoch_position(
   input int tile_x,
   input int tile_y
 );
-import "DPI-C" function int gen_write_count();
 import "DPI-C" function int gen_learn_epoch();
 import "DPI-C" function int gen_learn_reward(input int step_index);
 
