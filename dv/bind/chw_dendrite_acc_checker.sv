@@ -7,6 +7,7 @@ module chw_dendrite_acc_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic mesh_abandon,
     input logic [UNPACK_WIDTH-1:0] syn_acc_valid,
     input chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
     input logic [2:0] acc_syn_taken,
@@ -92,8 +93,9 @@ module chw_dendrite_acc_checker
   ))
   else $error("acc_syn_taken %0d breaks the steering rule", acc_syn_taken);
 
+  // A mesh reset drops the entries still offered, so the abandon ends the replay rule
   a_untaken_replayed :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || mesh_abandon) replay_ok)
   else $error("an untaken entry was not presented again first");
 
   // FIFOs
@@ -158,5 +160,3 @@ module chw_dendrite_acc_checker
   else $error("management response without an access");
 
 endmodule
-
-bind chw_dendrite_acc chw_dendrite_acc_checker #(.FIFO_DEPTH(FIFO_DEPTH)) u_checker (.*);

@@ -6,6 +6,9 @@ module chw_synapse_checker
     input logic clk,
     input logic rst_n,
 
+    // The sequencer's abandon of the step after a mesh reset
+    input logic mesh_abandon,
+
     input logic       ni_core_spike_valid,
     input chw_spike_t ni_core_spike,
     input logic       core_ni_spike_ready,
@@ -101,8 +104,9 @@ module chw_synapse_checker
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) syn_seq_done |=> !syn_seq_done);
 
+  // A mesh reset clears the needed count under a running integrate
   a_needed_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q && !seq_syn_start |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || mesh_abandon) active_q && !seq_syn_start |-> $stable(
       seq_syn_needed
   ));
 
@@ -170,31 +174,3 @@ module chw_synapse_checker
   ));
 
 endmodule
-
-bind chw_synapse_engine chw_synapse_checker u_chw_synapse_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ni_core_spike_valid(ni_core_spike_valid),
-    .ni_core_spike      (ni_core_spike),
-    .core_ni_spike_ready(core_ni_spike_ready),
-    .seq_syn_start      (seq_syn_start),
-    .seq_syn_needed     (seq_syn_needed),
-    .syn_seq_done       (syn_seq_done),
-    .active_q           (active_q),
-    .syn_acc_valid      (syn_acc_valid),
-    .syn_acc_event      (syn_acc_event),
-    .acc_syn_taken      (acc_syn_taken),
-    .mgmt_synapse_valid (mgmt_synapse_valid),
-    .mgmt_synapse_write (mgmt_synapse_write),
-    .mgmt_synapse_addr  (mgmt_synapse_addr),
-    .synapse_mgmt_ready (synapse_mgmt_ready),
-    .synapse_mgmt_rvalid(synapse_mgmt_rvalid),
-    .mgmt_axon_in_valid (mgmt_axon_in_valid),
-    .mgmt_axon_in_write (mgmt_axon_in_write),
-    .mgmt_axon_in_addr  (mgmt_axon_in_addr),
-    .axon_in_mgmt_ready (axon_in_mgmt_ready),
-    .axon_in_mgmt_rvalid(axon_in_mgmt_rvalid),
-    .mgmt_inbox_valid   (mgmt_inbox_valid),
-    .inbox_mgmt_ready   (inbox_mgmt_ready),
-    .inbox_mgmt_rvalid  (inbox_mgmt_rvalid)
-);

@@ -13,6 +13,7 @@ dv/bind/chw_syn_fetch_checker.sv
 dv/bind/chw_syn_rows_checker.sv
 dv/bind/chw_syn_unpack_checker.sv
 dv/bind/chw_dendrite_acc_checker.sv
+dv/bind/chw_core_engine_bind.sv
 dv/bind/chw_lif_lane_checker.sv
 dv/bind/chw_neuron_lanes_checker.sv
 dv/bind/chw_post_traces_checker.sv

@@ -6,6 +6,7 @@ dv/bind/chw_inbox_checker.sv
 dv/bind/chw_syn_fetch_checker.sv
 dv/bind/chw_syn_rows_checker.sv
 dv/bind/chw_dendrite_acc_checker.sv
+dv/bind/chw_core_engine_bind.sv
 dv/bind/chw_lif_lane_checker.sv
 dv/bind/chw_neuron_lanes_checker.sv
 dv/bind/chw_spike_emitter_checker.sv

@@ -6,6 +6,7 @@ rtl/core/chw_learn_sweep.sv
 rtl/core/chw_learn_cache.sv
 rtl/core/chw_learning_engine.sv
 dv/bind/chw_synapse_checker.sv
+dv/bind/chw_synapse_unit_bind.sv
 dv/bind/chw_inbox_checker.sv
 dv/bind/chw_syn_fetch_checker.sv
 dv/bind/chw_syn_rows_checker.sv
