@@ -582,15 +582,31 @@ Reset                Seen at the ports
                      access is held for 3 host cycles and then until the old responses have drained
                      (``REG_STATUS.draining``). A ``REG_RUN`` write is held until the first status
                      report from the root.
-``rst_mesh_n``       Tile accesses outstanding or arriving answer SLVERR. ``s_axis_tready`` is low. The
-                     run is aborted, and no end-of-step word is sent for its last step. Global
+``rst_mesh_n``       Tile accesses outstanding when the host sees the reset answer SLVERR, and so do
+                     tile accesses that arrive while it is held (see below). ``s_axis_tready`` is low.
+                     The run is aborted, and no end-of-step word is sent for its last step. Global
                      registers are served, and a write to ``REG_RUN`` answers SLVERR.
 ``rst_core_n[i]``    Accesses to core i's blocks answer SLVERR. The array runs on without core i.
-array reset          As ``rst_mesh_n`` together with every core reset, until ``REG_ARRAY_RESET`` reads 0.
+array reset          As ``rst_mesh_n`` together with every core reset. The mesh counts as held in reset
+                     until every domain has entered the reset, and the array reset ends when
+                     ``REG_ARRAY_RESET`` reads 0.
 ===================  ======================================================================================
 
-An access in the first cycle after any reset ends is served normally, except
-as held above after a host reset.
+The host interface tells a mesh held in reset from one that is restarting. A
+tile access that finds the mesh down is held, not refused, while the mesh
+restarts, and is then served. It answers SLVERR only if, after it has waited 3
+host cycles, the mesh is still held in reset by ``rst_mesh_n`` or by an array
+reset that has not yet reached every domain. The 3 cycles cover the
+synchronizer that brings ``rst_mesh_n`` into the host clock, so an access that
+arrives after the pin has risen is never refused. The host sees the mesh up
+within 4 mesh cycles and 3 host cycles after ``rst_mesh_n`` rises, which bounds
+the hold. Each beat of a burst is held or refused on its own. In an array
+reset a tile access is held in the same way once every domain has entered the
+reset, and an access to a core's blocks answers SLVERR until that core has left
+its reset, which is before ``REG_ARRAY_RESET`` reads 0.
+
+An access in the first cycle after any reset ends is served normally, once
+held as described above after a host or mesh reset.
 
 
 Where requests meet

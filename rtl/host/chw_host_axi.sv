@@ -21,6 +21,7 @@ module chw_host_axi
     // State of the other units
     input logic regs_axi_settled,
     input logic regs_axi_mesh_up,
+    input logic regs_axi_mesh_held,
 
     // Write address
     input  logic [  AXI_ID_W-1:0] s_axi_awid,
@@ -87,6 +88,7 @@ module chw_host_axi
 
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+  localparam logic [1:0] HELD_WAIT = 2'd3;
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [1:0] BURST_RESERVED = 2'b11;
@@ -494,14 +496,53 @@ module chw_host_axi
       write_queue_room && regs_axi_settled;
   assign write_register_ready = regs_axi_settled && regs_axi_write_ready;
 
+  // Beat age
+  // A tile beat that finds the mesh down waits while it restarts. The view of the reset pin lags
+  // by up to three cycles, so a beat is refused only once it has waited that long and the pin
+  // still holds the mesh, which keeps a beat that came just after the release from being refused.
+  logic [1:0] read_wait_q;
+  logic [1:0] write_wait_q;
+  logic read_wait_done;
+  logic write_wait_done;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      read_wait_q <= '0;
+    end else if ((s_axi_arvalid && s_axi_arready) || read_issue) begin
+      read_wait_q <= '0;
+    end else if (read_active_q && !read_wait_done) begin
+      read_wait_q <= read_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      write_wait_q <= '0;
+    end else if ((s_axi_awvalid && s_axi_awready) || write_issue) begin
+      write_wait_q <= '0;
+    end else if (write_active_q && !write_wait_done) begin
+      write_wait_q <= write_wait_q + 1'b1;
+    end
+  end
+
+  assign read_wait_done  = (read_wait_q == HELD_WAIT);
+  assign write_wait_done = (write_wait_q == HELD_WAIT);
+
   // Beat issue
-  // A tile beat while the mesh is in reset is refused with SLVERR without taking a tag.
+  // A tile beat while the mesh is held in reset is refused with SLVERR without taking a tag.
+  logic read_tile_refused;
+  logic write_tile_refused;
   logic read_immediate;
   logic write_immediate;
 
+  assign read_tile_refused = regs_axi_settled && !regs_axi_mesh_up && regs_axi_mesh_held &&
+      read_wait_done;
+  assign write_tile_refused = regs_axi_settled && !regs_axi_mesh_up && regs_axi_mesh_held &&
+      write_wait_done;
+
   always_comb begin
     case (read_kind)
-      BEAT_TILE:     read_immediate = regs_axi_settled && !regs_axi_mesh_up;
+      BEAT_TILE:     read_immediate = read_tile_refused;
       BEAT_REGISTER: read_immediate = read_register_ready;
       default:       read_immediate = 1'b1;
     endcase
@@ -509,7 +550,7 @@ module chw_host_axi
 
   always_comb begin
     case (write_kind)
-      BEAT_TILE:     write_immediate = regs_axi_settled && !regs_axi_mesh_up;
+      BEAT_TILE:     write_immediate = write_tile_refused;
       BEAT_REGISTER: write_immediate = write_register_ready;
       default:       write_immediate = 1'b1;
     endcase

@@ -99,6 +99,9 @@ module chw_host_if
     input  logic array_host_all_in_reset,
     input  logic array_host_all_running,
 
+    // Mesh reset pin, before the mesh's synchronizer
+    input logic mesh_reset_pin_n,
+
     // Mesh clock domain
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -148,6 +151,7 @@ module chw_host_if
   logic [            1:0] regs_axi_write_resp;
   logic                   regs_host_settled;
   logic                   regs_host_mesh_up;
+  logic                   regs_host_mesh_held;
   logic                   regs_host_gating;
 
   chw_host_regs #(
@@ -169,12 +173,14 @@ module chw_host_if
       .regs_axi_write_resp        (regs_axi_write_resp),
       .regs_host_settled          (regs_host_settled),
       .regs_host_mesh_up          (regs_host_mesh_up),
+      .regs_host_mesh_held        (regs_host_mesh_held),
       .regs_host_gating           (regs_host_gating),
       .ni_host_draining           (ni_host_draining),
       .host_array_reset           (host_array_reset),
       .array_host_all_in_reset    (array_host_all_in_reset),
       .array_host_all_running     (array_host_all_running),
       .irq                        (irq),
+      .mesh_reset_pin_n           (mesh_reset_pin_n),
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (rst_mesh_n),
       .host_root_cmd_valid        (host_root_cmd_valid),
@@ -202,6 +208,7 @@ module chw_host_if
       .generation_rst_n     (generation_rst_n),
       .regs_axi_settled     (regs_host_settled),
       .regs_axi_mesh_up     (regs_host_mesh_up),
+      .regs_axi_mesh_held   (regs_host_mesh_held),
       .s_axi_awid           (s_axi_awid),
       .s_axi_awaddr         (s_axi_awaddr),
       .s_axi_awlen          (s_axi_awlen),

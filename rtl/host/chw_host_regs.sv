@@ -33,6 +33,7 @@ module chw_host_regs
     // Host-clock state for the other units
     output logic regs_host_settled,
     output logic regs_host_mesh_up,
+    output logic regs_host_mesh_held,
     output logic regs_host_gating,
 
     // Old responses still owed after a host reset, from the host network interface
@@ -44,6 +45,9 @@ module chw_host_regs
     input  logic array_host_all_running,
 
     output logic irq,
+
+    // Mesh reset pin, before the mesh's synchronizer (asynchronous)
+    input logic mesh_reset_pin_n,
 
     // Mesh clock domain
     input logic clk_mesh,
@@ -138,6 +142,7 @@ module chw_host_regs
 
   // Crossings
   logic mesh_alive_sync;
+  logic pin_held_sync;
   logic timeout_sync;
   logic all_in_reset_sync;
   logic all_running_sync;
@@ -152,12 +157,18 @@ module chw_host_regs
   logic [COUNT_W-1:0] error_total;
 
   chw_sync2 #(
-      .WIDTH(4)
+      .WIDTH(5)
   ) u_sync (
       .clk(clk_host),
       .rst_n(rst_host_n),
-      .in_async({mesh_alive_q, root_host_timeout, array_host_all_in_reset, array_host_all_running}),
-      .out_sync({mesh_alive_sync, timeout_sync, all_in_reset_sync, all_running_sync})
+      .in_async({
+        mesh_alive_q,
+        !mesh_reset_pin_n,
+        root_host_timeout,
+        array_host_all_in_reset,
+        array_host_all_running
+      }),
+      .out_sync({mesh_alive_sync, pin_held_sync, timeout_sync, all_in_reset_sync, all_running_sync})
   );
 
   chw_hs_cross #(
@@ -539,6 +550,10 @@ module chw_host_regs
   array_state_e array_state_q;
 
   assign array_busy = (array_state_q != ARRAY_IDLE);
+
+  // Mesh held in reset, by its pin or by an array reset not yet seen in every domain. Once both
+  // have let go, the mesh is only restarting and tile accesses wait for it.
+  assign regs_host_mesh_held = settled && (pin_held_sync || (array_state_q == ARRAY_ASSERT));
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin

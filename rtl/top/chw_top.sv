@@ -224,6 +224,7 @@ module chw_top
       .host_array_reset           (host_array_reset),
       .array_host_all_in_reset    (array_host_all_in_reset),
       .array_host_all_running     (array_host_all_running),
+      .mesh_reset_pin_n           (rst_mesh_n),
       .clk_mesh                   (clk_mesh),
       .rst_mesh_n                 (mesh_rst_n),
       .host_root_cmd_valid        (host_root_cmd_valid),
