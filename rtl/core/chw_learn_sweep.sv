@@ -86,6 +86,8 @@ module chw_learn_sweep
     logic [TRACE_W-1:0]      post_history;
     logic [SUM_W-1:0]        ltp;
     logic [SUM_W-1:0]        ltd;
+    logic [TRACE_W-1:0]      ltp_add;
+    logic [TRACE_W-1:0]      ltd_add;
     logic [WEIGHT_MAX_W-1:0] field;
     logic [2:0]              width_m1;
     logic                    is_signed;
@@ -99,7 +101,7 @@ module chw_learn_sweep
     logic [1:0]                need;
   } batch_t;
 
-  localparam int unsigned PENDING = CHAIN + 8;
+  localparam int unsigned PENDING = CHAIN + 9;
 
   // Pipe enable: everything from the decode stage on moves unless the cache holds the last stage
   logic flow;
@@ -375,6 +377,8 @@ module chw_learn_sweep
           post_history: d_post[k].history & epoch_mask,
           ltp: '0,
           ltd: '0,
+          ltp_add: '0,
+          ltd_add: '0,
           field: d_field_q[k],
           width_m1: d_width_m1_q[k],
           is_signed: d_signed_q[k],
@@ -407,9 +411,58 @@ module chw_learn_sweep
           chain_q[s][k] <= lane;
           chain_q[s][k].p <= pre_next;
           chain_q[s][k].q <= trace_step(lane.q, learn_decay_post, learn_bump, lane.post_history[s]);
-          chain_q[s][k].ltp <= lane.ltp + (lane.post_history[s] ? SUM_W'(pre_next) : '0);
-          chain_q[s][k].ltd <= lane.ltd + (lane.pre_history[s] ? SUM_W'(post_decayed) : '0);
+          chain_q[s][k].ltp <= lane.ltp + SUM_W'(lane.ltp_add);
+          chain_q[s][k].ltd <= lane.ltd + SUM_W'(lane.ltd_add);
+          chain_q[s][k].ltp_add <= lane.post_history[s] ? pre_next : '0;
+          chain_q[s][k].ltd_add <= lane.pre_history[s] ? post_decayed : '0;
         end
+      end
+    end
+  end
+
+  // Sums
+  // Each chain stage adds the previous stage's terms, which keeps the add off the multiply, so
+  // the last terms are added here.
+  logic m0_valid_q;
+  logic [SYN_BIT_ADDR_W-1:0] m0_origin_q;
+  logic [7:0] m0_length_q;
+  logic [1:0] m0_need_q;
+  logic [ENTRIES-1:0] m0_lane_valid_q;
+  logic [ENTRIES-1:0][DIFF_W-1:0] m0_difference_q;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m0_field_q;
+  logic [ENTRIES-1:0][2:0] m0_width_m1_q;
+  logic [ENTRIES-1:0] m0_signed_q;
+  logic [ENTRIES-1:0][POS_W-1:0] m0_pos_q;
+  logic [ENTRIES-1:0][SUM_W-1:0] last_ltp;
+  logic [ENTRIES-1:0][SUM_W-1:0] last_ltd;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      last_ltp[k] = chain_q[CHAIN-1][k].ltp + SUM_W'(chain_q[CHAIN-1][k].ltp_add);
+      last_ltd[k] = chain_q[CHAIN-1][k].ltd + SUM_W'(chain_q[CHAIN-1][k].ltd_add);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m0_valid_q <= 1'b0;
+    end else if (flow) begin
+      m0_valid_q <= chain_valid_q[CHAIN-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow) begin
+      m0_origin_q <= chain_origin_q[CHAIN-1];
+      m0_length_q <= chain_length_q[CHAIN-1];
+      m0_need_q   <= chain_need_q[CHAIN-1];
+      for (int k = 0; k < ENTRIES; k++) begin
+        m0_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
+        m0_difference_q[k] <= DIFF_W'(last_ltp[k]) - DIFF_W'(last_ltd[k]);
+        m0_field_q[k] <= chain_q[CHAIN-1][k].field;
+        m0_width_m1_q[k] <= chain_q[CHAIN-1][k].width_m1;
+        m0_signed_q[k] <= chain_q[CHAIN-1][k].is_signed;
+        m0_pos_q[k] <= chain_q[CHAIN-1][k].pos;
       end
     end
   end
@@ -430,27 +483,26 @@ module chw_learn_sweep
     if (!rst_n) begin
       m1_valid_q <= 1'b0;
     end else if (flow) begin
-      m1_valid_q <= chain_valid_q[CHAIN-1];
+      m1_valid_q <= m0_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      m1_origin_q <= chain_origin_q[CHAIN-1];
-      m1_length_q <= chain_length_q[CHAIN-1];
-      m1_need_q   <= chain_need_q[CHAIN-1];
+      m1_origin_q <= m0_origin_q;
+      m1_length_q <= m0_length_q;
+      m1_need_q   <= m0_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
-        logic signed [DIFF_W-1:0] difference;
-        difference = $signed({1'b0, chain_q[CHAIN-1][k].ltp}) -
-            $signed({1'b0, chain_q[CHAIN-1][k].ltd});
-        m1_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
+        m1_lane_valid_q[k] <= m0_lane_valid_q[k];
         m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
             seq_learn_reward
-        )) * PRODUCT_W'(difference));
-        m1_field_q[k] <= chain_q[CHAIN-1][k].field;
-        m1_width_m1_q[k] <= chain_q[CHAIN-1][k].width_m1;
-        m1_signed_q[k] <= chain_q[CHAIN-1][k].is_signed;
-        m1_pos_q[k] <= chain_q[CHAIN-1][k].pos;
+        )) * PRODUCT_W'($signed(
+            m0_difference_q[k]
+        )));
+        m1_field_q[k] <= m0_field_q[k];
+        m1_width_m1_q[k] <= m0_width_m1_q[k];
+        m1_signed_q[k] <= m0_signed_q[k];
+        m1_pos_q[k] <= m0_pos_q[k];
       end
     end
   end
@@ -544,26 +596,26 @@ module chw_learn_sweep
   assign sweep_cache_valid = w_valid_q;
   assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
   assign sweep_cache_ahead_valid = {
-    chain_valid_q[CHAIN-4],
     chain_valid_q[CHAIN-3],
     chain_valid_q[CHAIN-2],
     chain_valid_q[CHAIN-1],
+    m0_valid_q,
     m1_valid_q,
     m2_valid_q
   };
   assign sweep_cache_ahead_row = {
-    chain_origin_q[CHAIN-4][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-3][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-2][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-1][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    m0_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     m1_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     m2_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W]
   };
   assign sweep_cache_ahead_need = {
-    chain_need_q[CHAIN-4],
     chain_need_q[CHAIN-3],
     chain_need_q[CHAIN-2],
     chain_need_q[CHAIN-1],
+    m0_need_q,
     m1_need_q,
     m2_need_q
   };
@@ -583,6 +635,7 @@ module chw_learn_sweep
       r_valid_q,
       d_valid_q,
       chain_valid_q,
+      m0_valid_q,
       m1_valid_q,
       m2_valid_q,
       w_valid_q
@@ -593,6 +646,7 @@ module chw_learn_sweep
       r_origin_q,
       d_origin_q,
       chain_origin_q,
+      m0_origin_q,
       m1_origin_q,
       m2_origin_q,
       w_origin_q
@@ -603,6 +657,7 @@ module chw_learn_sweep
       r_length_q,
       d_length_q,
       chain_length_q,
+      m0_length_q,
       m1_length_q,
       m2_length_q,
       w_length_q
@@ -624,7 +679,8 @@ module chw_learn_sweep
   end
 
   always_comb begin
-    sweep_idle = !r_valid_q && !d_valid_q && (chain_valid_q == '0) && !m1_valid_q && !m2_valid_q && !w_valid_q;
+    sweep_idle = !r_valid_q && !d_valid_q && (chain_valid_q == '0) && !m0_valid_q &&
+        !m1_valid_q && !m2_valid_q && !w_valid_q;
   end
 
 endmodule
