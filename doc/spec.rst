@@ -1280,9 +1280,9 @@ the field. The stages are:
    first, then the one at the unpacker's output on the banks left over. A batch
    leaves the read stage when every entry has its read, and the unpacker holds
    while the read stage is full.
-4. Eight chain stages rebuild P and Q step by step and add up LTP and LTD, one
-   multiply per trace per stage. Two more stages scale the difference and
-   clamp the new field.
+4. Eight chain stages rebuild P and Q step by step, one multiply per trace per
+   stage, and add up LTP and LTD a stage behind. Three more stages take the
+   difference, scale it and clamp the new field.
 5. A row cache of four rows (row r in slot ``r mod 4``) merges the new fields
    of each cycle's entries, which span at most two rows. Changed rows go back
    to the synapse SRAM when their slot is needed or at the end of the sweep,
