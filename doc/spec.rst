@@ -1330,8 +1330,8 @@ and with no synapse at all by test ``learn_sweep_empty``:
 =============================================  ==========  ===========================================
 Figure                                         Target      Measured
 =============================================  ==========  ===========================================
-entries per core cycle over a full sweep       >= 1.0      3.551 (Verilator), 3.563 (simulator)
-sweep of a full synapse memory, core cycles    none        13,404 (Verilator), 13,361 (simulator)
+entries per core cycle over a full sweep       >= 1.0      3.551 (Verilator), 3.562 (simulator)
+sweep of a full synapse memory, core cycles    none        13,406 (Verilator), 13,362 (simulator)
 sweep with no synapse, core cycles             none        4,365 (both)
 =============================================  ==========  ===========================================
 
