@@ -147,7 +147,9 @@ task automatic learn_wait_output(input int step);
   end
 endtask
 
-// A stop written while core (0,0) sweeps ends the run after that step or the next one
+// A stop written while core (0,0) sweeps ends the run after that step: the step cannot close before the
+// sweep ends, and the stop reaches the root first. The model runs ahead of the array, because the output
+// stream is checked as it arrives.
 task automatic learning_stop_test();
   int length;
   longint value;
@@ -157,6 +159,8 @@ task automatic learning_stop_test();
   learn_reg_write(REG_LEARN_REWARD, gen_learn_reward(0));
   learn_queue_inputs(0, length);
   void'(model_run_start(length, 1));
+  learn_model_steps(learn_epoch_length);
+  model_run_stop();
   reg_write(REG_RUN, length);
   learn_wait_sweep(0, 0, learn_epoch_length);
   reg_write(REG_STOP, 1);
@@ -166,11 +170,9 @@ task automatic learning_stop_test();
   stopped = int'(value);
   $display("%s: stop written in the sweep of step %0d, the run ended after step %0d", test_name,
            learn_epoch_length, stopped);
-  if (stopped != learn_epoch_length && stopped != learn_epoch_length + 1)
-    fail($sformatf("a stop in the sweep of step %0d ended the run after step %0d", learn_epoch_length,
+  if (stopped != learn_epoch_length)
+    fail($sformatf("a stop written in the sweep of step %0d ended the run after step %0d", learn_epoch_length,
                    stopped));
-  learn_model_steps(stopped);
-  model_run_stop();
   learn_wait_output(stopped);
   done_steps = stopped;
   check_run(run, 1'b1);
@@ -204,11 +206,13 @@ task automatic learning_disable_test();
   learn_wait_sweep(1, 0, learn_epoch_length);
   enable.push_back(64'd0);
   tile_write(1, 0, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
-  // The write must have landed before the next release, or the test has not tested the case
-  axi_read(tile_address(1, 0, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
-  if (data[0][31:0] != learn_epoch_length)
-    fail($sformatf("the sweep of step %0d ended before the disable landed (core at step %0d)",
-                   learn_epoch_length, data[0][31:0]));
+  // The write must land before the next release, or the test has not tested the case. The core refuses
+  // requests once its written enable is 0, so the tile control word tells: the enable in force (bit 1) changes
+  // only at a release.
+  axi_read(tile_address(1, 0, WIN_TILE_CTRL + TCTL_CORE_ENABLE), 1, data, resp);
+  if (data[0][1:0] != 2'b10)
+    fail($sformatf("the sweep of step %0d ended before the disable landed (enable word %0h)",
+                   learn_epoch_length, data[0]));
   learn_model_steps(length - learn_epoch_length);
   wait_run_done(run);
   run++;

@@ -661,11 +661,13 @@ module tb_core_learn;
       if (chance(20)) descs.push_back(random_desc($urandom_range(0, 2)));
       address = place_list(200 + 2 * i, address, descs, fields);
     end
+    // Each copy sits on the axon after its source, so its list is parsed while the source's entries are
+    // still in the sweep's pipeline
     for (int i = 0; i < 40; i++) begin
       int unsigned source;
       int unsigned axon;
-      source = 200 + 2 * $urandom_range(299);
-      axon = 201 + 2 * i;
+      source = 200 + 2 * ((7 * i) % 300);
+      axon = source + 1;
       axon_table[axon] = axon_table[source];
       if (i % 4 == 3) begin
         // The same format from the middle of another list: its first entries are the other's later ones
@@ -683,8 +685,20 @@ module tb_core_learn;
                                     $urandom_range(0, 3)), 1'b0);
     step_number = 0;
     for (int e = 0; e < int'(epochs); e++) begin
+      if (e % 2 == 1) scramble_traces(60, 24);
       run_random_epoch(epoch_length, (e % 2 == 0) ? $urandom_range(1, 127) : $urandom_range(128, 255),
                        1'b1);
+    end
+  endtask
+
+  // Trace words written by management at an epoch start, with history bits at and above E among them
+  task automatic scramble_traces(input int unsigned axons, input int unsigned neurons);
+    for (int unsigned i = 0; i < axons; i++) begin
+      write_both(WIN_PRE_TRACE + MGMT_ADDR_W'(list_axons[$urandom_range(list_axons.size() - 1)]),
+                 64'($urandom_range(16'hFFFF)));
+    end
+    for (int unsigned i = 0; i < neurons; i++) begin
+      write_both(WIN_POST_TRACE + MGMT_ADDR_W'($urandom_range(target_count - 1)), 64'($urandom_range(16'hFFFF)));
     end
   endtask
 
@@ -702,6 +716,7 @@ module tb_core_learn;
       int unsigned reward;
       epoch = $urandom_range(1, 8);
       reward = $urandom_range(255);
+      if (e % 2 == 1) scramble_traces(40, 80);
       if (e % 3 == 2) begin
         write_both(WIN_CORE_REG + MGMT_ADDR_W'(CREG_LEARN_CONFIG),
                    learn_config($urandom_range(255), $urandom_range(255), $urandom_range(255),
