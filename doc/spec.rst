@@ -59,7 +59,8 @@ Timestep barrier                  ``chw_barrier_node``, ``_root``, ``_leaf``    
 Inbox                             ``chw_inbox``                                   core
 Synapse engine                    ``chw_synapse_engine`` and its submodules       core
 Dendritic accumulators            ``chw_dendrite_acc``                            core
-Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``          core
+Neuron lanes                      ``chw_neuron_lanes``, ``chw_lif_lane``,         core
+                                  ``chw_post_traces`` (learning build)
 Spike emitter                     ``chw_spike_emitter``                           core
 Core sequencer                    ``chw_core_seq``                                core
 Management engine                 ``chw_mgmt_engine``                             core
@@ -901,8 +902,8 @@ delivery (the flits arrive at one per cycle before integrate starts).
 =================================================  =========  ======================================
 Figure                                             Target     Measured, events per core cycle
 =================================================  =========  ======================================
-synapse events over the integrate phase            >= 3.2     3.797 (Verilator), 3.763 (simulator)
-synapse events from release to release             none       2.862 (Verilator), 2.843 (simulator)
+synapse events over the integrate phase            >= 3.2     3.806 (Verilator), 3.776 (simulator)
+synapse events from release to release             none       2.867 (Verilator), 2.850 (simulator)
 =================================================  =========  ======================================
 
 Dendritic accumulators
@@ -1055,20 +1056,32 @@ A sweep is never cut short:
   weights and the others their old ones, the trace words are unspecified until
   an init command, and the epoch position restarts at 0.
 
-The sequencer keeps two sets of six counters, for the current step (cleared at
-each release, and only then) and totals since the core's reset (wrapping at
+The sequencer keeps two sets of eight counters, for the current step (cleared
+at each release, and only then) and totals since the core's reset (wrapping at
 2^32):
 
-=====  =====================  ===================================================
-Index  Counter                Counts
-=====  =====================  ===================================================
-0      ``CCNT_SPIKES_IN``     spike flits in the buffer walked by integrate, collisions included
-1      ``CCNT_SYN_EVENTS``    synapse events of integrate taken by the accumulators
-2      ``CCNT_FIRED``         neurons fired in update
-3      ``CCNT_FLITS_OUT``     flits accepted by the NI
-4      ``CCNT_STALLS``        integrate cycles in which an offered synapse event was not taken
-5      ``CCNT_COLLISIONS``    collisions in the buffer walked by integrate
-=====  =====================  ===================================================
+=====  ==========================  ===================================================
+Index  Counter                     Counts
+=====  ==========================  ===================================================
+0      ``CCNT_SPIKES_IN``          spike flits in the buffer walked by integrate, collisions included
+1      ``CCNT_SYN_EVENTS``         synapse events of integrate taken by the accumulators
+2      ``CCNT_FIRED``              neurons fired in update
+3      ``CCNT_FLITS_OUT``          flits accepted by the NI
+4      ``CCNT_STALLS``             integrate cycles in which an offered synapse event was not taken
+5      ``CCNT_COLLISIONS``         collisions in the buffer walked by integrate
+6      ``CCNT_INTEGRATE_CYCLES``   core cycles of integrate, from its start to the synapse engine's done
+7      ``CCNT_UPDATE_CYCLES``      core cycles of update, from its start to the lanes' done
+=====  ==========================  ===================================================
+
+The two phase lengths are counted the way the ``syn_bench`` and
+``neuron_lanes`` figures are measured. If a phase starts in cycle S and its
+engine reports done in cycle D, the phase counts D - S cycles. The wait for
+the accumulators to drain after the synapse engine's done, and for the emitter
+after the lanes' done, is not counted. The synapse event rate of a step is
+therefore ``CCNT_SYN_EVENTS / CCNT_INTEGRATE_CYCLES``, and
+``CCNT_UPDATE_CYCLES`` is the update time that the lanes' bound applies to.
+The stall count and the two phase lengths depend on timing, so the reference
+model cannot predict them.
 
 A disabled core runs no phase and counts nothing in the step (see
 `Core enable`_). A release or stop of a reserved kind is taken and ignored.
@@ -1099,7 +1112,10 @@ state, inbox, fired state, and in the learning build the traces and the
 synapse memory during a sweep) are accessed only between phases, so a
 management write is never lost under a pipeline's write-back. In the learning
 build a sweep and its close pass count as one phase, and a synapse memory
-request that arrives while a sweep runs waits for both to end.
+request that arrives while a sweep runs waits for both to end. A synapse memory
+request that arrives outside a sweep holds back the start of the next phase,
+the sweep included, until it is served, because the sweep closes the synapse
+port.
 ``CREG_LEARN_CONFIG`` is read at once and written only between phases, so a
 sweep and its close pass always see one configuration. The profiles,
 which every update cycle reads, are also accessed only between phases, so one
@@ -1251,10 +1267,11 @@ each entry's target, weight field, width, signedness and the bit address of
 the field. The stages are:
 
 1. The walker reads the pre trace memory a row at a time, one row ahead, and
-   hands one axon a cycle to the fetch, all 4,096 in order, with the axon's low nine bits as the
-   list's tag in place of the payload. The old trace words of the last 32
-   axons stay in a ring indexed by tag, and the walker waits rather than
-   overwrite the word of an axon whose entries are still on their way.
+   hands one axon a cycle to the fetch, all 4,096 in order, with the axon's
+   low nine bits as the list's tag in place of the payload. The old trace
+   words of the last 32 axons stay in a ring indexed by tag, and the walker
+   waits rather than overwrite the word of an axon whose entries are still on
+   their way.
 2. The fetch and the unpacker parse the lists as in integrate, up to four
    entries a cycle.
 3. The entry pipeline reads the post trace word of each entry's target from
@@ -1270,8 +1287,9 @@ the field. The stages are:
    of each cycle's entries, which span at most two rows. Changed rows go back
    to the synapse SRAM when their slot is needed or at the end of the sweep,
    and free port cycles are used to write back and fill the rows of the next
-   four batches. Rows are written in place, and a field unchanged by the
-   rule leaves its row untouched.
+   six batches. Each access is chosen a cycle before it goes to the SRAM.
+   Rows are written in place, and a field unchanged by the rule leaves its
+   row untouched.
 6. In parallel, an eight-stage chain writes each row of the pre trace memory
    back as ``{history 0, start T(E-1)}`` once its sixteen words have passed.
 
@@ -1293,29 +1311,31 @@ the core reports done when it ends.
 Sweep time
 ~~~~~~~~~~
 
-The sweep takes about ``B + C + W + 20`` cycles, where B is the number of
+The sweep takes about ``B + C + W + 30`` cycles, where B is the number of
 unpacker plans (at least entries / 4, plus one per in-stream descriptor and per
 list that does not start where the one before it ends), C the extra cycles of
 lane bank conflicts, W the cycles a batch waits for its rows in the cache, less
-the cycles in which a conflict and a wait fall together, and 20 the pipeline's
-length. With the read window, C stays small until the targets crowd on a few
-banks (for random targets C is about 0.12 B). The walker hands out about one axon a cycle, so a sweep takes at least about
-4,400 cycles however few synapses there are. The lanes' close pass adds 137
-cycles.
+the cycles in which a conflict and a wait fall together, and 30 the pipeline's
+length. With the read window, C stays small unless the targets crowd on a few
+banks: for random targets it is about 0.12 B. The walker hands out about one
+axon a cycle, so a sweep takes at least about 4,400 cycles however few synapses
+there are. The lanes' close pass adds 137 cycles.
 
 The sweep must handle at least one synapse entry per core cycle. It is
 measured with the synapse benchmark's memory (47,600 entries of 8-bit weights
 and 4-bit delays in 1,047,200 bits, random targets) with E = 8 by ``make
-test``, test ``learn_sweep_bench``, from the sweep's start to the close pass:
+test``, test ``learn_sweep_bench``, from the sweep's start to the close pass,
+and with no synapse at all by test ``learn_sweep_empty``:
 
 =============================================  ==========  ===========================================
 Figure                                         Target      Measured
 =============================================  ==========  ===========================================
-sweep of a full synapse memory, core cycles    none        22,150 (Verilator and simulator)
-entries per core cycle over the sweep          >= 1.0      2.149 (Verilator and simulator)
+entries per core cycle over a full sweep       >= 1.0      3.551 (Verilator), 3.563 (simulator)
+sweep of a full synapse memory, core cycles    none        13,404 (Verilator), 13,361 (simulator)
+sweep with no synapse, core cycles             none        4,365 (both)
 =============================================  ==========  ===========================================
 
-In that run B = 11,900, C = 7,801 and W = 3,978.
+In the simulator's full run B = 11,900, C = 1,431 and W = 0.
 
 Host interface
 ==============

@@ -1,8 +1,9 @@
 // Entry pipeline of the end-of-epoch sweep: takes up to four entries a cycle from the unpacker, reads
 // the post trace of each target from its lane bank, rebuilds both traces over the epoch in eight
-// stages and forms LTP, LTD and the new weight field, which the row cache writes back. A bank asked
-// twice in one cycle takes a second cycle and holds the unpacker, and a batch that waits for its rows
-// in the cache holds the whole pipe, so entries leave in the order they came.
+// stages and forms LTP, LTD and the new weight field, which the row cache writes back. Two batches
+// share the banks' read ports, and a batch that waits for its rows in the cache holds the whole
+// pipe, so entries leave in the order they came. We also hold an unpacker plan whose bits meet a
+// batch not yet merged.
 
 module chw_learn_sweep
   import chw_pkg::*;
@@ -11,7 +12,7 @@ module chw_learn_sweep
     localparam int unsigned LIST_TAG_W = PAYLOAD_W,
     localparam int unsigned POS_W = 9,
     localparam int unsigned SUM_W = 11,
-    localparam int unsigned AHEAD = 4
+    localparam int unsigned AHEAD = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,7 +58,7 @@ module chw_learn_sweep
     output logic       [LIST_TAG_W-1:0]                 sweep_pre_consumed_tag,
     output logic                                        sweep_read_idle,
 
-    // Row cache: the batch to write, and the rows of the four batches behind it
+    // Row cache: the batch to write, and the rows of the six batches behind it
     output logic                                          sweep_cache_valid,
     output logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
     output logic [       ENTRIES-1:0]                     sweep_cache_change,
@@ -171,31 +172,45 @@ module chw_learn_sweep
     end
   end
 
+  // Grants, in order of age: the read stage's entries, then the unpacker's. An entry is granted
+  // unless an older pending entry names its bank, which is the same as the bank being taken by an
+  // older grant, and the comparisons run side by side to keep them off the lanes' read path.
+  localparam int unsigned WINDOW = 2 * ENTRIES;
+
+  logic [WINDOW-1:0] window_pending;
+  logic [WINDOW-1:0][NEURON_W-1:0] window_target;
+  logic [WINDOW-1:0] window_grant;
+
   always_comb begin
-    logic [LANES-1:0] taken;
-    taken = '0;
-    r_grant = '0;
-    in_grant = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      window_pending[k] = r_lane_q[k] && !r_issued_q[k];
+      window_target[k] = r_entry_q[k].target;
+      window_pending[ENTRIES+k] = unpack_learn_valid[k] && !in_issued_q[k];
+      window_target[ENTRIES+k] = in_entry[k].target;
+    end
+    for (int k = 0; k < WINDOW; k++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        blocked = blocked || (window_pending[j] &&
+            (window_target[j][BANK_W-1:0] == window_target[k][BANK_W-1:0]));
+      end
+      window_grant[k] = window_pending[k] && !blocked;
+    end
+    r_grant  = window_grant[ENTRIES-1:0];
+    in_grant = window_grant[WINDOW-1:ENTRIES];
+  end
+
+  always_comb begin
     learn_lanes_post_read_valid = '0;
     learn_lanes_post_read_index = '0;
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic [BANK_W-1:0] bank;
-      bank = r_entry_q[k].target[BANK_W-1:0];
-      if (r_lane_q[k] && !r_issued_q[k] && !taken[bank]) begin
-        r_grant[k] = 1'b1;
-        taken[bank] = 1'b1;
-        learn_lanes_post_read_valid[bank] = 1'b1;
-        learn_lanes_post_read_index[bank] = r_entry_q[k].target[NEURON_W-1:BANK_W];
-      end
-    end
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic [BANK_W-1:0] bank;
-      bank = in_entry[k].target[BANK_W-1:0];
-      if (unpack_learn_valid[k] && !in_issued_q[k] && !taken[bank]) begin
-        in_grant[k] = 1'b1;
-        taken[bank] = 1'b1;
-        learn_lanes_post_read_valid[bank] = 1'b1;
-        learn_lanes_post_read_index[bank] = in_entry[k].target[NEURON_W-1:BANK_W];
+    for (int b = 0; b < LANES; b++) begin
+      for (int k = 0; k < WINDOW; k++) begin
+        if (window_grant[k] && (window_target[k][BANK_W-1:0] == BANK_W'(b))) begin
+          learn_lanes_post_read_valid[b] = 1'b1;
+          learn_lanes_post_read_index[b] = learn_lanes_post_read_index[b] |
+              window_target[k][NEURON_W-1:BANK_W];
+        end
       end
     end
   end
@@ -529,16 +544,28 @@ module chw_learn_sweep
   assign sweep_cache_valid = w_valid_q;
   assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
   assign sweep_cache_ahead_valid = {
-    chain_valid_q[CHAIN-2], chain_valid_q[CHAIN-1], m1_valid_q, m2_valid_q
+    chain_valid_q[CHAIN-4],
+    chain_valid_q[CHAIN-3],
+    chain_valid_q[CHAIN-2],
+    chain_valid_q[CHAIN-1],
+    m1_valid_q,
+    m2_valid_q
   };
   assign sweep_cache_ahead_row = {
+    chain_origin_q[CHAIN-4][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
+    chain_origin_q[CHAIN-3][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-2][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     chain_origin_q[CHAIN-1][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     m1_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
     m2_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W]
   };
   assign sweep_cache_ahead_need = {
-    chain_need_q[CHAIN-2], chain_need_q[CHAIN-1], m1_need_q, m2_need_q
+    chain_need_q[CHAIN-4],
+    chain_need_q[CHAIN-3],
+    chain_need_q[CHAIN-2],
+    chain_need_q[CHAIN-1],
+    m1_need_q,
+    m2_need_q
   };
 
   // Read hazard
@@ -586,9 +613,11 @@ module chw_learn_sweep
       logic [SYN_BIT_ADDR_W-1:0] after_plan;
       after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
       after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
+      // The plan's length settles late, so it meets only the low byte of a difference
       if (pending_valid[i] &&
           ((after_pending < SYN_BIT_ADDR_W'(pending_length[i*8+:8])) ||
-           (after_plan < SYN_BIT_ADDR_W'(unpack_learn_plan_length)))) begin
+           ((after_plan[SYN_BIT_ADDR_W-1:8] == '0) &&
+            (after_plan[7:0] < unpack_learn_plan_length)))) begin
         learn_unpack_hold = 1'b1;
       end
     end
