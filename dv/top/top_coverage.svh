@@ -164,14 +164,14 @@ endgroup
 
 covergroup cg_profile_extremes;
   bias: coverpoint cover_bias {
-    bins minimum = {0};
+    bins low_rail = {0};
     bins between = {1};
-    bins maximum = {2};
+    bins high_rail = {2};
   }
   threshold: coverpoint cover_threshold {
-    bins minimum = {0};
+    bins low_rail = {0};
     bins between = {1};
-    bins maximum = {2};
+    bins high_rail = {2};
   }
   both: cross bias, threshold;
 endgroup
