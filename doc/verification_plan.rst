@@ -291,8 +291,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
    * - ``learn_sweep_shared_rows``
      - Short lists packed so that every row holds several, lists duplicated
        so that a later one rewrites what an earlier one left, and lists that
-       start inside another one. Synapse memory and both trace windows
-       against the model after every epoch.
+       start inside another one, each on the axon after the list it
+       shares. Trace words with history bits at and above E are written at
+       some epoch starts. Synapse memory and both trace windows against the
+       model after every epoch.
      - Learning engine, review case 12
      - exists
    * - ``learn_epoch_1``, ``learn_epoch_8``, ``learn_decays``,
@@ -301,7 +303,7 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        whole and partial writes to both trace windows. Random lists,
        configuration, epoch lengths and rewards, where every release carries
        its own length and reward and only those at an epoch start count, with
-       disabled steps in mid-epoch.
+       disabled steps in mid-epoch and trace words written at epoch starts.
      - Learning engine
      - exists
    * - ``learn_sweep_mgmt``, ``learn_sweep_mesh_reset``,
