@@ -62,11 +62,12 @@ module chw_spike_emitter_checker
   // Fired rows arrive in row order, so a pending neuron of row r waits only for the pending
   // neurons of lower rows in its own lane, at most r of them. Its lane is granted at least once
   // in every LANES picks while it has a neuron pending, so the neuron is picked within
-  // (r + 1) * LANES picks of the emitter after it fired.
-  localparam int unsigned PICKS_W = $clog2(NEURONS + 1) + 1;
+  // (r + 1) * LANES picks of the emitter after it fired. We keep one count of all picks and note
+  // it when a neuron fires, which costs a row of flops per cycle rather than a counter per neuron.
+  localparam int unsigned PICKS_W = 32;
 
-  logic [PICKS_W-1:0] picks_waited_q[NEURONS];
-  logic overdue;
+  logic [PICKS_W-1:0] picks_q;
+  logic [PICKS_W-1:0] fired_at_q[NEURONS];
 
   function automatic logic [PICKS_W-1:0] pick_bound(input int unsigned neuron);
     return PICKS_W'((neuron / LANES + 1) * LANES);
@@ -74,35 +75,32 @@ module chw_spike_emitter_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int n = 0; n < NEURONS; n++) picks_waited_q[n] <= '0;
-    end else begin
-      for (int n = 0; n < NEURONS; n++) begin
-        if (!pending_q[n]) begin
-          picks_waited_q[n] <= '0;
-        end else if (pick && (picks_waited_q[n] != '1)) begin
-          picks_waited_q[n] <= picks_waited_q[n] + 1'b1;
-        end
+      picks_q <= '0;
+    end else if (pick) begin
+      picks_q <= picks_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lanes_emit_valid) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (lanes_emit_fired[i]) fired_at_q[LANES*lanes_emit_row+i] <= picks_q + PICKS_W'(pick);
       end
     end
   end
 
-  always_comb begin
-    overdue = 1'b0;
-    for (int n = 0; n < NEURONS; n++) begin
-      if (pending_q[n] && (picks_waited_q[n] >= pick_bound(n))) overdue = 1'b1;
-    end
-  end
-
   a_service_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !overdue)
-  else $error("a fired neuron waited more than (row + 1) * %0d picks", LANES);
-
-  a_service_in_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick |-> picks_waited_q[pick_neuron] < pick_bound(
+    pick |-> (picks_q - fired_at_q[pick_neuron]) < pick_bound(
       pick_neuron
   ))
-  else $error("neuron %0d picked after %0d picks", pick_neuron, picks_waited_q[pick_neuron]);
+  else
+    $error(
+        "neuron %0d picked after %0d picks, more than (row + 1) * %0d",
+        pick_neuron,
+        picks_q - fired_at_q[pick_neuron],
+        LANES
+    );
 
   // Flit handshake with the network interface
   a_flit_hold :
