@@ -8,7 +8,7 @@ cover
 multiclock on
 proof: mode prove
 cover: mode cover
-cover: depth 48
+cover: depth 64
 
 [engines]
 proof: abc pdr
