@@ -644,6 +644,7 @@ function automatic void range_test_saturation();
                 RANGE_RAIL_HIGH);
   range_profile(0, 0, 4, range_profile_lo(4095, 0, RANGE_RAIL_HIGH, 1, RESET_ZERO_ALT, 1'b1, 0),
                 RANGE_RAIL_LOW);
+  range_profile(0, 0, 5, range_profile_lo(0, 0, 1000, 0, RESET_SUBTRACT, 1'b1, 31), 500);
 
   // Refractory 2 at the start, so the input integrated in step 2 meets the expiry
   range_word(0, 0, WIN_STATE + 100, range_state(2, 2, 24'h7F_FFF0, 24'h7F_FF00));
@@ -652,7 +653,8 @@ function automatic void range_test_saturation();
   range_word(0, 0, WIN_STATE + 103, range_state(2, 0, -24'h60_0000, -24'h40_0000));
   range_word(0, 0, WIN_STATE + 104, range_state(3, 0, -24'h7F_0000, 24'h10_0000));
   range_word(0, 0, WIN_STATE + 105, range_state(4, 1, 24'h7F_FFFF, -24'h10_0000));
-  for (int n = 100; n <= 105; n++) range_targets(0, 0, n, none);
+  range_word(0, 0, WIN_STATE + 106, range_state(5, 0, 0, 0));
+  for (int n = 100; n <= 106; n++) range_targets(0, 0, n, none);
 
   // Two events of +32,640 into neuron 100 and three of -16,384 into neuron 101, in one slot
   range_cursor = 64 * 300 + 3;
@@ -671,13 +673,13 @@ function automatic void range_test_saturation();
                      "neuron 100: u at the high rail as its refractory period expires");
   range_expect(0, 0, WIN_STATE + 101, 64'hFF_FFFF_FFFF_FFFF, {8'd0, -24'sh7F_FFF0, 24'h80_0000},
                      "neuron 101: u at the low rail as its refractory period expires");
-  range_check_neurons(0, 0, 100, 6);
+  range_check_neurons(0, 0, 100, 7);
   range_run(2, 1, 0);
   range_expect(0, 0, WIN_STATE + 101, 64'hFFFF_FF00_0000, {24'h80_0000, 24'h0},
                      "neuron 101: v at the low rail");
   range_expect(0, 0, WIN_STATE + 103, 64'hFFFF_FF00_0000, {24'h80_0000, 24'h0},
                      "neuron 103: v at the low rail");
-  range_check_neurons(0, 0, 100, 6);
+  range_check_neurons(0, 0, 100, 7);
 endfunction
 
 // Reset of one core while the array is stopped: the core leaves the array and comes back after an init

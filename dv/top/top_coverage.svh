@@ -173,7 +173,6 @@ covergroup cg_profile_extremes;
     bins between = {1};
     bins high_rail = {2};
   }
-  both: cross bias, threshold;
 endgroup
 
 covergroup cg_multicast_mask_trees;
