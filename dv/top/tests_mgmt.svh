@@ -1447,6 +1447,7 @@
   int action_count;
 
   task automatic act(input action_t next);
+    if ($test$plusargs("trace_actions")) $display("%0t: action %s %s", $realtime, next.kind.name(), next.what);
     action = next;
     actions_posted++;
     wait (actions_done == actions_posted);
