@@ -1577,6 +1577,12 @@ module tb_host_if #(
       @(negedge clk_mesh);
       ext_mesh_rst_n = 1'b1;
       latency_min = 0;
+      burst = random_burst(1'b0, 1'b1);
+      burst.len = 0;
+      burst.burst = AXI_BURST_INCR;
+      burst.size = 3;
+      queue_read(burst);
+      check_replies("tile read in the first cycle after the mesh reset");
       wait_cycles(20);
       expected_out.delete();
       out_check_enable = 1'b1;
