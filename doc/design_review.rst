@@ -139,8 +139,8 @@ First review
        after each reset. An AXI read and write on 2x2 in the first host cycle
        after a core, host or mesh reset ends, in ``top_core_reset_emit``,
        ``top_host_reset_reads``, ``top_host_reset_mid_step`` and
-       ``top_mesh_reset_mgmt`` (after the mesh reset both answer SLVERR,
-       listed in the known issues).
+       ``top_mesh_reset_mgmt``. After a mesh reset the host holds a tile
+       access while the mesh restarts and then serves it.
    * - 8
      - A management write to neuron state or an accumulator word lands between
        a pipeline's read and its write-back, is overwritten and is still
