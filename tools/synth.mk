@@ -8,7 +8,7 @@ SYNTH_THREADS ?= 4
 # Each distinct unit once, then the arrays, in which the core, the tile and the host interface
 # stand as cells of their timing abstracts. The abstracts come from the units' netlists under the
 # same constraints, so a unit comes before every unit that names it in its _ABSTRACTS.
-SYNTH_UNITS ?= router ni barrier_node barrier_root core host_if tile top host_if_2x2 tile_2x2 top_2x2
+SYNTH_UNITS ?= router ni barrier_node barrier_root core core_learning host_if tile top host_if_2x2 tile_2x2 top_2x2
 
 synth_router_TOP    := chw_router
 synth_router_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f
@@ -32,6 +32,11 @@ synth_core_FILES  := rtl/common.f rtl/macros.f rtl/core/core.f
 synth_core_PARAMS :=
 synth_core_MODEL  := 1
 
+# The learning build's core, timed at the same core clock
+synth_core_learning_TOP    := chw_core
+synth_core_learning_FILES  := $(synth_core_FILES)
+synth_core_learning_PARAMS := LEARNING=1
+
 synth_host_if_TOP    := chw_host_if
 synth_host_if_FILES  := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/host/host.f
 synth_host_if_PARAMS := MESH_X=8 MESH_Y=8 ERROR_INC_W=9
@@ -41,7 +46,7 @@ synth_host_if_MODEL  := 1
 # stands for its unit whatever parameters an instance gives, so each unit here is built with
 # exactly the values that the array passes (chw_mesh and chw_top).
 synth_tile_TOP       := chw_tile
-synth_tile_FILES     := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/top/chw_tile.sv
+synth_tile_FILES     := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/top/chw_tile.sv rtl/core/chw_core.sv
 synth_tile_PARAMS    := MESH_X=8 MESH_Y=8 WEST_SPIKE_CREDITS=4 WEST_MGMT_CREDITS=2
 synth_tile_ABSTRACTS := core
 synth_tile_MODEL     := 1
