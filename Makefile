@@ -223,5 +223,5 @@ include tools/synth.mk
 # Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
 # CI runs the units whose own tests pass and whose mutants are all caught. The
 # units with survivors wait for a test that catches them (doc/known_issues.rst).
-MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni
+MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross top learning
 include dv/mutants/mutants.mk

@@ -32,11 +32,13 @@ top_gating_eos_1_3_ARGS := +scenario=gating_eos +ratio=1_3 +steps=10
 top_gating_eos_1_2_ARGS := +scenario=gating_eos +ratio=1_2 +steps=10
 top_gating_eos_2_3_ARGS := +scenario=gating_eos +ratio=2_3 +steps=10
 top_gating_eos_1_1_ARGS := +scenario=gating_eos +ratio=1_1 +steps=10
-# The end ratios and 1:1 run in Verilator alone, since the gating logic is the same at every ratio
-# and 1:2 and 2:3 run in both simulators
-top_gating_eos_1_4_SIMS := verilator
-top_gating_eos_1_3_SIMS := verilator
-top_gating_eos_1_1_SIMS := verilator
+# The gating logic is the same at every ratio, so each ratio runs in one simulator, the simulator
+# being the faster one for the top-level testbench
+top_gating_eos_1_4_SIMS := $(SIM_TAG)
+top_gating_eos_1_3_SIMS := $(SIM_TAG)
+top_gating_eos_1_1_SIMS := $(SIM_TAG)
+top_gating_eos_1_2_SIMS := $(SIM_TAG)
+top_gating_eos_2_3_SIMS := $(SIM_TAG)
 top_gating_eos_1_4_SEED := 27
 top_gating_eos_1_3_SEED := 28
 top_gating_eos_1_2_SEED := 29

@@ -50,3 +50,14 @@ TOP_TESTS := top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1 top_multist
 $(foreach test,$(TOP_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
 $(foreach test,$(TOP_TESTS),$(eval $(test)_TOP := $(TOP_TB_TOP)))
 $(foreach test,$(TOP_TESTS),$(eval $(test)_TIMEOUT := $(TOP_TIMEOUT)))
+
+# Top-level tests that run in the simulator alone
+# The top-level testbench runs three to five times slower in Verilator than in the simulator. To
+# keep CI near thirty minutes, the longer range, reset and learning tests run in the simulator
+# only. Verilator keeps the random-network tests above, the short directed tests, and
+# top_learning_2_3, top_mgmt_all_memories, top_mesh_reset_mgmt and top_core_reset_emit, for
+# coverage of the learning build, the management path and the resets.
+TOP_SIMULATOR_ONLY := top_ratio_1_2 top_range_formats top_range_decay top_learning_1_3 top_learning_3x2 \
+	top_learning_stop top_learning_disable top_core_reset_integrate top_host_reset_reads \
+	top_host_reset_mid_step top_disable_mid_step top_array_reset_enable top_barrier_mgmt
+$(foreach test,$(TOP_SIMULATOR_ONLY),$(eval $(test)_SIMS := $$(SIM_TAG)))
