@@ -416,8 +416,10 @@ Word   Register                  Access  Contents
 3      ``TCTL_STATUS``           RO      bits 31:0 the node's step, bit 32 core in reset, bit 33 run active at the node
 =====  ========================  ======  ===========================================
 
-The enable is 0 after a mesh reset and after a reset of the core. A written
-value comes into force at once while no run is active at the tile, and at the
+The enable is 0 after a mesh reset and after a reset of the core. A core
+reset clears it when the reset begins, so a value written while the core is
+still in reset, or while its crossing reopens after the reset, is kept and
+comes into force with the core. A written value comes into force at once while no run is active at the tile, and at the
 next release or stop otherwise. Whether requests to the core are refused follows
 the written value, not the enable in force. A write to a read-only word is
 answered OK and ignored. The drop counters are 32 bits, wrap, and are cleared

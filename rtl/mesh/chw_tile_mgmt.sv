@@ -346,10 +346,26 @@ module chw_tile_mgmt
   end
 
   // Core enable, applied by the barrier node at the next release or stop
+  // A core reset clears the enable as it begins, not for as long as it lasts. The crossing takes
+  // some cycles to reopen after the core has left its reset, and an enable written in that time,
+  // as after an array reset, must not be lost.
+  logic core_in_reset_q;
+  logic core_reset_begins;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      core_in_reset_q <= 1'b1;
+    end else begin
+      core_in_reset_q <= ni_mgmt_core_in_reset;
+    end
+  end
+
+  assign core_reset_begins = ni_mgmt_core_in_reset && !core_in_reset_q;
+
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       core_enable_q <= 1'b0;
-    end else if (ni_mgmt_core_in_reset) begin
+    end else if (core_reset_begins) begin
       core_enable_q <= 1'b0;
     end else if ((agent_state_q == AGENT_SERVE) && !agent_refused_q && agent_in_ctrl &&
                  (agent_offset == MGMT_ADDR_W'(TCTL_CORE_ENABLE)) &&
