@@ -176,9 +176,8 @@ First review
      - major
      - NI spike FIFOs are 16 deep. The router target is measured on a 4x4
        mesh of routers with sources and sinks in the mesh clock.
-     - ``router_mesh`` measures the throughput. The NI's rate of one flit per
-       core cycle at 1:1 is not measured: ``ni_ratio_1_1`` runs that ratio
-       without a rate check (planned).
+     - ``router_mesh`` measures the throughput. ``ni_rate_1_1`` measures the
+       NI's rate of one flit per core cycle at 1:1 in both directions.
    * - 11
      - The learning state does not fit the planned memories, and keeping it in
        the state word would shrink the refractory counter in one build only.
@@ -186,10 +185,9 @@ First review
      - Pre traces and their history take a 4,096 x 16 memory of their own, and
        post traces a 128 x 16 bank per lane. The state word is the same in
        both builds.
-     - Lint and elaboration of both builds (``make lint``, ``make elab``,
-       planned: they cover the common and neuron units until the top is
-       complete). ``top_learning_off`` compares the learning build with
-       learning off against the model. ``learn_random`` and
+     - Lint and elaboration of both builds (``make lint``, ``make elab``).
+       ``top_learning_off`` compares the learning build with learning off
+       against the model. ``learn_random`` and
        ``learn_epoch_8`` read both trace windows back against the model
        after every epoch.
    * - 12

@@ -15,23 +15,16 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Learning engine and the learning windows
-     - Built after the inference path. The rule it must follow is settled in
-       the specification. Until then the core has no learning parameter, and
-       the trace windows and ``CREG_LEARN_CONFIG`` answer DECERR in both builds.
-   * - Path of ``REG_LEARN_EPOCH`` and ``REG_LEARN_REWARD`` to the cores
-     - The registers exist in the learning build, but the release record has
-       no field for them and no other path is settled yet. Needed before the
-       learning engine.
    * - ``make pnr``
      - Place and route of the 2x2 array, the equivalence check of the routed
        netlist and the gate-level simulation from X are not written yet.
-   * - Coverage, formal and mutants in CI
-     - ``make coverage`` (Verilator line and branch) is not part of the
-       build yet. ``make formal`` runs the router and asynchronous FIFO proofs
-       outside CI. The proof of the four-phase crossing is not written.
-       ``make mutants`` runs the committed table; CI runs the units whose
-       mutants are all caught (see below).
+   * - Coverage and formal in CI
+     - Every unit, the learning engine included, now runs at the top level,
+       so CI should also run ``make coverage`` and ``make formal``. Neither is
+       in ``.ci/run`` yet. The coverage run repeats every Verilator test with
+       coverage on, which does not fit the thirty minutes of CI beside the
+       current tests, and three proofs are undecided (see Failing tests and
+       Gaps in the tests). Both targets run by hand.
 
 Defects
 =======
@@ -42,27 +35,25 @@ Defects
 
    * - Defect
      - Reason
-   * - A second reset of the write side of ``chw_async_fifo`` during the
-       flush handshake of the first can pass a flushed entry and then read
-       entries never written
-     - Found by the proof ``formal_async_fifo_prove_any`` (``make formal``).
-       If the write side is reset again while the read side still
-       acknowledges the previous flush, it takes the old acknowledgement as
-       the answer to its new request, restarts and accepts entries, and the
-       read side's second acknowledgement then clears the write pointer under
-       them. The flush handshake cannot tell one request from the next. Every
-       crossing of the design uses this FIFO, so two resets of one domain a
-       few cycles apart can corrupt the first flits after the second. The
-       proof with resets only while both sides run (``prove_running``)
-       passes.
+   * - A management read issued to a core as the core is reset can go
+       unanswered (Verilator only)
+     - ``top_core_reset_emit`` in Verilator: eight reads of a core's state are
+       issued back to back and the core is reset 20 host cycles after the
+       first. No AXI response follows and the idle watchdog ends the test. The
+       simulator run of the same test answers all eight with SLVERR. The cause
+       is not found yet. The tile management agent must answer every request
+       outstanding at a core that is reset (specification, Tile management
+       agent), so this is a hang of the AXI slave until it is explained.
 
 Timing
 ======
 
 ``make synth`` times each unit at the slow corner on its synthesized netlist
-with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps).
-The figures below are worst setup slack per clock. Failing paths are to be
-fixed in the RTL.
+with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps), and
+the arrays from the units' timing abstracts (see the README). The figures
+below are the worst setup slack per clock from the last run on the merged
+design. Results move by tens of picoseconds from run to run on unchanged
+paths. Failing paths are to be fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -71,37 +62,36 @@ fixed in the RTL.
    * - Unit
      - Worst slack
      - Failing path or note
+   * - ``chw_core`` (inference)
+     - +151.0 ps
+     - Met. The estimate of the layout has +128 ps.
+   * - ``chw_core`` (learning build)
+     - -95.9 ps
+     - In the sweep's trace chain (``u_sweep.chain_q``). Two rounds of fixes
+       took it from -257.6 ps (post trace read index) to -75 ps and then, on
+       this run, -95.9 ps, in the chain's adds. Not met.
    * - ``chw_router`` (8x8)
-     - +31.7 ps
-     - Met.
+     - -14.5 ps
+     - ``held_q`` of an input VC, after the allocators were made to start
+       from flops. An earlier run of the same RTL gave +3.2 ps. The estimate
+       of the layout meets it by 4 ps.
+   * - ``chw_barrier_node``
+     - -5.7 ps
+     - ``node_parent_expected``. The running sum of the child answers met
+       the clock with +28.7 ps in an earlier run. The estimate of the layout
+       meets it by 2 ps.
    * - ``chw_ni`` (core role)
-     - +10.1 ps (mesh)
+     - +41.0 ps (mesh)
      - Met.
    * - ``chw_barrier_root``
-     - +6.2 ps
+     - +6.1 ps
      - Met.
    * - ``chw_host_if`` (8x8)
-     - +250.7 ps (host)
+     - +9.8 ps (host)
      - Met.
-   * - ``chw_barrier_node``
-     - -43.0 ps
-     - Input ``north_node_valid`` to ``node_parent_received[40]``, a
-       three-operand 41-bit sum behind an assumed input delay of a fifth of
-       the period. Registering the child answers meets timing but makes three
-       registers per hop, against the one register per hop of the plan, so
-       it is not taken. Inside the array the path is register to register and
-       is not timed yet.
-   * - ``chw_core``
-     - -192.5 ps
-     - ``u_synapse.g_weight[3].u_weight.product_q`` (weight times payload in
-       ``chw_syn_weight``). Also ``u_synapse.u_unpack.cursor_q`` at -91.4 ps
-       and the output axon table address at -27.2 ps. Core results move from
-       run to run by tens of picoseconds on unchanged paths.
-   * - ``chw_top`` 8x8 and 2x2
-     - not measured
-     - Synthesis of the array had not finished after about ten minutes at
-       5.8 GB (8x8, one shared core and router) and 4.8 GB (2x2 flat), so the
-       full-size figure required by the requirements is missing.
+   * - ``chw_tile`` and the arrays
+     - see below
+     - TILE_AND_ARRAY
 
 Limitations
 ===========
@@ -112,22 +102,40 @@ Limitations
 
    * - Limitation
      - Reason
-   * - A multicast table read can wait without bound
-     - A management read of the table, and the read half of a write with a
-       partial strobe, use the local input's copy and give way to a flit
-       arriving on the local link. Under a flit on that link in every cycle the
-       read waits for as long as the traffic lasts. Program and read tables
-       with the array stopped.
    * - Drops lost from ``REG_ERROR_COUNT`` across a host reset
      - The host adds changes of the array's drop total into its count, and the
        first status report after a host reset only sets the base for later
        ones. Drops counted between the host reset and that report are missing
        from ``REG_ERROR_COUNT`` and raise no error interrupt. The router
        counters still hold them.
-   * - WRAP bursts of an illegal length are not rejected
-     - AXI allows WRAP bursts of 2, 4, 8 and 16 beats only. Other lengths are
-       accepted and wrap on the byte mask ``((len + 1) << size) - 1`` instead
-       of answering SLVERR.
+   * - A crossing restarts in 16 to 18 cycles after a reset of one side
+     - The flush handshake of ``chw_async_fifo`` carries a request identifier
+       and waits for two equal samples of each flag, so a second reset can
+       never take an old acknowledgement. This doubles the restart time
+       (Clock-domain crossings and RAM wrappers, Reset of one side).
+   * - A multicast table read costs the local link up to 20 cycles
+     - After a read has waited 8 cycles behind local traffic, the local input
+       holds back its credits until the read is taken, so the link is idle for
+       that time.
+   * - ``REG_RUN`` is refused while the mesh restarts
+     - A tile access that finds the mesh restarting after its reset is held
+       and served, but a write of ``REG_RUN`` in the same cycles answers
+       SLVERR, as during the reset itself.
+   * - The 16x16 array is linted by slang alone
+     - Verilator's lint of the inference build at 16x16 had not finished after
+       23 minutes at 6.9 GB. ``make lint`` runs slang on it, and ``make elab``
+       elaborates it in synthesis.
+   * - A core disabled in mid-epoch falls out of step
+     - A disabled step runs no update, so the core's epoch position stops
+       while the others go on. It is in step again after the next init
+       command.
+   * - A learning sweep takes at least about 4,400 core cycles
+     - The sweep walks every one of the 4,096 axons, however few synapses
+       there are.
+   * - Crossing exceptions cover whole clock pairs
+     - ``syn/chw_top.sdc`` declares each pair of clock domains asynchronous,
+       so an unintended path between two domains would not show as a timing
+       failure.
 
 The second round of the barrier never changes the result: the termination
 model shows that one matching round already proves every flit landed. It is
@@ -142,45 +150,77 @@ Gaps in the tests
 
    * - Gap
      - Reason
-   * - Round-robin fairness of the spike emitter
-     - No test checks that every fired neuron is served within a bound. The
-       flits and their counts are checked.
-   * - An interrupt cause arriving in the same cycle as its write-one-to-clear
-     - The interface requires the bit to stay set. No test makes the two meet
-       in one cycle.
-   * - Mutants m04, m14 and m18 (network interface and tile agent) and m09
-       (four-phase crossing) survive their tests
-     - ``make mutants`` with the committed table: m04 inverts the condition
-       that retires a tile-agent response, m14 inverts the link-grant test of
-       the NI's flit output, m18 swaps the operands of the router-counter
-       offset, and m09 drops the check of a settled destination request in
-       ``chw_hs_cross``. No test catches them yet, so the ``ni`` and
-       ``hs_cross`` units are not in the mutant units of CI until one does.
-       The ``top`` unit's row (m23, the external core reset ignored) is not
-       judged yet and is not in CI either.
-   * - Coverage figures not yet from one clean run
-     - ``make coverage`` merged 94.4% of Verilator's line points and 96.2% of
-       its branch points over all tests, but the RTL of eight files changed
-       while those runs were going, and none of the cover points of the
-       verification plan is collected by a covergroup yet. A clean run of the
-       whole suite is still to be done.
+   * - Longer top-level tests run in one simulator
+     - To keep CI near thirty minutes, the tests listed in
+       ``TOP_SIMULATOR_ONLY`` (``dv/top/top.tests.mk``) and
+       ``top_gating_eos_*`` and ``top_ratio_sweep`` run in the simulator
+       alone, and ``top_core_figures`` in Verilator alone, so Verilator's
+       coverage does not count them.
+   * - Coverage figures not from a clean run of the whole suite
+     - ``make coverage`` over the ten range and corner tests gave 91.3% of the
+       lines and 93.0% of the branches. No clean run over every test of the
+       merged design has been made. Covergroup bins still short: four
+       profile bins, the 1:4 and 1:3 ratio bins in that run, and the
+       reset-during-phase bins of the host reset in update and of every reset
+       of the array outside a wait. The list-shape bins for lists sharing a row
+       are not collected, because only the RTL sees them.
+   * - Proofs undecided after the FIFO fix
+     - ``async_fifo/prove_any`` (listed under Failing tests),
+       ``async_fifo/prove_start`` and ``router/prove`` did not finish within
+       their limits, nor in runs of 25 to 70 minutes. A bounded check finds no
+       failure of ``prove_any`` within 67 steps. ``async_fifo/prove_running``
+       and the sweep row cache proof pass.
+   * - Enable after an array reset
+     - Once, in an early debug run, 38 neuron state words moved when a core was
+       enabled after an array reset. ``top_array_reset_enable`` repeats the
+       sequence at several seeds and distances from the run's end and has not
+       shown it again, but after an array reset the core refuses the reload
+       of its state, so the test does not check that sequence as first seen.
+   * - Learning at the top
+     - A write of ``REG_LEARN_EPOCH`` or ``REG_LEARN_REWARD`` during a run is
+       tested in the host and core testbenches but not at the top. At the top
+       the pre traces are compared only for the axons that receive spikes and
+       the last 64.
+   * - First-cycle access after the power-on reset
+     - The first-cycle tests and the port checkers cover the reset of each
+       domain during operation, not the first reset after power-on.
+   * - ``CCNT_STALLS``, ``CCNT_INTEGRATE_CYCLES`` and ``CCNT_UPDATE_CYCLES``
+     - The reference model does not predict them. The core testbench holds
+       the two cycle counts to the bounds of the specification, and the stall
+       counter is not compared.
    * - ``chw_clock_gate`` has no test
      - The wrapper is instantiated nowhere yet, and coverage excludes it for
        that reason.
-   * - ``CCNT_STALLS``
-     - The stall counters are read but never compared, because neither the
-       reference model nor the unit models predict stalls.
-   * - NI rate of one flit per core cycle at 1:1
-     - ``ni_ratio_1_1`` runs that ratio but does not measure the rate.
+
+Mutants
+=======
+
+Rows m20, m21, m25, m29, m30, m32, m36, m37 and m39 left the table because
+their lines were rewritten after the draw. Row m09 (four-phase crossing)
+survives and is waived as equivalent, with its reason in
+``dv/mutants/waivers.tsv``. Every other row of the units in CI is caught.
 
 Missed targets
 ==============
 
-None. The synapse, neuron update, barrier and router figures meet their
-targets in both simulators, and the specification gives each one with the test
-that measured it.
+The synapse, neuron update, barrier, router and sweep figures meet their
+targets in both simulators (README, Measured results). The setup timing
+misses are listed under Timing.
 
 Failing tests
 =============
 
-None. The known-failures list of the test suite is empty.
+The known-failures list of the test suite (``dv/known_failures.txt``) holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``formal_async_fifo_prove_any``
+     - Undecided since the flush requests carry an identifier (see Gaps in
+       the tests).
+   * - ``top_core_reset_emit``
+     - Fails in Verilator (see Defects). Passes in the simulator.
+KNOWN_EXTRA

@@ -25,58 +25,88 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
 
 ## What works
 
-Every unit of the inference build is in RTL and runs in the array top on a
-2x2 mesh, checked against a C reference model:
+Every unit of both builds is in RTL and runs in the array top on 2x2 and 3x2
+meshes, checked against a C reference model:
 
 - Router: five ports, three virtual channels, credit flow control, X-then-Y
   unicast, multicast through a 1,024-group table per input with illegal-mask
-  detection and drop counters.
+  detection and drop counters, and a bounded wait for management reads of the
+  table.
 - Network interface in core and host roles, with per-class asynchronous
   FIFOs, step-parity acceptance and the mesh-side counts of the barrier.
 - Tile management agent for the router window, core enable and drop counters.
-- Timestep barrier: reduction tree, root with two-round counting termination
-  detection, run count, stop and watchdog, and leaves in every domain.
+- Timestep barrier: reduction tree with registered child inputs, root with
+  two-round counting termination detection, run count, stop and watchdog, and
+  leaves in every domain.
 - Core: double-buffered inbox, synapse engine (every weight and delay format,
   four entries per cycle), eight-bank dendritic accumulators, eight pipelined
-  LIF lanes with 16 profiles, spike emitter, sequencer and management engine.
+  LIF lanes with 16 profiles, spike emitter, sequencer with per-step counters
+  (phase cycle counts included) and management engine.
+- Learning engine (learning build): pre traces and spike histories per axon,
+  post traces per neuron in the lanes, an epoch of 1 to 8 steps, and an
+  end-of-epoch sweep that parses every list with the synapse engine's unpacker
+  and rewrites the weights in place by pair-based STDP with a reward factor.
+  The epoch length and reward travel from the host registers to every core
+  with the release.
 - Host interface: AXI4 slave with eight transactions in flight, global
   registers, run control, interrupt, and AXI4-Stream spike input and output.
 - C register header in `sw/chw_regs.h`.
 
-Not built yet: the learning engine (the learning build lints and elaborates
-and behaves as the inference build). `doc/known_issues.rst` lists this and
-every other open item, including the timing misses found by `make synth`.
+`doc/known_issues.rst` lists every open item: the setup timing misses found by
+`make synth`, one open defect (a management read to a core that is reset at
+that moment can go unanswered in Verilator), the tests that run in one
+simulator, and the checks not yet in CI.
 
 ## Measured results
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Synapse events per core cycle over integrate | >= 3.2 | 3.797 (Verilator), 3.763 (simulator) | `make test`, `syn_bench` |
-| Neuron update, 1,024 neurons | <= 140 core cycles | 135 | `make test`, `neuron_lanes` |
-| Barrier, last delivered spike to last release, 4x4, 2:3 | <= 128 mesh cycles | 61 to 62 | `make test`, `barrier_4x4_r2_3` |
-| Barrier, same, 4x4, 1:3 | <= 128 mesh cycles | 65 to 70 | `make test`, `barrier_4x4_r1_3` |
-| Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.587 (Verilator), 0.583 (simulator) | `make test`, `router_mesh` |
-| Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
+FIGURE_ROWS
 
 Each run of `make test` collects these lines into `build/test/figures.txt`.
-Setup timing at the slow corner is not met yet; `make synth` reports the
-slack per unit and `doc/known_issues.rst` gives the figures.
+Setup timing at the slow corner is not met everywhere; `make synth` reports
+the slack per unit and per array, and `doc/known_issues.rst` gives the
+figures.
 
 ## Running
 
 | Command | What it does |
 | --- | --- |
-| `make test` | Every unit and top-level test, in the simulator and in Verilator, with assertions on. This is the test command. |
-| `make lint` | Verilator `-Wall` and slang on the inference and learning builds |
-| `make elab` | Synthesis elaboration checks: no unintended latch, loop, undriven or multiply driven net |
-| `make model` | The termination-protocol model in rumur (needs the Debian package `rumur`) |
-| `make synth` | Synthesis and setup timing of each unit at the slow corner |
-| `make mutants` | Deliberate one-line faults, each applied to a copy and run against its test |
+| `make test` | Every unit and top-level test, with assertions on. This is the test command. |
+| `make lint` | Verilator `-Wall` and slang on the inference and learning builds, and slang on the inference build at 16x16 |
+| `make elab` | Synthesis elaboration checks of the same builds: no unintended latch, loop, undriven or multiply driven net |
+| `make mutants` | Deliberate one-line faults, each applied to a copy and run against its tests |
+| `make coverage` | Verilator line, branch and covergroup coverage over the Verilator tests (outside CI) |
+| `make formal` | SymbiYosys proofs of the router, the asynchronous FIFO and the sweep's row cache (outside CI) |
+| `make model` | The termination-protocol model in rumur (needs the Debian package `rumur`, outside CI) |
+| `make synth` | Synthesis and setup timing of each unit and of the 8x8 and 2x2 arrays at the slow corner (outside CI) |
 
 `.ci/run` runs lint, test, elab and the mutants of the units listed in the
-Makefile from a fresh clone. The tools behind each
-step, their versions and their command lines are described in
-`tools/README.rst`.
+Makefile from a fresh clone. The tools behind each step, their versions and
+their command lines are described in `tools/README.rst`.
+
+Every unit test runs in both the simulator and Verilator, except the
+floating-point bound check, which is a program of its own. At the top level
+the random-network tests, the short directed tests, `top_learning_2_3`,
+`top_mgmt_all_memories`, `top_mesh_reset_mgmt` and `top_core_reset_emit` run
+in both. The longer range, reset, gating and learning tests (the list
+`TOP_SIMULATOR_ONLY` in `dv/top/top.tests.mk`, `top_gating_eos_*` and
+`top_ratio_sweep`) run in the simulator alone, because the top-level
+testbench runs three to five times slower in Verilator, and `top_core_figures`
+runs in Verilator alone.
+
+`make synth` takes the 8x8 array hierarchically. The core, the tile and the
+host interface are each synthesized once at the slow corner with their SRAM
+macros, and OpenSTA writes a timing abstract of each netlist under
+`syn/chw_top.sdc`: a Liberty cell with the unit's area and the timing arcs at
+its pins. The tile is synthesized with the core as a cell of its abstract, and
+the array with its 64 tiles and the host interface as cells of theirs. Each
+tile takes its place in the mesh from straps, so one tile netlist serves every
+position. The array's own run times every path between units, and each unit's
+run times the paths inside it. The 2x2 array is built the same way from a tile
+and host interface made for its size. `build/synth/summary.txt` lists, for
+each unit and clock, the worst setup slack, the unit's own cell count, the
+count with everything inside its abstracts, and the area with the macros.
 
 ## Layout
 
