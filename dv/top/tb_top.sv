@@ -856,6 +856,7 @@ module tb_top;
   `include "tests_range.svh"
   `include "tests_mgmt.svh"
   `include "tests_learning.svh"
+  `include "tests_recovery.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;

@@ -1,0 +1,28 @@
+# Error recovery, stops, repeated resets and the widest multicast tree at the top level
+# A test names its scenario in tests_recovery.svh with +scenario=NAME in its ARGS.
+RECOVERY_TOP_TESTS := top_watchdog_array_reset top_reset_stopped_core top_host_double_reset top_stop_during_run \
+	top_broadcast
+
+top_watchdog_array_reset_ARGS := +scenario=watchdog_array_reset +ratio=2_3 +steps=6
+top_watchdog_array_reset_SEED := 41
+top_reset_stopped_core_ARGS   := +scenario=reset_stopped_core +ratio=1_3 +steps=6
+top_reset_stopped_core_SEED   := 42
+
+# A dense network, so the core integrates long enough to hold a read over both resets
+top_host_double_reset_ARGS := +scenario=host_double_reset +ratio=1_4 +steps=5 +gen_axons=1024 \
+	+gen_list_percent=100 +gen_share_percent=0 +gen_groups_max=2 +gen_entries_max=40 +gen_beats_per_step=200
+top_host_double_reset_SEED := 43
+
+top_stop_during_run_ARGS := +scenario=stop_during_run +ratio=1_3 +steps=20
+top_stop_during_run_SEED := 44
+
+# The tree reaches every core of a 3x2 mesh and the host
+top_broadcast_ARGS   := +scenario=broadcast +ratio=2_3
+top_broadcast_PARAMS := MESH_X=3 MESH_Y=2
+top_broadcast_SEED   := 45
+
+# Registration on the top-level testbench, deferred because top.tests.mk may be read later
+TESTS += $(RECOVERY_TOP_TESTS)
+$(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
+$(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
+$(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_SIMS := $$(SIM_TAG)))
