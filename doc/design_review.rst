@@ -129,7 +129,7 @@ First review
        at 16x16 (build ``inference_16x16``), where the elaboration assertion
        runs and passes.
        ``router_unit_16x16`` runs one router at full-width coordinates.
-       ``top_broadcast`` at the largest mesh the testbench runs (planned).
+       ``top_broadcast``: trees to every core and the host on a 3x2 mesh.
    * - 7
      - The host reuses the core's NI, whose management classes point the
        wrong way, so the first AXI read has no request path and its response
@@ -216,7 +216,7 @@ First review
        ``top_mesh_reset_mgmt``: a mesh reset in integrate, then an array reset and
        a clean run matching the model. ``top_watchdog_array_reset``: an
        illegal mask, the watchdog, an array reset, then a clean run matching
-       the model (planned).
+       the model.
    * - 14
      - The order of spikes within one step on the output stream depends on
        the clock ratio and stalls.
@@ -280,8 +280,9 @@ Second review
        delivered to it, held over a step, then enabled and initialized, and
        the next steps against the model. ``top_host_reset_mid_step``: a host
        reset in step 3 of a run, the next end-of-step word of count 0 and
-       every later step against the model. ``top_reset_stopped_core``
-       (planned).
+       every later step against the model. ``top_reset_stopped_core``: a core
+       reset while stopped with spikes in its inbox, then enable, init,
+       reload and a run matching the model.
    * - 17
      - The host disables a core while it integrates. The barrier counts it
        done at once and releases the next step, and the core then emits flits
@@ -319,7 +320,8 @@ Second review
        read's tag and tile, told apart by its generation. ``core``: mesh reset
        with a request held in the core. ``top_mesh_reset_mgmt``: a mesh reset
        with eight reads issued to a core, each answered once.
-       ``top_host_double_reset`` (planned).
+       ``top_host_double_reset``: a read held in a busy core over two host
+       resets, then eight reads in the first cycle, each with its own data.
 
 Termination model
 =================

@@ -536,18 +536,33 @@ AXI-Stream stalls.
      - Payload encoding
      - exists
    * - ``top_broadcast``
-     - A tree to every core and the host at the largest mesh the testbench
-       runs. Review case 6.
+     - On a 3x2 mesh, the largest the top-level testbench runs in its time
+       budget, a tree from core (2,1) to every core and the host (count 7)
+       and a tree from the host to every core (count 6), X then Y, over three
+       steps. Each step must close, the host must get the spike of step 2, and
+       the receiving neurons, the outputs and the router delivery sets must
+       match the model. The simulator only. Review case 6.
      - Destination count
-     - planned
+     - exists
    * - ``top_watchdog_array_reset``
-     - Illegal mask, watchdog, array reset, then a clean run. Review case 13.
+     - After two clean steps, a host spike into a group whose entry at (0,0)
+       asks for S. ``RCNT_ILLEGAL_MASK`` of (0,0) and ``REG_ERROR_COUNT`` must
+       read 1, the error and timeout causes come with ``running`` and
+       ``timeout`` set and no ``run_done``. Then an array reset: the abort
+       cause, step 0, both counts 0, and after a reload a three-step run, the
+       state and the counters against the model. The simulator only. Review
+       case 13.
      - Errors, recovery
-     - planned
+     - exists
    * - ``top_reset_stopped_core``
-     - Core reset while stopped, then a new run. Review case 16.
+     - After a two-step run, the core with the most spikes in its inbox (in
+       the model) is reset with the array stopped. Its state reads answer
+       SLVERR in the reset and its enable is 0 after it. It is enabled,
+       initialized and its state reloaded, and a three-step run must close
+       and match the model, with the state and the counters. The simulator
+       only. Review case 16.
      - Resets
-     - planned
+     - exists
    * - ``top_host_reset_mid_step``
      - Host reset in step 3 of a five-step run after the step's beats were
        taken and with its marker withheld. The run goes on without the host,
@@ -565,10 +580,15 @@ AXI-Stream stalls.
      - Core enable
      - exists
    * - ``top_host_double_reset``
-     - Two host resets with a read held in a busy core, then a read with the
-       same tag. Review case 18.
+     - On a dense network at 1:4, a profile read issued to core (1,1) while it
+       integrates, then two host resets, with ``REG_STATUS.draining`` set
+       between them. In the first cycle after the second reset eight reads to
+       other profile words of the core, so one has the held read's tag: each
+       must return its own word. The run goes on, its end-of-step word has
+       count 0, and it and a clean run match the model. The simulator only.
+       Review case 18.
      - Resets, management
-     - planned
+     - exists
    * - ``top_mesh_reset_mgmt``
      - Mesh reset in integrate of step 3 with eight state reads at core (1,1).
        In the reset: tile reads answer SLVERR, ``REG_STATUS.mesh_reset`` is
@@ -585,10 +605,16 @@ AXI-Stream stalls.
      - Resets, core enable
      - exists
    * - ``top_stop_during_run``
-     - Stop written at random points, the run ends at one of the two allowed
-       boundaries, a new run continues bit-exactly.
+     - Three runs of four steps, each with ``REG_STOP`` written a random number
+       of host cycles after ``REG_RUN``. The run must end after the step
+       ``REG_STEP`` showed before the stop or the one after what it showed
+       after it, with ``stop_pending`` set while the run is active and
+       ``REG_STEPS_LEFT`` 0. The model runs as many steps, and the state and
+       counters are checked (the output words of these runs are not). A last
+       run takes the beats left waiting and is checked in full, output
+       included. The simulator only.
      - Run control
-     - planned
+     - exists
    * - ``top_barrier_mgmt``
      - A four-step run with reads and writes to the multicast tables, synapse
        memories and axon tables of every tile, and reads of neuron state,
