@@ -579,14 +579,15 @@ AXI-Stream stalls.
        while stopped for a clean run. Review case 17.
      - Core enable
      - exists
-   * - ``top_host_double_reset``
-     - On a dense network at 1:4, a profile read issued to core (1,1) while it
+   * - ``top_host_double_reset``, ``top_host_double_reset_1_4``
+     - On a dense network at 2:3 and at 1:4, a profile read issued to core (1,1) while it
        integrates, then two host resets, with ``REG_STATUS.draining`` set
        between them. In the first cycle after the second reset eight reads to
        other profile words of the core, so one has the held read's tag: each
        must return its own word. The run goes on, its end-of-step word has
        count 0, and it and a clean run match the model. The simulator only.
-       Review case 18.
+       The 1:4 run is a known failure, because the configuration writes to
+       tile (0,0) answer SLVERR. Review case 18.
      - Resets, management
      - exists
    * - ``top_mesh_reset_mgmt``
