@@ -129,7 +129,8 @@ First review
        at 16x16 (build ``inference_16x16``), where the elaboration assertion
        runs and passes.
        ``router_unit_16x16`` runs one router at full-width coordinates.
-       ``top_broadcast``: trees to every core and the host on a 3x2 mesh.
+       ``top_broadcast``: trees to every core and the host on a 4x4 mesh,
+       with counts 17 and 16.
    * - 7
      - The host reuses the core's NI, whose management classes point the
        wrong way, so the first AXI read has no request path and its response

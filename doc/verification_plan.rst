@@ -536,10 +536,9 @@ AXI-Stream stalls.
      - Payload encoding
      - exists
    * - ``top_broadcast``
-     - On a 3x2 mesh, the largest the top-level testbench runs in its time
-       budget, a tree from core (2,1) to every core and the host (count 7)
-       and a tree from the host to every core (count 6), X then Y, over three
-       steps. Each step must close, the host must get the spike of step 2, and
+     - On a 4x4 mesh, a tree from core (3,3) to every core and the host
+       (count 17) and a tree from the host to every core (count 16), X then
+       Y, over three steps. Each step must close, the host must get the spike of step 2, and
        the receiving neurons, the outputs and the router delivery sets must
        match the model. The simulator only. Review case 6.
      - Destination count

@@ -22,9 +22,9 @@ top_host_double_reset_1_4_SEED := 43
 top_stop_during_run_ARGS := +scenario=stop_during_run +ratio=1_3 +steps=20
 top_stop_during_run_SEED := 44
 
-# The tree reaches every core of a 3x2 mesh and the host
+# The tree reaches every core of a 4x4 mesh and the host
 top_broadcast_ARGS   := +scenario=broadcast +ratio=2_3
-top_broadcast_PARAMS := MESH_X=3 MESH_Y=2
+top_broadcast_PARAMS := MESH_X=4 MESH_Y=4
 top_broadcast_SEED   := 45
 
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
