@@ -538,9 +538,9 @@ AXI-Stream stalls.
    * - ``top_broadcast``
      - On a 4x4 mesh, a tree from core (3,3) to every core and the host
        (count 17) and a tree from the host to every core (count 16), X then
-       Y, over three steps. Each step must close, the host must get the spike of step 2, and
-       the receiving neurons, the outputs and the router delivery sets must
-       match the model. The simulator only. Review case 6.
+       Y, over three steps. Each step must close, the host must get the
+       spike of step 2, and the receiving neurons, the outputs and the router
+       delivery sets must match the model. The simulator only. Review case 6.
      - Destination count
      - exists
    * - ``top_watchdog_array_reset``
@@ -579,8 +579,8 @@ AXI-Stream stalls.
      - Core enable
      - exists
    * - ``top_host_double_reset``, ``top_host_double_reset_1_4``
-     - On a dense network at 2:3 and at 1:4, a profile read issued to core (1,1) while it
-       integrates, then two host resets, with ``REG_STATUS.draining`` set
+     - On a dense network at 2:3 and at 1:4, a profile read issued to core
+       (1,1) while it integrates, then two host resets, with ``REG_STATUS.draining`` set
        between them. In the first cycle after the second reset eight reads to
        other profile words of the core, so one has the held read's tag: each
        must return its own word. The run goes on, its end-of-step word has
@@ -606,9 +606,9 @@ AXI-Stream stalls.
      - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
-       of host cycles after ``REG_RUN``. The run must end after the step
-       ``REG_STEP`` showed before the stop or the one after what it showed
-       after it, with ``stop_pending`` set while the run is active and
+       of host cycles after ``REG_RUN``. The last step of the run must lie
+       between the step ``REG_STEP`` showed just before the stop and the step
+       after the one it showed just after it, with ``stop_pending`` set while the run is active and
        ``REG_STEPS_LEFT`` 0. The model runs as many steps, and the state and
        counters are checked (the output words of these runs are not). A last
        run takes the beats left waiting and is checked in full, output
