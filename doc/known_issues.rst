@@ -89,9 +89,23 @@ paths. Failing paths are to be fixed in the RTL.
    * - ``chw_host_if`` (8x8)
      - +9.8 ps (host)
      - Met.
-   * - ``chw_tile`` and the arrays
-     - see below
-     - TILE_AND_ARRAY
+   * - ``chw_tile`` (8x8, core as an abstract)
+     - -28.8 ps (mesh), +22.0 ps (core)
+     - ``count_q`` of a router input FIFO, from the router's credit flags.
+       The tile's figures take their wire loads from the area of the whole
+       tile with the core's macros, while the router alone misses by 14.5 ps.
+   * - ``chw_top`` 8x8, paths outside the units
+     - -132.1 ps (mesh)
+     - The host NI's ``received_q`` counter, from its input buffer. An
+       earlier run on the RTL before the learning merge gave -116.9 ps on
+       the same path, with +755.0 ps on the host clock. Two attempts at the
+       mesh paths of the array were made (the router allocators and the host
+       stream). Not met.
+   * - ``chw_top`` 2x2
+     - -62.1 ps (mesh), -7.4 ps (host)
+     - From the run on the RTL before the learning merge: the same host NI
+       counters, and ``s_axi_wready`` of the host interface sized for 2x2.
+       Not rerun on the merged design.
 
 Limitations
 ===========
@@ -223,4 +237,11 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
        the tests).
    * - ``top_core_reset_emit``
      - Fails in Verilator (see Defects). Passes in the simulator.
-KNOWN_EXTRA
+   * - ``top_mgmt_all_memories``
+     - In Verilator the AXI slave stopped answering during twenty reads in
+       flight, in a run made before WRAP bursts of illegal length answered
+       SLVERR. Passes in the simulator. Listed until it passes in Verilator on
+       the merged design.
+   * - ``top_mesh_reset_mgmt``
+     - Passes in the simulator since a tile access is held while the mesh
+       restarts. Listed until it passes in Verilator on the merged design.

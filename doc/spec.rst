@@ -859,7 +859,18 @@ clock ratios 2:3 and 1:3, on a 4x4 mesh (128 cycles allowed) and on the 8x8
 mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
 ``barrier_4x4_r1_3``, ``barrier_8x8_r2_3`` and ``barrier_8x8_r1_3``:
 
-=====  =====  =========  =================================
+=====  =====  =========  ========================================
+Mesh   Ratio  Target     Measured in the simulator, mesh cycles
+=====  =====  =========  ========================================
+4x4    2:3    <= 128     76
+4x4    1:3    <= 128     83
+8x8    2:3    <= 176     154
+8x8    1:3    <= 176     160
+=====  =====  =========  ========================================
+
+In an earlier revision of the testbench, whose random streams differ,
+Verilator measured 75, 77, 151 and 158.
+
 
 Core
 ====

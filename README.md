@@ -61,7 +61,19 @@ simulator, and the checks not yet in CI.
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-FIGURE_ROWS
+| Synapse events per core cycle over integrate | >= 3.2 | 3.776 | `make test`, `syn_bench` |
+| Neuron update, 1,024 neurons | <= 140 core cycles | 135 (inference), 135 (learning build) | `make test`, `neuron_lanes`, `neuron_lanes_learning` |
+| Barrier, last delivered spike to last release, 4x4, 2:3 | <= 128 mesh cycles | 76 | `make test`, `barrier_4x4_r2_3` |
+| Barrier, same, 4x4, 1:3 | <= 128 mesh cycles | 83 | `make test`, `barrier_4x4_r1_3` |
+| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 154 and 160 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
+| Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
+| Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
+| NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 (both simulators) | `make test`, `ni_rate_1_1` |
+| Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.562 (13,362 core cycles) | `make test`, `learn_sweep_bench` |
+
+The figures are the simulator's, from one run of `make test` on the merged
+design. Verilator measures the same tests; its figures differ by a few
+hundredths where stalls are random (3.806 for `syn_bench` in its last run).
 
 Each run of `make test` collects these lines into `build/test/figures.txt`.
 Setup timing at the slow corner is not met everywhere; `make synth` reports
