@@ -218,6 +218,10 @@
 
   // AXI channels, one transaction each
   task automatic send_aw(input burst_t b);
+    // One simulator commits two nonblocking writes of one variable in one time step in source order, not
+    // in the order they ran, so a valid dropped by the previous call and raised here would stay low.
+    // We leave one idle cycle between back-to-back calls instead.
+    if (s_axi_awvalid) @(posedge clk_host);
     s_axi_awid <= AXI_ID_W'($urandom);
     s_axi_awaddr <= b.addr;
     s_axi_awlen <= 8'(b.len);
@@ -229,6 +233,7 @@
   endtask
 
   task automatic send_w(input burst_t b);
+    if (s_axi_wvalid) @(posedge clk_host);
     for (int i = 0; i <= b.len; i++) begin
       while (stall()) begin
         s_axi_wvalid <= 1'b0;
@@ -252,6 +257,7 @@
   endtask
 
   task automatic send_ar(input burst_t b);
+    if (s_axi_arvalid) @(posedge clk_host);
     s_axi_arid <= AXI_ID_W'($urandom);
     s_axi_araddr <= b.addr;
     s_axi_arlen <= 8'(b.len);
