@@ -29,21 +29,9 @@ Features not yet built
 Defects
 =======
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Defect
-     - Reason
-   * - A management read issued to a core as the core is reset can go
-       unanswered (Verilator only)
-     - ``top_core_reset_emit`` in Verilator: eight reads of a core's state are
-       issued back to back and the core is reset 20 host cycles after the
-       first. No AXI response follows and the idle watchdog ends the test. The
-       simulator run of the same test answers all eight with SLVERR. The cause
-       is not found yet. The tile management agent must answer every request
-       outstanding at a core that is reset (specification, Tile management
-       agent), so this is a hang of the AXI slave until it is explained.
+None is open. The last one found, a core enable written while the core's
+crossing reopened after an array reset and then lost, is fixed: a core reset
+now clears the enable when it begins.
 
 Timing
 ======
@@ -236,7 +224,9 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Undecided since the flush requests carry an identifier (see Gaps in
        the tests).
    * - ``top_core_reset_emit``
-     - Fails in Verilator (see Defects). Passes in the simulator.
+     - Hung in Verilator on a race in the testbench's AXI send tasks (a valid
+       dropped and raised in one time step), now fixed in the testbench.
+       Passes in the simulator. Listed until it passes in Verilator.
    * - ``top_mgmt_all_memories``
      - In Verilator the AXI slave stopped answering during twenty reads in
        flight, in a run made before WRAP bursts of illegal length answered

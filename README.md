@@ -53,9 +53,8 @@ meshes, checked against a C reference model:
 - C register header in `sw/chw_regs.h`.
 
 `doc/known_issues.rst` lists every open item: the setup timing misses found by
-`make synth`, one open defect (a management read to a core that is reset at
-that moment can go unanswered in Verilator), the tests that run in one
-simulator, and the checks not yet in CI.
+`make synth`, the tests that run in one simulator or still wait for a run in
+Verilator, and the checks not yet in CI.
 
 ## Measured results
 
