@@ -119,6 +119,15 @@ Limitations
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
        that time.
+   * - A core access just after an array reset can answer SLVERR
+     - ``REG_ARRAY_RESET`` reads 0 once every core has left its reset, but a
+       core's crossing takes up to about 18 of its cycles more to reopen, and
+       an access to the core's blocks in that time answers SLVERR. An enable
+       written then is kept.
+   * - CI takes more than thirty minutes
+     - With the learning, range, reset and recovery tests at the top level,
+       ``.ci/run`` took well over thirty minutes on eight loaded cores. The
+       longer top-level tests already run in one simulator.
    * - ``REG_RUN`` is refused while the mesh restarts
      - A tile access that finds the mesh restarting after its reset is held
        and served, but a write of ``REG_RUN`` in the same cycles answers
