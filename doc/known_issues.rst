@@ -54,10 +54,13 @@ paths. Failing paths are to be fixed in the RTL.
      - +151.0 ps
      - Met. The estimate of the layout has +128 ps.
    * - ``chw_core`` (learning build)
-     - -95.9 ps
-     - In the sweep's trace chain (``u_sweep.chain_q``). Two rounds of fixes
-       took it from -257.6 ps (post trace read index) to -75 ps and then, on
-       this run, -95.9 ps, in the chain's adds. Not met.
+     - -75 ps
+     - The sweep's clamp stage (``m2_change_q``), then the row cache's access
+       choice (-42 ps) and the inbox collision count (-33 ps), from the
+       synthesis script run on the last revision of the sweep. Two rounds of
+       fixes took it from -257.6 ps (post trace read index). ``make synth`` on
+       the revision before the last fix gave -95.9 ps in the trace chain
+       (``u_sweep.chain_q``). Not met.
    * - ``chw_router`` (8x8)
      - -14.5 ps
      - ``held_q`` of an input VC, after the allocators were made to start
