@@ -29,9 +29,11 @@ Features not yet built
 Defects
 =======
 
-None is open. The last one found, a core enable written while the core's
-crossing reopened after an array reset and then lost, is fixed: a core reset
-now clears the enable when it begins.
+None is confirmed open. The last one found, a core enable written while the
+core's crossing reopened after an array reset and then lost, is fixed: a core
+reset now clears the enable when it begins. The Verilator failure of
+``top_mesh_reset_mgmt`` (see Failing tests) is not explained yet and may be a
+defect of the mesh reset.
 
 Timing
 ======
@@ -235,15 +237,13 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
    * - ``formal_async_fifo_prove_any``
      - Undecided since the flush requests carry an identifier (see Gaps in
        the tests).
-   * - ``top_core_reset_emit``
-     - Hung in Verilator on a race in the testbench's AXI send tasks (a valid
-       dropped and raised in one time step), now fixed in the testbench.
-       Passes in the simulator. Listed until it passes in Verilator.
    * - ``top_mgmt_all_memories``
      - In Verilator the AXI slave stopped answering during twenty reads in
        flight, in a run made before WRAP bursts of illegal length answered
        SLVERR. Passes in the simulator. Listed until it passes in Verilator on
        the merged design.
    * - ``top_mesh_reset_mgmt``
-     - Passes in the simulator since a tile access is held while the mesh
-       restarts. Listed until it passes in Verilator on the merged design.
+     - In Verilator, after a mesh reset during integrate, the next run
+       differs from the model in one neuron state word of core (1,1) (its
+       current -3 against 0) and in five router delivery sets. Not explained
+       yet, so it may be a defect of the mesh reset. Passes in the simulator.
