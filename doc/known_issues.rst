@@ -31,9 +31,11 @@ Defects
 
 None is confirmed open. The last one found, a core enable written while the
 core's crossing reopened after an array reset and then lost, is fixed: a core
-reset now clears the enable when it begins. The Verilator failure of
-``top_mesh_reset_mgmt`` (see Failing tests) is not explained yet and may be a
-defect of the mesh reset.
+reset now clears the enable when it begins. The Verilator failures of
+``top_mgmt_all_memories`` and ``top_mesh_reset_mgmt`` (see Failing tests) are
+not explained yet and may be defects: a read beside a partial write that
+returns a mix of both words, a hang of the AXI slave, and a state word that
+differs from the model after a mesh reset during integrate.
 
 Timing
 ======
@@ -56,13 +58,11 @@ paths. Failing paths are to be fixed in the RTL.
      - +151.0 ps
      - Met. The estimate of the layout has +128 ps.
    * - ``chw_core`` (learning build)
-     - -75 ps
+     - -75.3 ps
      - The sweep's clamp stage (``m2_change_q``), then the row cache's access
-       choice (-42 ps) and the inbox collision count (-33 ps), from the
-       synthesis script run on the last revision of the sweep. Two rounds of
-       fixes took it from -257.6 ps (post trace read index). ``make synth`` on
-       the revision before the last fix gave -95.9 ps in the trace chain
-       (``u_sweep.chain_q``). Not met.
+       choice and the inbox collision count. Two rounds of fixes took it from
+       -257.6 ps (post trace read index). Not met. 292,134 cells, area
+       129,879.
    * - ``chw_router`` (8x8)
      - -14.5 ps
      - ``held_q`` of an input VC, after the allocators were made to start
@@ -238,10 +238,12 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Undecided since the flush requests carry an identifier (see Gaps in
        the tests).
    * - ``top_mgmt_all_memories``
-     - In Verilator the AXI slave stopped answering during twenty reads in
-       flight, in a run made before WRAP bursts of illegal length answered
-       SLVERR. Passes in the simulator. Listed until it passes in Verilator on
-       the merged design.
+     - In Verilator a read beside a partial write of the same word returns a
+       mix of the two words, and later the AXI slave stops answering during
+       twenty reads in flight, so the idle watchdog ends the test. The
+       testbench's AXI send race that hung ``top_core_reset_emit`` is fixed
+       and this remains, so it may be a defect of the read-modify-write or
+       the response path. Passes in the simulator.
    * - ``top_mesh_reset_mgmt``
      - In Verilator, after a mesh reset during integrate, the next run
        differs from the model in one neuron state word of core (1,1) (its
