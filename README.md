@@ -53,8 +53,10 @@ meshes, checked against a C reference model:
 - C register header in `sw/chw_regs.h`.
 
 `doc/known_issues.rst` lists every open item: the setup timing misses found by
-`make synth`, the tests that run in one simulator or still wait for a run in
-Verilator, and the checks not yet in CI.
+`make synth`, two top-level tests that fail in Verilator for reasons not yet
+found (`top_mgmt_all_memories` and `top_mesh_reset_mgmt`, which pass in the
+simulator), the tests that run in one simulator, and the checks not yet in
+CI.
 
 ## Measured results
 
