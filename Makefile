@@ -86,13 +86,20 @@ include $(TEST_FRAGMENTS)
 
 # Verilator test builds
 # We keep -march=native out and the C++ at -O1, because the generated code
-# compiles far faster and these tests are short. Each build gets four compile
-# jobs even when builds run side by side, because the array testbench alone
-# takes minutes on one.
+# compiles far faster. Code that runs once (constructors and the registration
+# of coverage points) is compiled at -O0, because at -O1 gcc took over twenty
+# minutes on the coverage registration of the 8x8 barrier testbench alone.
+# Each build gets four compile jobs even when builds run side by side, because
+# the array testbench alone takes minutes on one.
 VERILATOR_BUILD_JOBS ?= 4
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
-	-CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# The test builds count coverage, so that make coverage reads what the tests of
+# make test wrote instead of running them again. Line coverage brings the
+# branch points with it. Cover properties and covergroups are the user points.
+VERILATOR_COVERAGE_FLAGS := --coverage-line --coverage-user
 
 export TEST_ERROR_RE := $(SIM_ERROR_RE)|%(Error|Fatal)|(^|[^[:alnum:]_])FAIL([^[:alnum:]_]|$$)|[Aa]ssertion failed
 
@@ -155,6 +162,10 @@ elab-%: FORCE
 	if [ $$status -ne 0 ]; then echo "elab: FAIL $*"; exit 1; fi; \
 	echo "elab: PASS $*"
 
+# One Verilator build serves every test of the same file list, top and parameters
+verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst $(space),,$(subst =,_,$(addprefix -,$($(1)_PARAMS))))
+verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
+
 # Tests
 # A result that could not be made is counted as a failure by the summary.
 test:
@@ -164,14 +175,11 @@ test:
 
 test-results: $(TEST_RESULTS)
 
-# One Verilator build serves every test of the same file list, top and parameters
-verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst $(space),,$(subst =,_,$(addprefix -,$($(1)_PARAMS))))
-verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
-
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE
 	@dv/run_tests.sh build --dir $$(@D) --files "$($(1)_FILES)" --top "$($(1)_TOP)" --timeout $(BUILD_TIMEOUT) \
-	  --command "$(VERILATOR_TEST) -Mdir $$(@D)/obj -o sim --top-module $($(1)_TOP) $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
+	  --command "$(VERILATOR_TEST) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim --top-module $($(1)_TOP) \
+	  $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
 
 endef
 
@@ -187,7 +195,8 @@ $(foreach test,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(test))))
 $(BUILD)/test/verilator/%/result: FORCE
 	@dv/run_tests.sh run --name $* --sim verilator --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
 	  --timeout $(call test_timeout,$*) --built $(call verilator_dir,$*) \
-	  --command "$(call verilator_dir,$*)/obj/sim +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 $(call test_plusargs,$*)"
+	  --command "$(call verilator_dir,$*)/obj/sim +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(@D)/coverage.dat $(call test_plusargs,$*)"
 
 $(BUILD)/test/$(SIM_TAG)/%/result: FORCE
 	@dv/run_tests.sh run --name $* --sim $(SIM_TAG) --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
@@ -211,7 +220,7 @@ clean:
 
 FORCE:
 
-# Line and branch coverage, outside CI until every unit runs at the top level
+# Line and branch coverage from the Verilator runs of make test
 include dv/coverage/coverage.mk
 
 # Proofs, outside CI until every unit runs at the top level (formal/README.rst)

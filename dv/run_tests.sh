@@ -79,7 +79,8 @@ build_one() {
 # The result file holds one line: status, simulator, test, seconds, reason.
 run_one() {
   mkdir -p "$dir"
-  rm -f "$dir/result" "$dir/run.log"
+  # Coverage data left by an earlier run must never be merged with this one's result
+  rm -f "$dir/result" "$dir/run.log" "$dir/coverage.dat"
   local start=$SECONDS status=PASS reason rc=0
   reason=$(check_registration)
   [ -z "$reason" ] || status=FAIL

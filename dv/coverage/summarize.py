@@ -1,32 +1,33 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of the tests and write the line and branch figures of the RTL."""
+"""Merge the coverage data of the Verilator tests and report lines, branches and cover points."""
 
 import argparse
 import fnmatch
 import re
 import subprocess
 import sys
-from collections import Counter, defaultdict
+from collections import defaultdict
 from pathlib import Path
 
 HEADER = "# SystemC::Coverage-3"
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 COUNTED_TYPES = ("line", "branch")
+USER_TYPES = ("user", "covergroup")
 LEAST_COVERED = 20
 
 
 def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dir", required=True, type=Path)
-    parser.add_argument("--tests", required=True)
+    parser.add_argument("--dir", required=True, type=Path, help="output folder")
+    parser.add_argument("--results", required=True, type=Path, help="result folders of the Verilator tests")
+    parser.add_argument("--tests", required=True, help="NAME=BUILD_FOLDER of each Verilator test")
     parser.add_argument("--others", default="")
-    parser.add_argument("--builds", required=True)
     parser.add_argument("--known", required=True, type=Path)
     parser.add_argument("--exclusions", required=True, type=Path)
+    parser.add_argument("--missed", required=True, type=Path)
     parser.add_argument("--plan", required=True, type=Path)
     parser.add_argument("--target", required=True, type=float)
     parser.add_argument("--merge", required=True)
-    parser.add_argument("--started", type=int, default=None)
     return parser.parse_args()
 
 
@@ -39,16 +40,17 @@ def read_known(path):
     return names
 
 
-def read_exclusions(path):
-    exclusions = []
+# A pattern, then the reason, one a line
+def read_reasons(path):
+    entries = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = line.split(None, 1)
         if len(fields) < 2:
-            raise ValueError(f"{path}:{number}: an exclusion needs a pattern and a reason")
-        exclusions.append((fields[0], fields[1].strip()))
-    return exclusions
+            raise ValueError(f"{path}:{number}: an entry needs a pattern and a reason")
+        entries.append((fields[0], fields[1].strip()))
+    return entries
 
 
 # Group names of the plan's cover point table, the first column between its rules
@@ -61,20 +63,18 @@ def read_plan_groups(path):
     rules = [i for i in range(start, len(lines)) if re.match(r"^=+\s+=+\s*$", lines[i])]
     if len(rules) < 3:
         raise ValueError(f"{path}: the cover point table is not a simple table")
-    groups = []
-    for line in lines[rules[1] + 1 : rules[2]]:
-        if line.strip():
-            groups.append(re.split(r"\s{2,}", line.strip(), maxsplit=1)[0])
+    groups = [re.split(r"\s{2,}", line.strip(), maxsplit=1)[0]
+              for line in lines[rules[1] + 1 : rules[2]] if line.strip()]
     if not groups:
         raise ValueError(f"{path}: the cover point table is empty")
     return groups
 
 
 def read_points(path):
-    points = []
     lines = path.read_text(errors="replace").splitlines()
     if not lines or lines[0] != HEADER:
         raise ValueError(f"{path}: not a coverage data file")
+    points = []
     for number, line in enumerate(lines[1:], 2):
         if not line.strip():
             continue
@@ -113,8 +113,7 @@ def unit_of(path):
     if len(parts) < 3:
         return "rtl"
     if parts[1] == "mesh":
-        name = parts[2]
-        return "router" if name.startswith(("chw_router", "chw_rr_arbiter")) else "ni_barrier"
+        return "router" if parts[2].startswith(("chw_router", "chw_rr_arbiter")) else "ni_barrier"
     return parts[1]
 
 
@@ -122,129 +121,124 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+# Figures are cut, never rounded, so 89.96% shows as 89.9
 def show(hit, total):
-    if not total:
-        return "     -"
-    return f"{int(percent(hit, total) * 10) / 10:6.1f}"
+    return f"{int(percent(hit, total) * 10) / 10:6.1f}" if total else "     -"
 
 
-def main():
-    args = parse_args()
-    problems = []
-    misses = []
-    out = []
+# A cover property is named by its comment or page, a covergroup bin by its group, point and bin
+def user_label(fields):
+    if fields["t"] == "covergroup":
+        return " ".join(part for part in (fields.get("page", ""), fields.get("h", "")) if part)
+    return fields.get("o", "") or fields.get("page", "")
 
-    # Test results and data files
+
+def check_tests(args, problems):
     known = read_known(args.known)
-    tests = args.tests.split()
-    if not tests:
-        problems.append("no test has a Verilator build")
+    out = ["Tests"]
     data_files = []
-    out.append("Tests")
-    for name in tests:
-        test_dir = args.dir / "run" / name
-        result = test_dir / "result"
+    if not args.tests.split():
+        problems.append("no test has a Verilator run")
+    for name in (pair.split("=", 1)[0] for pair in args.tests.split()):
+        folder = args.results / name
         status, seconds, reason = "FAIL", "-", "no result"
-        if result.is_file():
-            fields = result.read_text().rstrip("\n").split("\t")
+        if (folder / "result").is_file():
+            fields = (folder / "result").read_text().rstrip("\n").split("\t")
             if len(fields) >= 4:
                 status, seconds = fields[0], fields[3]
                 reason = fields[4] if len(fields) > 4 else ""
             else:
                 reason = "unparsed result"
-        data = test_dir / "coverage.dat"
+        data = folder / "coverage.dat"
         has_data = data.is_file() and data.stat().st_size > 0
         if has_data:
             data_files.append(data)
-        note = reason
-        if status != "PASS" and name in known:
+        if status == "PASS" and not has_data:
+            status, reason = "FAIL", "passed but wrote no coverage data"
+            problems.append(f"test {name} wrote no coverage data")
+        elif status != "PASS" and name in known:
             status = "KNOWN"
-            if not has_data:
-                note += "; no coverage data, so this test is not counted"
+            reason += "; its coverage data is counted" if has_data else "; no coverage data"
         elif status != "PASS":
             problems.append(f"test {name} failed: {reason}")
-        elif not has_data:
-            status = "FAIL"
-            note = "passed but wrote no coverage data"
-            problems.append(f"test {name} wrote no coverage data")
-        out.append(f"  {status:5s} {name:32s} {seconds:>5s} s  {note}".rstrip())
+        out.append(f"  {status:5s} {name:32s} {seconds:>5s} s  {reason}".rstrip())
     for name in args.others.split():
-        out.append(f"  -     {name:32s}         runs as a program, not in a simulator, so it has no RTL coverage")
-    out.append("")
+        out.append(f"  -     {name:32s}         no Verilator run, so no coverage")
+    return out + [""], data_files
 
-    # Merge with the coverage tool, which also annotates the sources
+
+def merge(args, data_files, problems):
     merged = args.dir / "merged.dat"
-    if data_files:
-        merged.unlink(missing_ok=True)
-        command = args.merge.split() + ["--write", str(merged)] + [str(path) for path in data_files]
-        done = subprocess.run(command, capture_output=True, text=True)
-        if done.returncode != 0 or not merged.is_file():
-            problems.append(f"merging failed (exit code {done.returncode}): {done.stderr.strip()[:200]}")
-        else:
-            annotate = args.dir / "annotate"
-            command = args.merge.split() + ["--annotate", str(annotate), "--annotate-min", "1", str(merged)]
-            done = subprocess.run(command, capture_output=True, text=True)
-            if done.returncode != 0:
-                problems.append(f"annotation failed (exit code {done.returncode}): {done.stderr.strip()[:200]}")
-    else:
+    merged.unlink(missing_ok=True)
+    if not data_files:
         problems.append("no coverage data to merge")
+        return None
+    done = subprocess.run(args.merge.split() + ["--write", str(merged)] + [str(path) for path in data_files],
+                          capture_output=True, text=True)
+    if done.returncode != 0 or not merged.is_file():
+        problems.append(f"merging failed (exit code {done.returncode}): {done.stderr.strip()[:200]}")
+        return None
+    done = subprocess.run(args.merge.split() + ["--annotate", str(args.dir / "annotate"), "--annotate-min", "1",
+                                                str(merged)], capture_output=True, text=True)
+    if done.returncode != 0:
+        problems.append(f"annotation failed (exit code {done.returncode}): {done.stderr.strip()[:200]}")
+    return merged
+
+
+def main():
+    args = parse_args()
+    args.dir.mkdir(parents=True, exist_ok=True)
+    problems = []
+    misses = []
+
+    out, data_files = check_tests(args, problems)
+
+    # A test run before its build was made again counts the points of another version
+    for test, build in (pair.split("=", 1) for pair in args.tests.split()):
+        binary = Path(build) / "obj" / "sim"
+        data = args.results / test / "coverage.dat"
+        if data in data_files and binary.is_file() and data.stat().st_mtime < binary.stat().st_mtime:
+            problems.append(f"test {test} ran before its build was last made, so run it again")
+    merged = merge(args, data_files, problems)
 
     try:
-        exclusions = read_exclusions(args.exclusions)
+        exclusions = read_reasons(args.exclusions)
+        listed_misses = read_reasons(args.missed)
         groups = read_plan_groups(args.plan)
-        points = read_points(merged) if merged.is_file() else []
+        points = read_points(merged) if merged else []
     except (OSError, ValueError) as error:
         problems.append(str(error))
-        exclusions, groups, points = [], [], []
+        exclusions, listed_misses, groups, points = [], [], [], []
 
     # Points count once per source location, hit when any instance in any test hit them
     located = defaultdict(int)
     user = defaultdict(int)
-    kinds = Counter()
     for fields, count in points:
-        path = fields["f"]
-        kind = fields["t"]
-        if kind == "user":
-            label = fields.get("o", "") or fields.get("page", "")
-            user[(path, int(fields["l"]), label)] += count
-            continue
-        # A covergroup bin is named by its group, point and bin (cg_delay.value.value[3])
-        if kind == "covergroup":
-            label = " ".join(part for part in (fields.get("page", ""), fields.get("h", "")) if part)
-            if not fields.get("h"):
-                problems.append(f"covergroup bin without a name at {path}:{fields['l']}")
-                continue
-            user[(path, int(fields["l"]), label)] += count
-            continue
-        if kind not in COUNTED_TYPES:
+        path, kind = fields["f"], fields["t"]
+        if kind in USER_TYPES:
+            label = user_label(fields)
+            if not label:
+                problems.append(f"{kind} point without a name at {path}:{fields['l']}")
+            user[(label, path, int(fields["l"]))] += count
+        elif kind not in COUNTED_TYPES:
             problems.append(f"point of unknown type {kind!r} at {path}:{fields['l']}")
-            continue
-        if not path.startswith("rtl/"):
-            continue
-        key = (path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
-        if key not in located:
-            kinds[(kind, fields.get("o", ""))] += 1
-        located[key] += count
+        elif path.startswith("rtl/"):
+            located[(path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))] += count
 
     def excluded(path):
         return next((reason for pattern, reason in exclusions if fnmatch.fnmatch(path, pattern)), None)
 
     files = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     for (path, _, _, kind, _), count in located.items():
-        if excluded(path):
-            continue
-        files[path][kind][1] += 1
-        if count:
-            files[path][kind][0] += 1
+        if not excluded(path):
+            files[path][kind][1] += 1
+            files[path][kind][0] += count > 0
 
-    # An RTL file that no build reads would drop out of the figures unseen. One that is read but
-    # holds only instances, assignments and functions has no points, and is listed as such.
+    # An RTL file that no build reads would drop out of the figures unseen
     read = defaultdict(set)
-    for build in args.builds.split():
-        for path, digest in read_sources(args.dir / "build" / build).items():
+    for build in sorted({pair.split("=", 1)[1] for pair in args.tests.split()}):
+        for path, digest in read_sources(Path(build)).items():
             read[path].add(digest)
-
-    # Builds made while a source changed would merge points of two versions of it
     for path in sorted(read):
         if path.startswith("rtl/") and path.endswith(".sv") and len(read[path]) > 1:
             problems.append(f"{path} differs between builds, so its points mix versions (edited during the run)")
@@ -252,7 +246,7 @@ def main():
     unreached = [path for path in sources if not excluded(path) and path not in read]
     pointless = [path for path in sources if not excluded(path) and path in read and path not in files]
     for path in unreached:
-        problems.append(f"{path} is read by no coverage build")
+        problems.append(f"{path} is read by no Verilator test build")
 
     totals = {"line": [0, 0], "branch": [0, 0]}
     units = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
@@ -262,74 +256,63 @@ def main():
                 totals[kind][i] += counts[kind][i]
                 units[unit_of(path)][kind][i] += counts[kind][i]
 
-    out.append("Point kinds (Verilator's type and comment, counted once per source location)")
-    for (kind, comment), count in sorted(kinds.items()):
-        out.append(f"  {kind:7s} {comment:10s} {count:6d}")
-    out.append("")
-
     def row(name, counts):
         lines, branches = counts["line"], counts["branch"]
         return (f"  {name:40s} {lines[0]:6d} {lines[1]:6d} {show(*lines)}"
                 f" {branches[0]:6d} {branches[1]:6d} {show(*branches)}")
 
-    heading = f"  {'':40s} {'lines':>6s} {'of':>6s} {'%':>6s} {'branch':>6s} {'of':>6s} {'%':>6s}"
-    out.append("Total (RTL under rtl/, exclusions applied)")
-    out.append(heading)
-    out.append(row("total", totals))
-    out.append("")
-    out.append("Units")
-    out.append(heading)
-    for name in sorted(units):
-        out.append(row(name, units[name]))
-    out.append("")
-    out.append("Files")
-    out.append(heading)
-    for path in sorted(files):
-        out.append(row(path, files[path]))
-    for path in pointless:
-        out.append(f"  {path:40s} no points (read, but holds no block or branch that Verilator counts)")
-    for path in unreached:
-        out.append(f"  {path:40s} read by no coverage build")
-    out.append("")
-
     def combined(path):
         counts = files[path]
         return percent(counts["line"][0] + counts["branch"][0], counts["line"][1] + counts["branch"][1])
 
-    out.append(f"Least covered files (lines and branches together), {LEAST_COVERED} at most")
-    out.append(heading)
-    for path in sorted(files, key=lambda path: (combined(path), path))[:LEAST_COVERED]:
-        out.append(row(path, files[path]))
-    out.append("")
-
-    out.append("Excluded files")
+    heading = f"  {'':40s} {'lines':>6s} {'of':>6s} {'%':>6s} {'branch':>6s} {'of':>6s} {'%':>6s}"
+    out += ["Total (RTL under rtl/, exclusions applied)", heading, row("total", totals), "", "Units", heading]
+    out += [row(name, units[name]) for name in sorted(units)]
+    out += ["", "Files", heading]
+    out += [row(path, files[path]) for path in sorted(files)]
+    out += [f"  {path:40s} no points (only instances, assignments and functions)" for path in pointless]
+    out += [f"  {path:40s} read by no Verilator test build" for path in unreached]
+    out += ["", f"Least covered files (lines and branches together), {LEAST_COVERED} at most", heading]
+    out += [row(path, files[path]) for path in sorted(files, key=lambda path: (combined(path), path))[:LEAST_COVERED]]
+    out += ["", "Excluded files"]
     for pattern, reason in exclusions:
         matched = [path for path in sources if fnmatch.fnmatch(path, pattern)]
         out.append(f"  {pattern}: {reason} ({len(matched)} files)")
     out.append("")
 
-    # Cover properties and covergroups; a plan group is collected by a point named after it
-    out.append("User cover points (cover properties and covergroups)")
-    if not user:
-        out.append("  none")
-    for (path, line, label), count in sorted(user.items()):
-        out.append(f"  {path}:{line} {label or '(unnamed)'}: {count}")
-    out.append("")
-    out.append("Cover point groups of the verification plan")
-    complete = 0
+    # Cover points of the plan, each group collected by the points whose name holds the group's name
+    def listed(name):
+        return next((reason for pattern, reason in listed_misses if fnmatch.fnmatch(name, pattern)), None)
+
+    out.append("Cover points of the verification plan")
+    in_plan = set()
+    unlisted = []
+    used_patterns = set()
     for group in groups:
         token = group.lower().replace(" ", "_")
-        hits = [count for (path, line, label), count in user.items() if token in label.lower()]
-        if not hits:
-            out.append(f"  {group:28s} no collection")
-        else:
-            hit = sum(1 for count in hits if count)
-            out.append(f"  {group:28s} {hit} of {len(hits)} points hit")
-            complete += hit == len(hits)
+        members = sorted((label, count) for (label, path, line), count in user.items() if token in label.lower())
+        in_plan.update(label for label, _ in members)
+        hit = sum(1 for _, count in members if count)
+        out.append(f"  {group}: {hit} of {len(members)} hit" if members else f"  {group}: not collected")
+        missed = [label for label, count in members if not count] or ([] if members else [token])
+        for name in missed:
+            reason = listed(name)
+            if reason:
+                used_patterns.update(pattern for pattern, _ in listed_misses if fnmatch.fnmatch(name, pattern))
+                out.append(f"    missed {name} (listed: {reason})")
+            else:
+                out.append(f"    missed {name}")
+                unlisted.append(name)
+        out += [f"    hit    {label} ({count})" for label, count in members if count]
+    for pattern, reason in listed_misses:
+        if pattern not in used_patterns:
+            out.append(f"  listed as missed but hit or unknown: {pattern} ({reason})")
+    out += ["", "Other cover points (cover properties of the checkers, not counted)"]
+    others = sorted((label, path, line, count) for (label, path, line), count in user.items() if label not in in_plan)
+    out += [f"  {'hit   ' if count else 'missed'} {path}:{line} {label} ({count})" for label, path, line, count in others]
     out.append("")
 
     # Figures
-    figures = []
     for name, kind in (("coverage_lines", "line"), ("coverage_branches", "branch")):
         hit, total = totals[kind]
         if not total:
@@ -340,23 +323,17 @@ def main():
         if value < args.target:
             line += " MISS"
             misses.append(name)
-        figures.append(line)
+        out.append(line)
     if groups:
-        line = f"FIGURE coverage_cover_groups {complete} groups target >= {len(groups)}"
-        if complete < len(groups):
+        line = f"FIGURE coverage_cover_points_missed {len(unlisted)} unlisted target 0"
+        if unlisted:
             line += " MISS"
-            misses.append("coverage_cover_groups")
-        figures.append(line)
-    out.extend(figures)
-    if args.started is not None:
-        out.append(f"Run time {args.started} s (builds and tests)")
+            misses.append("coverage_cover_points")
+        out.append(line)
 
-    summary = args.dir / "summary.txt"
-    args.dir.mkdir(parents=True, exist_ok=True)
-    summary.write_text("\n".join(out) + "\n")
-
+    (args.dir / "summary.txt").write_text("\n".join(out) + "\n")
     print("\n".join(out))
-    print(f"coverage: summary in {summary}, annotated sources in {args.dir / 'annotate'}")
+    print(f"coverage: summary in {args.dir / 'summary.txt'}, annotated sources in {args.dir / 'annotate'}")
     for problem in problems:
         print(f"coverage: FAIL {problem}")
     if misses:
