@@ -110,8 +110,24 @@ test_timeout  = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 # A test runs in both simulators unless it names its own (native: a program run as it is)
 test_sims    = $(or $($(1)_SIMS),$(TEST_SIMULATORS))
 TEST_PAIRS   := $(foreach test,$(TESTS),$(foreach sim,$(call test_sims,$(test)),$(sim)/$(test)))
-TEST_RESULTS := $(foreach pair,$(TEST_PAIRS),$(BUILD)/test/$(pair)/result)
 VERILATOR_TESTS := $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sims,$(test))),$(test)))
+
+# Test order
+# make starts the jobs of a list in its order, so the long ones go first and
+# the run does not end on one of them. A test with a time-out of its own is a
+# long one, and the longest time-out goes first. A long test's Verilator run
+# comes before its run in the simulator, which is the faster one at the top
+# level. A test whose build is still running is passed over until make has
+# started every other job of the list, so the builds of the long tests come
+# before everything.
+LONG_TESTS    := $(foreach test,$(TESTS),$(if $($(test)_TIMEOUT),$(test)))
+LONG_TIMEOUTS := $(shell printf '%s\n' $(foreach test,$(LONG_TESTS),$($(test)_TIMEOUT)) | sort -n -r -u)
+LONG_ORDER    := $(foreach timeout,$(LONG_TIMEOUTS),$(foreach test,$(LONG_TESTS),$(if $(filter $(timeout),$($(test)_TIMEOUT)),$(test))))
+pairs_of      = $(foreach test,$(1),$(foreach sim,$(call test_sims,$(test)),$(sim)/$(test)))
+LONG_PAIRS    := $(call pairs_of,$(LONG_ORDER))
+TEST_ORDER    := $(filter verilator/%,$(LONG_PAIRS)) $(filter-out verilator/%,$(LONG_PAIRS)) \
+	$(call pairs_of,$(filter-out $(LONG_TESTS),$(TESTS)))
+TEST_RESULTS  := $(foreach pair,$(TEST_ORDER),$(BUILD)/test/$(pair)/result)
 TEST_MAKE_JOBS := $(if $(findstring -j,$(MAKEFLAGS)),,-j$(JOBS))
 
 # $(call check_build,build,target): every file list is there and a top is named
@@ -173,7 +189,7 @@ test:
 	@dv/run_tests.sh summary --dir $(BUILD)/test --pairs "$(TEST_PAIRS)" --tests "$(TESTS)" \
 	  --known $(KNOWN_FAILURES)
 
-test-results: $(TEST_RESULTS)
+test-results: $(foreach test,$(filter $(VERILATOR_TESTS),$(LONG_ORDER)),$(call verilator_dir,$(test))/status) $(TEST_RESULTS)
 
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE
