@@ -138,10 +138,11 @@ check_build = test -n "$($(1)_FILES)" -a -n "$($(1)_TOPS)" || { echo "$(2): FAIL
 
 .PHONY: all check-tools lint elab test test-results model clean FORCE
 
-all: lint test elab
+all: lint test coverage elab formal
 
 check-tools:
-	@for tool in $(firstword $(SIM)) $(firstword $(SYN)) $(VERILATOR) $(SLANG); do \
+	@for tool in $(firstword $(SIM)) $(firstword $(SYN)) $(VERILATOR) $(SLANG) $(VERILATOR_COVERAGE) python3 \
+	  $(SBY) yosys yosys-abc bitwuzla; do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
 	  echo "$$tool: $$(command -v $$tool)"; \
 	done
@@ -239,7 +240,7 @@ FORCE:
 # Line and branch coverage from the Verilator runs of make test
 include dv/coverage/coverage.mk
 
-# Proofs, outside CI until every unit runs at the top level (formal/README.rst)
+# Proofs (formal/README.rst)
 include formal/formal.mk
 
 # Synthesis and timing, outside CI (tools/README.rst)
