@@ -126,11 +126,13 @@ def show(hit, total):
     return f"{int(percent(hit, total) * 10) / 10:6.1f}" if total else "     -"
 
 
-# A cover property is named by its comment or page, a covergroup bin by its group, point and bin
-def user_label(fields):
+# A covergroup bin is named by its group, point and bin (cg_delay.value.value[3]), a cover
+# property by its module and label (chw_core_seq_checker.c_update_end)
+def user_name(fields):
     if fields["t"] == "covergroup":
-        return " ".join(part for part in (fields.get("page", ""), fields.get("h", "")) if part)
-    return fields.get("o", "") or fields.get("page", "")
+        return fields.get("h", "")
+    module = fields.get("page", "").rpartition("/")[2]
+    return f"{module}.{fields.get('o') or 'line_' + fields['l']}"
 
 
 def check_tests(args, problems):
@@ -152,7 +154,12 @@ def check_tests(args, problems):
         data = folder / "coverage.dat"
         has_data = data.is_file() and data.stat().st_size > 0
         if has_data:
-            data_files.append(data)
+            # The merge passes some broken lines through unchanged and may drop others
+            try:
+                read_points(data)
+                data_files.append(data)
+            except ValueError as error:
+                problems.append(str(error))
         if status == "PASS" and not has_data:
             status, reason = "FAIL", "passed but wrote no coverage data"
             problems.append(f"test {name} wrote no coverage data")
@@ -216,10 +223,10 @@ def main():
     for fields, count in points:
         path, kind = fields["f"], fields["t"]
         if kind in USER_TYPES:
-            label = user_label(fields)
-            if not label:
+            name = user_name(fields)
+            if not name or name.startswith("."):
                 problems.append(f"{kind} point without a name at {path}:{fields['l']}")
-            user[(label, path, int(fields["l"]))] += count
+            user[(name, path, int(fields["l"]))] += count
         elif kind not in COUNTED_TYPES:
             problems.append(f"point of unknown type {kind!r} at {path}:{fields['l']}")
         elif path.startswith("rtl/"):
@@ -270,7 +277,7 @@ def main():
     out += [row(name, units[name]) for name in sorted(units)]
     out += ["", "Files", heading]
     out += [row(path, files[path]) for path in sorted(files)]
-    out += [f"  {path:40s} no points (only instances, assignments and functions)" for path in pointless]
+    out += [f"  {path:40s} no points (not instantiated, or only instances, assignments and functions)" for path in pointless]
     out += [f"  {path:40s} read by no Verilator test build" for path in unreached]
     out += ["", f"Least covered files (lines and branches together), {LEAST_COVERED} at most", heading]
     out += [row(path, files[path]) for path in sorted(files, key=lambda path: (combined(path), path))[:LEAST_COVERED]]
@@ -280,7 +287,8 @@ def main():
         out.append(f"  {pattern}: {reason} ({len(matched)} files)")
     out.append("")
 
-    # Cover points of the plan, each group collected by the points whose name holds the group's name
+    # Cover points of the plan, each group collected by the points whose name holds the group's
+    # name (cg_multicast_mask_trees for multicast mask, chw_barrier_root_cover for barrier)
     def listed(name):
         return next((reason for pattern, reason in listed_misses if fnmatch.fnmatch(name, pattern)), None)
 
@@ -290,11 +298,11 @@ def main():
     used_patterns = set()
     for group in groups:
         token = group.lower().replace(" ", "_")
-        members = sorted((label, count) for (label, path, line), count in user.items() if token in label.lower())
-        in_plan.update(label for label, _ in members)
+        members = sorted((name, count) for (name, path, line), count in user.items() if token in name.lower())
+        in_plan.update(name for name, _ in members)
         hit = sum(1 for _, count in members if count)
         out.append(f"  {group}: {hit} of {len(members)} hit" if members else f"  {group}: not collected")
-        missed = [label for label, count in members if not count] or ([] if members else [token])
+        missed = [name for name, count in members if not count] or ([] if members else [token])
         for name in missed:
             reason = listed(name)
             if reason:
@@ -303,13 +311,13 @@ def main():
             else:
                 out.append(f"    missed {name}")
                 unlisted.append(name)
-        out += [f"    hit    {label} ({count})" for label, count in members if count]
+        out += [f"    hit    {name} ({count})" for name, count in members if count]
     for pattern, reason in listed_misses:
         if pattern not in used_patterns:
             out.append(f"  listed as missed but hit or unknown: {pattern} ({reason})")
     out += ["", "Other cover points (cover properties of the checkers, not counted)"]
-    others = sorted((label, path, line, count) for (label, path, line), count in user.items() if label not in in_plan)
-    out += [f"  {'hit   ' if count else 'missed'} {path}:{line} {label} ({count})" for label, path, line, count in others]
+    others = sorted((name, path, line, count) for (name, path, line), count in user.items() if name not in in_plan)
+    out += [f"  {'hit   ' if count else 'missed'} {name} ({count}, {path}:{line})" for name, path, line, count in others]
     out.append("")
 
     # Figures
