@@ -85,12 +85,13 @@ TEST_SIMULATORS := verilator $(SIM_TAG)
 include $(TEST_FRAGMENTS)
 
 # Verilator test builds
-# We keep -march=native out and the C++ at -O1, because the generated code
-# compiles far faster. Code that runs once (constructors and the registration
-# of coverage points) is compiled at -O0, because at -O1 gcc took over twenty
-# minutes on the coverage registration of the 8x8 barrier testbench alone.
-# Each build gets four compile jobs even when builds run side by side, because
-# the array testbench alone takes minutes on one.
+# We keep -march=native out and the C++ at -O1, because at -O2 the array
+# testbench took twice as long to build and ran no faster. Code that runs once
+# (constructors and the registration of coverage points) is compiled at -O0,
+# because at -O1 gcc took over twenty minutes on the coverage registration of
+# the 8x8 barrier testbench alone. Each build gets four compile jobs even when
+# builds run side by side, because the array testbench alone takes minutes on
+# one.
 VERILATOR_BUILD_JOBS ?= 4
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
