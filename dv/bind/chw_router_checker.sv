@@ -32,7 +32,11 @@ module chw_router_checker
     input logic           [PORTS-1:0]                             alloc_output_valid,
     input logic           [PORTS-1:0][PORTS-1:0]                  alloc_output_input,
     input logic           [PORTS-1:0]                             pop_valid,
-    input logic           [PORTS-1:0][  VCS-1:0][OCCUPANCY_W-1:0] occupancy
+    input logic           [PORTS-1:0][  VCS-1:0][OCCUPANCY_W-1:0] occupancy,
+    input logic                                                   table_read_en,
+    input logic                                                   table_read_ready,
+    input logic                                                   local_hold_credits,
+    input logic           [          3:0]                         local_read_wait
 );
 
   function automatic int unsigned credit_limit(input int unsigned port, input int unsigned vc);
@@ -166,6 +170,31 @@ module chw_router_checker
     end
   end
 
+  // Table read wait on the local input
+  localparam int unsigned TABLE_READ_WAIT = 8;
+
+  logic [3:0] read_waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_waited_q <= '0;
+    end else if (!table_read_en || table_read_ready) begin
+      read_waited_q <= '0;
+    end else if (read_waited_q != 4'(TABLE_READ_WAIT)) begin
+      read_waited_q <= read_waited_q + 4'd1;
+    end
+  end
+
+  read_wait_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) local_read_wait == read_waited_q)
+  else $error("router table read wait counter is %0d after %0d waiting cycles", local_read_wait,
+              read_waited_q);
+
+  credits_held_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      local_hold_credits == (read_waited_q == 4'(TABLE_READ_WAIT)))
+  else $error("router local input holds credits without a table read waiting its limit");
+
 endmodule
 
 bind chw_router chw_router_checker #(
@@ -198,5 +227,73 @@ bind chw_router chw_router_checker #(
     .alloc_output_valid (alloc_output_valid),
     .alloc_output_input (alloc_output_input),
     .pop_valid          (pop_valid),
-    .occupancy          (occupancy)
+    .occupancy          (occupancy),
+    .table_read_en      (table_read_en),
+    .table_read_ready   (table_read_ready),
+    .local_hold_credits (g_input[PORT_L].router_input.hold_credits),
+    .local_read_wait    (g_input[PORT_L].router_input.g_steal.read_wait_q)
+);
+
+// Credits an input holds back are exactly those it owes for departed flits and has not returned,
+// and only the local input, whose table read can wait, holds any
+module chw_router_input_checker
+  import chw_pkg::*;
+#(
+    parameter int unsigned PORT = PORT_L,
+    parameter int unsigned SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
+    parameter int unsigned MGMT_DEPTH = MGMT_FIFO_DEPTH
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic [     VCS-1:0]                       in_credit,
+    input logic                                      pop_valid,
+    input logic [    VC_W-1:0]                       alloc_vc,
+    input logic [$clog2(SPIKE_DEPTH+1)-1:0]          spike_held,
+    input logic [ $clog2(MGMT_DEPTH+1)-1:0]          request_held,
+    input logic [ $clog2(MGMT_DEPTH+1)-1:0]          response_held
+);
+
+  logic [VCS-1:0][31:0] held;
+
+  assign held[VC_SPIKE] = 32'(spike_held);
+  assign held[VC_REQ] = 32'(request_held);
+  assign held[VC_RSP] = 32'(response_held);
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+    logic [31:0] owed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q <= '0;
+      end else begin
+        owed_q <= owed_q + 32'(pop_valid && (alloc_vc == VC_W'(vc))) - 32'(in_credit[vc]);
+      end
+    end
+
+    held_credits_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q == held[vc] + 32'(in_credit[vc]))
+    else $error("router input %0d VC %0d holds %0d credits but owes %0d", PORT, vc, held[vc], owed_q);
+
+    if (PORT != int'(PORT_L)) begin : g_prompt
+      held_only_at_local :
+      assert property (@(posedge clk) disable iff (!rst_n) held[vc] == '0)
+      else $error("router input %0d VC %0d holds credits back", PORT, vc);
+    end
+  end
+
+endmodule
+
+bind chw_router_input chw_router_input_checker #(
+    .PORT       (PORT),
+    .SPIKE_DEPTH(SPIKE_DEPTH),
+    .MGMT_DEPTH (MGMT_DEPTH)
+) input_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_credit    (in_credit),
+    .pop_valid    (pop_valid),
+    .alloc_vc     (alloc_vc),
+    .spike_held   (g_vc[chw_pkg::VC_SPIKE].held_q),
+    .request_held (g_vc[chw_pkg::VC_REQ].held_q),
+    .response_held(g_vc[chw_pkg::VC_RSP].held_q)
 );

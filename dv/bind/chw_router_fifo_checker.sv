@@ -3,7 +3,8 @@
 module chw_router_fifo_checker #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8,
-    parameter int unsigned TAG_W = 1
+    parameter int unsigned TAG_W = 1,
+    parameter int unsigned POINTER_W = 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -15,7 +16,9 @@ module chw_router_fifo_checker #(
     input logic                       head_valid,
     input logic [          WIDTH-1:0] head_data,
     input logic [          TAG_W-1:0] head_tag,
-    input logic [$clog2(DEPTH+1)-1:0] count
+    input logic [$clog2(DEPTH+1)-1:0] count,
+    input logic [      POINTER_W-1:0] write_pointer_q,
+    input logic [      POINTER_W-1:0] read_pointer_q
 );
 
   localparam int unsigned SHADOW = 2 * DEPTH;
@@ -57,6 +60,11 @@ module chw_router_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == shadow_write_q - shadow_read_q)
   else $error("router FIFO count disagrees with its contents");
 
+  pointers_match_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_pointer_q - read_pointer_q == POINTER_W'(count))
+  else $error("router FIFO pointers disagree with its count");
+
   fifo_order :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_data === shadow_q[shadow_read_q%SHADOW])
   else $error("router FIFO delivered out of order");
@@ -68,9 +76,10 @@ module chw_router_fifo_checker #(
 endmodule
 
 bind chw_router_vc_fifo chw_router_fifo_checker #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH),
-    .TAG_W(TAG_W)
+    .DEPTH    (DEPTH),
+    .WIDTH    (WIDTH),
+    .TAG_W    (TAG_W),
+    .POINTER_W(POINTER_W)
 ) fifo_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -82,5 +91,7 @@ bind chw_router_vc_fifo chw_router_fifo_checker #(
     .head_valid      (head_valid),
     .head_data       (head_data),
     .head_tag        (head_tag),
-    .count           (count)
+    .count           (count),
+    .write_pointer_q (write_pointer_q),
+    .read_pointer_q  (read_pointer_q)
 );

@@ -118,20 +118,79 @@ module chw_router_formal
         if (rst_n) assume (!out_credit[port][vc] || downstream_held_q != '0);
       end
 
-      // Credit loop closed on both sides: a credit is held by the router, rides with a flit on the
-      // link, or is held by the neighbour
+      // Credit loop closed on both sides: a credit is held by the neighbour, stands for a flit in the
+      // input, is held back by the input or rides on the link
+      logic [2:0] input_held;
+
+      assign input_held = 3'(dut.g_input[port].router_input.g_vc[vc].held_q);
+
       always_ff @(posedge clk) begin
         if (rst_n) begin
           upstream_in_bounds : assert (upstream_credits_q <= 2'(DEPTH));
           output_credit_conserved :
           assert (32'(dut.credit_count_q[port][vc]) + 32'(receive)
               + 32'(downstream_held_q) == DEPTH);
+          input_credit_conserved :
+          assert (32'(upstream_credits_q) + 32'(dut.occupancy[port][vc]) + 32'(input_held)
+              + 32'(in_credit[port][vc]) == DEPTH);
         end
       end
     end
 
     always_comb begin
       assume (in_vc[port] < VC_W'(VCS));
+    end
+  end
+
+  // Credits held back by an input are those it owes for departed flits and has not yet returned,
+  // and only the local input, whose table read can wait, holds any
+  for (genvar port = 0; port < PORTS; port++) begin : g_held
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      logic [2:0] held;
+      logic [2:0] owed;
+
+      assign held = 3'(dut.g_input[port].router_input.g_vc[vc].held_q);
+      assign owed = dut.router_props.g_port[port].g_vc[vc].owed_q;
+
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          held_credits_owed : assert (owed == held + 3'(in_credit[port][vc]));
+          held_only_at_local : assert (port == int'(PORT_L) || held == '0);
+        end
+      end
+    end
+  end
+
+  // A table read that waits is counted up to its limit, where the local input holds its credits
+  localparam int unsigned TABLE_READ_WAIT = 8;
+
+  logic [3:0] read_waited_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !table_read_en || table_read_ready) begin
+      read_waited_q <= '0;
+    end else if (read_waited_q != 4'(TABLE_READ_WAIT)) begin
+      read_waited_q <= read_waited_q + 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      read_wait_counts : assert (dut.g_input[PORT_L].router_input.g_steal.read_wait_q == read_waited_q);
+      credits_held_after_wait :
+      assert (dut.g_input[PORT_L].router_input.hold_credits == (read_waited_q == 4'(TABLE_READ_WAIT)));
+    end
+  end
+
+  // The allocators' credit flag agrees with the count
+  for (genvar port = 0; port < PORTS; port++) begin : g_flag
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          credit_flag_matches_count :
+          assert (dut.credit_available_q[port][vc] == (dut.credit_count_q[port][vc] != '0));
+        end
+      end
     end
   end
 

@@ -9,15 +9,15 @@ bmc: depth 8
 cover: mode cover
 cover: depth 8
 prove: mode prove
-prove: depth 12
+prove: depth 2
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
-prove: abc pdr
+prove: smtbmc yices
 
 [script]
-read_slang --top chw_router_formal -D FORMAL chw_pkg.sv chw_ram_1r1w.sv chw_rr_arbiter.sv chw_router_vc_fifo.sv chw_router_input.sv chw_router_alloc.sv chw_router.sv chw_router_props.sv chw_router_formal.sv
+read_slang --top chw_router_formal -D FORMAL chw_pkg.sv chw_ram_1r1w.sv chw_rr_arbiter.sv chw_router_vc_fifo.sv chw_router_input.sv chw_router_alloc.sv chw_router.sv chw_router_props.sv chw_router_fifo_props.sv chw_router_formal.sv
 prep -top chw_router_formal
 memory_map
 opt -full
@@ -31,4 +31,5 @@ rtl/mesh/chw_router_input.sv
 rtl/mesh/chw_router_alloc.sv
 rtl/mesh/chw_router.sv
 formal/router/chw_router_props.sv
+formal/router/chw_router_fifo_props.sv
 formal/router/chw_router_formal.sv

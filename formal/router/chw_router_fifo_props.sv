@@ -1,0 +1,50 @@
+// Proof properties inside each input FIFO, one expression each
+
+module chw_router_fifo_props #(
+    parameter int unsigned DEPTH = 2,
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned TAG_W = 1,
+    parameter int unsigned POINTER_W = 1
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       push_first,
+    input logic                       push_second,
+    input logic                       pop,
+    input logic                       head_valid,
+    input logic [          WIDTH-1:0] head_data,
+    input logic [          TAG_W-1:0] head_tag,
+    input logic [$clog2(DEPTH+1)-1:0] count,
+    input logic [      POINTER_W-1:0] write_pointer_q,
+    input logic [      POINTER_W-1:0] read_pointer_q
+);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      no_push_when_full : assert (32'(count) + 32'(push_first) + 32'(push_second) <= DEPTH);
+      no_pop_when_empty : assert (!pop || head_valid);
+      pointers_match_count : assert (write_pointer_q - read_pointer_q == POINTER_W'(count));
+      tag_matches_head : assert (!head_valid || head_tag == head_data[WIDTH-1-:TAG_W]);
+    end
+  end
+
+endmodule
+
+bind chw_router_vc_fifo chw_router_fifo_props #(
+    .DEPTH    (DEPTH),
+    .WIDTH    (WIDTH),
+    .TAG_W    (TAG_W),
+    .POINTER_W(POINTER_W)
+) fifo_props (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .push_first     (push_first),
+    .push_second    (push_second),
+    .pop            (pop),
+    .head_valid     (head_valid),
+    .head_data      (head_data),
+    .head_tag       (head_tag),
+    .count          (count),
+    .write_pointer_q(write_pointer_q),
+    .read_pointer_q (read_pointer_q)
+);
