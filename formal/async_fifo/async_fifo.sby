@@ -1,17 +1,19 @@
 [tasks]
-prove_start proof
-prove_running proof
-prove_any proof
+prove_start proof induction
+prove_running proof search
+prove_any proof search
 cover
 
 [options]
 multiclock on
 proof: mode prove
+induction: depth 4
 cover: mode cover
 cover: depth 64
 
 [engines]
-proof: abc pdr
+induction: smtbmc yices
+search: abc pdr
 cover: smtbmc bitwuzla
 
 [script]

@@ -45,6 +45,11 @@ module chw_async_fifo_formal (
     if (start_q) assume (!wr_reset_n && !rd_reset_n);
   end
 
+  // The first episode ends as soon as a later reset is asserted, since a reset acts at once
+  logic first_episode;
+
+  assign first_episode = !reset_again_q && (start_q || (wr_reset_n && rd_reset_n));
+
   // A reset episode lasts from the assertion of a reset until both sides run again
   logic reset_episode_q = 1'b1;
 
@@ -60,6 +65,10 @@ module chw_async_fifo_formal (
 `ifdef RESETS_AT_START
   always_comb begin
     if (!start_q) assume (wr_reset_n && rd_reset_n);
+  end
+
+  always_comb begin
+    one_reset_episode : assert (!reset_again_q);
   end
 `elsif RESETS_WHILE_RUNNING
   always_comb begin
@@ -185,6 +194,207 @@ module chw_async_fifo_formal (
 
   always_ff @(posedge rd_clk) begin
     read_flush_after_reset : assert (!dut.rd_pointer_clear || reset_episode_q);
+  end
+
+  // A reset synchronizer releases its first flop before its second
+  always_comb begin
+    write_reset_release_in_order : assert (!u_wr_reset_sync.sync_q || u_wr_reset_sync.meta_q);
+    read_reset_release_in_order : assert (!u_rd_reset_sync.sync_q || u_rd_reset_sync.meta_q);
+  end
+
+  // Pointers
+  // Each side's Gray copy follows its binary pointer, and from its first flush the pointer counts
+  // exactly the entries that side moved.
+  function automatic logic [POINTER_W-1:0] to_gray(logic [POINTER_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  always_comb begin
+    if (wr_started_q) begin
+      write_gray_follows_pointer : assert (dut.wr_rd_gray_q == to_gray(dut.wr_pointer_q));
+      write_pointer_counts : assert (dut.wr_pointer_q == write_count_q);
+    end
+    if (rd_started_q) begin
+      read_gray_follows_pointer : assert (dut.rd_wr_gray_q == to_gray(dut.rd_pointer_q));
+      read_pointer_counts : assert (dut.rd_pointer_q == read_count_q);
+    end
+  end
+
+  // Flush handshake in the first reset episode
+  // Each side's flush word has two parts that only move forward until the next reset: its own
+  // request (raised with identifier 0, identifier chosen, dropped) and its answer to the other side
+  // (idle, acknowledging identifier 0, acknowledging identifier 1, dropped). Each part changes one
+  // bit at a time, so a synchronizer sample that mixes two words still shows a level of each part
+  // that the sender has passed. Along a crossing the levels never rise from the sender to the
+  // receiver's view, and each side moves only on what its view shows of the other. The reset value
+  // of a synchronizer is request level 0, below every request a side sends.
+  localparam int unsigned REQ = 3;
+  localparam int unsigned ID = 2;
+  localparam int unsigned ACK = 1;
+  localparam int unsigned ACK_ID = 0;
+
+  function automatic logic [1:0] request_level(logic [3:0] flush);
+    return flush[REQ] ? (flush[ID] ? 2'd2 : 2'd1) : (flush[ID] ? 2'd3 : 2'd0);
+  endfunction
+
+  function automatic logic [1:0] answer_level(logic [3:0] flush);
+    return flush[ACK] ? (flush[ACK_ID] ? 2'd2 : 2'd1) : (flush[ACK_ID] ? 2'd3 : 2'd0);
+  endfunction
+
+  function automatic logic in_order(logic [3:0] earlier, logic [3:0] later);
+    return request_level(earlier) <= request_level(later)
+        && answer_level(earlier) <= answer_level(later);
+  endfunction
+
+  // Stages of each crossing, from the sender to the receiver's view
+  logic [3:0] wr_flush;
+  logic [3:0] wr_flush_previous;
+  logic [3:0] wr_flush_meta;
+  logic [3:0] wr_flush_sync;
+  logic [3:0] wr_flush_view;
+  logic [3:0] rd_flush;
+  logic [3:0] rd_flush_previous;
+  logic [3:0] rd_flush_meta;
+  logic [3:0] rd_flush_sync;
+  logic [3:0] rd_flush_view;
+
+  assign wr_flush = dut.wr_rd_flush_q;
+  assign wr_flush_previous = dut.u_wr_to_rd_sync.previous_q[3:0];
+  assign wr_flush_meta = dut.u_wr_to_rd_sync.meta_q[3:0];
+  assign wr_flush_sync = dut.u_wr_to_rd_sync.sync_q[3:0];
+  assign wr_flush_view = dut.rd_view_q;
+  assign rd_flush = dut.rd_wr_flush_q;
+  assign rd_flush_previous = dut.u_rd_to_wr_sync.previous_q[3:0];
+  assign rd_flush_meta = dut.u_rd_to_wr_sync.meta_q[3:0];
+  assign rd_flush_sync = dut.u_rd_to_wr_sync.sync_q[3:0];
+  assign rd_flush_view = dut.wr_view_q;
+
+  always_comb begin
+    if (!start_q && first_episode) begin
+      write_id_chosen : assert (wr_flush[ID] == dut.wr_chosen_q && (dut.wr_chosen_q || wr_flush[REQ]));
+      read_id_chosen : assert (rd_flush[ID] == dut.rd_chosen_q && (dut.rd_chosen_q || rd_flush[REQ]));
+
+      write_crossing_in_order :
+      assert (in_order(wr_flush_previous, wr_flush) && in_order(wr_flush_meta, wr_flush_previous)
+          && in_order(wr_flush_sync, wr_flush_meta) && in_order(wr_flush_view, wr_flush_sync));
+      read_crossing_in_order :
+      assert (in_order(rd_flush_previous, rd_flush) && in_order(rd_flush_meta, rd_flush_previous)
+          && in_order(rd_flush_sync, rd_flush_meta) && in_order(rd_flush_view, rd_flush_sync));
+
+      // A word with no request is the reset value of the receiver's stages
+      write_words_sent :
+      assert (request_level(wr_flush) != 0 && request_level(wr_flush_previous) != 0
+          && (request_level(wr_flush_meta) != 0 || wr_flush_meta == '0)
+          && (request_level(wr_flush_sync) != 0 || wr_flush_sync == '0)
+          && (request_level(wr_flush_view) != 0 || wr_flush_view == '0));
+      read_words_sent :
+      assert (request_level(rd_flush) != 0 && request_level(rd_flush_previous) != 0
+          && (request_level(rd_flush_meta) != 0 || rd_flush_meta == '0)
+          && (request_level(rd_flush_sync) != 0 || rd_flush_sync == '0)
+          && (request_level(rd_flush_view) != 0 || rd_flush_view == '0));
+
+      // Once both sides run, every stage holds the last word of the handshake
+      handshake_done_when_running :
+      assert (reset_episode_q || {wr_flush, wr_flush_previous, wr_flush_meta, wr_flush_sync, wr_flush_view,
+          rd_flush, rd_flush_previous, rd_flush_meta, rd_flush_sync, rd_flush_view} == {10{4'b0101}});
+
+      // Each step of a side follows what its view shows of the other
+      write_chose_after_ack : assert (request_level(wr_flush) < 2 || answer_level(rd_flush_view) >= 1);
+      write_dropped_after_ack : assert (request_level(wr_flush) < 3 || answer_level(rd_flush_view) >= 2);
+      write_ack_after_request : assert (answer_level(wr_flush) < 1 || request_level(rd_flush_view) >= 1);
+      write_ack_id_seen : assert (answer_level(wr_flush) < 2 || request_level(rd_flush_view) >= 2);
+      write_ack_dropped_seen : assert (answer_level(wr_flush) < 3 || request_level(rd_flush_view) == 3);
+      read_chose_after_ack : assert (request_level(rd_flush) < 2 || answer_level(wr_flush_view) >= 1);
+      read_dropped_after_ack : assert (request_level(rd_flush) < 3 || answer_level(wr_flush_view) >= 2);
+      read_ack_after_request : assert (answer_level(rd_flush) < 1 || request_level(wr_flush_view) >= 1);
+      read_ack_id_seen : assert (answer_level(rd_flush) < 2 || request_level(wr_flush_view) >= 2);
+      read_ack_dropped_seen : assert (answer_level(rd_flush) < 3 || request_level(wr_flush_view) == 3);
+    end
+  end
+
+  // Pointers and entries in the first reset episode
+  // A side may run once its own word and its view of the other side's word are the last word of the
+  // handshake. Until then it has neither moved nor kept an entry. A synchronizer stage whose flush
+  // word is the last one was sampled after the sender's pointer was cleared, and the pointers in the
+  // stages lie in order between the read and the write count.
+  localparam logic [3:0] DONE = 4'b0101;
+
+  function automatic logic [POINTER_W-1:0] to_binary(logic [POINTER_W-1:0] gray);
+    logic [POINTER_W-1:0] value;
+    value[POINTER_W-1] = gray[POINTER_W-1];
+    for (int bit_index = POINTER_W - 2; bit_index >= 0; bit_index--) begin
+      value[bit_index] = value[bit_index+1] ^ gray[bit_index];
+    end
+    return value;
+  endfunction
+
+  logic wr_may_run;
+  logic rd_may_run;
+  logic [POINTER_W-1:0] wr_count_previous;
+  logic [POINTER_W-1:0] wr_count_meta;
+  logic [POINTER_W-1:0] wr_count_sync;
+  logic [POINTER_W-1:0] rd_count_previous;
+  logic [POINTER_W-1:0] rd_count_meta;
+  logic [POINTER_W-1:0] rd_count_sync;
+
+  assign wr_may_run = (wr_flush == DONE) && (rd_flush_view == DONE);
+  assign rd_may_run = (rd_flush == DONE) && (wr_flush_view == DONE);
+  assign wr_count_previous = to_binary(dut.u_wr_to_rd_sync.previous_q[4+:POINTER_W]);
+  assign wr_count_meta = to_binary(dut.u_wr_to_rd_sync.meta_q[4+:POINTER_W]);
+  assign wr_count_sync = to_binary(dut.u_wr_to_rd_sync.sync_q[4+:POINTER_W]);
+  assign rd_count_previous = to_binary(dut.u_rd_to_wr_sync.previous_q[4+:POINTER_W]);
+  assign rd_count_meta = to_binary(dut.u_rd_to_wr_sync.meta_q[4+:POINTER_W]);
+  assign rd_count_sync = to_binary(dut.u_rd_to_wr_sync.sync_q[4+:POINTER_W]);
+
+  always_comb begin
+    if (!start_q && first_episode) begin
+      write_started_when_chosen : assert (request_level(wr_flush) < 2 || wr_started_q);
+      read_started_when_chosen : assert (request_level(rd_flush) < 2 || rd_started_q);
+      write_idle_until_done : assert (wr_may_run || write_count_q == '0);
+      read_idle_until_done : assert ((rd_may_run && wr_may_run) || read_count_q == '0);
+      unread_in_bounds : assert (unread <= POINTER_W'(DEPTH));
+
+      // Write count as the read side samples it
+      write_previous_in_order :
+      assert (wr_flush_previous != DONE || wr_count_previous - read_count_q <= unread);
+      write_meta_in_order :
+      assert (wr_flush_meta != DONE
+          || wr_count_meta - read_count_q <= wr_count_previous - read_count_q);
+      write_sync_in_order :
+      assert (wr_flush_sync != DONE || wr_count_sync - read_count_q <= wr_count_meta - read_count_q);
+
+      // Read count as the write side samples it
+      read_previous_in_order :
+      assert (rd_flush_previous != DONE || (read_count_q - rd_count_previous
+          <= write_count_q - rd_count_previous && write_count_q - rd_count_previous <= POINTER_W'(DEPTH)));
+      read_meta_in_order :
+      assert (rd_flush_meta != DONE || (rd_count_previous - rd_count_meta
+          <= write_count_q - rd_count_meta && write_count_q - rd_count_meta <= POINTER_W'(DEPTH)));
+      read_sync_in_order :
+      assert (rd_flush_sync != DONE || (rd_count_meta - rd_count_sync
+          <= write_count_q - rd_count_sync && write_count_q - rd_count_sync <= POINTER_W'(DEPTH)));
+    end
+  end
+
+  // Every unread entry carries the mark exactly when it is the marked one
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+    logic [POINTER_W-1:0] place;
+
+    assign place = read_count_q + POINTER_W'((slot - read_count_q) % DEPTH);
+
+    always_comb begin
+      if (first_episode && wr_started_q && rd_started_q && place - read_count_q < unread) begin
+        entry_marked_in_place :
+        assert (dut.storage_q[slot] == WIDTH'(mark_pending && mark_place_q == place));
+      end
+    end
+  end
+
+  always_comb begin
+    mark_gone_once : assert (!(mark_read_q || mark_flushed_q) || (marked_q && !(mark_read_q && mark_flushed_q)));
+    if (first_episode && mark_pending) begin
+      mark_unread : assert (wr_started_q && rd_started_q && mark_place_q - read_count_q < unread);
+    end
   end
 
   // Reachability of the interesting cases, so the proof is not vacuous
