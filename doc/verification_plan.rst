@@ -720,27 +720,41 @@ Formal proofs and model checking
 SymbiYosys proves at small sizes, with one-expression assertions that are also
 written as concurrent SVA in the checkers.
 
-The router proof exists and passes. It is unbounded (abc pdr) on a router at
-2x2 coordinates with 2-deep FIFOs and a 2-row table, and shows:
+``make formal`` runs every proof, and the Formal proofs document gives each
+proof's properties, invariants, engine and measured time. An undecided proof
+fails the target like a failed one.
+
+The router proof is unbounded (k-induction at depth 2, with the invariants it
+needs stated as assertions) on a router at 2x2 coordinates with 2-deep FIFOs
+and a 2-row table, and shows:
 
 * flit conservation per input and per VC,
 * credit counters within their bounds, no send without a credit, and credits
-  conserved across the link,
+  conserved across the link in both directions, including the credits the
+  local input holds back while a table read waits,
 * a credit returned one cycle after its dequeue, except at the local input,
   where a credit is never returned ahead of its dequeue and no more are owed
   than the FIFO holds,
 * grants only within the head flit's request,
 * a flit leaving its FIFO only when its residual mask is empty.
 
-A bounded check to depth 8 and the cover properties pass as well. Flit
-contents and FIFO order are checked in simulation only. The proof is run by
-hand with SymbiYosys and has no make target yet.
+Four cover properties pass as well. Flit contents and FIFO order are checked in
+simulation only.
 
 The asynchronous FIFO proofs (order, no overflow, no underflow, no entry
-discarded outside a reset, with resets of either side at any time) are run by
-``make formal`` and described in the Formal proofs document. Planned: the
-four-phase crossing (nothing delivered twice). A bounded proof states its
-depth next to its result.
+discarded outside a reset) are split by when resets may come: at the start
+only, while both sides run, or at any time.
+
+The four-phase crossing proof (``formal/hs_cross``) holds ``chw_hs_cross``
+between two free clocks with resets of either side at any time, and checks
+that no record is captured or delivered twice, and that, with no reset after a
+record was accepted, the source sees its acknowledgement only once the record
+was captured and the record is then held until taken. It fails: after a source
+reset in the middle of a handshake whose request the destination has already
+sampled, the source can accept a new record while the destination still
+handles the old request. The new record is then either delivered twice (taken
+for the old request and again for its own) or lost (the acknowledgement of the
+old request is taken for its own). This is listed as a known failure.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its

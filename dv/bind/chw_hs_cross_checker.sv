@@ -17,7 +17,8 @@ module chw_hs_cross_checker #(
     input logic [WIDTH-1:0] dst_data,
     input logic             dst_src_ack_q,
     input logic             src_dst_req_s2,
-    input logic             dst_settled
+    input logic             dst_settled,
+    input logic             dst_capture
 );
 
   logic src_accept;
@@ -99,6 +100,37 @@ module chw_hs_cross_checker #(
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_take |-> delivered < accepted)
   else $error("chw_hs_cross: delivery %0d with only %0d accepted", delivered + 1, accepted);
 
+  // Record tags
+  // Every accepted record gets the next tag, which rides with the held data and is captured with it.
+  // Captured tags must rise, so no record is delivered twice. Unless either side was reset after a
+  // record was accepted, the source sees its acknowledgement only once that record was captured.
+  int unsigned held_tag = 0;
+  int unsigned captured_tag = 0;
+  bit reset_since_accept = 1'b0;
+
+  always @(posedge src_clk) begin
+    if (src_rst_n && src_accept) held_tag <= accepted + 1;
+  end
+
+  always @(posedge src_clk or negedge src_rst_n or negedge dst_rst_n) begin
+    if (!src_rst_n || !dst_rst_n) reset_since_accept <= 1'b1;
+    else if (src_accept) reset_since_accept <= 1'b0;
+  end
+
+  capture_once :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off)
+      dst_capture |-> held_tag > captured_tag)
+  else $error("chw_hs_cross: record %0d captured again after record %0d", held_tag, captured_tag);
+
+  always @(posedge dst_clk) begin
+    if (dst_rst_n && dst_capture) captured_tag <= held_tag;
+  end
+
+  captured_before_ack :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || checks_off)
+      src_dst_req_q && dst_src_ack_s2 && !reset_since_accept |-> captured_tag == held_tag)
+  else $error("chw_hs_cross: record %0d acknowledged but not captured", held_tag);
+
 endmodule
 
 bind chw_hs_cross chw_hs_cross_checker #(
@@ -118,5 +150,6 @@ bind chw_hs_cross chw_hs_cross_checker #(
     .dst_data      (dst_data),
     .dst_src_ack_q (dst_src_ack_q),
     .src_dst_req_s2(src_dst_req_s2),
-    .dst_settled   (dst_settled)
+    .dst_settled   (dst_settled),
+    .dst_capture   (dst_capture)
 );
