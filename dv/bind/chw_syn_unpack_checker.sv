@@ -11,7 +11,10 @@ module chw_syn_unpack_checker
     input logic                    desc_wait_q,
     input logic                    desc_valid_q,
     input logic                    list_active_q,
-    input logic [UNPACK_WIDTH-1:0] unpack_weight_valid
+    input logic [UNPACK_WIDTH-1:0] unpack_weight_valid,
+    input logic                    plan,
+    input logic                    join_next,
+    input logic                    queued_row_same
 );
 
   localparam int unsigned DESC_WAIT_LIMIT = 1;
@@ -48,6 +51,25 @@ module chw_syn_unpack_checker
   a_desc_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) desc_wait_cycles_q <= DESC_WAIT_LIMIT);
 
+  // List shapes only the unpacker sees: a list that starts in the row where the one before it
+  // ended, and two lists planned in one cycle
+  logic listed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_q <= 1'b0;
+    end else if (unpack_fetch_pop) begin
+      listed_q <= 1'b1;
+    end
+  end
+
+  c_list_sharing_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan && !list_active_q && fetch_unpack_valid && listed_q && queued_row_same);
+
+  c_lists_sharing_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && join_next);
+
 endmodule
 
 bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
@@ -59,5 +81,8 @@ bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
     .desc_wait_q        (desc_wait_q),
     .desc_valid_q       (desc_valid_q),
     .list_active_q      (list_active_q),
-    .unpack_weight_valid(unpack_weight_valid)
+    .unpack_weight_valid(unpack_weight_valid),
+    .plan               (plan),
+    .join_next          (join_next),
+    .queued_row_same    (queued_row_same)
 );
