@@ -775,8 +775,12 @@ delay, slots, list shape, payload, decay, profile, saturation, tree shapes
 each step really integrated, updated and routed, and the testbench takes the
 counts after the step's checks, so a bin is hit only by stimulus that reached
 the datapath and was compared. ``make coverage`` collects them with
-``--coverage-user``. The list shape group has no bins yet for lists sharing a
-row or a cycle, which only the RTL can observe.
+``--coverage-user``. Lists sharing a row or a cycle are seen only inside the
+unpacker, so they are cover properties of its checker (``c_list_sharing_row``,
+a list starting in the row where the one before it ended, and
+``c_lists_sharing_cycle``, two lists in one plan). In a coverage run of the
+synapse tests both were hit by ``syn_unpack``, ``syn_unpack_seed2`` and
+``syn_bench``, and neither by ``syn_bench_sparse``.
 
 
 Mutants
