@@ -185,16 +185,27 @@ next one crosses.
      - the record is taken at this edge when ``dst_valid`` is high
 
 A reset of either side returns both to idle. A record is never delivered twice and never in part.
+The reset of either side also clears, at once, both synchronizers of the crossing: the destination's
+copy of the request and the source's copies of the acknowledgement and the live flag. A request or an
+acknowledgement from before a reset can then never arrive after it and be taken for one of a later
+record. The release of the other side's reset is not synchronized to these flops, which is safe because
+their inputs are low from that reset onward, so they hold zero whichever edge the release meets.
 
-* Source reset. The request falls at once and ``src_ready`` stays low until the acknowledgement has been
-  seen low. A record whose request the destination had already seen is delivered once, and a record
-  whose request it had not seen is lost. The holding register is not reset, so a request caught just
-  before the reset still carries the whole record.
-* Destination reset. ``dst_valid`` falls at once and a held record is lost. The destination publishes a
-  live flag that falls with its reset, so the source stops taking records within 3 source-clock edges.
-  When the destination leaves reset it acknowledges, without delivering, a request that is already up,
-  because that record may have been delivered before the reset. The source takes records again 2 or 3
-  source cycles after the destination's live flag rises, which is 2 destination cycles after its release.
+* Source reset. The request falls at once and the destination forgets it. A record that the
+  destination had already copied into its output register is delivered once, and any other is lost.
+  ``src_ready`` stays low until the destination's live flag and a low acknowledgement have come through
+  the restarted synchronizer, 2 or 3 source cycles after the release. The holding register is not reset.
+* Destination reset. ``dst_valid`` falls at once and a held record is lost. The source's view of the
+  live flag falls at once, so the source takes no record from that moment. When the destination leaves
+  reset it acknowledges, without delivering, a request that is already up, because that record may have
+  been delivered before the reset. The source takes records again 2 or 3 source cycles after the
+  destination's live flag rises, which is 2 destination cycles after its release.
+
+The proof ``formal/hs_cross`` shows these rules between two free clocks with resets of either side at
+any time (see the Formal proofs document). Before both synchronizers were cleared by either reset, it
+found two failures: after a source reset, a request from before it that was still in the destination's
+synchronizer was answered with the data of the next record, and after a destination reset, an
+acknowledgement from before it was taken for that of the next record.
 
 RAM wrappers
 ------------

@@ -1,7 +1,9 @@
 // Four-phase bundled-data crossing for low-rate records. The source registers the data with the request
 // and holds both until the acknowledgement returns, and the destination captures the held data once the
 // synchronized request is up. A destination leaving reset acknowledges, without delivering, any request
-// it finds already up, because that request may have been delivered before its reset.
+// it finds already up, because that request may have been delivered before its reset. A reset of either
+// side also clears both synchronizers at once, so no request or acknowledgement from before it can still
+// arrive and be taken for one of a later record.
 
 module chw_hs_cross #(
     parameter int unsigned WIDTH = 8
@@ -30,12 +32,17 @@ module chw_hs_cross #(
   logic dst_src_ack_s2;
   logic dst_src_live_s2;
   logic src_accept;
+  logic src_ack_rst_n;
+
+  // The other side's reset is taken without synchronizing its release, because the synchronized bits
+  // are low from that reset onward, so these flops hold zero whenever the release lands.
+  assign src_ack_rst_n = src_rst_n && dst_rst_n;
 
   chw_sync2 #(
       .WIDTH(2)
   ) u_dst_to_src_sync (
       .clk     (src_clk),
-      .rst_n   (src_rst_n),
+      .rst_n   (src_ack_rst_n),
       .in_async({dst_src_ack_q, dst_src_live}),
       .out_sync({dst_src_ack_s2, dst_src_live_s2})
   );
@@ -63,6 +70,7 @@ module chw_hs_cross #(
   // Destination side
   logic src_dst_req_s2;
   logic dst_settled;
+  logic dst_req_rst_n;
   logic dst_discard_q;
   logic dst_valid_q;
   logic [WIDTH-1:0] dst_data_q;
@@ -70,13 +78,24 @@ module chw_hs_cross #(
   logic dst_capture;
   logic dst_answer;
 
+  assign dst_req_rst_n = dst_rst_n && src_rst_n;
+
   chw_sync2 #(
-      .WIDTH(2)
+      .WIDTH(1)
   ) u_src_to_dst_sync (
       .clk     (dst_clk),
+      .rst_n   (dst_req_rst_n),
+      .in_async(src_dst_req_q),
+      .out_sync(src_dst_req_s2)
+  );
+
+  chw_sync2 #(
+      .WIDTH(1)
+  ) u_settled_sync (
+      .clk     (dst_clk),
       .rst_n   (dst_rst_n),
-      .in_async({src_dst_req_q, 1'b1}),
-      .out_sync({src_dst_req_s2, dst_settled})
+      .in_async(1'b1),
+      .out_sync(dst_settled)
   );
 
   assign dst_src_live = dst_settled;
