@@ -250,6 +250,9 @@
   endtask
 
   task automatic take_b(output logic [1:0] resp);
+    // As in send_aw, a ready dropped by the previous call would stay low while this call counts a
+    // response the slave never gave up.
+    if (s_axi_bready) @(posedge clk_host);
     s_axi_bready <= 1'b1;
     do @(posedge clk_host); while (!s_axi_bvalid);
     resp = s_axi_bresp;
@@ -588,6 +591,14 @@
     logic [1:0] resp[$];
     logic [1:0] resp_first;
     logic [1:0] resp_second;
+
+    // The word is written whole first, because RAM contents are undefined after power-up and the
+    // two partial writes below leave two of its bytes as they were.
+    first.data.push_back(longint'({$urandom, $urandom}));
+    first.strobe.push_back(8'hFF);
+    serve_check_write("word under two writes", first);
+    first.data.delete();
+    first.strobe.delete();
 
     // Two writes to one address, the second issued before the first is answered: the later strobed
     // bytes win
