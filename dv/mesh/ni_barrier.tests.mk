@@ -98,6 +98,13 @@ ni_contention_TOP   := tb_ni
 ni_contention_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=1.671 +mode=contention
 ni_contention_SEED  := 7
 
+# Directed: requests to the core just after its reset wait while its crossing reopens
+TESTS += ni_reopen_hold
+ni_reopen_hold_FILES := dv/mesh/ni/tb_ni.f
+ni_reopen_hold_TOP   := tb_ni
+ni_reopen_hold_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664 +mode=reopen_hold
+ni_reopen_hold_SEED  := 9
+
 # Rate of the core's interface at 1:1, both ways, with the host side at the mesh rate
 TESTS += ni_rate_1_1
 ni_rate_1_1_FILES := dv/mesh/ni/tb_ni.f

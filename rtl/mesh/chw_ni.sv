@@ -314,6 +314,26 @@ module chw_ni
         .rd_in_reset(mgmt_out_peer_reset)
     );
 
+    // Core out of reset, seen in the mesh clock, so the agent can tell a core held in reset from
+    // one whose crossing is still reopening after the reset
+    logic core_live_q;
+    logic core_live;
+
+    always_ff @(posedge clk_core or negedge rst_core_n) begin
+      if (!rst_core_n) begin
+        core_live_q <= 1'b0;
+      end else begin
+        core_live_q <= 1'b1;
+      end
+    end
+
+    chw_sync2 u_core_live_sync (
+        .clk     (clk_mesh),
+        .rst_n   (rst_mesh_n),
+        .in_async(core_live_q),
+        .out_sync(core_live)
+    );
+
     chw_tile_mgmt #(
         .ROUTER_COUNTERS(ROUTER_COUNTERS)
     ) u_tile_mgmt (
@@ -334,6 +354,7 @@ module chw_ni
         .mgmt_ni_rsp           (mgmt_rsp),
         .ni_mgmt_rsp_ready     (rsp_out_take),
         .ni_mgmt_core_in_reset (part_in_reset),
+        .ni_mgmt_core_live     (core_live),
         .ni_mgmt_spike_drop    (spike_drop),
         .node_mgmt_core_enable (node_ni_enable),
         .node_mgmt_step        (node_ni_step),

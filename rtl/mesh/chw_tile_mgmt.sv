@@ -2,7 +2,8 @@
 // Requests at WIN_ROUTER and above are served here in the mesh clock, all others are passed to
 // the core through its crossing and tracked until their response returns. When the core is reset,
 // disabled or draining, we answer in its place with MGMT_ERR_CORE, so every request gets exactly
-// one response. Agent and core responses are merged toward the router with alternating priority.
+// one response, and once it has left its reset a request waits while the crossing reopens. Agent
+// and core responses are merged toward the router with alternating priority.
 
 module chw_tile_mgmt
   import chw_pkg::*;
@@ -37,6 +38,7 @@ module chw_tile_mgmt
 
     // Core state and drop events
     input  logic              ni_mgmt_core_in_reset,
+    input  logic              ni_mgmt_core_live,
     input  logic              ni_mgmt_spike_drop,
     input  logic              node_mgmt_core_enable,
     input  logic [STEP_W-1:0] node_mgmt_step,
@@ -80,6 +82,7 @@ module chw_tile_mgmt
   // Request classification
   logic                              req_for_agent;
   logic                              core_available;
+  logic                              core_reopening;
   logic                              req_to_core;
   logic                              req_refused;
   logic                              req_take_agent;
@@ -123,7 +126,10 @@ module chw_tile_mgmt
 
   assign req_to_core = ni_mgmt_req_valid && !req_for_agent && core_available && !drain_q &&
       !track_full && ni_mgmt_core_req_ready;
-  assign req_refused = ni_mgmt_req_valid && !req_for_agent && !core_available;
+  // The crossing reopens some core cycles after the core has left its reset. A request that comes
+  // then waits at the head rather than being refused, so an access right after a reset is served.
+  assign core_reopening = ni_mgmt_core_in_reset && ni_mgmt_core_live && core_enable_q;
+  assign req_refused = ni_mgmt_req_valid && !req_for_agent && !core_available && !core_reopening;
 
   // The agent takes one request at a time, and only with its response slot free.
   assign req_take_agent = ni_mgmt_req_valid && (agent_state_q == AGENT_IDLE) &&

@@ -1035,6 +1035,39 @@ module tb_ni;
     close_step("stop", 1'b1, 4, 3);
   endtask
 
+  // Requests to the core while its crossing reopens after its reset wait and are served. The
+  // window is some core cycles long, so the core runs at a quarter of the mesh rate here.
+  int unsigned requests_in_reopening = 0;
+
+  always @(posedge clk_mesh) begin
+    if (host_link_valid && host_link_vc == VC_REQ && core_part_in_reset) requests_in_reopening++;
+  end
+
+  task automatic directed_reopen_hold();
+    set_core_enable(1'b1);
+    for (int round = 0; round < 3; round++) begin
+      @(negedge clk_core);
+      rst_core_n = 1'b0;
+      repeat (3 + round) @(negedge clk_core);
+      rst_core_n = 1'b1;
+
+      // The requests leave once the core's own side is out of reset, and still inside the window
+      repeat (2) @(posedge clk_core);
+      mesh_cycles(3);
+      if (!core_part_in_reset) fail("the crossing reopened before the requests were sent");
+      requests_in_reopening = 0;
+      queue_request(MGMT_WRITE, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), 8'h01, 64'h1,
+                    EXPECT_AGENT, '0, MGMT_OK);
+      core_requests(6, EXPECT_CORE);
+      wait_requests_done();
+      $display("round %0d: %0d requests reached the tile while its crossing reopened", round,
+               requests_in_reopening);
+      if (requests_in_reopening < 2)
+        fail("no request to the core reached the tile while its crossing reopened");
+      wait_reopened();
+    end
+  endtask
+
   // Core enable written while a step runs: the enable in force, which decides the spike drops,
   // changes only at the next release. Requests to the core follow the written enable.
   task automatic directed_disable_mid_step();
@@ -1454,6 +1487,7 @@ module tb_ni;
     else if (mode == "host_reset_twice") directed_host_reset_twice();
     else if (mode == "contention") directed_contention();
     else if (mode == "rate") directed_rate();
+    else if (mode == "reopen_hold") directed_reopen_hold();
     else fail($sformatf("unknown mode %s", mode));
 
     if (errors == 0) begin
