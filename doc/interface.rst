@@ -589,6 +589,7 @@ Reset                Seen at the ports
                      The run is aborted, and no end-of-step word is sent for its last step. Global
                      registers are served, and a write to ``REG_RUN`` answers SLVERR.
 ``rst_core_n[i]``    Accesses to core i's blocks answer SLVERR. The array runs on without core i.
+                     After the reset, an access is held while the core's crossing reopens.
 array reset          As ``rst_mesh_n`` together with every core reset. The mesh counts as held in reset
                      until every domain has entered the reset, and the array reset ends when
                      ``REG_ARRAY_RESET`` reads 0.
@@ -606,6 +607,11 @@ the hold. Each beat of a burst is held or refused on its own. In an array
 reset a tile access is held in the same way once every domain has entered the
 reset, and an access to a core's blocks answers SLVERR until that core has left
 its reset, which is before ``REG_ARRAY_RESET`` reads 0.
+
+A core's crossing reopens some core cycles after the core has left its reset.
+An access to the core's blocks that arrives in that time is held at the tile
+until the crossing has reopened and is then served, so an access issued once
+``REG_ARRAY_RESET`` reads 0 is never refused for the reset.
 
 An access in the first cycle after any reset ends is served normally, once
 held as described above after a host or mesh reset.

@@ -626,6 +626,13 @@ core, unless the core is in reset or its written enable (bit 0 of
 enable rather than the one in force, so whether a request is refused follows
 the host's own last write and never depends on when a release reaches the tile.
 
+After a core reset the crossing takes some core cycles to reopen. The NI brings
+the core's own reset state into the mesh clock through a synchronizer, so the
+agent can tell a core held in reset from one whose crossing is still reopening.
+A request to an enabled core in the second case waits at the head of the
+request buffer until the crossing has reopened, rather than being refused, so
+an access right after the reset is served.
+
 The agent tracks the requests outstanding at the core. When the core resets,
 it answers each of them with ``MGMT_ERR_CORE``, and a response the core would
 have sent for them can no longer arrive because the crossing is flushed.
@@ -1459,8 +1466,8 @@ While ``rst_core_n[i]`` is low:
   arrive, are answered by the tile management agent with ``MGMT_ERR_CORE``.
   Requests to the router window are served as usual.
 
-When the reset ends, the crossings reopen empty, the delivered count restarts
-at 0, and the core's counters, needed count and sequencer are cleared. The
+When the reset ends, the crossings reopen empty (a request that arrives while
+they reopen waits for them), the delivered count restarts at 0, and the core's counters, needed count and sequencer are cleared. The
 contents of its inbox, accumulators and fired state are undefined until an
 init command. The core waits for the next release and adopts its step number.
 It stays disabled until the host enables it, so it takes part in no step until

@@ -145,6 +145,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        and each counter read returns its own counter.
      - Clock-crossing NI, management
      - exists
+   * - ``ni_reopen_hold``
+     - Three core resets at 1:4, each followed by an enable write and six core
+       requests sent once the core's side is out of reset and while its
+       crossing still reopens. At least one core request must reach the tile
+       in that window, and every one must be served by the core, not refused.
+     - Clock-crossing NI, management, resets
+     - exists
    * - ``ni_rate_1_1``
      - Both spike sources offer every cycle and both sinks always take, at
        1:1 with the host side at the mesh rate. Spikes taken from and
@@ -603,6 +610,13 @@ AXI-Stream stalls.
        and read back, then the core enabled while stopped and the state read
        again, and again after an init command: it must not change.
      - Resets, core enable
+     - exists
+   * - ``top_array_reset_first_access``
+     - Four array resets at 1:4. After each, one core is enabled once the mesh
+       is up, and a synapse word is written and read back as soon as
+       ``REG_ARRAY_RESET`` reads 0, while the core's crossing may still be
+       reopening. Both must answer OKAY. The simulator only.
+     - Resets, management
      - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number

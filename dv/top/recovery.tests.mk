@@ -27,6 +27,11 @@ top_broadcast_ARGS   := +scenario=broadcast +ratio=2_3
 top_broadcast_PARAMS := MESH_X=4 MESH_Y=4
 top_broadcast_SEED   := 45
 
+# The first core access after an array reset, in the cycles its crossing may still be reopening
+RECOVERY_TOP_TESTS += top_array_reset_first_access
+top_array_reset_first_access_ARGS := +scenario=array_reset_first_access +ratio=1_4
+top_array_reset_first_access_SEED := 46
+
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(RECOVERY_TOP_TESTS)
 $(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))

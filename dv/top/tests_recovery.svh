@@ -107,6 +107,36 @@
     m_final_checks();
   endtask
 
+  // First core access after an array reset
+  // Each round resets the array, enables one core once the mesh is up again (the enable is kept
+  // while the core's crossing reopens), and as soon as REG_ARRAY_RESET reads 0 writes and reads back
+  // one of the core's synapse words, while its crossing may still be reopening.
+  task automatic test_array_reset_first_access();
+    for (int round = 0; round < MESH_X * MESH_Y; round++) begin
+      int x = round % MESH_X;
+      int y = round / MESH_X;
+      longint value;
+      longint enable[$];
+      bit mesh_seen_down = 1'b0;
+      longint start = mesh_cycles;
+      m_reg_write(REG_ARRAY_RESET, 1);
+      model_array_reset();
+      do begin
+        m_reg_read(REG_STATUS, value);
+        mesh_seen_down |= value[4];
+        if (mesh_cycles - start > 100_000) fail("the mesh never restarted after the array reset");
+      end while (value[5] && !(mesh_seen_down && !value[4]));
+      enable.push_back(1);
+      m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+      do begin
+        m_reg_read(REG_ARRAY_RESET, value);
+        if (mesh_cycles - start > 100_000) fail("REG_ARRAY_RESET never returned to 0");
+      end while (value[0]);
+      write_and_check("first access after an array reset", tile_address(x, y, WIN_SYNAPSE + round), 0, 3,
+                      BURST_INCR, 1'b0);
+    end
+  endtask
+
   // Core reset while stopped
   // The core chosen holds spikes in its inbox from the last step, so its mesh side had counted
   // deliveries that the reset throws away.
@@ -375,7 +405,7 @@
   // Scenarios of this file
   initial begin : recovery_tests
     string names[] = '{"watchdog_array_reset", "reset_stopped_core", "host_double_reset", "stop_during_run",
-                       "broadcast"};
+                       "broadcast", "array_reset_first_access"};
     bit mine = 1'b0;
     wait (scenario_go);
     foreach (names[i]) mine |= scenario == names[i];
@@ -387,6 +417,8 @@
         recovery_broadcast();
         range_play();
         recovery_broadcast_aim();
+      end else if (scenario == "array_reset_first_access") begin
+        test_array_reset_first_access();
       end else begin
         recovery_setup();
         case (scenario)
