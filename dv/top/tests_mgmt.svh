@@ -1355,12 +1355,18 @@
     end
   endtask
 
-  // State written after an array reset stays as written when the cores are enabled. The array reset
-  // follows the end of a run after a few host cycles, a different number each round, because what it
-  // meets in flight depends on that.
+  // Neuron state changes only by update in a run or by management writes, so no enable written
+  // after an array reset may move it. Every written enable is 0 after the reset and a core refuses
+  // management until its enable is written, so the cores are enabled first (the state must then
+  // still be the run's), the state of tile (0,1) is written one word per burst and the others' in
+  // bursts, and then tile (0,1) alone is disabled and enabled again with the array stopped. The array
+  // reset follows the end of a run after a few host cycles, a different number each round, because
+  // what it meets in flight depends on that.
   task automatic test_array_reset_enable();
     int waits[] = '{0, 2, 5, 9};
     int lengths[] = '{4, 2, 2, 2};
+    int alone_x = 0;
+    int alone_y = 1;
     foreach (waits[round]) begin
       longint value;
       longint enable[$];
@@ -1379,15 +1385,52 @@
       model_array_reset();
       model_output_unchecked(1);
       wait_inputs_taken("array reset round");
-      reload_state(-1, -1);
+
+      // Enables first, with the state left as the run ended
+      for (int y = 0; y < MESH_Y; y++)
+        for (int x = 0; x < MESH_X; x++) begin
+          enable.delete();
+          enable.push_back(longint'(gen_core_enabled(x, y)));
+          m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+        end
+      repeat (2000) @(posedge clk_host);
       for (int y = 0; y < MESH_Y; y++)
         for (int x = 0; x < MESH_X; x++)
-          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "state written after the array reset");
-      // One core enabled alone first, then the others with the init command
-      enable.push_back(1);
-      m_tile_write(0, 1, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after the enables, round %0d", round));
+
+      // State reloaded, tile (0,1) one word per burst as in the sequence that once moved it
+      for (int y = 0; y < MESH_Y; y++)
+        for (int x = 0; x < MESH_X; x++)
+          if (x != alone_x || y != alone_y) reload_state(x, y);
+      for (int index = 0; index < gen_write_count(); index++) begin
+        int x;
+        int y;
+        int word;
+        longint data;
+        gen_get_write(index, x, y, word, data);
+        if (x == alone_x && y == alone_y && word >= WIN_STATE && word < WIN_STATE + WIN_STATE_WORDS) begin
+          enable.delete();
+          enable.push_back(data);
+          m_tile_write(x, y, word, enable);
+        end
+      end
+      for (int y = 0; y < MESH_Y; y++)
+        for (int x = 0; x < MESH_X; x++)
+          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state written after the array reset, round %0d",
+                                                                   round));
+
+      // The enable of tile (0,1) alone, cleared and written again while stopped
+      enable.delete();
+      enable.push_back(0);
+      m_tile_write(alone_x, alone_y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+      enable[0] = 1;
+      m_tile_write(alone_x, alone_y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
       repeat (2000) @(posedge clk_host);
-      m_tile_check(0, 1, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after the enable alone, round %0d", round));
+      m_tile_check(alone_x, alone_y, WIN_TILE_CTRL, 4, $sformatf("tile control after the enable alone, round %0d", round));
+      m_tile_check(alone_x, alone_y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after the enable alone, round %0d",
+                                                                         round));
+
+      // Then the init command of every core
       enable_and_init();
       repeat (200) @(posedge clk_host);
       for (int y = 0; y < MESH_Y; y++)
