@@ -599,9 +599,12 @@ AXI-Stream stalls.
      - Resets, management
      - exists
    * - ``top_array_reset_enable``
-     - A run, an array reset at once, the neuron state of tile (0,1) written
-       and read back, then the core enabled while stopped and the state read
-       again, and again after an init command: it must not change.
+     - A run, an array reset 0, 2, 5 or 9 host cycles after its end, then
+       every core enabled while stopped, and the neuron state read back as the
+       run left it. The state is then reloaded (tile (0,1) one word per burst)
+       and read back, the enable of tile (0,1) alone is cleared and written
+       again, and the state is read again, and again after an init command:
+       enables never change it.
      - Resets, core enable
      - exists
    * - ``top_stop_during_run``
