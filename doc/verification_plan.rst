@@ -595,7 +595,10 @@ AXI-Stream stalls.
        set, ``REG_RUN`` answers SLVERR, ``s_axis_tready`` is low. After it: a
        tile read and write in the first host cycle, the abort cause, step 0,
        every enable and tile counter 0, then an array reset, a reload and a
-       clean run against the model. Review cases 13 and 18.
+       clean run against the model. Input beats of step 3 that the port had
+       not taken before the reset stay queued at the host, and the model takes
+       them in the clean run's first step as the array does. Review cases 13
+       and 18.
      - Resets, management
      - exists
    * - ``top_array_reset_enable``

@@ -1108,9 +1108,13 @@
       for (int x = 0; x < MESH_X; x++)
         m_tile_check(x, y, WIN_TILE_CTRL, 4, "tile control after the mesh reset");
 
-    // The beats of the aborted run that were never taken wait for the next run, so the clean run
-    // starts from the array reset with nothing queued
+    // Beats of step 3 that the port had not taken when the mesh went down stay queued at the host,
+    // and the clean run's first step takes them ahead of its own. How many are left depends on the
+    // stalls of the stream, so the model is given them again after the array reset.
     array_reset_and_reload();
+    $display("%s: %0d beats of the aborted run were not taken before the mesh reset", test_name,
+             input_beats.size());
+    foreach (input_beats[i]) model_input_beat(input_beats[i]);
     next_index = length;
     clean_run(1, 3, 1'b1);
   endtask
