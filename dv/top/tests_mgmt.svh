@@ -1336,8 +1336,9 @@
         break;
       end
       if (data[CCNT_INTEGRATE_CYCLES] != 0) begin
-        $display("%s: step %0d: %0d events in %0d integrate cycles, update %0d cycles", test_name,
-                 model_step(), data[CCNT_SYN_EVENTS], data[CCNT_INTEGRATE_CYCLES], data[CCNT_UPDATE_CYCLES]);
+        $display("%s: step %0d: %0d spikes, %0d events in %0d integrate cycles with %0d stalls, update %0d cycles",
+                 test_name, model_step(), data[CCNT_SPIKES_IN], data[CCNT_SYN_EVENTS], data[CCNT_INTEGRATE_CYCLES],
+                 data[CCNT_STALLS], data[CCNT_UPDATE_CYCLES]);
         events += data[CCNT_SYN_EVENTS];
         cycles += data[CCNT_INTEGRATE_CYCLES];
         measured = 1'b1;
