@@ -602,13 +602,19 @@ AXI-Stream stalls.
        set, ``REG_RUN`` answers SLVERR, ``s_axis_tready`` is low. After it: a
        tile read and write in the first host cycle, the abort cause, step 0,
        every enable and tile counter 0, then an array reset, a reload and a
-       clean run against the model. Review cases 13 and 18.
+       clean run against the model. Input beats of step 3 that the port had
+       not taken before the reset stay queued at the host, and the model takes
+       them in the clean run's first step as the array does. Review cases 13
+       and 18.
      - Resets, management
      - exists
    * - ``top_array_reset_enable``
-     - A run, an array reset at once, the neuron state of tile (0,1) written
-       and read back, then the core enabled while stopped and the state read
-       again, and again after an init command: it must not change.
+     - A run, an array reset 0, 2, 5 or 9 host cycles after its end, then
+       every core enabled while stopped, and the neuron state read back as the
+       run left it. The state is then reloaded (tile (0,1) one word per burst)
+       and read back, the enable of tile (0,1) alone is cleared and written
+       again, and the state is read again, and again after an init command:
+       enables never change it.
      - Resets, core enable
      - exists
    * - ``top_array_reset_first_access``
