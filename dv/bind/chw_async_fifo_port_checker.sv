@@ -28,7 +28,20 @@ module chw_async_fifo_port_checker (
     else if (rd_seen_low) rd_was_reset <= 1'b1;
   end
 
+`ifdef CHW_PORT_CHECKS_FROM_POWER_ON
+  // The top-level testbench lowers every reset before the first clock edge, so there the checks run
+  // from power-on. The first two edges of each clock are skipped, because a flop behind an internal
+  // reset that started low at time zero is only reset by its first clock edge.
+  int wr_edges = 0;
+  int rd_edges = 0;
+
+  always @(posedge wr_clk) if (wr_edges < 2) wr_edges <= wr_edges + 1;
+  always @(posedge rd_clk) if (rd_edges < 2) rd_edges <= rd_edges + 1;
+
+  assign checks_off = wr_edges < 2 || rd_edges < 2;
+`else
   assign checks_off = !wr_was_reset || !rd_was_reset;
+`endif
 
   wr_closed_in_own_reset :
   assert property (@(posedge wr_clk) disable iff (checks_off) !wr_rst_n |-> !wr_ready)

@@ -28,7 +28,20 @@ module chw_hs_cross_port_checker (
     else if (dst_seen_low) dst_was_reset <= 1'b1;
   end
 
+`ifdef CHW_PORT_CHECKS_FROM_POWER_ON
+  // The top-level testbench lowers every reset before the first clock edge, so there the checks run
+  // from power-on. The first two edges of each clock are skipped, because a flop behind an internal
+  // reset that started low at time zero is only reset by its first clock edge.
+  int src_edges = 0;
+  int dst_edges = 0;
+
+  always @(posedge src_clk) if (src_edges < 2) src_edges <= src_edges + 1;
+  always @(posedge dst_clk) if (dst_edges < 2) dst_edges <= dst_edges + 1;
+
+  assign checks_off = src_edges < 2 || dst_edges < 2;
+`else
   assign checks_off = !src_was_reset || !dst_was_reset;
+`endif
 
   src_closed_in_own_reset :
   assert property (@(posedge src_clk) disable iff (checks_off) !src_rst_n |-> !src_ready)

@@ -33,7 +33,20 @@ module chw_top_port_checker (
     else if (mesh_seen_low) mesh_was_reset <= 1'b1;
   end
 
+`ifdef CHW_PORT_CHECKS_FROM_POWER_ON
+  // The top-level testbench lowers every reset before the first clock edge, so there the checks run
+  // from power-on. The first two edges of each clock are skipped, because a flop behind an internal
+  // reset that started low at time zero is only reset by its first clock edge.
+  int host_edges = 0;
+  int mesh_edges = 0;
+
+  always @(posedge clk_host) if (host_edges < 2) host_edges <= host_edges + 1;
+  always @(posedge clk_mesh) if (mesh_edges < 2) mesh_edges <= mesh_edges + 1;
+
+  assign checks_off = host_edges < 2 || mesh_edges < 2;
+`else
   assign checks_off = !host_was_reset || !mesh_was_reset;
+`endif
 
   // Host reset: every ready and valid output and the interrupt low
   host_ports_quiet_in_reset :

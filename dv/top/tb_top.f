@@ -4,4 +4,5 @@ dv/refmodel/chw_model.c
 dv/refmodel/chw_gen.c
 dv/top/chw_router_monitor.sv
 +incdir+dv/top
++define+CHW_PORT_CHECKS_FROM_POWER_ON
 dv/top/tb_top.sv
