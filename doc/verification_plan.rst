@@ -44,7 +44,8 @@ DPI. It holds an image of every tile window and computes, for each step:
 
 It does not model timing, the order of flits within a step, the stall counter,
 the phase lengths (``CCNT_INTEGRATE_CYCLES``, ``CCNT_UPDATE_CYCLES``), or the
-contents of crossings during a reset. A test that resets a domain in
+contents of crossings during a reset. The tests hold those three counters to
+the rules that the specification does give (see ``top_power_on``). A test that resets a domain in
 mid-traffic checks the rules that do not depend on timing (the run ends, no
 step hangs, the counts and error responses are as specified) and then an
 array reset and a clean run that the model checks bit-exactly.
@@ -449,6 +450,45 @@ AXI-Stream stalls.
        continue against the model.
      - Learning, run control, core enable
      - exists
+   * - ``top_learning_midrun_1_1``, ``top_learning_midrun_1_3``
+     - One run of four epochs at 1:1 and at 1:3 on 2x2. The reward of the
+       second epoch is written while core (0,0) sweeps at the end of the
+       first (the core must still be sweeping after the write is answered),
+       and the epoch length and reward of the third are written while the
+       second epoch's first step is held open at the host by its withheld
+       marker. Every core must apply each value from the next epoch, as the
+       model does, so the synapse memory, the traces of every axon and
+       neuron and the state are compared after the run. The registers read
+       back, and the step counters of the last step, which sweeps, keep the
+       timing rules below.
+     - Learning, run control
+     - exists
+   * - ``top_learning_traces``
+     - Two epochs of three steps at 1:2, each split into runs of one and two
+       steps. After each run all 4,096 pre trace words and the 1,024 post
+       trace words of every core, with the synapse memory in use, are
+       compared with the model, so the histories are compared in mid-epoch
+       and the start values after each epoch.
+     - Learning
+     - exists
+   * - ``top_power_on``
+     - The power-on reset, left one domain at a time. In the host's first
+       cycle a register read and a tile write (refused after 3 host cycles,
+       the mesh being held), and the input beats of the first step wait on
+       the stream. In the first cycle after the mesh reset a tile read and a
+       core enable written while the core is in reset (held, then served).
+       In the first cycle after each core's reset a read of
+       ``CREG_LEARN_CONFIG`` and a synapse word write, both to be served.
+       Then four runs of one step against the model. After every step the
+       three counters the model does not predict are held to the rules of
+       the specification: ``CCNT_UPDATE_CYCLES`` from 128 (each lane takes
+       its neurons one a cycle) to 140, ``CCNT_SYN_EVENTS`` at most four
+       times ``CCNT_INTEGRATE_CYCLES``, ``CCNT_STALLS`` at most
+       ``CCNT_INTEGRATE_CYCLES`` and 0 in a step without synapse events, and
+       all three 0 for a disabled core. The totals must equal the sums of
+       the step counters. The top-level port checkers run from power-on.
+     - Resets, interface, core counters
+     - exists
    * - ``top_multicast``
      - A tree from a core through its own local port to two other cores, a
        tree from a core to three cores and the host port, a tree from the host
@@ -526,8 +566,8 @@ AXI-Stream stalls.
      - A tile read and a tile write issued in the first host cycle after the
        reset ends, in ``top_core_reset_integrate``, ``top_core_reset_emit``,
        ``top_host_reset_reads``, ``top_host_reset_mid_step`` and
-       ``top_mesh_reset_mgmt``. The power-on reset is not covered. Review
-       case 7.
+       ``top_mesh_reset_mgmt``, and after the power-on reset of each domain
+       in ``top_power_on``. Review case 7.
      - Resets
      - exists
    * - ``top_payload_mix``
@@ -682,7 +722,9 @@ test that contains the unit.
   and ``s_axis_tready`` is low from four host edges into a mesh reset, and at
   every ``chw_async_fifo`` and ``chw_hs_cross`` a side in reset neither
   accepts nor offers, and the other side stops within four of its own clock
-  edges. These checkers connect to the ports only.
+  edges. These checkers connect to the ports only. In the top-level
+  testbench they run from power-on, skipping the first two edges of each
+  clock, because the testbench lowers every reset before the first edge.
 
 
 Cover points

@@ -23,6 +23,33 @@ top_learning_disable_ARGS   := +scenario=learning_disable +ratio=1_3 +steps=12 +
 top_learning_disable_PARAMS := LEARNING=1
 top_learning_disable_SEED   := 25
 
+# The reward written in a sweep and the epoch length and reward written in mid-epoch, all in one run, at
+# two ratios; every core must apply each value from the same epoch
+LEARNING_TOP_TESTS += top_learning_midrun_1_1 top_learning_midrun_1_3
+top_learning_midrun_1_1_ARGS   := +scenario=learning_midrun +ratio=1_1 +steps=10 +learn_epoch=3 +learn_epoch_next=2 \
+	+gen_axons=128 +gen_entries_max=12
+top_learning_midrun_1_1_PARAMS := LEARNING=1
+top_learning_midrun_1_1_SEED   := 26
+top_learning_midrun_1_3_ARGS   := +scenario=learning_midrun +ratio=1_3 +steps=10 +learn_epoch=3 +learn_epoch_next=2 \
+	+gen_axons=128 +gen_entries_max=12
+top_learning_midrun_1_3_PARAMS := LEARNING=1
+top_learning_midrun_1_3_SEED   := 27
+
+# All 4,096 pre trace words and the post traces of every core after each epoch, and the traces of the
+# axons in use in mid-epoch
+LEARNING_TOP_TESTS += top_learning_traces
+top_learning_traces_ARGS   := +scenario=learning +ratio=1_2 +steps=4 +learn_epoch=2 +learn_split=1 \
+	+learn_full_traces=1 +state_every=4 +gen_axons=128 +gen_entries_max=12
+top_learning_traces_PARAMS := LEARNING=1
+top_learning_traces_SEED   := 28
+
+# The power-on reset left one domain at a time with accesses and input beats in the first cycle after
+# each, then one step a run with the timing counters of each step held to their rules
+LEARNING_TOP_TESTS += top_power_on
+top_power_on_ARGS   := +scenario=power_on +ratio=2_3 +steps=4
+top_power_on_PARAMS := LEARNING=1
+top_power_on_SEED   := 29
+
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(LEARNING_TOP_TESTS)
 $(foreach test,$(LEARNING_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))

@@ -856,6 +856,7 @@ module tb_top;
   `include "tests_range.svh"
   `include "tests_mgmt.svh"
   `include "tests_learning.svh"
+  `include "tests_first_cycle.svh"
   `include "tests_recovery.svh"
 
   task automatic run_scenario();
@@ -869,7 +870,8 @@ module tb_top;
   // Test sequence
   initial begin
     errors = 0;
-    reset_array();
+    if ($test$plusargs("scenario=power_on")) power_on_resets();
+    else reset_array();
     if (scenario == "network") network_test();
     else run_scenario();
 
