@@ -257,8 +257,17 @@ static uint32_t random_desc(int *entry_w) {
   int weight_w = uniform(knob("weight_w_min"), knob("weight_w_max"));
   int delay_code = percent(knob("reserved_delay_percent")) ? uniform(5, 7) : uniform(knob("delay_w_min"), knob("delay_w_max"));
   int delay_w = delay_code > 4 ? 4 : delay_code;
+  int base_delay;
+  int exponent;
+  int is_signed;
   *entry_w = 10 + delay_w + weight_w;
-  return group_desc(count, weight_w, delay_code, uniform(0, 1), uniform(0, knob("exponent_max")), uniform(0, 15));
+
+  /* Drawn one at a time, last field first, because C leaves the order of argument evaluation open and
+   * the two simulators compile this file as C and as C++ */
+  base_delay = uniform(0, 15);
+  exponent = uniform(0, knob("exponent_max"));
+  is_signed = uniform(0, 1);
+  return group_desc(count, weight_w, delay_code, is_signed, exponent, base_delay);
 }
 
 /* One list at bit_addr; returns its length in bits and the axon entry */
@@ -407,7 +416,10 @@ static void build_tile(int x, int y) {
     if (percent(knob("target_percent"))) {
       int k;
       int count = uniform(1, 4);
-      for (k = 0; k < count; k++) targets[uniform(0, 3)] = random_target(tile);
+      for (k = 0; k < count; k++) {
+        int slot = uniform(0, 3);
+        targets[slot] = random_target(tile);
+      }
     }
     add_write(x, y, WIN_AXON_OUT + 2 * n, ((uint64_t)targets[1] << 32) | targets[0]);
     add_write(x, y, WIN_AXON_OUT + 2 * n + 1, ((uint64_t)targets[3] << 32) | targets[2]);
