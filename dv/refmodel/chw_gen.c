@@ -262,8 +262,8 @@ static uint32_t random_desc(int *entry_w) {
   int is_signed;
   *entry_w = 10 + delay_w + weight_w;
 
-  /* Drawn one at a time, last field first, because C leaves the order of argument evaluation open and
-   * the two simulators compile this file as C and as C++ */
+  /* Drawn one at a time, last field first, because the order of evaluation of arguments and of the two
+   * sides of an assignment is left open, and the two simulators compile this file as C and as C++ */
   base_delay = uniform(0, 15);
   exponent = uniform(0, knob("exponent_max"));
   is_signed = uniform(0, 1);
@@ -417,6 +417,7 @@ static void build_tile(int x, int y) {
       int k;
       int count = uniform(1, 4);
       for (k = 0; k < count; k++) {
+        /* The slot is drawn before the target, in a statement of its own, for the same reason */
         int slot = uniform(0, 3);
         targets[slot] = random_target(tile);
       }
