@@ -487,8 +487,10 @@ AXI-Stream stalls.
        ``CCNT_INTEGRATE_CYCLES`` and 0 in a step without synapse events, and
        all three 0 for a disabled core. The totals must equal the sums of
        the step counters. The top-level port checkers run from power-on.
+       Fails in both simulators, because each core answers SLVERR to the
+       accesses of its first cycle (listed in the known failures).
      - Resets, interface, core counters
-     - exists
+     - exists, fails
    * - ``top_multicast``
      - A tree from a core through its own local port to two other cores, a
        tree from a core to three cores and the host port, a tree from the host
