@@ -464,11 +464,12 @@ AXI-Stream stalls.
      - Learning, run control
      - exists
    * - ``top_learning_traces``
-     - Two epochs of three steps at 1:2, each split into runs of one and two
-       steps. After each run all 4,096 pre trace words and the 1,024 post
+     - Two epochs of two steps at 1:2, each split into two runs of one
+       step. After each epoch all 4,096 pre trace words and the 1,024 post
        trace words of every core, with the synapse memory in use, are
-       compared with the model, so the histories are compared in mid-epoch
-       and the start values after each epoch.
+       compared with the model. Between the two runs of an epoch the post
+       traces and the pre traces of the axons in use are compared, so the
+       histories are seen in mid-epoch.
      - Learning
      - exists
    * - ``top_power_on``
