@@ -457,8 +457,8 @@ AXI-Stream stalls.
        and the epoch length and reward of the third are written while the
        second epoch's first step is held open at the host by its withheld
        marker. Every core must apply each value from the next epoch, as the
-       model does, so the synapse memory, the traces of every axon and
-       neuron and the state are compared after the run. The registers read
+       model does, so the synapse memory, the traces of the axons in use and
+       of every neuron, and the state are compared after the run. The registers read
        back, and the step counters of the last step, which sweeps, keep the
        timing rules below.
      - Learning, run control
