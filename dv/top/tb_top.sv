@@ -219,6 +219,7 @@ module tb_top;
       "entries_max",
       "weight_w_min",
       "weight_w_max",
+      "delay_w_min",
       "delay_w_max",
       "reserved_delay_percent",
       "exponent_max",
@@ -236,7 +237,9 @@ module tb_top;
       "decay_mode",
       "disable_percent",
       "threshold_min",
-      "threshold_max"
+      "threshold_max",
+      "edge_payload_percent",
+      "extreme_profiles"
   };
 
   // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
