@@ -79,8 +79,6 @@ module tb_top;
     input int tile_y
   );
 
-  `include "top_coverage.svh"
-
   // Knobs
   string test_name;
   string scenario;
@@ -196,6 +194,8 @@ module tb_top;
       .m_axis_tready(m_axis_tready),
       .irq          (irq)
   );
+
+  `include "top_coverage.svh"
 
   // Failure handling
   int errors;

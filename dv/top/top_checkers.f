@@ -7,6 +7,7 @@ dv/bind/chw_ni_checker.sv
 dv/bind/chw_tile_mgmt_checker.sv
 dv/bind/chw_barrier_checker.sv
 dv/bind/chw_barrier_root_checker.sv
+dv/bind/chw_barrier_root_cover.sv
 dv/bind/chw_synapse_checker.sv
 dv/bind/chw_inbox_checker.sv
 dv/bind/chw_syn_fetch_checker.sv

@@ -24,7 +24,9 @@ localparam int COVER_PROFILE = 12;
 localparam int COVER_RESET_MODE = 13;
 localparam int COVER_PAYLOAD_KIND = 14;
 localparam int COVER_TREE = 15;
-localparam int COVER_KINDS = 16;
+localparam int COVER_ROUTE = 16;
+localparam int COVER_MASK = 17;
+localparam int COVER_KINDS = 18;
 localparam int COVER_VALUES = 32;
 
 int cover_width;
@@ -45,6 +47,8 @@ int cover_profile;
 int cover_fire_mode;
 int cover_spike_kind;
 int cover_tree;
+int cover_route;
+int cover_mask;
 int cover_ratio;
 
 covergroup cg_weight_format;
@@ -187,6 +191,29 @@ covergroup cg_multicast_mask_trees;
   }
 endgroup
 
+covergroup cg_route;
+  drop: coverpoint cover_route {
+    bins unprogrammed_group = {0};
+    bins off_mesh_x = {1};
+    bins off_mesh_y = {2};
+    bins host_bit_away_from_origin = {3};
+  }
+endgroup
+
+covergroup cg_multicast_mask;
+  mask: coverpoint cover_mask {
+    bins legal = {0};
+    bins empty = {1};
+    bins u_turn = {2};
+    bins east_or_west_after_vertical = {3};
+    bins missing_neighbour_n = {4};
+    bins missing_neighbour_e = {5};
+    bins missing_neighbour_s = {6};
+    bins missing_neighbour_w = {7};
+    bins west_at_origin_from_n = {8};
+  }
+endgroup
+
 covergroup cg_clock_ratio;
   core_to_mesh: coverpoint cover_ratio {
     bins ratio_1_4 = {0};
@@ -210,6 +237,8 @@ cg_saturation cover_saturation = new;
 cg_profile cover_profile_group = new;
 cg_profile_extremes cover_profile_extremes = new;
 cg_multicast_mask_trees cover_trees = new;
+cg_route cover_route_group = new;
+cg_multicast_mask cover_mask_group = new;
 cg_clock_ratio cover_clock_ratio = new;
 
 // Takes the model's tallies of the last step and samples every bin they hit
@@ -293,5 +322,198 @@ function automatic void sample_step_coverage(input int ratio_code);
       cover_tree = value;
       cover_trees.sample();
     end
+    if (model_cover_take(COVER_ROUTE, value) != 0) begin
+      cover_route = value;
+      cover_route_group.sample();
+    end
+    if (model_cover_take(COVER_MASK, value) != 0) begin
+      cover_mask = value;
+      cover_mask_group.sample();
+    end
   end
 endfunction
+
+// Port monitors for the barrier, AXI, stream and run control groups
+// These watch the ports only and never drive them. A bin is sampled at the handshake that shows the
+// case, and the test that caused it compares the answer with the model or the expected response.
+int cover_axi_case;
+int cover_stream_case;
+int cover_run_case;
+int cover_barrier_case;
+
+covergroup cg_axi;
+  access: coverpoint cover_axi_case {
+    bins read_fixed = {0};
+    bins read_incr = {1};
+    bins read_wrap = {2};
+    bins write_fixed = {3};
+    bins write_incr = {4};
+    bins write_wrap = {5};
+    bins size_1_byte = {6};
+    bins size_2_bytes = {7};
+    bins size_4_bytes = {8};
+    bins size_8_bytes = {9};
+    bins partial_strobes = {10};
+    bins eight_outstanding = {11};
+    bins decerr = {12};
+    bins slverr = {13};
+  }
+endgroup
+
+covergroup cg_streams;
+  event_seen: coverpoint cover_stream_case {
+    bins tready_low_after_marker_with_beat_waiting = {0};
+    bins output_backpressure = {1};
+    bins step_without_output_spikes = {2};
+  }
+endgroup
+
+covergroup cg_run_control;
+  event_seen: coverpoint cover_run_case {
+    bins stop_in_run = {0};
+    bins run_refused = {1};
+    bins array_reset_during_traffic = {2};
+  }
+endgroup
+
+covergroup cg_barrier_steps;
+  event_seen: coverpoint cover_barrier_case {
+    bins participant_in_reset = {0};
+    bins disabled_participant = {1};
+    bins watchdog = {2};
+  }
+endgroup
+
+cg_axi cover_axi = new;
+cg_streams cover_streams = new;
+cg_run_control cover_run_control = new;
+cg_barrier_steps cover_barrier_steps = new;
+
+function automatic void sample_axi(input int value);
+  cover_axi_case = value;
+  cover_axi.sample();
+endfunction
+
+function automatic void sample_stream(input int value);
+  cover_stream_case = value;
+  cover_streams.sample();
+endfunction
+
+function automatic void sample_run(input int value);
+  cover_run_case = value;
+  cover_run_control.sample();
+endfunction
+
+function automatic void sample_barrier(input int value);
+  cover_barrier_case = value;
+  cover_barrier_steps.sample();
+endfunction
+
+// AXI bursts in flight, in the order their answers come back
+logic [AXI_ADDR_W-1:0] monitor_read_addr[$];
+int monitor_read_beats[$];
+logic [AXI_ADDR_W-1:0] monitor_write_addr[$];
+longint monitor_write_data[$];
+bit monitor_write_first = 1'b1;
+bit monitor_run_active = 1'b0;
+
+function automatic bit global_register(input logic [AXI_ADDR_W-1:0] addr, input logic [11:0] offset);
+  return addr[AXI_ADDR_W-1:28] == GLOBAL_BASE[AXI_ADDR_W-1:28] && addr[11:0] == offset;
+endfunction
+
+always @(posedge clk_host) begin
+  if (!rst_host_n) begin
+    monitor_read_addr.delete();
+    monitor_read_beats.delete();
+    monitor_write_addr.delete();
+    monitor_write_data.delete();
+    monitor_write_first = 1'b1;
+  end else begin
+    // Addresses
+    if (s_axi_arvalid && s_axi_arready) begin
+      monitor_read_addr.push_back(s_axi_araddr);
+      monitor_read_beats.push_back(int'(s_axi_arlen) + 1);
+      if (s_axi_arburst <= 2'd2) sample_axi(int'(s_axi_arburst));
+      if (s_axi_arsize <= 3'd3) sample_axi(6 + int'(s_axi_arsize));
+    end
+    if (s_axi_awvalid && s_axi_awready) begin
+      monitor_write_addr.push_back(s_axi_awaddr);
+      if (s_axi_awburst <= 2'd2) sample_axi(3 + int'(s_axi_awburst));
+      if (s_axi_awsize <= 3'd3) sample_axi(6 + int'(s_axi_awsize));
+    end
+    if (monitor_read_addr.size() + monitor_write_addr.size() >= 8) sample_axi(11);
+
+    // Write data: the first beat of each burst is kept for the register decode
+    if (s_axi_wvalid && s_axi_wready) begin
+      if (s_axi_wstrb != '0 && s_axi_wstrb != '1) sample_axi(10);
+      if (monitor_write_first) monitor_write_data.push_back(s_axi_wdata);
+      monitor_write_first = s_axi_wlast;
+    end
+
+    // Read answers
+    if (s_axi_rvalid && s_axi_rready && monitor_read_addr.size() != 0) begin
+      automatic logic [AXI_ADDR_W-1:0] addr = monitor_read_addr[0];
+      if (s_axi_rresp == AXI_RESP_DECERR) sample_axi(12);
+      if (s_axi_rresp == AXI_RESP_SLVERR) sample_axi(13);
+      if (global_register(addr, REG_IRQ_STATUS) && s_axi_rresp == AXI_RESP_OKAY) begin
+        if (s_axi_rdata[IRQ_TIMEOUT]) sample_barrier(2);
+        if (s_axi_rdata[IRQ_RUN_DONE] || s_axi_rdata[IRQ_ABORT]) monitor_run_active = 1'b0;
+      end
+      if (global_register(addr, REG_STATUS) && s_axi_rresp == AXI_RESP_OKAY && !s_axi_rdata[0])
+        monitor_run_active = 1'b0;
+      if (s_axi_rlast) begin
+        void'(monitor_read_addr.pop_front());
+        void'(monitor_read_beats.pop_front());
+      end
+    end
+
+    // Write answers, with the run control registers decoded
+    if (s_axi_bvalid && s_axi_bready && monitor_write_addr.size() != 0) begin
+      automatic logic [AXI_ADDR_W-1:0] addr = monitor_write_addr.pop_front();
+      automatic longint data = monitor_write_data.size() != 0 ? monitor_write_data.pop_front() : 0;
+      if (s_axi_bresp == AXI_RESP_DECERR) sample_axi(12);
+      if (s_axi_bresp == AXI_RESP_SLVERR) sample_axi(13);
+      if (global_register(addr, REG_RUN)) begin
+        if (s_axi_bresp == AXI_RESP_SLVERR) sample_run(1);
+        else if (s_axi_bresp == AXI_RESP_OKAY && data[31:0] != 0) monitor_run_active = 1'b1;
+      end
+      if (global_register(addr, REG_STOP) && s_axi_bresp == AXI_RESP_OKAY && data[0] && monitor_run_active)
+        sample_run(0);
+      if (global_register(addr, REG_ARRAY_RESET) && s_axi_bresp == AXI_RESP_OKAY && data[0]) begin
+        if (monitor_run_active || monitor_read_addr.size() != 0 || s_axis_tvalid) sample_run(2);
+        monitor_run_active = 1'b0;
+      end
+    end
+  end
+end
+
+// Streams
+bit monitor_after_marker = 1'b0;
+bit [CORES-1:0] monitor_core_reset_seen = '0;
+
+always @(posedge clk_host) begin
+  if (s_axis_tvalid && s_axis_tready) begin
+    monitor_after_marker = s_axis_tdata[63:62] == BEAT_END_OF_STEP;
+  end else if (s_axis_tvalid && !s_axis_tready && monitor_after_marker && rst_host_n && rst_mesh_n) begin
+    sample_stream(0);
+    monitor_after_marker = 1'b0;
+  end
+  if (m_axis_tvalid && !m_axis_tready) sample_stream(1);
+
+  // A step closed: its end-of-step word went out, and the model checks it
+  if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+    if (m_axis_tdata[61:32] == 0) sample_stream(2);
+    if (monitor_core_reset_seen != 0) sample_barrier(0);
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        automatic longint enable;
+        automatic int status = model_read(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+        if ((status & 7) == MGMT_OK && !enable[1]) sample_barrier(1);
+      end
+    end
+    monitor_core_reset_seen = '0;
+  end
+
+  // Only a core reset inside a run counts, so the power-on reset does not
+  if (monitor_run_active) monitor_core_reset_seen |= ~rst_core_n;
+end
