@@ -860,6 +860,7 @@ module tb_top;
   `include "tests_mgmt.svh"
   `include "tests_learning.svh"
   `include "tests_recovery.svh"
+  `include "tests_cover.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;

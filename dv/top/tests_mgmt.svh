@@ -1030,8 +1030,14 @@
     end
     start_run(length);
     wait_inputs_taken("host reset run");
-    repeat (200) @(posedge clk_host);
-    core_phase(0, 0, step, phase, done);
+
+    // +reset_phase waits for that phase of core (0,0) in the open step, for the cover points
+    if ($value$plusargs("reset_phase=%d", phase)) begin
+      wait_phase(0, 0, next_index + 3, phase, phase);
+    end else begin
+      repeat (200) @(posedge clk_host);
+      core_phase(0, 0, step, phase, done);
+    end
     sample_reset(2, phase);
     model_host_reset();
     rst_host_n = 1'b0;

@@ -1,0 +1,25 @@
+# Resets in a chosen phase, for the reset cover points
+# A test names the reset domain and the phases of core (1,0) it resets in; tests_cover.svh holds the
+# scenario. The simulator runs the longer reset tests of mgmt.tests.mk, so these short variants run in
+# Verilator, whose runs give the coverage.
+COVER_TOP_TESTS := top_reset_core_wait top_reset_mesh_phases top_reset_array_phases top_host_reset_update
+
+COVER_RESET_KNOBS := +scenario=reset_in_phase +ratio=1_2 +gen_axons=128 +gen_beats_per_step=8
+
+top_reset_core_wait_ARGS    := $(COVER_RESET_KNOBS) +reset_domain=core +reset_phases=0 +steps=10
+top_reset_core_wait_SEED    := 51
+top_reset_mesh_phases_ARGS  := $(COVER_RESET_KNOBS) +reset_domain=mesh +reset_phases=012 +steps=27
+top_reset_mesh_phases_SEED  := 52
+top_reset_array_phases_ARGS := $(COVER_RESET_KNOBS) +reset_domain=array +reset_phases=12 +steps=18
+top_reset_array_phases_SEED := 53
+
+# The host reset with core (0,0) in update and emit
+top_host_reset_update_ARGS := +scenario=host_reset_mid_step +ratio=1_4 +steps=9 +reset_phase=2 +gen_axons=128 \
+	+gen_beats_per_step=8
+top_host_reset_update_SEED := 54
+
+# Registration on the top-level testbench, deferred because top.tests.mk may be read later
+TESTS += $(COVER_TOP_TESTS)
+$(foreach test,$(COVER_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
+$(foreach test,$(COVER_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
+$(foreach test,$(COVER_TOP_TESTS),$(eval $(test)_SIMS := verilator))
