@@ -634,42 +634,15 @@ static void learn_after_update(tile_t *tile) {
 static int mask_legal(int x, int y, int in_port, int mask) {
   int vertical = in_port == PORT_N || in_port == PORT_S;
   int origin = x == 0 && y == 0;
-  int legal = 1;
-
-  /* Every reason a mask breaks is tallied, so one flit can hit several bins */
-  if (mask == 0) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_EMPTY);
-    return 0;
-  }
-  if (in_port != PORT_L && (mask & (1 << in_port))) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_U_TURN);
-    legal = 0;
-  }
-  if (vertical && ((mask & (1 << PORT_E)) || ((mask & (1 << PORT_W)) && !origin))) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_TURN_AFTER_VERTICAL);
-    legal = 0;
-  }
-  if ((mask & (1 << PORT_W)) && x == 0 && !origin) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_NO_NEIGHBOUR_W);
-    legal = 0;
-  }
-  if ((mask & (1 << PORT_E)) && x == model.mesh_x - 1) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_NO_NEIGHBOUR_E);
-    legal = 0;
-  }
-  if ((mask & (1 << PORT_S)) && y == 0) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_NO_NEIGHBOUR_S);
-    legal = 0;
-  }
-  if ((mask & (1 << PORT_N)) && y == model.mesh_y - 1) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_NO_NEIGHBOUR_N);
-    legal = 0;
-  }
-  if (legal) {
-    cover_count(MODEL_COVER_MASK, MODEL_MASK_LEGAL);
-    if (origin && in_port == PORT_N && (mask & (1 << PORT_W))) cover_count(MODEL_COVER_MASK, MODEL_MASK_HOST_FROM_N);
-  }
-  return legal;
+  if (mask == 0) return 0;
+  if (in_port != PORT_L && (mask & (1 << in_port))) return 0;
+  if (vertical && (mask & (1 << PORT_E))) return 0;
+  if (vertical && (mask & (1 << PORT_W)) && !origin) return 0;
+  if ((mask & (1 << PORT_W)) && x == 0 && !origin) return 0;
+  if ((mask & (1 << PORT_E)) && x == model.mesh_x - 1) return 0;
+  if ((mask & (1 << PORT_S)) && y == 0) return 0;
+  if ((mask & (1 << PORT_N)) && y == model.mesh_y - 1) return 0;
+  return 1;
 }
 
 static uint64_t delivery_key(int port, int route, int spike) {
@@ -760,7 +733,6 @@ static void route_flit(int x, int y, int in_port, int route, int spike) {
     int port;
     if (!tile->mcast_known[row]) model.step_status |= MODEL_STEP_UNINIT;
     if (!(entry & 0x20)) {
-      cover_count(MODEL_COVER_ROUTE, MODEL_ROUTE_UNPROGRAMMED);
       drop_flit(tile, RCNT_UNPROGRAMMED);
       return;
     }
@@ -778,10 +750,6 @@ static void route_flit(int x, int y, int in_port, int route, int spike) {
     int port;
     if (dest_x >= model.mesh_x || dest_y >= model.mesh_y || (host && (dest_x || dest_y)) ||
         (host && x == 0 && y == 0 && in_port == PORT_W)) {
-      if (dest_x >= model.mesh_x) cover_count(MODEL_COVER_ROUTE, MODEL_ROUTE_OFF_MESH_X);
-      if (dest_y >= model.mesh_y) cover_count(MODEL_COVER_ROUTE, MODEL_ROUTE_OFF_MESH_Y);
-      if (host && (dest_x || dest_y)) cover_count(MODEL_COVER_ROUTE, MODEL_ROUTE_HOST_AWAY);
-      if (host && x == 0 && y == 0 && in_port == PORT_W) cover_count(MODEL_COVER_ROUTE, MODEL_ROUTE_HOST_REENTRY);
       drop_flit(tile, RCNT_OFF_MESH);
       return;
     }

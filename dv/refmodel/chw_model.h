@@ -85,8 +85,6 @@ enum {
   MODEL_COVER_RESET_MODE,      /* reset mode of a neuron that fired */
   MODEL_COVER_PAYLOAD_KIND,    /* fired: graded shift 0, graded shift 31, graded other shift, binary */
   MODEL_COVER_TREE,            /* MODEL_TREE_* */
-  MODEL_COVER_ROUTE,           /* MODEL_ROUTE_*, per dropped flit */
-  MODEL_COVER_MASK,            /* MODEL_MASK_*, per multicast flit at a router */
   MODEL_COVER_KINDS
 };
 #define MODEL_COVER_VALUES 32
@@ -115,22 +113,6 @@ enum {
 #define MODEL_TREE_HOST 4
 #define MODEL_TREE_FROM_HOST 5
 #define MODEL_TREE_WIDE 6
-
-#define MODEL_ROUTE_UNPROGRAMMED 0
-#define MODEL_ROUTE_OFF_MESH_X 1
-#define MODEL_ROUTE_OFF_MESH_Y 2
-#define MODEL_ROUTE_HOST_AWAY 3
-#define MODEL_ROUTE_HOST_REENTRY 4
-
-#define MODEL_MASK_LEGAL 0
-#define MODEL_MASK_EMPTY 1
-#define MODEL_MASK_U_TURN 2
-#define MODEL_MASK_TURN_AFTER_VERTICAL 3
-#define MODEL_MASK_NO_NEIGHBOUR_N 4
-#define MODEL_MASK_NO_NEIGHBOUR_E 5
-#define MODEL_MASK_NO_NEIGHBOUR_S 6
-#define MODEL_MASK_NO_NEIGHBOUR_W 7
-#define MODEL_MASK_HOST_FROM_N 8
 
 int model_cover_take(int kind, int value);
 

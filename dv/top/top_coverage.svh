@@ -24,9 +24,7 @@ localparam int COVER_PROFILE = 12;
 localparam int COVER_RESET_MODE = 13;
 localparam int COVER_PAYLOAD_KIND = 14;
 localparam int COVER_TREE = 15;
-localparam int COVER_ROUTE = 16;
-localparam int COVER_MASK = 17;
-localparam int COVER_KINDS = 18;
+localparam int COVER_KINDS = 16;
 localparam int COVER_VALUES = 32;
 
 int cover_width;
@@ -47,8 +45,6 @@ int cover_profile;
 int cover_fire_mode;
 int cover_spike_kind;
 int cover_tree;
-int cover_route;
-int cover_mask;
 int cover_ratio;
 
 covergroup cg_weight_format;
@@ -191,29 +187,6 @@ covergroup cg_multicast_mask_trees;
   }
 endgroup
 
-covergroup cg_route;
-  drop: coverpoint cover_route {
-    bins unprogrammed_group = {0};
-    bins off_mesh_x = {1};
-    bins off_mesh_y = {2};
-    bins host_bit_away_from_origin = {3};
-  }
-endgroup
-
-covergroup cg_multicast_mask;
-  mask: coverpoint cover_mask {
-    bins legal = {0};
-    bins empty = {1};
-    bins u_turn = {2};
-    bins east_or_west_after_vertical = {3};
-    bins missing_neighbour_n = {4};
-    bins missing_neighbour_e = {5};
-    bins missing_neighbour_s = {6};
-    bins missing_neighbour_w = {7};
-    bins west_at_origin_from_n = {8};
-  }
-endgroup
-
 covergroup cg_clock_ratio;
   core_to_mesh: coverpoint cover_ratio {
     bins ratio_1_4 = {0};
@@ -237,8 +210,6 @@ cg_saturation cover_saturation = new;
 cg_profile cover_profile_group = new;
 cg_profile_extremes cover_profile_extremes = new;
 cg_multicast_mask_trees cover_trees = new;
-cg_route cover_route_group = new;
-cg_multicast_mask cover_mask_group = new;
 cg_clock_ratio cover_clock_ratio = new;
 
 // Takes the model's tallies of the last step and samples every bin they hit
@@ -321,14 +292,6 @@ function automatic void sample_step_coverage(input int ratio_code);
     if (model_cover_take(COVER_TREE, value) != 0) begin
       cover_tree = value;
       cover_trees.sample();
-    end
-    if (model_cover_take(COVER_ROUTE, value) != 0) begin
-      cover_route = value;
-      cover_route_group.sample();
-    end
-    if (model_cover_take(COVER_MASK, value) != 0) begin
-      cover_mask = value;
-      cover_mask_group.sample();
     end
   end
 endfunction

@@ -137,6 +137,33 @@ module tb_router
   endfunction
 
 
+  // Route and multicast mask cover points, one sample for each rule a flit meets. A legal
+  // multicast flit samples CASES.
+  int cover_case;
+
+  covergroup cg_route_drop;
+    cause: coverpoint cover_case {
+      bins unprogrammed_group = {CASE_UNPROGRAMMED};
+      bins off_mesh_x = {CASE_OFF_MESH_X};
+      bins off_mesh_y = {CASE_OFF_MESH_Y};
+      bins host_bit_away_from_origin = {CASE_OFF_MESH_HOST};
+    }
+  endgroup
+
+  covergroup cg_multicast_mask_rules;
+    rule: coverpoint cover_case {
+      bins legal = {CASES};
+      bins empty = {CASE_EMPTY};
+      bins u_turn[] = {[CASE_UTURN_N : CASE_UTURN_W]};
+      bins east_or_west_after_vertical[] = {CASE_TURN_E, CASE_TURN_W};
+      bins missing_neighbour[] = {[CASE_MISSING_N : CASE_MISSING_W]};
+      bins west_at_origin_from_n = {CASE_HOST_FROM_NS};
+    }
+  endgroup
+
+  cg_route_drop cover_route_drop = new;
+  cg_multicast_mask_rules cover_mask_rules = new;
+
   // Model lookup at this router, with coverage of the rules
   function automatic void model_route(input int x, input int y, input int in_port,
                                       input chw_route_t route, output chw_port_mask_t mask,
@@ -144,6 +171,16 @@ module tb_router
     case_set_t cases;
     route_flit(MESH_X, MESH_Y, x, y, in_port, route, model_table[route.id], mask, kind, cases);
     if (note) begin
+      for (int i = 0; i < CASES; i++) begin
+        if (!cases[i]) continue;
+        cover_case = i;
+        cover_route_drop.sample();
+        cover_mask_rules.sample();
+      end
+      if (route.mcast && kind == KIND_NONE) begin
+        cover_case = CASES;
+        cover_mask_rules.sample();
+      end
       for (int i = 0; i < CASES; i++) case_hits[i] += int'(cases[i]);
       if ($onehot(cases[CASE_MISSING_W:CASE_EMPTY])) begin
         for (int i = CASE_EMPTY; i <= CASE_MISSING_W; i++) sole_hits[i] += int'(cases[i]);
