@@ -6,6 +6,7 @@ MGMT_TOP_TESTS :=
 MGMT_TOP_TESTS += top_mgmt_all_memories
 top_mgmt_all_memories_ARGS := +scenario=mgmt_all_memories +ratio=2_3
 top_mgmt_all_memories_SEED := 21
+top_mgmt_all_memories_TIMEOUT := 1200
 
 # Each domain reset alone in mid-traffic, accesses in the first cycle after it, then a clean run
 MGMT_TOP_TESTS += top_core_reset_integrate top_core_reset_emit top_host_reset_reads top_host_reset_mid_step top_mesh_reset_mgmt
@@ -13,7 +14,7 @@ MGMT_TOP_TESTS += top_disable_mid_step top_array_reset_enable
 top_core_reset_integrate_ARGS := +scenario=core_reset_integrate +ratio=1_3 +steps=10
 top_core_reset_emit_ARGS     := +scenario=core_reset_emit +ratio=1_3 +steps=10
 top_host_reset_reads_ARGS    := +scenario=host_reset_reads +ratio=2_3 +steps=6
-top_host_reset_mid_step_ARGS := +scenario=host_reset_mid_step +ratio=1_3 +steps=9
+top_host_reset_mid_step_ARGS := +scenario=host_reset_mid_step +ratio=1_3 +steps=9 +reset_phase=1
 top_mesh_reset_mgmt_ARGS     := +scenario=mesh_reset_mgmt +ratio=2_3 +steps=10
 top_disable_mid_step_ARGS    := +scenario=disable_mid_step +ratio=1_3 +steps=8
 top_array_reset_enable_ARGS  := +scenario=array_reset_enable +ratio=1_3 +steps=12

@@ -9,7 +9,8 @@ top_ratio_1_2_SEED     := 10
 top_range_formats_ARGS := +ratio=1_1 +steps=4 +gen_axons=128 +gen_beats_per_step=48 +gen_edge_payload_percent=30 \
 	+gen_reserved_delay_percent=25 +gen_groups_max=5
 top_range_formats_SEED := 11
-top_range_decay_ARGS   := +ratio=2_3 +steps=4 +gen_decay_mode=3 +gen_extreme_profiles=1 +stall_burst=20
+top_range_decay_ARGS   := +ratio=2_3 +steps=4 +gen_decay_mode=3 +gen_extreme_profiles=1 +stall_burst=20 \
+	+gen_threshold_max=20000
 top_range_decay_SEED   := 12
 
 # One network at three ratios and stall patterns, with equal rasters

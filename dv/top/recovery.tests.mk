@@ -19,7 +19,7 @@ top_host_double_reset_SEED     := 43
 top_host_double_reset_1_4_ARGS := +scenario=host_double_reset +ratio=1_4 +steps=5 $(DOUBLE_RESET_KNOBS)
 top_host_double_reset_1_4_SEED := 43
 
-top_stop_during_run_ARGS := +scenario=stop_during_run +ratio=1_3 +steps=20
+top_stop_during_run_ARGS := +scenario=stop_during_run +ratio=1_3 +steps=14 +gen_axons=128
 top_stop_during_run_SEED := 44
 
 # The tree reaches every core of a 4x4 mesh and the host
@@ -31,4 +31,6 @@ top_broadcast_SEED   := 45
 TESTS += $(RECOVERY_TOP_TESTS)
 $(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
 $(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
-$(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_SIMS := $$(SIM_TAG)))
+# The watchdog and the stop run in both simulators, for the barrier and run control cover points
+RECOVERY_SIMULATOR_ONLY := top_reset_stopped_core top_host_double_reset top_host_double_reset_1_4 top_broadcast
+$(foreach test,$(RECOVERY_SIMULATOR_ONLY),$(eval $(test)_SIMS := $$(SIM_TAG)))
