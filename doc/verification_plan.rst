@@ -390,7 +390,8 @@ AXI-Stream stalls.
    * - ``top_ratio_1_4``, ``top_ratio_1_3``, ``top_ratio_1_2``, ``top_ratio_2_3``, ``top_ratio_1_1``
      - A random network from the host stream through every unit and back, at
        each ratio, with random stalls. Each step against the model: output
-       multiset per step, state.
+       multiset per step, state. The 1:1 network has thresholds of at most
+       6,000, so that neurons of nearly every profile fire.
      - Build order, semantics, bit-exact across ratios
      - exists
    * - ``top_ratio_sweep``
@@ -410,7 +411,9 @@ AXI-Stream stalls.
    * - ``top_range_decay``
      - A random network where each profile has one decay at 0 or 4,095 and the
        other in between, and profiles at the four corners of bias and
-       threshold and at payload shifts 0 and 31, with bursts of stalls.
+       threshold and at payload shifts 0 and 31, with bursts of stalls. The
+       other thresholds are at most 20,000, so the shift 0 and 31 profiles
+       fire.
      - Range
      - exists
    * - ``top_multistep``
@@ -549,8 +552,7 @@ AXI-Stream stalls.
        read 1, the error and timeout causes come with ``running`` and
        ``timeout`` set and no ``run_done``. Then an array reset: the abort
        cause, step 0, both counts 0, and after a reload a three-step run, the
-       state and the counters against the model. The simulator only. Review
-       case 13.
+       state and the counters against the model. Review case 13.
      - Errors, recovery
      - exists
    * - ``top_reset_stopped_core``
@@ -562,9 +564,10 @@ AXI-Stream stalls.
        only. Review case 16.
      - Resets
      - exists
-   * - ``top_host_reset_mid_step``
+   * - ``top_host_reset_mid_step``, ``top_host_reset_update``
      - Host reset in step 3 of a five-step run after the step's beats were
-       taken and with its marker withheld. The run goes on without the host,
+       taken and with its marker withheld, with core (0,0) seen in integrate
+       (at 1:3), or in update and emit (at 1:4). The run goes on without the host,
        the next end-of-step word has count 0 and no spikes before it, and
        every later step, the state and the counters match the model. Review
        case 16.
@@ -598,6 +601,18 @@ AXI-Stream stalls.
        clean run against the model. Review cases 13 and 18.
      - Resets, management
      - exists
+   * - ``top_reset_core_wait``, ``top_reset_mesh_phases``, ``top_reset_array_phases``
+     - At 1:2 on a small network, each step is held open at the host until
+       core (1,0) is seen in the phase asked for. A core reset while it waits
+       for a release, as in ``top_core_reset_integrate``. A mesh reset while
+       it waits, integrates, and updates and emits, one after another, and an
+       array reset while it integrates, and updates and emits. After each
+       mesh or array reset the abort cause, step 0, every tile control word,
+       then an array reset, a reload and a three-step run against the model,
+       and at the end the final checks. Verilator only, for the reset cover
+       points.
+     - Resets
+     - exists
    * - ``top_array_reset_enable``
      - A run, an array reset at once, the neuron state of tile (0,1) written
        and read back, then the core enabled while stopped and the state read
@@ -612,7 +627,7 @@ AXI-Stream stalls.
        ``REG_STEPS_LEFT`` 0. The model runs as many steps, and the state and
        counters are checked (the output words of these runs are not). A last
        run takes the beats left waiting and is checked in full, output
-       included. The simulator only.
+       included.
      - Run control
      - exists
    * - ``top_barrier_mgmt``
@@ -755,15 +770,55 @@ Verilator measures line and branch coverage over the test list. The target is
 90% of the RTL's lines and branches, with every exclusion listed with its
 reason, and every cover point above hit.
 
-The top-level testbench samples covergroups for the weight format, exponent,
-delay, slots, list shape, payload, decay, profile, saturation, tree shapes
-(under multicast mask) and clock ratio groups. The reference model counts what
-each step really integrated, updated and routed, and the testbench takes the
-counts after the step's checks, so a bin is hit only by stimulus that reached
-the datapath and was compared. ``make coverage`` collects them with
-``--coverage-user``. The list shape group has no bins yet for lists sharing a
-row or a cycle, which only the RTL can observe.
+Only Verilator's runs count, so a test that runs in the simulator alone adds
+nothing, and each cover point must be hit by a test that runs in Verilator.
+``make coverage`` collects the covergroups and cover properties with
+``--coverage-user`` and reports, for each group of the table, how many of its
+points were hit. The table below gives where each group is collected.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Collected by
+   * - weight format, exponent, delay, slots, list shape, payload, decay,
+       profile, saturation, clock ratio
+     - Covergroups of the top-level testbench (``top_coverage.svh``). The
+       reference model counts what each step really integrated, updated and
+       routed, and the testbench takes the counts after the run's checks, so
+       a bin is hit only by stimulus that reached the datapath and was
+       compared. The profile bins count the profiles of neurons that fired.
+   * - multicast mask, route
+     - The same way, from the model's counts of the mask met at each router
+       (one count for every rule a mask breaks) and of each dropped flit's
+       cause. The multicast tree shapes (unicast, to the host, from the host,
+       through the source's own port, four or more destinations) are counted
+       beside them.
+   * - reset
+     - The covergroup of domain and phase in the management tests, sampled by
+       the test when it applies the reset, with the phase the watched core
+       showed in ``CREG_STATUS`` just before. Two cover properties of the top
+       port checker see an address taken in the first host cycles after the
+       host reset and a read answered while the mesh is in reset.
+   * - barrier
+     - Two cover properties on the barrier root's ports, for a round whose
+       expected and received sums differ and for a round whose sums differ
+       from the last round of the same step. A covergroup of the testbench
+       counts an end-of-step word after a core was in reset during the run,
+       one with a core not enabled, and a read of ``REG_IRQ_STATUS`` with the
+       timeout cause.
+   * - AXI, streams, run control
+     - Covergroups fed by monitors of the top's ports, which decode the burst
+       type and size of each address, the strobes of each write beat, the
+       bursts in flight, the responses, the stream handshakes and the
+       end-of-step word's count, and the writes of ``REG_RUN``, ``REG_STOP``
+       and ``REG_ARRAY_RESET`` with their answers. A stop counts while a run
+       is active, as the monitor sees from the run write's answer and the
+       status reads. The tests that cause these cases compare every answer.
+   * - list shape (a list sharing a row, lists sharing a cycle)
+     - Only the RTL sees these, so they need cover properties in the
+       synapse checkers. They are not collected yet.
 
 Mutants
 =======
