@@ -137,9 +137,11 @@ module tb_router
   endfunction
 
 
-  // Route and multicast mask cover points, one sample for each rule a flit meets. A legal
-  // multicast flit samples CASES.
+  // Route and multicast mask cover points, sampled at the end from the counts of the rules the flits
+  // met (CASES stands for a legal multicast flit). Sampling in the clocked block made the Verilator
+  // build fail its credit check at the start, so the samples wait for the end of the test.
   int cover_case;
+  int legal_mcast_hits;
 
   covergroup cg_route_drop;
     cause: coverpoint cover_case {
@@ -171,16 +173,7 @@ module tb_router
     case_set_t cases;
     route_flit(MESH_X, MESH_Y, x, y, in_port, route, model_table[route.id], mask, kind, cases);
     if (note) begin
-      for (int i = 0; i < CASES; i++) begin
-        if (!cases[i]) continue;
-        cover_case = i;
-        cover_route_drop.sample();
-        cover_mask_rules.sample();
-      end
-      if (route.mcast && kind == KIND_NONE) begin
-        cover_case = CASES;
-        cover_mask_rules.sample();
-      end
+      if (route.mcast && kind == KIND_NONE) legal_mcast_hits++;
       for (int i = 0; i < CASES; i++) case_hits[i] += int'(cases[i]);
       if ($onehot(cases[CASE_MISSING_W:CASE_EMPTY])) begin
         for (int i = CASE_EMPTY; i <= CASE_MISSING_W; i++) sole_hits[i] += int'(cases[i]);
@@ -597,6 +590,7 @@ module tb_router
       case_hits[i] = 0;
       sole_hits[i] = 0;
     end
+    legal_mcast_hits = 0;
     traffic_on = 1'b0;
     random_reads = 1'b0;
     random_writes = 1'b0;
@@ -696,6 +690,16 @@ module tb_router
     if (reads_checked < 100) fail($sformatf("only %0d table reads were checked", reads_checked));
     if (read_waits == 0) fail("no table read ever waited behind a held local flit");
     if (error_pulses == 0) fail("the error pulse never rose");
+    for (int i = 0; i < CASES; i++) begin
+      if (case_hits[i] == 0) continue;
+      cover_case = i;
+      cover_route_drop.sample();
+      cover_mask_rules.sample();
+    end
+    if (legal_mcast_hits != 0) begin
+      cover_case = CASES;
+      cover_mask_rules.sample();
+    end
     $display("router: %0d flits, %0d table reads checked (%0d cycles waiting), %0d cycles", serial,
              reads_checked, read_waits, cycle);
     $display("PASS %s", test_name);
