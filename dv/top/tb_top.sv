@@ -879,6 +879,7 @@ module tb_top;
 
     $display("%s: %0d steps, %0d neurons fired, %0d output spikes, %0d mesh cycles", test_name,
              done_steps, fired, outputs, mesh_cycles);
+    sample_port_coverage();
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS %s", test_name);
     $finish;

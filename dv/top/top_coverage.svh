@@ -214,6 +214,7 @@ cg_clock_ratio cover_clock_ratio = new;
 
 // Takes the model's tallies of the last step and samples every bin they hit
 function automatic void sample_step_coverage(input int ratio_code);
+  sample_port_coverage();
   cover_ratio = ratio_code;
   cover_clock_ratio.sample();
   for (int value = 0; value < COVER_VALUES; value++) begin
@@ -352,24 +353,55 @@ cg_streams cover_streams = new;
 cg_run_control cover_run_control = new;
 cg_barrier_steps cover_barrier_steps = new;
 
+// The monitors count what they see, and the covergroups are sampled from the counts by the test
+// thread (after each checked run and at the end of the test). Covergroups sampled in a clocked
+// block upset the Verilator build of the router testbench, so none is sampled there.
+localparam int PORT_AXI = 0;
+localparam int PORT_STREAM = 1;
+localparam int PORT_RUN = 2;
+localparam int PORT_BARRIER = 3;
+int port_hits[4][16];
+
+function automatic void note_port(input int group, input int value);
+  port_hits[group][value]++;
+endfunction
+
 function automatic void sample_axi(input int value);
-  cover_axi_case = value;
-  cover_axi.sample();
+  note_port(PORT_AXI, value);
 endfunction
 
 function automatic void sample_stream(input int value);
-  cover_stream_case = value;
-  cover_streams.sample();
+  note_port(PORT_STREAM, value);
 endfunction
 
 function automatic void sample_run(input int value);
-  cover_run_case = value;
-  cover_run_control.sample();
+  note_port(PORT_RUN, value);
 endfunction
 
 function automatic void sample_barrier(input int value);
-  cover_barrier_case = value;
-  cover_barrier_steps.sample();
+  note_port(PORT_BARRIER, value);
+endfunction
+
+function automatic void sample_port_coverage();
+  for (int value = 0; value < 16; value++) begin
+    if (port_hits[PORT_AXI][value] != 0) begin
+      cover_axi_case = value;
+      cover_axi.sample();
+    end
+    if (port_hits[PORT_STREAM][value] != 0) begin
+      cover_stream_case = value;
+      cover_streams.sample();
+    end
+    if (port_hits[PORT_RUN][value] != 0) begin
+      cover_run_case = value;
+      cover_run_control.sample();
+    end
+    if (port_hits[PORT_BARRIER][value] != 0) begin
+      cover_barrier_case = value;
+      cover_barrier_steps.sample();
+    end
+    for (int group = 0; group < 4; group++) port_hits[group][value] = 0;
+  end
 endfunction
 
 // AXI bursts in flight, in the order their answers come back
