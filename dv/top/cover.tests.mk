@@ -1,8 +1,9 @@
-# Resets in a chosen phase, for the reset cover points
-# A test names the reset domain and the phases of core (1,0) it resets in; tests_cover.svh holds the
-# scenario. The simulator runs the longer reset tests of mgmt.tests.mk, so these short variants run in
-# Verilator, whose runs give the coverage.
-COVER_TOP_TESTS := top_reset_core_wait top_reset_mesh_phases top_reset_array_phases top_host_reset_update
+# Resets in a chosen phase and AXI bursts, for the reset and AXI cover points
+# A reset test names the domain and the phases of core (1,0) it resets in, and tests_cover.svh holds
+# the scenarios. They run in Verilator alone, whose runs give the coverage, at 1:2, because at 1:4 the
+# reload after an array reset meets the core's access window and answers SLVERR.
+COVER_TOP_TESTS := top_reset_core_wait top_reset_mesh_phases top_reset_array_phases top_host_reset_update \
+	top_axi_bursts
 
 COVER_RESET_KNOBS := +scenario=reset_in_phase +ratio=1_2 +gen_axons=128 +gen_beats_per_step=8
 
@@ -21,6 +22,10 @@ top_reset_array_phases_TIMEOUT := 2400
 top_host_reset_update_ARGS := +scenario=host_reset_mid_step +ratio=1_4 +steps=9 +reset_phase=2 +gen_axons=128 \
 	+gen_beats_per_step=8
 top_host_reset_update_SEED := 54
+
+# The burst checks of top_mgmt_all_memories alone, for the AXI cover points
+top_axi_bursts_ARGS := +scenario=axi_bursts +ratio=1_1
+top_axi_bursts_SEED := 55
 
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(COVER_TOP_TESTS)

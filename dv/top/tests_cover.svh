@@ -1,4 +1,4 @@
-// Resets that fall in a chosen phase of core (1,0), for the reset cover points
+// Resets in a chosen phase and AXI bursts, for the cover points in Verilator
 
   // A run with each step held open at the host until the watched core is caught in the phase asked
   // for, which the last steps give up on. Returns the phase the core was seen in.
@@ -12,6 +12,15 @@
     for (int k = 0; k < length; k++) void'(model_run_step());
     queue_beats(next_index, 1'b1);
     start_run(length);
+
+    // A second run while this one is active is refused
+    begin
+      longint data[$];
+      logic [1:0] resp;
+      data.push_back(1);
+      m_axi_write(GLOBAL_BASE + AXI_ADDR_W'(REG_RUN), data, 8'hFF, resp);
+      if (resp != AXI_RESP_SLVERR) report_error($sformatf("REG_RUN during a run answers %0d", resp));
+    end
     step = 1;
     forever begin
       queue_beats(next_index + step, 1'b0);
@@ -20,6 +29,7 @@
       queue_marker();
       step++;
     end
+
     if (phase != target_phase)
       $display("%s: core (%0d,%0d) not caught in phase %0d, reset in phase %0d", test_name, x, y, target_phase,
                phase);
@@ -80,12 +90,30 @@
     cover_after_abort(length, "mesh reset");
   endtask
 
+  // Every burst type, size and legal WRAP length on one tile with partial strobes, a hole (DECERR), a
+  // disabled core (SLVERR) and twelve reads in flight, each answer against the model. These are the
+  // burst checks of the management test without its globals, blocks and meeting writes.
+  task automatic cover_axi_bursts();
+    void'(gen_build(seed, MESH_X, MESH_Y, 1));
+    enable_and_init();
+    check_bursts(1, 1);
+    write_and_check("hole", tile_address(0, 0, window_holes[0]), 0, 3, BURST_INCR, 1'b0);
+    check_disabled(0, 1);
+    outstanding_reads(12);
+  endtask
+
   // Scenario reset_in_phase: +reset_domain=core, mesh or array, and +reset_phases lists the phases, one
   // reset and clean run each (12 resets in integrate, then in update and emit). A core reset takes one.
   initial begin : cover_tests
     string domain;
     string phases;
     wait (scenario_go);
+    if (scenario == "axi_bursts") begin
+      scenario_takers++;
+      shadow_host_reset();
+      cover_axi_bursts();
+      scenario_done = 1'b1;
+    end
     if (scenario == "reset_in_phase") begin
       scenario_takers++;
       if (!$value$plusargs("reset_domain=%s", domain)) domain = "array";
