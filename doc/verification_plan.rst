@@ -567,7 +567,7 @@ AXI-Stream stalls.
    * - ``top_host_reset_mid_step``, ``top_host_reset_update``
      - Host reset in step 3 of a five-step run after the step's beats were
        taken and with its marker withheld, with core (0,0) seen in integrate
-       (at 1:3), or in update and emit (at 1:4). The run goes on without the host,
+       (at 1:3), or in update and emit (at 1:2). The run goes on without the host,
        the next end-of-step word has count 0 and no spikes before it, and
        every later step, the state and the counters match the model. Review
        case 16.
@@ -609,9 +609,19 @@ AXI-Stream stalls.
        array reset while it integrates, and updates and emits. After each
        mesh or array reset the abort cause, step 0, every tile control word,
        then an array reset, a reload and a three-step run against the model,
-       and at the end the final checks. Verilator only, for the reset cover
-       points.
+       and at the end the final checks. A write of ``REG_RUN`` in each held
+       run must answer SLVERR, and ``REG_STATUS.mesh_reset`` is read during
+       each mesh reset. Verilator only, for the reset cover points. They have
+       passed in the simulator, run by hand, and not yet in Verilator.
      - Resets
+     - exists
+   * - ``top_axi_bursts``
+     - The burst checks of ``top_mgmt_all_memories`` alone on tile (1,1),
+       a hole answering DECERR, a disabled core answering SLVERR and twelve
+       reads in flight. Verilator only, for the AXI cover points, because
+       ``top_mgmt_all_memories`` fails in Verilator. It has passed in the
+       simulator, run by hand, and not yet in Verilator.
+     - Management, interface
      - exists
    * - ``top_array_reset_enable``
      - A run, an array reset at once, the neuron state of tile (0,1) written
