@@ -81,6 +81,9 @@
     sample_reset(1, phase);
     rst_mesh_n = 1'b0;
     repeat (30) @(posedge clk_host);
+
+    // Registers are served during the reset
+    expect_status_bits("mesh in reset", 64'h10, 64'h10);
     @(posedge clk_mesh);
     rst_mesh_n = 1'b1;
     model_array_reset();
