@@ -6,14 +6,15 @@ TOP_TIMEOUT  := 1800
 
 # Core to mesh clock ratios
 # Four steps take every check once with the neuron state dumped after the fourth, and the final
-# checks read every memory, so a longer run adds time and no kind of check. The configuration and
+# checks read every memory, so a longer run adds time and no kind of check. The 2:3 run keeps its
+# eight steps, because the top and host mutants are killed by it. The configuration and
 # the final checks take about six and a half core cycles a word, so they take most of a test's time,
 # and the tests whose subject is not the ratio run at a fast one. The 1:1 run has low thresholds,
 # so neurons of nearly every profile fire.
 TESTS += top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1
 top_ratio_1_4_ARGS := +ratio=1_4 +steps=4
 top_ratio_1_3_ARGS := +ratio=1_3 +steps=4
-top_ratio_2_3_ARGS := +ratio=2_3 +steps=4
+top_ratio_2_3_ARGS := +ratio=2_3 +steps=8
 top_ratio_1_1_ARGS := +ratio=1_1 +steps=4 +gen_threshold_max=6000
 top_ratio_1_4_SEED := 1
 top_ratio_1_3_SEED := 1
