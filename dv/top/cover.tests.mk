@@ -14,11 +14,12 @@ top_reset_mesh_phases_SEED  := 52
 top_reset_array_phases_ARGS := $(COVER_RESET_KNOBS) +reset_domain=array +reset_phases=12 +steps=18
 top_reset_array_phases_SEED := 53
 
-# Each reset round reloads the state twice and runs three clean steps, so these run longest. In the
-# simulator on a loaded machine each took about 450 s, and Verilator is three to five times slower.
-top_reset_mesh_phases_TIMEOUT  := 2400
-top_reset_array_phases_TIMEOUT := 2400
-top_host_reset_update_TIMEOUT  := 2400
+# Each reset round reloads the state twice and runs three clean steps, so these run longest, at 1.1
+# to 1.3 million mesh cycles. Verilator ran the 3x2 network of top_mesh_3x2 at about 2,500 mesh
+# cycles a second, so these should take six to eight minutes.
+top_reset_mesh_phases_TIMEOUT  := 1500
+top_reset_array_phases_TIMEOUT := 1500
+top_host_reset_update_TIMEOUT  := 1500
 
 # The host reset with core (0,0) in update and emit
 top_host_reset_update_ARGS := +scenario=host_reset_mid_step +ratio=1_2 +steps=9 +reset_phase=2 +gen_axons=128 \
