@@ -613,6 +613,9 @@ AXI-Stream stalls.
        run must answer SLVERR, and ``REG_STATUS.mesh_reset`` is read during
        each mesh reset. Verilator only, for the reset cover points. They have
        passed in the simulator, run by hand, and not yet in Verilator.
+       ``top_reset_core_wait_1_4`` repeats the core reset at 1:4 in the
+       simulator and is a known failure, because the reload after the array
+       reset meets the core's access window.
      - Resets
      - exists
    * - ``top_axi_bursts``

@@ -3,12 +3,18 @@
 # the scenarios. They run in Verilator alone, whose runs give the coverage, at 1:2, because at 1:4 the
 # reload after an array reset meets the core's access window and answers SLVERR.
 COVER_TOP_TESTS := top_reset_core_wait top_reset_mesh_phases top_reset_array_phases top_host_reset_update \
-	top_axi_bursts
+	top_axi_bursts top_reset_core_wait_1_4
 
 COVER_RESET_KNOBS := +scenario=reset_in_phase +ratio=1_2 +gen_axons=128 +gen_beats_per_step=8
 
 top_reset_core_wait_ARGS    := $(COVER_RESET_KNOBS) +reset_domain=core +reset_phases=0 +steps=10
 top_reset_core_wait_SEED    := 51
+
+# The same at 1:4, where the reload after the array reset answers SLVERR (dv/known_failures.txt). It
+# runs in the simulator, where it was seen.
+top_reset_core_wait_1_4_ARGS := $(subst +ratio=1_2,+ratio=1_4,$(COVER_RESET_KNOBS)) +reset_domain=core +reset_phases=0 \
+	+steps=10
+top_reset_core_wait_1_4_SEED := 51
 top_reset_mesh_phases_ARGS  := $(COVER_RESET_KNOBS) +reset_domain=mesh +reset_phases=012 +steps=27
 top_reset_mesh_phases_SEED  := 52
 top_reset_array_phases_ARGS := $(COVER_RESET_KNOBS) +reset_domain=array +reset_phases=12 +steps=18
@@ -34,4 +40,5 @@ top_axi_bursts_SEED := 55
 TESTS += $(COVER_TOP_TESTS)
 $(foreach test,$(COVER_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
 $(foreach test,$(COVER_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
-$(foreach test,$(COVER_TOP_TESTS),$(eval $(test)_SIMS := verilator))
+$(foreach test,$(filter-out top_reset_core_wait_1_4,$(COVER_TOP_TESTS)),$(eval $(test)_SIMS := verilator))
+top_reset_core_wait_1_4_SIMS := $(SIM_TAG)
