@@ -803,11 +803,14 @@ points were hit. The table below gives where each group is collected.
        a bin is hit only by stimulus that reached the datapath and was
        compared. The profile bins count the profiles of neurons that fired.
    * - multicast mask, route
-     - The same way, from the model's counts of the mask met at each router
-       (one count for every rule a mask breaks) and of each dropped flit's
-       cause. The multicast tree shapes (unicast, to the host, from the host,
-       through the source's own port, four or more destinations) are counted
-       beside them.
+     - Covergroups of the router testbench, sampled at the end of each run
+       from its counts of the rules every flit met against its routing
+       model. A drop at the top level leaves its step unable to close, so the
+       top tests meet few of these cases. ``make TESTS=router_unit coverage``
+       hit 13 of 13 mask points and 4 of 4 route points. The multicast tree
+       shapes of the top-level testbench (unicast, to the host, from the
+       host, through the source's own port, four or more destinations) count
+       in the multicast mask group as well.
    * - reset
      - The covergroup of domain and phase in the management tests, sampled by
        the test when it applies the reset, with the phase the watched core
