@@ -79,8 +79,6 @@ module tb_top;
     input int tile_y
   );
 
-  `include "top_coverage.svh"
-
   // Knobs
   string test_name;
   string scenario;
@@ -197,6 +195,8 @@ module tb_top;
       .irq          (irq)
   );
 
+  `include "top_coverage.svh"
+
   // Failure handling
   int errors;
 
@@ -219,6 +219,7 @@ module tb_top;
       "entries_max",
       "weight_w_min",
       "weight_w_max",
+      "delay_w_min",
       "delay_w_max",
       "reserved_delay_percent",
       "exponent_max",
@@ -236,7 +237,9 @@ module tb_top;
       "decay_mode",
       "disable_percent",
       "threshold_min",
-      "threshold_max"
+      "threshold_max",
+      "edge_payload_percent",
+      "extreme_profiles"
   };
 
   // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
@@ -858,6 +861,7 @@ module tb_top;
   `include "tests_learning.svh"
   `include "tests_first_cycle.svh"
   `include "tests_recovery.svh"
+  `include "tests_cover.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
@@ -877,6 +881,7 @@ module tb_top;
 
     $display("%s: %0d steps, %0d neurons fired, %0d output spikes, %0d mesh cycles", test_name,
              done_steps, fired, outputs, mesh_cycles);
+    sample_port_coverage();
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS %s", test_name);
     $finish;

@@ -137,6 +137,35 @@ module tb_router
   endfunction
 
 
+  // Route and multicast mask cover points, sampled at the end from the counts of the rules the flits
+  // met (CASES stands for a legal multicast flit). Sampling in the clocked block made the Verilator
+  // build fail its credit check at the start, so the samples wait for the end of the test.
+  int cover_case;
+  int legal_mcast_hits;
+
+  covergroup cg_route_drop;
+    cause: coverpoint cover_case {
+      bins unprogrammed_group = {CASE_UNPROGRAMMED};
+      bins off_mesh_x = {CASE_OFF_MESH_X};
+      bins off_mesh_y = {CASE_OFF_MESH_Y};
+      bins host_bit_away_from_origin = {CASE_OFF_MESH_HOST};
+    }
+  endgroup
+
+  covergroup cg_multicast_mask_rules;
+    rule: coverpoint cover_case {
+      bins legal = {CASES};
+      bins empty = {CASE_EMPTY};
+      bins u_turn[] = {[CASE_UTURN_N : CASE_UTURN_W]};
+      bins east_or_west_after_vertical[] = {CASE_TURN_E, CASE_TURN_W};
+      bins missing_neighbour[] = {[CASE_MISSING_N : CASE_MISSING_W]};
+      bins west_at_origin_from_n = {CASE_HOST_FROM_NS};
+    }
+  endgroup
+
+  cg_route_drop cover_route_drop = new;
+  cg_multicast_mask_rules cover_mask_rules = new;
+
   // Model lookup at this router, with coverage of the rules
   function automatic void model_route(input int x, input int y, input int in_port,
                                       input chw_route_t route, output chw_port_mask_t mask,
@@ -144,6 +173,7 @@ module tb_router
     case_set_t cases;
     route_flit(MESH_X, MESH_Y, x, y, in_port, route, model_table[route.id], mask, kind, cases);
     if (note) begin
+      if (route.mcast && kind == KIND_NONE) legal_mcast_hits++;
       for (int i = 0; i < CASES; i++) case_hits[i] += int'(cases[i]);
       if ($onehot(cases[CASE_MISSING_W:CASE_EMPTY])) begin
         for (int i = CASE_EMPTY; i <= CASE_MISSING_W; i++) sole_hits[i] += int'(cases[i]);
@@ -560,6 +590,7 @@ module tb_router
       case_hits[i] = 0;
       sole_hits[i] = 0;
     end
+    legal_mcast_hits = 0;
     traffic_on = 1'b0;
     random_reads = 1'b0;
     random_writes = 1'b0;
@@ -659,6 +690,16 @@ module tb_router
     if (reads_checked < 100) fail($sformatf("only %0d table reads were checked", reads_checked));
     if (read_waits == 0) fail("no table read ever waited behind a held local flit");
     if (error_pulses == 0) fail("the error pulse never rose");
+    for (int i = 0; i < CASES; i++) begin
+      if (case_hits[i] == 0) continue;
+      cover_case = i;
+      cover_route_drop.sample();
+      cover_mask_rules.sample();
+    end
+    if (legal_mcast_hits != 0) begin
+      cover_case = CASES;
+      cover_mask_rules.sample();
+    end
     $display("router: %0d flits, %0d table reads checked (%0d cycles waiting), %0d cycles", serial,
              reads_checked, read_waits, cycle);
     $display("PASS %s", test_name);
