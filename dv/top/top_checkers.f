@@ -27,3 +27,4 @@ dv/top/chw_router_monitor_bind.sv
 dv/bind/chw_async_fifo_port_checker.sv
 dv/bind/chw_hs_cross_port_checker.sv
 dv/bind/chw_top_port_checker.sv
+dv/bind/chw_top_known_checker.sv
