@@ -1,0 +1,32 @@
+# Layout settings of every block that is placed and routed whole (make pnr)
+# The block's top, its netlist and the constraints come from pnr/pnr.mk.
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+
+# SRAM macros of the block, by module name. The platform gives each one LEF and one Liberty file,
+# which serves both corners, and no layout.
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
+
+# Slow and fast corners, as the requirements time them
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+# The blocks are small and wide at their ports (the router has over 1,000 pins), so a low
+# utilization leaves the edges long enough for the pins and the core room to route.
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+
+# Repair aims a little past zero, so the extracted figures after routing keep their sign
+export SETUP_SLACK_MARGIN = 5
+export HOLD_SLACK_MARGIN  = 5
