@@ -220,6 +220,12 @@ include formal/formal.mk
 # Synthesis and timing, outside CI (tools/README.rst)
 include tools/synth.mk
 
+# Gate-level test of the 2x2 array, and place and route with the equivalence checks, outside CI
+include tools/netlist.mk
+include dv/top/netlist.mk
+include tools/pnr.mk
+include pnr/pnr.mk
+
 # Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
 # CI runs the units whose own tests pass and whose mutants are all caught. The
 # units with survivors wait for a test that catches them (doc/known_issues.rst).

@@ -652,10 +652,17 @@ AXI-Stream stalls.
      - Resets
      - exists
    * - ``top_netlist_smoke``
-     - One top-level test on the synthesized netlist, started from X, every
-       control output known after reset.
+     - The 2x2 array synthesized flat, with the SRAM macros as their
+       behavioural models and the cells as the kit's models, runs a random
+       network of two steps at the 2:3 ratio in four states from X. The
+       outputs and the state are compared with the model as on RTL, without
+       the per-router delivery check, which needs the RTL's router monitor.
+       The port checkers require every valid, ready and ``irq`` output, and
+       the response codes and last flags with their valid, to be known once
+       every domain has left its first reset. ``make netlist-smoke``, outside
+       CI.
      - Sign-off
-     - planned
+     - exists
 
 
 Invariants
@@ -683,6 +690,10 @@ test that contains the unit.
   every ``chw_async_fifo`` and ``chw_hs_cross`` a side in reset neither
   accepts nor offers, and the other side stops within four of its own clock
   edges. These checkers connect to the ports only.
+* Once every domain has left its first reset, no valid, ready or ``irq``
+  output of the top is X or Z, at host and at mesh clock edges, and no
+  response code or last flag is while its valid is high. This checker
+  connects to the ports only, so it runs on the gate-level netlist as well.
 
 
 Cover points

@@ -147,11 +147,16 @@ module tb_top;
   logic m_axis_tready;
   logic irq;
 
+  // A gate-level netlist is built for one size and has no parameters
+`ifdef CHW_GATE_NETLIST
+  chw_top dut (
+`else
   chw_top #(
       .MESH_X  (MESH_X),
       .MESH_Y  (MESH_Y),
       .LEARNING(LEARNING)
   ) dut (
+`endif
       .clk_mesh     (clk_mesh),
       .rst_mesh_n   (rst_mesh_n),
       .clk_core     (clk_core),
