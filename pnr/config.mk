@@ -30,3 +30,4 @@ export PLACE_DENSITY     = 0.55
 # Repair aims a little past zero, so the extracted figures after routing keep their sign
 export SETUP_SLACK_MARGIN = 5
 export HOLD_SLACK_MARGIN  = 5
+export POST_CTS_TCL       = $(dir $(DESIGN_CONFIG))post_cts.tcl
