@@ -12,7 +12,7 @@ export SDC_FILE            = $(PNR_SDC)
 # which serves both corners, and no layout.
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
-export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
 
 # Slow and fast corners, as the requirements time them
 export CORNERS      = WC BC
