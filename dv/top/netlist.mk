@@ -1,9 +1,11 @@
 # Gate-level test of the 2x2 array (make netlist-smoke), outside CI
-# The array is synthesized flat, with the SRAM macros as their behavioural models, and runs one short
-# random network from X in four states. The same model comparison as on RTL decides, and the bound
-# port checkers require every control output to be known once the resets are done. The netlist has
-# no router monitor, so the per-router delivery check is off.
-NETLIST_SMOKE_UNIT    := top_2x2_flat
+# The netlist is the one make synth writes for the 2x2 array: the array with its tiles and host
+# interface as cells, and the netlists of those units, in which the tile holds the core as a cell.
+# Together they are the whole array in gates. The SRAM macros run as their behavioural models. One
+# short random network runs from X in four states, the same model comparison as on RTL decides,
+# and the bound port checkers require every control output to be known once the resets are done.
+# The netlist has no router monitor, so the per-router delivery check is off.
+NETLIST_SMOKE_UNITS   := core host_if_2x2 tile_2x2 top_2x2
 NETLIST_SMOKE_TEST    := top_netlist_smoke
 NETLIST_SMOKE_DIR     := $(BUILD)/netlist
 NETLIST_SMOKE_FILES   := dv/top/tb_top_netlist.f
@@ -12,18 +14,23 @@ NETLIST_SMOKE_SEED    := 1
 NETLIST_SMOKE_ARGS    := +test=$(NETLIST_SMOKE_TEST) +seed=$(NETLIST_SMOKE_SEED) +ratio=2_3 +steps=2 +router_monitor=0
 NETLIST_SMOKE_TIMEOUT ?= 14400
 
-netlist_smoke_netlist := $(SYNTH_DIR)/$(NETLIST_SMOKE_UNIT)/netlist.v
-netlist_smoke_sources := $(shell find rtl -name '*.sv' -o -name '*.f') $(SYNTH_SDC) $(wildcard tools/synth.*)
+netlist_smoke_netlists := $(foreach unit,$(NETLIST_SMOKE_UNITS),$(SYNTH_DIR)/$(unit)/netlist.v)
+netlist_smoke_stamp    := $(NETLIST_SMOKE_DIR)/synth.done
+netlist_smoke_sources  := $(shell find rtl -name '*.sv' -o -name '*.f') $(SYNTH_SDC) $(wildcard tools/synth.* tools/abstract.tcl)
 
-$(netlist_smoke_netlist): $(netlist_smoke_sources)
-	@echo "netlist-smoke: synthesizing $(synth_$(NETLIST_SMOKE_UNIT)_TOP) $(synth_$(NETLIST_SMOKE_UNIT)_PARAMS) flat"
-	@$(call SYN_SYNTH,$(NETLIST_SMOKE_UNIT))
+# The units in make synth's order, each after the units it takes as cells. Timing is make synth's
+# concern, so only a failed run stops this one.
+$(netlist_smoke_stamp): $(netlist_smoke_sources)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(foreach unit,$(NETLIST_SMOKE_UNITS),echo "netlist-smoke: synthesizing $(unit) ($(synth_$(unit)_TOP) $(synth_$(unit)_PARAMS))"; \
+	  $(call SYN_SYNTH,$(unit)) &&) touch $@
 
 .PHONY: netlist-smoke
 
-netlist-smoke: $(netlist_smoke_netlist)
+netlist-smoke: $(netlist_smoke_stamp)
 	@dv/run_tests.sh run --name $(NETLIST_SMOKE_TEST) --sim $(SIM_TAG) --dir $(NETLIST_SMOKE_DIR)/$(SIM_TAG)/$(NETLIST_SMOKE_TEST) \
 	  --files "$(NETLIST_SMOKE_FILES)" --top $(NETLIST_SMOKE_TOP) --timeout $(NETLIST_SMOKE_TIMEOUT) \
-	  --command "$(call GATE_SIM_RUN,$(NETLIST_SMOKE_FILES),$(netlist_smoke_netlist),$(NETLIST_SMOKE_TOP),$(NETLIST_SMOKE_SEED),$(NETLIST_SMOKE_ARGS),$(NETLIST_SMOKE_DIR)/$(SIM_TAG)/$(NETLIST_SMOKE_TEST))"
+	  --command "$(call GATE_SIM_RUN,$(NETLIST_SMOKE_FILES),$(netlist_smoke_netlists),$(NETLIST_SMOKE_TOP),$(NETLIST_SMOKE_SEED),$(NETLIST_SMOKE_ARGS),$(NETLIST_SMOKE_DIR)/$(SIM_TAG)/$(NETLIST_SMOKE_TEST))"
 	@dv/run_tests.sh summary --dir $(NETLIST_SMOKE_DIR) --pairs "$(SIM_TAG)/$(NETLIST_SMOKE_TEST)" \
 	  --tests $(NETLIST_SMOKE_TEST) --known $(KNOWN_FAILURES)
