@@ -652,8 +652,9 @@ AXI-Stream stalls.
      - Resets
      - exists
    * - ``top_netlist_smoke``
-     - The 2x2 array synthesized flat, with the SRAM macros as their
-       behavioural models and the cells as the kit's models, runs a random
+     - The 2x2 array in gates, from the netlists of its units that
+       ``make synth`` writes, with the SRAM macros as their behavioural
+       models and the cells as the kit's models, runs a random
        network of two steps at the 2:3 ratio in four states from X. The
        outputs and the state are compared with the model as on RTL, without
        the per-router delivery check, which needs the RTL's router monitor.
