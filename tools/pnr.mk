@@ -13,12 +13,13 @@ PNR_RUN = PNR="$(PNR)" SYN="$(SYN)" EQ="$(EQ)" tools/pnr.sh --block $(1) --top $
 .PHONY: pnr
 
 # Each block is synthesized again first, so the layout is always of the current RTL. Every block runs
-# even after a failure, and the summary prints one line a block.
+# even after a failure, and the summary prints one line a block, the blocks not taken included.
 pnr: FORCE
 	@status=0; \
 	$(foreach block,$(PNR_BLOCKS),echo "pnr: $(block) ($(synth_$(block)_TOP) $(synth_$(block)_PARAMS))"; \
 	  if $(call SYN_SYNTH,$(block)) > /dev/null; then $(call PNR_RUN,$(block)) > /dev/null || status=1; \
 	  else mkdir -p $(PNR_DIR)/$(block); echo "pnr: $(block) FAIL: synthesis failed" > $(PNR_DIR)/$(block)/line.txt; fi;) \
 	tools/pnr.sh summary $(PNR_DIR) $(PNR_BLOCKS) || status=1; \
+	$(foreach block,$(PNR_NOT_TAKEN),echo "pnr: $(block) FAIL: not placed and routed ($(pnr_$(block)_REASON))"; status=1;) \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \
 	echo "pnr: PASS"
