@@ -207,7 +207,7 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/synth
+	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/synth $(BUILD)/pnr $(BUILD)/netlist
 
 FORCE:
 
