@@ -655,11 +655,11 @@ AXI-Stream stalls.
      - The 2x2 array in gates, from the netlists of its units that
        ``make synth`` writes, with the SRAM macros as their behavioural
        models and the cells as the kit's models, runs the directed case of
-       ``top_axon_empty`` at the 2:3 ratio in four states from X. The
+       ``top_multicast`` at the 2:3 ratio in four states from X. The
        outputs and the state are compared with the model as on RTL, without
        the per-router delivery check, which needs the RTL's router monitor.
        A random network of two steps would take some 770,000 mesh cycles,
-       about three hours in gates, so it is not the test.
+       one and a half to three hours in gates, so it is not the test.
        The port checkers require every valid, ready and ``irq`` output, and
        the response codes and last flags with their valid, to be known once
        every domain has left its first reset. ``make netlist-smoke``, outside

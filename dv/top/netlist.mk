@@ -5,17 +5,17 @@
 # test runs from X in four states, the same model comparison as on RTL decides, and the bound port
 # checkers require every control output to be known once the resets are done. The netlist has no
 # router monitor, so the per-router delivery check is off.
-# The array in gates ran about 65 mesh cycles a second on a loaded machine (the directed case below,
-# 39,323 cycles, took 657 s with its build). A random network of two steps needs about 770,000
-# cycles, its configuration alone 190,000, which is some three hours, so the test is the directed
-# axon_empty case in place of a short random network.
+# The array in gates ran 60 to 140 mesh cycles a second on a loaded machine. A random network of
+# two steps needs about 770,000 cycles, its configuration alone 190,000, which is one and a half to
+# three hours, so the test is the directed multicast case (100,046 cycles, 12 to 13 minutes with its
+# build), which runs all four cores, multicast trees and the host port.
 NETLIST_SMOKE_UNITS   := core host_if_2x2 tile_2x2 top_2x2
 NETLIST_SMOKE_TEST    := top_netlist_smoke
 NETLIST_SMOKE_DIR     := $(BUILD)/netlist
 NETLIST_SMOKE_FILES   := dv/top/tb_top_netlist.f
 NETLIST_SMOKE_TOP     := tb_top
 NETLIST_SMOKE_SEED    := 1
-NETLIST_SMOKE_ARGS    := +test=$(NETLIST_SMOKE_TEST) +seed=$(NETLIST_SMOKE_SEED) +scenario=axon_empty +ratio=2_3 +router_monitor=0
+NETLIST_SMOKE_ARGS    := +test=$(NETLIST_SMOKE_TEST) +seed=$(NETLIST_SMOKE_SEED) +scenario=multicast +ratio=2_3 +router_monitor=0
 NETLIST_SMOKE_TIMEOUT ?= 14400
 
 netlist_smoke_netlists := $(foreach unit,$(NETLIST_SMOKE_UNITS),$(SYNTH_DIR)/$(unit)/netlist.v)
