@@ -743,10 +743,20 @@ AXI-Stream stalls.
      - Resets
      - exists
    * - ``top_netlist_smoke``
-     - One top-level test on the synthesized netlist, started from X, every
-       control output known after reset.
+     - The 2x2 array in gates, from the netlists of its units that
+       ``make synth`` writes, with the SRAM macros as their behavioural
+       models and the cells as the kit's models, runs the directed case of
+       ``top_multicast`` at the 2:3 ratio in four states from X. The
+       outputs and the state are compared with the model as on RTL, without
+       the per-router delivery check, which needs the RTL's router monitor.
+       A random network of two steps would take some 770,000 mesh cycles,
+       one and a half to three hours in gates, so it is not the test.
+       The port checkers require every valid, ready and ``irq`` output, and
+       the response codes and last flags with their valid, to be known once
+       every domain has left its first reset. ``make netlist-smoke``, outside
+       CI.
      - Sign-off
-     - planned
+     - exists
 
 
 Invariants
@@ -776,6 +786,10 @@ test that contains the unit.
   edges. These checkers connect to the ports only. In the top-level
   testbench they run from power-on, skipping the first two edges of each
   clock, because the testbench lowers every reset before the first edge.
+* Once every domain has left its first reset, no valid, ready or ``irq``
+  output of the top is X or Z, at host and at mesh clock edges, and no
+  response code or last flag is while its valid is high. This checker
+  connects to the ports only, so it runs on the gate-level netlist as well.
 
 
 Cover points
