@@ -222,10 +222,24 @@ module chw_ni
   );
 
   // Barrier counts
+  // A taken spike is counted one cycle later, from a flop, because the take decision arrives
+  // late from the input buffer and the FIFO. The lag only makes a sampled received sum smaller.
   logic [COUNT_W-1:0] expected_q;
   logic [COUNT_W-1:0] drained_q;
   logic [COUNT_W-1:0] received_q;
   logic [COUNT_W-1:0] delivered_q;
+  logic take_q;
+  logic deliver_q;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      take_q    <= 1'b0;
+      deliver_q <= 1'b0;
+    end else begin
+      take_q    <= spike_take && !node_ni_clear;
+      deliver_q <= spike_deliver && !node_ni_clear;
+    end
+  end
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -243,12 +257,12 @@ module chw_ni
         expected_q <= expected_q + COUNT_W'(spike_out.dcount);
         drained_q  <= drained_q + 1'b1;
       end
-      if (spike_take) begin
+      if (take_q) begin
         received_q <= received_q + 1'b1;
       end
       if (spike_in_peer_reset) begin
         delivered_q <= '0;
-      end else if (spike_deliver) begin
+      end else if (deliver_q) begin
         delivered_q <= delivered_q + 1'b1;
       end
     end
