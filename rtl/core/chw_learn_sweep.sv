@@ -478,6 +478,12 @@ module chw_learn_sweep
   logic [ENTRIES-1:0][2:0] m1_width_m1_q;
   logic [ENTRIES-1:0] m1_signed_q;
   logic [ENTRIES-1:0][POS_W-1:0] m1_pos_q;
+  logic [LEARN_SHIFT_W-1:0] m1_shift_q;
+  logic [PRODUCT_W-1:0] round_bias;
+
+  // A negative product carries the bias of the rounding toward zero, so the next stage only
+  // shifts. The operands' signs tell a negative product, and the bias leaves a zero at zero.
+  assign round_bias = (PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -492,13 +498,16 @@ module chw_learn_sweep
       m1_origin_q <= m0_origin_q;
       m1_length_q <= m0_length_q;
       m1_need_q   <= m0_need_q;
+      m1_shift_q  <= learn_shift;
       for (int k = 0; k < ENTRIES; k++) begin
+        logic toward_zero;
+        toward_zero = seq_learn_reward[REWARD_W-1] ^ m0_difference_q[k][DIFF_W-1];
         m1_lane_valid_q[k] <= m0_lane_valid_q[k];
         m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
             seq_learn_reward
         )) * PRODUCT_W'($signed(
             m0_difference_q[k]
-        )));
+        ))) + (toward_zero ? round_bias : '0);
         m1_field_q[k] <= m0_field_q[k];
         m1_width_m1_q[k] <= m0_width_m1_q[k];
         m1_signed_q[k] <= m0_signed_q[k];
@@ -512,7 +521,8 @@ module chw_learn_sweep
   logic [SYN_BIT_ADDR_W-1:0] m2_origin_q;
   logic [7:0] m2_length_q;
   logic [1:0] m2_need_q;
-  logic [ENTRIES-1:0] m2_change_q;
+  logic [ENTRIES-1:0] m2_lane_valid_q;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_old_field_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_field_q;
   logic [ENTRIES-1:0][2:0] m2_width_m1_q;
   logic [ENTRIES-1:0][POS_W-1:0] m2_pos_q;
@@ -531,7 +541,6 @@ module chw_learn_sweep
       m2_length_q <= m1_length_q;
       m2_need_q   <= m1_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
-        logic signed [PRODUCT_W-1:0] bias;
         logic signed [PRODUCT_W-1:0] delta;
         logic signed [VALUE_W-1:0] value;
         logic signed [VALUE_W-1:0] low;
@@ -539,9 +548,7 @@ module chw_learn_sweep
         logic [WEIGHT_MAX_W-1:0] width_mask;
         logic [WEIGHT_MAX_W-1:0] field_new;
         width_mask = 8'hFF >> (3'd7 - m1_width_m1_q[k]);
-        bias = m1_product_q[k][PRODUCT_W-1] ?
-            $signed((PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1)) : '0;
-        delta = ($signed(m1_product_q[k]) + bias) >>> learn_shift;
+        delta = $signed(m1_product_q[k]) >>> m1_shift_q;
         if (m1_signed_q[k]) begin
           value = VALUE_W
               '($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>> (3'd7 - m1_width_m1_q[k]));
@@ -559,7 +566,8 @@ module chw_learn_sweep
           value = low;
         end
         field_new = WEIGHT_MAX_W'(value) & width_mask;
-        m2_change_q[k] <= m1_lane_valid_q[k] && (field_new != m1_field_q[k]);
+        m2_lane_valid_q[k] <= m1_lane_valid_q[k];
+        m2_old_field_q[k] <= m1_field_q[k];
         m2_field_q[k] <= field_new;
         m2_width_m1_q[k] <= m1_width_m1_q[k];
         m2_pos_q[k] <= m1_pos_q[k];
@@ -586,7 +594,9 @@ module chw_learn_sweep
     if (flow) begin
       w_origin_q <= m2_origin_q;
       w_length_q <= m2_length_q;
-      sweep_cache_change <= m2_change_q;
+      for (int k = 0; k < ENTRIES; k++) begin
+        sweep_cache_change[k] <= m2_lane_valid_q[k] && (m2_field_q[k] != m2_old_field_q[k]);
+      end
       sweep_cache_pos <= m2_pos_q;
       sweep_cache_width_m1 <= m2_width_m1_q;
       sweep_cache_field <= m2_field_q;
