@@ -79,6 +79,33 @@ module chw_learn_cache
 
   assign row_hi = sweep_cache_row + SYN_ROW_ADDR_W'(1);
 
+  // Rows of the batches behind, a cycle late
+  // The sweep's row flops fan out widely, so we take the rows behind a cycle late, each with the
+  // row after it. They only steer fills ahead of need, and the merging batch's rows stay current.
+  logic [AHEAD-1:0] ahead_want_lo_q;
+  logic [AHEAD-1:0] ahead_want_hi_q;
+  logic [AHEAD-1:0][SYN_ROW_ADDR_W-1:0] ahead_row_lo_q;
+  logic [AHEAD-1:0][SYN_ROW_ADDR_W-1:0] ahead_row_hi_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_want_lo_q <= '0;
+      ahead_want_hi_q <= '0;
+    end else begin
+      for (int b = 0; b < AHEAD; b++) begin
+        ahead_want_lo_q[b] <= sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][0];
+        ahead_want_hi_q[b] <= sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < AHEAD; b++) begin
+      ahead_row_lo_q[b] <= sweep_cache_ahead_row[b];
+      ahead_row_hi_q[b] <= sweep_cache_ahead_row[b] + SYN_ROW_ADDR_W'(1);
+    end
+  end
+
   // Candidates in order: the merging batch's rows, then those of the batches behind it
   logic [CANDIDATES-1:0] cand_want;
   logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_row;
@@ -89,10 +116,10 @@ module chw_learn_cache
     cand_row[0]  = sweep_cache_row;
     cand_row[1]  = row_hi;
     for (int b = 0; b < AHEAD; b++) begin
-      cand_want[2+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][0];
-      cand_want[3+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][1];
-      cand_row[2+2*b]  = sweep_cache_ahead_row[b];
-      cand_row[3+2*b]  = sweep_cache_ahead_row[b] + SYN_ROW_ADDR_W'(1);
+      cand_want[2+2*b] = ahead_want_lo_q[b];
+      cand_want[3+2*b] = ahead_want_hi_q[b];
+      cand_row[2+2*b]  = ahead_row_lo_q[b];
+      cand_row[3+2*b]  = ahead_row_hi_q[b];
     end
   end
 
