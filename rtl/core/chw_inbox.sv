@@ -251,8 +251,10 @@ module chw_inbox
       if (arrive_take) begin
         accepted_q[arrive_parity] <= accepted_q[arrive_parity] + COUNT_W'(1);
       end
-      if (arrive_collides) begin
-        collisions_q[arrive_parity] <= collisions_q[arrive_parity] + COUNT_W'(1);
+      // A collision is counted from the collision stage, a cycle later, because the buffer's
+      // valid bit settles late. No walk starts while that stage is full.
+      if (collide_q) begin
+        collisions_q[collide_parity_q] <= collisions_q[collide_parity_q] + COUNT_W'(1);
       end
     end
   end
@@ -289,8 +291,10 @@ module chw_inbox
     end
   end
 
+  // Every flit taken is held here, because the valid bit that tells a collision settles late. No
+  // flit is taken while a collision waits, so its own record stays.
   always_ff @(posedge clk) begin
-    if (arrive_collides) begin
+    if (arrive_take) begin
       collide_parity_q <= arrive_parity;
       collide_axon_q <= ni_core_spike.axon;
       collide_payload_q <= ni_core_spike.payload;
