@@ -106,6 +106,7 @@ module chw_router
 
   logic [PORTS-1:0] alloc_input_valid;
   logic [PORTS-1:0][VC_W-1:0] alloc_input_vc;
+  logic [PORTS-1:0][VCS-1:0] alloc_input_grant;
   chw_port_mask_t [PORTS-1:0] alloc_input_outputs;
   logic [PORTS-1:0] alloc_output_valid;
   logic [PORTS-1:0][PORTS-1:0] alloc_output_input;
@@ -143,6 +144,7 @@ module chw_router
         .head_error      (head_error[port]),
         .alloc_valid     (alloc_input_valid[port]),
         .alloc_vc        (alloc_input_vc[port]),
+        .alloc_grant     (alloc_input_grant[port]),
         .alloc_outputs   (alloc_input_outputs[port]),
         .pop_valid       (pop_valid[port]),
         .pop_error       (pop_error[port]),
@@ -209,6 +211,7 @@ module chw_router
       .head_drop       (head_drop),
       .credit_available(credit_available),
       .input_valid     (alloc_input_valid),
+      .input_grant     (alloc_input_grant),
       .input_vc        (alloc_input_vc),
       .input_outputs   (alloc_input_outputs),
       .output_valid    (alloc_output_valid),

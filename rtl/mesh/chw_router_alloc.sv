@@ -16,8 +16,9 @@ module chw_router_alloc
     // Output credits, per output per VC
     input logic [PORTS-1:0][VCS-1:0] credit_available,
 
-    // Per input: the VC served and the outputs it won
+    // Per input: the VC served, also one-hot, and the outputs it won
     output logic           [PORTS-1:0]           input_valid,
+    output logic           [PORTS-1:0][ VCS-1:0] input_grant,
     output logic           [PORTS-1:0][VC_W-1:0] input_vc,
     output chw_port_mask_t [PORTS-1:0]           input_outputs,
 
@@ -56,6 +57,8 @@ module chw_router_alloc
         .advance(input_valid[port]),
         .grant  (vc_grant[port])
     );
+
+    assign input_grant[port] = vc_grant[port];
 
     always_comb begin
       input_vc[port] = '0;

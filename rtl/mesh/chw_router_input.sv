@@ -50,6 +50,7 @@ module chw_router_input
     // Allocation result for this input
     input logic                      alloc_valid,
     input logic           [VC_W-1:0] alloc_vc,
+    input logic           [ VCS-1:0] alloc_grant,
     input chw_port_mask_t            alloc_outputs,
 
     // Dequeue and occupancy, for counters and checkers
@@ -284,21 +285,26 @@ module chw_router_input
   // Per-VC FIFOs and residual masks
   logic           [                  VCS-1:0] pop;
   chw_port_mask_t [                  VCS-1:0] sent_q;
-  chw_port_mask_t                             alloc_request;
   logic           [ROUTER_ERROR_COUNTERS-1:0] alloc_error;
 
   always_comb begin
-    alloc_request = '0;
-    alloc_error   = '0;
+    alloc_error = '0;
     for (int vc = 0; vc < VCS; vc++) begin
       if (alloc_vc == VC_W'(vc)) begin
-        alloc_request = head_request[vc];
-        alloc_error   = head_error[vc];
+        alloc_error = head_error[vc];
       end
     end
   end
 
-  assign pop_valid = alloc_valid && ((alloc_request & ~alloc_outputs) == '0);
+  // A VC pops once its head has every requested output, or is dropped. The outputs won come last
+  // in the cycle, so each VC compares them with its own request rather than the selected one.
+  // A granted head that is not dropped requests at least one output with a credit.
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_pop
+    assign pop[vc] = alloc_grant[vc] &&
+        (head_drop[vc] || ((head_request[vc] & ~alloc_outputs) == '0));
+  end
+
+  assign pop_valid = (pop != '0);
   assign pop_error = alloc_error & {ROUTER_ERROR_COUNTERS{pop_valid}};
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
@@ -307,8 +313,6 @@ module chw_router_input
     logic [ENTRY_W-1:0] fifo_head;
     logic [HEAD_TAG_W-1:0] fifo_tag;
     entry_t head_tagged;
-
-    assign pop[vc] = pop_valid && (alloc_vc == VC_W'(vc));
 
     chw_router_vc_fifo #(
         .DEPTH(DEPTH),
@@ -347,10 +351,15 @@ module chw_router_input
     end
 
     // Credit return one cycle after the dequeue, or later while credits are held back
+    // The held count after a pop and after none are both ready before the late pop picks one.
     logic [$clog2(DEPTH+1)-1:0] held_q;
+    logic [$clog2(DEPTH+1)-1:0] held_popped;
+    logic [$clog2(DEPTH+1)-1:0] held_idle;
     logic credit_return;
 
     assign credit_return = !hold_credits && (pop[vc] || (held_q != '0));
+    assign held_popped = hold_credits ? held_q + 1'b1 : held_q;
+    assign held_idle = (!hold_credits && (held_q != '0)) ? held_q - 1'b1 : held_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -358,9 +367,7 @@ module chw_router_input
         held_q <= '0;
       end else begin
         in_credit[vc] <= credit_return;
-        if (pop[vc] != credit_return) begin
-          held_q <= pop[vc] ? held_q + 1'b1 : held_q - 1'b1;
-        end
+        held_q <= pop[vc] ? held_popped : held_idle;
       end
     end
 
