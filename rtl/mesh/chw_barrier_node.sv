@@ -269,24 +269,31 @@ module chw_barrier_node
 
   // Answer upward
   // The running sum starts from the tile's own sample and is the answer itself, and the valid
-  // flag is the completion of the round, decoded from flops.
-  logic child_done;
-  logic [SUM_W-1:0] child_expected;
-  logic [SUM_W-1:0] child_received;
+  // flag is the completion of the round, decoded from flops. Each child has an adder of its own,
+  // so the choice of child comes after the sums and not before them.
+  logic [SUM_W-1:0] east_sum_expected;
+  logic [SUM_W-1:0] east_sum_received;
+  logic [SUM_W-1:0] north_sum_expected;
+  logic [SUM_W-1:0] north_sum_received;
 
-  assign child_done = add_east ? east_done_q : north_done_q;
-  assign child_expected = add_east ? east_expected_q : north_expected_q;
-  assign child_received = add_east ? east_received_q : north_received_q;
+  assign east_sum_expected  = node_parent_expected + east_expected_q;
+  assign east_sum_received  = node_parent_received + east_received_q;
+  assign north_sum_expected = node_parent_expected + north_expected_q;
+  assign north_sum_received = node_parent_received + north_received_q;
 
   always_ff @(posedge clk_mesh) begin
     if (parent_node_sample) begin
       node_parent_done     <= tile_done;
       node_parent_expected <= SUM_W'(ni_node_expected);
       node_parent_received <= SUM_W'(ni_node_received);
-    end else if (add_east || add_north) begin
-      node_parent_done     <= node_parent_done && child_done;
-      node_parent_expected <= node_parent_expected + child_expected;
-      node_parent_received <= node_parent_received + child_received;
+    end else if (add_east) begin
+      node_parent_done     <= node_parent_done && east_done_q;
+      node_parent_expected <= east_sum_expected;
+      node_parent_received <= east_sum_received;
+    end else if (add_north) begin
+      node_parent_done     <= node_parent_done && north_done_q;
+      node_parent_expected <= north_sum_expected;
+      node_parent_received <= north_sum_received;
     end
   end
 
