@@ -692,6 +692,12 @@ delivered      1 for each of those written into the inbound FIFO since the parti
 Emitted flits carry their target's 9-bit destination count, a unicast counts 1,
 and a host spike beat carries its own count.
 
+Received and delivered count a flit one mesh cycle after it leaves the NI's
+input buffer, because the decision to take it settles late in the cycle. The
+lag can only make a sampled received sum smaller, so it never closes a step
+early. A flit is never taken in the cycle of a release, so the lag never
+carries a count across the clear.
+
 Leaves
 ------
 
@@ -1331,7 +1337,8 @@ the field. The stages are:
    of each cycle's entries, which span at most two rows. Changed rows go back
    to the synapse SRAM when their slot is needed or at the end of the sweep,
    and free port cycles are used to write back and fill the rows of the next
-   six batches. Each access is chosen a cycle before it goes to the SRAM.
+   six batches, as they stood a cycle earlier. Each access is chosen a cycle
+   before it goes to the SRAM.
    Rows are written in place, and a field unchanged by the rule leaves its
    row untouched.
 6. In parallel, an eight-stage chain writes each row of the pre trace memory
