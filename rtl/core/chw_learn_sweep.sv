@@ -76,7 +76,8 @@ module chw_learn_sweep
   localparam int unsigned BANK_W = LANE_W;
   localparam int unsigned DIFF_W = SUM_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + REWARD_W;
-  localparam int unsigned VALUE_W = PRODUCT_W + 2;
+  localparam int unsigned CLAMP_W = 10;
+  localparam int unsigned VALUE_W = CLAMP_W + 1;
 
   typedef struct packed {
     logic                    valid;
@@ -478,7 +479,7 @@ module chw_learn_sweep
   logic [ENTRIES-1:0][2:0] m1_width_m1_q;
   logic [ENTRIES-1:0] m1_signed_q;
   logic [ENTRIES-1:0][POS_W-1:0] m1_pos_q;
-  logic [LEARN_SHIFT_W-1:0] m1_shift_q;
+  logic [ENTRIES-1:0][LEARN_SHIFT_W-1:0] m1_shift_q;
   logic [PRODUCT_W-1:0] round_bias;
 
   // A negative product carries the bias of the rounding toward zero, so the next stage only
@@ -498,10 +499,12 @@ module chw_learn_sweep
       m1_origin_q <= m0_origin_q;
       m1_length_q <= m0_length_q;
       m1_need_q   <= m0_need_q;
-      m1_shift_q  <= learn_shift;
       for (int k = 0; k < ENTRIES; k++) begin
         logic toward_zero;
         toward_zero = seq_learn_reward[REWARD_W-1] ^ m0_difference_q[k][DIFF_W-1];
+        // Each lane has its own copy of the shift, which drives a wide shifter. An empty lane
+        // takes 0, which keeps the copies apart in synthesis, and its result is not used.
+        m1_shift_q[k] <= m0_lane_valid_q[k] ? learn_shift : '0;
         m1_lane_valid_q[k] <= m0_lane_valid_q[k];
         m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
             seq_learn_reward
@@ -542,13 +545,23 @@ module chw_learn_sweep
       m2_need_q   <= m1_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [PRODUCT_W-1:0] delta;
+        logic signed [CLAMP_W-1:0] step;
         logic signed [VALUE_W-1:0] value;
         logic signed [VALUE_W-1:0] low;
         logic signed [VALUE_W-1:0] high;
         logic [WEIGHT_MAX_W-1:0] width_mask;
         logic [WEIGHT_MAX_W-1:0] field_new;
         width_mask = 8'hFF >> (3'd7 - m1_width_m1_q[k]);
-        delta = $signed(m1_product_q[k]) >>> m1_shift_q;
+        delta = $signed(m1_product_q[k]) >>> m1_shift_q[k];
+        // A step beyond +-512 clamps any field as the whole step would, so the add and the
+        // compares below are only VALUE_W bits wide.
+        if (!delta[PRODUCT_W-1] && (delta[PRODUCT_W-2:CLAMP_W-1] != '0)) begin
+          step = $signed({1'b0, {(CLAMP_W - 1) {1'b1}}});
+        end else if (delta[PRODUCT_W-1] && (delta[PRODUCT_W-2:CLAMP_W-1] != '1)) begin
+          step = $signed({1'b1, {(CLAMP_W - 1) {1'b0}}});
+        end else begin
+          step = CLAMP_W'(delta);
+        end
         if (m1_signed_q[k]) begin
           value = VALUE_W
               '($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>> (3'd7 - m1_width_m1_q[k]));
@@ -559,7 +572,7 @@ module chw_learn_sweep
           high  = VALUE_W'({1'b0, width_mask});
           low   = '0;
         end
-        value = value + VALUE_W'(delta);
+        value = value + VALUE_W'(step);
         if (value > high) begin
           value = high;
         end else if (value < low) begin
