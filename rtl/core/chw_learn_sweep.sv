@@ -76,7 +76,8 @@ module chw_learn_sweep
   localparam int unsigned BANK_W = LANE_W;
   localparam int unsigned DIFF_W = SUM_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + REWARD_W;
-  localparam int unsigned VALUE_W = PRODUCT_W + 2;
+  localparam int unsigned CLAMP_W = 10;
+  localparam int unsigned VALUE_W = CLAMP_W + 1;
 
   typedef struct packed {
     logic                    valid;
@@ -478,6 +479,12 @@ module chw_learn_sweep
   logic [ENTRIES-1:0][2:0] m1_width_m1_q;
   logic [ENTRIES-1:0] m1_signed_q;
   logic [ENTRIES-1:0][POS_W-1:0] m1_pos_q;
+  logic [ENTRIES-1:0][LEARN_SHIFT_W-1:0] m1_shift_q;
+  logic [PRODUCT_W-1:0] round_bias;
+
+  // A negative product carries the bias of the rounding toward zero, so the next stage only
+  // shifts. The operands' signs tell a negative product, and the bias leaves a zero at zero.
+  assign round_bias = (PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,12 +500,17 @@ module chw_learn_sweep
       m1_length_q <= m0_length_q;
       m1_need_q   <= m0_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
+        logic toward_zero;
+        toward_zero = seq_learn_reward[REWARD_W-1] ^ m0_difference_q[k][DIFF_W-1];
+        // Each lane has its own copy of the shift, which drives a wide shifter. An empty lane
+        // takes 0, which keeps the copies apart in synthesis, and its result is not used.
+        m1_shift_q[k] <= m0_lane_valid_q[k] ? learn_shift : '0;
         m1_lane_valid_q[k] <= m0_lane_valid_q[k];
         m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
             seq_learn_reward
         )) * PRODUCT_W'($signed(
             m0_difference_q[k]
-        )));
+        ))) + (toward_zero ? round_bias : '0);
         m1_field_q[k] <= m0_field_q[k];
         m1_width_m1_q[k] <= m0_width_m1_q[k];
         m1_signed_q[k] <= m0_signed_q[k];
@@ -512,7 +524,8 @@ module chw_learn_sweep
   logic [SYN_BIT_ADDR_W-1:0] m2_origin_q;
   logic [7:0] m2_length_q;
   logic [1:0] m2_need_q;
-  logic [ENTRIES-1:0] m2_change_q;
+  logic [ENTRIES-1:0] m2_lane_valid_q;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_old_field_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_field_q;
   logic [ENTRIES-1:0][2:0] m2_width_m1_q;
   logic [ENTRIES-1:0][POS_W-1:0] m2_pos_q;
@@ -531,17 +544,24 @@ module chw_learn_sweep
       m2_length_q <= m1_length_q;
       m2_need_q   <= m1_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
-        logic signed [PRODUCT_W-1:0] bias;
         logic signed [PRODUCT_W-1:0] delta;
+        logic signed [CLAMP_W-1:0] step;
         logic signed [VALUE_W-1:0] value;
         logic signed [VALUE_W-1:0] low;
         logic signed [VALUE_W-1:0] high;
         logic [WEIGHT_MAX_W-1:0] width_mask;
         logic [WEIGHT_MAX_W-1:0] field_new;
         width_mask = 8'hFF >> (3'd7 - m1_width_m1_q[k]);
-        bias = m1_product_q[k][PRODUCT_W-1] ?
-            $signed((PRODUCT_W'(1) << learn_shift) - PRODUCT_W'(1)) : '0;
-        delta = ($signed(m1_product_q[k]) + bias) >>> learn_shift;
+        delta = $signed(m1_product_q[k]) >>> m1_shift_q[k];
+        // A step beyond +-512 clamps any field as the whole step would, so the add and the
+        // compares below are only VALUE_W bits wide.
+        if (!delta[PRODUCT_W-1] && (delta[PRODUCT_W-2:CLAMP_W-1] != '0)) begin
+          step = $signed({1'b0, {(CLAMP_W - 1) {1'b1}}});
+        end else if (delta[PRODUCT_W-1] && (delta[PRODUCT_W-2:CLAMP_W-1] != '1)) begin
+          step = $signed({1'b1, {(CLAMP_W - 1) {1'b0}}});
+        end else begin
+          step = CLAMP_W'(delta);
+        end
         if (m1_signed_q[k]) begin
           value = VALUE_W
               '($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>> (3'd7 - m1_width_m1_q[k]));
@@ -552,14 +572,15 @@ module chw_learn_sweep
           high  = VALUE_W'({1'b0, width_mask});
           low   = '0;
         end
-        value = value + VALUE_W'(delta);
+        value = value + VALUE_W'(step);
         if (value > high) begin
           value = high;
         end else if (value < low) begin
           value = low;
         end
         field_new = WEIGHT_MAX_W'(value) & width_mask;
-        m2_change_q[k] <= m1_lane_valid_q[k] && (field_new != m1_field_q[k]);
+        m2_lane_valid_q[k] <= m1_lane_valid_q[k];
+        m2_old_field_q[k] <= m1_field_q[k];
         m2_field_q[k] <= field_new;
         m2_width_m1_q[k] <= m1_width_m1_q[k];
         m2_pos_q[k] <= m1_pos_q[k];
@@ -586,7 +607,9 @@ module chw_learn_sweep
     if (flow) begin
       w_origin_q <= m2_origin_q;
       w_length_q <= m2_length_q;
-      sweep_cache_change <= m2_change_q;
+      for (int k = 0; k < ENTRIES; k++) begin
+        sweep_cache_change[k] <= m2_lane_valid_q[k] && (m2_field_q[k] != m2_old_field_q[k]);
+      end
       sweep_cache_pos <= m2_pos_q;
       sweep_cache_width_m1 <= m2_width_m1_q;
       sweep_cache_field <= m2_field_q;
