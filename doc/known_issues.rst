@@ -15,27 +15,39 @@ Features not yet built
 
    * - Item
      - Reason
-   * - ``make pnr``
-     - Place and route of the 2x2 array, the equivalence check of the routed
-       netlist and the gate-level simulation from X are not written yet.
-   * - Coverage and formal in CI
-     - Every unit, the learning engine included, now runs at the top level,
-       so CI should also run ``make coverage`` and ``make formal``. Neither is
-       in ``.ci/run`` yet. The coverage run repeats every Verilator test with
-       coverage on, which does not fit the thirty minutes of CI beside the
-       current tests, and three proofs are undecided (see Failing tests and
-       Gaps in the tests). Both targets run by hand.
+   * - Layout of the core, the tile and the array
+     - ``make pnr`` places and routes the router, the NI, the barrier node
+       and root and the host interface whole (README, Layout results). The
+       core (166,404 cells and 86 macros) is over the 40,000-cell limit for a
+       whole block and has not been split into units with their own
+       constraints yet, so the tile and the array are not taken either, and
+       ``make pnr`` fails with one line for each of the three.
+   * - Gate-level test of a random network
+     - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
+       2x2 array in gates, because the netlist runs 60 to 140 mesh cycles a
+       second and a two-step random network needs about 770,000.
 
 Defects
 =======
 
-None is confirmed open. The last one found, a core enable written while the
-core's crossing reopened after an array reset and then lost, is fixed: a core
-reset now clears the enable when it begins. The Verilator failures of
-``top_mgmt_all_memories`` and ``top_mesh_reset_mgmt`` (see Failing tests) are
-not explained yet and may be defects: a read beside a partial write that
-returns a mix of both words, a hang of the AXI slave, and a state word that
-differs from the model after a mesh reset during integrate.
+None is known to be open. The last ones found are fixed:
+
+* The four-phase crossing (``chw_hs_cross``) could deliver a record twice or
+  lose it when a request or an acknowledgement from before a reset of one side
+  arrived after it. Its new proof found both, and a reset of either side now
+  clears both of the crossing's synchronizers (Clock-domain crossings and RAM
+  wrappers, Four-phase handshake crossing).
+* A core access in the first cycles after a core's reset ended (the power-on
+  reset, a core reset or an array reset) answered SLVERR while the core's
+  crossing reopened. The tile agent now holds such a request until the core
+  is up (``ni_reopen_hold``, ``top_power_on``, ``top_array_reset_first_access``).
+
+The two Verilator failures listed before were faults of the testbench: a
+check that read a synapse word never written whole, a race of two
+back-to-back write-response handshakes, and input beats that the port had not
+taken before a mesh reset and that the model dropped. The network generator
+also drew its random values in an order that C leaves open, so the two
+simulators built different networks from one seed. All are fixed.
 
 Timing
 ======
@@ -43,9 +55,12 @@ Timing
 ``make synth`` times each unit at the slow corner on its synthesized netlist
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps), and
 the arrays from the units' timing abstracts (see the README). The figures
-below are the worst setup slack per clock from the last run on the merged
-design. Results move by tens of picoseconds from run to run on unchanged
-paths. Failing paths are to be fixed in the RTL.
+below come from one full run on the design before its last change to the
+learning sweep, and from a run of the learning core alone after it. Edits
+that leave a path's logic alone move its slack by 50 to 100 ps from run to
+run, because synthesis picks ripple adders where its own estimate of the
+layout shows slack and merges adders that the RTL keeps apart. Three rounds
+of fixes in the RTL have been made. The misses below remain.
 
 .. list-table::
    :header-rows: 1
@@ -55,50 +70,52 @@ paths. Failing paths are to be fixed in the RTL.
      - Worst slack
      - Failing path or note
    * - ``chw_core`` (inference)
-     - +151.0 ps
-     - Met. The estimate of the layout has +128 ps.
+     - +79.2 ps
+     - Met (166,409 cells, area 109,442).
    * - ``chw_core`` (learning build)
-     - -75.3 ps
-     - The sweep's clamp stage (``m2_change_q``), then the row cache's access
-       choice and the inbox collision count. Two rounds of fixes took it from
-       -257.6 ps (post trace read index). Not met. 292,134 cells, area
-       129,879.
+     - -11.9 ps
+     - ``groups_left_q`` of the unpacker, from the fetch's ``head_q``, in a
+       run of this unit alone after the sweep's step was clamped before its
+       add. The full run before that change gave -166.6 ps at the sweep's
+       ``m2_field_q``. The sweep, row cache and inbox paths now meet the
+       clock. Not met (290,730 cells, area 129,856).
    * - ``chw_router`` (8x8)
-     - -14.5 ps
-     - ``held_q`` of an input VC, after the allocators were made to start
-       from flops. An earlier run of the same RTL gave +3.2 ps. The estimate
-       of the layout meets it by 4 ps.
+     - +9.4 ps
+     - Met. Three edits that left its logic alone gave -35 to -63 ps at
+       ``tag_q`` in other runs.
    * - ``chw_barrier_node``
-     - -5.7 ps
-     - ``node_parent_expected``. The running sum of the child answers met
-       the clock with +28.7 ps in an earlier run. The estimate of the layout
-       meets it by 2 ps.
+     - +11.6 ps
+     - Met alone. See the tile.
    * - ``chw_ni`` (core role)
-     - +41.0 ps (mesh)
+     - +26.0 ps (mesh)
      - Met.
    * - ``chw_barrier_root``
      - +6.1 ps
      - Met.
-   * - ``chw_host_if`` (8x8)
-     - +9.8 ps (host)
+   * - ``chw_host_if`` (8x8 and 2x2)
+     - +9.8 ps and +249.3 ps (host)
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - -28.8 ps (mesh), +22.0 ps (core)
-     - ``count_q`` of a router input FIFO, from the router's credit flags.
-       The tile's figures take their wire loads from the area of the whole
-       tile with the core's macros, while the router alone misses by 14.5 ps.
+     - -124.5 ps (mesh), +66.1 ps (core)
+     - ``node_parent_expected`` of the barrier node, from ``east_fresh_q``:
+       synthesis merged the two adders that the node keeps apart back into
+       one. Then the router's ``tag_q`` at -24.1 ps. Not met.
+   * - ``chw_tile`` (2x2)
+     - -85.0 ps (mesh), +106.8 ps (core)
+     - The NI's ``expected_q`` counter from the output FIFO's read pointer,
+       and the tile agent's ``drop_spikes_q`` at -63.0 ps. Both 32-bit
+       counters still hang off the late take and drain decisions. Not met.
    * - ``chw_top`` 8x8, paths outside the units
-     - -132.1 ps (mesh)
-     - The host NI's ``received_q`` counter, from its input buffer. An
-       earlier run on the RTL before the learning merge gave -116.9 ps on
-       the same path, with +755.0 ps on the host clock. Two attempts at the
-       mesh paths of the array were made (the router allocators and the host
-       stream). Not met.
-   * - ``chw_top`` 2x2
-     - -62.1 ps (mesh), -7.4 ps (host)
-     - From the run on the RTL before the learning merge: the same host NI
-       counters, and ``s_axi_wready`` of the host interface sized for 2x2.
-       Not rerun on the merged design.
+     - -52.7 ps (mesh), +562.2 ps (host)
+     - ``root_node_step`` of the barrier root, from ``round_received_q``. The
+       host NI's ``received_q``, -132.1 ps before, now meets. Not met.
+   * - ``chw_top`` 2x2, paths outside the units
+     - +50.1 ps (mesh), +678.7 ps (host)
+     - Met.
+
+Taking the units inside each array into account, the 8x8 array misses the
+mesh clock by 124.5 ps and the 2x2 array by 85.0 ps, and both meet the core
+and host clocks.
 
 Limitations
 ===========
@@ -124,15 +141,19 @@ Limitations
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
        that time.
-   * - A core access just after an array reset can answer SLVERR
-     - ``REG_ARRAY_RESET`` reads 0 once every core has left its reset, but a
-       core's crossing takes up to about 18 of its cycles more to reopen, and
-       an access to the core's blocks in that time answers SLVERR. An enable
-       written then is kept.
    * - CI takes more than thirty minutes
-     - With the learning, range, reset and recovery tests at the top level,
-       ``.ci/run`` took well over thirty minutes on eight loaded cores. The
-       longer top-level tests already run in one simulator.
+     - ``.ci/run`` now runs coverage and the proofs as well, and more
+       top-level tests run in Verilator so that every cover point is hit
+       there. From the durations of the last runs it is expected to take
+       well over an hour on eight cores (the README gives the last measured
+       time). Most of a short top-level test is the configuration and the
+       final read-back of every memory, written and read one tile at a time
+       by the testbench's AXI master, so fewer steps save little. Issuing
+       them to all tiles at once would.
+   * - A request held for a core that is reopening delays the tile
+     - A tile request that reaches a core whose crossing is reopening after
+       a reset is held until the core is up, and later requests to that tile
+       wait behind it for that time.
    * - ``REG_RUN`` is refused while the mesh restarts
      - A tile access that finds the mesh restarting after its reset is held
        and served, but a write of ``REG_RUN`` in the same cycles answers
@@ -148,6 +169,17 @@ Limitations
    * - A learning sweep takes at least about 4,400 core cycles
      - The sweep walks every one of the 4,096 axons, however few synapses
        there are.
+   * - Two index ranges wider than their arrays
+     - The NI's rotating link choice (``link_request``) and the tile agent's
+       router counter read (``router_mgmt_count``) take an index whose width
+       allows values past the array's end. The logic never forms them, but
+       synthesis and simulation give such a read an unknown value, so the
+       equivalence check of the NI's layout treats X in the RTL as a free
+       value.
+   * - Crossings and glitches of the two-clock units are not checked for
+       equivalence
+     - The equivalence check of the routed NI and host interface runs with
+       its clock-crossing and glitch rules off, because each has two clocks.
    * - Crossing exceptions cover whole clock pairs
      - ``syn/chw_top.sdc`` declares each pair of clock domains asynchronous,
        so an unintended path between two domains would not show as a timing
@@ -166,44 +198,56 @@ Gaps in the tests
 
    * - Gap
      - Reason
-   * - Longer top-level tests run in one simulator
-     - To keep CI near thirty minutes, the tests listed in
-       ``TOP_SIMULATOR_ONLY`` (``dv/top/top.tests.mk``) and
-       ``top_gating_eos_*`` and ``top_ratio_sweep`` run in the simulator
-       alone, and ``top_core_figures`` in Verilator alone, so Verilator's
-       coverage does not count them.
-   * - Coverage figures not from a clean run of the whole suite
-     - ``make coverage`` over the ten range and corner tests gave 91.3% of the
-       lines and 93.0% of the branches. No clean run over every test of the
-       merged design has been made. Covergroup bins still short: four
-       profile bins, the 1:4 and 1:3 ratio bins in that run, and the
-       reset-during-phase bins of the host reset in update and of every reset
-       of the array outside a wait. The list-shape bins for lists sharing a row
-       are not collected, because only the RTL sees them.
-   * - Proofs undecided after the FIFO fix
-     - ``async_fifo/prove_any`` (listed under Failing tests),
-       ``async_fifo/prove_start`` and ``router/prove`` did not finish within
-       their limits, nor in runs of 25 to 70 minutes. A bounded check finds no
-       failure of ``prove_any`` within 67 steps. ``async_fifo/prove_running``
-       and the sweep row cache proof pass.
+   * - Some top-level tests run in one simulator
+     - To keep CI's time down, these run in the simulator alone, so
+       Verilator's coverage does not count them: the list
+       ``TOP_SIMULATOR_ONLY`` (``dv/top/top.tests.mk``), ``top_gating_eos_*``,
+       ``top_ratio_sweep``, ``top_reset_stopped_core``,
+       ``top_host_double_reset``, ``top_host_double_reset_1_4``,
+       ``top_broadcast`` and ``top_reset_core_wait_1_4``. These run in
+       Verilator alone, for cover points or a figure that only Verilator
+       collects: ``top_core_figures``, ``top_reset_core_wait``,
+       ``top_reset_mesh_phases``, ``top_reset_array_phases``,
+       ``top_host_reset_update`` and ``top_axi_bursts``.
+   * - Coverage figures
+     - ``make coverage`` now merges the data that the Verilator runs of
+       ``make test`` write, and CI runs it. Before this, it was run over the
+       ten range and corner tests only (91.3% of the lines, 93.0% of the
+       branches), and per test group by hand. The figure of a whole run is
+       the one CI prints. The reset-phase, AXI and list-shape cover points
+       were first hit in the simulator or in unit runs, before the tests
+       that carry them joined Verilator.
+   * - Proofs undecided
+     - ``async_fifo/prove_running`` and ``async_fifo/prove_any`` (resets of
+       either side at any time) and the FIFO's cover task do not finish within
+       the 600 s limit and are listed under Failing tests. The harness
+       states the invariants of the first reset episode, which close
+       ``prove_start``, but not those of an episode after a later reset.
+       ``prove_running`` passed before the flush identifier went in. The
+       router, ``prove_start``, the four-phase crossing and the sweep row
+       cache proofs pass.
    * - Enable after an array reset
      - Once, in an early debug run, 38 neuron state words moved when a core was
-       enabled after an array reset. ``top_array_reset_enable`` repeats the
-       sequence at several seeds and distances from the run's end and has not
-       shown it again, but after an array reset the core refuses the reload
-       of its state, so the test does not check that sequence as first seen.
-   * - Learning at the top
-     - A write of ``REG_LEARN_EPOCH`` or ``REG_LEARN_REWARD`` during a run is
-       tested in the host and core testbenches but not at the top. At the top
-       the pre traces are compared only for the axons that receive spikes and
-       the last 64.
-   * - First-cycle access after the power-on reset
-     - The first-cycle tests and the port checkers cover the reset of each
-       domain during operation, not the first reset after power-on.
+       enabled after an array reset. ``top_array_reset_enable`` now enables
+       every core first, reloads the state and then writes one core's enable
+       alone, at 0, 2, 5 and 9 host cycles after the run's end. It passes,
+       and the change has not been seen again.
+   * - Learning writes as an epoch is released
+     - ``top_learning_midrun_1_1`` and ``top_learning_midrun_1_3`` write
+       ``REG_LEARN_REWARD`` during a sweep and both registers while a step is
+       held open, but never in the cycles in which the root releases an
+       epoch.
    * - ``CCNT_STALLS``, ``CCNT_INTEGRATE_CYCLES`` and ``CCNT_UPDATE_CYCLES``
-     - The reference model does not predict them. The core testbench holds
-       the two cycle counts to the bounds of the specification, and the stall
-       counter is not compared.
+     - The reference model does not predict them. ``top_power_on``,
+       ``top_learning_midrun_*`` and ``top_learning_traces`` hold them to the
+       rules the specification gives: the update between 128 and 140
+       cycles, at most four events and one stall a cycle of integrate, none
+       for a disabled core, and totals equal to the sums of the steps. The
+       specification gives no other bound.
+   * - The router delivery check is off on the gate-level array
+     - ``make netlist-smoke`` compares rasters, state and every answer with
+       the model, but the per-router delivery monitor needs the RTL's
+       router.
    * - ``chw_clock_gate`` has no test
      - The wrapper is instantiated nowhere yet, and coverage excludes it for
        that reason.
@@ -220,8 +264,19 @@ Missed targets
 ==============
 
 The synapse, neuron update, barrier, router and sweep figures meet their
-targets in both simulators (README, Measured results). The setup timing
-misses are listed under Timing.
+targets on their benches in both simulators (README, Measured results). The
+setup timing misses are listed under Timing.
+
+Measured at the top from the counters of core (1,1) on a 2x2 run
+(``top_core_figures``, Verilator), the synapse rate is 2.835 events per core
+cycle against 3.2, while the update takes 135 cycles against 140. In that
+network only 21 to 117 of the 1,024 axons spike in a step, and a list of
+about 32 entries takes about 11 cycles instead of 8: a list that starts away
+from the one before waits for its first row, and a second group's descriptor
+ends its cycle. ``syn_bench_sparse`` shows the same on the bench (2.407 with
+every eighth axon spiking), and ``syn_bench``, with every axon spiking, gives
+3.776. Fetching the next list's first row ahead would close it. This is the
+first attempt at the figure at the top.
 
 Failing tests
 =============

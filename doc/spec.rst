@@ -1388,8 +1388,8 @@ and with no synapse at all by test ``learn_sweep_empty``:
 =============================================  ==========  ===========================================
 Figure                                         Target      Measured
 =============================================  ==========  ===========================================
-entries per core cycle over a full sweep       >= 1.0      3.551 (Verilator), 3.562 (simulator)
-sweep of a full synapse memory, core cycles    none        13,406 (Verilator), 13,362 (simulator)
+entries per core cycle over a full sweep       >= 1.0      3.498 (Verilator), 3.505 (simulator)
+sweep of a full synapse memory, core cycles    none        13,581 (simulator)
 sweep with no synapse, core cycles             none        4,365 (both)
 =============================================  ==========  ===========================================
 

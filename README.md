@@ -53,10 +53,10 @@ meshes, checked against a C reference model:
 - C register header in `sw/chw_regs.h`.
 
 `doc/known_issues.rst` lists every open item: the setup timing misses found by
-`make synth`, two top-level tests that fail in Verilator for reasons not yet
-found (`top_mgmt_all_memories` and `top_mesh_reset_mgmt`, which pass in the
-simulator), the tests that run in one simulator, and the checks not yet in
-CI.
+`make synth`, the synapse rate measured at the top on a sparse network, the
+core, tile and array not yet placed and routed, the proofs of the
+asynchronous FIFO that do not finish, and the tests that run in one
+simulator.
 
 ## Measured results
 
@@ -70,7 +70,9 @@ CI.
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 (both simulators) | `make test`, `ni_rate_1_1` |
-| Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.562 (13,362 core cycles) | `make test`, `learn_sweep_bench` |
+| Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.505 (13,581 core cycles) | `make test`, `learn_sweep_bench` |
+| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 2.835 (missed) | `make test`, `top_core_figures` (Verilator) |
+| Neuron update at the top, same run | <= 140 core cycles | 135 | `make test`, `top_core_figures` (Verilator) |
 
 The figures are the simulator's, from one run of `make test` on the merged
 design. Verilator measures the same tests; its figures differ by a few
@@ -89,24 +91,27 @@ figures.
 | `make lint` | Verilator `-Wall` and slang on the inference and learning builds, and slang on the inference build at 16x16 |
 | `make elab` | Synthesis elaboration checks of the same builds: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | Deliberate one-line faults, each applied to a copy and run against its tests |
-| `make coverage` | Verilator line, branch and covergroup coverage over the Verilator tests (outside CI) |
-| `make formal` | SymbiYosys proofs of the router, the asynchronous FIFO and the sweep's row cache (outside CI) |
+| `make coverage` | Merges the line, branch and cover-point data that the Verilator runs of `make test` wrote: 90% of the lines and branches of `rtl/` and every cover point of the verification plan |
+| `make formal` | SymbiYosys proofs of the router, the asynchronous FIFO, the four-phase crossing and the sweep's row cache |
 | `make model` | The termination-protocol model in rumur (needs the Debian package `rumur`, outside CI) |
 | `make synth` | Synthesis and setup timing of each unit and of the 8x8 and 2x2 arrays at the slow corner (outside CI) |
+| `make pnr` | Place and route of each block under 40,000 cells at both corners, with the equivalence check of each routed netlist (outside CI, after `make synth`) |
+| `make netlist-smoke` | The 2x2 array in gates from X, running the directed multicast test against the model (outside CI, after `make synth`) |
 
-`.ci/run` runs lint, test, elab and the mutants of the units listed in the
-Makefile from a fresh clone. The tools behind each step, their versions and
-their command lines are described in `tools/README.rst`.
+`.ci/run` runs lint, then test with the proofs beside it, then coverage, elab
+and the mutants of the units listed in the Makefile, from a fresh clone, and
+prints each target's result and time. The tools behind each step, their
+versions and their command lines are described in `tools/README.rst`.
 
 Every unit test runs in both the simulator and Verilator, except the
-floating-point bound check, which is a program of its own. At the top level
-the random-network tests, the short directed tests, `top_learning_2_3`,
-`top_mgmt_all_memories`, `top_mesh_reset_mgmt` and `top_core_reset_emit` run
-in both. The longer range, reset, gating and learning tests (the list
-`TOP_SIMULATOR_ONLY` in `dv/top/top.tests.mk`, `top_gating_eos_*` and
-`top_ratio_sweep`) run in the simulator alone, because the top-level
-testbench runs three to five times slower in Verilator, and `top_core_figures`
-runs in Verilator alone.
+floating-point bound check, which is a program of its own. At the top level 36
+tests run in both. The longer learning, recovery and gating tests (the list
+`TOP_SIMULATOR_ONLY` in `dv/top/top.tests.mk`, `top_gating_eos_*`,
+`top_ratio_sweep`, `top_reset_stopped_core`, `top_host_double_reset*`,
+`top_broadcast` and `top_reset_core_wait_1_4`) run in the simulator alone,
+because the top-level testbench runs three to five times slower in Verilator.
+`top_core_figures` and five short reset and AXI tests run in Verilator alone,
+for the figures and cover points that only Verilator collects.
 
 `make synth` takes the 8x8 array hierarchically. The core, the tile and the
 host interface are each synthesized once at the slow corner with their SRAM
