@@ -289,18 +289,17 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
 
    * - Test
      - Reason
-   * - ``formal_async_fifo_prove_any``
-     - Undecided since the flush requests carry an identifier (see Gaps in
-       the tests).
-   * - ``top_mgmt_all_memories``
-     - In Verilator a read beside a partial write of the same word returns a
-       mix of the two words, and later the AXI slave stops answering during
-       twenty reads in flight, so the idle watchdog ends the test. The
-       testbench's AXI send race that hung ``top_core_reset_emit`` is fixed
-       and this remains, so it may be a defect of the read-modify-write or
-       the response path. Passes in the simulator.
-   * - ``top_mesh_reset_mgmt``
-     - In Verilator, after a mesh reset during integrate, the next run
-       differs from the model in one neuron state word of core (1,1) (its
-       current -3 against 0) and in five router delivery sets. Not explained
-       yet, so it may be a defect of the mesh reset. Passes in the simulator.
+   * - ``formal_async_fifo_prove_any``, ``formal_async_fifo_prove_running``,
+       ``formal_async_fifo_cover``
+     - No result within the 600 s limit (see Gaps in the tests).
+   * - ``top_core_figures``
+     - The synapse rate at the top misses its target (see Missed targets).
+   * - ``top_power_on``
+     - Listed when an access in the first cycle after a core's power-on
+       reset answered SLVERR. The tile agent now holds it until the core is
+       up, and the test passes in the simulator. Its Verilator result is the
+       one CI prints.
+   * - ``top_reset_core_wait_1_4``
+     - Listed when the reload after an array reset at 1:4 met the core's
+       access window and answered SLVERR. That window is now held as well,
+       and the test has not been rerun since.

@@ -83,6 +83,31 @@ Setup timing at the slow corner is not met everywhere; `make synth` reports
 the slack per unit and per array, and `doc/known_issues.rst` gives the
 figures.
 
+## Layout results
+
+`make pnr` places and routes each block under 40,000 cells whole, from its
+netlist of `make synth`, under the stock OpenROAD flow on the ASAP7 platform
+with `pnr/config.mk` and `syn/chw_top.sdc`, at the slow (WC) and fast (BC)
+corners. Every block below has every net routed, no router DRC violation, and
+its routed netlist proved equal to its RTL. The core (166,404 cells and 86
+macros), the tile and the array are not taken yet, so `make pnr` fails on
+those three (see `doc/known_issues.rst`).
+
+| Block | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) |
+| --- | --- | --- | --- |
+| `chw_router` | 43,600 and 5 register-file macros | +83.2 / +75.1 | +765.4 / +32.0 |
+| `chw_ni` | 12,749 | +193.3 / +55.8 | +819.6 / +13.7 |
+| `chw_barrier_node` | 4,088 | +65.5 / +42.3 | +891.2 / +9.2 |
+| `chw_barrier_root` | 4,073 | +165.8 / +49.8 | +785.0 / +12.1 |
+| `chw_host_if` | 13,764 | +458.3 / +45.8 | +926.6 / +10.3 |
+
+These figures come from `make pnr` runs on the design before the last timing
+changes to the router, NI and barrier node, and have not been repeated since.
+`make netlist-smoke` runs the 2x2 array in gates (839,817 cells from the unit
+netlists of `make synth`) from X in the simulator through the directed
+`top_multicast` case, compares it with the model, and checks that every
+control output of the top is known after reset. It passed in 691 s.
+
 ## Running
 
 | Command | What it does |
