@@ -294,7 +294,3 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - No result within the 600 s limit (see Gaps in the tests).
    * - ``top_core_figures``
      - The synapse rate at the top misses its target (see Missed targets).
-   * - ``top_reset_core_wait_1_4``
-     - Listed when the reload after an array reset at 1:4 met the core's
-       access window and answered SLVERR. That window is now held as well,
-       and the test has not been rerun since.
