@@ -667,8 +667,8 @@ AXI-Stream stalls.
        each mesh reset. Verilator only, for the reset cover points. They have
        passed in the simulator, run by hand, and not yet in Verilator.
        ``top_reset_core_wait_1_4`` repeats the core reset at 1:4 in the
-       simulator and is a known failure, because the reload after the array
-       reset meets the core's access window.
+       simulator, where the reload after the array reset meets the core's
+       access window, which the tile agent holds.
      - Resets
      - exists
    * - ``top_axi_bursts``
