@@ -194,6 +194,38 @@ module chw_router_formal
     end
   end
 
+  // A stored entry that is dropped asks for no output, because a lookup or arrival that sets an error
+  // flag clears the mask. The pop of a dropped head relies on it.
+  localparam int unsigned TAG_W = ROUTER_ERROR_COUNTERS + PORTS;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_dropped
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+        logic [TAG_W-1:0] tag;
+        logic occupied;
+
+        assign tag = dut.g_input[port].router_input.g_vc[vc].fifo.storage_q[slot][TAG_W+FLIT_W-1-:TAG_W];
+        assign occupied = (2'(slot) - 2'(dut.g_input[port].router_input.g_vc[vc].fifo.read_pointer_q))
+            % 2'(DEPTH) < 2'(dut.g_input[port].router_input.g_vc[vc].fifo.count_q);
+
+        always_ff @(posedge clk) begin
+          if (rst_n && occupied) begin
+            dropped_entry_requests_nothing :
+            assert (tag[TAG_W-1-:ROUTER_ERROR_COUNTERS] == '0 || tag[PORTS-1:0] == '0);
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst_n && dut.g_input[port].router_input.g_vc[vc].fifo.count_q != '0) begin
+          dropped_head_requests_nothing :
+          assert (dut.g_input[port].router_input.g_vc[vc].fifo.tag_q[TAG_W-1-:ROUTER_ERROR_COUNTERS] == '0
+              || dut.g_input[port].router_input.g_vc[vc].fifo.tag_q[PORTS-1:0] == '0);
+        end
+      end
+    end
+  end
+
   // Reachability of the interesting cases, so the proof is not vacuous
   always_ff @(posedge clk) begin
     if (rst_n) begin
