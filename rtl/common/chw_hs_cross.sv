@@ -47,7 +47,9 @@ module chw_hs_cross #(
       .out_sync({dst_src_ack_s2, dst_src_live_s2})
   );
 
-  assign src_ready  = dst_src_live_s2 && !src_dst_req_q && !dst_src_ack_s2;
+  // The synchronizer is cleared by either reset, so src_ready also takes the source's reset directly
+  // rather than rely on that clear having been seen.
+  assign src_ready  = src_rst_n && dst_src_live_s2 && !src_dst_req_q && !dst_src_ack_s2;
   assign src_accept = src_valid && src_ready;
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
