@@ -37,6 +37,10 @@ None is known to be open. The last ones found are fixed:
   arrived after it. Its new proof found both, and a reset of either side now
   clears both of the crossing's synchronizers (Clock-domain crossings and RAM
   wrappers, Four-phase handshake crossing).
+* The same crossing showed ``src_ready`` high for a moment at power-on in a
+  Verilator run started from random values (``top_learning_off``, last CI
+  run), before the cleared synchronizer had been seen. ``src_ready`` now
+  also takes the source's reset directly.
 * A core access in the first cycles after a core's reset ended (the power-on
   reset, a core reset or an array reset) answered SLVERR while the core's
   crossing reopened. The tile agent now holds such a request until the core
@@ -144,12 +148,12 @@ Limitations
    * - CI takes more than thirty minutes
      - ``.ci/run`` now runs coverage and the proofs as well, and more
        top-level tests run in Verilator so that every cover point is hit
-       there. From the durations of the last runs it is expected to take
-       well over an hour on eight cores (the README gives the last measured
-       time). Most of a short top-level test is the configuration and the
-       final read-back of every memory, written and read one tile at a time
-       by the testbench's AXI master, so fewer steps save little. Issuing
-       them to all tiles at once would.
+       there. Its last run on eight cores took 82 minutes, 76 of them in
+       ``make test``, with the proofs beside it. Most of a short top-level
+       test is the configuration and the final read-back of every memory,
+       written and read one tile at a time by the testbench's AXI master, so
+       fewer steps save little. Issuing them to all tiles at once would. The
+       3x2 test also waits for a Verilator build of its own and ends last.
    * - A request held for a core that is reopening delays the tile
      - A tile request that reaches a core whose crossing is reopening after
        a reset is held until the core is up, and later requests to that tile
@@ -209,14 +213,13 @@ Gaps in the tests
        collects: ``top_core_figures``, ``top_reset_core_wait``,
        ``top_reset_mesh_phases``, ``top_reset_array_phases``,
        ``top_host_reset_update`` and ``top_axi_bursts``.
-   * - Coverage figures
-     - ``make coverage`` now merges the data that the Verilator runs of
-       ``make test`` write, and CI runs it. Before this, it was run over the
-       ten range and corner tests only (91.3% of the lines, 93.0% of the
-       branches), and per test group by hand. The figure of a whole run is
-       the one CI prints. The reset-phase, AXI and list-shape cover points
-       were first hit in the simulator or in unit runs, before the tests
-       that carry them joined Verilator.
+   * - Coverage excludes the simulator's runs
+     - ``make coverage`` merges the data that the Verilator runs of
+       ``make test`` write. In the last CI run it gave 94.9% of the lines
+       and 97.7% of the branches, with every cover point of the plan hit,
+       and failed only because one test had failed (``top_learning_off``,
+       fixed since, see Defects). Tests that run in the simulator alone add
+       nothing to it.
    * - Proofs undecided
      - ``async_fifo/prove_running`` and ``async_fifo/prove_any`` (resets of
        either side at any time) and the FIFO's cover task do not finish within
@@ -268,7 +271,7 @@ targets on their benches in both simulators (README, Measured results). The
 setup timing misses are listed under Timing.
 
 Measured at the top from the counters of core (1,1) on a 2x2 run
-(``top_core_figures``, Verilator), the synapse rate is 2.835 events per core
+(``top_core_figures``, Verilator), the synapse rate is 2.846 events per core
 cycle against 3.2, while the update takes 135 cycles against 140. In that
 network only 21 to 117 of the 1,024 axons spike in a step, and a list of
 about 32 entries takes about 11 cycles instead of 8: a list that starts away

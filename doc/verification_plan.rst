@@ -664,8 +664,7 @@ AXI-Stream stalls.
        then an array reset, a reload and a three-step run against the model,
        and at the end the final checks. A write of ``REG_RUN`` in each held
        run must answer SLVERR, and ``REG_STATUS.mesh_reset`` is read during
-       each mesh reset. Verilator only, for the reset cover points. They have
-       passed in the simulator, run by hand, and not yet in Verilator.
+       each mesh reset. Verilator only, for the reset cover points.
        ``top_reset_core_wait_1_4`` repeats the core reset at 1:4 in the
        simulator, where the reload after the array reset meets the core's
        access window, which the tile agent holds.
@@ -674,9 +673,8 @@ AXI-Stream stalls.
    * - ``top_axi_bursts``
      - The burst checks of ``top_mgmt_all_memories`` alone on tile (1,1),
        a hole answering DECERR, a disabled core answering SLVERR and twelve
-       reads in flight. Verilator only, for the AXI cover points, because
-       ``top_mgmt_all_memories`` fails in Verilator. It has passed in the
-       simulator, run by hand, and not yet in Verilator.
+       reads in flight. Verilator only, for the AXI cover points. It was
+       written while ``top_mgmt_all_memories`` still failed in Verilator.
      - Management, interface
      - exists
    * - ``top_array_reset_enable``

@@ -71,7 +71,7 @@ simulator.
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 (both simulators) | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.505 (13,581 core cycles) | `make test`, `learn_sweep_bench` |
-| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 2.835 (missed) | `make test`, `top_core_figures` (Verilator) |
+| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 2.846 (missed) | `make test`, `top_core_figures` (Verilator) |
 | Neuron update at the top, same run | <= 140 core cycles | 135 | `make test`, `top_core_figures` (Verilator) |
 
 The figures are the simulator's, from one run of `make test` on the merged
@@ -125,7 +125,11 @@ control output of the top is known after reset. It passed in 691 s.
 
 `.ci/run` runs lint, then test with the proofs beside it, then coverage, elab
 and the mutants of the units listed in the Makefile, from a fresh clone, and
-prints each target's result and time. The tools behind each step, their
+prints each target's result and time. Its last run took 82 minutes on eight
+cores (lint 23 s, test 4,553 s, coverage 6 s, elab 62 s, mutants 268 s, the
+proofs 1,242 s beside the tests), over the half hour aimed at. That run gave
+94.9% of the lines and 97.7% of the branches of `rtl/`, every cover point of
+the verification plan hit, and 30 of 31 mutants killed with one waived. The tools behind each step, their
 versions and their command lines are described in `tools/README.rst`.
 
 Every unit test runs in both the simulator and Verilator, except the
