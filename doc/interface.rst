@@ -259,6 +259,22 @@ them with the array stopped for an exact result. After a host reset the root is
 given the cleared values, and after a mesh or array reset it is given the
 register values again before any run can start.
 
+With input gating on, the input stream bounds the uncertain window at both
+ends. A write answered before the host takes the end-of-step beat of step s
+reaches the root before the release of s+1. A write issued after that release
+has reached the host (``s_axis_tready`` high again) reaches it after the
+release. Between these two points the release may fall either side of the
+write. Writes reach the root in the order they were answered, so when the
+release falls between a write of ``REG_LEARN_REWARD`` and a write of
+``REG_LEARN_EPOCH``, the epoch it opens has the new value of the first and the
+old value of the second.
+
+For example, take E = 2 in force and a write of E = 1 and then of a new reward,
+both answered after the end-of-step beat of step 4 was taken and issued before
+``s_axis_tready`` rose again for step 5. If the epoch ends at step 4, the epoch
+starting at step 5 has E = 2 and the old reward, E = 1 and the old reward, or
+E = 1 and the new reward. It never has E = 2 and the new reward.
+
 REG_STEPS_LEFT
 --------------
 
