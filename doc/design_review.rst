@@ -12,7 +12,8 @@ written. The model check of the termination protocol later found one more
 fault, listed last. The `Specification <spec.rst>`_ carries each fix.
 
 The last column names the tests and runs that cover the case, with what each
-one exercises. Tests are run by ``make test`` unless another target is named.
+one exercises. Tests are run by ``make test`` unless another target is named,
+and ``make model`` (the termination model) and ``make synth`` run outside CI.
 "Planned" marks a test that does not exist yet, and the entry is updated as
 tests land. The top-level tests (``top_*``) run the whole array on a 2x2 or
 3x2 mesh against the reference model.
@@ -67,8 +68,9 @@ First review
        update and emit with its step held open, the run completing with the
        rest of the array.
        ``fifo_double_wr_reset_ratio_1_4`` and ``_1_1``: two resets of one side
-       of a crossing a few cycles apart, and the FIFO proof with resets of
-       either side at any time (``make formal``).
+       of a crossing a few cycles apart. The FIFO proof with resets of either
+       side at any time (``formal_async_fifo_prove_any``) does not finish
+       within its limit and is listed as a known failure.
    * - 3
      - A core resets with management reads queued in it. Their responses never
        come, responses are in order, and after eight the AXI slave blocks
@@ -98,8 +100,10 @@ First review
        its own stage as the flit arrives, with the mask stored beside the flit.
        Unicast keeps two cycles per hop and multicast takes three.
      - ``router_mesh`` measures both zero-load latencies. ``make synth``
-       times the router of an 8x8 mesh at 1,666 ps on the slow corner with
-       +3.2 ps of setup slack, from the netlist before placement. Its
+       times the router of an 8x8 mesh at 1,666 ps on the slow corner, from
+       the netlist before placement. It met the clock by 9.4 ps
+       in the last full run, but inside the 8x8 tile its ``tag_q`` misses by
+       24.1 ps, which Known issues lists under Timing. Its
        allocators start from flops (a head tag register in each VC FIFO and a
        registered credit flag), because inside the tile the path from the
        FIFO read mux through allocation to the pop missed the clock.
@@ -188,7 +192,9 @@ First review
        both builds.
      - Lint and elaboration of both builds (``make lint``, ``make elab``).
        ``top_learning_off`` compares the learning build with learning off
-       against the model. ``learn_random`` and
+       against the model. Its Verilator run failed at power-on in the last
+       CI run, on a fault of the four-phase crossing that Known issues lists
+       as fixed under Defects. ``learn_random`` and
        ``learn_epoch_8`` read both trace windows back against the model
        after every epoch.
    * - 12

@@ -11,7 +11,8 @@ model predicts every step.
 
 Every test is self-checking, runs on a fixed seed with assertions on, prints
 ``PASS <name>`` or ``FAIL <name>: <reason>``, and has a cycle watchdog that fails
-it. Every test runs in the simulator and in Verilator. A test that measures a
+it. Every test runs in the simulator and in Verilator, except those that the
+`Known issues <known_issues.rst>`_ list names as running in one. A test that measures a
 target prints a ``FIGURE`` line with the target beside the value, and fails if
 it cannot produce it. A test that fails stays in the list and is recorded in
 the `Known issues <known_issues.rst>`_ list until it passes.
@@ -332,6 +333,14 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        next axon a list that shares or starts inside the one before it.
      - Learning engine, sweep mode of the synapse engine
      - exists
+   * - ``learn_sweep_empty``
+     - The same testbench with no valid axon and an empty synapse memory.
+       Every pre trace word is still rebuilt from its written start and
+       history, and the synapse memory and every pre trace word are read back
+       against the rule computed in the testbench. The sweep's length with
+       nothing to sweep is printed (``FIGURE learn_sweep_cycles_empty``).
+     - Learning engine
+     - exists
    * - ``learn_sweep_bench``
      - The synapse benchmark's full memory swept with E = 8
        (``FIGURE learn_sweep_entries_per_cycle``, target >= 1.0, and
@@ -473,6 +482,25 @@ AXI-Stream stalls.
        timing rules below.
      - Learning, run control
      - exists
+   * - ``top_learning_race_1_1``, ``top_learning_race_1_3``
+     - Seven trials at 1:1 and at 1:3 on 2x2, with epochs of one and two
+       steps in turn. Each trial runs to the end of the epoch in progress,
+       holding back the end-of-step beat of its last step until every core
+       reports done, so the release that opens the next epoch waits for that
+       beat alone. ``REG_LEARN_REWARD`` and ``REG_LEARN_EPOCH`` are then
+       written before the beat is taken, at five offsets across the cycles
+       from the beat to ``s_axis_tready`` rising again (as measured in the
+       first trial), or after that rise. The register whose new epoch would
+       end first is written last, and the run stops where the first outcome
+       sweeps, so every outcome gives the same output stream. The synapse
+       words in use and both trace windows are then compared with the model
+       rebuilt for each order of the release and the two writes. The test
+       prints the outcome it saw, and fails when the state matches none, or
+       only one that the Interface document rules out for the cycles at which
+       the beat was taken, the release reached the host and the writes were
+       issued and answered.
+     - Learning, run control
+     - exists
    * - ``top_learning_traces``
      - Two epochs of two steps at 1:2, each split into two runs of one
        step. After each epoch all 4,096 pre trace words and the 1,024 post
@@ -498,10 +526,8 @@ AXI-Stream stalls.
        ``CCNT_INTEGRATE_CYCLES`` and 0 in a step without synapse events, and
        all three 0 for a disabled core. The totals must equal the sums of
        the step counters. The top-level port checkers run from power-on.
-       Fails in both simulators, because each core answers SLVERR to the
-       accesses of its first cycle (listed in the known failures).
      - Resets, interface, core counters
-     - exists, fails
+     - exists
    * - ``top_multicast``
      - A tree from a core through its own local port to two other cores, a
        tree from a core to three cores and the host port, a tree from the host
@@ -754,7 +780,7 @@ AXI-Stream stalls.
        every domain has left its first reset. ``make netlist-smoke``, outside
        CI.
      - Sign-off
-     - exists
+     - exists, outside CI
 
 
 Invariants
@@ -854,12 +880,37 @@ The four-phase crossing proof (``formal/hs_cross``) holds ``chw_hs_cross``
 between two free clocks with resets of either side at any time, and checks
 that no record is captured or delivered twice, and that, with no reset after a
 record was accepted, the source sees its acknowledgement only once the record
-was captured and the record is then held until taken. It fails: after a source
-reset in the middle of a handshake whose request the destination has already
-sampled, the source can accept a new record while the destination still
-handles the old request. The new record is then either delivered twice (taken
-for the old request and again for its own) or lost (the acknowledgement of the
-old request is taken for its own). This is listed as a known failure.
+was captured and the record is then held until taken. It found a record
+delivered twice or lost after a source reset in the middle of a handshake,
+and it has passed since the crossing clears both synchronizers on a reset of
+either side.
+
+The sweep's row cache proof (``formal/learn_cache``) holds the learning
+engine's row cache with its inputs free and shows that a slot holds only a row
+of its own number, that only a dirty row is written back, to its own address,
+and that the cache reports itself clean only with no dirty row.
+
+Each proof is a test named ``formal_<proof>_<task>``, and the known-failures
+list holds those that do not finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Proof
+     - Result
+   * - ``formal_router_prove``
+     - Failed its induction step in the last CI run, because a change to the
+       router's pop had come in after its invariants were written. With the
+       invariant on dropped entries added it passes alone (79 s on a loaded
+       machine, ``make build/formal/formal_router_prove/result``).
+   * - ``formal_router_cover``, ``formal_async_fifo_prove_start``,
+       ``formal_learn_cache_prove``, ``formal_hs_cross_prove``,
+       ``formal_hs_cross_cover``
+     - Pass in the last CI run.
+   * - ``formal_async_fifo_prove_running``, ``formal_async_fifo_prove_any``,
+       ``formal_async_fifo_cover``
+     - Undecided within the 600 s limit, listed as known failures.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its
