@@ -488,11 +488,12 @@ AXI-Stream stalls.
        holding back the end-of-step beat of its last step until every core
        reports done, so the release that opens the next epoch waits for that
        beat alone. ``REG_LEARN_REWARD`` and ``REG_LEARN_EPOCH`` are then
-       written before the beat is taken, at five offsets across the cycles
-       from the beat to ``s_axis_tready`` rising again (as measured in the
-       first trial), or after that rise. The register whose new epoch would
-       end first is written last, and the run stops where the first outcome
-       sweeps, so every outcome gives the same output stream. The synapse
+       written before the beat is taken, at five offsets spread from 0 to the
+       host cycles that the first trial measured from the beat being taken to
+       ``s_axis_tready`` rising again, or after that rise. A longer epoch gets
+       the reward written first and a shorter one its length, and the run
+       stops where the first outcome sweeps, so every outcome gives the same
+       output stream and each leaves a different state. The synapse
        words in use and both trace windows are then compared with the model
        rebuilt for each order of the release and the two writes. The test
        prints the outcome it saw, and fails when the state matches none, or

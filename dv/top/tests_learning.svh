@@ -559,8 +559,8 @@ task automatic learning_race_test();
     kind_name = kind == RACE_BEFORE ? "before the marker" : kind == RACE_AFTER ? "after the release" :
         $sformatf("%0d host cycles after the marker", kind);
 
-    // The value whose new epoch would end first is written last, so the run can stop where an outcome
-    // first sweeps and every outcome has given the same output stream until then
+    // A longer epoch gets the reward written first and a shorter one its length, so that every outcome is
+    // told apart where the first of them sweeps, and the run stops there with one output stream for all
     race_first.push_back(done_steps);
     race_closing.push_back((position == 0 ? epoch_register : epoch_latched) - position);
     race_opening.push_back(new_epoch < epoch_register ? new_epoch : epoch_register);
