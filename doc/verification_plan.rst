@@ -493,7 +493,7 @@ AXI-Stream stalls.
        ``s_axis_tready`` rising again, or after that rise. A longer epoch gets
        the reward written first and a shorter one its length, and the run
        stops where the first outcome sweeps, so every outcome gives the same
-       output stream and each leaves a different state. The synapse
+       output stream. The synapse
        words in use and both trace windows are then compared with the model
        rebuilt for each order of the release and the two writes. The test
        prints the outcome it saw, and fails when the state matches none, or
