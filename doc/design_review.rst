@@ -194,7 +194,7 @@ First review
        ``top_learning_off`` compares the learning build with learning off
        against the model. Its Verilator run failed at power-on in the last
        CI run, on a fault of the four-phase crossing that Known issues lists
-       as fixed under Defects. ``learn_random`` and
+       as fixed under Defects, and it has passed in Verilator since. ``learn_random`` and
        ``learn_epoch_8`` read both trace windows back against the model
        after every epoch.
    * - 12
