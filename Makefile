@@ -92,16 +92,27 @@ include $(TEST_FRAGMENTS)
 # the 8x8 barrier testbench alone. Each build gets four compile jobs even when
 # builds run side by side, because the array testbench alone takes minutes on
 # one.
+#
+# Verilator would join its C++ files into as many groups as there are compile
+# jobs, and the top-level testbench's group then held every initial block of
+# the tests, about 390 s of compiling in one job. We keep the files apart
+# (--output-groups 0), so its largest file, one test file's initial block,
+# takes about 115 s and the rest spread over the jobs. That costs about 13%
+# more processor time in all.
 VERILATOR_BUILD_JOBS ?= 4
+VERILATOR_OUTPUT_GROUPS ?= 0
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+	--output-groups $(VERILATOR_OUTPUT_GROUPS) \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $(VERILATOR_MAKEFLAGS)
 
 # The test builds count coverage, so that make coverage reads what the tests of
 # make test wrote instead of running them again. Line coverage brings the
 # branch points with it. Cover properties and covergroups are the user points.
 VERILATOR_COVERAGE_FLAGS := --coverage-line --coverage-user
 
+# Test runs are niced below the Verilator builds, which hold up every test of their own.
+export TEST_RUN_NICE ?= 5
 export TEST_ERROR_RE := $(SIM_ERROR_RE)|%(Error|Fatal)|(^|[^[:alnum:]_])FAIL([^[:alnum:]_]|$$)|[Aa]ssertion failed
 
 test_seed     = $(or $($(1)_SEED),1)
@@ -113,22 +124,24 @@ test_sims    = $(or $($(1)_SIMS),$(TEST_SIMULATORS))
 TEST_PAIRS   := $(foreach test,$(TESTS),$(foreach sim,$(call test_sims,$(test)),$(sim)/$(test)))
 VERILATOR_TESTS := $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sims,$(test))),$(test)))
 
+# One Verilator build serves every test of the same file list, top and parameters
+verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst $(space),,$(subst =,_,$(addprefix -,$($(1)_PARAMS))))
+verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
+
 # Test order
-# make starts the jobs of a list in its order, so the long ones go first and
-# the run does not end on one of them. A test with a time-out of its own is a
-# long one, and the longest time-out goes first. A long test's Verilator run
-# comes before its run in the simulator, which is the faster one at the top
-# level. A test whose build is still running is passed over until make has
-# started every other job of the list, so the builds of the long tests come
-# before everything.
-LONG_TESTS    := $(foreach test,$(TESTS),$(if $($(test)_TIMEOUT),$(test)))
-LONG_TIMEOUTS := $(shell printf '%s\n' $(foreach test,$(LONG_TESTS),$($(test)_TIMEOUT)) | sort -n -r -u)
-LONG_ORDER    := $(foreach timeout,$(LONG_TIMEOUTS),$(foreach test,$(LONG_TESTS),$(if $(filter $(timeout),$($(test)_TIMEOUT)),$(test))))
-pairs_of      = $(foreach test,$(1),$(foreach sim,$(call test_sims,$(test)),$(sim)/$(test)))
-LONG_PAIRS    := $(call pairs_of,$(LONG_ORDER))
-TEST_ORDER    := $(filter verilator/%,$(LONG_PAIRS)) $(filter-out verilator/%,$(LONG_PAIRS)) \
-	$(call pairs_of,$(filter-out $(LONG_TESTS),$(TESTS)))
-TEST_RESULTS  := $(foreach pair,$(TEST_ORDER),$(BUILD)/test/$(pair)/result)
+# make starts the jobs of a list in its order and passes over a test whose
+# build is still running, so the list goes longest first by the seconds that
+# dv/test_seconds.txt gives each run and build. The top-level builds and their
+# longest tests then start at once, and short tests fill the cores at the end.
+# A run that the table does not know goes by its own time-out. After a change
+# of run times, make test-seconds writes the table again from the results.
+TEST_SECONDS := dv/test_seconds.txt
+TEST_ORDER_ITEMS := $(shell dv/run_tests.sh order --table $(TEST_SECONDS) --pairs "$(TEST_PAIRS)" \
+	--builds "$(foreach test,$(VERILATOR_TESTS),$(test)=$(call verilator_key,$(test)))" \
+	--timeouts "$(foreach test,$(TESTS),$(if $($(test)_TIMEOUT),$(test)=$($(test)_TIMEOUT)))")
+TEST_ORDER    := $(filter-out build:%,$(TEST_ORDER_ITEMS))
+TEST_RESULTS  := $(foreach item,$(TEST_ORDER_ITEMS),$(if $(filter build:%,$(item)),\
+	$(BUILD)/test/verilator/_build/$(item:build:%=%)/status,$(BUILD)/test/$(item)/result))
 TEST_MAKE_JOBS := $(if $(findstring -j,$(MAKEFLAGS)),,-j$(JOBS))
 
 # $(call check_build,build,target): every file list is there and a top is named
@@ -137,7 +150,7 @@ check_build = test -n "$($(1)_FILES)" -a -n "$($(1)_TOPS)" || { echo "$(2): FAIL
 	  test -f $$list || { echo "$(2): FAIL $(1): file list $$list is missing"; exit 1; }; \
 	done
 
-.PHONY: all check-tools lint elab test test-results model clean FORCE
+.PHONY: all check-tools lint elab test test-results test-seconds model clean FORCE
 
 all: lint test coverage elab formal
 
@@ -180,10 +193,6 @@ elab-%: FORCE
 	if [ $$status -ne 0 ]; then echo "elab: FAIL $*"; exit 1; fi; \
 	echo "elab: PASS $*"
 
-# One Verilator build serves every test of the same file list, top and parameters
-verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst $(space),,$(subst =,_,$(addprefix -,$($(1)_PARAMS))))
-verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
-
 # Tests
 # A result that could not be made is counted as a failure by the summary.
 test:
@@ -191,7 +200,16 @@ test:
 	@dv/run_tests.sh summary --dir $(BUILD)/test --pairs "$(TEST_PAIRS)" --tests "$(TESTS)" \
 	  --known $(KNOWN_FAILURES)
 
-test-results: $(foreach test,$(filter $(VERILATOR_TESTS),$(LONG_ORDER)),$(call verilator_dir,$(test))/status) $(TEST_RESULTS)
+test-results: $(TEST_RESULTS)
+
+# The time table of the test order, from the results of the last make test
+test-seconds:
+	@dv/run_tests.sh seconds --table $(TEST_SECONDS) --dir $(BUILD)/test > $(TEST_SECONDS).new
+	@{ echo "# Seconds of each test run and Verilator build, for the test order. Written by make test-seconds"; \
+	  echo "# (dv/run_tests.sh seconds) from the results of make test; edit only to add a run by hand."; \
+	  cat $(TEST_SECONDS).new; } > $(TEST_SECONDS)
+	@rm -f $(TEST_SECONDS).new
+	@echo "test-seconds: $(TEST_SECONDS) written from $(BUILD)/test"
 
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE

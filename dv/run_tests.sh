@@ -6,6 +6,8 @@ usage() {
   echo "usage: $0 build --dir D --files F --top T --timeout SECONDS --command CMD" >&2
   echo "       $0 run --name N --sim S --dir D --files F --top T --timeout SECONDS [--built D] --command CMD" >&2
   echo "       $0 summary --dir D --pairs 'SIM/NAME..' --tests 'N..' --known FILE" >&2
+  echo "       $0 order --table FILE --pairs 'SIM/NAME..' --builds 'NAME=KEY..' --timeouts 'NAME=SECONDS..'" >&2
+  echo "       $0 seconds --table FILE [--dir D] [--log FILE]" >&2
   exit 2
 }
 
@@ -13,7 +15,7 @@ usage() {
 mode=$1
 shift
 
-name= sim= dir= files= top= timeout_s= built= command= pairs= tests= known=
+name= sim= dir= files= top= timeout_s= built= command= pairs= tests= known= table= builds= timeouts= log=
 while [ $# -gt 0 ]; do
   [ $# -ge 2 ] || usage
   case $1 in
@@ -28,12 +30,21 @@ while [ $# -gt 0 ]; do
     --pairs) pairs=$2 ;;
     --tests) tests=$2 ;;
     --known) known=$2 ;;
+    --table) table=$2 ;;
+    --builds) builds=$2 ;;
+    --timeouts) timeouts=$2 ;;
+    --log) log=$2 ;;
     *) usage ;;
   esac
   shift 2
 done
 
-error_re=${TEST_ERROR_RE:?TEST_ERROR_RE must hold the error lines of the simulators}
+run_nice=${TEST_RUN_NICE:-0}
+error_re=${TEST_ERROR_RE:-}
+if [ -z "$error_re" ] && [ "$mode" != order ] && [ "$mode" != seconds ]; then
+  echo "$0: TEST_ERROR_RE must hold the error lines of the simulators" >&2
+  exit 2
+fi
 
 check_registration() {
   local list
@@ -72,7 +83,8 @@ build_one() {
   else
     echo OK > "$dir/status"
   fi
-  echo "built $top from $files in $((SECONDS - start)) s: $(cat "$dir/status")"
+  echo "$((SECONDS - start))" > "$dir/seconds"
+  echo "built $(basename "$dir") in $((SECONDS - start)) s: $(cat "$dir/status")"
 }
 
 # One test on one simulator
@@ -94,8 +106,10 @@ run_one() {
   fi
 
   if [ "$status" = PASS ]; then
-    # A failing test that prints without end must not fill the disk: 1 GiB of log ends it.
-    (ulimit -f 2097152 && timeout "$timeout_s" bash -c "$command") > "$dir/run.log" 2>&1 < /dev/null || rc=$?
+    # A failing test that prints without end must not fill the disk: 1 GiB of log ends it. Runs
+    # yield to the Verilator builds, whose tests wait for them, so a run is niced below them.
+    (ulimit -f 2097152 && nice -n "$run_nice" timeout "$timeout_s" bash -c "$command") > "$dir/run.log" 2>&1 \
+      < /dev/null || rc=$?
     if [ "$rc" -eq 124 ]; then
       status=FAIL reason="timed out after $timeout_s s"
     elif [ "$rc" -ne 0 ]; then
@@ -184,9 +198,69 @@ summarize() {
   [ "$failed" -eq 0 ]
 }
 
+# Start order of the builds and test runs, longest first
+# A run is ranked by its seconds in the table, a build by its own seconds plus those of its longest
+# test, so the top-level builds come first and a long test never starts last. A run the table does
+# not know is ranked by its own time-out if it has one, and last if not. Equal ranks keep the order
+# of the fragments. Prints one item a line, build:KEY or SIM/NAME.
+order() {
+  [ -f "$table" ] || { echo "$0: time table $table is missing" >&2; exit 1; }
+  awk -v pairs="$pairs" -v builds="$builds" -v timeouts="$timeouts" '
+    !/^#/ && NF == 3 { seconds[$1 "/" $2] = $3 }
+    END {
+      n = split(timeouts, list, " ")
+      for (i = 1; i <= n; i++) { split(list[i], f, "="); timeout[f[1]] = f[2] }
+      n = split(builds, list, " ")
+      for (i = 1; i <= n; i++) { split(list[i], f, "="); key_of[f[1]] = f[2] }
+      n = split(pairs, list, " ")
+      for (i = 1; i <= n; i++) {
+        pair = list[i]; test = pair; sub(/^[^\/]*\//, "", test)
+        rank = (pair in seconds) ? seconds[pair] : ((test in timeout) ? timeout[test] : 0)
+        items[++count] = pair; ranks[count] = rank
+        if (pair ~ /^verilator\// && (test in key_of)) {
+          key = key_of[test]
+          if (!(key in longest)) { order_of_key[++keys] = key; longest[key] = rank }
+          else if (rank > longest[key]) longest[key] = rank
+        }
+      }
+      for (k = 1; k <= keys; k++) {
+        key = order_of_key[k]
+        rank = longest[key] + (("build/" key) in seconds ? seconds["build/" key] : 0)
+        items[++count] = "build:" key; ranks[count] = rank
+        # A build is ranked ahead of any run of equal rank
+        builds_first[count] = 1
+      }
+      for (i = 1; i <= count; i++) printf "%d %d %d %s\n", ranks[i], (i in builds_first), -i, items[i]
+    }' "$table" | sort -k1,1nr -k2,2nr -k3,3nr | awk '{ print $4 }'
+}
+
+# The time table from measured runs: the seconds of each run and build that the result folders
+# under --dir or the summary lines of a make test log hold, over the entries of --table
+seconds_table() {
+  {
+    [ -f "$table" ] && sed -e '/^#/d' "$table"
+    if [ -n "$log" ]; then
+      awk '$1 ~ /^(PASS|KNOWN|FAIL)$/ && $5 == "s" && $4 ~ /^[0-9]+$/ { print $2, $3, $4 }
+        $1 == "built" && $3 == "in" && $4 ~ /^[0-9]+$/ { print "build", $2, $4 }' "$log"
+    fi
+    if [ -n "$dir" ]; then
+      local result folder
+      for result in "$dir"/*/*/result; do
+        [ -f "$result" ] || continue
+        awk -F '\t' 'NF >= 4 && $4 ~ /^[0-9]+$/ { print $2, $3, $4 }' "$result"
+      done
+      for folder in "$dir"/verilator/_build/*; do
+        [ -f "$folder/seconds" ] && echo "build $(basename "$folder") $(cat "$folder/seconds")"
+      done
+    fi
+  } | awk 'NF == 3 { seconds[$1 " " $2] = $3 } END { for (k in seconds) print k, seconds[k] }' | sort -k1,1 -k2,2
+}
+
 case $mode in
   build) build_one ;;
   run) run_one ;;
   summary) summarize ;;
+  order) order ;;
+  seconds) seconds_table ;;
   *) usage ;;
 esac
