@@ -61,10 +61,18 @@ $(foreach test,$(TOP_TESTS),$(eval $(test)_TOP := $(TOP_TB_TOP)))
 $(foreach test,$(TOP_TESTS),$(eval $(test)_TIMEOUT ?= $(TOP_TIMEOUT)))
 
 # Top-level tests that run in the simulator alone
-# The top-level testbench runs three to five times slower in Verilator than in the simulator, and
-# coverage comes from Verilator's runs alone. Every test that hits a cover point no other
-# Verilator test hits runs in both, and the longer learning and reset tests, whose points the
-# Verilator tests also hit, run in the simulator only.
+# The top-level testbench runs about twice as slowly in Verilator as in the simulator, and coverage
+# comes from Verilator's runs alone. Every test that hits a cover point no other Verilator test hits
+# runs in both. These run in the simulator only, to keep CI near its half hour:
+# - the longer learning tests, whose lines the learning core's unit tests and the Verilator runs of
+#   top_learning_2_3, top_power_on and top_learning_off also reach
+# - the longer reset tests, whose points the Verilator reset tests also hit
+# - the random networks with one setting at its limit, which take the paths of the ratio tests and
+#   hit no cover point those miss
+# - the 3x2 mesh, whose Verilator run would need a top-level build of its own, about 15 minutes
+#   long and the last job of the run to end
 TOP_SIMULATOR_ONLY := top_learning_1_3 top_learning_3x2 top_learning_stop top_learning_disable \
-	top_disable_mid_step top_array_reset_enable top_barrier_mgmt
+	top_learning_midrun_1_1 top_learning_midrun_1_3 top_learning_traces \
+	top_disable_mid_step top_array_reset_enable top_barrier_mgmt \
+	top_multistep top_decay_0 top_decay_4095 top_weight_1 top_no_stalls top_disabled top_mesh_3x2
 $(foreach test,$(TOP_SIMULATOR_ONLY),$(eval $(test)_SIMS := $$(SIM_TAG)))
