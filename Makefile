@@ -93,18 +93,17 @@ include $(TEST_FRAGMENTS)
 # builds run side by side, because the array testbench alone takes minutes on
 # one.
 #
-# Verilator would join its C++ files into as many groups as there are compile
-# jobs, and the top-level testbench's group then held every initial block of
-# the tests, about 390 s of compiling in one job. We keep the files apart
-# (--output-groups 0), so its largest file, one test file's initial block,
-# takes about 115 s and the rest spread over the jobs. That costs about 13%
-# more processor time in all.
+# Verilator joins its C++ files into as many groups as there are compile jobs.
+# The top-level testbench's first group then held every initial block of the
+# tests, about 390 s of compiling in one job, so its builds keep the files
+# apart (--output-groups 0). Its largest file, one test file's initial block,
+# then takes about 115 s and the rest spread over the jobs, for about 13% more
+# processor time in all. The unit testbenches keep the groups.
 VERILATOR_BUILD_JOBS ?= 4
-VERILATOR_OUTPUT_GROUPS ?= 0
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
-	--output-groups $(VERILATOR_OUTPUT_GROUPS) \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $(VERILATOR_MAKEFLAGS)
+verilator_groups = $(if $(filter $(TOP_TB_FILES),$($(1)_FILES)),--output-groups 0)
 
 # The test builds count coverage, so that make coverage reads what the tests of
 # make test wrote instead of running them again. Line coverage brings the
@@ -214,7 +213,8 @@ test-seconds:
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE
 	@dv/run_tests.sh build --dir $$(@D) --files "$($(1)_FILES)" --top "$($(1)_TOP)" --timeout $(BUILD_TIMEOUT) \
-	  --command "$(VERILATOR_TEST) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim --top-module $($(1)_TOP) \
+	  --command "$(VERILATOR_TEST) $(call verilator_groups,$(1)) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim \
+	  --top-module $($(1)_TOP) \
 	  $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
 
 endef
