@@ -234,23 +234,28 @@ order() {
     }' "$table" | sort -k1,1nr -k2,2nr -k3,3nr | awk '{ print $4 }'
 }
 
-# The time table from measured runs: the seconds of each run and build that the result folders
-# under --dir or the summary lines of a make test log hold, over the entries of --table
+# The time table from measured runs: the seconds of each passing run and each build that the
+# result folders under --dir or the summary lines of a make test log hold, over the entries of
+# --table. A failed run may have stopped early, so it keeps the entry it had.
 seconds_table() {
   {
-    [ -f "$table" ] && sed -e '/^#/d' "$table"
+    if [ -f "$table" ]; then
+      sed -e '/^#/d' "$table"
+    fi
     if [ -n "$log" ]; then
-      awk '$1 ~ /^(PASS|KNOWN|FAIL)$/ && $5 == "s" && $4 ~ /^[0-9]+$/ { print $2, $3, $4 }
+      awk '$1 == "PASS" && $5 == "s" && $4 ~ /^[0-9]+$/ { print $2, $3, $4 }
         $1 == "built" && $3 == "in" && $4 ~ /^[0-9]+$/ { print "build", $2, $4 }' "$log"
     fi
     if [ -n "$dir" ]; then
       local result folder
       for result in "$dir"/*/*/result; do
         [ -f "$result" ] || continue
-        awk -F '\t' 'NF >= 4 && $4 ~ /^[0-9]+$/ { print $2, $3, $4 }' "$result"
+        awk -F '\t' '$1 == "PASS" && $4 ~ /^[0-9]+$/ { print $2, $3, $4 }' "$result"
       done
       for folder in "$dir"/verilator/_build/*; do
-        [ -f "$folder/seconds" ] && echo "build $(basename "$folder") $(cat "$folder/seconds")"
+        if [ -f "$folder/seconds" ]; then
+          echo "build $(basename "$folder") $(cat "$folder/seconds")"
+        fi
       done
     fi
   } | awk 'NF == 3 { seconds[$1 " " $2] = $3 } END { for (k in seconds) print k, seconds[k] }' | sort -k1,1 -k2,2
