@@ -11,7 +11,8 @@ model predicts every step.
 
 Every test is self-checking, runs on a fixed seed with assertions on, prints
 ``PASS <name>`` or ``FAIL <name>: <reason>``, and has a cycle watchdog that fails
-it. Every test runs in the simulator and in Verilator. A test that measures a
+it. Every test runs in the simulator and in Verilator, except the top-level
+tests listed under Regression run time. A test that measures a
 target prints a ``FIGURE`` line with the target beside the value, and fails if
 it cannot produce it. A test that fails stays in the list and is recorded in
 the `Known issues <known_issues.rst>`_ list until it passes.
@@ -426,19 +427,21 @@ AXI-Stream stalls.
      - exists
    * - ``top_multistep``
      - Runs of four steps, output stream and state checked at the end of each
-       run.
+       run. Runs in the simulator only.
      - Run control
      - exists
    * - ``top_decay_0``, ``top_decay_4095``, ``top_weight_1``, ``top_no_stalls``
      - Decays at 0 and 4,095, 1-bit weights with no delay field, no stalls.
+       Run in the simulator only.
      - Range
      - exists
    * - ``top_disabled``
-     - Random networks with 40% of the cores disabled.
+     - Random networks with 40% of the cores disabled. Runs in the simulator
+       only.
      - Core enable
      - exists
    * - ``top_mesh_3x2``
-     - A mesh that is not square.
+     - A mesh that is not square. Runs in the simulator only.
      - Mesh parameters
      - exists
    * - ``top_learning_off``
@@ -470,7 +473,7 @@ AXI-Stream stalls.
        model does, so the synapse memory, the traces of the axons in use and
        of every neuron, and the state are compared after the run. The registers read
        back, and the step counters of the last step, which sweeps, keep the
-       timing rules below.
+       timing rules below. Run in the simulator only.
      - Learning, run control
      - exists
    * - ``top_learning_traces``
@@ -479,7 +482,7 @@ AXI-Stream stalls.
        trace words of every core, with the synapse memory in use, are
        compared with the model. Between the two runs of an epoch the post
        traces and the pre traces of the axons in use are compared, so the
-       histories are seen in mid-epoch.
+       histories are seen in mid-epoch. Runs in the simulator only.
      - Learning
      - exists
    * - ``top_power_on``
@@ -961,3 +964,145 @@ survives every test, including ``hs_cross_dst_reset_ratio_1_4``: the
 destination's discard flag only matters in the first cycle it is settled, in
 which it answers the request it finds either way, so the fault changes no
 output.
+
+Regression run time
+===================
+
+``.ci/run`` is meant to finish in half an hour on eight cores. It runs
+``make lint``, then ``make test``, with ``make formal``, ``make elab`` and
+``make mutants`` one after another beside it on two jobs of their own, and
+then ``make coverage``, which merges what the Verilator runs wrote.
+
+``make test`` starts its jobs longest first. Each test run and each Verilator
+build has its seconds in ``dv/test_seconds.txt``, which ``make test-seconds``
+writes from the results of the last ``make test``. A build is ranked by its own
+seconds plus those of its longest test, so the two top-level builds start
+first, with the longest simulator runs beside them, and the short unit tests
+fill the cores at the end. A test that the table does not know yet is ranked
+by its own time-out. make passes over a Verilator test whose build is still
+running, and the test runs are niced below the builds so that the compiles on
+the critical path are not slowed by them.
+
+Tests in one simulator
+----------------------
+
+Coverage counts Verilator's runs alone, and the top-level testbench runs about
+twice as slowly there. A top-level test that hits a cover point no other
+Verilator test hits runs in both simulators. The tests below run in one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Tests
+     - Simulator
+     - Reason
+   * - ``top_learning_1_3``, ``top_learning_3x2``, ``top_learning_stop``,
+       ``top_learning_disable``, ``top_learning_midrun_1_1``,
+       ``top_learning_midrun_1_3``, ``top_learning_traces``
+     - simulator
+     - The learning core's unit tests and the Verilator runs of
+       ``top_learning_2_3``, ``top_power_on`` and ``top_learning_off`` reach
+       the same lines.
+   * - ``top_multistep``, ``top_decay_0``, ``top_decay_4095``,
+       ``top_weight_1``, ``top_no_stalls``, ``top_disabled``
+     - simulator
+     - Random networks with one setting at its limit. They take the paths of
+       the ratio and range tests, whose default networks mix decays of 0,
+       4,095 and in between in every run.
+   * - ``top_mesh_3x2``, ``top_broadcast``
+     - simulator
+     - Each would need a top-level Verilator build of its own (3x2 and 4x4).
+       The 3x2 build and run ended the last run on their own.
+   * - ``top_disable_mid_step``, ``top_array_reset_enable``,
+       ``top_barrier_mgmt``, ``top_reset_stopped_core``,
+       ``top_host_double_reset``, ``top_host_double_reset_1_4``
+     - simulator
+     - Longer reset, enable and recovery tests whose points the Verilator
+       reset tests also hit.
+   * - ``top_gating_eos_*``, ``top_ratio_sweep``
+     - simulator
+     - The gating logic is the same at every ratio, and the ratio sweep runs
+       its network at ratios that the ratio tests run in Verilator.
+   * - ``top_reset_core_wait_1_4``
+     - simulator
+     - It reproduces the reload answered with SLVERR at 1:4 that was seen
+       there.
+   * - ``top_core_figures``
+     - Verilator
+     - Cycle counts do not depend on the simulator.
+   * - ``top_reset_core_wait``, ``top_reset_mesh_phases``,
+       ``top_reset_array_phases``, ``top_host_reset_update``,
+       ``top_axi_bursts``
+     - Verilator
+     - Written for the reset and AXI cover points, which only Verilator
+       collects.
+   * - ``lif_float_bound``
+     - native
+     - A program of its own, not a testbench.
+
+Time budget
+-----------
+
+The table gives the last run of ``.ci/run`` before this ordering, 82 minutes
+on eight cores, as its log records it. ``make test`` was bound by work, not by
+its longest chain: 250 runs took 24,757 core seconds (Verilator 13,456, the
+simulator 11,301), of which the top-level tests took 24,392, and the
+Verilator builds 4,644 s of wall time, 3,064 s of it in the three top-level
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Target
+     - Wall time
+     - Where the time went
+   * - ``make lint``
+     - 23 s
+     - Alone, before the tests.
+   * - ``make test``
+     - 4,553 s
+     - Critical path: the 3x2 build (up to 1,190 s) and ``top_mesh_3x2`` in
+       Verilator (889 s). It was ranked behind every test with a longer
+       time-out, started about 3,660 s in and ran alone at the end.
+   * - ``make formal``
+     - 1,242 s
+     - Beside the tests on two jobs. Three proofs ran to the 600 s limit.
+   * - ``make coverage``
+     - 6 s
+     - After the tests.
+   * - ``make elab``
+     - 62 s
+     - After the tests.
+   * - ``make mutants``
+     - 268 s
+     - After the tests. Its unmutated run of 49 tests took 266 s, bound by
+       ``top_ratio_2_3`` in the simulator (247 s).
+
+The assignment above removes the 3x2 build and 4,334 s of Verilator runs, the
+jobs now start by their measured seconds, and formal, elab and the mutants run
+beside the tests. A top-level build (``make test``, default parameters) with its
+C++ files kept apart took 836 s and 710 s of processor time against 866 s and
+627 s grouped, at two compile jobs on a machine that was loaded three to four
+times over. Its largest compile fell from 387 s of processor time to 116 s, and
+both binaries ran ``top_delay_slot`` in the same processor time (16.5 s and
+16.6 s).
+
+Fewer steps save little, because the configuration and the final read-back of
+every memory are most of a network test. In the simulator ``top_multistep``
+(``make test``) wrote its 19,838 configuration words by mesh cycle 190,450 and
+ended at 836,592 with its eight steps, and at 829,944 with four steps in two
+runs, so its steps were left as they were.
+
+The estimate below is not a run of ``.ci/run``. Summed from the per-test times
+of the last run, the runs that remain take about 9,400 core seconds in
+Verilator (``top_learning_off``, which failed at once there, taken as 300 s)
+and 11,301 in the simulator. The builds take about 4,000 (two top-level builds
+of about 700 each, the unit builds about 2,500) and the side targets about
+2,300 (the mutants' 1,450 from their run times, formal's fixed proofs about
+800). Spread evenly over eight cores that is 56 minutes. The last run took 14%
+longer than the same sum predicts for it, which gives about 65 minutes. With
+the testbench issuing its accesses to all tiles at once, taken as 1.5 times
+faster at 1:1 to 3 times at 1:4 for the network tests and 1.2 to 2 times for
+the others, the estimate is 41 to 49 minutes, so the half hour is not met.
