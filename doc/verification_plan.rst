@@ -387,6 +387,18 @@ Top-level tests
 All run on a 2x2 mesh unless noted, against the reference model, with random
 AXI-Stream stalls.
 
+The testbench's AXI master runs each channel in its own process, so many
+bursts are in flight, with random gaps on W and random stalls of B and R
+ready. Answers are matched to bursts in the order the addresses were
+accepted, and each one's ID, length, ``rlast`` and response are checked. The
+configuration and the checks that read every tile (after each run, at the end
+of a test, and of the learning state) queue the words of every tile and issue
+them as bursts of two beats (``+bulk_beats``), the tiles in turn, so that all
+cores serve requests at once. Every word read is still compared with the
+model, and a tile's writes go out, and into the model, in their own order.
+With eight requests in the array at a time, a request's round trip of about
+38 mesh cycles at 1:1 then sets the pace rather than one core.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 48 20 10

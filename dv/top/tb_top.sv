@@ -90,6 +90,7 @@ module tb_top;
   int stall_burst;
   int router_monitor;
   int full_payloads;
+  int bulk_beats;
   longint max_mesh_cycles;
   realtime mesh_period;
   realtime core_period;
@@ -278,6 +279,7 @@ module tb_top;
     if (!$value$plusargs("stall_burst=%d", stall_burst)) stall_burst = 0;
     if (!$value$plusargs("router_monitor=%d", router_monitor)) router_monitor = 1;
     if (!$value$plusargs("full_payloads=%d", full_payloads)) full_payloads = 0;
+    if (!$value$plusargs("bulk_beats=%d", bulk_beats)) bulk_beats = 2;
     if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 6_000_000;
     if (!$value$plusargs("max_idle_cycles=%d", max_idle_cycles)) max_idle_cycles = 1_000_000;
     if (!$value$plusargs("mesh_ps=%f", mesh_ps)) mesh_ps = 1667.0;
@@ -352,6 +354,48 @@ module tb_top;
   endfunction
 
   // AXI4 master
+  // Each channel runs in its own process, so bursts follow each other without waiting for answers.
+  // A burst is posted to the address queue and the data queue at once, its data may go out ahead of
+  // its address, and its answer is matched in the order the slave accepted the addresses.
+
+  // Checks of tile words, each a run of words of one tile
+  class check_group;
+    string what;
+    int x;
+    int y;
+    int open;
+    int mismatches;
+  endclass
+
+  class axi_transfer;
+    int number;
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+    longint data[$];
+    logic [7:0] strobe;
+    logic [1:0] resp;
+    logic [1:0] resps[$];
+
+    // Tile bursts of the bulk helpers, checked against the model when answered
+    bit checked;
+    int x;
+    int y;
+    int word;
+    check_group group;
+    logic [1:0] want;
+  endclass
+
+  axi_transfer aw_queue[$];
+  axi_transfer w_queue[$];
+  axi_transfer b_queue[$];
+  axi_transfer ar_queue[$];
+  axi_transfer r_queue[$];
+  int writes_posted = 0;
+  int writes_done = 0;
+  int reads_posted = 0;
+  int reads_done = 0;
+
   initial begin
     s_axi_awvalid = 1'b0;
     s_axi_wvalid = 1'b0;
@@ -373,67 +417,188 @@ module tb_top;
     s_axi_arburst = AXI_BURST_INCR;
   end
 
+  function automatic axi_transfer post_write(input logic [AXI_ADDR_W-1:0] addr, input longint data[$],
+                                             input logic [7:0] strobe);
+    axi_transfer t = new();
+    t.number = writes_posted++;
+    t.id = AXI_ID_W'($urandom);
+    t.addr = addr;
+    t.beats = data.size();
+    t.data = data;
+    t.strobe = strobe;
+    aw_queue.push_back(t);
+    w_queue.push_back(t);
+    return t;
+  endfunction
+
+  function automatic axi_transfer post_read(input logic [AXI_ADDR_W-1:0] addr, input int beats);
+    axi_transfer t = new();
+    t.number = reads_posted++;
+    t.id = AXI_ID_W'($urandom);
+    t.addr = addr;
+    t.beats = beats;
+    ar_queue.push_back(t);
+    return t;
+  endfunction
+
+  // The directed tests drive the channels themselves at times, so a channel process drives its
+  // signals only while it has bursts of its own. Each process makes at most one nonblocking write
+  // of a signal in a time step, because one simulator commits two of them in source order.
+  bit aw_active = 1'b0;
+  bit w_active = 1'b0;
+  bit b_active = 1'b0;
+  bit ar_active = 1'b0;
+  bit r_active = 1'b0;
+  int w_beat = 0;
+
+  // A burst whose address the slave took is lost in a host reset, so the test would hang.
+  always @(posedge clk_host) begin
+    if (!rst_host_n && (b_queue.size() != 0 || r_queue.size() != 0 || w_active))
+      fail($sformatf("host reset with %0d writes and %0d reads of the testbench in flight",
+                     b_queue.size(), r_queue.size()));
+  end
+
+  // Write address
+  always @(posedge clk_host) begin
+    automatic bit free = !aw_active;
+    if (aw_active && s_axi_awready) begin
+      b_queue.push_back(aw_queue.pop_front());
+      free = 1'b1;
+    end
+    if (free) begin
+      if (aw_queue.size() != 0 && rst_host_n) begin
+        s_axi_awid <= aw_queue[0].id;
+        s_axi_awaddr <= aw_queue[0].addr;
+        s_axi_awlen <= 8'(aw_queue[0].beats - 1);
+        s_axi_awsize <= 3'd3;
+        s_axi_awburst <= AXI_BURST_INCR;
+        s_axi_awvalid <= 1'b1;
+        aw_active = 1'b1;
+      end else if (aw_active) begin
+        s_axi_awvalid <= 1'b0;
+        aw_active = 1'b0;
+      end
+    end
+  end
+
+  // Write data, in the order of the addresses, with random gaps between beats
+  always @(posedge clk_host) begin
+    automatic bit free = !w_active;
+    if (w_active && s_axi_wready) begin
+      w_beat++;
+      if (w_beat == w_queue[0].beats) begin
+        void'(w_queue.pop_front());
+        w_beat = 0;
+      end
+      free = 1'b1;
+    end
+    if (free) begin
+      if (w_queue.size() != 0 && rst_host_n && !stall()) begin
+        s_axi_wdata <= w_queue[0].data[w_beat];
+        s_axi_wstrb <= w_queue[0].strobe;
+        s_axi_wlast <= w_beat == w_queue[0].beats - 1;
+        s_axi_wvalid <= 1'b1;
+        w_active = 1'b1;
+      end else if (w_active) begin
+        s_axi_wvalid <= 1'b0;
+        s_axi_wlast <= 1'b0;
+        w_active = 1'b0;
+      end
+    end
+  end
+
+  // Write responses, in the order of the addresses
+  always @(posedge clk_host) begin
+    if (b_active && s_axi_bready && s_axi_bvalid) begin
+      if (b_queue.size() == 0) begin
+        report_error("write response with no write outstanding");
+      end else begin
+        automatic axi_transfer t = b_queue.pop_front();
+        t.resp = s_axi_bresp;
+        if (s_axi_bid != t.id)
+          report_error($sformatf("write response for %h has ID %h, address ID %h", t.addr, s_axi_bid, t.id));
+        finish_write(t);
+        writes_done++;
+      end
+    end
+    if (b_queue.size() != 0) begin
+      s_axi_bready <= !stall();
+      b_active = 1'b1;
+    end else if (b_active) begin
+      s_axi_bready <= 1'b0;
+      b_active = 1'b0;
+    end
+  end
+
+  // Read address
+  always @(posedge clk_host) begin
+    automatic bit free = !ar_active;
+    if (ar_active && s_axi_arready) begin
+      r_queue.push_back(ar_queue.pop_front());
+      free = 1'b1;
+    end
+    if (free) begin
+      if (ar_queue.size() != 0 && rst_host_n) begin
+        s_axi_arid <= ar_queue[0].id;
+        s_axi_araddr <= ar_queue[0].addr;
+        s_axi_arlen <= 8'(ar_queue[0].beats - 1);
+        s_axi_arsize <= 3'd3;
+        s_axi_arburst <= AXI_BURST_INCR;
+        s_axi_arvalid <= 1'b1;
+        ar_active = 1'b1;
+      end else if (ar_active) begin
+        s_axi_arvalid <= 1'b0;
+        ar_active = 1'b0;
+      end
+    end
+  end
+
+  // Read data, in the order of the addresses
+  always @(posedge clk_host) begin
+    if (r_active && s_axi_rready && s_axi_rvalid) begin
+      if (r_queue.size() == 0) begin
+        report_error("read data with no read outstanding");
+      end else begin
+        automatic axi_transfer t = r_queue[0];
+        t.data.push_back(s_axi_rdata);
+        t.resps.push_back(s_axi_rresp);
+        if (s_axi_rid != t.id)
+          report_error($sformatf("read data for %h has ID %h, address ID %h", t.addr, s_axi_rid, t.id));
+        if (s_axi_rlast != (t.data.size() == t.beats))
+          report_error($sformatf("rlast wrong on beat %0d of %0d", t.data.size(), t.beats));
+        if (t.data.size() == t.beats) begin
+          void'(r_queue.pop_front());
+          finish_read(t);
+          reads_done++;
+        end
+      end
+    end
+    if (r_queue.size() != 0) begin
+      s_axi_rready <= !stall();
+      r_active = 1'b1;
+    end else if (r_active) begin
+      s_axi_rready <= 1'b0;
+      r_active = 1'b0;
+    end
+  end
+
   // One INCR burst of 64-bit beats; returns the write response
   task automatic axi_write(input logic [AXI_ADDR_W-1:0] addr, input longint data[$],
                            input logic [7:0] strobe, output logic [1:0] resp);
-    int beats = data.size();
-    @(posedge clk_host);
-    s_axi_awid <= AXI_ID_W'($urandom);
-    s_axi_awaddr <= addr;
-    s_axi_awlen <= 8'(beats - 1);
-    s_axi_awsize <= 3'd3;
-    s_axi_awburst <= AXI_BURST_INCR;
-    s_axi_awvalid <= 1'b1;
-    do @(posedge clk_host); while (!s_axi_awready);
-    s_axi_awvalid <= 1'b0;
-
-    for (int i = 0; i < beats; i++) begin
-      while (stall()) begin
-        s_axi_wvalid <= 1'b0;
-        @(posedge clk_host);
-      end
-      s_axi_wdata  <= data[i];
-      s_axi_wstrb  <= strobe;
-      s_axi_wlast  <= i == beats - 1;
-      s_axi_wvalid <= 1'b1;
-      do @(posedge clk_host); while (!s_axi_wready);
-    end
-    s_axi_wvalid <= 1'b0;
-    s_axi_wlast  <= 1'b0;
-
-    s_axi_bready <= 1'b1;
-    do @(posedge clk_host); while (!s_axi_bvalid);
-    resp = s_axi_bresp;
-    s_axi_bready <= 1'b0;
+    axi_transfer t = post_write(addr, data, strobe);
+    int number = t.number;
+    wait (writes_done > number);
+    resp = t.resp;
   endtask
 
   task automatic axi_read(input logic [AXI_ADDR_W-1:0] addr, input int beats,
                           output longint data[$], output logic [1:0] resp[$]);
-    data.delete();
-    resp.delete();
-    @(posedge clk_host);
-    s_axi_arid <= AXI_ID_W'($urandom);
-    s_axi_araddr <= addr;
-    s_axi_arlen <= 8'(beats - 1);
-    s_axi_arsize <= 3'd3;
-    s_axi_arburst <= AXI_BURST_INCR;
-    s_axi_arvalid <= 1'b1;
-    do @(posedge clk_host); while (!s_axi_arready);
-    s_axi_arvalid <= 1'b0;
-
-    while (data.size() < beats) begin
-      s_axi_rready <= !stall();
-      @(posedge clk_host);
-      if (s_axi_rvalid && s_axi_rready) begin
-        data.push_back(s_axi_rdata);
-        resp.push_back(s_axi_rresp);
-        if (s_axi_rlast != (data.size() == beats))
-          report_error($sformatf("rlast wrong on beat %0d of %0d", data.size(), beats));
-      end
-    end
-    s_axi_rready <= 1'b0;
+    axi_transfer t = post_read(addr, beats);
+    int number = t.number;
+    wait (reads_done > number);
+    data = t.data;
+    resp = t.resps;
   endtask
-
   // Global registers
   task automatic reg_write(input logic [11:0] offset, input longint value);
     longint data[$];
@@ -473,82 +638,186 @@ module tb_top;
     return beats < room ? beats : room;
   endfunction
 
-  // Writes consecutive words of one tile, mirrored into the model; the burst answer is the worst beat's
-  task automatic tile_write(input int x, input int y, input int word, input longint values[$]);
-    int done = 0;
-    while (done < values.size()) begin
-      int beats = burst_beats(word + done, values.size() - done);
-      longint data[$];
-      logic [1:0] resp;
-      logic [1:0] want = AXI_RESP_OKAY;
-      for (int i = 0; i < beats; i++) begin
-        logic [1:0] beat_resp = expected_resp(
-            model_write(x, y, word + done + i, values[done+i], 8'hFF)
-        );
-        data.push_back(values[done+i]);
-        if (beat_resp == AXI_RESP_DECERR || (beat_resp == AXI_RESP_SLVERR && want == AXI_RESP_OKAY))
-          want = beat_resp;
-      end
-      axi_write(tile_address(x, y, word + done), data, 8'hFF, resp);
-      if (resp != want) begin
-        report_error($sformatf(
-                     "write of %0d words at (%0d,%0d) %h answers %0d, model %0d",
-                     beats,
-                     x,
-                     y,
-                     word + done,
-                     resp,
-                     want
-                     ));
-      end
-      done += beats;
-    end
-  endtask
-
   // Words read by the checks of the fired state and the neuron state, kept while capture_reads is set,
   // so a test can compare the rasters of two runs of one network with each other
   bit capture_reads = 1'b0;
   longint captured[$];
 
+  // Tile accesses
+  // A helper queues runs of words of one or more tiles as segments, and run_segments issues them as
+  // bursts of at most max_beats, the tiles in turn, so that every core serves requests at once. Every
+  // burst is compared with the model when it is answered, and a check reports its mismatches when its
+  // last burst is answered.
+  class tile_segment;
+    bit write;
+    int x;
+    int y;
+    int word;
+    int words;
+    longint values[$];
+    int max_beats;
+    check_group group;
+  endclass
+
+  tile_segment segments[$];
+
+  function automatic void queue_tile_write(input int x, input int y, input int word, input longint values[$],
+                                           input int max_beats);
+    tile_segment s = new();
+    s.write = 1'b1;
+    s.x = x;
+    s.y = y;
+    s.word = word;
+    s.words = values.size();
+    s.values = values;
+    s.max_beats = max_beats;
+    segments.push_back(s);
+  endfunction
+
+  function automatic void queue_tile_check(input int x, input int y, input int word, input int words,
+                                           input string what, input int max_beats);
+    tile_segment s = new();
+    s.write = 1'b0;
+    s.x = x;
+    s.y = y;
+    s.word = word;
+    s.words = words;
+    s.max_beats = max_beats;
+    s.group = new();
+    s.group.what = what;
+    s.group.x = x;
+    s.group.y = y;
+    segments.push_back(s);
+  endfunction
+
+  // Posts one burst of a segment; a write goes to the model now, so the model sees the writes of a
+  // tile in the order the tile will apply them
+  function automatic void post_piece(input tile_segment s, input int offset, input int beats);
+    axi_transfer t;
+    int word = s.word + offset;
+    if (s.write) begin
+      longint data[$];
+      logic [1:0] want = AXI_RESP_OKAY;
+      for (int i = 0; i < beats; i++) begin
+        logic [1:0] beat_resp = expected_resp(model_write(s.x, s.y, word + i, s.values[offset+i], 8'hFF));
+        data.push_back(s.values[offset+i]);
+        if (beat_resp == AXI_RESP_DECERR || (beat_resp == AXI_RESP_SLVERR && want == AXI_RESP_OKAY))
+          want = beat_resp;
+      end
+      t = post_write(tile_address(s.x, s.y, word), data, 8'hFF);
+      t.want = want;
+    end else begin
+      t = post_read(tile_address(s.x, s.y, word), beats);
+      t.group = s.group;
+      s.group.open++;
+    end
+    t.checked = 1'b1;
+    t.x = s.x;
+    t.y = s.y;
+    t.word = word;
+  endfunction
+
+  // Bursts of the queued segments, the first of every tile, then the second of every tile, and so on
+  function automatic void post_segments();
+    int rank[256];
+    int order[longint];
+    int piece_segment[$];
+    int piece_offset[$];
+    int piece_beats[$];
+    foreach (segments[s]) begin
+      int tile = 16 * segments[s].y + segments[s].x;
+      int done = 0;
+      while (done < segments[s].words) begin
+        int left = segments[s].words - done;
+        int beats = burst_beats(segments[s].word + done, left < segments[s].max_beats ? left
+                                                                                      : segments[s].max_beats);
+        order[longint'(rank[tile])*256+tile] = piece_segment.size();
+        piece_segment.push_back(s);
+        piece_offset.push_back(done);
+        piece_beats.push_back(beats);
+        rank[tile]++;
+        done += beats;
+      end
+    end
+    foreach (order[key]) begin
+      int p = order[key];
+      post_piece(segments[piece_segment[p]], piece_offset[p], piece_beats[p]);
+    end
+    segments.delete();
+  endfunction
+
+  // Issues the queued segments and waits for every answer. Reads and writes of one batch could pass
+  // each other on the two channels, so a batch holds one kind only.
+  task automatic run_segments();
+    int writes_end;
+    int reads_end;
+    foreach (segments[s]) begin
+      if (segments[s].write != segments[0].write) fail("a batch of tile accesses mixes reads and writes");
+    end
+    post_segments();
+    writes_end = writes_posted;
+    reads_end  = reads_posted;
+    wait (writes_done >= writes_end && reads_done >= reads_end);
+  endtask
+
+  // Answers of the tile bursts against the model
+  task automatic finish_write(input axi_transfer t);
+    if (t.checked && t.resp != t.want) begin
+      report_error($sformatf(
+                   "write of %0d words at (%0d,%0d) %h answers %0d, model %0d",
+                   t.beats,
+                   t.x,
+                   t.y,
+                   t.word,
+                   t.resp,
+                   t.want
+                   ));
+    end
+  endtask
+
+  task automatic finish_read(input axi_transfer t);
+    check_group group = t.group;
+    if (!t.checked) return;
+    if (capture_reads && (group.what.substr(0, 4) == "fired" || group.what == "neuron state")) begin
+      foreach (t.data[i]) captured.push_back(t.data[i]);
+    end
+    for (int i = 0; i < t.beats; i++) begin
+      longint expected;
+      int status = model_read(t.x, t.y, t.word + i, expected);
+      if (t.resps[i] != expected_resp(status)) begin
+        group.mismatches++;
+        report_error($sformatf(
+                     "%s (%0d,%0d) word %h answers %0d, model status %0d",
+                     group.what,
+                     t.x,
+                     t.y,
+                     t.word + i,
+                     t.resps[i],
+                     status & 3
+                     ));
+      end else if ((status & 7) == MGMT_OK && t.data[i] != expected) begin
+        group.mismatches++;
+        report_error($sformatf(
+                     "%s (%0d,%0d) word %h is %h, model %h", group.what, t.x, t.y, t.word + i, t.data[i], expected
+                     ));
+      end
+    end
+    group.open--;
+    if (group.open == 0 && group.mismatches != 0)
+      $display("%s: %s of (%0d,%0d): %0d mismatches", test_name, group.what, group.x, group.y, group.mismatches);
+  endtask
+
+  // Writes consecutive words of one tile, mirrored into the model; a burst's answer is its worst beat's
+  task automatic tile_write(input int x, input int y, input int word, input longint values[$]);
+    queue_tile_write(x, y, word, values, 256);
+    run_segments();
+  endtask
+
   // Reads words of one tile and compares each with the model
   task automatic tile_check(input int x, input int y, input int word, input int words,
                             input string what);
-    int done = 0;
-    int mismatches = 0;
-    while (done < words) begin
-      int beats = burst_beats(word + done, words - done);
-      longint data[$];
-      logic [1:0] resp[$];
-      axi_read(tile_address(x, y, word + done), beats, data, resp);
-      if (capture_reads && (what.substr(0, 4) == "fired" || what == "neuron state")) begin
-        foreach (data[i]) captured.push_back(data[i]);
-      end
-      for (int i = 0; i < beats; i++) begin
-        longint expected;
-        int status = model_read(x, y, word + done + i, expected);
-        if (resp[i] != expected_resp(status)) begin
-          mismatches++;
-          report_error($sformatf(
-                       "%s (%0d,%0d) word %h answers %0d, model status %0d",
-                       what,
-                       x,
-                       y,
-                       word + done + i,
-                       resp[i],
-                       status & 3
-                       ));
-        end else if ((status & 7) == MGMT_OK && data[i] != expected) begin
-          mismatches++;
-          report_error(
-              $sformatf(
-              "%s (%0d,%0d) word %h is %h, model %h", what, x, y, word + done + i, data[i], expected
-              ));
-        end
-      end
-      done += beats;
-    end
-    if (mismatches != 0)
-      $display("%s: %s of (%0d,%0d): %0d mismatches", test_name, what, x, y, mismatches);
+    queue_tile_check(x, y, word, words, what, 256);
+    run_segments();
   endtask
 
   // Spike input stream
@@ -616,9 +885,10 @@ module tb_top;
     reg_write(REG_IRQ_STATUS, status);
   endtask
 
-  // Writes a list of (tile, word, data) writes in bursts of consecutive words
-  task automatic write_list(input int list_x[$], input int list_y[$], input int list_word[$],
-                            input longint list_data[$]);
+  // Bulk helpers
+  // These queue the accesses of every tile and issue them in one batch, in bursts of +bulk_beats.
+  function automatic void queue_write_list(input int list_x[$], input int list_y[$], input int list_word[$],
+                                           input longint list_data[$]);
     int index = 0;
     while (index < list_data.size()) begin
       int x = list_x[index];
@@ -627,35 +897,52 @@ module tb_top;
       longint values[$];
       values.push_back(list_data[index]);
       index++;
-      while (index < list_data.size() && values.size() < 256) begin
+      while (index < list_data.size()) begin
         if (list_x[index] != x || list_y[index] != y || list_word[index] != word + values.size())
           break;
         values.push_back(list_data[index]);
         index++;
       end
-      tile_write(x, y, word, values);
+      queue_tile_write(x, y, word, values, bulk_beats);
     end
-  endtask
+  endfunction
 
-  task automatic enable_cores(input bit enabled[MESH_X][MESH_Y]);
+  function automatic void queue_enables(input bit enabled[MESH_X][MESH_Y]);
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
         longint enable[$];
         enable.push_back(longint'(enabled[x][y]));
-        tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+        queue_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable, bulk_beats);
       end
     end
-  endtask
+  endfunction
 
   // Configuration done: every core takes its new settings
-  task automatic commit_configuration();
+  function automatic void queue_commit();
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
         longint command[$];
         command.push_back(64'd1);
-        tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, command);
+        queue_tile_write(x, y, WIN_CORE_REG + CREG_COMMAND, command, bulk_beats);
       end
     end
+  endfunction
+
+  // Writes a list of (tile, word, data) writes, each tile's in its own order
+  task automatic write_list(input int list_x[$], input int list_y[$], input int list_word[$],
+                            input longint list_data[$]);
+    queue_write_list(list_x, list_y, list_word, list_data);
+    run_segments();
+  endtask
+
+  task automatic enable_cores(input bit enabled[MESH_X][MESH_Y]);
+    queue_enables(enabled);
+    run_segments();
+  endtask
+
+  task automatic commit_configuration();
+    queue_commit();
+    run_segments();
   endtask
 
   // Configuration from the generator
@@ -670,7 +957,7 @@ module tb_top;
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) enabled[x][y] = gen_core_enabled(x, y) != 0;
     end
-    enable_cores(enabled);
+    queue_enables(enabled);
     for (int index = 0; index < writes; index++) begin
       int x;
       int y;
@@ -682,8 +969,9 @@ module tb_top;
       list_word.push_back(word);
       list_data.push_back(data);
     end
-    write_list(list_x, list_y, list_word, list_data);
-    commit_configuration();
+    queue_write_list(list_x, list_y, list_word, list_data);
+    queue_commit();
+    run_segments();
     $display("%s: %0d configuration words written by mesh cycle %0d", test_name, writes, mesh_cycles);
   endtask
 
@@ -719,22 +1007,23 @@ module tb_top;
 
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
-        tile_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap");
+        queue_tile_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap", bulk_beats);
         if (full_payloads != 0) begin
-          tile_check(x, y, WIN_FIRED_PAYLOAD, WIN_FIRED_PAYLOAD_WORDS, "fired payloads");
+          queue_tile_check(x, y, WIN_FIRED_PAYLOAD, WIN_FIRED_PAYLOAD_WORDS, "fired payloads", bulk_beats);
         end else begin
           for (int n = 0; n < NEURONS; n++) begin
             if (model_get_fired(x, y, n) >= 0)
-              tile_check(x, y, WIN_FIRED_PAYLOAD + n, 1, "fired payload");
+              queue_tile_check(x, y, WIN_FIRED_PAYLOAD + n, 1, "fired payload", bulk_beats);
           end
         end
-        tile_check(x, y, WIN_CORE_REG + CREG_STATUS, 1, "core status");
-        tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters");
-        tile_check(x, y, WIN_ROUTER_COUNT, ROUTER_ERROR_COUNTERS, "router drop counters");
-        tile_check(x, y, WIN_TILE_CTRL, 4, "tile control");
-        if (dump_state) tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_STATUS, 1, "core status", bulk_beats);
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters", bulk_beats);
+        queue_tile_check(x, y, WIN_ROUTER_COUNT, ROUTER_ERROR_COUNTERS, "router drop counters", bulk_beats);
+        queue_tile_check(x, y, WIN_TILE_CTRL, 4, "tile control", bulk_beats);
+        if (dump_state) queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
       end
     end
+    run_segments();
 
     if (router_monitor != 0) begin
       int mismatches = model_check_deliveries();
@@ -747,12 +1036,13 @@ module tb_top;
     longint value;
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
-        tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters");
-        tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
-        tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators");
-        tile_check(x, y, WIN_INBOX, WIN_INBOX_WORDS, "inbox");
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters", bulk_beats);
+        queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
+        queue_tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators", bulk_beats);
+        queue_tile_check(x, y, WIN_INBOX, WIN_INBOX_WORDS, "inbox", bulk_beats);
       end
     end
+    run_segments();
     reg_read(REG_ERROR_COUNT, value);
     if (value != model_reg_read(REG_ERROR_COUNT))
       report_error($sformatf("REG_ERROR_COUNT is %0d", value));

@@ -71,21 +71,22 @@ endtask
 task automatic learn_check(input string when, input bit full = 1'b1);
   int errors_before = errors;
   foreach (learn_run_word[i]) begin
-    tile_check(learn_run_x[i], learn_run_y[i], WIN_SYNAPSE + learn_run_word[i], learn_run_words[i],
-               {"synapse memory ", when});
+    queue_tile_check(learn_run_x[i], learn_run_y[i], WIN_SYNAPSE + learn_run_word[i], learn_run_words[i],
+                     {"synapse memory ", when}, bulk_beats);
   end
   for (int y = 0; y < MESH_Y; y++) begin
     for (int x = 0; x < MESH_X; x++) begin
       if (full && learn_full_traces != 0) begin
-        tile_check(x, y, WIN_PRE_TRACE, AXONS, {"pre traces ", when});
+        queue_tile_check(x, y, WIN_PRE_TRACE, AXONS, {"pre traces ", when}, bulk_beats);
       end else begin
-        tile_check(x, y, WIN_PRE_TRACE, learn_axons, {"pre traces ", when});
-        tile_check(x, y, WIN_PRE_TRACE + AXONS - 64, 64, {"pre traces ", when});
+        queue_tile_check(x, y, WIN_PRE_TRACE, learn_axons, {"pre traces ", when}, bulk_beats);
+        queue_tile_check(x, y, WIN_PRE_TRACE + AXONS - 64, 64, {"pre traces ", when}, bulk_beats);
       end
-      tile_check(x, y, WIN_POST_TRACE, NEURONS, {"post traces ", when});
-      tile_check(x, y, WIN_CORE_REG + CREG_LEARN_CONFIG, 1, {"learning configuration ", when});
+      queue_tile_check(x, y, WIN_POST_TRACE, NEURONS, {"post traces ", when}, bulk_beats);
+      queue_tile_check(x, y, WIN_CORE_REG + CREG_LEARN_CONFIG, 1, {"learning configuration ", when}, bulk_beats);
     end
   end
+  run_segments();
   if (errors != errors_before) $display("%s: %0d errors %s", test_name, errors - errors_before, when);
 endtask
 
