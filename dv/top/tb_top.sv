@@ -945,6 +945,14 @@ module tb_top;
     run_segments();
   endtask
 
+  // One run of words of every tile against the model
+  task automatic check_every_tile(input int word, input int words, input string what);
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) queue_tile_check(x, y, word, words, what, bulk_beats);
+    end
+    run_segments();
+  endtask
+
   // Configuration from the generator
   task automatic configure();
     int writes = gen_build(seed, MESH_X, MESH_Y, steps);

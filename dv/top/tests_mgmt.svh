@@ -1416,9 +1416,7 @@
           m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
         end
       repeat (2000) @(posedge clk_host);
-      for (int y = 0; y < MESH_Y; y++)
-        for (int x = 0; x < MESH_X; x++)
-          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after the enables, round %0d", round));
+      m_check_every_tile(WIN_STATE, WIN_STATE_WORDS, $sformatf("state after the enables, round %0d", round));
 
       // State reloaded, tile (0,1) one word per burst as in the sequence that once moved it
       for (int y = 0; y < MESH_Y; y++)
@@ -1436,10 +1434,8 @@
           m_tile_write(x, y, word, enable);
         end
       end
-      for (int y = 0; y < MESH_Y; y++)
-        for (int x = 0; x < MESH_X; x++)
-          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state written after the array reset, round %0d",
-                                                                   round));
+      m_check_every_tile(WIN_STATE, WIN_STATE_WORDS, $sformatf("state written after the array reset, round %0d",
+                                                               round));
 
       // The enable of tile (0,1) alone, cleared and written again while stopped
       enable.delete();
@@ -1455,9 +1451,7 @@
       // Then the init command of every core
       enable_and_init();
       repeat (200) @(posedge clk_host);
-      for (int y = 0; y < MESH_Y; y++)
-        for (int x = 0; x < MESH_X; x++)
-          m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, $sformatf("state after enable and init, round %0d", round));
+      m_check_every_tile(WIN_STATE, WIN_STATE_WORDS, $sformatf("state after enable and init, round %0d", round));
       m_reg_write(REG_IRQ_STATUS, -1);
       shadow_run = 0;
     end
@@ -1477,6 +1471,7 @@
     ACT_TRAFFIC,
     ACT_TILE_WRITE,
     ACT_TILE_CHECK,
+    ACT_CHECK_TILES,
     ACT_AXI_READ,
     ACT_AXI_WRITE,
     ACT_REG_READ,
@@ -1538,6 +1533,7 @@
         ACT_TRAFFIC: serve_mgmt_traffic(action_count);
         ACT_TILE_WRITE: tile_write(action.x, action.y, action.word, action.values);
         ACT_TILE_CHECK: tile_check(action.x, action.y, action.word, action.count, action.what);
+        ACT_CHECK_TILES: check_every_tile(action.word, action.count, action.what);
         ACT_AXI_READ: axi_read(action.addr, action.count, action_data, action_resps);
         ACT_AXI_WRITE: axi_write(action.addr, action.values, 8'(action.value), action_resp);
         ACT_REG_READ: reg_read(action.addr[11:0], action_value);
@@ -1637,6 +1633,15 @@
     a.kind = ACT_TILE_CHECK;
     a.x = x;
     a.y = y;
+    a.word = word;
+    a.count = words;
+    a.what = what;
+    act(a);
+  endtask
+
+  task automatic m_check_every_tile(input int word, input int words, input string what);
+    action_t a;
+    a.kind = ACT_CHECK_TILES;
     a.word = word;
     a.count = words;
     a.what = what;
