@@ -1107,14 +1107,22 @@ every memory are most of a network test. In the simulator ``top_multistep``
 ended at 836,592 with its eight steps, and at 829,944 with four steps in two
 runs, so its steps were left as they were.
 
-The estimate below is not a run of ``.ci/run``. Summed from the per-test times
-of the last run, the runs that remain take about 9,400 core seconds in
-Verilator (``top_learning_off``, which failed at once there, taken as 300 s)
-and 11,301 in the simulator. The builds take about 4,000 (two top-level builds
-of about 700 each, the unit builds about 2,500) and the side targets about
-2,300 (the mutants' 1,450 from their run times, formal's fixed proofs about
-800). Spread evenly over eight cores that is 56 minutes. The last run took 14%
-longer than the same sum predicts for it, which gives about 65 minutes. With
-the testbench issuing its accesses to all tiles at once, taken as 1.5 times
-faster at 1:1 to 3 times at 1:4 for the network tests and 1.2 to 2 times for
-the others, the estimate is 41 to 49 minutes, so the half hour is not met.
+The testbench now issues the bulk accesses of its tests to all tiles at once.
+In the simulator (``make test``) that took ``top_mesh_reset_mgmt`` (2:3) from
+295,927 mesh cycles to 158,911 and ``top_core_reset_emit`` (1:3) from 588,539
+to 229,858, so the management tests gain as the network tests do, by their
+ratio. ``top_ratio_1_1`` now ends at 373,028, of which the final read-back is
+249,423.
+
+The estimate below is not a run of ``.ci/run``. It takes each test's time in
+the last run, divided by 1.5 at 1:1, 1.8 at 2:3, 2.2 at 1:2, 2.6 at 1:3 and 3
+at 1:4 for the tests that configure a network, and unchanged for the short
+directed ones. The Verilator runs that remain then take about 4,800 core
+seconds (``top_learning_off``, whose Verilator run failed at once there, taken
+as 300 s before the division) and the simulator's about 5,700. The builds take about 4,000 (two
+top-level builds of about 700 each, the unit builds about 2,500) and the side
+targets about 2,300 (the mutants' 1,450 from their run times, the proofs about
+800). Spread evenly over eight cores that is 35 minutes. The last run took 14%
+longer than the same sum predicts for it, which gives about 40 minutes with
+lint and coverage, so the half hour is not met. Without the faster testbench
+the same sum gives about 65 minutes.
