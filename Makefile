@@ -102,7 +102,7 @@ include $(TEST_FRAGMENTS)
 VERILATOR_BUILD_JOBS ?= 4
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $(VERILATOR_MAKEFLAGS)
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 verilator_groups = $(if $(filter $(TOP_TB_FILES),$($(1)_FILES)),--output-groups 0)
 
 # The test builds count coverage, so that make coverage reads what the tests of
