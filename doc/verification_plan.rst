@@ -1053,6 +1053,23 @@ Verilator test hits runs in both simulators. The tests below run in one.
      - native
      - A program of its own, not a testbench.
 
+The Verilator set was checked with the testbench as it was before its
+accesses went to all tiles at once, and only in part, because the machine was
+too loaded to run it whole. The Verilator runs of the 77 unit tests and of 15
+top-level tests of the set (the short directed ones, ``top_axi_bursts``,
+``top_reset_core_wait``, ``top_core_reset_integrate``, ``top_core_reset_emit``,
+``top_mesh_reset_mgmt``, ``top_ratio_1_1`` and ``top_range_formats``) gave
+94.9% of the lines (876 of 923) and 97.7% of the branches (1,317 of 1,348),
+against 876 and 1,318 for the whole set of the last run. Every cover point of
+the weight format, exponent, delay, slots, list shape, payload, decay,
+profile, saturation, multicast mask, route, AXI and streams groups was hit.
+The 15 points still missing from that part are the clock ratios 1:2, 1:3 and
+1:4, the reset phases of the host and of some array and mesh cases, the
+barrier watchdog, the stop in a run and the array reset during traffic. Each
+is sampled only in a ratio test at its ratio, a reset test,
+``top_watchdog_array_reset`` or ``top_stop_during_run``, all of which keep
+their Verilator runs, and none in a test that left Verilator.
+
 Time budget
 -----------
 
