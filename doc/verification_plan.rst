@@ -1066,9 +1066,9 @@ profile, saturation, multicast mask, route, AXI and streams groups was hit.
 The 15 points still missing from that part are the clock ratios 1:2, 1:3 and
 1:4, the reset phases of the host and of some array and mesh cases, the
 barrier watchdog, the stop in a run and the array reset during traffic. Each
-is sampled only in a ratio test at its ratio, a reset test,
-``top_watchdog_array_reset`` or ``top_stop_during_run``, all of which keep
-their Verilator runs, and none in a test that left Verilator.
+is sampled by a test that keeps its Verilator run and was not run here: the
+ratio test at that ratio, the reset tests, ``top_watchdog_array_reset`` and
+``top_stop_during_run``.
 
 Time budget
 -----------
