@@ -71,8 +71,11 @@ $(foreach test,$(TOP_TESTS),$(eval $(test)_TIMEOUT ?= $(TOP_TIMEOUT)))
 #   hit no cover point those miss
 # - the 3x2 mesh, whose Verilator run would need a top-level build of its own, about 15 minutes
 #   long and the last job of the run to end
+# - the learning register race tests, which passed in Verilator when they were written but take
+#   15 to 20 minutes there
 TOP_SIMULATOR_ONLY := top_learning_1_3 top_learning_3x2 top_learning_stop top_learning_disable \
 	top_learning_midrun_1_1 top_learning_midrun_1_3 top_learning_traces \
+	top_learning_race_1_1 top_learning_race_1_3 \
 	top_disable_mid_step top_array_reset_enable top_barrier_mgmt \
 	top_multistep top_decay_0 top_decay_4095 top_weight_1 top_no_stalls top_disabled top_mesh_3x2
 $(foreach test,$(TOP_SIMULATOR_ONLY),$(eval $(test)_SIMS := $$(SIM_TAG)))
