@@ -1,6 +1,6 @@
 [tasks]
 prove_start proof induction
-prove_running proof search
+prove_running proof induction
 prove_any proof search
 cover
 
@@ -14,13 +14,13 @@ cover: depth 64
 [engines]
 induction: smtbmc yices
 search: abc pdr
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-prove_start: read_slang --top chw_async_fifo_formal -D RESETS_AT_START chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
-prove_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
-prove_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
-cover: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal.sv
+prove_start: read_slang --top chw_async_fifo_formal -D RESETS_AT_START chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
+prove_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
+prove_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
+cover: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cd chw_async_fifo_formal
 connect -unset global_clk
 connect -unset dut.u_wr_to_rd_sync.global_clk
@@ -39,3 +39,4 @@ rtl/common/chw_reset_sync.sv
 rtl/common/chw_async_fifo.sv
 formal/async_fifo/chw_sync2_late.sv
 formal/async_fifo/chw_async_fifo_formal.sv
+formal/async_fifo/chw_async_fifo_formal_tag.sv

@@ -1,5 +1,12 @@
 // Proof harness: a four-deep FIFO between two free clocks, with resets of either side and one marked entry
 
+// Tasks whose later resets come only while both sides run, so that nothing stale is in flight
+`ifdef RESETS_AT_START
+`define RESETS_FROM_CLEAN_STATE
+`elsif RESETS_WHILE_RUNNING
+`define RESETS_FROM_CLEAN_STATE
+`endif
+
 module chw_async_fifo_formal (
     input logic wr_clk,
     input logic rd_clk,
@@ -45,11 +52,6 @@ module chw_async_fifo_formal (
     if (start_q) assume (!wr_reset_n && !rd_reset_n);
   end
 
-  // The first episode ends as soon as a later reset is asserted, since a reset acts at once
-  logic first_episode;
-
-  assign first_episode = !reset_again_q && (start_q || (wr_reset_n && rd_reset_n));
-
   // A reset episode lasts from the assertion of a reset until both sides run again
   logic reset_episode_q = 1'b1;
 
@@ -71,9 +73,18 @@ module chw_async_fifo_formal (
     one_reset_episode : assert (!reset_again_q);
   end
 `elsif RESETS_WHILE_RUNNING
+  // A reset clears the flush word in the step it is asserted, so the condition is taken from the step before
+  logic wr_in_reset_q = 1'b1;
+  logic rd_in_reset_q = 1'b1;
+
+  always_ff @(posedge global_clk) begin
+    wr_in_reset_q <= wr_in_reset;
+    rd_in_reset_q <= rd_in_reset;
+  end
+
   always_comb begin
-    if (!start_q && wr_reset_n_q && !wr_reset_n) assume (!wr_in_reset && !rd_in_reset);
-    if (!start_q && rd_reset_n_q && !rd_reset_n) assume (!wr_in_reset && !rd_in_reset);
+    if (!start_q && wr_reset_n_q && !wr_reset_n) assume (!wr_in_reset_q && !rd_in_reset_q);
+    if (!start_q && rd_reset_n_q && !rd_reset_n) assume (!wr_in_reset_q && !rd_in_reset_q);
   end
 `endif
 
@@ -220,14 +231,19 @@ module chw_async_fifo_formal (
     end
   end
 
-  // Flush handshake in the first reset episode
-  // Each side's flush word has two parts that only move forward until the next reset: its own
-  // request (raised with identifier 0, identifier chosen, dropped) and its answer to the other side
-  // (idle, acknowledging identifier 0, acknowledging identifier 1, dropped). Each part changes one
-  // bit at a time, so a synchronizer sample that mixes two words still shows a level of each part
-  // that the sender has passed. Along a crossing the levels never rise from the sender to the
-  // receiver's view, and each side moves only on what its view shows of the other. The reset value
-  // of a synchronizer is request level 0, below every request a side sends.
+  // Flush handshake
+  // Each side's flush word has two parts: its own request (raised with identifier 0, identifier chosen,
+  // dropped) and its answer to the other side (idle, acknowledging identifier 0, acknowledging
+  // identifier 1, dropped). Within a reset of the sender the request only moves forward, and within a
+  // reset of the other side so does the answer. Each part changes one bit at a time, so a synchronizer
+  // sample that mixes two words still shows a level that the sender has passed.
+  //
+  // After a later reset the words sent before it are still in flight, so every stage of a crossing
+  // carries ghost tags. A stage is new when its word was sent after the sender's last reset, current
+  // when its pointer was sampled after the sender's last flush, fresh when its answer part was computed
+  // from a word of the other side's present reset, and zero while it holds the receiver's reset value.
+  // A level counts only in a stage that is new (request) or fresh (answer), so what was left over from
+  // before a reset sits at level 0.
   localparam int unsigned REQ = 3;
   localparam int unsigned ID = 2;
   localparam int unsigned ACK = 1;
@@ -241,10 +257,109 @@ module chw_async_fifo_formal (
     return flush[ACK] ? (flush[ACK_ID] ? 2'd2 : 2'd1) : (flush[ACK_ID] ? 2'd3 : 2'd0);
   endfunction
 
-  function automatic logic in_order(logic [3:0] earlier, logic [3:0] later);
-    return request_level(earlier) <= request_level(later)
-        && answer_level(earlier) <= answer_level(later);
+  function automatic logic quiet(logic [3:0] flush);
+    return !flush[REQ] && !flush[ACK];
   endfunction
+
+  function automatic logic [POINTER_W-1:0] to_binary(logic [POINTER_W-1:0] gray);
+    logic [POINTER_W-1:0] value;
+    value[POINTER_W-1] = gray[POINTER_W-1];
+    for (int bit_index = POINTER_W - 2; bit_index >= 0; bit_index--) begin
+      value[bit_index] = value[bit_index+1] ^ gray[bit_index];
+    end
+    return value;
+  endfunction
+
+  // Episodes
+  // A side is live while its own reset belongs to the present reset episode, and flushed once it
+  // cleared its pointer in that episode.
+  logic episode_start;
+  logic wr_live_q = 1'b1;
+  logic rd_live_q = 1'b1;
+  logic wr_live;
+  logic rd_live;
+  logic wr_flushed_q;
+  logic rd_flushed_q;
+  logic same_epoch;
+
+  logic reset_fall;
+  logic fallen_q = 1'b0;
+  logic initial_episode;
+
+  assign reset_fall = !start_q && ((wr_reset_n_q && !wr_reset_n) || (rd_reset_n_q && !rd_reset_n));
+  assign episode_start = start_q || reset_fall;
+  assign initial_episode = !fallen_q && !reset_fall;
+
+  always_ff @(posedge global_clk) begin
+    if (reset_fall) fallen_q <= 1'b1;
+  end
+  assign wr_live = !wr_reset_n || (wr_live_q && !(rd_reset_n_q && !rd_reset_n));
+  assign rd_live = !rd_reset_n || (rd_live_q && !(wr_reset_n_q && !wr_reset_n));
+
+  always_ff @(posedge global_clk) begin
+    wr_live_q <= wr_live;
+    rd_live_q <= rd_live;
+  end
+
+  // Flushes as they move a pointer
+  logic wr_clk_q;
+  logic rd_clk_q;
+  logic wr_clear_q;
+  logic rd_clear_q;
+  logic wr_edge;
+  logic rd_edge;
+  logic wr_clear_now;
+  logic rd_clear_now;
+
+  always_ff @(posedge global_clk) begin
+    wr_clk_q <= wr_clk;
+    rd_clk_q <= rd_clk;
+    wr_clear_q <= dut.wr_pointer_clear && dut.wr_rd_gray_q != '0;
+    rd_clear_q <= dut.rd_pointer_clear && dut.rd_wr_gray_q != '0;
+  end
+
+  assign wr_edge = wr_clk && !wr_clk_q;
+  assign rd_edge = rd_clk && !rd_clk_q;
+  assign wr_clear_now = wr_edge && wr_clear_q;
+  assign rd_clear_now = rd_edge && rd_clear_q;
+
+  chw_async_fifo_formal_tag u_wr_flushed (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (episode_start),
+      .d         (wr_flushed_q || dut.wr_pointer_clear),
+      .q         (wr_flushed_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_flushed (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (episode_start),
+      .d         (rd_flushed_q || dut.rd_pointer_clear),
+      .q         (rd_flushed_q)
+  );
+
+  assign same_epoch = (wr_flushed_q == rd_flushed_q);
+
+  // Resets as they start, since a side held in reset keeps sending its first word
+  logic wr_rst_n_q = 1'b1;
+  logic rd_rst_n_q = 1'b1;
+  logic wr_reset_start;
+  logic rd_reset_start;
+
+  always_ff @(posedge global_clk) begin
+    wr_rst_n_q <= wr_rst_n;
+    rd_rst_n_q <= rd_rst_n;
+  end
+
+  assign wr_reset_start = !wr_rst_n && wr_rst_n_q;
+  assign rd_reset_start = !rd_rst_n && rd_rst_n_q;
+
+  // Answers computed from the other side's present reset
+  logic wr_fresh_q;
+  logic rd_fresh_q;
+  logic wr_fresh_previous_q;
+  logic rd_fresh_previous_q;
 
   // Stages of each crossing, from the sender to the receiver's view
   logic [3:0] wr_flush;
@@ -269,67 +384,661 @@ module chw_async_fifo_formal (
   assign rd_flush_sync = dut.u_rd_to_wr_sync.sync_q[3:0];
   assign rd_flush_view = dut.wr_view_q;
 
-  always_comb begin
-    if (!start_q && first_episode) begin
-      write_id_chosen : assert (wr_flush[ID] == dut.wr_chosen_q && (dut.wr_chosen_q || wr_flush[REQ]));
-      read_id_chosen : assert (rd_flush[ID] == dut.rd_chosen_q && (dut.rd_chosen_q || rd_flush[REQ]));
+  // Ghost tags of the write side's crossing
+  logic wr_word_mixed;
+  logic wr_gray_mixed;
+  logic wr_answer_mixed;
+  logic wr_new_previous;
+  logic wr_current_previous;
+  logic wr_fresh_previous;
+  logic wr_new_meta_q;
+  logic wr_new_sync_q;
+  logic wr_new_view_q;
+  logic wr_split;
+  logic wr_split_meta_q;
+  logic wr_split_sync_q;
+  logic wr_split_view_q;
+  logic wr_answer_split;
+  logic wr_answer_split_meta_q;
+  logic wr_answer_split_sync_q;
+  logic wr_answer_split_view_q;
+  logic [1:0] wr_stale_answer_q;
+  logic [1:0] wr_stale_answer;
+  logic wr_current_meta_q;
+  logic wr_current_sync_q;
+  logic wr_fresh_meta_q;
+  logic wr_fresh_sync_q;
+  logic wr_fresh_view_q;
+  logic wr_zero_meta_q;
+  logic wr_zero_sync_q;
+  logic wr_zero_view_q;
 
-      write_crossing_in_order :
-      assert (in_order(wr_flush_previous, wr_flush) && in_order(wr_flush_meta, wr_flush_previous)
-          && in_order(wr_flush_sync, wr_flush_meta) && in_order(wr_flush_view, wr_flush_sync));
-      read_crossing_in_order :
-      assert (in_order(rd_flush_previous, rd_flush) && in_order(rd_flush_meta, rd_flush_previous)
-          && in_order(rd_flush_sync, rd_flush_meta) && in_order(rd_flush_view, rd_flush_sync));
+  assign wr_word_mixed = dut.u_wr_to_rd_sync.captured[3:0] != dut.u_wr_to_rd_sync.in_async[3:0];
+  assign wr_answer_mixed = dut.u_wr_to_rd_sync.captured[1:0] != dut.u_wr_to_rd_sync.in_async[1:0];
+  assign wr_gray_mixed = dut.u_wr_to_rd_sync.captured[4+:POINTER_W] != dut.u_wr_to_rd_sync.in_async[4+:POINTER_W];
+  assign wr_split = dut.u_wr_to_rd_sync.captured[3:0] != dut.u_wr_to_rd_sync.in_async[3:0]
+      && dut.u_wr_to_rd_sync.captured[3:0] != dut.u_wr_to_rd_sync.previous_q[3:0] && !wr_new_previous;
+  assign wr_new_previous = !wr_reset_start;
+  assign wr_current_previous = !wr_clear_now;
+  assign wr_fresh_previous = wr_fresh_previous_q && !rd_reset_start;
 
-      // A word with no request is the reset value of the receiver's stages
-      write_words_sent :
-      assert (request_level(wr_flush) != 0 && request_level(wr_flush_previous) != 0
-          && (request_level(wr_flush_meta) != 0 || wr_flush_meta == '0)
-          && (request_level(wr_flush_sync) != 0 || wr_flush_sync == '0)
-          && (request_level(wr_flush_view) != 0 || wr_flush_view == '0));
-      read_words_sent :
-      assert (request_level(rd_flush) != 0 && request_level(rd_flush_previous) != 0
-          && (request_level(rd_flush_meta) != 0 || rd_flush_meta == '0)
-          && (request_level(rd_flush_sync) != 0 || rd_flush_sync == '0)
-          && (request_level(rd_flush_view) != 0 || rd_flush_view == '0));
+  chw_async_fifo_formal_tag u_wr_new_meta (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (wr_reset_start),
+      .d         (!wr_word_mixed || wr_new_previous),
+      .q         (wr_new_meta_q)
+  );
 
-      // Once both sides run, every stage holds the last word of the handshake
-      handshake_done_when_running :
-      assert (reset_episode_q || {wr_flush, wr_flush_previous, wr_flush_meta, wr_flush_sync, wr_flush_view,
-          rd_flush, rd_flush_previous, rd_flush_meta, rd_flush_sync, rd_flush_view} == {10{4'b0101}});
+  chw_async_fifo_formal_tag u_wr_new_sync (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (wr_reset_start),
+      .d         (wr_new_meta_q),
+      .q         (wr_new_sync_q)
+  );
 
-      // Each step of a side follows what its view shows of the other
-      write_chose_after_ack : assert (request_level(wr_flush) < 2 || answer_level(rd_flush_view) >= 1);
-      write_dropped_after_ack : assert (request_level(wr_flush) < 3 || answer_level(rd_flush_view) >= 2);
-      write_ack_after_request : assert (answer_level(wr_flush) < 1 || request_level(rd_flush_view) >= 1);
-      write_ack_id_seen : assert (answer_level(wr_flush) < 2 || request_level(rd_flush_view) >= 2);
-      write_ack_dropped_seen : assert (answer_level(wr_flush) < 3 || request_level(rd_flush_view) == 3);
-      read_chose_after_ack : assert (request_level(rd_flush) < 2 || answer_level(wr_flush_view) >= 1);
-      read_dropped_after_ack : assert (request_level(rd_flush) < 3 || answer_level(wr_flush_view) >= 2);
-      read_ack_after_request : assert (answer_level(rd_flush) < 1 || request_level(wr_flush_view) >= 1);
-      read_ack_id_seen : assert (answer_level(rd_flush) < 2 || request_level(wr_flush_view) >= 2);
-      read_ack_dropped_seen : assert (answer_level(rd_flush) < 3 || request_level(wr_flush_view) == 3);
+  chw_async_fifo_formal_tag u_wr_new_view (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (wr_reset_start),
+      .d         (wr_new_sync_q),
+      .q         (wr_new_view_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_current_meta (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (wr_clear_now),
+      .d         (!wr_gray_mixed || wr_current_previous),
+      .q         (wr_current_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_current_sync (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (wr_clear_now),
+      .d         (wr_current_meta_q),
+      .q         (wr_current_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_fresh_meta (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_fresh_q && (!wr_answer_mixed || wr_fresh_previous)),
+      .q         (wr_fresh_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_fresh_sync (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_fresh_meta_q),
+      .q         (wr_fresh_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_fresh_view (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_fresh_sync_q),
+      .q         (wr_fresh_view_q)
+  );
+
+  // Last word before the sender's reset
+  logic [3:0] wr_last_q;
+  logic [3:0] wr_last;
+
+  assign wr_last = wr_reset_start ? dut.u_wr_to_rd_sync.previous_q[3:0] : wr_last_q;
+
+  always_ff @(posedge global_clk) begin
+    wr_last_q <= wr_last;
+  end
+
+  // A sample that mixes the last word before a reset with the first one after it
+  chw_async_fifo_formal_tag u_wr_split_meta (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_split),
+      .q         (wr_split_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_split_sync (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_split_meta_q),
+      .q         (wr_split_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_split_view (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_split_sync_q),
+      .q         (wr_split_view_q)
+  );
+
+  // A sample that mixes a stale answer with the first fresh one
+  assign wr_answer_split = dut.u_wr_to_rd_sync.captured[1:0] != dut.u_wr_to_rd_sync.in_async[1:0]
+      && dut.u_wr_to_rd_sync.captured[1:0] != dut.u_wr_to_rd_sync.previous_q[1:0] && wr_fresh_q && !wr_fresh_previous;
+
+  chw_async_fifo_formal_tag u_wr_answer_split_meta (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_answer_split),
+      .q         (wr_answer_split_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_answer_split_sync (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_answer_split_meta_q),
+      .q         (wr_answer_split_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_wr_answer_split_view (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (1'b0),
+      .d         (wr_answer_split_sync_q),
+      .q         (wr_answer_split_view_q)
+  );
+
+  // Answer when the other side's reset made it stale
+  assign wr_stale_answer = rd_reset_start ? wr_flush[1:0] : wr_stale_answer_q;
+
+  always_ff @(posedge global_clk) begin
+    wr_stale_answer_q <= wr_stale_answer;
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      wr_zero_meta_q <= 1'b1;
+      wr_zero_sync_q <= 1'b1;
+      wr_zero_view_q <= 1'b1;
+    end else begin
+      wr_zero_meta_q <= 1'b0;
+      wr_zero_sync_q <= wr_zero_meta_q;
+      wr_zero_view_q <= wr_zero_sync_q;
     end
   end
 
-  // Pointers and entries in the first reset episode
-  // A side may run once its own word and its view of the other side's word are the last word of the
-  // handshake. Until then it has neither moved nor kept an entry. A synchronizer stage whose flush
-  // word is the last one was sampled after the sender's pointer was cleared, and the pointers in the
-  // stages lie in order between the read and the write count.
-  localparam logic [3:0] DONE = 4'b0101;
+  // Ghost tags of the read side's crossing
+  logic rd_word_mixed;
+  logic rd_gray_mixed;
+  logic rd_answer_mixed;
+  logic rd_new_previous;
+  logic rd_current_previous;
+  logic rd_fresh_previous;
+  logic rd_new_meta_q;
+  logic rd_new_sync_q;
+  logic rd_new_view_q;
+  logic rd_split;
+  logic rd_split_meta_q;
+  logic rd_split_sync_q;
+  logic rd_split_view_q;
+  logic rd_answer_split;
+  logic rd_answer_split_meta_q;
+  logic rd_answer_split_sync_q;
+  logic rd_answer_split_view_q;
+  logic [1:0] rd_stale_answer_q;
+  logic [1:0] rd_stale_answer;
+  logic rd_current_meta_q;
+  logic rd_current_sync_q;
+  logic rd_fresh_meta_q;
+  logic rd_fresh_sync_q;
+  logic rd_fresh_view_q;
+  logic rd_zero_meta_q;
+  logic rd_zero_sync_q;
+  logic rd_zero_view_q;
 
-  function automatic logic [POINTER_W-1:0] to_binary(logic [POINTER_W-1:0] gray);
-    logic [POINTER_W-1:0] value;
-    value[POINTER_W-1] = gray[POINTER_W-1];
-    for (int bit_index = POINTER_W - 2; bit_index >= 0; bit_index--) begin
-      value[bit_index] = value[bit_index+1] ^ gray[bit_index];
+  assign rd_word_mixed = dut.u_rd_to_wr_sync.captured[3:0] != dut.u_rd_to_wr_sync.in_async[3:0];
+  assign rd_answer_mixed = dut.u_rd_to_wr_sync.captured[1:0] != dut.u_rd_to_wr_sync.in_async[1:0];
+  assign rd_gray_mixed = dut.u_rd_to_wr_sync.captured[4+:POINTER_W] != dut.u_rd_to_wr_sync.in_async[4+:POINTER_W];
+  assign rd_split = dut.u_rd_to_wr_sync.captured[3:0] != dut.u_rd_to_wr_sync.in_async[3:0]
+      && dut.u_rd_to_wr_sync.captured[3:0] != dut.u_rd_to_wr_sync.previous_q[3:0] && !rd_new_previous;
+  assign rd_new_previous = !rd_reset_start;
+  assign rd_current_previous = !rd_clear_now;
+  assign rd_fresh_previous = rd_fresh_previous_q && !wr_reset_start;
+
+  chw_async_fifo_formal_tag u_rd_new_meta (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (rd_reset_start),
+      .d         (!rd_word_mixed || rd_new_previous),
+      .q         (rd_new_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_new_sync (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (rd_reset_start),
+      .d         (rd_new_meta_q),
+      .q         (rd_new_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_new_view (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (rd_reset_start),
+      .d         (rd_new_sync_q),
+      .q         (rd_new_view_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_current_meta (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (rd_clear_now),
+      .d         (!rd_gray_mixed || rd_current_previous),
+      .q         (rd_current_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_current_sync (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (rd_clear_now),
+      .d         (rd_current_meta_q),
+      .q         (rd_current_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_fresh_meta (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_fresh_q && (!rd_answer_mixed || rd_fresh_previous)),
+      .q         (rd_fresh_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_fresh_sync (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_fresh_meta_q),
+      .q         (rd_fresh_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_fresh_view (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_fresh_sync_q),
+      .q         (rd_fresh_view_q)
+  );
+
+  // Last word before the sender's reset
+  logic [3:0] rd_last_q;
+  logic [3:0] rd_last;
+
+  assign rd_last = rd_reset_start ? dut.u_rd_to_wr_sync.previous_q[3:0] : rd_last_q;
+
+  always_ff @(posedge global_clk) begin
+    rd_last_q <= rd_last;
+  end
+
+  // A sample that mixes the last word before a reset with the first one after it
+  chw_async_fifo_formal_tag u_rd_split_meta (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_split),
+      .q         (rd_split_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_split_sync (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_split_meta_q),
+      .q         (rd_split_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_split_view (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_split_sync_q),
+      .q         (rd_split_view_q)
+  );
+
+  // A sample that mixes a stale answer with the first fresh one
+  assign rd_answer_split = dut.u_rd_to_wr_sync.captured[1:0] != dut.u_rd_to_wr_sync.in_async[1:0]
+      && dut.u_rd_to_wr_sync.captured[1:0] != dut.u_rd_to_wr_sync.previous_q[1:0] && rd_fresh_q && !rd_fresh_previous;
+
+  chw_async_fifo_formal_tag u_rd_answer_split_meta (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_answer_split),
+      .q         (rd_answer_split_meta_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_answer_split_sync (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_answer_split_meta_q),
+      .q         (rd_answer_split_sync_q)
+  );
+
+  chw_async_fifo_formal_tag u_rd_answer_split_view (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (1'b0),
+      .d         (rd_answer_split_sync_q),
+      .q         (rd_answer_split_view_q)
+  );
+
+  // Answer when the other side's reset made it stale
+  assign rd_stale_answer = wr_reset_start ? rd_flush[1:0] : rd_stale_answer_q;
+
+  always_ff @(posedge global_clk) begin
+    rd_stale_answer_q <= rd_stale_answer;
+  end
+
+  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      rd_zero_meta_q <= 1'b1;
+      rd_zero_sync_q <= 1'b1;
+      rd_zero_view_q <= 1'b1;
+    end else begin
+      rd_zero_meta_q <= 1'b0;
+      rd_zero_sync_q <= rd_zero_meta_q;
+      rd_zero_view_q <= rd_zero_sync_q;
     end
-    return value;
-  endfunction
+  end
 
+  chw_async_fifo_formal_tag u_wr_fresh (
+      .global_clk(global_clk),
+      .edge_now  (wr_edge),
+      .clear     (rd_reset_start),
+      .d         (wr_fresh_q || (dut.wr_settled && rd_new_sync_q && !rd_zero_sync_q)),
+      .q         (wr_fresh_q)
+  );
+
+  always_ff @(posedge global_clk) begin
+    wr_fresh_previous_q <= wr_fresh_q;
+  end
+
+  chw_async_fifo_formal_tag u_rd_fresh (
+      .global_clk(global_clk),
+      .edge_now  (rd_edge),
+      .clear     (wr_reset_start),
+      .d         (rd_fresh_q || (dut.rd_settled && wr_new_sync_q && !wr_zero_sync_q)),
+      .q         (rd_fresh_q)
+  );
+
+  always_ff @(posedge global_clk) begin
+    rd_fresh_previous_q <= rd_fresh_q;
+  end
+
+  // Levels as they count
+  logic [1:0] wr_request;
+  logic [1:0] wr_request_previous;
+  logic [1:0] wr_request_meta;
+  logic [1:0] wr_request_sync;
+  logic [1:0] wr_request_view;
+  logic [1:0] wr_answer;
+  logic [1:0] wr_answer_previous;
+  logic [1:0] wr_answer_meta;
+  logic [1:0] wr_answer_sync;
+  logic [1:0] wr_answer_view;
+  logic [1:0] rd_request;
+  logic [1:0] rd_request_previous;
+  logic [1:0] rd_request_meta;
+  logic [1:0] rd_request_sync;
+  logic [1:0] rd_request_view;
+  logic [1:0] rd_answer;
+  logic [1:0] rd_answer_previous;
+  logic [1:0] rd_answer_meta;
+  logic [1:0] rd_answer_sync;
+  logic [1:0] rd_answer_view;
+
+  assign wr_request = request_level(wr_flush);
+  assign wr_request_previous = wr_new_previous ? request_level(wr_flush_previous) : 2'd0;
+  assign wr_request_meta = (wr_new_meta_q && !wr_zero_meta_q) ? request_level(wr_flush_meta) : 2'd0;
+  assign wr_request_sync = (wr_new_sync_q && !wr_zero_sync_q) ? request_level(wr_flush_sync) : 2'd0;
+  assign wr_request_view = (wr_new_view_q && !wr_zero_view_q) ? request_level(wr_flush_view) : 2'd0;
+  assign wr_answer = wr_fresh_q ? answer_level(wr_flush) : 2'd0;
+  assign wr_answer_previous = (wr_new_previous && wr_fresh_previous) ? answer_level(wr_flush_previous) : 2'd0;
+  assign wr_answer_meta = (wr_new_meta_q && wr_fresh_meta_q && !wr_zero_meta_q) ? answer_level(wr_flush_meta) : 2'd0;
+  assign wr_answer_sync = (wr_new_sync_q && wr_fresh_sync_q && !wr_zero_sync_q) ? answer_level(wr_flush_sync) : 2'd0;
+  assign wr_answer_view = (wr_new_view_q && wr_fresh_view_q && !wr_zero_view_q) ? answer_level(wr_flush_view) : 2'd0;
+  assign rd_request = request_level(rd_flush);
+  assign rd_request_previous = rd_new_previous ? request_level(rd_flush_previous) : 2'd0;
+  assign rd_request_meta = (rd_new_meta_q && !rd_zero_meta_q) ? request_level(rd_flush_meta) : 2'd0;
+  assign rd_request_sync = (rd_new_sync_q && !rd_zero_sync_q) ? request_level(rd_flush_sync) : 2'd0;
+  assign rd_request_view = (rd_new_view_q && !rd_zero_view_q) ? request_level(rd_flush_view) : 2'd0;
+  assign rd_answer = rd_fresh_q ? answer_level(rd_flush) : 2'd0;
+  assign rd_answer_previous = (rd_new_previous && rd_fresh_previous) ? answer_level(rd_flush_previous) : 2'd0;
+  assign rd_answer_meta = (rd_new_meta_q && rd_fresh_meta_q && !rd_zero_meta_q) ? answer_level(rd_flush_meta) : 2'd0;
+  assign rd_answer_sync = (rd_new_sync_q && rd_fresh_sync_q && !rd_zero_sync_q) ? answer_level(rd_flush_sync) : 2'd0;
+  assign rd_answer_view = (rd_new_view_q && rd_fresh_view_q && !rd_zero_view_q) ? answer_level(rd_flush_view) : 2'd0;
+
+  always_comb begin
+    if (!start_q) begin
+      write_id_chosen : assert (wr_flush[ID] == dut.wr_chosen_q && (dut.wr_chosen_q || wr_flush[REQ]));
+      read_id_chosen : assert (rd_flush[ID] == dut.rd_chosen_q && (dut.rd_chosen_q || rd_flush[REQ]));
+
+      // Tags only age along a crossing, and a receiver's reset value is its oldest word
+      write_tags_in_order :
+      assert ((!wr_zero_meta_q || (wr_zero_sync_q && wr_zero_view_q)) && (!wr_zero_sync_q || wr_zero_view_q)
+          && (wr_zero_meta_q || ((!wr_new_meta_q || wr_new_previous) && (!wr_fresh_meta_q || wr_fresh_previous)
+              && (!wr_current_meta_q || wr_current_previous)))
+          && (wr_zero_sync_q || ((!wr_new_sync_q || wr_new_meta_q) && (!wr_fresh_sync_q || wr_fresh_meta_q)
+              && (!wr_current_sync_q || wr_current_meta_q)))
+          && (wr_zero_view_q || ((!wr_new_view_q || wr_new_sync_q) && (!wr_fresh_view_q || wr_fresh_sync_q)))
+          && (!wr_fresh_previous || wr_fresh_q));
+      read_tags_in_order :
+      assert ((!rd_zero_meta_q || (rd_zero_sync_q && rd_zero_view_q)) && (!rd_zero_sync_q || rd_zero_view_q)
+          && (rd_zero_meta_q || ((!rd_new_meta_q || rd_new_previous) && (!rd_fresh_meta_q || rd_fresh_previous)
+              && (!rd_current_meta_q || rd_current_previous)))
+          && (rd_zero_sync_q || ((!rd_new_sync_q || rd_new_meta_q) && (!rd_fresh_sync_q || rd_fresh_meta_q)
+              && (!rd_current_sync_q || rd_current_meta_q)))
+          && (rd_zero_view_q || ((!rd_new_view_q || rd_new_sync_q) && (!rd_fresh_view_q || rd_fresh_sync_q)))
+          && (!rd_fresh_previous || rd_fresh_q));
+
+      // Along each crossing the levels never rise
+      write_crossing_in_order :
+      assert (wr_request_previous <= wr_request && wr_request_meta <= wr_request_previous
+          && wr_request_sync <= wr_request_meta && wr_request_view <= wr_request_sync
+          && wr_answer_previous <= wr_answer && wr_answer_meta <= wr_answer_previous
+          && wr_answer_sync <= wr_answer_meta && wr_answer_view <= wr_answer_sync);
+      read_crossing_in_order :
+      assert (rd_request_previous <= rd_request && rd_request_meta <= rd_request_previous
+          && rd_request_sync <= rd_request_meta && rd_request_view <= rd_request_sync
+          && rd_answer_previous <= rd_answer && rd_answer_meta <= rd_answer_previous
+          && rd_answer_sync <= rd_answer_meta && rd_answer_view <= rd_answer_sync);
+
+      // A receiver's reset value is all zero, a new word has a request level and an old one is quiet
+      write_words_sent :
+      assert (wr_request != 0 && request_level(wr_flush_previous) != 0
+          && (!wr_zero_meta_q || dut.u_wr_to_rd_sync.meta_q == '0)
+          && (!wr_zero_sync_q || dut.u_wr_to_rd_sync.sync_q == '0)
+          && (!wr_zero_view_q || wr_flush_view == '0)
+          && (wr_zero_meta_q || (wr_new_meta_q ? request_level(wr_flush_meta) != 0 : (wr_split_meta_q || quiet(wr_flush_meta))))
+          && (wr_zero_sync_q || (wr_new_sync_q ? request_level(wr_flush_sync) != 0 : (wr_split_sync_q || quiet(wr_flush_sync))))
+          && (wr_zero_view_q || (wr_new_view_q ? request_level(wr_flush_view) != 0 : (wr_split_view_q || quiet(wr_flush_view)))));
+      read_words_sent :
+      assert (rd_request != 0 && request_level(rd_flush_previous) != 0
+          && (!rd_zero_meta_q || dut.u_rd_to_wr_sync.meta_q == '0)
+          && (!rd_zero_sync_q || dut.u_rd_to_wr_sync.sync_q == '0)
+          && (!rd_zero_view_q || rd_flush_view == '0)
+          && (rd_zero_meta_q || (rd_new_meta_q ? request_level(rd_flush_meta) != 0 : (rd_split_meta_q || quiet(rd_flush_meta))))
+          && (rd_zero_sync_q || (rd_new_sync_q ? request_level(rd_flush_sync) != 0 : (rd_split_sync_q || quiet(rd_flush_sync))))
+          && (rd_zero_view_q || (rd_new_view_q ? request_level(rd_flush_view) != 0 : (rd_split_view_q || quiet(rd_flush_view)))));
+
+      // Once both sides run, every stage holds its sender's last word
+      if (!reset_episode_q && wr_reset_n && rd_reset_n) begin
+        handshake_done_when_running :
+        assert (quiet(wr_flush) && wr_flush[ID] && quiet(rd_flush) && rd_flush[ID]
+            && wr_flush_previous == wr_flush && wr_flush_meta == wr_flush && wr_flush_sync == wr_flush
+            && wr_flush_view == wr_flush && rd_flush_previous == rd_flush && rd_flush_meta == rd_flush
+            && rd_flush_sync == rd_flush && rd_flush_view == rd_flush
+            && !wr_zero_view_q && wr_new_view_q && wr_fresh_view_q && wr_current_sync_q && wr_fresh_q
+            && !rd_zero_view_q && rd_new_view_q && rd_fresh_view_q && rd_current_sync_q && rd_fresh_q
+            && wr_flushed_q && rd_flushed_q);
+      end
+
+      // Each step of a side follows what its view shows of the other
+      write_chose_after_ack : assert (!wr_live || wr_request < 2 || rd_answer_view >= 1);
+      write_dropped_after_ack : assert (!wr_live || wr_request < 3 || rd_answer_view >= 2);
+      write_ack_after_request : assert (wr_answer < 1 || rd_request_view >= 1);
+      write_ack_id_seen : assert (wr_answer < 2 || rd_request_view >= 2);
+      write_ack_dropped_seen : assert (wr_answer < 3 || rd_request_view == 3);
+      read_chose_after_ack : assert (!rd_live || rd_request < 2 || wr_answer_view >= 1);
+      read_dropped_after_ack : assert (!rd_live || rd_request < 3 || wr_answer_view >= 2);
+      read_ack_after_request : assert (rd_answer < 1 || wr_request_view >= 1);
+      read_ack_id_seen : assert (rd_answer < 2 || wr_request_view >= 2);
+      read_ack_dropped_seen : assert (rd_answer < 3 || wr_request_view == 3);
+
+      // A stale answer acknowledges nothing
+`ifdef RESETS_FROM_CLEAN_STATE
+      write_answer_split_between :
+      assert ((wr_zero_meta_q || !wr_new_meta_q || !wr_answer_split_meta_q || (!wr_fresh_meta_q && wr_fresh_previous
+              && (wr_zero_sync_q || (!wr_fresh_sync_q && !wr_answer_split_sync_q))))
+          && (wr_zero_sync_q || !wr_new_sync_q || !wr_answer_split_sync_q || (!wr_fresh_sync_q && wr_fresh_meta_q
+              && !wr_zero_meta_q && (wr_zero_view_q || (!wr_fresh_view_q && !wr_answer_split_view_q))))
+          && (wr_zero_view_q || !wr_new_view_q || !wr_answer_split_view_q || (!wr_fresh_view_q && wr_fresh_sync_q
+              && !wr_zero_sync_q)));
+      read_answer_split_between :
+      assert ((rd_zero_meta_q || !rd_new_meta_q || !rd_answer_split_meta_q || (!rd_fresh_meta_q && rd_fresh_previous
+              && (rd_zero_sync_q || (!rd_fresh_sync_q && !rd_answer_split_sync_q))))
+          && (rd_zero_sync_q || !rd_new_sync_q || !rd_answer_split_sync_q || (!rd_fresh_sync_q && rd_fresh_meta_q
+              && !rd_zero_meta_q && (rd_zero_view_q || (!rd_fresh_view_q && !rd_answer_split_view_q))))
+          && (rd_zero_view_q || !rd_new_view_q || !rd_answer_split_view_q || (!rd_fresh_view_q && rd_fresh_sync_q
+              && !rd_zero_sync_q)));
+      write_stale_answers :
+      assert ((!wr_stale_answer[1] && (!(wr_live && rd_live) || wr_stale_answer == 2'b00)
+          && (wr_fresh_q || wr_flush[1:0] == wr_stale_answer)
+          && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[1:0] == wr_stale_answer)
+          && (wr_zero_meta_q || !wr_new_meta_q || wr_fresh_meta_q
+          || (wr_answer_split_meta_q ? wr_flush_meta[1:0] != wr_stale_answer : wr_flush_meta[1:0] == wr_stale_answer))
+          && (wr_zero_sync_q || !wr_new_sync_q || wr_fresh_sync_q
+          || (wr_answer_split_sync_q ? wr_flush_sync[1:0] != wr_stale_answer : wr_flush_sync[1:0] == wr_stale_answer))
+          && (wr_zero_view_q || !wr_new_view_q || wr_fresh_view_q
+          || (wr_answer_split_view_q ? wr_flush_view[1:0] != wr_stale_answer : wr_flush_view[1:0] == wr_stale_answer))));
+      write_answer_split_unsettled :
+      assert (wr_zero_sync_q || !wr_new_sync_q || !wr_answer_split_sync_q || wr_fresh_sync_q || wr_flush_sync != wr_flush_view);
+      read_stale_answers :
+      assert ((!rd_stale_answer[1] && (!(rd_live && wr_live) || rd_stale_answer == 2'b00)
+          && (rd_fresh_q || rd_flush[1:0] == rd_stale_answer)
+          && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[1:0] == rd_stale_answer)
+          && (rd_zero_meta_q || !rd_new_meta_q || rd_fresh_meta_q
+          || (rd_answer_split_meta_q ? rd_flush_meta[1:0] != rd_stale_answer : rd_flush_meta[1:0] == rd_stale_answer))
+          && (rd_zero_sync_q || !rd_new_sync_q || rd_fresh_sync_q
+          || (rd_answer_split_sync_q ? rd_flush_sync[1:0] != rd_stale_answer : rd_flush_sync[1:0] == rd_stale_answer))
+          && (rd_zero_view_q || !rd_new_view_q || rd_fresh_view_q
+          || (rd_answer_split_view_q ? rd_flush_view[1:0] != rd_stale_answer : rd_flush_view[1:0] == rd_stale_answer))));
+      read_answer_split_unsettled :
+      assert (rd_zero_sync_q || !rd_new_sync_q || !rd_answer_split_sync_q || rd_fresh_sync_q || rd_flush_sync != rd_flush_view);
+`endif
+
+      // A side reset in this episode answers nothing until it sees a word of the other side's reset
+      write_live_answer :
+      assert (!wr_live || ((wr_fresh_q || wr_flush[1:0] == 2'b00)
+          && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[1:0] == 2'b00)
+          && (wr_zero_meta_q || !wr_new_meta_q || wr_fresh_meta_q || wr_flush_meta[1:0] == 2'b00)
+          && (wr_zero_sync_q || !wr_new_sync_q || wr_fresh_sync_q || wr_flush_sync[1:0] == 2'b00)
+          && (wr_zero_view_q || !wr_new_view_q || wr_fresh_view_q || wr_flush_view[1:0] == 2'b00)));
+      read_live_answer :
+      assert (!rd_live || ((rd_fresh_q || rd_flush[1:0] == 2'b00)
+          && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[1:0] == 2'b00)
+          && (rd_zero_meta_q || !rd_new_meta_q || rd_fresh_meta_q || rd_flush_meta[1:0] == 2'b00)
+          && (rd_zero_sync_q || !rd_new_sync_q || rd_fresh_sync_q || rd_flush_sync[1:0] == 2'b00)
+          && (rd_zero_view_q || !rd_new_view_q || rd_fresh_view_q || rd_flush_view[1:0] == 2'b00)));
+
+      // A fresh answer to a side reset in this episode has acknowledged its request
+      write_fresh_answers_acknowledge :
+      assert (!rd_live || ((!wr_fresh_q || wr_answer != 0)
+          && (!(wr_new_previous && wr_fresh_previous) || wr_answer_previous != 0)
+          && (!(wr_new_meta_q && wr_fresh_meta_q && !wr_zero_meta_q) || wr_answer_meta != 0)
+          && (!(wr_new_sync_q && wr_fresh_sync_q && !wr_zero_sync_q) || wr_answer_sync != 0)
+          && (!(wr_new_view_q && wr_fresh_view_q && !wr_zero_view_q) || wr_answer_view != 0)));
+      read_fresh_answers_acknowledge :
+      assert (!wr_live || ((!rd_fresh_q || rd_answer != 0)
+          && (!(rd_new_previous && rd_fresh_previous) || rd_answer_previous != 0)
+          && (!(rd_new_meta_q && rd_fresh_meta_q && !rd_zero_meta_q) || rd_answer_meta != 0)
+          && (!(rd_new_sync_q && rd_fresh_sync_q && !rd_zero_sync_q) || rd_answer_sync != 0)
+          && (!(rd_new_view_q && rd_fresh_view_q && !rd_zero_view_q) || rd_answer_view != 0)));
+
+      // In an episode that reset one side only, the other side's request is long done and every
+      // word of the reset side carries an idle answer
+      one_side_live : assert (wr_live || rd_live);
+      first_episode_live : assert (!initial_episode || (wr_live && rd_live));
+
+      // Before a later reset every word is new, and an answer not yet fresh is idle
+      first_episode_words :
+      assert (!initial_episode || (wr_new_previous && (wr_zero_meta_q || wr_new_meta_q)
+          && (wr_zero_sync_q || wr_new_sync_q) && (wr_zero_view_q || wr_new_view_q)
+          && rd_new_previous && (rd_zero_meta_q || rd_new_meta_q)
+          && (rd_zero_sync_q || rd_new_sync_q) && (rd_zero_view_q || rd_new_view_q)
+          && (wr_fresh_q || wr_flush[1:0] == 2'b00) && (wr_fresh_previous || wr_flush_previous[1:0] == 2'b00)
+          && (wr_zero_meta_q || wr_fresh_meta_q || wr_flush_meta[1:0] == 2'b00)
+          && (wr_zero_sync_q || wr_fresh_sync_q || wr_flush_sync[1:0] == 2'b00)
+          && (wr_zero_view_q || wr_fresh_view_q || wr_flush_view[1:0] == 2'b00)
+          && (rd_fresh_q || rd_flush[1:0] == 2'b00) && (rd_fresh_previous || rd_flush_previous[1:0] == 2'b00)
+          && (rd_zero_meta_q || rd_fresh_meta_q || rd_flush_meta[1:0] == 2'b00)
+          && (rd_zero_sync_q || rd_fresh_sync_q || rd_flush_sync[1:0] == 2'b00)
+          && (rd_zero_view_q || rd_fresh_view_q || rd_flush_view[1:0] == 2'b00)));
+      write_done_before : assert (wr_live || wr_started_q);
+      read_done_before : assert (rd_live || rd_started_q);
+`ifdef RESETS_FROM_CLEAN_STATE
+      later_episode_started : assert (initial_episode || (wr_started_q && rd_started_q));
+`endif
+      write_live_or_done :
+      assert (wr_live || (wr_request == 3 && wr_request_previous == 3
+          && (wr_zero_meta_q || wr_request_meta == 3) && (wr_zero_sync_q || wr_request_sync == 3)
+          && (wr_zero_view_q || wr_request_view == 3)));
+      read_live_or_done :
+      assert (rd_live || (rd_request == 3 && rd_request_previous == 3
+          && (rd_zero_meta_q || rd_request_meta == 3) && (rd_zero_sync_q || rd_request_sync == 3)
+          && (rd_zero_view_q || rd_request_view == 3)));
+      write_idle_answer :
+      assert (rd_live || (wr_fresh_q && wr_fresh_previous && (!wr_new_meta_q || wr_zero_meta_q || wr_fresh_meta_q)
+          && (!wr_new_sync_q || wr_zero_sync_q || wr_fresh_sync_q) && (!wr_new_view_q || wr_zero_view_q || wr_fresh_view_q)
+          && wr_flush[1:0] == 2'b00 && (!wr_new_previous || wr_flush_previous[1:0] == 2'b00)
+          && (wr_zero_meta_q || !wr_new_meta_q || wr_flush_meta[1:0] == 2'b00)
+          && (wr_zero_sync_q || !wr_new_sync_q || wr_flush_sync[1:0] == 2'b00)
+          && (wr_zero_view_q || !wr_new_view_q || wr_flush_view[1:0] == 2'b00)));
+      read_idle_answer :
+      assert (wr_live || (rd_fresh_q && rd_fresh_previous && (!rd_new_meta_q || rd_zero_meta_q || rd_fresh_meta_q)
+          && (!rd_new_sync_q || rd_zero_sync_q || rd_fresh_sync_q) && (!rd_new_view_q || rd_zero_view_q || rd_fresh_view_q)
+          && rd_flush[1:0] == 2'b00 && (!rd_new_previous || rd_flush_previous[1:0] == 2'b00)
+          && (rd_zero_meta_q || !rd_new_meta_q || rd_flush_meta[1:0] == 2'b00)
+          && (rd_zero_sync_q || !rd_new_sync_q || rd_flush_sync[1:0] == 2'b00)
+          && (rd_zero_view_q || !rd_new_view_q || rd_flush_view[1:0] == 2'b00)));
+
+      // Zero and stale pointers reach only a receiver that still waits for its own request
+      write_stale_words_unused :
+      assert ((!wr_zero_view_q && (wr_zero_sync_q || !quiet(wr_flush_sync) || wr_current_sync_q)
+          && (wr_zero_meta_q || !quiet(wr_flush_meta) || wr_current_meta_q)
+          && (!quiet(wr_flush_previous) || wr_current_previous)) || (rd_live && rd_flush[REQ]));
+      read_stale_words_unused :
+      assert ((!rd_zero_view_q && (rd_zero_sync_q || !quiet(rd_flush_sync) || rd_current_sync_q)
+          && (rd_zero_meta_q || !quiet(rd_flush_meta) || rd_current_meta_q)
+          && (!quiet(rd_flush_previous) || rd_current_previous)) || (wr_live && wr_flush[REQ]));
+    end
+  end
+
+  // Pointers and entries
+  // A side clears its pointer before it chooses its identifier or acknowledges, and keeps it at
+  // zero until its own word and its view of the other side are quiet (for the read side, also until
+  // the write side may run). A side that has not flushed yet while the other has still waits for an
+  // acknowledgement. While both or neither have flushed in the episode, each quiet, current stage's
+  // pointer lies between the read and the write count, in order along the crossing.
   logic wr_may_run;
   logic rd_may_run;
+  logic wr_usable_previous;
+  logic wr_usable_meta;
+  logic wr_usable_sync;
+  logic rd_usable_previous;
+  logic rd_usable_meta;
+  logic rd_usable_sync;
   logic [POINTER_W-1:0] wr_count_previous;
   logic [POINTER_W-1:0] wr_count_meta;
   logic [POINTER_W-1:0] wr_count_sync;
@@ -337,8 +1046,14 @@ module chw_async_fifo_formal (
   logic [POINTER_W-1:0] rd_count_meta;
   logic [POINTER_W-1:0] rd_count_sync;
 
-  assign wr_may_run = (wr_flush == DONE) && (rd_flush_view == DONE);
-  assign rd_may_run = (rd_flush == DONE) && (wr_flush_view == DONE);
+  assign wr_may_run = !dut.wr_stopped && !rd_zero_view_q;
+  assign rd_may_run = !dut.rd_stopped && !wr_zero_view_q;
+  assign wr_usable_previous = quiet(wr_flush_previous) && wr_current_previous;
+  assign wr_usable_meta = !wr_zero_meta_q && quiet(wr_flush_meta) && wr_current_meta_q;
+  assign wr_usable_sync = !wr_zero_sync_q && quiet(wr_flush_sync) && wr_current_sync_q;
+  assign rd_usable_previous = quiet(rd_flush_previous) && rd_current_previous;
+  assign rd_usable_meta = !rd_zero_meta_q && quiet(rd_flush_meta) && rd_current_meta_q;
+  assign rd_usable_sync = !rd_zero_sync_q && quiet(rd_flush_sync) && rd_current_sync_q;
   assign wr_count_previous = to_binary(dut.u_wr_to_rd_sync.previous_q[4+:POINTER_W]);
   assign wr_count_meta = to_binary(dut.u_wr_to_rd_sync.meta_q[4+:POINTER_W]);
   assign wr_count_sync = to_binary(dut.u_wr_to_rd_sync.sync_q[4+:POINTER_W]);
@@ -347,32 +1062,84 @@ module chw_async_fifo_formal (
   assign rd_count_sync = to_binary(dut.u_rd_to_wr_sync.sync_q[4+:POINTER_W]);
 
   always_comb begin
-    if (!start_q && first_episode) begin
-      write_started_when_chosen : assert (request_level(wr_flush) < 2 || wr_started_q);
-      read_started_when_chosen : assert (request_level(rd_flush) < 2 || rd_started_q);
-      write_idle_until_done : assert (wr_may_run || write_count_q == '0);
-      read_idle_until_done : assert ((rd_may_run && wr_may_run) || read_count_q == '0);
-      unread_in_bounds : assert (unread <= POINTER_W'(DEPTH));
+    if (!start_q) begin
+      write_flushed_started : assert (!wr_flushed_q || wr_started_q);
+      read_flushed_started : assert (!rd_flushed_q || rd_started_q);
+      write_flushed_when_chosen : assert (!wr_live || wr_request < 2 || wr_flushed_q);
+      read_flushed_when_chosen : assert (!rd_live || rd_request < 2 || rd_flushed_q);
+      write_flushed_when_acked : assert (wr_answer < 1 || wr_flushed_q);
+      read_flushed_when_acked : assert (rd_answer < 1 || rd_flushed_q);
+      write_flushed_sees_new :
+      assert (!wr_flushed_q || (!rd_zero_sync_q && rd_new_sync_q && !rd_zero_view_q
+          && (rd_new_view_q || rd_split_view_q)));
+      read_flushed_sees_new :
+      assert (!rd_flushed_q || (!wr_zero_sync_q && wr_new_sync_q && !wr_zero_view_q
+          && (wr_new_view_q || wr_split_view_q)));
 
-      // Write count as the read side samples it
-      write_previous_in_order :
-      assert (wr_flush_previous != DONE || wr_count_previous - read_count_q <= unread);
-      write_meta_in_order :
-      assert (wr_flush_meta != DONE
-          || wr_count_meta - read_count_q <= wr_count_previous - read_count_q);
-      write_sync_in_order :
-      assert (wr_flush_sync != DONE || wr_count_sync - read_count_q <= wr_count_meta - read_count_q);
+      // A mixed sample is old and followed only by new ones
+      write_split_followed :
+      assert ((wr_zero_meta_q || !wr_split_meta_q || (!wr_new_meta_q && wr_new_previous))
+          && (wr_zero_sync_q || !wr_split_sync_q || (!wr_new_sync_q && wr_new_meta_q && !wr_zero_meta_q))
+          && (wr_zero_view_q || !wr_split_view_q || (!wr_new_view_q && wr_new_sync_q && !wr_zero_sync_q)));
+      read_split_followed :
+      assert ((rd_zero_meta_q || !rd_split_meta_q || (!rd_new_meta_q && rd_new_previous))
+          && (rd_zero_sync_q || !rd_split_sync_q || (!rd_new_sync_q && rd_new_meta_q && !rd_zero_meta_q))
+          && (rd_zero_view_q || !rd_split_view_q || (!rd_new_view_q && rd_new_sync_q && !rd_zero_sync_q)));
 
-      // Read count as the write side samples it
-      read_previous_in_order :
-      assert (rd_flush_previous != DONE || (read_count_q - rd_count_previous
-          <= write_count_q - rd_count_previous && write_count_q - rd_count_previous <= POINTER_W'(DEPTH)));
-      read_meta_in_order :
-      assert (rd_flush_meta != DONE || (rd_count_previous - rd_count_meta
-          <= write_count_q - rd_count_meta && write_count_q - rd_count_meta <= POINTER_W'(DEPTH)));
-      read_sync_in_order :
-      assert (rd_flush_sync != DONE || (rd_count_meta - rd_count_sync
-          <= write_count_q - rd_count_sync && write_count_q - rd_count_sync <= POINTER_W'(DEPTH)));
+      // A mixed sample is never settled on, unless it is quiet
+      write_split_unsettled :
+      assert (wr_zero_sync_q || !wr_split_sync_q || wr_flush_sync != wr_flush_view || quiet(wr_flush_sync));
+      read_split_unsettled :
+      assert (rd_zero_sync_q || !rd_split_sync_q || rd_flush_sync != rd_flush_view || quiet(rd_flush_sync));
+`ifdef RESETS_FROM_CLEAN_STATE
+
+      // Every word left over from before a reset is the sender's last one, which was quiet
+      write_leftovers_last :
+      assert (((wr_new_previous && (wr_zero_meta_q || wr_new_meta_q) && (wr_zero_sync_q || wr_new_sync_q)
+          && (wr_zero_view_q || wr_new_view_q)) || (quiet(wr_last) && wr_last[ID]))
+          && (wr_new_previous || wr_flush_previous == wr_last)
+          && (wr_zero_meta_q || wr_new_meta_q || (wr_split_meta_q ? wr_flush_meta != wr_last : wr_flush_meta == wr_last))
+          && (wr_zero_sync_q || wr_new_sync_q || (wr_split_sync_q ? wr_flush_sync != wr_last : wr_flush_sync == wr_last))
+          && (wr_zero_view_q || wr_new_view_q || (wr_split_view_q ? wr_flush_view != wr_last : wr_flush_view == wr_last)));
+      read_leftovers_last :
+      assert (((rd_new_previous && (rd_zero_meta_q || rd_new_meta_q) && (rd_zero_sync_q || rd_new_sync_q)
+          && (rd_zero_view_q || rd_new_view_q)) || (quiet(rd_last) && rd_last[ID]))
+          && (rd_new_previous || rd_flush_previous == rd_last)
+          && (rd_zero_meta_q || rd_new_meta_q || (rd_split_meta_q ? rd_flush_meta != rd_last : rd_flush_meta == rd_last))
+          && (rd_zero_sync_q || rd_new_sync_q || (rd_split_sync_q ? rd_flush_sync != rd_last : rd_flush_sync == rd_last))
+          && (rd_zero_view_q || rd_new_view_q || (rd_split_view_q ? rd_flush_view != rd_last : rd_flush_view == rd_last)));
+`endif
+      write_flush_waits : assert (wr_flushed_q || !rd_flushed_q || (wr_live && wr_request < 2));
+      read_flush_waits : assert (rd_flushed_q || !wr_flushed_q || (rd_live && rd_request < 2));
+      write_idle_until_done : assert (!wr_flushed_q || wr_may_run || write_count_q == '0);
+      read_idle_until_done : assert (!rd_flushed_q || (rd_may_run && wr_may_run) || read_count_q == '0);
+
+      if (same_epoch) begin
+        unread_in_bounds : assert (unread <= POINTER_W'(DEPTH));
+
+        // Write count as the read side samples it
+        write_previous_in_order :
+        assert (!wr_usable_previous || wr_count_previous - read_count_q <= unread);
+        write_meta_in_order :
+        assert (!wr_usable_meta || (wr_count_meta - read_count_q <= unread
+            && (!wr_usable_previous || wr_count_meta - read_count_q <= wr_count_previous - read_count_q)));
+        write_sync_in_order :
+        assert (!wr_usable_sync || (wr_count_sync - read_count_q <= unread
+            && (!wr_usable_meta || wr_count_sync - read_count_q <= wr_count_meta - read_count_q)));
+
+        // Read count as the write side samples it
+        read_previous_in_order :
+        assert (!rd_usable_previous || (read_count_q - rd_count_previous
+            <= write_count_q - rd_count_previous && write_count_q - rd_count_previous <= POINTER_W'(DEPTH)));
+        read_meta_in_order :
+        assert (!rd_usable_meta || (read_count_q - rd_count_meta <= write_count_q - rd_count_meta
+            && write_count_q - rd_count_meta <= POINTER_W'(DEPTH)
+            && (!rd_usable_previous || rd_count_previous - rd_count_meta <= write_count_q - rd_count_meta)));
+        read_sync_in_order :
+        assert (!rd_usable_sync || (read_count_q - rd_count_sync <= write_count_q - rd_count_sync
+            && write_count_q - rd_count_sync <= POINTER_W'(DEPTH)
+            && (!rd_usable_meta || rd_count_meta - rd_count_sync <= write_count_q - rd_count_sync)));
+      end
     end
   end
 
@@ -383,7 +1150,7 @@ module chw_async_fifo_formal (
     assign place = read_count_q + POINTER_W'((slot - read_count_q) % DEPTH);
 
     always_comb begin
-      if (first_episode && wr_started_q && rd_started_q && place - read_count_q < unread) begin
+      if (same_epoch && wr_started_q && rd_started_q && place - read_count_q < unread) begin
         entry_marked_in_place :
         assert (dut.storage_q[slot] == WIDTH'(mark_pending && mark_place_q == place));
       end
@@ -392,7 +1159,9 @@ module chw_async_fifo_formal (
 
   always_comb begin
     mark_gone_once : assert (!(mark_read_q || mark_flushed_q) || (marked_q && !(mark_read_q && mark_flushed_q)));
-    if (first_episode && mark_pending) begin
+    mark_recent : assert (!mark_pending || write_count_q - mark_place_q - POINTER_W'(1) < POINTER_W'(DEPTH));
+    mark_before_write_flush : assert (!mark_pending || rd_flushed_q || !wr_flushed_q);
+    if (same_epoch && mark_pending) begin
       mark_unread : assert (wr_started_q && rd_started_q && mark_place_q - read_count_q < unread);
     end
   end
