@@ -417,6 +417,12 @@ module chw_async_fifo_checker #(
         |-> pointer == '0)
     else $error("chw_async_fifo: side %0d moved its pointer before the handshake ended", side);
 
+    // After any reset, once both sides run again every stage holds its sender's quiet word
+    running_words_settled :
+    assert property (@(posedge clk) disable iff (wr_off || !wr_rst_n || !rd_rst_n)
+        !reset_episode |-> !own[REQ] && !own[ACK] && own_meta == own && own_sync == own && own_view == own)
+    else $error("chw_async_fifo: side %0d flush word still in flight while both sides run", side);
+
     handshake_done_when_running :
     assert property (@(posedge clk) disable iff (first_off)
         !reset_episode |-> {own, own_meta, own_sync, own_view, peer, peer_meta, peer_sync, peer_view}

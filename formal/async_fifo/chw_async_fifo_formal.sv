@@ -231,6 +231,7 @@ module chw_async_fifo_formal (
     end
   end
 
+`ifdef RESETS_FROM_CLEAN_STATE
   // Flush handshake
   // Each side's flush word has two parts: its own request (raised with identifier 0, identifier chosen,
   // dropped) and its answer to the other side (idle, acknowledging identifier 0, acknowledging
@@ -897,7 +898,6 @@ module chw_async_fifo_formal (
       read_ack_dropped_seen : assert (rd_answer < 3 || wr_request_view == 3);
 
       // A stale answer acknowledges nothing
-`ifdef RESETS_FROM_CLEAN_STATE
       write_answer_split_between :
       assert ((wr_zero_meta_q || !wr_new_meta_q || !wr_answer_split_meta_q || (!wr_fresh_meta_q && wr_fresh_previous
               && (wr_zero_sync_q || (!wr_fresh_sync_q && !wr_answer_split_sync_q))))
@@ -936,7 +936,6 @@ module chw_async_fifo_formal (
           || (rd_answer_split_view_q ? rd_flush_view[1:0] != rd_stale_answer : rd_flush_view[1:0] == rd_stale_answer))));
       read_answer_split_unsettled :
       assert (rd_zero_sync_q || !rd_new_sync_q || !rd_answer_split_sync_q || rd_fresh_sync_q || rd_flush_sync != rd_flush_view);
-`endif
 
       // A side reset in this episode answers nothing until it sees a word of the other side's reset
       write_live_answer :
@@ -987,9 +986,7 @@ module chw_async_fifo_formal (
           && (rd_zero_view_q || rd_fresh_view_q || rd_flush_view[1:0] == 2'b00)));
       write_done_before : assert (wr_live || wr_started_q);
       read_done_before : assert (rd_live || rd_started_q);
-`ifdef RESETS_FROM_CLEAN_STATE
       later_episode_started : assert (initial_episode || (wr_started_q && rd_started_q));
-`endif
       write_live_or_done :
       assert (wr_live || (wr_request == 3 && wr_request_previous == 3
           && (wr_zero_meta_q || wr_request_meta == 3) && (wr_zero_sync_q || wr_request_sync == 3)
@@ -1091,7 +1088,6 @@ module chw_async_fifo_formal (
       assert (wr_zero_sync_q || !wr_split_sync_q || wr_flush_sync != wr_flush_view || quiet(wr_flush_sync));
       read_split_unsettled :
       assert (rd_zero_sync_q || !rd_split_sync_q || rd_flush_sync != rd_flush_view || quiet(rd_flush_sync));
-`ifdef RESETS_FROM_CLEAN_STATE
 
       // Every word left over from before a reset is the sender's last one, which was quiet
       write_leftovers_last :
@@ -1108,7 +1104,6 @@ module chw_async_fifo_formal (
           && (rd_zero_meta_q || rd_new_meta_q || (rd_split_meta_q ? rd_flush_meta != rd_last : rd_flush_meta == rd_last))
           && (rd_zero_sync_q || rd_new_sync_q || (rd_split_sync_q ? rd_flush_sync != rd_last : rd_flush_sync == rd_last))
           && (rd_zero_view_q || rd_new_view_q || (rd_split_view_q ? rd_flush_view != rd_last : rd_flush_view == rd_last)));
-`endif
       write_flush_waits : assert (wr_flushed_q || !rd_flushed_q || (wr_live && wr_request < 2));
       read_flush_waits : assert (rd_flushed_q || !wr_flushed_q || (rd_live && rd_request < 2));
       write_idle_until_done : assert (!wr_flushed_q || wr_may_run || write_count_q == '0);
@@ -1158,12 +1153,28 @@ module chw_async_fifo_formal (
   end
 
   always_comb begin
-    mark_gone_once : assert (!(mark_read_q || mark_flushed_q) || (marked_q && !(mark_read_q && mark_flushed_q)));
     mark_recent : assert (!mark_pending || write_count_q - mark_place_q - POINTER_W'(1) < POINTER_W'(DEPTH));
     mark_before_write_flush : assert (!mark_pending || rd_flushed_q || !wr_flushed_q);
     if (same_epoch && mark_pending) begin
       mark_unread : assert (wr_started_q && rd_started_q && mark_place_q - read_count_q < unread);
     end
+  end
+`endif
+
+  // Once both sides run again after any reset, every stage holds its sender's quiet word
+  always_comb begin
+    if (!start_q && !reset_episode_q && wr_reset_n && rd_reset_n) begin
+      running_words_settled :
+      assert (!dut.wr_rd_flush_q.req && !dut.wr_rd_flush_q.ack && !dut.rd_wr_flush_q.req && !dut.rd_wr_flush_q.ack
+          && dut.u_wr_to_rd_sync.previous_q[3:0] == dut.wr_rd_flush_q && dut.u_wr_to_rd_sync.meta_q[3:0] == dut.wr_rd_flush_q
+          && dut.u_wr_to_rd_sync.sync_q[3:0] == dut.wr_rd_flush_q && dut.rd_view_q == dut.wr_rd_flush_q
+          && dut.u_rd_to_wr_sync.previous_q[3:0] == dut.rd_wr_flush_q && dut.u_rd_to_wr_sync.meta_q[3:0] == dut.rd_wr_flush_q
+          && dut.u_rd_to_wr_sync.sync_q[3:0] == dut.rd_wr_flush_q && dut.wr_view_q == dut.rd_wr_flush_q);
+    end
+  end
+
+  always_comb begin
+    mark_gone_once : assert (!(mark_read_q || mark_flushed_q) || (marked_q && !(mark_read_q && mark_flushed_q)));
   end
 
   // Reachability of the interesting cases, so the proof is not vacuous
