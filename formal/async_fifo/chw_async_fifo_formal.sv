@@ -235,16 +235,21 @@ module chw_async_fifo_formal (
   // Flush handshake
   // Each side's flush word has two parts: its own request (raised with identifier 0, identifier chosen,
   // dropped) and its answer to the other side (idle, acknowledging identifier 0, acknowledging
-  // identifier 1, dropped). Within a reset of the sender the request only moves forward, and within a
-  // reset of the other side so does the answer. Each part changes one bit at a time, so a synchronizer
-  // sample that mixes two words still shows a level that the sender has passed.
+  // identifier 1, dropped). After a reset of the sender the request only moves forward, and after a
+  // reset of the other side so does the answer. Each part changes one bit at a time, so a sample that
+  // mixes two words of one reset still shows a level that the sender has passed.
   //
-  // After a later reset the words sent before it are still in flight, so every stage of a crossing
-  // carries ghost tags. A stage is new when its word was sent after the sender's last reset, current
-  // when its pointer was sampled after the sender's last flush, fresh when its answer part was computed
-  // from a word of the other side's present reset, and zero while it holds the receiver's reset value.
-  // A level counts only in a stage that is new (request) or fresh (answer), so what was left over from
-  // before a reset sits at level 0.
+  // Words sent before a later reset are still in flight after it, so we tag every stage of both
+  // crossings with ghost bits that travel with the word:
+  //   new      sent after the sender's last reset
+  //   current  pointer sampled after the sender's last flush that moved it
+  //   fresh    answer computed from a word of the other side's present reset
+  //   zero     the receiver's reset value
+  //   split    a sample that mixes the last word before a reset with the first one after it
+  // A request level counts only in a new stage and an answer level only in a new, fresh stage, so
+  // what is left over sits at level 0. Leftovers are the sender's last quiet word, and a stale answer
+  // is the one the sender had when the other side was reset, since these tasks reset a side only
+  // while both run.
   localparam int unsigned REQ = 3;
   localparam int unsigned ID = 2;
   localparam int unsigned ACK = 1;
@@ -272,8 +277,8 @@ module chw_async_fifo_formal (
   endfunction
 
   // Episodes
-  // A side is live while its own reset belongs to the present reset episode, and flushed once it
-  // cleared its pointer in that episode.
+  // An episode starts when a reset is asserted. A side is live if it was reset in the present
+  // episode, and flushed once it cleared its pointer in it.
   logic episode_start;
   logic wr_live_q = 1'b1;
   logic rd_live_q = 1'b1;
