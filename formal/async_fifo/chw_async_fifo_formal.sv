@@ -866,17 +866,23 @@ module chw_async_fifo_formal (
           && (!wr_zero_meta_q || dut.u_wr_to_rd_sync.meta_q == '0)
           && (!wr_zero_sync_q || dut.u_wr_to_rd_sync.sync_q == '0)
           && (!wr_zero_view_q || wr_flush_view == '0)
-          && (wr_zero_meta_q || (wr_new_meta_q ? request_level(wr_flush_meta) != 0 : (wr_split_meta_q || quiet(wr_flush_meta))))
-          && (wr_zero_sync_q || (wr_new_sync_q ? request_level(wr_flush_sync) != 0 : (wr_split_sync_q || quiet(wr_flush_sync))))
-          && (wr_zero_view_q || (wr_new_view_q ? request_level(wr_flush_view) != 0 : (wr_split_view_q || quiet(wr_flush_view)))));
+          && (wr_zero_meta_q || (wr_new_meta_q ? request_level(wr_flush_meta) != 0
+              : (wr_split_meta_q || quiet(wr_flush_meta))))
+          && (wr_zero_sync_q || (wr_new_sync_q ? request_level(wr_flush_sync) != 0
+              : (wr_split_sync_q || quiet(wr_flush_sync))))
+          && (wr_zero_view_q || (wr_new_view_q ? request_level(wr_flush_view) != 0
+              : (wr_split_view_q || quiet(wr_flush_view)))));
       read_words_sent :
       assert (rd_request != 0 && request_level(rd_flush_previous) != 0
           && (!rd_zero_meta_q || dut.u_rd_to_wr_sync.meta_q == '0)
           && (!rd_zero_sync_q || dut.u_rd_to_wr_sync.sync_q == '0)
           && (!rd_zero_view_q || rd_flush_view == '0)
-          && (rd_zero_meta_q || (rd_new_meta_q ? request_level(rd_flush_meta) != 0 : (rd_split_meta_q || quiet(rd_flush_meta))))
-          && (rd_zero_sync_q || (rd_new_sync_q ? request_level(rd_flush_sync) != 0 : (rd_split_sync_q || quiet(rd_flush_sync))))
-          && (rd_zero_view_q || (rd_new_view_q ? request_level(rd_flush_view) != 0 : (rd_split_view_q || quiet(rd_flush_view)))));
+          && (rd_zero_meta_q || (rd_new_meta_q ? request_level(rd_flush_meta) != 0
+              : (rd_split_meta_q || quiet(rd_flush_meta))))
+          && (rd_zero_sync_q || (rd_new_sync_q ? request_level(rd_flush_sync) != 0
+              : (rd_split_sync_q || quiet(rd_flush_sync))))
+          && (rd_zero_view_q || (rd_new_view_q ? request_level(rd_flush_view) != 0
+              : (rd_split_view_q || quiet(rd_flush_view)))));
 
       // Once both sides run, every stage holds its sender's last word
       if (!reset_episode_q && wr_reset_n && rd_reset_n) begin
@@ -922,25 +928,33 @@ module chw_async_fifo_formal (
           && (wr_fresh_q || wr_flush[1:0] == wr_stale_answer)
           && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[1:0] == wr_stale_answer)
           && (wr_zero_meta_q || !wr_new_meta_q || wr_fresh_meta_q
-          || (wr_answer_split_meta_q ? wr_flush_meta[1:0] != wr_stale_answer : wr_flush_meta[1:0] == wr_stale_answer))
+          || (wr_answer_split_meta_q ? wr_flush_meta[1:0] != wr_stale_answer
+              : wr_flush_meta[1:0] == wr_stale_answer))
           && (wr_zero_sync_q || !wr_new_sync_q || wr_fresh_sync_q
-          || (wr_answer_split_sync_q ? wr_flush_sync[1:0] != wr_stale_answer : wr_flush_sync[1:0] == wr_stale_answer))
+          || (wr_answer_split_sync_q ? wr_flush_sync[1:0] != wr_stale_answer
+              : wr_flush_sync[1:0] == wr_stale_answer))
           && (wr_zero_view_q || !wr_new_view_q || wr_fresh_view_q
-          || (wr_answer_split_view_q ? wr_flush_view[1:0] != wr_stale_answer : wr_flush_view[1:0] == wr_stale_answer))));
+          || (wr_answer_split_view_q ? wr_flush_view[1:0] != wr_stale_answer
+              : wr_flush_view[1:0] == wr_stale_answer))));
       write_answer_split_unsettled :
-      assert (wr_zero_sync_q || !wr_new_sync_q || !wr_answer_split_sync_q || wr_fresh_sync_q || wr_flush_sync != wr_flush_view);
+      assert (wr_zero_sync_q || !wr_new_sync_q || !wr_answer_split_sync_q || wr_fresh_sync_q
+          || wr_flush_sync != wr_flush_view);
       read_stale_answers :
       assert ((!rd_stale_answer[1] && (!(rd_live && wr_live) || rd_stale_answer == 2'b00)
           && (rd_fresh_q || rd_flush[1:0] == rd_stale_answer)
           && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[1:0] == rd_stale_answer)
           && (rd_zero_meta_q || !rd_new_meta_q || rd_fresh_meta_q
-          || (rd_answer_split_meta_q ? rd_flush_meta[1:0] != rd_stale_answer : rd_flush_meta[1:0] == rd_stale_answer))
+          || (rd_answer_split_meta_q ? rd_flush_meta[1:0] != rd_stale_answer
+              : rd_flush_meta[1:0] == rd_stale_answer))
           && (rd_zero_sync_q || !rd_new_sync_q || rd_fresh_sync_q
-          || (rd_answer_split_sync_q ? rd_flush_sync[1:0] != rd_stale_answer : rd_flush_sync[1:0] == rd_stale_answer))
+          || (rd_answer_split_sync_q ? rd_flush_sync[1:0] != rd_stale_answer
+              : rd_flush_sync[1:0] == rd_stale_answer))
           && (rd_zero_view_q || !rd_new_view_q || rd_fresh_view_q
-          || (rd_answer_split_view_q ? rd_flush_view[1:0] != rd_stale_answer : rd_flush_view[1:0] == rd_stale_answer))));
+          || (rd_answer_split_view_q ? rd_flush_view[1:0] != rd_stale_answer
+              : rd_flush_view[1:0] == rd_stale_answer))));
       read_answer_split_unsettled :
-      assert (rd_zero_sync_q || !rd_new_sync_q || !rd_answer_split_sync_q || rd_fresh_sync_q || rd_flush_sync != rd_flush_view);
+      assert (rd_zero_sync_q || !rd_new_sync_q || !rd_answer_split_sync_q || rd_fresh_sync_q
+          || rd_flush_sync != rd_flush_view);
 
       // A side reset in this episode answers nothing until it sees a word of the other side's reset
       write_live_answer :
@@ -1002,14 +1016,16 @@ module chw_async_fifo_formal (
           && (rd_zero_view_q || rd_request_view == 3)));
       write_idle_answer :
       assert (rd_live || (wr_fresh_q && wr_fresh_previous && (!wr_new_meta_q || wr_zero_meta_q || wr_fresh_meta_q)
-          && (!wr_new_sync_q || wr_zero_sync_q || wr_fresh_sync_q) && (!wr_new_view_q || wr_zero_view_q || wr_fresh_view_q)
+          && (!wr_new_sync_q || wr_zero_sync_q || wr_fresh_sync_q)
+          && (!wr_new_view_q || wr_zero_view_q || wr_fresh_view_q)
           && wr_flush[1:0] == 2'b00 && (!wr_new_previous || wr_flush_previous[1:0] == 2'b00)
           && (wr_zero_meta_q || !wr_new_meta_q || wr_flush_meta[1:0] == 2'b00)
           && (wr_zero_sync_q || !wr_new_sync_q || wr_flush_sync[1:0] == 2'b00)
           && (wr_zero_view_q || !wr_new_view_q || wr_flush_view[1:0] == 2'b00)));
       read_idle_answer :
       assert (wr_live || (rd_fresh_q && rd_fresh_previous && (!rd_new_meta_q || rd_zero_meta_q || rd_fresh_meta_q)
-          && (!rd_new_sync_q || rd_zero_sync_q || rd_fresh_sync_q) && (!rd_new_view_q || rd_zero_view_q || rd_fresh_view_q)
+          && (!rd_new_sync_q || rd_zero_sync_q || rd_fresh_sync_q)
+          && (!rd_new_view_q || rd_zero_view_q || rd_fresh_view_q)
           && rd_flush[1:0] == 2'b00 && (!rd_new_previous || rd_flush_previous[1:0] == 2'b00)
           && (rd_zero_meta_q || !rd_new_meta_q || rd_flush_meta[1:0] == 2'b00)
           && (rd_zero_sync_q || !rd_new_sync_q || rd_flush_sync[1:0] == 2'b00)
@@ -1099,16 +1115,22 @@ module chw_async_fifo_formal (
       assert (((wr_new_previous && (wr_zero_meta_q || wr_new_meta_q) && (wr_zero_sync_q || wr_new_sync_q)
           && (wr_zero_view_q || wr_new_view_q)) || (quiet(wr_last) && wr_last[ID]))
           && (wr_new_previous || wr_flush_previous == wr_last)
-          && (wr_zero_meta_q || wr_new_meta_q || (wr_split_meta_q ? wr_flush_meta != wr_last : wr_flush_meta == wr_last))
-          && (wr_zero_sync_q || wr_new_sync_q || (wr_split_sync_q ? wr_flush_sync != wr_last : wr_flush_sync == wr_last))
-          && (wr_zero_view_q || wr_new_view_q || (wr_split_view_q ? wr_flush_view != wr_last : wr_flush_view == wr_last)));
+          && (wr_zero_meta_q || wr_new_meta_q
+              || (wr_split_meta_q ? wr_flush_meta != wr_last : wr_flush_meta == wr_last))
+          && (wr_zero_sync_q || wr_new_sync_q
+              || (wr_split_sync_q ? wr_flush_sync != wr_last : wr_flush_sync == wr_last))
+          && (wr_zero_view_q || wr_new_view_q
+              || (wr_split_view_q ? wr_flush_view != wr_last : wr_flush_view == wr_last)));
       read_leftovers_last :
       assert (((rd_new_previous && (rd_zero_meta_q || rd_new_meta_q) && (rd_zero_sync_q || rd_new_sync_q)
           && (rd_zero_view_q || rd_new_view_q)) || (quiet(rd_last) && rd_last[ID]))
           && (rd_new_previous || rd_flush_previous == rd_last)
-          && (rd_zero_meta_q || rd_new_meta_q || (rd_split_meta_q ? rd_flush_meta != rd_last : rd_flush_meta == rd_last))
-          && (rd_zero_sync_q || rd_new_sync_q || (rd_split_sync_q ? rd_flush_sync != rd_last : rd_flush_sync == rd_last))
-          && (rd_zero_view_q || rd_new_view_q || (rd_split_view_q ? rd_flush_view != rd_last : rd_flush_view == rd_last)));
+          && (rd_zero_meta_q || rd_new_meta_q
+              || (rd_split_meta_q ? rd_flush_meta != rd_last : rd_flush_meta == rd_last))
+          && (rd_zero_sync_q || rd_new_sync_q
+              || (rd_split_sync_q ? rd_flush_sync != rd_last : rd_flush_sync == rd_last))
+          && (rd_zero_view_q || rd_new_view_q
+              || (rd_split_view_q ? rd_flush_view != rd_last : rd_flush_view == rd_last)));
       write_flush_waits : assert (wr_flushed_q || !rd_flushed_q || (wr_live && wr_request < 2));
       read_flush_waits : assert (rd_flushed_q || !wr_flushed_q || (rd_live && rd_request < 2));
       write_idle_until_done : assert (!wr_flushed_q || wr_may_run || write_count_q == '0);
@@ -1171,9 +1193,11 @@ module chw_async_fifo_formal (
     if (!start_q && !reset_episode_q && wr_reset_n && rd_reset_n) begin
       running_words_settled :
       assert (!dut.wr_rd_flush_q.req && !dut.wr_rd_flush_q.ack && !dut.rd_wr_flush_q.req && !dut.rd_wr_flush_q.ack
-          && dut.u_wr_to_rd_sync.previous_q[3:0] == dut.wr_rd_flush_q && dut.u_wr_to_rd_sync.meta_q[3:0] == dut.wr_rd_flush_q
+          && dut.u_wr_to_rd_sync.previous_q[3:0] == dut.wr_rd_flush_q
+          && dut.u_wr_to_rd_sync.meta_q[3:0] == dut.wr_rd_flush_q
           && dut.u_wr_to_rd_sync.sync_q[3:0] == dut.wr_rd_flush_q && dut.rd_view_q == dut.wr_rd_flush_q
-          && dut.u_rd_to_wr_sync.previous_q[3:0] == dut.rd_wr_flush_q && dut.u_rd_to_wr_sync.meta_q[3:0] == dut.rd_wr_flush_q
+          && dut.u_rd_to_wr_sync.previous_q[3:0] == dut.rd_wr_flush_q
+          && dut.u_rd_to_wr_sync.meta_q[3:0] == dut.rd_wr_flush_q
           && dut.u_rd_to_wr_sync.sync_q[3:0] == dut.rd_wr_flush_q && dut.wr_view_q == dut.rd_wr_flush_q);
     end
   end
