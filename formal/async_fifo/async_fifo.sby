@@ -4,6 +4,7 @@ prove_running proof induction
 prove_any proof search
 cover cover_any
 cover_running cover
+bmc_any
 
 [options]
 multiclock on
@@ -11,17 +12,21 @@ proof: mode prove
 induction: depth 4
 cover: mode cover
 cover: depth 64
+bmc_any: mode bmc
+bmc_any: depth 64
 
 [engines]
 induction: smtbmc yices
 search: abc pdr
 cover: smtbmc yices
+bmc_any: smtbmc yices
 
 [script]
 prove_start: read_slang --top chw_async_fifo_formal -D RESETS_AT_START chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 prove_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 prove_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cover_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
+bmc_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cover_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cd chw_async_fifo_formal
 connect -unset global_clk
