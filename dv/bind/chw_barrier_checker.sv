@@ -19,7 +19,9 @@ module chw_barrier_checker
     input logic              east_node_valid,
     input logic              east_wait_q,
     input logic              north_node_valid,
-    input logic              north_wait_q
+    input logic              north_wait_q,
+    input logic              ni_node_drain_pending,
+    input logic              tile_done
 );
 
   // Tree messages
@@ -39,6 +41,10 @@ module chw_barrier_checker
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) north_node_valid |-> north_wait_q)
   else $error("barrier checker: north answer without a round");
+
+  // A drained flit not yet in the expected count holds the tile's done flag
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) ni_node_drain_pending |-> !tile_done)
+  else $error("barrier checker: tile done with a drained flit not yet counted");
 
   // Core enable changes only at a release, a stop, a reset of the participant, or while no run
   // is active at the node

@@ -1,6 +1,8 @@
 // Barrier cover points from the root's ports: rounds whose sums differ, and sums that change
 
-module chw_barrier_root_cover #(
+module chw_barrier_root_cover
+  import chw_pkg::*;
+#(
     parameter int unsigned SUM_W = 8
 ) (
     input logic             clk_mesh,
@@ -34,10 +36,22 @@ module chw_barrier_root_cover #(
 
   assign tile_answered = tile_answered_q || tile_root_valid;
   assign host_answered = host_answered_q || host_root_valid;
-  assign expected = expected_q + (tile_root_valid ? (SUM_W + 1)'(tile_root_expected) : '0) +
-      (host_root_valid ? (SUM_W + 1)'(host_root_expected) : '0);
-  assign received = received_q + (tile_root_valid ? (SUM_W + 1)'(tile_root_received) : '0) +
-      (host_root_valid ? (SUM_W + 1)'(host_root_received) : '0);
+  // An answer holds the partial sums of the high and the low halves of the counts
+  function automatic logic [SUM_W:0] total(input logic [SUM_W-1:0] answer);
+    return ((SUM_W + 1)'(answer[SUM_W-1:SUM_W/2]) << (COUNT_W / 2)) +
+        (SUM_W + 1)'(answer[SUM_W/2-1:0]);
+  endfunction
+
+  assign expected = expected_q + (tile_root_valid ? total(
+      tile_root_expected
+  ) : '0) + (host_root_valid ? total(
+      host_root_expected
+  ) : '0);
+  assign received = received_q + (tile_root_valid ? total(
+      tile_root_received
+  ) : '0) + (host_root_valid ? total(
+      host_root_received
+  ) : '0);
   assign round_complete = tile_answered && host_answered && (tile_root_valid || host_root_valid);
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin

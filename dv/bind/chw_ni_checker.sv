@@ -24,13 +24,16 @@ module chw_ni_checker
     input logic       [COUNT_W-1:0] received_q,
     input logic       [COUNT_W-1:0] delivered_q,
     input logic                     spike_in_peer_reset,
+    input logic                     take_q,
+    input logic                     drain_q,
     input logic                     spike_take,
     input logic                     spike_out_take,
     input chw_spike_t               in_spike,
     input logic                     req_out_take,
     input logic       [    VCS-1:0] in_pop,
     input logic       [    VCS-1:0] link_request,
-    input logic       [    VCS-1:0] link_grant
+    input logic       [    VCS-1:0] link_grant,
+    input logic       [   VC_W-1:0] link_first_q
 );
 
   localparam int unsigned LEVEL_W = 8;
@@ -97,6 +100,11 @@ module chw_ni_checker
       node_ni_clear |-> !spike_take && !spike_out_take)
   else $error("ni checker: a flit was counted in the cycle of a release");
 
+  // Nothing is taken or drained in the cycle before a release, whose clear would lose the count
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      node_ni_clear |-> !take_q && !drain_q)
+  else $error("ni checker: a flit taken or drained just before a release was not counted");
+
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       !node_ni_clear |=> (expected_q >= $past(
       expected_q
@@ -146,6 +154,9 @@ module chw_ni_checker
   end
 
   // Output link
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) link_first_q < VC_W'(VCS))
+  else $error("ni checker: link priority names VC %0d, past the last", link_first_q);
+
   // Priority rotates past each granted VC, so a VC that keeps requesting is passed over by at most
   // one grant to each other VC.
   for (genvar vc = 0; vc < VCS; vc++) begin : g_link

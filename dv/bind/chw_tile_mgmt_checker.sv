@@ -2,7 +2,9 @@
 
 module chw_tile_mgmt_checker
   import chw_pkg::*;
-(
+#(
+    parameter int unsigned ROUTER_COUNTERS = 5
+) (
     input logic clk_mesh,
     input logic rst_mesh_n,
     input logic ni_mgmt_req_valid,
@@ -20,10 +22,13 @@ module chw_tile_mgmt_checker
     input logic table_read_en,
     input logic table_write_en,
     input logic core_rsp_offered,
-    input logic pick_core_rsp
+    input logic pick_core_rsp,
+    input chw_mgmt_req_t agent_req_q,
+    input logic agent_in_count
 );
 
   localparam int unsigned OPEN_W = 8;
+  localparam logic [1:0] AGENT_SERVE = 2'd1;
 
   // Requests taken less responses given must equal the requests held somewhere in the agent
   logic [OPEN_W-1:0] open_q;
@@ -59,6 +64,12 @@ module chw_tile_mgmt_checker
       mgmt_ni_rsp_valid |-> mgmt_ni_rsp.status inside {MGMT_OK, MGMT_ERR_ADDR, MGMT_ERR_CORE})
   else $error("tile agent checker: response with an unknown status");
 
+  // A counter read names one of the router's counters
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      (agent_state_q == AGENT_SERVE) && agent_in_count |->
+          (agent_req_q.addr - WIN_ROUTER_COUNT) < MGMT_ADDR_W'(ROUTER_COUNTERS))
+  else $error("tile agent checker: counter read at %h, past the last counter", agent_req_q.addr);
+
   // One table access a cycle
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) !(table_read_en && table_write_en))
   else $error("tile agent checker: table read and write in one cycle");
@@ -90,4 +101,6 @@ module chw_tile_mgmt_checker
 
 endmodule
 
-bind chw_tile_mgmt chw_tile_mgmt_checker u_tile_mgmt_checker (.*);
+bind chw_tile_mgmt chw_tile_mgmt_checker #(
+    .ROUTER_COUNTERS(ROUTER_COUNTERS)
+) u_tile_mgmt_checker (.*);

@@ -3,14 +3,18 @@
 // upward once its children have. A release or stop switches the tile's step and parity, applies
 // a pending core enable, clears the counts and hands the release with its delivered count to
 // the leaf. Messages go down through one register per hop, and answers go up through two: the
-// child's output register and the parent's input register, so the sum starts from flops.
+// child's output register and the parent's input register, so the sum starts from flops. Each
+// sum travels as two partial sums, of the low and of the high halves of the counts, which the
+// root alone combines, so no adder in a node is wider than one partial sum.
 
 module chw_barrier_node
   import chw_pkg::*;
 #(
     parameter bit HAS_EAST = 1'b0,
     parameter bit HAS_NORTH = 1'b0,
-    parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1
+    parameter int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1),
+    localparam int unsigned PART_W = SUM_W / 2,
+    localparam int unsigned HALF_W = COUNT_W / 2
 ) (
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -60,6 +64,7 @@ module chw_barrier_node
     input  logic [COUNT_W-1:0] ni_node_drained,
     input  logic [COUNT_W-1:0] ni_node_received,
     input  logic [COUNT_W-1:0] ni_node_delivered,
+    input  logic               ni_node_drain_pending,
     input  logic               ni_node_part_in_reset,
     input  logic               ni_node_enable,
     output logic               node_ni_parity,
@@ -122,8 +127,10 @@ module chw_barrier_node
 
   // Done at the current step
   // A release still waiting for the leaf keeps the tile from being done, so a participant that
-  // counts as done while disabled never has a second release queued behind the first.
-  assign tile_done = !release_valid_q && (ni_node_part_in_reset || !enable_q ||
+  // counts as done while disabled never has a second release queued behind the first. A drained
+  // flit that the NI has not yet counted does too, so the expected count latched with a done
+  // flag is final even for a participant that has just gone into reset.
+  assign tile_done = !release_valid_q && !ni_node_drain_pending && (ni_node_part_in_reset || !enable_q ||
       (record_valid_q && (record_q.step == step_q) && record_q.done &&
        (ni_node_drained == record_q.sent)));
 
@@ -269,31 +276,31 @@ module chw_barrier_node
 
   // Answer upward
   // The running sum starts from the tile's own sample and is the answer itself, and the valid
-  // flag is the completion of the round, decoded from flops. Each child has an adder of its own,
-  // so the choice of child comes after the sums and not before them.
-  logic [SUM_W-1:0] east_sum_expected;
-  logic [SUM_W-1:0] east_sum_received;
-  logic [SUM_W-1:0] north_sum_expected;
-  logic [SUM_W-1:0] north_sum_received;
+  // flag is the completion of the round, decoded from flops. A full 41-bit sum behind the choice
+  // of child missed the mesh period, so the low and high halves are summed apart, each in a
+  // partial sum of PART_W bits that cannot wrap on the largest mesh.
+  function automatic logic [SUM_W-1:0] split_count(input logic [COUNT_W-1:0] count);
+    return {PART_W'(count[COUNT_W-1:HALF_W]), PART_W'(count[HALF_W-1:0])};
+  endfunction
 
-  assign east_sum_expected  = node_parent_expected + east_expected_q;
-  assign east_sum_received  = node_parent_received + east_received_q;
-  assign north_sum_expected = node_parent_expected + north_expected_q;
-  assign north_sum_received = node_parent_received + north_received_q;
+  function automatic logic [SUM_W-1:0] add_parts(input logic [SUM_W-1:0] a,
+                                                 input logic [SUM_W-1:0] b);
+    return {a[SUM_W-1:PART_W] + b[SUM_W-1:PART_W], a[PART_W-1:0] + b[PART_W-1:0]};
+  endfunction
 
   always_ff @(posedge clk_mesh) begin
     if (parent_node_sample) begin
       node_parent_done     <= tile_done;
-      node_parent_expected <= SUM_W'(ni_node_expected);
-      node_parent_received <= SUM_W'(ni_node_received);
+      node_parent_expected <= split_count(ni_node_expected);
+      node_parent_received <= split_count(ni_node_received);
     end else if (add_east) begin
       node_parent_done     <= node_parent_done && east_done_q;
-      node_parent_expected <= east_sum_expected;
-      node_parent_received <= east_sum_received;
+      node_parent_expected <= add_parts(node_parent_expected, east_expected_q);
+      node_parent_received <= add_parts(node_parent_received, east_received_q);
     end else if (add_north) begin
       node_parent_done     <= node_parent_done && north_done_q;
-      node_parent_expected <= north_sum_expected;
-      node_parent_received <= north_sum_received;
+      node_parent_expected <= add_parts(node_parent_expected, north_expected_q);
+      node_parent_received <= add_parts(node_parent_received, north_received_q);
     end
   end
 

@@ -11,7 +11,7 @@ module chw_barrier_root
   import chw_pkg::*;
 #(
     parameter bit LEARNING = 1'b0,
-    parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
+    parameter int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1),
     localparam int unsigned ROOT_CMD_W = 2,
     localparam int unsigned EVENT_COUNT_W = 8
 ) (
@@ -82,23 +82,29 @@ module chw_barrier_root
   logic [SUM_W-1:0] tile_received_q;
   logic [SUM_W-1:0] host_expected_q;
   logic [SUM_W-1:0] host_received_q;
-  logic previous_good_q;
-  logic [SUM_W-1:0] previous_expected_q;
-  logic [SUM_W-1:0] previous_received_q;
+  // An answer holds two partial sums of PART_W bits, of the low and of the high halves of the
+  // counts. The total of a round needs TOTAL_W bits.
+  localparam int unsigned PART_W = SUM_W / 2;
+  localparam int unsigned HALF_W = COUNT_W / 2;
+  localparam int unsigned TOTAL_W = COUNT_W + TILE_INDEX_W + 1;
+  localparam int unsigned UPPER_W = TOTAL_W - HALF_W;
 
-  localparam int unsigned LOW_W = SUM_W / 2;
-  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  logic previous_good_q;
+  logic [TOTAL_W-1:0] previous_expected_q;
+  logic [TOTAL_W-1:0] previous_received_q;
 
   logic round_answered;
   logic round_added_q;
-  logic [LOW_W:0] expected_low_q;
-  logic [LOW_W:0] received_low_q;
-  logic [HIGH_W-1:0] expected_high_q;
-  logic [HIGH_W-1:0] received_high_q;
+  logic [PART_W:0] expected_low_q;
+  logic [PART_W:0] received_low_q;
+  logic [UPPER_W-1:0] expected_high_q;
+  logic [UPPER_W-1:0] received_high_q;
+  logic [TOTAL_W-1:0] round_expected;
+  logic [TOTAL_W-1:0] round_received;
   logic round_end;
   logic round_done_q;
-  logic [SUM_W-1:0] round_expected_q;
-  logic [SUM_W-1:0] round_received_q;
+  logic round_balanced_q;
+  logic round_repeated_q;
   logic round_good;
   logic step_close;
   logic run_start;
@@ -116,9 +122,10 @@ module chw_barrier_root
       (host_root_cmd_value != '0);
 
   // Round results
-  // The answers are registered, added in two halves over the next two cycles and compared in the
-  // cycle after that. A 41-bit carry chain in one cycle misses the mesh period, so the low half
-  // and its carry come first and the high half takes that carry in the next cycle.
+  // The answers are registered, and their partial sums are added in the next cycle. In the cycle
+  // after that the high total takes the carry of the low one and is compared at once, and the
+  // step closes in the third cycle from registered results. The comparisons are registered
+  // because a close from a 41-bit comparison enabled every run register and missed the period.
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       tile_seen_q <= 1'b0;
@@ -163,28 +170,36 @@ module chw_barrier_root
 
   always_ff @(posedge clk_mesh) begin
     if (round_answered) begin
-      round_done_q    <= tile_done_q && host_done_q;
-      expected_low_q  <= {1'b0, tile_expected_q[LOW_W-1:0]} + {1'b0, host_expected_q[LOW_W-1:0]};
-      received_low_q  <= {1'b0, tile_received_q[LOW_W-1:0]} + {1'b0, host_received_q[LOW_W-1:0]};
-      expected_high_q <= tile_expected_q[SUM_W-1:LOW_W] + host_expected_q[SUM_W-1:LOW_W];
-      received_high_q <= tile_received_q[SUM_W-1:LOW_W] + host_received_q[SUM_W-1:LOW_W];
+      round_done_q <= tile_done_q && host_done_q;
+      expected_low_q <= {1'b0, tile_expected_q[PART_W-1:0]} + {1'b0, host_expected_q[PART_W-1:0]};
+      received_low_q <= {1'b0, tile_received_q[PART_W-1:0]} + {1'b0, host_received_q[PART_W-1:0]};
+      expected_high_q <= UPPER_W'(tile_expected_q[SUM_W-1:PART_W]) +
+          UPPER_W'(host_expected_q[SUM_W-1:PART_W]);
+      received_high_q <= UPPER_W'(tile_received_q[SUM_W-1:PART_W]) +
+          UPPER_W'(host_received_q[SUM_W-1:PART_W]);
     end
   end
+
+  // Totals
+  assign round_expected = {
+    expected_high_q + UPPER_W'(expected_low_q[PART_W:HALF_W]), expected_low_q[HALF_W-1:0]
+  };
+  assign round_received = {
+    received_high_q + UPPER_W'(received_low_q[PART_W:HALF_W]), received_low_q[HALF_W-1:0]
+  };
 
   always_ff @(posedge clk_mesh) begin
     if (round_added_q) begin
-      round_expected_q <= {
-        expected_high_q + HIGH_W'(expected_low_q[LOW_W]), expected_low_q[LOW_W-1:0]
-      };
-      round_received_q <= {
-        received_high_q + HIGH_W'(received_low_q[LOW_W]), received_low_q[LOW_W-1:0]
-      };
+      round_balanced_q <= (round_expected == round_received);
+      round_repeated_q    <= (round_expected == previous_expected_q) &&
+          (round_received == previous_received_q);
+      previous_expected_q <= round_expected;
+      previous_received_q <= round_received;
     end
   end
 
-  assign round_good = round_done_q && (round_expected_q == round_received_q);
-  assign step_close = round_end && running_q && round_good && previous_good_q &&
-      (round_expected_q == previous_expected_q) && (round_received_q == previous_received_q);
+  assign round_good = round_done_q && round_balanced_q;
+  assign step_close = round_end && running_q && round_good && previous_good_q && round_repeated_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -193,13 +208,6 @@ module chw_barrier_root
       previous_good_q <= 1'b0;
     end else if (round_end) begin
       previous_good_q <= round_good;
-    end
-  end
-
-  always_ff @(posedge clk_mesh) begin
-    if (round_end) begin
-      previous_expected_q <= round_expected_q;
-      previous_received_q <= round_received_q;
     end
   end
 

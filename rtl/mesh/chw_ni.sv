@@ -43,6 +43,7 @@ module chw_ni
     output logic [COUNT_W-1:0] ni_node_drained,
     output logic [COUNT_W-1:0] ni_node_received,
     output logic [COUNT_W-1:0] ni_node_delivered,
+    output logic               ni_node_drain_pending,
     output logic               ni_node_part_in_reset,
     output logic               ni_node_enable,
 
@@ -222,22 +223,35 @@ module chw_ni
   );
 
   // Barrier counts
-  // A taken spike is counted one cycle later, from a flop, because the take decision arrives
-  // late from the input buffer and the FIFO. The lag only makes a sampled received sum smaller.
+  // A flit is counted one cycle after it is taken or drained, from flops, because both decisions
+  // settle late in the cycle and the drained flit's destination count comes from the FIFO's read
+  // port. A taken flit counted late only makes a sampled received sum smaller. A drained flit
+  // counted late is flagged to the node, which does not count its tile as done meanwhile, so the
+  // expected count sampled with a done flag is exact.
   logic [COUNT_W-1:0] expected_q;
   logic [COUNT_W-1:0] drained_q;
   logic [COUNT_W-1:0] received_q;
   logic [COUNT_W-1:0] delivered_q;
   logic take_q;
   logic deliver_q;
+  logic drain_q;
+  logic [DCOUNT_W-1:0] drain_count_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       take_q    <= 1'b0;
       deliver_q <= 1'b0;
+      drain_q   <= 1'b0;
     end else begin
       take_q    <= spike_take && !node_ni_clear;
       deliver_q <= spike_deliver && !node_ni_clear;
+      drain_q   <= spike_out_take && !node_ni_clear;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (spike_out_take) begin
+      drain_count_q <= spike_out.dcount;
     end
   end
 
@@ -253,8 +267,8 @@ module chw_ni
       received_q  <= '0;
       delivered_q <= '0;
     end else begin
-      if (spike_out_take) begin
-        expected_q <= expected_q + COUNT_W'(spike_out.dcount);
+      if (drain_q) begin
+        expected_q <= expected_q + COUNT_W'(drain_count_q);
         drained_q  <= drained_q + 1'b1;
       end
       if (take_q) begin
@@ -268,10 +282,11 @@ module chw_ni
     end
   end
 
-  assign ni_node_expected  = expected_q;
-  assign ni_node_drained   = drained_q;
-  assign ni_node_received  = received_q;
+  assign ni_node_expected = expected_q;
+  assign ni_node_drained = drained_q;
+  assign ni_node_received = received_q;
   assign ni_node_delivered = delivered_q;
+  assign ni_node_drain_pending = drain_q;
 
   // Management paths by role
   logic      req_out_valid;
@@ -523,17 +538,30 @@ module chw_ni
   assign link_request[VC_REQ]   = req_out_valid && (req_credit_q != '0);
   assign link_request[VC_RSP]   = rsp_out_valid && (rsp_credit_q != '0);
 
+  // The pointer names the VC that goes first. It is decoded with an explicit default, so a value
+  // past the last VC, which the update below never forms, still gives a defined order.
+  logic [VCS-1:0] link_first;
+
+  always_comb begin
+    case (link_first_q)
+      VC_W'(VC_REQ): link_first = VCS'(1) << VC_REQ;
+      VC_W'(VC_RSP): link_first = VCS'(1) << VC_RSP;
+      default: link_first = VCS'(1) << VC_SPIKE;
+    endcase
+  end
+
+  function automatic int unsigned vc_after(input int unsigned first, input int unsigned offset);
+    return (first + offset < VCS) ? first + offset : first + offset - VCS;
+  endfunction
+
   always_comb begin
     link_grant = '0;
-    for (int i = VCS - 1; i >= 0; i--) begin
-      logic [VC_W:0] candidate;
-      candidate = {1'b0, link_first_q} + (VC_W + 1)'(i);
-      if (candidate >= (VC_W + 1)'(VCS)) begin
-        candidate = candidate - (VC_W + 1)'(VCS);
-      end
-      if (link_request[candidate[VC_W-1:0]]) begin
-        link_grant = '0;
-        link_grant[candidate[VC_W-1:0]] = 1'b1;
+    for (int offset = VCS - 1; offset >= 0; offset--) begin
+      for (int first = 0; first < VCS; first++) begin
+        if (link_first[first] && link_request[vc_after(first, offset)]) begin
+          link_grant = '0;
+          link_grant[vc_after(first, offset)] = 1'b1;
+        end
       end
     end
   end

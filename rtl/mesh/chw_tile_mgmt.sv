@@ -110,6 +110,9 @@ module chw_tile_mgmt
   // Tile control registers
   logic                              core_enable_q;
   logic          [      COUNT_W-1:0] drop_spikes_q;
+  logic                              drop_spike_q;
+  logic          [      COUNT_W-1:0] drop_spikes_next;
+  logic          [      COUNT_W-1:0] drop_spikes_now;
   logic          [      COUNT_W-1:0] drop_requests_q;
   logic                              drop_request_event;
 
@@ -229,6 +232,7 @@ module chw_tile_mgmt
   logic [MGMT_ADDR_W-1:0] agent_offset;
   logic [ROW_W-1:0] merged_row;
   logic [MGMT_DATA_W-1:0] ctrl_read_data;
+  logic [COUNT_W-1:0] count_read_data;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -245,9 +249,7 @@ module chw_tile_mgmt
 
   always_comb begin
     agent_offset = '0;
-    if (agent_in_count) begin
-      agent_offset = agent_req_q.addr - WIN_ROUTER_COUNT;
-    end else if (agent_in_ctrl) begin
+    if (agent_in_ctrl) begin
       agent_offset = agent_req_q.addr - WIN_TILE_CTRL;
     end
   end
@@ -283,13 +285,25 @@ module chw_tile_mgmt
     case (agent_offset)
       MGMT_ADDR_W'(TCTL_CORE_ENABLE):
       ctrl_read_data = {62'd0, node_mgmt_core_enable, core_enable_q};
-      MGMT_ADDR_W'(TCTL_DROP_SPIKES): ctrl_read_data = MGMT_DATA_W'(drop_spikes_q);
+      MGMT_ADDR_W'(TCTL_DROP_SPIKES): ctrl_read_data = MGMT_DATA_W'(drop_spikes_now);
       MGMT_ADDR_W'(TCTL_DROP_REQUESTS): ctrl_read_data = MGMT_DATA_W'(drop_requests_q);
       MGMT_ADDR_W'(TCTL_STATUS): begin
         ctrl_read_data = {30'd0, node_mgmt_running, ni_mgmt_core_in_reset, node_mgmt_step};
       end
       default: ctrl_read_data = '0;
     endcase
+  end
+
+  // Router counter read
+  // Each counter is matched on its full address, so an offset past the last counter reads 0
+  // rather than an element outside the array.
+  always_comb begin
+    count_read_data = '0;
+    for (int i = 0; i < ROUTER_COUNTERS; i++) begin
+      if (agent_req_q.addr == WIN_ROUTER_COUNT + MGMT_ADDR_W'(i)) begin
+        count_read_data = router_mgmt_count[i];
+      end
+    end
   end
 
   // Agent response
@@ -317,8 +331,7 @@ module chw_tile_mgmt
       end else if (agent_in_count) begin
         // Counters are read-only, and a write to one is answered and ignored.
         if (agent_req_q.op == MGMT_READ) begin
-          agent_rsp_next.data =
-              MGMT_DATA_W'(router_mgmt_count[agent_offset[$clog2(ROUTER_COUNTERS)-1:0]]);
+          agent_rsp_next.data = MGMT_DATA_W'(count_read_data);
         end
       end else if (agent_in_ctrl) begin
         if (agent_req_q.op == MGMT_READ) begin
@@ -382,15 +395,28 @@ module chw_tile_mgmt
   assign mgmt_node_core_enable = core_enable_q;
 
   // Drop counters
+  // A dropped spike is counted one cycle later, from a flop, because the drop decision settles
+  // late in the cycle. A read in the cycle between adds the pending drop, so it returns the same
+  // count as an immediate counter would.
   assign drop_request_event = drain_issue || (agent_state_q == AGENT_SERVE && agent_refused_q);
+  assign drop_spikes_next = drop_spikes_q + 1'b1;
+  assign drop_spikes_now = drop_spike_q ? drop_spikes_next : drop_spikes_q;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      drop_spike_q <= 1'b0;
+    end else begin
+      drop_spike_q <= ni_mgmt_spike_drop;
+    end
+  end
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       drop_spikes_q   <= '0;
       drop_requests_q <= '0;
     end else begin
-      if (ni_mgmt_spike_drop) begin
-        drop_spikes_q <= drop_spikes_q + 1'b1;
+      if (drop_spike_q) begin
+        drop_spikes_q <= drop_spikes_next;
       end
       if (drop_request_event) begin
         drop_requests_q <= drop_requests_q + 1'b1;

@@ -72,7 +72,7 @@ module chw_mesh
   localparam int unsigned LINK_E = int'(PORT_E) - 1;
   localparam int unsigned LINK_S = int'(PORT_S) - 1;
   localparam int unsigned LINK_W = int'(PORT_W) - 1;
-  localparam int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1;
+  localparam int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1);
   localparam int unsigned TILE_ERROR_W = 3;
   localparam int unsigned HOST_SPIKE_DEPTH = 4;
   localparam int unsigned HOST_MGMT_DEPTH = 2;
@@ -274,6 +274,7 @@ module chw_mesh
   logic           [         COUNT_W-1:0] host_ni_drained;
   logic           [         COUNT_W-1:0] host_ni_received;
   logic           [         COUNT_W-1:0] host_ni_delivered;
+  logic                                  host_ni_drain_pending;
   logic                                  host_ni_part_in_reset;
   logic                                  host_ni_enable;
   logic                                  host_table_write_en;
@@ -314,6 +315,7 @@ module chw_mesh
       .ni_node_drained      (host_ni_drained),
       .ni_node_received     (host_ni_received),
       .ni_node_delivered    (host_ni_delivered),
+      .ni_node_drain_pending(host_ni_drain_pending),
       .ni_node_part_in_reset(host_ni_part_in_reset),
       .ni_node_enable       (host_ni_enable),
       .table_write_en       (host_table_write_en),
@@ -413,6 +415,7 @@ module chw_mesh
       .ni_node_drained        (host_ni_drained),
       .ni_node_received       (host_ni_received),
       .ni_node_delivered      (host_ni_delivered),
+      .ni_node_drain_pending  (host_ni_drain_pending),
       .ni_node_part_in_reset  (host_ni_part_in_reset),
       .ni_node_enable         (host_ni_enable),
       .node_ni_parity         (host_node_parity),

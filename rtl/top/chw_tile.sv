@@ -14,7 +14,7 @@ module chw_tile
     parameter bit LEARNING = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
-    parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
+    parameter int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1),
     localparam int unsigned LINKS = PORTS - 1,
     localparam int unsigned ERROR_INC_W = 3
 ) (
@@ -217,6 +217,7 @@ module chw_tile
   logic           [COUNT_W-1:0] ni_node_drained;
   logic           [COUNT_W-1:0] ni_node_received;
   logic           [COUNT_W-1:0] ni_node_delivered;
+  logic                         ni_node_drain_pending;
   logic                         ni_node_part_in_reset;
   logic                         ni_node_enable;
 
@@ -267,6 +268,7 @@ module chw_tile
       .ni_node_drained      (ni_node_drained),
       .ni_node_received     (ni_node_received),
       .ni_node_delivered    (ni_node_delivered),
+      .ni_node_drain_pending(ni_node_drain_pending),
       .ni_node_part_in_reset(ni_node_part_in_reset),
       .ni_node_enable       (ni_node_enable),
       .table_write_en       (table_write_en),
@@ -352,6 +354,7 @@ module chw_tile
       .ni_node_drained        (ni_node_drained),
       .ni_node_received       (ni_node_received),
       .ni_node_delivered      (ni_node_delivered),
+      .ni_node_drain_pending  (ni_node_drain_pending),
       .ni_node_part_in_reset  (ni_node_part_in_reset),
       .ni_node_enable         (ni_node_enable),
       .node_ni_parity         (node_ni_parity),

@@ -17,7 +17,7 @@ module tb_barrier
   localparam int unsigned TILES = MESH_X * MESH_Y;
   localparam int unsigned HOST = TILES;
   localparam int unsigned PARTS = TILES + 1;
-  localparam int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1;
+  localparam int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1);
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned LATENCY_TARGET = 6 * (MESH_X + MESH_Y) + 80;
 
@@ -191,6 +191,7 @@ module tb_barrier
         .ni_node_drained        (ni_drained[p]),
         .ni_node_received       (ni_received[p]),
         .ni_node_delivered      (ni_delivered[p]),
+        .ni_node_drain_pending  (1'b0),
         .ni_node_part_in_reset  (ni_in_reset[p]),
         .ni_node_enable         (pending_enable[p]),
         .node_ni_parity         (node_parity[p]),

@@ -76,6 +76,7 @@ module tb_ni;
   logic [COUNT_W-1:0] core_expected, core_drained, core_received, core_delivered;
   logic [COUNT_W-1:0] host_expected, host_drained, host_received, host_delivered;
   logic core_part_in_reset, host_part_in_reset;
+  logic core_drain_pending, host_drain_pending;
   logic core_pending_enable, host_pending_enable;
 
   // Router table behind the core interface
@@ -148,6 +149,7 @@ module tb_ni;
       .ni_node_drained      (core_drained),
       .ni_node_received     (core_received),
       .ni_node_delivered    (core_delivered),
+      .ni_node_drain_pending(core_drain_pending),
       .ni_node_part_in_reset(core_part_in_reset),
       .ni_node_enable       (core_pending_enable),
       .table_write_en       (table_write_en),
@@ -210,6 +212,7 @@ module tb_ni;
       .ni_node_drained      (host_drained),
       .ni_node_received     (host_received),
       .ni_node_delivered    (host_delivered),
+      .ni_node_drain_pending(host_drain_pending),
       .ni_node_part_in_reset(host_part_in_reset),
       .ni_node_enable       (host_pending_enable),
       .table_write_en       (),
