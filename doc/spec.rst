@@ -670,12 +670,23 @@ host's leaf also joins. The tree is ``(MESH_X - 1) + (MESH_Y - 1)`` hops deep.
 A sample or release going down passes one register per hop, the parent's
 output register. An answer going up passes two, the child's running sum and
 the parent's input register. The parent adds a child's answer into its own
-running sum one cycle after it arrives, one child a cycle, so the wires
-between two tiles end in a flop and each addition of the 41-bit sums has two
-operands and a whole mesh cycle. A node answers in the cycle after its last
-addition, or one cycle after the sample if it has no children. Each tile learns from two
+running sum one cycle after it arrives, so the wires between two tiles end
+in a flop. The input register holds an answer for that one cycle and 0 in
+every other cycle, so the node adds both input registers to its running sum
+in every cycle, with no choice of child ahead of the adder. A node answers in
+the cycle after its last addition, or one cycle after the sample if it has no
+children. Each tile learns from two
 straps whether it has an east and a north child, so one tile netlist serves
 every place in the array.
+
+Each sum travels up the tree as four partial sums of 17 bits, one for each
+byte of the counts, so an answer is 68 bits wide and no adder in a node is
+wider than 17 bits. No partial sum can wrap, because it adds at most 257
+values of 8 bits. Only the root combines them into the 41-bit total, the sum
+of partial sum k times 2^(8k). For example, a tile whose expected count is
+0x0000_01FF answers 0x01 in partial sum 1 and 0xFF in partial sum 0, and a
+second such tile makes them 0x02 and 0x1FE, which the root combines into
+0x2 * 2^8 + 0x1FE = 0x3FE.
 
 The protocol is model-checked on a 2x2 mesh with the host. The model, what it
 leaves out and what it found are described in
@@ -702,8 +713,15 @@ and a host spike beat carries its own count.
 Received and delivered count a flit one mesh cycle after it leaves the NI's
 input buffer, because the decision to take it settles late in the cycle. The
 lag can only make a sampled received sum smaller, so it never closes a step
-early. A flit is never taken in the cycle of a release, so the lag never
-carries a count across the clear.
+early. Expected and drained likewise count a flit one mesh cycle after it
+leaves the outbound FIFO. While such a flit is not yet counted, the NI tells
+the node, which does not count its tile as done in that cycle. A sample that
+latches done therefore latches the same expected count as an immediate
+counter would give, also for a participant that went into reset just after
+the flit left. For a participant that is not in reset or disabled, drained
+equal to sent already implies it. No flit is taken or drained in the cycle of
+a release or the cycle before it, so the lag never carries a count across the
+clear.
 
 Leaves
 ------
@@ -752,7 +770,10 @@ result. We keep two rounds because the requirements ask for them, and they
 guard against faults the model does not contain, such as a done flag that
 falls back.
 
-The sums are carried up the tree at 41 bits, so they cannot wrap on the
+The root adds the two answers' partial sums in the cycle after both have
+arrived, combines them in pairs in the next cycle, and forms the 41-bit
+totals in the cycle after that, where it also compares them and registers the
+results. The step closes in the next cycle. The totals cannot wrap on the
 largest mesh.
 
 Release and stop
@@ -797,8 +818,9 @@ Kind  Command       Effect at the root
                     reward bits 11:4. The inference build never sends it.
 ====  ============  ================================================================
 
-A command that arrives in the cycle in which a step closes waits one cycle, so
-it acts on the count left after that release. The root sends back status
+The root takes a command no earlier than its second cycle of valid, and never
+in the cycle in which a step closes or the cycle before it, so a command that
+arrives then waits and acts on the count left after that release. The root sends back status
 snapshots ``{running, step, steps_left, runs, timeouts}``, in which ``runs``
 counts the runs that ended and ``timeouts`` the watchdog expiries. The host
 interface raises its run-done and timeout causes when these counts change, and
@@ -875,14 +897,15 @@ mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
 =====  =====  =========  ========================================
 Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 =====  =====  =========  ========================================
-4x4    2:3    <= 128     76
-4x4    1:3    <= 128     83
-8x8    2:3    <= 176     154
-8x8    1:3    <= 176     160
+4x4    2:3    <= 128     80
+4x4    1:3    <= 128     88
+8x8    2:3    <= 176     153
+8x8    1:3    <= 176     164
 =====  =====  =========  ========================================
 
-In an earlier revision of the testbench, whose random streams differ,
-Verilator measured 75, 77, 151 and 158.
+Verilator measures 80, 88, 161 and 165 on the same tests. The four-byte
+partial sums and the root's extra compare stage added about five cycles to
+each figure.
 
 
 Core

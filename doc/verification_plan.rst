@@ -772,7 +772,11 @@ test that contains the unit.
   read empty.
 * Handshakes: valid holds until ready, data is stable while valid or req is
   high.
-* Mesh-side counts never decrease within a step.
+* Mesh-side counts never decrease within a step, no flit is taken or drained
+  in the cycle before a release (whose clear would lose its count), and a
+  node never counts its tile as done while a drained flit is not yet counted.
+* Every index is in its array's range: the NI's link priority names one of
+  the three VCs, and a router counter read names one of the five counters.
 * The synapse stream is never reordered, and an untaken event is offered again
   first.
 * Every management request gets exactly one response.

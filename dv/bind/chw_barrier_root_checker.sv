@@ -20,7 +20,13 @@ module chw_barrier_root_checker
     input logic                           root_host_status_valid,
     input logic                           host_root_status_ready,
     input logic              [STEP_W-1:0] root_host_status_step,
-    input logic              [STEP_W-1:0] root_host_status_steps_left
+    input logic              [STEP_W-1:0] root_host_status_steps_left,
+    input logic                           send_release,
+    input logic                           step_close,
+    input logic              [STEP_W-1:0] step_next_q,
+    input logic              [STEP_W-1:0] steps_left_q,
+    input logic              [STEP_W-1:0] steps_less_q,
+    input logic                           steps_none_q
 );
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
@@ -48,6 +54,15 @@ module chw_barrier_root_checker
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       root_node_release && root_node_kind == REL_STOP |-> root_node_step == step_q && !running_q)
   else $error("root checker: stop does not name the last step");
+
+  // Step counts registered ahead are current when a release uses them
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      send_release |-> step_next_q == step_q + 1'b1)
+  else $error("root checker: next step %0d is not step %0d plus one", step_next_q, step_q);
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      step_close |-> (steps_less_q == steps_left_q - 1'b1) && (steps_none_q == (steps_left_q == '0)))
+  else $error("root checker: steps left less one, or none left, is stale at a close");
 
   // Status handshake
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)

@@ -36,10 +36,14 @@ module chw_barrier_root_cover
 
   assign tile_answered = tile_answered_q || tile_root_valid;
   assign host_answered = host_answered_q || host_root_valid;
-  // An answer holds the partial sums of the high and the low halves of the counts
+  // An answer holds the partial sums of the four bytes of the counts
   function automatic logic [SUM_W:0] total(input logic [SUM_W-1:0] answer);
-    return ((SUM_W + 1)'(answer[SUM_W-1:SUM_W/2]) << (COUNT_W / 2)) +
-        (SUM_W + 1)'(answer[SUM_W/2-1:0]);
+    logic [SUM_W:0] value;
+    value = '0;
+    for (int k = 0; k < 4; k++) begin
+      value = value + ((SUM_W + 1)'(answer[k*(SUM_W/4)+:SUM_W/4]) << (k * COUNT_W / 4));
+    end
+    return value;
   endfunction
 
   assign expected = expected_q + (tile_root_valid ? total(

@@ -4,17 +4,18 @@
 // a pending core enable, clears the counts and hands the release with its delivered count to
 // the leaf. Messages go down through one register per hop, and answers go up through two: the
 // child's output register and the parent's input register, so the sum starts from flops. Each
-// sum travels as two partial sums, of the low and of the high halves of the counts, which the
-// root alone combines, so no adder in a node is wider than one partial sum.
+// sum travels as four partial sums, one for each byte of the counts, which the root alone
+// combines, so no adder in a node is wider than one partial sum.
 
 module chw_barrier_node
   import chw_pkg::*;
 #(
     parameter bit HAS_EAST = 1'b0,
     parameter bit HAS_NORTH = 1'b0,
-    parameter int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1),
-    localparam int unsigned PART_W = SUM_W / 2,
-    localparam int unsigned HALF_W = COUNT_W / 2
+    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
+    localparam int unsigned SUM_PARTS = 4,
+    localparam int unsigned PART_W = SUM_W / SUM_PARTS,
+    localparam int unsigned CHUNK_W = COUNT_W / SUM_PARTS
 ) (
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -104,8 +105,6 @@ module chw_barrier_node
   logic [SUM_W-1:0] east_received_q;
   logic [SUM_W-1:0] north_expected_q;
   logic [SUM_W-1:0] north_received_q;
-  logic add_east;
-  logic add_north;
   logic round_complete;
 
   // Latest record of the leaf
@@ -221,10 +220,8 @@ module chw_barrier_node
 
   // Round progress
   // A child's answer is caught in an input register and added to the running sum in the next
-  // cycle, one child a cycle, so the wires between two tiles end in a flop and the adder has two
-  // operands. The round is complete once every child's answer is in the sum.
-  assign add_east = east_fresh_q;
-  assign add_north = north_fresh_q && !east_fresh_q;
+  // cycle, so the wires between two tiles end in a flop. The round is complete once every
+  // child's answer is in the sum.
   assign round_complete = own_wait_q && !east_wait_q && !north_wait_q && !east_fresh_q &&
       !north_fresh_q;
 
@@ -246,46 +243,54 @@ module chw_barrier_node
         own_wait_q <= 1'b0;
       end
       if (east_node_valid) begin
-        east_wait_q  <= 1'b0;
-        east_fresh_q <= 1'b1;
-      end else if (add_east) begin
-        east_fresh_q <= 1'b0;
+        east_wait_q <= 1'b0;
       end
       if (north_node_valid) begin
-        north_wait_q  <= 1'b0;
-        north_fresh_q <= 1'b1;
-      end else if (add_north) begin
-        north_fresh_q <= 1'b0;
+        north_wait_q <= 1'b0;
       end
+      east_fresh_q  <= east_node_valid;
+      north_fresh_q <= north_node_valid;
     end
   end
 
   // Children answers
+  // An answer's sums stay in the input register for the one cycle after it arrives and are 0
+  // in every other cycle, so both children are added in every cycle with no choice between them.
+  // A choice of child ahead of the adder fanned out to every operand bit and missed the period.
   always_ff @(posedge clk_mesh) begin
     if (east_node_valid) begin
-      east_done_q     <= east_node_done;
-      east_expected_q <= east_node_expected;
-      east_received_q <= east_node_received;
+      east_done_q <= east_node_done;
     end
     if (north_node_valid) begin
-      north_done_q     <= north_node_done;
-      north_expected_q <= north_node_expected;
-      north_received_q <= north_node_received;
+      north_done_q <= north_node_done;
     end
+    east_expected_q  <= east_node_valid ? east_node_expected : '0;
+    east_received_q  <= east_node_valid ? east_node_received : '0;
+    north_expected_q <= north_node_valid ? north_node_expected : '0;
+    north_received_q <= north_node_valid ? north_node_received : '0;
   end
 
   // Answer upward
   // The running sum starts from the tile's own sample and is the answer itself, and the valid
-  // flag is the completion of the round, decoded from flops. A full 41-bit sum behind the choice
-  // of child missed the mesh period, so the low and high halves are summed apart, each in a
-  // partial sum of PART_W bits that cannot wrap on the largest mesh.
+  // flag is the completion of the round, decoded from flops. Each byte of the counts is summed
+  // apart, in a partial sum of PART_W bits that cannot wrap on the largest mesh, because a
+  // carry chain much longer than PART_W bits missed the period once synthesis built it as a
+  // ripple adder.
   function automatic logic [SUM_W-1:0] split_count(input logic [COUNT_W-1:0] count);
-    return {PART_W'(count[COUNT_W-1:HALF_W]), PART_W'(count[HALF_W-1:0])};
+    logic [SUM_W-1:0] parts;
+    for (int k = 0; k < SUM_PARTS; k++) begin
+      parts[k*PART_W+:PART_W] = PART_W'(count[k*CHUNK_W+:CHUNK_W]);
+    end
+    return parts;
   endfunction
 
-  function automatic logic [SUM_W-1:0] add_parts(input logic [SUM_W-1:0] a,
-                                                 input logic [SUM_W-1:0] b);
-    return {a[SUM_W-1:PART_W] + b[SUM_W-1:PART_W], a[PART_W-1:0] + b[PART_W-1:0]};
+  function automatic logic [SUM_W-1:0] add_parts(
+      input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b, input logic [SUM_W-1:0] c);
+    logic [SUM_W-1:0] parts;
+    for (int k = 0; k < SUM_PARTS; k++) begin
+      parts[k*PART_W+:PART_W] = a[k*PART_W+:PART_W] + b[k*PART_W+:PART_W] + c[k*PART_W+:PART_W];
+    end
+    return parts;
   endfunction
 
   always_ff @(posedge clk_mesh) begin
@@ -293,14 +298,11 @@ module chw_barrier_node
       node_parent_done     <= tile_done;
       node_parent_expected <= split_count(ni_node_expected);
       node_parent_received <= split_count(ni_node_received);
-    end else if (add_east) begin
-      node_parent_done     <= node_parent_done && east_done_q;
-      node_parent_expected <= add_parts(node_parent_expected, east_expected_q);
-      node_parent_received <= add_parts(node_parent_received, east_received_q);
-    end else if (add_north) begin
-      node_parent_done     <= node_parent_done && north_done_q;
-      node_parent_expected <= add_parts(node_parent_expected, north_expected_q);
-      node_parent_received <= add_parts(node_parent_received, north_received_q);
+    end else begin
+      node_parent_done <= node_parent_done && (east_done_q || !east_fresh_q) &&
+          (north_done_q || !north_fresh_q);
+      node_parent_expected <= add_parts(node_parent_expected, east_expected_q, north_expected_q);
+      node_parent_received <= add_parts(node_parent_received, east_received_q, north_received_q);
     end
   end
 

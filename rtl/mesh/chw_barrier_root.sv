@@ -11,7 +11,7 @@ module chw_barrier_root
   import chw_pkg::*;
 #(
     parameter bit LEARNING = 1'b0,
-    parameter int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1),
+    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
     localparam int unsigned ROOT_CMD_W = 2,
     localparam int unsigned EVENT_COUNT_W = 8
 ) (
@@ -82,12 +82,13 @@ module chw_barrier_root
   logic [SUM_W-1:0] tile_received_q;
   logic [SUM_W-1:0] host_expected_q;
   logic [SUM_W-1:0] host_received_q;
-  // An answer holds two partial sums of PART_W bits, of the low and of the high halves of the
-  // counts. The total of a round needs TOTAL_W bits.
-  localparam int unsigned PART_W = SUM_W / 2;
-  localparam int unsigned HALF_W = COUNT_W / 2;
+  // An answer holds four partial sums of PART_W bits, one for each byte of the counts. The
+  // total of a round needs TOTAL_W bits.
+  localparam int unsigned SUM_PARTS = 4;
+  localparam int unsigned PART_W = SUM_W / SUM_PARTS;
+  localparam int unsigned CHUNK_W = COUNT_W / SUM_PARTS;
+  localparam int unsigned PAIR_W = PART_W + CHUNK_W + 2;
   localparam int unsigned TOTAL_W = COUNT_W + TILE_INDEX_W + 1;
-  localparam int unsigned UPPER_W = TOTAL_W - HALF_W;
 
   logic previous_good_q;
   logic [TOTAL_W-1:0] previous_expected_q;
@@ -95,10 +96,11 @@ module chw_barrier_root
 
   logic round_answered;
   logic round_added_q;
-  logic [PART_W:0] expected_low_q;
-  logic [PART_W:0] received_low_q;
-  logic [UPPER_W-1:0] expected_high_q;
-  logic [UPPER_W-1:0] received_high_q;
+  logic round_paired_q;
+  logic [SUM_PARTS-1:0][PART_W:0] expected_part_q;
+  logic [SUM_PARTS-1:0][PART_W:0] received_part_q;
+  logic [1:0][PAIR_W-1:0] expected_pair_q;
+  logic [1:0][PAIR_W-1:0] received_pair_q;
   logic [TOTAL_W-1:0] round_expected;
   logic [TOTAL_W-1:0] round_received;
   logic round_end;
@@ -114,18 +116,37 @@ module chw_barrier_root
 
   // Commands
   // A command waits out the cycle in which a step closes, so a run is never started or changed
-  // in the middle of a stop.
+  // in the middle of a stop, and the cycle before, so the step counts it changes have settled
+  // when a step closes. It is taken no earlier than its second cycle of valid, so the zero test
+  // and the decrement of its value come from flops. From the port they missed the period.
   logic command;
-  assign root_host_cmd_ready = !step_close;
+  logic command_waited_q;
+  logic command_zero_q;
+  logic [STEP_W-1:0] command_less_q;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      command_waited_q <= 1'b0;
+    end else begin
+      command_waited_q <= host_root_cmd_valid && !command;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    command_zero_q <= (host_root_cmd_value == '0);
+    command_less_q <= host_root_cmd_value - 1'b1;
+  end
+
+  assign root_host_cmd_ready = !step_close && !round_paired_q && command_waited_q;
   assign command = host_root_cmd_valid && root_host_cmd_ready;
-  assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q &&
-      (host_root_cmd_value != '0);
+  assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q && !command_zero_q;
 
   // Round results
-  // The answers are registered, and their partial sums are added in the next cycle. In the cycle
-  // after that the high total takes the carry of the low one and is compared at once, and the
-  // step closes in the third cycle from registered results. The comparisons are registered
-  // because a close from a 41-bit comparison enabled every run register and missed the period.
+  // The answers are registered and their partial sums added, byte by byte, in the next cycle.
+  // The bytes are then combined in pairs, and in the cycle after that into the totals, which
+  // are compared at once. The step closes in the next cycle from the registered results. No
+  // carry chain is longer than about 25 bits, and the close is decoded from flops, because a
+  // close from a 41-bit comparison enabled every run register and missed the period.
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       tile_seen_q <= 1'b0;
@@ -160,36 +181,47 @@ module chw_barrier_root
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      round_added_q <= 1'b0;
-      round_end     <= 1'b0;
+      round_added_q  <= 1'b0;
+      round_paired_q <= 1'b0;
+      round_end      <= 1'b0;
     end else begin
-      round_added_q <= round_answered;
-      round_end     <= round_added_q;
+      round_added_q  <= round_answered;
+      round_paired_q <= round_added_q;
+      round_end      <= round_paired_q;
     end
   end
 
   always_ff @(posedge clk_mesh) begin
     if (round_answered) begin
       round_done_q <= tile_done_q && host_done_q;
-      expected_low_q <= {1'b0, tile_expected_q[PART_W-1:0]} + {1'b0, host_expected_q[PART_W-1:0]};
-      received_low_q <= {1'b0, tile_received_q[PART_W-1:0]} + {1'b0, host_received_q[PART_W-1:0]};
-      expected_high_q <= UPPER_W'(tile_expected_q[SUM_W-1:PART_W]) +
-          UPPER_W'(host_expected_q[SUM_W-1:PART_W]);
-      received_high_q <= UPPER_W'(tile_received_q[SUM_W-1:PART_W]) +
-          UPPER_W'(host_received_q[SUM_W-1:PART_W]);
+      for (int k = 0; k < SUM_PARTS; k++) begin
+        expected_part_q[k] <= (PART_W + 1)'(tile_expected_q[k*PART_W+:PART_W]) +
+            (PART_W + 1)'(host_expected_q[k*PART_W+:PART_W]);
+        received_part_q[k] <= (PART_W + 1)'(tile_received_q[k*PART_W+:PART_W]) +
+            (PART_W + 1)'(host_received_q[k*PART_W+:PART_W]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_added_q) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        expected_pair_q[pair] <= PAIR_W'(expected_part_q[2*pair]) +
+            (PAIR_W'(expected_part_q[2*pair+1]) << CHUNK_W);
+        received_pair_q[pair] <= PAIR_W'(received_part_q[2*pair]) +
+            (PAIR_W'(received_part_q[2*pair+1]) << CHUNK_W);
+      end
     end
   end
 
   // Totals
-  assign round_expected = {
-    expected_high_q + UPPER_W'(expected_low_q[PART_W:HALF_W]), expected_low_q[HALF_W-1:0]
-  };
-  assign round_received = {
-    received_high_q + UPPER_W'(received_low_q[PART_W:HALF_W]), received_low_q[HALF_W-1:0]
-  };
+  assign round_expected = TOTAL_W'(expected_pair_q[0]) +
+      (TOTAL_W'(expected_pair_q[1]) << (2 * CHUNK_W));
+  assign round_received = TOTAL_W'(received_pair_q[0]) +
+      (TOTAL_W'(received_pair_q[1]) << (2 * CHUNK_W));
 
   always_ff @(posedge clk_mesh) begin
-    if (round_added_q) begin
+    if (round_paired_q) begin
       round_balanced_q <= (round_expected == round_received);
       round_repeated_q    <= (round_expected == previous_expected_q) &&
           (round_received == previous_received_q);
@@ -212,8 +244,22 @@ module chw_barrier_root
   end
 
   // Release, stop and sample
-  assign send_release = run_start || (step_close && (steps_left_q != '0));
-  assign send_stop = step_close && (steps_left_q == '0);
+  // The next step number, the steps left after a release and whether none are left are
+  // registered ahead, because an increment or a zero test behind the late release decision was
+  // built as a ripple chain that missed the period. They lag one cycle behind a change, which
+  // no release can follow that closely, and no command comes in the cycle before a close.
+  logic [STEP_W-1:0] step_next_q;
+  logic [STEP_W-1:0] steps_less_q;
+  logic              steps_none_q;
+
+  always_ff @(posedge clk_mesh) begin
+    step_next_q  <= step_q + 1'b1;
+    steps_less_q <= steps_left_q - 1'b1;
+    steps_none_q <= (steps_left_q == '0);
+  end
+
+  assign send_release = run_start || (step_close && !steps_none_q);
+  assign send_stop = step_close && steps_none_q;
   assign send_sample = running_q && (!round_busy_q || round_end) && !step_close;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
@@ -235,11 +281,11 @@ module chw_barrier_root
     end else begin
       if (run_start) begin
         running_q    <= 1'b1;
-        step_q       <= step_q + 1'b1;
-        steps_left_q <= host_root_cmd_value - 1'b1;
+        step_q       <= step_next_q;
+        steps_left_q <= command_less_q;
       end else if (send_release) begin
-        step_q       <= step_q + 1'b1;
-        steps_left_q <= steps_left_q - 1'b1;
+        step_q       <= step_next_q;
+        steps_left_q <= steps_less_q;
       end else if (send_stop) begin
         running_q <= 1'b0;
         runs_q    <= runs_q + 1'b1;
@@ -267,7 +313,7 @@ module chw_barrier_root
       root_node_release <= send_release || send_stop;
       if (send_release) begin
         root_node_kind <= REL_RELEASE;
-        root_node_step <= step_q + 1'b1;
+        root_node_step <= step_next_q;
       end else if (send_stop) begin
         root_node_kind <= REL_STOP;
         root_node_step <= step_q;

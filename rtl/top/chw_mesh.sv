@@ -72,7 +72,7 @@ module chw_mesh
   localparam int unsigned LINK_E = int'(PORT_E) - 1;
   localparam int unsigned LINK_S = int'(PORT_S) - 1;
   localparam int unsigned LINK_W = int'(PORT_W) - 1;
-  localparam int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1);
+  localparam int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1);
   localparam int unsigned TILE_ERROR_W = 3;
   localparam int unsigned HOST_SPIKE_DEPTH = 4;
   localparam int unsigned HOST_MGMT_DEPTH = 2;

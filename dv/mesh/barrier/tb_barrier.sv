@@ -17,7 +17,7 @@ module tb_barrier
   localparam int unsigned TILES = MESH_X * MESH_Y;
   localparam int unsigned HOST = TILES;
   localparam int unsigned PARTS = TILES + 1;
-  localparam int unsigned SUM_W = 2 * (COUNT_W / 2 + TILE_INDEX_W + 1);
+  localparam int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1);
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned LATENCY_TARGET = 6 * (MESH_X + MESH_Y) + 80;
 
