@@ -718,7 +718,12 @@ leaves the outbound FIFO. While such a flit is not yet counted, the NI tells
 the node, which does not count its tile as done in that cycle. A sample that
 latches done therefore latches the same expected count as an immediate
 counter would give, also for a participant that went into reset just after
-the flit left. For a participant that is not in reset or disabled, drained
+the flit left. Each 32-bit count is kept as two 16-bit halves, and the high
+half takes the carry of the low half one cycle later, so for that cycle the
+count reads 2^16 low. A pending carry of expected or drained also holds the
+tile's done flag, a pending carry of received only makes a sampled sum
+smaller, and no delivery comes close enough to a release for a carry of
+delivered to be pending when the node latches it. For a participant that is not in reset or disabled, drained
 equal to sent already implies it. No flit is taken or drained in the cycle of
 a release or the cycle before it, so the lag never carries a count across the
 clear.

@@ -26,6 +26,10 @@ module chw_ni_checker
     input logic                     spike_in_peer_reset,
     input logic                     take_q,
     input logic                     drain_q,
+    input logic                     expected_carry_q,
+    input logic                     drained_carry_q,
+    input logic                     received_carry_q,
+    input logic                     delivered_carry_q,
     input logic                     spike_take,
     input logic                     spike_out_take,
     input chw_spike_t               in_spike,
@@ -105,23 +109,41 @@ module chw_ni_checker
       node_ni_clear |-> !take_q && !drain_q)
   else $error("ni checker: a flit taken or drained just before a release was not counted");
 
+  // A count's value includes the carry its high half has still to take
+  localparam int unsigned LOW_W = COUNT_W / 2;
+  logic [COUNT_W:0] expected_value;
+  logic [COUNT_W:0] drained_value;
+  logic [COUNT_W:0] received_value;
+  logic [COUNT_W:0] delivered_value;
+
+  assign expected_value = (COUNT_W + 1)'(expected_q) + ((COUNT_W + 1)'(expected_carry_q) << LOW_W);
+  assign drained_value = (COUNT_W + 1)'(drained_q) + ((COUNT_W + 1)'(drained_carry_q) << LOW_W);
+  assign received_value = (COUNT_W + 1)'(received_q) + ((COUNT_W + 1)'(received_carry_q) << LOW_W);
+  assign delivered_value = (COUNT_W + 1)'(delivered_q) +
+      ((COUNT_W + 1)'(delivered_carry_q) << LOW_W);
+
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      !node_ni_clear |=> (expected_q >= $past(
-      expected_q
-  )) && (drained_q >= $past(
-      drained_q
-  )) && (received_q >= $past(
-      received_q
+      !node_ni_clear |=> (expected_value >= $past(
+      expected_value
+  )) && (drained_value >= $past(
+      drained_value
+  )) && (received_value >= $past(
+      received_value
   )))
   else $error("ni checker: a barrier count decreased within a step");
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      !node_ni_clear && !spike_in_peer_reset |=> delivered_q >= $past(
-      delivered_q
+      !node_ni_clear && !spike_in_peer_reset |=> delivered_value >= $past(
+      delivered_value
   ))
   else $error("ni checker: delivered decreased within a step");
 
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) delivered_q <= received_q)
+  // The delivered count latched with a release has no carry pending
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      node_ni_clear |-> !delivered_carry_q)
+  else $error("ni checker: delivered count latched at a release with its carry pending");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) delivered_value <= received_value)
   else $error("ni checker: delivered exceeds received");
 
   // Management direction

@@ -225,13 +225,28 @@ module chw_ni
   // Barrier counts
   // A flit is counted one cycle after it is taken or drained, from flops, because both decisions
   // settle late in the cycle and the drained flit's destination count comes from the FIFO's read
-  // port. A taken flit counted late only makes a sampled received sum smaller. A drained flit
-  // counted late is flagged to the node, which does not count its tile as done meanwhile, so the
-  // expected count sampled with a done flag is exact.
+  // port. Each count's high half takes the carry of its low half one cycle later still, because
+  // a 32-bit carry chain was built as a ripple chain that missed the period. A taken flit
+  // counted late, or a received count whose carry is pending, only makes a sampled received
+  // sum smaller. A drained flit not yet counted, or a pending carry of expected or drained, is
+  // flagged to the node, which does not count its tile as done meanwhile, so the counts it
+  // samples with a done flag are exact. No flit is delivered close enough to a release for a
+  // carry of delivered to be pending when the node latches it.
+  localparam int unsigned LOW_W = COUNT_W / 2;
+  localparam int unsigned HIGH_W = COUNT_W - LOW_W;
+
   logic [COUNT_W-1:0] expected_q;
   logic [COUNT_W-1:0] drained_q;
   logic [COUNT_W-1:0] received_q;
   logic [COUNT_W-1:0] delivered_q;
+  logic expected_carry_q;
+  logic drained_carry_q;
+  logic received_carry_q;
+  logic delivered_carry_q;
+  logic [LOW_W:0] expected_low;
+  logic [LOW_W:0] drained_low;
+  logic [LOW_W:0] received_low;
+  logic [LOW_W:0] delivered_low;
   logic take_q;
   logic deliver_q;
   logic drain_q;
@@ -255,29 +270,50 @@ module chw_ni
     end
   end
 
+  // Low halves with their carries
+  assign expected_low  = {1'b0, expected_q[LOW_W-1:0]} + (LOW_W + 1)'(drain_q ? drain_count_q : '0);
+  assign drained_low   = {1'b0, drained_q[LOW_W-1:0]} + (LOW_W + 1)'(drain_q);
+  assign received_low  = {1'b0, received_q[LOW_W-1:0]} + (LOW_W + 1)'(take_q);
+  assign delivered_low = {1'b0, delivered_q[LOW_W-1:0]} + (LOW_W + 1)'(deliver_q);
+
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      expected_q  <= '0;
-      drained_q   <= '0;
-      received_q  <= '0;
-      delivered_q <= '0;
+      expected_q        <= '0;
+      drained_q         <= '0;
+      received_q        <= '0;
+      delivered_q       <= '0;
+      expected_carry_q  <= 1'b0;
+      drained_carry_q   <= 1'b0;
+      received_carry_q  <= 1'b0;
+      delivered_carry_q <= 1'b0;
     end else if (node_ni_clear) begin
-      expected_q  <= '0;
-      drained_q   <= '0;
-      received_q  <= '0;
-      delivered_q <= '0;
+      expected_q        <= '0;
+      drained_q         <= '0;
+      received_q        <= '0;
+      delivered_q       <= '0;
+      expected_carry_q  <= 1'b0;
+      drained_carry_q   <= 1'b0;
+      received_carry_q  <= 1'b0;
+      delivered_carry_q <= 1'b0;
     end else begin
-      if (drain_q) begin
-        expected_q <= expected_q + COUNT_W'(drain_count_q);
-        drained_q  <= drained_q + 1'b1;
-      end
-      if (take_q) begin
-        received_q <= received_q + 1'b1;
-      end
+      expected_q <= {
+        expected_q[COUNT_W-1:LOW_W] + HIGH_W'(expected_carry_q), expected_low[LOW_W-1:0]
+      };
+      drained_q <= {drained_q[COUNT_W-1:LOW_W] + HIGH_W'(drained_carry_q), drained_low[LOW_W-1:0]};
+      received_q <= {
+        received_q[COUNT_W-1:LOW_W] + HIGH_W'(received_carry_q), received_low[LOW_W-1:0]
+      };
+      expected_carry_q <= expected_low[LOW_W];
+      drained_carry_q <= drained_low[LOW_W];
+      received_carry_q <= received_low[LOW_W];
       if (spike_in_peer_reset) begin
-        delivered_q <= '0;
-      end else if (deliver_q) begin
-        delivered_q <= delivered_q + 1'b1;
+        delivered_q       <= '0;
+        delivered_carry_q <= 1'b0;
+      end else begin
+        delivered_q <= {
+          delivered_q[COUNT_W-1:LOW_W] + HIGH_W'(delivered_carry_q), delivered_low[LOW_W-1:0]
+        };
+        delivered_carry_q <= delivered_low[LOW_W];
       end
     end
   end
@@ -286,7 +322,7 @@ module chw_ni
   assign ni_node_drained = drained_q;
   assign ni_node_received = received_q;
   assign ni_node_delivered = delivered_q;
-  assign ni_node_drain_pending = drain_q;
+  assign ni_node_drain_pending = drain_q || expected_carry_q || drained_carry_q;
 
   // Management paths by role
   logic      req_out_valid;

@@ -264,19 +264,37 @@ module chw_router
   end
 
   // Counters
-  logic [ROUTER_COUNTERS-1:0][INCREMENT_W-1:0] increment;
-  logic [ROUTER_COUNTERS-1:0][INCREMENT_W-1:0] increment_q;
-  logic [ROUTER_COUNTERS-1:0][    COUNT_W-1:0] router_count_q;
-  logic                                        router_error_pulse_q;
-  logic                                        router_error_q;
+  // The events of a cycle are registered before they are summed, because the pops and output
+  // grants settle late in the cycle and a sum behind them missed the period. A counter therefore
+  // takes an event two cycles after it.
+  logic [          PORTS-1:0]                            in_valid_q;
+  logic [          PORTS-1:0]                            output_valid_q;
+  logic [          PORTS-1:0][ROUTER_ERROR_COUNTERS-1:0] pop_error_q;
+  logic [ROUTER_COUNTERS-1:0][          INCREMENT_W-1:0] increment;
+  logic [ROUTER_COUNTERS-1:0][          INCREMENT_W-1:0] increment_q;
+  logic [ROUTER_COUNTERS-1:0][              COUNT_W-1:0] router_count_q;
+  logic                                                  router_error_pulse_q;
+  logic                                                  router_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q     <= '0;
+      output_valid_q <= '0;
+      pop_error_q    <= '0;
+    end else begin
+      in_valid_q     <= in_valid;
+      output_valid_q <= alloc_output_valid;
+      pop_error_q    <= pop_error;
+    end
+  end
 
   always_comb begin
     increment = '0;
     for (int port = 0; port < PORTS; port++) begin
-      increment[RCNT_FLITS_IN] = increment[RCNT_FLITS_IN] + INCREMENT_W'(in_valid[port]);
-      increment[RCNT_FLITS_OUT] = increment[RCNT_FLITS_OUT] + INCREMENT_W'(alloc_output_valid[port]);
+      increment[RCNT_FLITS_IN]  = increment[RCNT_FLITS_IN] + INCREMENT_W'(in_valid_q[port]);
+      increment[RCNT_FLITS_OUT] = increment[RCNT_FLITS_OUT] + INCREMENT_W'(output_valid_q[port]);
       for (int kind = 0; kind < ROUTER_ERROR_COUNTERS; kind++) begin
-        increment[kind] = increment[kind] + INCREMENT_W'(pop_error[port][kind]);
+        increment[kind] = increment[kind] + INCREMENT_W'(pop_error_q[port][kind]);
       end
     end
   end
