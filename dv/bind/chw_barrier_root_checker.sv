@@ -23,10 +23,13 @@ module chw_barrier_root_checker
     input logic              [STEP_W-1:0] root_host_status_steps_left,
     input logic                           send_release,
     input logic                           step_close,
-    input logic              [STEP_W-1:0] step_next_q,
+    input logic              [STEP_W-1:0] step_next,
     input logic              [STEP_W-1:0] steps_left_q,
-    input logic              [STEP_W-1:0] steps_less_q,
-    input logic                           steps_none_q
+    input logic              [STEP_W-1:0] steps_less,
+    input logic                           steps_none,
+    input logic                           run_start,
+    input logic              [STEP_W-1:0] command_less,
+    input logic              [STEP_W-1:0] host_root_cmd_value
 );
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
@@ -57,12 +60,16 @@ module chw_barrier_root_checker
 
   // Step counts registered ahead are current when a release uses them
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      send_release |-> step_next_q == step_q + 1'b1)
-  else $error("root checker: next step %0d is not step %0d plus one", step_next_q, step_q);
+      send_release |-> step_next == step_q + 1'b1)
+  else $error("root checker: next step %0d is not step %0d plus one", step_next, step_q);
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      step_close |-> (steps_less_q == steps_left_q - 1'b1) && (steps_none_q == (steps_left_q == '0)))
+      step_close |-> (steps_less == steps_left_q - 1'b1) && (steps_none == (steps_left_q == '0)))
   else $error("root checker: steps left less one, or none left, is stale at a close");
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      run_start |-> (host_root_cmd_value != '0) && (command_less == host_root_cmd_value - 1'b1))
+  else $error("root checker: run started from a stale command value");
 
   // Status handshake
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)

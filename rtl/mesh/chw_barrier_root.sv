@@ -13,7 +13,8 @@ module chw_barrier_root
     parameter bit LEARNING = 1'b0,
     parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
     localparam int unsigned ROOT_CMD_W = 2,
-    localparam int unsigned EVENT_COUNT_W = 8
+    localparam int unsigned EVENT_COUNT_W = 8,
+    localparam int unsigned HALF_STEP_W = STEP_W / 2
 ) (
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -121,8 +122,11 @@ module chw_barrier_root
   // and the decrement of its value come from flops. From the port they missed the period.
   logic command;
   logic command_waited_q;
-  logic command_zero_q;
-  logic [STEP_W-1:0] command_less_q;
+  logic [HALF_STEP_W:0] command_low_less_q;
+  logic [STEP_W-1:HALF_STEP_W] command_high_less_q;
+  logic command_low_zero_q;
+  logic command_high_zero_q;
+  logic [STEP_W-1:0] command_less;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -133,13 +137,23 @@ module chw_barrier_root
   end
 
   always_ff @(posedge clk_mesh) begin
-    command_zero_q <= (host_root_cmd_value == '0);
-    command_less_q <= host_root_cmd_value - 1'b1;
+    command_low_less_q  <= {1'b0, host_root_cmd_value[HALF_STEP_W-1:0]} - 1'b1;
+    command_high_less_q <= host_root_cmd_value[STEP_W-1:HALF_STEP_W] - 1'b1;
+    command_low_zero_q  <= (host_root_cmd_value[HALF_STEP_W-1:0] == '0);
+    command_high_zero_q <= (host_root_cmd_value[STEP_W-1:HALF_STEP_W] == '0);
   end
+
+  // The low half's borrow picks the high half
+  assign command_less = {
+    command_low_less_q[HALF_STEP_W] ? command_high_less_q :
+        host_root_cmd_value[STEP_W-1:HALF_STEP_W],
+    command_low_less_q[HALF_STEP_W-1:0]
+  };
 
   assign root_host_cmd_ready = !step_close && !round_paired_q && command_waited_q;
   assign command = host_root_cmd_valid && root_host_cmd_ready;
-  assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q && !command_zero_q;
+  assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q &&
+      !(command_low_zero_q && command_high_zero_q);
 
   // Round results
   // The answers are registered and their partial sums added, byte by byte, in the next cycle.
@@ -245,21 +259,41 @@ module chw_barrier_root
 
   // Release, stop and sample
   // The next step number, the steps left after a release and whether none are left are
-  // registered ahead, because an increment or a zero test behind the late release decision was
-  // built as a ripple chain that missed the period. They lag one cycle behind a change, which
-  // no release can follow that closely, and no command comes in the cycle before a close.
-  logic [STEP_W-1:0] step_next_q;
-  logic [STEP_W-1:0] steps_less_q;
-  logic              steps_none_q;
+  // worked out ahead, in 16-bit halves registered apart, because an increment or a zero test
+  // behind the late release decision, and later a whole 32-bit one from flops, was built as a
+  // ripple chain that missed the period. The registered halves lag one cycle behind a change,
+  // which no release can follow that closely, and no command comes in the cycle before a close.
+  logic [HALF_STEP_W:0] step_low_next_q;
+  logic [STEP_W-1:HALF_STEP_W] step_high_next_q;
+  logic [HALF_STEP_W:0] steps_low_less_q;
+  logic [STEP_W-1:HALF_STEP_W] steps_high_less_q;
+  logic steps_low_none_q;
+  logic steps_high_none_q;
+  logic [STEP_W-1:0] step_next;
+  logic [STEP_W-1:0] steps_less;
+  logic steps_none;
 
   always_ff @(posedge clk_mesh) begin
-    step_next_q  <= step_q + 1'b1;
-    steps_less_q <= steps_left_q - 1'b1;
-    steps_none_q <= (steps_left_q == '0);
+    step_low_next_q   <= {1'b0, step_q[HALF_STEP_W-1:0]} + 1'b1;
+    step_high_next_q  <= step_q[STEP_W-1:HALF_STEP_W] + 1'b1;
+    steps_low_less_q  <= {1'b0, steps_left_q[HALF_STEP_W-1:0]} - 1'b1;
+    steps_high_less_q <= steps_left_q[STEP_W-1:HALF_STEP_W] - 1'b1;
+    steps_low_none_q  <= (steps_left_q[HALF_STEP_W-1:0] == '0);
+    steps_high_none_q <= (steps_left_q[STEP_W-1:HALF_STEP_W] == '0);
   end
 
-  assign send_release = run_start || (step_close && !steps_none_q);
-  assign send_stop = step_close && steps_none_q;
+  assign step_next = {
+    step_low_next_q[HALF_STEP_W] ? step_high_next_q : step_q[STEP_W-1:HALF_STEP_W],
+    step_low_next_q[HALF_STEP_W-1:0]
+  };
+  assign steps_less = {
+    steps_low_less_q[HALF_STEP_W] ? steps_high_less_q : steps_left_q[STEP_W-1:HALF_STEP_W],
+    steps_low_less_q[HALF_STEP_W-1:0]
+  };
+  assign steps_none = steps_low_none_q && steps_high_none_q;
+
+  assign send_release = run_start || (step_close && !steps_none);
+  assign send_stop = step_close && steps_none;
   assign send_sample = running_q && (!round_busy_q || round_end) && !step_close;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
@@ -281,11 +315,11 @@ module chw_barrier_root
     end else begin
       if (run_start) begin
         running_q    <= 1'b1;
-        step_q       <= step_next_q;
-        steps_left_q <= command_less_q;
+        step_q       <= step_next;
+        steps_left_q <= command_less;
       end else if (send_release) begin
-        step_q       <= step_next_q;
-        steps_left_q <= steps_less_q;
+        step_q       <= step_next;
+        steps_left_q <= steps_less;
       end else if (send_stop) begin
         running_q <= 1'b0;
         runs_q    <= runs_q + 1'b1;
@@ -313,7 +347,7 @@ module chw_barrier_root
       root_node_release <= send_release || send_stop;
       if (send_release) begin
         root_node_kind <= REL_RELEASE;
-        root_node_step <= step_next_q;
+        root_node_step <= step_next;
       end else if (send_stop) begin
         root_node_kind <= REL_STOP;
         root_node_step <= step_q;
