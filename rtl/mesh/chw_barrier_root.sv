@@ -11,9 +11,10 @@ module chw_barrier_root
   import chw_pkg::*;
 #(
     parameter bit LEARNING = 1'b0,
-    parameter int unsigned SUM_W = COUNT_W + TILE_INDEX_W + 1,
+    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
     localparam int unsigned ROOT_CMD_W = 2,
-    localparam int unsigned EVENT_COUNT_W = 8
+    localparam int unsigned EVENT_COUNT_W = 8,
+    localparam int unsigned HALF_STEP_W = STEP_W / 2
 ) (
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -82,23 +83,31 @@ module chw_barrier_root
   logic [SUM_W-1:0] tile_received_q;
   logic [SUM_W-1:0] host_expected_q;
   logic [SUM_W-1:0] host_received_q;
-  logic previous_good_q;
-  logic [SUM_W-1:0] previous_expected_q;
-  logic [SUM_W-1:0] previous_received_q;
+  // An answer holds four partial sums of PART_W bits, one for each byte of the counts. The
+  // total of a round needs TOTAL_W bits.
+  localparam int unsigned SUM_PARTS = 4;
+  localparam int unsigned PART_W = SUM_W / SUM_PARTS;
+  localparam int unsigned CHUNK_W = COUNT_W / SUM_PARTS;
+  localparam int unsigned PAIR_W = PART_W + CHUNK_W + 2;
+  localparam int unsigned TOTAL_W = COUNT_W + TILE_INDEX_W + 1;
 
-  localparam int unsigned LOW_W = SUM_W / 2;
-  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  logic previous_good_q;
+  logic [TOTAL_W-1:0] previous_expected_q;
+  logic [TOTAL_W-1:0] previous_received_q;
 
   logic round_answered;
   logic round_added_q;
-  logic [LOW_W:0] expected_low_q;
-  logic [LOW_W:0] received_low_q;
-  logic [HIGH_W-1:0] expected_high_q;
-  logic [HIGH_W-1:0] received_high_q;
+  logic round_paired_q;
+  logic [SUM_PARTS-1:0][PART_W:0] expected_part_q;
+  logic [SUM_PARTS-1:0][PART_W:0] received_part_q;
+  logic [1:0][PAIR_W-1:0] expected_pair_q;
+  logic [1:0][PAIR_W-1:0] received_pair_q;
+  logic [TOTAL_W-1:0] round_expected;
+  logic [TOTAL_W-1:0] round_received;
   logic round_end;
   logic round_done_q;
-  logic [SUM_W-1:0] round_expected_q;
-  logic [SUM_W-1:0] round_received_q;
+  logic round_balanced_q;
+  logic round_repeated_q;
   logic round_good;
   logic step_close;
   logic run_start;
@@ -108,17 +117,50 @@ module chw_barrier_root
 
   // Commands
   // A command waits out the cycle in which a step closes, so a run is never started or changed
-  // in the middle of a stop.
+  // in the middle of a stop, and the cycle before, so the step counts it changes have settled
+  // when a step closes. It is taken no earlier than its second cycle of valid, so the zero test
+  // and the decrement of its value come from flops. From the port they missed the period.
   logic command;
-  assign root_host_cmd_ready = !step_close;
+  logic command_waited_q;
+  logic [HALF_STEP_W:0] command_low_less_q;
+  logic [STEP_W-1:HALF_STEP_W] command_high_less_q;
+  logic command_low_zero_q;
+  logic command_high_zero_q;
+  logic [STEP_W-1:0] command_less;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      command_waited_q <= 1'b0;
+    end else begin
+      command_waited_q <= host_root_cmd_valid && !command;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    command_low_less_q  <= {1'b0, host_root_cmd_value[HALF_STEP_W-1:0]} - 1'b1;
+    command_high_less_q <= host_root_cmd_value[STEP_W-1:HALF_STEP_W] - 1'b1;
+    command_low_zero_q  <= (host_root_cmd_value[HALF_STEP_W-1:0] == '0);
+    command_high_zero_q <= (host_root_cmd_value[STEP_W-1:HALF_STEP_W] == '0);
+  end
+
+  // The low half's borrow picks the high half
+  assign command_less = {
+    command_low_less_q[HALF_STEP_W] ? command_high_less_q :
+        host_root_cmd_value[STEP_W-1:HALF_STEP_W],
+    command_low_less_q[HALF_STEP_W-1:0]
+  };
+
+  assign root_host_cmd_ready = !step_close && !round_paired_q && command_waited_q;
   assign command = host_root_cmd_valid && root_host_cmd_ready;
   assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q &&
-      (host_root_cmd_value != '0);
+      !(command_low_zero_q && command_high_zero_q);
 
   // Round results
-  // The answers are registered, added in two halves over the next two cycles and compared in the
-  // cycle after that. A 41-bit carry chain in one cycle misses the mesh period, so the low half
-  // and its carry come first and the high half takes that carry in the next cycle.
+  // The answers are registered and their partial sums added, byte by byte, in the next cycle.
+  // The bytes are then combined in pairs, and in the cycle after that into the totals, which
+  // are compared at once. The step closes in the next cycle from the registered results. No
+  // carry chain is longer than about 25 bits, and the close is decoded from flops, because a
+  // close from a 41-bit comparison enabled every run register and missed the period.
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       tile_seen_q <= 1'b0;
@@ -153,38 +195,57 @@ module chw_barrier_root
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      round_added_q <= 1'b0;
-      round_end     <= 1'b0;
+      round_added_q  <= 1'b0;
+      round_paired_q <= 1'b0;
+      round_end      <= 1'b0;
     end else begin
-      round_added_q <= round_answered;
-      round_end     <= round_added_q;
+      round_added_q  <= round_answered;
+      round_paired_q <= round_added_q;
+      round_end      <= round_paired_q;
     end
   end
 
   always_ff @(posedge clk_mesh) begin
     if (round_answered) begin
-      round_done_q    <= tile_done_q && host_done_q;
-      expected_low_q  <= {1'b0, tile_expected_q[LOW_W-1:0]} + {1'b0, host_expected_q[LOW_W-1:0]};
-      received_low_q  <= {1'b0, tile_received_q[LOW_W-1:0]} + {1'b0, host_received_q[LOW_W-1:0]};
-      expected_high_q <= tile_expected_q[SUM_W-1:LOW_W] + host_expected_q[SUM_W-1:LOW_W];
-      received_high_q <= tile_received_q[SUM_W-1:LOW_W] + host_received_q[SUM_W-1:LOW_W];
+      round_done_q <= tile_done_q && host_done_q;
+      for (int k = 0; k < SUM_PARTS; k++) begin
+        expected_part_q[k] <= (PART_W + 1)'(tile_expected_q[k*PART_W+:PART_W]) +
+            (PART_W + 1)'(host_expected_q[k*PART_W+:PART_W]);
+        received_part_q[k] <= (PART_W + 1)'(tile_received_q[k*PART_W+:PART_W]) +
+            (PART_W + 1)'(host_received_q[k*PART_W+:PART_W]);
+      end
     end
   end
 
   always_ff @(posedge clk_mesh) begin
     if (round_added_q) begin
-      round_expected_q <= {
-        expected_high_q + HIGH_W'(expected_low_q[LOW_W]), expected_low_q[LOW_W-1:0]
-      };
-      round_received_q <= {
-        received_high_q + HIGH_W'(received_low_q[LOW_W]), received_low_q[LOW_W-1:0]
-      };
+      for (int pair = 0; pair < 2; pair++) begin
+        expected_pair_q[pair] <= PAIR_W'(expected_part_q[2*pair]) +
+            (PAIR_W'(expected_part_q[2*pair+1]) << CHUNK_W);
+        received_pair_q[pair] <= PAIR_W'(received_part_q[2*pair]) +
+            (PAIR_W'(received_part_q[2*pair+1]) << CHUNK_W);
+      end
     end
   end
 
-  assign round_good = round_done_q && (round_expected_q == round_received_q);
-  assign step_close = round_end && running_q && round_good && previous_good_q &&
-      (round_expected_q == previous_expected_q) && (round_received_q == previous_received_q);
+  // Totals
+  assign round_expected = TOTAL_W'(expected_pair_q[0]) +
+      (TOTAL_W'(expected_pair_q[1]) << (2 * CHUNK_W));
+  assign round_received = TOTAL_W'(received_pair_q[0]) +
+      (TOTAL_W'(received_pair_q[1]) << (2 * CHUNK_W));
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_paired_q) begin
+      round_balanced_q <= (round_expected == round_received);
+      round_repeated_q    <= (round_expected == previous_expected_q) &&
+          (round_received == previous_received_q);
+      previous_expected_q <= round_expected;
+      previous_received_q <= round_received;
+    end
+  end
+
+  assign round_good = round_done_q && round_balanced_q;
+  assign step_close = round_end && running_q && round_good && previous_good_q && round_repeated_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -196,16 +257,43 @@ module chw_barrier_root
     end
   end
 
+  // Release, stop and sample
+  // The next step number, the steps left after a release and whether none are left are
+  // worked out ahead, in 16-bit halves registered apart, because an increment or a zero test
+  // behind the late release decision, and later a whole 32-bit one from flops, was built as a
+  // ripple chain that missed the period. The registered halves lag one cycle behind a change,
+  // which no release can follow that closely, and no command comes in the cycle before a close.
+  logic [HALF_STEP_W:0] step_low_next_q;
+  logic [STEP_W-1:HALF_STEP_W] step_high_next_q;
+  logic [HALF_STEP_W:0] steps_low_less_q;
+  logic [STEP_W-1:HALF_STEP_W] steps_high_less_q;
+  logic steps_low_none_q;
+  logic steps_high_none_q;
+  logic [STEP_W-1:0] step_next;
+  logic [STEP_W-1:0] steps_less;
+  logic steps_none;
+
   always_ff @(posedge clk_mesh) begin
-    if (round_end) begin
-      previous_expected_q <= round_expected_q;
-      previous_received_q <= round_received_q;
-    end
+    step_low_next_q   <= {1'b0, step_q[HALF_STEP_W-1:0]} + 1'b1;
+    step_high_next_q  <= step_q[STEP_W-1:HALF_STEP_W] + 1'b1;
+    steps_low_less_q  <= {1'b0, steps_left_q[HALF_STEP_W-1:0]} - 1'b1;
+    steps_high_less_q <= steps_left_q[STEP_W-1:HALF_STEP_W] - 1'b1;
+    steps_low_none_q  <= (steps_left_q[HALF_STEP_W-1:0] == '0);
+    steps_high_none_q <= (steps_left_q[STEP_W-1:HALF_STEP_W] == '0);
   end
 
-  // Release, stop and sample
-  assign send_release = run_start || (step_close && (steps_left_q != '0));
-  assign send_stop = step_close && (steps_left_q == '0);
+  assign step_next = {
+    step_low_next_q[HALF_STEP_W] ? step_high_next_q : step_q[STEP_W-1:HALF_STEP_W],
+    step_low_next_q[HALF_STEP_W-1:0]
+  };
+  assign steps_less = {
+    steps_low_less_q[HALF_STEP_W] ? steps_high_less_q : steps_left_q[STEP_W-1:HALF_STEP_W],
+    steps_low_less_q[HALF_STEP_W-1:0]
+  };
+  assign steps_none = steps_low_none_q && steps_high_none_q;
+
+  assign send_release = run_start || (step_close && !steps_none);
+  assign send_stop = step_close && steps_none;
   assign send_sample = running_q && (!round_busy_q || round_end) && !step_close;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
@@ -227,11 +315,11 @@ module chw_barrier_root
     end else begin
       if (run_start) begin
         running_q    <= 1'b1;
-        step_q       <= step_q + 1'b1;
-        steps_left_q <= host_root_cmd_value - 1'b1;
+        step_q       <= step_next;
+        steps_left_q <= command_less;
       end else if (send_release) begin
-        step_q       <= step_q + 1'b1;
-        steps_left_q <= steps_left_q - 1'b1;
+        step_q       <= step_next;
+        steps_left_q <= steps_less;
       end else if (send_stop) begin
         running_q <= 1'b0;
         runs_q    <= runs_q + 1'b1;
@@ -259,7 +347,7 @@ module chw_barrier_root
       root_node_release <= send_release || send_stop;
       if (send_release) begin
         root_node_kind <= REL_RELEASE;
-        root_node_step <= step_q + 1'b1;
+        root_node_step <= step_next;
       end else if (send_stop) begin
         root_node_kind <= REL_STOP;
         root_node_step <= step_q;
