@@ -1,4 +1,5 @@
-// Assertions for chw_syn_rows: buffer occupancy, head moves and the management read-modify-write.
+// Assertions for chw_syn_rows: buffer occupancy, head moves, the lead slots and the management
+// read-modify-write.
 
 module chw_syn_rows_checker
   import chw_pkg::*;
@@ -12,7 +13,14 @@ module chw_syn_rows_checker
     input logic [SYN_ROW_ADDR_W-1:0] unpack_rows_head,
     input logic                      prefetch,
     input logic                      rmw_q,
-    input logic                      mgmt_take
+    input logic                      mgmt_take,
+    input logic                      jump_read,
+    input logic                      rows_cache_grant,
+    input logic                      syn_rows_sweep,
+    input logic [               1:0] lead_count_q,
+    input logic [SYN_ROW_ADDR_W-1:0] lead_row_q,
+    input logic                      lead_read,
+    input logic                      lead_take
 );
 
   localparam int unsigned ROW_SLOTS = 4;
@@ -41,6 +49,39 @@ module chw_syn_rows_checker
   a_rmw_single :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_q |=> !rmw_q);
 
+  // Lead slots: a read only in a cycle the port is otherwise idle, and a take only on a restart at
+  // the lead row, which leaves the buffer holding that row
+  localparam int unsigned LEAD_SLOTS = 2;
+
+  a_lead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_count_q <= LEAD_SLOTS);
+
+  a_lead_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_read |-> !prefetch && !jump_read && !mgmt_take && !rmw_q && !rows_cache_grant);
+
+  a_lead_not_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_rows_sweep |-> !lead_read && !lead_take);
+
+  a_lead_take_on_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_take |-> unpack_rows_jump && (unpack_rows_head == lead_row_q) && (lead_count_q != '0));
+
+  logic [SYN_ROW_ADDR_W-1:0] taken_row_q;
+  logic [               1:0] taken_count_q;
+
+  always_ff @(posedge clk) begin
+    taken_row_q   <= lead_row_q;
+    taken_count_q <= lead_count_q;
+  end
+
+  a_lead_take_fills :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_take |=> (head_q == taken_row_q) && (count_q >= 3'(taken_count_q)));
+
+  a_lead_take_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_take |-> !jump_read);
+
 endmodule
 
 bind chw_syn_rows chw_syn_rows_checker u_chw_syn_rows_checker (
@@ -53,5 +94,12 @@ bind chw_syn_rows chw_syn_rows_checker u_chw_syn_rows_checker (
     .unpack_rows_head(unpack_rows_head),
     .prefetch        (prefetch),
     .rmw_q           (rmw_q),
-    .mgmt_take       (mgmt_take)
+    .mgmt_take       (mgmt_take),
+    .jump_read       (jump_read),
+    .rows_cache_grant(rows_cache_grant),
+    .syn_rows_sweep  (syn_rows_sweep),
+    .lead_count_q    (lead_count_q),
+    .lead_row_q      (lead_row_q),
+    .lead_read       (lead_read),
+    .lead_take       (lead_take)
 );

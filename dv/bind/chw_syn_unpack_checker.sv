@@ -1,4 +1,5 @@
-// Assertions for chw_syn_unpack: list queue pops, descriptor return and the extracted lanes.
+// Assertions for chw_syn_unpack: list queue pops, descriptor return, the descriptor look-ahead
+// and the extracted lanes.
 
 module chw_syn_unpack_checker
   import chw_pkg::*;
@@ -14,7 +15,13 @@ module chw_syn_unpack_checker
     input logic [UNPACK_WIDTH-1:0] unpack_weight_valid,
     input logic                    plan,
     input logic                    join_next,
-    input logic                    queued_row_same
+    input logic                    queued_row_same,
+    input logic                    origin_buffered,
+    input logic                    unpack_rows_jump,
+    input logic                    desc_ahead_taken,
+    input logic [GROUP_DESC_W-1:0] desc_q,
+    input logic [             6:0] plan_desc_offset_q,
+    input logic [           127:0] window
 );
 
   localparam int unsigned DESC_WAIT_LIMIT = 1;
@@ -51,6 +58,19 @@ module chw_syn_unpack_checker
   a_desc_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) desc_wait_cycles_q <= DESC_WAIT_LIMIT);
 
+  // A descriptor cut ahead is the one the window stage cuts from the same plan a cycle later
+  a_desc_ahead_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan && desc_ahead_taken |=> desc_q == GROUP_DESC_W'(window >> plan_desc_offset_q));
+
+  a_desc_ahead_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan && desc_ahead_taken |-> list_active_q && !join_next);
+
+  // A plan from the lead slots restarts the buffer in the same cycle
+  a_lead_plan_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) plan && !origin_buffered |-> unpack_rows_jump);
+
   // List shapes only the unpacker sees: a list that starts in the row where the one before it
   // ended, and two lists planned in one cycle
   logic listed_q;
@@ -84,5 +104,11 @@ bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
     .unpack_weight_valid(unpack_weight_valid),
     .plan               (plan),
     .join_next          (join_next),
-    .queued_row_same    (queued_row_same)
+    .queued_row_same    (queued_row_same),
+    .origin_buffered    (origin_buffered),
+    .unpack_rows_jump   (unpack_rows_jump),
+    .desc_ahead_taken   (desc_ahead_taken),
+    .desc_q             (desc_q),
+    .plan_desc_offset_q (plan_desc_offset_q),
+    .window             (window)
 );

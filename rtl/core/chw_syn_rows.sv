@@ -22,8 +22,15 @@ module chw_syn_rows
     input  logic                                     unpack_rows_jump,
     input  logic                                     unpack_rows_jump_wanted,
     input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_head,
+    input  logic                                     unpack_rows_lead_valid,
+    input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
     output logic [               2:0]                rows_unpack_count,
+    output logic [               2:0]                rows_unpack_landed,
+    output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_lead_row,
+    output logic [               1:0]                rows_unpack_lead_count,
+    output logic                                     rows_unpack_lead_copy,
+    output logic [               1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
     output logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
 
     // Management window WIN_SYNAPSE
@@ -85,6 +92,27 @@ module chw_syn_rows
   logic [SYN_ROW_ADDR_W-1:0] prefetch_row;
   logic jump_read;
   logic jump_landing;
+
+  // Lead slots, count includes a read issued last cycle whose row lands now
+  localparam int unsigned LEAD_SLOTS = 2;
+
+  logic [SYN_ROW_ADDR_W-1:0] lead_row_q;
+  logic [1:0] lead_count_q;
+  logic [LEAD_SLOTS-1:0][SYN_ROW_W-1:0] lead_data_q;
+  logic land_lead_q;
+  logic land_lead_index_q;
+  logic copy_q;
+  logic [LEAD_SLOTS-1:0] copy_rows_q;
+  logic lead_on;
+  logic lead_match;
+  logic lead_near;
+  logic lead_wants;
+  logic lead_first;
+  logic lead_read;
+  logic [SYN_ROW_ADDR_W-1:0] lead_read_row;
+  logic lead_hit;
+  logic lead_take;
+
   assign prefetch_wants = syn_rows_active && (count_q < 3'(ROW_SLOTS));
   // No port takes a transfer until the first cycle after reset
   logic live_q;
@@ -110,12 +138,37 @@ module chw_syn_rows
 
   // A list outside the buffer has its first row read in the cycle the unpacker asks for it,
   // before the pipeline is known to move. The row lands only if the jump is taken.
-  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !mgmt_take && !rmw_q &&
-      !cache_take;
+  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !lead_hit && !mgmt_take &&
+      !rmw_q && !cache_take;
   assign jump_landing = jump_read && unpack_rows_jump;
   assign prefetch = prefetch_wants && !mgmt_take && !rmw_q && !cache_take &&
-      !unpack_rows_jump_wanted;
+      !unpack_rows_jump_wanted && !lead_first;
   assign prefetch_row = head_q + SYN_ROW_ADDR_W'(count_q);
+
+  // The lead slots follow the list at the head of the queue and read its first two rows in cycles
+  // the buffer leaves free. A list that starts less than four rows past the head needs no lead,
+  // because the buffer moves onto it. A management write empties them, and the sweep does not
+  // use them.
+  assign lead_on = syn_rows_active && !syn_rows_sweep && !syn_rows_restart && !rmw_q;
+  assign lead_match = lead_row_q == unpack_rows_lead_row;
+  assign lead_near = (unpack_rows_lead_row - head_q) < SYN_ROW_ADDR_W'(ROW_SLOTS);
+  assign lead_read_row = lead_match ? lead_row_q + SYN_ROW_ADDR_W'(lead_count_q) :
+      unpack_rows_lead_row;
+
+  // A plan moves less than half a row, so three buffered rows last the next two plans, and the
+  // lead reads go first then. A short list is often done before the buffer is full.
+  assign lead_first = lead_wants && (count_q >= 3'(ROW_SLOTS - 1));
+
+  // A restart onto the lead row takes the lead slots in place of the read, and a lead read in
+  // that cycle lands in the buffer as its next row. The rows are copied into their slots in the
+  // next cycle, when the window stage reads the lead slots instead. That keeps the pipeline's
+  // advance off the enables of the slots.
+  assign lead_hit = lead_on && (lead_count_q != '0) && (lead_row_q == unpack_rows_head);
+  assign lead_take = unpack_rows_jump && lead_hit;
+  assign lead_wants = lead_on && unpack_rows_lead_valid && !lead_near &&
+      (!lead_match || (lead_count_q < 2'(LEAD_SLOTS))) &&
+      (lead_match || !unpack_rows_jump_wanted);
+  assign lead_read = lead_wants && !mgmt_take && !cache_take && !jump_read && !prefetch;
 
   always_comb begin
     merged_row = sram_read_data;
@@ -144,6 +197,9 @@ module chw_syn_rows
       sram_addr = unpack_rows_head;
     end else if (prefetch) begin
       sram_req = 1'b1;
+    end else if (lead_read) begin
+      sram_req  = 1'b1;
+      sram_addr = lead_read_row;
     end
   end
 
@@ -167,6 +223,9 @@ module chw_syn_rows
     end else if (syn_rows_restart) begin
       head_q  <= '0;
       count_q <= '0;
+    end else if (lead_take) begin
+      head_q  <= unpack_rows_head;
+      count_q <= 3'(lead_count_q) + 3'(lead_read);
     end else if (unpack_rows_jump) begin
       head_q  <= unpack_rows_head;
       count_q <= 3'(jump_landing);
@@ -183,7 +242,7 @@ module chw_syn_rows
     if (!rst_n) begin
       land_q <= 1'b0;
     end else begin
-      land_q <= prefetch || jump_landing;
+      land_q <= prefetch || jump_landing || lead_read;
     end
   end
 
@@ -194,6 +253,26 @@ module chw_syn_rows
     end else if (prefetch) begin
       land_slot_q <= prefetch_row[SLOT_SEL_W-1:0];
       land_row_q  <= prefetch_row;
+    end else if (lead_read) begin
+      land_slot_q <= lead_read_row[SLOT_SEL_W-1:0];
+      land_row_q  <= lead_read_row;
+    end
+    land_lead_q <= lead_read && !lead_take;
+    land_lead_index_q <= lead_match && (lead_count_q != '0);
+  end
+
+  // Lead slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_row_q   <= '0;
+      lead_count_q <= '0;
+    end else if (!lead_on || lead_take) begin
+      lead_count_q <= '0;
+    end else if (!lead_match) begin
+      lead_row_q   <= unpack_rows_lead_row;
+      lead_count_q <= 2'(lead_read);
+    end else begin
+      lead_count_q <= lead_count_q + 2'(lead_read);
     end
   end
 
@@ -227,9 +306,42 @@ module chw_syn_rows
       (mgmt_row_q[SYN_ROW_ADDR_W-1:NEAR_W] == head_q[SYN_ROW_ADDR_W-1:NEAR_W]);
   assign mgmt_row_buffered = mgmt_row_near && (mgmt_row_offset < NEAR_W'(count_q));
 
+  logic [SYN_ROW_W-1:0] land_data;
+
+  assign land_data = land_cached ? cache_rows_slot_data[land_slot_q] : sram_read_data;
+
   always_ff @(posedge clk) begin
-    if (land_q) begin
-      slot_q[land_slot_q] <= land_cached ? cache_rows_slot_data[land_slot_q] : sram_read_data;
+    if (land_q && land_lead_q) begin
+      lead_data_q[land_lead_index_q] <= land_data;
+    end
+  end
+
+  // Taken lead rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_q <= 1'b0;
+    end else begin
+      copy_q <= lead_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lead_take) begin
+      copy_rows_q <= {lead_count_q == 2'd2, 1'b1};
+    end
+  end
+
+  // The copy goes before the landing, which can be the row after the copied ones
+  always_ff @(posedge clk) begin
+    if (copy_q) begin
+      for (int j = 0; j < LEAD_SLOTS; j++) begin
+        if (copy_rows_q[j]) begin
+          slot_q[lead_row_q[SLOT_SEL_W-1:0]+SLOT_SEL_W'(j)] <= lead_data_q[j];
+        end
+      end
+    end
+    if (land_q && !land_lead_q) begin
+      slot_q[land_slot_q] <= land_data;
     end
     for (int s = 0; s < ROW_SLOTS; s++) begin
       if (cache_row_buffered[s]) begin
@@ -241,9 +353,26 @@ module chw_syn_rows
     end
   end
 
-  assign rows_unpack_head  = head_q;
+  assign rows_unpack_head = head_q;
   assign rows_unpack_count = count_q;
-  assign rows_unpack_data  = slot_q;
+  assign rows_unpack_lead_row = lead_row_q;
+  assign rows_unpack_lead_count = lead_on ? lead_count_q : '0;
+  assign rows_unpack_lead_copy = copy_q;
+  assign rows_unpack_lead_data = lead_data_q;
+
+  // Rows in their slots now, for the unpacker's descriptor look-ahead. A slot that changes in this
+  // cycle counts as not landed.
+  always_comb begin
+    rows_unpack_landed = count_q;
+    if (land_q && !land_lead_q && (count_q != '0)) begin
+      rows_unpack_landed = count_q - 3'd1;
+    end
+    if (rmw_q || copy_q || (cache_rows_slot_changed != '0)) begin
+      rows_unpack_landed = '0;
+    end
+  end
+
+  assign rows_unpack_data = slot_q;
 
   // Management
   always_ff @(posedge clk or negedge rst_n) begin

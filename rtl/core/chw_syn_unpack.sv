@@ -3,8 +3,9 @@
 // equal width, so entry k of a plan starts at a multiple of that width, and a list that ends is
 // followed in the same plan by the next one when it starts exactly where the first ends. The
 // window stage aligns 128 bits at the plan's first bit, and the extract stage cuts the fields out.
-// An in-stream group descriptor ends its plan, and the next plan takes the descriptor from the
-// window stage, which leaves one empty cycle.
+// An in-stream group descriptor ends its plan. The plan stage cuts the descriptor from the row
+// buffer in the same cycle when its rows have landed, so the next plan can start the group at
+// once. Otherwise the descriptor comes from the window stage, which leaves one empty cycle.
 
 module chw_syn_unpack
   import chw_pkg::*;
@@ -31,8 +32,15 @@ module chw_syn_unpack
     output logic                                     unpack_rows_jump,
     output logic                                     unpack_rows_jump_wanted,
     output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_head,
+    output logic                                     unpack_rows_lead_valid,
+    output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
     input  logic [               2:0]                rows_unpack_count,
+    input  logic [               2:0]                rows_unpack_landed,
+    input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_lead_row,
+    input  logic [               1:0]                rows_unpack_lead_count,
+    input  logic                                     rows_unpack_lead_copy,
+    input  logic [               1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
     input  logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
 
     // Extracted entries
@@ -323,6 +331,7 @@ module chw_syn_unpack
   logic row_near;
   logic need_next_row;
   logic origin_buffered;
+  logic lead_resident;
   logic resident;
   logic plan;
 
@@ -337,10 +346,38 @@ module chw_syn_unpack
       (origin_row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == rows_unpack_head[SYN_ROW_ADDR_W-1:ROW_NEAR_W]);
   assign need_next_row = origin[ROW_BIT_W-1:0] > ROW_BIT_W'(SYN_ROW_W - WINDOW_W);
   assign origin_buffered = row_near && (row_offset < ROW_NEAR_W'(rows_unpack_count));
-  assign resident = origin_buffered &&
+  // A window in the lead slots is resident too, because the restart copies them into the buffer
+  // in time for the window stage
+  assign lead_resident = (origin_row == rows_unpack_lead_row) &&
+      (rows_unpack_lead_count > (need_next_row ? 2'd1 : 2'd0));
+  assign resident = origin_buffered ?
       (!need_next_row || ((ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(1) <
-                          (ROW_NEAR_W + 1)'(rows_unpack_count)));
+                          (ROW_NEAR_W + 1)'(rows_unpack_count))) : lead_resident;
   assign plan = syn_unpack_advance && have_first && resident && !learn_unpack_hold;
+
+  // Descriptor look-ahead
+  // In a list in progress the descriptor that ends a group sits at the end bit worked out for the
+  // join, within the cursor's row and the next, so it is cut from those two slots when both have
+  // landed. A row landing in this cycle is not in its slot yet.
+  logic [SLOT_SEL_W-1:0] cursor_slot;
+  logic [SLOT_SEL_W-1:0] cursor_next_slot;
+  logic [2*SYN_ROW_W-1:0] desc_pair;
+  logic desc_two_rows;
+  logic [ROW_NEAR_W:0] desc_rows_needed;
+  logic desc_ahead;
+  logic desc_ahead_taken;
+  chw_group_desc_t desc_ahead_value;
+
+  assign cursor_slot = cursor_row[SLOT_SEL_W-1:0];
+  assign cursor_next_slot = cursor_slot + SLOT_SEL_W'(1);
+  assign desc_pair = {rows_unpack_data[cursor_next_slot], rows_unpack_data[cursor_slot]};
+  assign desc_ahead_value = GROUP_DESC_W'(desc_pair >> current_end_bit);
+  assign desc_two_rows = current_end_bit > (ROW_BIT_W + 1)'(SYN_ROW_W - GROUP_DESC_W);
+  assign desc_rows_needed = (ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(desc_two_rows) +
+      (ROW_NEAR_W + 1)'(1);
+  assign desc_ahead = list_active_q && origin_buffered &&
+      (desc_rows_needed <= (ROW_NEAR_W + 1)'(rows_unpack_landed));
+  assign desc_ahead_taken = first_desc && desc_ahead;
 
   // Rows behind the origin are released even when the plan must wait for the next row, because
   // that row may need their slot. An origin row that is not buffered restarts the buffer there,
@@ -349,6 +386,8 @@ module chw_syn_unpack
   assign unpack_rows_jump_wanted = have_first && !origin_buffered;
   assign unpack_rows_jump = syn_unpack_advance && unpack_rows_jump_wanted;
   assign unpack_rows_head = origin_row;
+  assign unpack_rows_lead_valid = fetch_unpack_valid;
+  assign unpack_rows_lead_row = queued_row;
   assign unpack_fetch_pop = plan && (fresh || join_next);
 
   // List state update
@@ -399,7 +438,7 @@ module chw_syn_unpack
     if (syn_unpack_advance) begin
       plan_slot_q <= origin_row[SLOT_SEL_W-1:0];
       plan_bit_q <= origin[ROW_BIT_W-1:0];
-      plan_desc_q <= plan && plan_desc;
+      plan_desc_q <= plan && plan_desc && !desc_ahead_taken;
       plan_desc_offset_q <= plan_desc_offset;
       for (int k = 0; k < UNPACK_WIDTH; k++) begin
         plan_lane_q[k] <= plan_lane[k];
@@ -416,7 +455,9 @@ module chw_syn_unpack
 
   assign plan_slot = plan_slot_q;
   assign plan_next_slot = plan_slot + SLOT_SEL_W'(1);
-  assign row_pair = {rows_unpack_data[plan_next_slot], rows_unpack_data[plan_slot]};
+  // A plan from the lead slots reads them in the cycle their rows are copied into the buffer
+  assign row_pair = rows_unpack_lead_copy ? {rows_unpack_lead_data[1], rows_unpack_lead_data[0]} :
+      {rows_unpack_data[plan_next_slot], rows_unpack_data[plan_slot]};
   assign window = WINDOW_W'(row_pair >> plan_bit_q);
 
   // The descriptor is cut from the window in this stage already, so the next plan waits for it
@@ -427,14 +468,14 @@ module chw_syn_unpack
       desc_valid_q   <= 1'b0;
     end else if (syn_unpack_advance) begin
       window_valid_q <= plan_valid_q;
-      desc_valid_q   <= plan_valid_q && plan_desc_q;
+      desc_valid_q   <= (plan_valid_q && plan_desc_q) || (plan && desc_ahead_taken);
     end
   end
 
   always_ff @(posedge clk) begin
     if (syn_unpack_advance) begin
       window_q <= window;
-      desc_q   <= GROUP_DESC_W'(window >> plan_desc_offset_q);
+      desc_q   <= plan_desc_q ? GROUP_DESC_W'(window >> plan_desc_offset_q) : desc_ahead_value;
       for (int k = 0; k < UNPACK_WIDTH; k++) begin
         window_lane_q[k] <= plan_lane_q[k];
         window_lane_q[k].valid <= plan_valid_q && plan_lane_q[k].valid;

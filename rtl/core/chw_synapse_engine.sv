@@ -158,8 +158,15 @@ module chw_synapse_engine
   logic unpack_rows_jump;
   logic unpack_rows_jump_wanted;
   logic [SYN_ROW_ADDR_W-1:0] unpack_rows_head;
+  logic unpack_rows_lead_valid;
+  logic [SYN_ROW_ADDR_W-1:0] unpack_rows_lead_row;
   logic [SYN_ROW_ADDR_W-1:0] rows_unpack_head;
   logic [2:0] rows_unpack_count;
+  logic [2:0] rows_unpack_landed;
+  logic [SYN_ROW_ADDR_W-1:0] rows_unpack_lead_row;
+  logic [1:0] rows_unpack_lead_count;
+  logic rows_unpack_lead_copy;
+  logic [1:0][SYN_ROW_W-1:0] rows_unpack_lead_data;
   logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data;
 
   // Unpacker to contribution stages
@@ -242,8 +249,15 @@ module chw_synapse_engine
       .unpack_rows_jump       (unpack_rows_jump),
       .unpack_rows_jump_wanted(unpack_rows_jump_wanted),
       .unpack_rows_head       (unpack_rows_head),
+      .unpack_rows_lead_valid (unpack_rows_lead_valid),
+      .unpack_rows_lead_row   (unpack_rows_lead_row),
       .rows_unpack_head       (rows_unpack_head),
       .rows_unpack_count      (rows_unpack_count),
+      .rows_unpack_landed     (rows_unpack_landed),
+      .rows_unpack_lead_row   (rows_unpack_lead_row),
+      .rows_unpack_lead_count (rows_unpack_lead_count),
+      .rows_unpack_lead_copy  (rows_unpack_lead_copy),
+      .rows_unpack_lead_data  (rows_unpack_lead_data),
       .rows_unpack_data       (rows_unpack_data),
       .mgmt_synapse_valid     (mgmt_synapse_valid),
       .mgmt_synapse_write     (mgmt_synapse_write),
@@ -281,8 +295,15 @@ module chw_synapse_engine
       .unpack_rows_jump         (unpack_rows_jump),
       .unpack_rows_jump_wanted  (unpack_rows_jump_wanted),
       .unpack_rows_head         (unpack_rows_head),
+      .unpack_rows_lead_valid   (unpack_rows_lead_valid),
+      .unpack_rows_lead_row     (unpack_rows_lead_row),
       .rows_unpack_head         (rows_unpack_head),
       .rows_unpack_count        (rows_unpack_count),
+      .rows_unpack_landed       (rows_unpack_landed),
+      .rows_unpack_lead_row     (rows_unpack_lead_row),
+      .rows_unpack_lead_count   (rows_unpack_lead_count),
+      .rows_unpack_lead_copy    (rows_unpack_lead_copy),
+      .rows_unpack_lead_data    (rows_unpack_lead_data),
       .rows_unpack_data         (rows_unpack_data),
       .unpack_weight_valid      (unpack_weight_valid),
       .unpack_weight_target     (unpack_weight_target),
