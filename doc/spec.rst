@@ -918,11 +918,25 @@ synapse event ``{neuron, slot, value}`` as given in `Weight and delay decode`_,
 in list order.
 
 Fetch runs ahead of unpack: it reads the next spike's axon entry while the
-current list is unpacked, and streams 256-bit rows into a small buffer. The
-unpacker extracts up to four entries a cycle. The end of one list and the start
-of the next can share a cycle, because the next list's first format comes from
-the axon table. An in-stream group descriptor ends the cycle and is decoded for
-the next one.
+current list is unpacked, and streams 256-bit rows into a buffer of four rows.
+The unpacker extracts up to four entries a cycle. The end of one list and the
+start of the next can share a cycle, because the next list's first format comes
+from the axon table.
+
+A list that starts outside the buffered rows restarts the buffer at its first
+row. Two lead slots hold the first two rows of the next list in the queue. They
+are read in cycles the buffer leaves the SRAM port free, so a restart onto them
+costs no cycle, and the list's first entries are planned in the restart cycle.
+A list that follows a short one (about two plans or fewer) can find its lead
+rows not yet read, and then waits for them. The lead slots are emptied by every
+management write to the synapse memory, and the learning sweep does not use
+them.
+
+An in-stream group descriptor ends the cycle. When the rows that hold it are
+already in the buffer, the unpacker cuts it out in that cycle, and the next
+group starts in the following one. Otherwise it is decoded one cycle later,
+which leaves one empty cycle. This happens for a group that ends in the first
+plan of its list, or whose rows are still being read.
 
 A list that runs past the end of the synapse memory (bit address 2^20) wraps
 to bit 0. The engine does not check a list for sense: a list that overlaps
