@@ -1,6 +1,6 @@
 // Axon fetch: reads the input axon table for each walked spike and queues its list for the unpacker.
-// It runs ahead of the unpacker by up to LIST_DEPTH lists. The queue shifts on a pop, so its head
-// comes straight from a register. An invalid axon or a list of no groups is
+// It runs ahead of the unpacker by up to LIST_DEPTH lists. The head pointer is one-hot, so the head
+// list reaches the unpacker through a single AND-OR level. An invalid axon or a list of no groups is
 // dropped here, which consumes the spike. Management shares the table port and wins it once it has
 // waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle.
 
@@ -38,6 +38,8 @@ module chw_syn_fetch
     output logic [MGMT_DATA_W-1:0] axon_in_mgmt_rdata
 );
 
+  localparam int unsigned LIST_INDEX_W = $clog2(LIST_DEPTH);
+  localparam logic [LIST_DEPTH-1:0] HEAD_FIRST = LIST_DEPTH'(1);
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
   localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX + 1);
 
@@ -54,8 +56,10 @@ module chw_syn_fetch
   logic [AXON_W-1:0] table_addr;
   chw_axon_entry_t table_read_data;
 
-  // Queue state, entry 0 is the head
+  // Queue state
   list_t [LIST_DEPTH-1:0] queue_q;
+  logic [LIST_DEPTH-1:0] head_q;
+  logic [LIST_INDEX_W-1:0] tail_q;
   logic [LIST_COUNT_W-1:0] count_q;
 
   // Read stage
@@ -137,39 +141,45 @@ module chw_syn_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_q  <= HEAD_FIRST;
+      tail_q  <= '0;
       count_q <= '0;
     end else begin
+      if (push) begin
+        tail_q <= (tail_q == LIST_INDEX_W'(LIST_DEPTH - 1)) ? '0 : tail_q + LIST_INDEX_W'(1);
+      end
+      if (unpack_fetch_pop) begin
+        head_q <= {head_q[LIST_DEPTH-2:0], head_q[LIST_DEPTH-1]};
+      end
       count_q <= count_q + LIST_COUNT_W'(push) - LIST_COUNT_W'(unpack_fetch_pop);
     end
   end
 
-  // A pushed list goes behind the entries left after this cycle's pop
-  logic [LIST_COUNT_W-1:0] push_index;
-  list_t pushed;
-
-  assign push_index = count_q - LIST_COUNT_W'(unpack_fetch_pop);
-  assign pushed = '{
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[tail_q] <= '{
           start: table_read_data.start,
           groups: table_read_data.groups,
           desc: table_read_data.desc,
           payload: read_payload_q
       };
+    end
+  end
 
-  always_ff @(posedge clk) begin
+  list_t head_list;
+
+  always_comb begin
+    head_list = '0;
     for (int i = 0; i < LIST_DEPTH; i++) begin
-      if (push && (push_index == LIST_COUNT_W'(i))) begin
-        queue_q[i] <= pushed;
-      end else if (unpack_fetch_pop) begin
-        queue_q[i] <= queue_q[(i+1)%LIST_DEPTH];
-      end
+      head_list = head_list | (queue_q[i] & {$bits(list_t) {head_q[i]}});
     end
   end
 
   assign fetch_unpack_valid = count_q != '0;
-  assign fetch_unpack_start = queue_q[0].start;
-  assign fetch_unpack_groups = queue_q[0].groups;
-  assign fetch_unpack_desc = queue_q[0].desc;
-  assign fetch_unpack_payload = queue_q[0].payload;
+  assign fetch_unpack_start = head_list.start;
+  assign fetch_unpack_groups = head_list.groups;
+  assign fetch_unpack_desc = head_list.desc;
+  assign fetch_unpack_payload = head_list.payload;
   assign fetch_syn_idle = !read_valid_q && (count_q == '0);
 
 endmodule
