@@ -15,11 +15,14 @@ module chw_syn_rows_checker
     input logic                      rmw_q,
     input logic                      mgmt_take,
     input logic                      jump_read,
+    input logic                      jump_landing,
     input logic                      rows_cache_grant,
     input logic                      syn_rows_sweep,
     input logic [               1:0] lead_count_q,
     input logic [SYN_ROW_ADDR_W-1:0] lead_row_q,
     input logic                      lead_read,
+    input logic                      lead_hit,
+    input logic                      lead_head_hit,
     input logic                      lead_take
 );
 
@@ -79,8 +82,14 @@ module chw_syn_rows_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       lead_take |=> (head_q == taken_row_q) && (count_q >= 3'(taken_count_q)));
 
-  a_lead_take_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) lead_take |-> !jump_read);
+  // A new list restarts at the head of the queue, so a lead that matches the head matches the
+  // restart row
+  a_lead_head_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_head_hit && unpack_rows_jump |-> lead_hit);
+
+  a_lead_take_no_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_take |-> !jump_landing);
 
 endmodule
 
@@ -96,10 +105,13 @@ bind chw_syn_rows chw_syn_rows_checker u_chw_syn_rows_checker (
     .rmw_q           (rmw_q),
     .mgmt_take       (mgmt_take),
     .jump_read       (jump_read),
+    .jump_landing    (jump_landing),
     .rows_cache_grant(rows_cache_grant),
     .syn_rows_sweep  (syn_rows_sweep),
     .lead_count_q    (lead_count_q),
     .lead_row_q      (lead_row_q),
     .lead_read       (lead_read),
+    .lead_hit        (lead_hit),
+    .lead_head_hit   (lead_head_hit),
     .lead_take       (lead_take)
 );

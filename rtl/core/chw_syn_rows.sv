@@ -22,6 +22,7 @@ module chw_syn_rows
     input  logic                                     unpack_rows_jump,
     input  logic                                     unpack_rows_jump_wanted,
     input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_head,
+    input  logic                                     unpack_rows_fresh,
     input  logic                                     unpack_rows_lead_valid,
     input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
@@ -111,6 +112,7 @@ module chw_syn_rows
   logic lead_read;
   logic [SYN_ROW_ADDR_W-1:0] lead_read_row;
   logic lead_hit;
+  logic lead_head_hit;
   logic lead_take;
 
   assign prefetch_wants = syn_rows_active && (count_q < 3'(ROW_SLOTS));
@@ -138,9 +140,9 @@ module chw_syn_rows
 
   // A list outside the buffer has its first row read in the cycle the unpacker asks for it,
   // before the pipeline is known to move. The row lands only if the jump is taken.
-  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !lead_hit && !mgmt_take &&
+  assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !lead_head_hit && !mgmt_take &&
       !rmw_q && !cache_take;
-  assign jump_landing = jump_read && unpack_rows_jump;
+  assign jump_landing = jump_read && unpack_rows_jump && !lead_hit;
   assign prefetch = prefetch_wants && !mgmt_take && !rmw_q && !cache_take &&
       !unpack_rows_jump_wanted && !lead_first;
   assign prefetch_row = head_q + SYN_ROW_ADDR_W'(count_q);
@@ -159,11 +161,14 @@ module chw_syn_rows
   // lead reads go first then. A short list is often done before the buffer is full.
   assign lead_first = lead_wants && (count_q >= 3'(ROW_SLOTS - 1));
 
-  // A restart onto the lead row takes the lead slots in place of the read, and a lead read in
-  // that cycle lands in the buffer as its next row. The rows are copied into their slots in the
-  // next cycle, when the window stage reads the lead slots instead. That keeps the pipeline's
-  // advance off the enables of the slots.
+  // A restart onto the lead row takes the lead slots, and a lead read in that cycle lands in the
+  // buffer as its next row. The port is decided from the lead's match with the head of the queue,
+  // which is where a new list restarts, because the restart row itself is known too late for the
+  // SRAM address. A restart within a list onto the lead row still takes the lead slots, and the
+  // row read for it is dropped. The rows are copied into their slots in the next cycle, when the
+  // window stage reads the lead slots instead, which keeps the pipeline's advance off the slots.
   assign lead_hit = lead_on && (lead_count_q != '0) && (lead_row_q == unpack_rows_head);
+  assign lead_head_hit = lead_on && (lead_count_q != '0) && lead_match && unpack_rows_fresh;
   assign lead_take = unpack_rows_jump && lead_hit;
   assign lead_wants = lead_on && unpack_rows_lead_valid && !lead_near &&
       (!lead_match || (lead_count_q < 2'(LEAD_SLOTS))) &&

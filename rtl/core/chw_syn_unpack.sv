@@ -32,6 +32,7 @@ module chw_syn_unpack
     output logic                                     unpack_rows_jump,
     output logic                                     unpack_rows_jump_wanted,
     output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_head,
+    output logic                                     unpack_rows_fresh,
     output logic                                     unpack_rows_lead_valid,
     output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
@@ -386,6 +387,7 @@ module chw_syn_unpack
   assign unpack_rows_jump_wanted = have_first && !origin_buffered;
   assign unpack_rows_jump = syn_unpack_advance && unpack_rows_jump_wanted;
   assign unpack_rows_head = origin_row;
+  assign unpack_rows_fresh = fresh;
   assign unpack_rows_lead_valid = fetch_unpack_valid;
   assign unpack_rows_lead_row = queued_row;
   assign unpack_fetch_pop = plan && (fresh || join_next);

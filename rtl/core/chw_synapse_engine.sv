@@ -158,6 +158,7 @@ module chw_synapse_engine
   logic unpack_rows_jump;
   logic unpack_rows_jump_wanted;
   logic [SYN_ROW_ADDR_W-1:0] unpack_rows_head;
+  logic unpack_rows_fresh;
   logic unpack_rows_lead_valid;
   logic [SYN_ROW_ADDR_W-1:0] unpack_rows_lead_row;
   logic [SYN_ROW_ADDR_W-1:0] rows_unpack_head;
@@ -249,6 +250,7 @@ module chw_synapse_engine
       .unpack_rows_jump       (unpack_rows_jump),
       .unpack_rows_jump_wanted(unpack_rows_jump_wanted),
       .unpack_rows_head       (unpack_rows_head),
+      .unpack_rows_fresh      (unpack_rows_fresh),
       .unpack_rows_lead_valid (unpack_rows_lead_valid),
       .unpack_rows_lead_row   (unpack_rows_lead_row),
       .rows_unpack_head       (rows_unpack_head),
@@ -295,6 +297,7 @@ module chw_synapse_engine
       .unpack_rows_jump         (unpack_rows_jump),
       .unpack_rows_jump_wanted  (unpack_rows_jump_wanted),
       .unpack_rows_head         (unpack_rows_head),
+      .unpack_rows_fresh        (unpack_rows_fresh),
       .unpack_rows_lead_valid   (unpack_rows_lead_valid),
       .unpack_rows_lead_row     (unpack_rows_lead_row),
       .rows_unpack_head         (rows_unpack_head),
