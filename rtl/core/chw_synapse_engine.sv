@@ -367,7 +367,6 @@ module chw_synapse_engine
   // steers the queue and never holds the pipeline in the cycle it is made.
   localparam int unsigned OUT_DEPTH = 2 * UNPACK_WIDTH;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
   localparam int unsigned LANE_INDEX_W = $clog2(UNPACK_WIDTH);
 
   chw_syn_event_t [OUT_DEPTH-1:0] out_event_q;
@@ -400,12 +399,32 @@ module chw_synapse_engine
     end
   end
 
+  // The queue's next contents are worked out for every take from registers alone, so the
+  // accumulators' take, which comes late in the cycle, only picks one of them
+  localparam int unsigned TAKES = UNPACK_WIDTH + 1;
+
+  chw_syn_event_t [TAKES-1:0][OUT_DEPTH-1:0] next_event;
+
+  for (genvar t = 0; t < TAKES; t++) begin : g_take
+    logic [OUT_COUNT_W-1:0] kept;
+
+    assign kept = out_count_q - OUT_COUNT_W'(t);
+
+    for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_entry
+      chw_syn_event_t moved;
+      chw_syn_event_t incoming;
+
+      assign moved = out_event_q[(k+t)%OUT_DEPTH];
+      assign incoming = weight_syn_event[LANE_INDEX_W'(OUT_COUNT_W'(k)-kept)];
+      assign next_event[t][k] = (OUT_COUNT_W'(k) >= kept) ? incoming : moved;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int k = 0; k < OUT_DEPTH; k++) begin
-      if (OUT_COUNT_W'(k) >= kept_count) begin
-        out_event_q[k] <= weight_syn_event[LANE_INDEX_W'(OUT_COUNT_W'(k)-kept_count)];
-      end else begin
-        out_event_q[k] <= out_event_q[OUT_INDEX_W'(OUT_COUNT_W'(k)+OUT_COUNT_W'(acc_syn_taken))];
+    out_event_q <= next_event[0];
+    for (int t = 1; t < TAKES; t++) begin
+      if (acc_syn_taken == TAKEN_W'(t)) begin
+        out_event_q <= next_event[t];
       end
     end
   end
