@@ -969,6 +969,22 @@ synapse events over the integrate phase            >= 3.2     3.806 (Verilator),
 synapse events from release to release             none       2.867 (Verilator), 2.850 (simulator)
 =================================================  =========  ======================================
 
+Sparse spiking makes most lists start away from the one before, and there the
+lead slots and the descriptor look-ahead carry the rate. ``syn_bench_sparse``
+runs the benchmark with every eighth axon spiking. ``top_core_figures``
+(Verilator only) reads the step counters of core (1,1) of a 2x2 array through
+the AXI slave over four steps of a network in which 21 to 117 of the 1,024
+axons spike in a step, with lists of one or two groups of up to 40 entries
+each. Both are run by ``make test``. The top-level figure is a cycle count, so
+it is the same in either simulator.
+
+=================================================  =========  ======================================
+Figure                                             Target     Measured, events per core cycle
+=================================================  =========  ======================================
+integrate phase, every eighth axon spiking         none       2.865 (Verilator), 2.987 (simulator)
+integrate phase at the top, core (1,1)             >= 3.2     3.262 (simulator)
+=================================================  =========  ======================================
+
 Dendritic accumulators
 ----------------------
 
