@@ -982,7 +982,7 @@ it is the same in either simulator.
 Figure                                             Target     Measured, events per core cycle
 =================================================  =========  ======================================
 integrate phase, every eighth axon spiking         none       2.865 (Verilator), 2.987 (simulator)
-integrate phase at the top, core (1,1)             >= 3.2     3.262 (simulator)
+integrate phase at the top, core (1,1)             >= 3.2     3.262 (Verilator), 3.262 (simulator)
 =================================================  =========  ======================================
 
 Dendritic accumulators
