@@ -396,8 +396,10 @@ of a test, and of the learning state) queue the words of every tile and issue
 them as bursts of two beats (``+bulk_beats``), the tiles in turn, so that all
 cores serve requests at once. Every word read is still compared with the
 model, and a tile's writes go out, and into the model, in their own order.
-With eight requests in the array at a time, a request's round trip of about
-38 mesh cycles at 1:1 then sets the pace rather than one core.
+The pace is then set by the eight requests the array holds at a time and
+their round trip, rather than by one core. At 1:1, ``top_ratio_1_1`` writes
+its 19,724 configuration words in about 93,000 mesh cycles, 4.7 a word, so a
+request takes about 38 mesh cycles from the host and back (``make test``).
 
 .. list-table::
    :header-rows: 1
