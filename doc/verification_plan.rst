@@ -1100,8 +1100,7 @@ Verilator test hits runs in both simulators. The tests below run in one.
    * - ``top_learning_race_1_1``, ``top_learning_race_1_3``
      - simulator
      - Both passed in Verilator when they were written, in 871 s and
-       1,181 s. They rebuild the model for each outcome and reach no line or
-       cover point that ``top_learning_2_3`` and ``top_power_on`` miss.
+       1,181 s, too long for CI there. Coverage does not count their runs.
    * - ``top_reset_core_wait_1_4``
      - simulator
      - It reproduces the reload answered with SLVERR at 1:4 that was seen
