@@ -59,12 +59,15 @@ Timing
 ``make synth`` times each unit at the slow corner on its synthesized netlist
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps), and
 the arrays from the units' timing abstracts (see the README). The figures
-below come from one full run on the design before its last change to the
-learning sweep, and from a run of the learning core alone after it. Edits
-that leave a path's logic alone move its slack by 50 to 100 ps from run to
-run, because synthesis picks ripple adders where its own estimate of the
-layout shows slack and merges adders that the RTL keeps apart. Three rounds
-of fixes in the RTL have been made. The misses below remain.
+below come from runs of ``make synth`` on single units and arrays
+(``SYNTH_UNITS``) after the last changes to each, not from one full run of
+the landed design. Edits that leave a path's logic alone move its slack by 50
+to 100 ps from run to run, and by up to 250 ps on the router's allocator,
+because synthesis picks ripple adders where its own estimate of the layout
+shows slack. Four rounds of fixes in the RTL have been made. In the last one
+the barrier node, the barrier root, the NI counts and the tile agent's drop
+count were taken off the mesh clock's critical paths, and the synapse
+engine's look-ahead went in. The misses below remain.
 
 .. list-table::
    :header-rows: 1
@@ -74,52 +77,61 @@ of fixes in the RTL have been made. The misses below remain.
      - Worst slack
      - Failing path or note
    * - ``chw_core`` (inference)
-     - +79.2 ps
-     - Met (166,409 cells, area 109,442).
+     - +66.1 ps
+     - Met (166,282 cells, area 109,676). The worst path is now the
+       unpacker's ``cursor_q``.
    * - ``chw_core`` (learning build)
-     - -11.9 ps
-     - ``groups_left_q`` of the unpacker, from the fetch's ``head_q``, in a
-       run of this unit alone after the sweep's step was clamped before its
-       add. The full run before that change gave -166.6 ps at the sweep's
-       ``m2_field_q``. The sweep, row cache and inbox paths now meet the
-       clock. Not met (290,730 cells, area 129,856).
+     - -107.0 ps
+     - The unpacker's ``cursor_q`` from the group descriptor register
+       ``desc_q``, after the descriptor look-ahead went in (-11.9 ps at
+       ``groups_left_q`` before it). The unpacker's ``format_q``,
+       ``group_left_q`` and ``payload_q`` also miss, by less. Writing a
+       looked-ahead descriptor straight into ``format_q`` would take a
+       multiplexer off the start of the path. Not met (296,490 cells, area
+       130,471).
    * - ``chw_router`` (8x8)
-     - +9.4 ps
-     - Met. Three edits that left its logic alone gave -35 to -63 ps at
-       ``tag_q`` in other runs.
+     - -65.6 ps
+     - The allocator's path from ``credit_available_q`` through both arbiters
+       to the pop, ending at the input FIFO's ``tag_q``. Runs of the
+       unchanged router have given -214 to +50 ps on this path. It needs the
+       allocator pipelined. Not met.
    * - ``chw_barrier_node``
-     - +11.6 ps
-     - Met alone. See the tile.
+     - +420.8 ps
+     - Met.
    * - ``chw_ni`` (core role)
-     - +26.0 ps (mesh)
+     - +27.5 ps (mesh)
      - Met.
    * - ``chw_barrier_root``
-     - +6.1 ps
+     - +109.0 ps
      - Met.
-   * - ``chw_host_if`` (8x8 and 2x2)
-     - +9.8 ps and +249.3 ps (host)
+   * - ``chw_host_if`` (8x8)
+     - -20.7 ps (mesh)
+     - ``mesh_errors_q`` of the registers, from the ``mesh_host_errors``
+       input. The design before the last round gives the same in a new run
+       (+9.8 ps in the run before). Not met.
+   * - ``chw_host_if`` (2x2)
+     - +45.1 ps (mesh), +256.1 ps (host)
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - -124.5 ps (mesh), +66.1 ps (core)
-     - ``node_parent_expected`` of the barrier node, from ``east_fresh_q``:
-       synthesis merged the two adders that the node keeps apart back into
-       one. Then the router's ``tag_q`` at -24.1 ps. Not met.
+     - -96.3 ps (mesh), +61.9 ps (core)
+     - The router's ``credit_count_q``, from the allocator, then the router's
+       ``tag_q`` at -42.3 ps. The barrier node and NI paths meet. Not met.
    * - ``chw_tile`` (2x2)
-     - -85.0 ps (mesh), +106.8 ps (core)
-     - The NI's ``expected_q`` counter from the output FIFO's read pointer,
-       and the tile agent's ``drop_spikes_q`` at -63.0 ps. Both 32-bit
-       counters still hang off the late take and drain decisions. Not met.
+     - -12.4 ps (mesh), +58.3 ps (core)
+     - The router's west input FIFO storage, from ``link_in_valid``. The NI
+       counts and ``drop_spikes_q`` meet. Not met.
    * - ``chw_top`` 8x8, paths outside the units
-     - -52.7 ps (mesh), +562.2 ps (host)
-     - ``root_node_step`` of the barrier root, from ``round_received_q``. The
-       host NI's ``received_q``, -132.1 ps before, now meets. Not met.
+     - -11.6 ps (mesh), +637.7 ps (host)
+     - The barrier root's ``watchdog_count_q``, a 32-bit saturating count
+       built as a ripple chain. ``root_node_step`` meets. Not met.
    * - ``chw_top`` 2x2, paths outside the units
-     - +50.1 ps (mesh), +678.7 ps (host)
+     - +144.3 ps (mesh), +573.3 ps (host)
      - Met.
 
 Taking the units inside each array into account, the 8x8 array misses the
-mesh clock by 124.5 ps and the 2x2 array by 85.0 ps, and both meet the core
-and host clocks.
+mesh clock by 96.3 ps and the 2x2 array by 12.4 ps, both in the tile's
+router, and both meet the core and host clocks. The learning build's core
+misses the core clock by 107.0 ps.
 
 Limitations
 ===========
@@ -173,13 +185,11 @@ Limitations
    * - A learning sweep takes at least about 4,400 core cycles
      - The sweep walks every one of the 4,096 axons, however few synapses
        there are.
-   * - Two index ranges wider than their arrays
-     - The NI's rotating link choice (``link_request``) and the tile agent's
-       router counter read (``router_mgmt_count``) take an index whose width
-       allows values past the array's end. The logic never forms them, but
-       synthesis and simulation give such a read an unknown value, so the
-       equivalence check of the NI's layout treats X in the RTL as a free
-       value.
+   * - Router drop counters lag by two cycles
+     - A router counter takes an event two cycles after it, because the
+       events are registered before they are summed for timing. A read in
+       those two cycles does not yet show the event. The tile agent's
+       ``TCTL_DROP_SPIKES`` adds a pending drop to a read, so it is exact.
    * - Crossings and glitches of the two-clock units are not checked for
        equivalence
      - The equivalence check of the routed NI and host interface runs with
@@ -203,16 +213,11 @@ Gaps in the tests
    * - Gap
      - Reason
    * - Some top-level tests run in one simulator
-     - To keep CI's time down, these run in the simulator alone, so
-       Verilator's coverage does not count them: the list
-       ``TOP_SIMULATOR_ONLY`` (``dv/top/top.tests.mk``), ``top_gating_eos_*``,
-       ``top_ratio_sweep``, ``top_reset_stopped_core``,
-       ``top_host_double_reset``, ``top_host_double_reset_1_4``,
-       ``top_broadcast`` and ``top_reset_core_wait_1_4``. These run in
-       Verilator alone, for cover points or a figure that only Verilator
-       collects: ``top_core_figures``, ``top_reset_core_wait``,
-       ``top_reset_mesh_phases``, ``top_reset_array_phases``,
-       ``top_host_reset_update`` and ``top_axi_bursts``.
+     - To keep CI's time down, 30 top-level tests run in the simulator alone,
+       so Verilator's coverage does not count them and they miss
+       Verilator's random initial values, and six run in Verilator alone.
+       The verification plan lists them with their reasons (Regression run
+       time, Tests in one simulator). 26 top-level tests run in both.
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
        ``make test`` write. In the last CI run it gave 94.9% of the lines
@@ -220,26 +225,29 @@ Gaps in the tests
        and failed only because one test had failed (``top_learning_off``,
        fixed since, see Defects). Tests that run in the simulator alone add
        nothing to it.
-   * - Proofs undecided
-     - ``async_fifo/prove_running`` and ``async_fifo/prove_any`` (resets of
-       either side at any time) and the FIFO's cover task do not finish within
-       the 600 s limit and are listed under Failing tests. The harness
-       states the invariants of the first reset episode, which close
-       ``prove_start``, but not those of an episode after a later reset.
-       ``prove_running`` passed before the flush identifier went in. The
-       router, ``prove_start``, the four-phase crossing and the sweep row
-       cache proofs pass.
+   * - Proof undecided
+     - ``async_fifo/prove_any`` (resets of either side at any time) does not
+       finish within the 600 s limit and is listed under Failing tests. A
+       side that is reset during its own flush handshake can drop its
+       request on an acknowledgement left over from its earlier attempt, and
+       the harness's invariants, stated per reset episode, do not describe
+       that. A bounded search with resets at any time (``async_fifo/bmc_any``,
+       outside ``make formal``) found no failure to depth 64. Every other
+       proof passes, ``prove_running`` and the FIFO covers among them.
+       ``prove_running`` had been vacuous before: its assumption allowed no
+       reset after the start. The harness now allows them, and
+       ``async_fifo/cover_running`` shows one.
    * - Enable after an array reset
      - Once, in an early debug run, 38 neuron state words moved when a core was
        enabled after an array reset. ``top_array_reset_enable`` now enables
        every core first, reloads the state and then writes one core's enable
        alone, at 0, 2, 5 and 9 host cycles after the run's end. It passes,
        and the change has not been seen again.
-   * - Learning writes as an epoch is released
-     - ``top_learning_midrun_1_1`` and ``top_learning_midrun_1_3`` write
-       ``REG_LEARN_REWARD`` during a sweep and both registers while a step is
-       held open, but never in the cycles in which the root releases an
-       epoch.
+   * - Router delivery sets in the learning race tests
+     - ``top_learning_race_1_1`` and ``top_learning_race_1_3`` rebuild the
+       model once for each outcome the interface allows, so they run
+       without the router delivery monitor. Rasters, synapse words and
+       traces are compared.
    * - ``CCNT_STALLS``, ``CCNT_INTEGRATE_CYCLES`` and ``CCNT_UPDATE_CYCLES``
      - The reference model does not predict them. ``top_power_on``,
        ``top_learning_midrun_*`` and ``top_learning_traces`` hold them to the
@@ -258,28 +266,19 @@ Gaps in the tests
 Mutants
 =======
 
-Rows m20, m21, m25, m29, m30, m32, m36, m37 and m39 left the table because
-their lines were rewritten after the draw. Row m09 (four-phase crossing)
-survives and is waived as equivalent, with its reason in
-``dv/mutants/waivers.tsv``. Every other row of the units in CI is caught.
+Rows m18, m20, m21, m25, m29, m30, m32, m36, m37 and m39 left the table
+because their lines were rewritten after the draw (m18's subtraction in the
+tile agent went with the full-address match of the router counters). Row m09
+(four-phase crossing) survives and is waived as equivalent, with its reason
+in ``dv/mutants/waivers.tsv``. Every other row of the units in CI is caught.
 
 Missed targets
 ==============
 
 The synapse, neuron update, barrier, router and sweep figures meet their
-targets on their benches in both simulators (README, Measured results). The
-setup timing misses are listed under Timing.
-
-Measured at the top from the counters of core (1,1) on a 2x2 run
-(``top_core_figures``, Verilator), the synapse rate is 2.846 events per core
-cycle against 3.2, while the update takes 135 cycles against 140. In that
-network only 21 to 117 of the 1,024 axons spike in a step, and a list of
-about 32 entries takes about 11 cycles instead of 8: a list that starts away
-from the one before waits for its first row, and a second group's descriptor
-ends its cycle. ``syn_bench_sparse`` shows the same on the bench (2.407 with
-every eighth axon spiking), and ``syn_bench``, with every axon spiking, gives
-3.776. Fetching the next list's first row ahead would close it. This is the
-first attempt at the figure at the top.
+targets on their benches in both simulators, and the synapse rate and update
+also at the top (README, Measured results). The setup timing misses are
+listed under Timing.
 
 Failing tests
 =============
@@ -292,8 +291,5 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
 
    * - Test
      - Reason
-   * - ``formal_async_fifo_prove_any``, ``formal_async_fifo_prove_running``,
-       ``formal_async_fifo_cover``
+   * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
-   * - ``top_core_figures``
-     - The synapse rate at the top misses its target (see Missed targets).
