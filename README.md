@@ -53,10 +53,9 @@ meshes, checked against a C reference model:
 - C register header in `sw/chw_regs.h`.
 
 `doc/known_issues.rst` lists every open item: the setup timing misses found by
-`make synth`, the synapse rate measured at the top on a sparse network, the
-core, tile and array not yet placed and routed, the proofs of the
-asynchronous FIFO that do not finish, and the tests that run in one
-simulator.
+`make synth`, the core, tile and array not yet placed and routed, the proof of
+the asynchronous FIFO with resets at any time that does not finish, and the
+tests that run in one simulator.
 
 ## Measured results
 
@@ -64,14 +63,14 @@ simulator.
 | --- | --- | --- | --- |
 | Synapse events per core cycle over integrate | >= 3.2 | 3.776 | `make test`, `syn_bench` |
 | Neuron update, 1,024 neurons | <= 140 core cycles | 135 (inference), 135 (learning build) | `make test`, `neuron_lanes`, `neuron_lanes_learning` |
-| Barrier, last delivered spike to last release, 4x4, 2:3 | <= 128 mesh cycles | 76 | `make test`, `barrier_4x4_r2_3` |
-| Barrier, same, 4x4, 1:3 | <= 128 mesh cycles | 83 | `make test`, `barrier_4x4_r1_3` |
-| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 154 and 160 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
+| Barrier, last delivered spike to last release, 4x4, 2:3 | <= 128 mesh cycles | 80 | `make test`, `barrier_4x4_r2_3` |
+| Barrier, same, 4x4, 1:3 | <= 128 mesh cycles | 88 | `make test`, `barrier_4x4_r1_3` |
+| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 153 and 164 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 (both simulators) | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.505 (13,581 core cycles) | `make test`, `learn_sweep_bench` |
-| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 2.846 (missed) | `make test`, `top_core_figures` (Verilator) |
+| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.262 | `make test`, `top_core_figures` (Verilator) |
 | Neuron update at the top, same run | <= 140 core cycles | 135 | `make test`, `top_core_figures` (Verilator) |
 
 The figures are the simulator's, from one run of `make test` on the merged
@@ -101,8 +100,9 @@ those three (see `doc/known_issues.rst`).
 | `chw_barrier_root` | 4,073 | +165.8 / +49.8 | +785.0 / +12.1 |
 | `chw_host_if` | 13,764 | +458.3 / +45.8 | +926.6 / +10.3 |
 
-These figures come from `make pnr` runs on the design before the last timing
-changes to the router, NI and barrier node, and have not been repeated since.
+These figures come from `make pnr` runs on the design before the last two
+rounds of timing changes to the router, NI, barrier node and root, and have
+not been repeated since.
 `make netlist-smoke` runs the 2x2 array in gates (839,817 cells from the unit
 netlists of `make synth`) from X in the simulator through the directed
 `top_multicast` case, compares it with the model, and checks that every
@@ -133,14 +133,12 @@ the verification plan hit, and 30 of 31 mutants killed with one waived. The tool
 versions and their command lines are described in `tools/README.rst`.
 
 Every unit test runs in both the simulator and Verilator, except the
-floating-point bound check, which is a program of its own. At the top level 36
-tests run in both. The longer learning, recovery and gating tests (the list
-`TOP_SIMULATOR_ONLY` in `dv/top/top.tests.mk`, `top_gating_eos_*`,
-`top_ratio_sweep`, `top_reset_stopped_core`, `top_host_double_reset*`,
-`top_broadcast` and `top_reset_core_wait_1_4`) run in the simulator alone,
-because the top-level testbench runs three to five times slower in Verilator.
-`top_core_figures` and five short reset and AXI tests run in Verilator alone,
-for the figures and cover points that only Verilator collects.
+floating-point bound check, which is a program of its own. At the top level 26
+tests run in both, 30 in the simulator alone and six in Verilator alone. The
+verification plan (Regression run time, Tests in one simulator) lists them
+with their reasons: mostly the length of a top-level run in Verilator, and
+for the Verilator-only tests the figures and cover points that only Verilator
+collects.
 
 `make synth` takes the 8x8 array hierarchically. The core, the tile and the
 host interface are each synthesized once at the slow corner with their SRAM
