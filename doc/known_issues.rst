@@ -232,7 +232,13 @@ Gaps in the tests
        request on an acknowledgement left over from its earlier attempt, and
        the harness's invariants, stated per reset episode, do not describe
        that. A bounded search with resets at any time (``async_fifo/bmc_any``,
-       outside ``make formal``) found no failure to depth 64. Every other
+       outside ``make formal``) found no failure to depth 64. Resetting the
+       flush synchronizers to the sender's own reset word on either side's
+       reset lets ``abc pdr`` prove it in 686 s (over the limit, and the two
+       other prove tasks would need new invariants), but it makes the side
+       that was not reset stop at once, out of step with its clock, which the
+       crossing's reset window exists to avoid, so it is not in the design.
+       Clearing them to zero instead fails the FIFO tests. Every other
        proof passes, ``prove_running`` and the FIFO covers among them.
        ``prove_running`` had been vacuous before: its assumption allowed no
        reset after the start. The harness now allows them, and
