@@ -924,18 +924,16 @@ list holds those that do not finish.
 
    * - Proof
      - Result
-   * - ``formal_router_prove``
-     - Failed its induction step in the last CI run, because a change to the
-       router's pop had come in after its invariants were written. With the
-       invariant on dropped entries added it passes alone (79 s on a loaded
-       machine, ``make build/formal/formal_router_prove/result``).
-   * - ``formal_router_cover``, ``formal_async_fifo_prove_start``,
-       ``formal_learn_cache_prove``, ``formal_hs_cross_prove``,
-       ``formal_hs_cross_cover``
-     - Pass in the last CI run.
-   * - ``formal_async_fifo_prove_running``, ``formal_async_fifo_prove_any``,
-       ``formal_async_fifo_cover``
-     - Undecided within the 600 s limit, listed as known failures.
+   * - ``formal_router_prove``, ``formal_router_cover``,
+       ``formal_async_fifo_prove_start``, ``formal_async_fifo_prove_running``,
+       ``formal_async_fifo_cover``, ``formal_learn_cache_prove``,
+       ``formal_hs_cross_prove``, ``formal_hs_cross_cover``
+     - Pass in the last ``.ci/run`` (``make formal``).
+   * - ``formal_async_fifo_cover_running``
+     - Passes alone through ``make formal`` (57 s). It shows that the
+       running task has resets after the start in it.
+   * - ``formal_async_fifo_prove_any``
+     - Undecided within the 600 s limit, listed as a known failure.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its
