@@ -1136,12 +1136,13 @@ ratio test at that ratio, the reset tests, ``top_watchdog_array_reset`` and
 Time budget
 -----------
 
-The table gives the last run of ``.ci/run`` before this ordering, 82 minutes
-on eight cores, as its log records it. ``make test`` was bound by work, not by
-its longest chain: 250 runs took 24,757 core seconds (Verilator 13,456, the
-simulator 11,301), of which the top-level tests took 24,392, and the
-Verilator builds 4,644 s of wall time, 3,064 s of it in the three top-level
-builds.
+The last ``.ci/run``, on a fresh clone of the design as it is now, took 60
+minutes on eight cores, against the half hour aimed at. For its first 25
+minutes other jobs shared the machine. ``make test`` was bound by work, not by
+its longest chain: 242 runs took 21,523 seconds (Verilator 6,587, the
+simulator 14,936, a simulator run using a little more than one core), and the
+Verilator builds 4,980 s, of which the two top-level builds took 1,215 s and
+1,372 s.
 
 .. list-table::
    :header-rows: 1
@@ -1151,58 +1152,35 @@ builds.
      - Wall time
      - Where the time went
    * - ``make lint``
-     - 23 s
+     - 36 s
      - Alone, before the tests.
    * - ``make test``
-     - 4,553 s
-     - Critical path: the 3x2 build (up to 1,190 s) and ``top_mesh_3x2`` in
-       Verilator (889 s). It was ranked behind every test with a longer
-       time-out, started about 3,660 s in and ran alone at the end.
+     - 3,566 s
+     - The top-level Verilator runs could start only after their builds,
+       about 21 minutes in, and ended the run.
    * - ``make formal``
-     - 1,242 s
-     - Beside the tests on two jobs. Three proofs ran to the 600 s limit.
-   * - ``make coverage``
-     - 6 s
-     - After the tests.
+     - 746 s
+     - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to the
+       600 s limit.
    * - ``make elab``
-     - 62 s
-     - After the tests.
+     - 98 s
+     - Beside the tests, after the proofs.
    * - ``make mutants``
-     - 268 s
-     - After the tests. Its unmutated run of 49 tests took 266 s, bound by
-       ``top_ratio_2_3`` in the simulator (247 s).
+     - 1,510 s
+     - Beside the tests, after elab.
+   * - ``make coverage``
+     - 8 s
+     - After the tests.
 
-The assignment above removes the 3x2 build and 4,334 s of Verilator runs, the
-jobs now start by their measured seconds, and formal, elab and the mutants run
-beside the tests. A top-level build (``make test``, default parameters) with its
-C++ files kept apart took 836 s and 710 s of processor time against 866 s and
-627 s grouped, at two compile jobs on a machine that was loaded three to four
-times over. Its largest compile fell from 387 s of processor time to 116 s, and
-both binaries ran ``top_delay_slot`` in the same processor time (16.5 s and
-16.6 s).
-
-Fewer steps save little, because the configuration and the final read-back of
-every memory are most of a network test. In the simulator ``top_multistep``
-(``make test``) wrote its 19,838 configuration words by mesh cycle 190,450 and
-ended at 836,592 with its eight steps, and at 829,944 with four steps in two
-runs, so its steps were left as they were.
-
-The testbench now issues the bulk accesses of its tests to all tiles at once.
-In the simulator (``make test``) that took ``top_mesh_reset_mgmt`` (2:3) from
-295,927 mesh cycles to 158,911 and ``top_core_reset_emit`` (1:3) from 588,539
-to 229,858, so the management tests gain as the network tests do, by their
-ratio. ``top_ratio_1_1`` now ends at 373,028, of which the final read-back is
-249,423.
-
-The estimate below is not a run of ``.ci/run``. It takes each test's time in
-the last run, divided by 1.5 at 1:1, 1.8 at 2:3, 2.2 at 1:2, 2.6 at 1:3 and 3
-at 1:4 for the tests that configure a network, and unchanged for the short
-directed ones. The Verilator runs that remain then take about 4,800 core
-seconds (``top_learning_off``, whose Verilator run failed at once there, taken
-as 300 s before the division) and the simulator's about 5,700. The builds take about 4,000 (two
-top-level builds of about 700 each, the unit builds about 2,500) and the side
-targets about 2,300 (the mutants' 1,450 from their run times, the proofs about
-800). Spread evenly over eight cores that is 35 minutes. The last run took 14%
-longer than the same sum predicts for it, which gives about 40 minutes with
-lint and coverage, so the half hour is not met. Without the faster testbench
-the same sum gives about 65 minutes.
+The run before these changes took 82 minutes (``make test`` 4,553 s, 24,757
+seconds over 250 runs). Since then the 3x2 Verilator build and 4,334 s of
+Verilator runs were removed by the assignment above, the jobs start by their
+measured seconds, and formal, elab and the mutants run beside the tests. The
+testbench now issues the configuration and read-back of every memory to all
+tiles at once, which took ``top_ratio_1_1`` (``make test``) from 561,862 mesh
+cycles to 373,028 and ``top_ratio_1_4`` from 2,091,093 to 695,608. The eight
+requests that the host interface keeps in the array then set the pace, about
+4.7 mesh cycles a word at 1:1 and 8.8 at 1:4, and the final read-back is
+still two thirds of a network test (249,423 of the 373,028 cycles of
+``top_ratio_1_1``). Fewer steps save little for that reason: ``top_multistep``
+ended at 836,592 mesh cycles with its eight steps and at 829,944 with four.
