@@ -158,14 +158,14 @@ Limitations
        holds back its credits until the read is taken, so the link is idle for
        that time.
    * - CI takes more than thirty minutes
-     - ``.ci/run`` now runs coverage and the proofs as well, and more
-       top-level tests run in Verilator so that every cover point is hit
-       there. Its last run on eight cores took 82 minutes, 76 of them in
-       ``make test``, with the proofs beside it. Most of a short top-level
-       test is the configuration and the final read-back of every memory,
-       written and read one tile at a time by the testbench's AXI master, so
-       fewer steps save little. Issuing them to all tiles at once would. The
-       3x2 test also waits for a Verilator build of its own and ends last.
+     - The last ``.ci/run`` took 60 minutes on eight cores (``make test``
+       3,566 s), down from 82, against the half hour aimed at. The two
+       top-level Verilator builds take about 20 minutes on a loaded machine
+       and the top-level Verilator runs wait for them. The testbench now
+       issues its accesses to all tiles at once, and the host interface's
+       eight requests in flight then set the pace, so the read-back of every
+       memory at the end is still two thirds of a network test. This was the
+       second attempt at the target (verification plan, Regression run time).
    * - A request held for a core that is reopening delays the tile
      - A tile request that reaches a core whose crossing is reopening after
        a reset is held until the core is up, and later requests to that tile
@@ -221,10 +221,8 @@ Gaps in the tests
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
        ``make test`` write. In the last CI run it gave 94.9% of the lines
-       and 97.7% of the branches, with every cover point of the plan hit,
-       and failed only because one test had failed (``top_learning_off``,
-       fixed since, see Defects). Tests that run in the simulator alone add
-       nothing to it.
+       and 97.8% of the branches, with every cover point of the plan hit.
+       Tests that run in the simulator alone add nothing to it.
    * - Proof undecided
      - ``async_fifo/prove_any`` (resets of either side at any time) does not
        finish within the 600 s limit and is listed under Failing tests. A

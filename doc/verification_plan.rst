@@ -1141,7 +1141,7 @@ minutes on eight cores, against the half hour aimed at. For its first 25
 minutes other jobs shared the machine. ``make test`` was bound by work, not by
 its longest chain: 242 runs took 21,523 seconds (Verilator 6,587, the
 simulator 14,936, a simulator run using a little more than one core), and the
-Verilator builds 4,980 s, of which the two top-level builds took 1,215 s and
+Verilator builds 4,980 s of wall time, of which the two top-level builds took 1,215 s and
 1,372 s.
 
 .. list-table::

@@ -123,14 +123,18 @@ control output of the top is known after reset. It passed in 691 s.
 | `make pnr` | Place and route of each block under 40,000 cells at both corners, with the equivalence check of each routed netlist (outside CI, after `make synth`) |
 | `make netlist-smoke` | The 2x2 array in gates from X, running the directed multicast test against the model (outside CI, after `make synth`) |
 
-`.ci/run` runs lint, then test with the proofs beside it, then coverage, elab
-and the mutants of the units listed in the Makefile, from a fresh clone, and
-prints each target's result and time. Its last run took 82 minutes on eight
-cores (lint 23 s, test 4,553 s, coverage 6 s, elab 62 s, mutants 268 s, the
-proofs 1,242 s beside the tests), over the half hour aimed at. That run gave
-94.9% of the lines and 97.7% of the branches of `rtl/`, every cover point of
-the verification plan hit, and 30 of 31 mutants killed with one waived. The tools behind each step, their
-versions and their command lines are described in `tools/README.rst`.
+`.ci/run` runs lint, then test with the proofs, elab and the mutants of the
+units listed in the Makefile one after another beside it on two jobs, then
+coverage, from a fresh clone, and prints each target's result and time. Its
+last run took 60 minutes on eight cores (lint 36 s, test 3,566 s, coverage
+8 s, and beside the tests the proofs 746 s, elab 98 s and mutants 1,510 s),
+over the half hour aimed at. That run gave 94.9% of the lines and 97.8% of
+the branches of `rtl/`, every cover point of the verification plan hit, every
+proof but one passing, and 29 of 30 mutants killed with one waived. `make
+test` starts its jobs longest first by the seconds in `dv/test_seconds.txt`,
+which `make test-seconds` writes from the last run's results. The tools behind
+each step, their versions and their command lines are described in
+`tools/README.rst`.
 
 Every unit test runs in both the simulator and Verilator, except the
 floating-point bound check, which is a program of its own. At the top level 26
