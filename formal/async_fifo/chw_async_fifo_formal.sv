@@ -231,7 +231,6 @@ module chw_async_fifo_formal (
     end
   end
 
-`ifdef RESETS_FROM_CLEAN_STATE
   // Flush handshake
   // Each side's flush word has two parts: its own request (raised with identifier 0, identifier chosen,
   // dropped) and its answer to the other side (idle, acknowledging identifier 0, acknowledging
@@ -825,6 +824,8 @@ module chw_async_fifo_formal (
   assign rd_answer_sync = (rd_new_sync_q && rd_fresh_sync_q && !rd_zero_sync_q) ? answer_level(rd_flush_sync) : 2'd0;
   assign rd_answer_view = (rd_new_view_q && rd_fresh_view_q && !rd_zero_view_q) ? answer_level(rd_flush_view) : 2'd0;
 
+  // The invariants of a reset episode hold only in the tasks whose resets come from a clean state
+`ifdef RESETS_FROM_CLEAN_STATE
   always_comb begin
     if (!start_q) begin
       write_id_chosen : assert (wr_flush[ID] == dut.wr_chosen_q && (dut.wr_chosen_q || wr_flush[REQ]));
@@ -1210,11 +1211,19 @@ module chw_async_fifo_formal (
   always_ff @(posedge rd_clk) begin
     marked_after_restart : cover (rd_pop && rd_data[0] && reset_again_q);
     marked_past_wrap : cover (rd_pop && rd_data[0] && mark_place_q == POINTER_W'(DEPTH));
+`ifndef RESETS_FROM_CLEAN_STATE
+    // A side reset during its own handshake drops its request on an answer to its earlier attempt
+    read_drop_on_stale_ack : cover (rd_rst_n && dut.rd_flush_answered && !wr_fresh_sync_q);
+`endif
   end
 
   always_ff @(posedge wr_clk) begin
     full_while_running : cover (!wr_in_reset && !wr_ready);
     pushed_while_reader_in_reset : cover (wr_push && !rd_rst_n);
+`ifndef RESETS_FROM_CLEAN_STATE
+    // Same on the write side
+    write_drop_on_stale_ack : cover (wr_rst_n && dut.wr_flush_answered && !rd_fresh_sync_q);
+`endif
   end
 
 endmodule
