@@ -326,6 +326,10 @@ module chw_async_fifo_checker #(
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     logic clk;
+    logic rst_n;
+    logic in_reset;
+    logic peer_clk;
+    logic peer_rst_n;
     logic [3:0] own;
     logic chosen;
     logic [3:0] peer_meta;
@@ -340,6 +344,10 @@ module chw_async_fifo_checker #(
 
     if (side == 0) begin : g_write
       assign clk = wr_clk;
+      assign rst_n = wr_rst_n;
+      assign in_reset = wr_in_reset;
+      assign peer_clk = rd_clk;
+      assign peer_rst_n = rd_rst_n;
       assign own = wr_flush;
       assign chosen = wr_chosen_q;
       assign peer = rd_flush;
@@ -353,6 +361,10 @@ module chw_async_fifo_checker #(
       assign pointer = wr_pointer_q;
     end else begin : g_read
       assign clk = rd_clk;
+      assign rst_n = rd_rst_n;
+      assign in_reset = rd_in_reset;
+      assign peer_clk = wr_clk;
+      assign peer_rst_n = wr_rst_n;
       assign own = rd_flush;
       assign chosen = rd_chosen_q;
       assign peer = wr_flush;
@@ -422,6 +434,53 @@ module chw_async_fifo_checker #(
     assert property (@(posedge clk) disable iff (wr_off || !wr_rst_n || !rd_rst_n)
         !reset_episode |-> !own[REQ] && !own[ACK] && own_meta == own && own_sync == own && own_view == own)
     else $error("chw_async_fifo: side %0d flush word still in flight while both sides run", side);
+
+    // Attempts
+    // Each reset of this side starts a new attempt, and every stage of the other side's synchronizer
+    // and view keeps the attempt of the word it holds. A side may drop its request on an answer to an
+    // earlier attempt, but it runs only once the other side has settled on a word of the present one
+    // or holds nothing older.
+    int unsigned attempt = 0;
+    int unsigned meta_attempt = 0;
+    int unsigned sync_attempt = 0;
+    int unsigned view_attempt = 0;
+    int unsigned settled_attempt = 0;
+    bit meta_zero = 1'b1;
+    bit sync_zero = 1'b1;
+    bit view_zero = 1'b1;
+    bit settled_any = 1'b0;
+    logic peer_saw_attempt;
+    logic peer_holds_attempt;
+
+    always @(negedge rst_n) attempt <= attempt + 1;
+
+    always @(posedge peer_clk or negedge peer_rst_n) begin
+      if (!peer_rst_n) begin
+        meta_zero <= 1'b1;
+        sync_zero <= 1'b1;
+        view_zero <= 1'b1;
+      end else begin
+        if (own_sync == own_view && !sync_zero) begin
+          settled_any <= 1'b1;
+          settled_attempt <= sync_attempt;
+        end
+        meta_zero <= 1'b0;
+        sync_zero <= meta_zero;
+        view_zero <= sync_zero;
+        meta_attempt <= attempt;
+        sync_attempt <= meta_attempt;
+        view_attempt <= sync_attempt;
+      end
+    end
+
+    assign peer_saw_attempt = settled_any && settled_attempt == attempt;
+    assign peer_holds_attempt = (meta_zero || meta_attempt == attempt) && (sync_zero || sync_attempt == attempt)
+        && (view_zero || view_attempt == attempt);
+
+    runs_after_answer :
+    assert property (@(posedge clk) disable iff (wr_off || !rst_n)
+        !in_reset |-> peer_saw_attempt || peer_holds_attempt)
+    else $error("chw_async_fifo: side %0d runs before the other side has seen its reset", side);
 
     handshake_done_when_running :
     assert property (@(posedge clk) disable iff (first_off)

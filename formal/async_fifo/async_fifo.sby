@@ -2,6 +2,7 @@
 prove_start proof induction
 prove_running proof induction
 prove_any proof search
+prove_restart proof search
 cover cover_any
 cover_running cover
 bmc_any
@@ -25,6 +26,7 @@ bmc_any: smtbmc yices
 prove_start: read_slang --top chw_async_fifo_formal -D RESETS_AT_START chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 prove_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 prove_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
+prove_restart: read_slang --top chw_async_fifo_formal -D RESTART_ONLY chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cover_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 bmc_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cover_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv

@@ -182,6 +182,8 @@ module chw_async_fifo_formal (
     end
   end
 
+  // The restart task proves only the lemma at the end, so it leaves out the FIFO properties
+`ifndef RESTART_ONLY
   // Ordering and underflow
   always_ff @(posedge rd_clk) begin
     if (rd_pop) begin
@@ -230,6 +232,7 @@ module chw_async_fifo_formal (
       read_pointer_counts : assert (dut.rd_pointer_q == read_count_q);
     end
   end
+`endif
 
   // Flush handshake
   // Each side's flush word has two parts: its own request (raised with identifier 0, identifier chosen,
@@ -1189,6 +1192,7 @@ module chw_async_fifo_formal (
   end
 `endif
 
+`ifndef RESTART_ONLY
   // Once both sides run again after any reset, every stage holds its sender's quiet word
   always_comb begin
     if (!start_q && !reset_episode_q && wr_reset_n && rd_reset_n) begin
@@ -1206,6 +1210,26 @@ module chw_async_fifo_formal (
   always_comb begin
     mark_gone_once : assert (!(mark_read_q || mark_flushed_q) || (marked_q && !(mark_read_q && mark_flushed_q)));
   end
+`endif
+
+`ifdef RESTART_ONLY
+  // A side runs only once the other side has settled on a word of its present attempt, or holds nothing
+  // older. Its request may have been dropped on an answer to an earlier attempt (see the covers below).
+  logic write_attempt_in_reader;
+  logic read_attempt_in_writer;
+
+  assign write_attempt_in_reader = wr_new_previous && (wr_zero_meta_q || wr_new_meta_q)
+      && (wr_zero_sync_q || wr_new_sync_q) && (wr_zero_view_q || wr_new_view_q);
+  assign read_attempt_in_writer = rd_new_previous && (rd_zero_meta_q || rd_new_meta_q)
+      && (rd_zero_sync_q || rd_new_sync_q) && (rd_zero_view_q || rd_new_view_q);
+
+  always_comb begin
+    if (!start_q) begin
+      write_runs_after_answer : assert (wr_in_reset || !wr_rst_n || rd_fresh_q || write_attempt_in_reader);
+      read_runs_after_answer : assert (rd_in_reset || !rd_rst_n || wr_fresh_q || read_attempt_in_writer);
+    end
+  end
+`endif
 
   // Reachability of the interesting cases, so the proof is not vacuous
   always_ff @(posedge rd_clk) begin
