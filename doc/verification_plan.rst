@@ -899,7 +899,9 @@ simulation only.
 
 The asynchronous FIFO proofs (order, no overflow, no underflow, no entry
 discarded outside a reset) are split by when resets may come: at the start
-only, while both sides run, or at any time.
+only, while both sides run, or at any time. With resets at any time a further
+task proves only that a side runs again after its reset only once the other
+side has settled on a flush word sent since that reset, or holds no older one.
 
 The four-phase crossing proof (``formal/hs_cross``) holds ``chw_hs_cross``
 between two free clocks with resets of either side at any time, and checks
@@ -932,6 +934,9 @@ list holds those that do not finish.
    * - ``formal_async_fifo_cover_running``
      - Passes alone through ``make formal`` (57 s). It shows that the
        running task has resets after the start in it.
+   * - ``formal_async_fifo_prove_restart``
+     - Passes alone (``abc pdr``, 69 s). ``make formal`` runs it once its
+       list names it.
    * - ``formal_async_fifo_prove_any``
      - Undecided within the 600 s limit, listed as a known failure.
 
