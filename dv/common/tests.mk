@@ -20,16 +20,17 @@ endef
 $(foreach ratio,1_4 1_3 2_3 1_1,$(eval $(call common_fifo_test,out,$(ratio),1)))
 $(foreach ratio,1_4 1_3 2_3 1_1,$(eval $(call common_fifo_test,in,$(ratio),0)))
 
-# Two write-side resets a few cycles apart, the writer fast (mesh) or at the same rate
+# Two resets of one side a few of its cycles apart, so the second lands in its own flush handshake
 define common_fifo_reset_test
-TESTS += fifo_double_wr_reset_ratio_$(1)
-fifo_double_wr_reset_ratio_$(1)_FILES := dv/common/async_fifo/tb_async_fifo.f
-fifo_double_wr_reset_ratio_$(1)_TOP   := tb_async_fifo
-fifo_double_wr_reset_ratio_$(1)_ARGS  := $$(COMMON_CORE_$(1)) $$(COMMON_MESH) +core_writes=0 +scenario=double_write_reset
-fifo_double_wr_reset_ratio_$(1)_SEED  := 1
+TESTS += fifo_double_$(1)_reset_ratio_$(2)
+fifo_double_$(1)_reset_ratio_$(2)_FILES := dv/common/async_fifo/tb_async_fifo.f
+fifo_double_$(1)_reset_ratio_$(2)_TOP   := tb_async_fifo
+fifo_double_$(1)_reset_ratio_$(2)_ARGS  := $$(COMMON_CORE_$(2)) $$(COMMON_MESH) +core_writes=0 +scenario=double_$(3)_reset
+fifo_double_$(1)_reset_ratio_$(2)_SEED  := 1
 endef
 
-$(foreach ratio,1_4 1_1,$(eval $(call common_fifo_reset_test,$(ratio))))
+$(foreach ratio,1_4 1_1,$(eval $(call common_fifo_reset_test,wr,$(ratio),write)))
+$(foreach ratio,1_4 1_1,$(eval $(call common_fifo_reset_test,rd,$(ratio),read)))
 
 # Four-phase crossing, the core sending at two ratios and receiving at the other two
 define common_hs_test

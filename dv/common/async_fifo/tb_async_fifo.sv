@@ -280,17 +280,19 @@ module tb_async_fifo;
              wr_cycles, rd_cycles);
   endtask
 
-  // Two write-side resets a few cycles apart, with entries queued and the writer busy. The second
-  // one sweeps the window in which the read side still acknowledges the flush of the first.
-  task automatic run_double_write_resets();
+  // Two resets of one side a few of its cycles apart, with entries queued and the writer busy. The
+  // second one sweeps the window in which that side's own flush handshake for the first is still
+  // running, from the release of the first reset to past the restart.
+  task automatic run_double_resets(bit write_side);
     run_until_accepted(items / 8);
     for (int unsigned round = 0; round < 96; round++) begin
       int unsigned gap = round % 24;
       rd_rate = 30;
       run_until_accepted(DEPTH / 2);
-      pulse_reset(1'b1, 1 + gap % 3);
-      repeat (gap) @(posedge wr_clk);
-      pulse_reset(1'b1, gap % 2);
+      pulse_reset(write_side, 1 + gap % 3);
+      if (write_side) repeat (gap) @(posedge wr_clk);
+      else repeat (gap) @(posedge rd_clk);
+      pulse_reset(write_side, gap % 2);
       rd_rate = 60;
       run_until_accepted(2 + $urandom_range(DEPTH));
       repeat ($urandom_range(3 * DEPTH)) @(posedge rd_clk);
@@ -343,7 +345,9 @@ module tb_async_fifo;
     report_restart("power-on");
 
     if (scenario == "double_write_reset") begin
-      run_double_write_resets();
+      run_double_resets(1'b1);
+    end else if (scenario == "double_read_reset") begin
+      run_double_resets(1'b0);
     end else begin
       // Steady traffic, then a slow reader so the FIFO fills, then a fast one
       run_until_accepted(items / 4);
