@@ -1,6 +1,5 @@
 rtl/common/chw_pkg.sv
 rtl/common/chw_sync2.sv
-rtl/common/chw_sync2_preset.sv
 rtl/common/chw_reset_sync.sv
 rtl/common/chw_ram_sp.sv
 rtl/common/chw_ram_1r1w.sv

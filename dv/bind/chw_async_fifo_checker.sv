@@ -464,11 +464,11 @@ bind chw_async_fifo chw_async_fifo_checker #(
     .rd_flush_answered(rd_flush_answered),
     .rd_wr_gray_q     (rd_wr_gray_q),
     .wr_flush         (wr_rd_flush_q),
-    .wr_flush_meta    (u_wr_to_rd_flush_sync.meta_q),
-    .wr_flush_sync    (u_wr_to_rd_flush_sync.sync_q),
+    .wr_flush_meta    (u_wr_to_rd_sync.meta_q[3:0]),
+    .wr_flush_sync    (u_wr_to_rd_sync.sync_q[3:0]),
     .wr_flush_view    (rd_view_q),
     .rd_flush         (rd_wr_flush_q),
-    .rd_flush_meta    (u_rd_to_wr_flush_sync.meta_q),
-    .rd_flush_sync    (u_rd_to_wr_flush_sync.sync_q),
+    .rd_flush_meta    (u_rd_to_wr_sync.meta_q[3:0]),
+    .rd_flush_sync    (u_rd_to_wr_sync.sync_q[3:0]),
     .rd_flush_view    (wr_view_q)
 );

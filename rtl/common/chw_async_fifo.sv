@@ -2,9 +2,8 @@
 // reset of either one. A side in reset raises a flush request, the other side stops, clears its own pointer
 // and acknowledges, and the request drops only once the acknowledgement is seen; the sides run again when
 // neither sees a request or an acknowledgement, so after any reset both restart empty. Each request carries
-// a one-bit identifier that the acknowledgement echoes. A sender's reset presets the first flop of the
-// receiver's flush synchronizer, so at most two answers computed from words of an earlier attempt can
-// follow a reset, and the identifier keeps the new request from ending on either of them.
+// a one-bit identifier that the acknowledgement echoes, so an acknowledgement of an earlier request is
+// never taken for the answer to a new one.
 
 module chw_async_fifo #(
     parameter int unsigned WIDTH = 8,
@@ -47,8 +46,6 @@ module chw_async_fifo #(
     logic ack_id;
   } flush_t;
 
-  localparam flush_t FLUSH_RESET = '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
-
   flush_t wr_rd_flush_q;
   flush_t wr_view_q;
   logic wr_chosen_q;
@@ -72,23 +69,12 @@ module chw_async_fifo #(
   logic wr_push;
 
   chw_sync2 #(
-      .WIDTH(POINTER_W)
+      .WIDTH(POINTER_W + $bits(flush_t))
   ) u_rd_to_wr_sync (
       .clk     (wr_clk),
       .rst_n   (wr_rst_n),
-      .in_async(rd_wr_gray_q),
-      .out_sync(rd_wr_gray_s2)
-  );
-
-  chw_sync2_preset #(
-      .WIDTH       ($bits(flush_t)),
-      .SENDER_RESET(FLUSH_RESET)
-  ) u_rd_to_wr_flush_sync (
-      .clk         (wr_clk),
-      .rst_n       (wr_rst_n),
-      .sender_rst_n(rd_rst_n),
-      .in_async    (rd_wr_flush_q),
-      .out_sync    (rd_wr_flush_s2)
+      .in_async({rd_wr_gray_q, rd_wr_flush_q}),
+      .out_sync({rd_wr_gray_s2, rd_wr_flush_s2})
   );
 
   // The read side's flush bits can change together, and the synchronizer may then show a mix of old
@@ -112,7 +98,7 @@ module chw_async_fifo #(
   // of the synchronizer reads as neither request nor acknowledgement, which only makes us wait.
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_rd_flush_q <= FLUSH_RESET;
+      wr_rd_flush_q <= '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
       wr_view_q <= '0;
       wr_chosen_q <= 1'b0;
     end else begin
@@ -167,23 +153,12 @@ module chw_async_fifo #(
   logic rd_pop;
 
   chw_sync2 #(
-      .WIDTH(POINTER_W)
+      .WIDTH(POINTER_W + $bits(flush_t))
   ) u_wr_to_rd_sync (
       .clk     (rd_clk),
       .rst_n   (rd_rst_n),
-      .in_async(wr_rd_gray_q),
-      .out_sync(wr_rd_gray_s2)
-  );
-
-  chw_sync2_preset #(
-      .WIDTH       ($bits(flush_t)),
-      .SENDER_RESET(FLUSH_RESET)
-  ) u_wr_to_rd_flush_sync (
-      .clk         (rd_clk),
-      .rst_n       (rd_rst_n),
-      .sender_rst_n(wr_rst_n),
-      .in_async    (wr_rd_flush_q),
-      .out_sync    (wr_rd_flush_s2)
+      .in_async({wr_rd_gray_q, wr_rd_flush_q}),
+      .out_sync({wr_rd_gray_s2, wr_rd_flush_s2})
   );
 
   assign rd_settled = (wr_rd_flush_s2 == rd_view_q);
@@ -200,7 +175,7 @@ module chw_async_fifo #(
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_wr_flush_q <= FLUSH_RESET;
+      rd_wr_flush_q <= '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
       rd_view_q <= '0;
       rd_chosen_q <= 1'b0;
     end else begin
