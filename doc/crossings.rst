@@ -81,11 +81,23 @@ acknowledgement when the request drops. A side is stopped (``wr_ready`` or ``rd_
 other side's.
 
 The identifier tells one request from the next. After its reset a side waits for the other side's
-acknowledgement, and takes for its request the identifier that this acknowledgement does not carry. An acknowledgement still up for a request from before the reset, or one raised later from
-an old view of that request, carries the old identifier, so it is never taken for the answer to the
-new request. Without it, a side reset twice in quick succession could take the first flush's
-acknowledgement for the second's, restart, and then see the second acknowledgement stop it again and
-clear its pointer under entries it had accepted.
+acknowledgement, and takes for its request the identifier that this acknowledgement does not carry.
+An acknowledgement still up for a request that was answered before the reset carries the old
+identifier, so it is not taken for the answer to the new request. Without the identifier, a side
+reset twice in quick succession could take the first flush's acknowledgement for the second's,
+restart, and then see the second acknowledgement stop it again and clear its pointer under entries
+it had accepted.
+
+The identifier does not cover every order of events. When a side is reset again during its own
+handshake, the other side's synchronizer flops and view still hold words of the earlier
+attempt, and a late bit at its first edge after the reset can pass one more. The other side answers
+each of these once, after the answer already in its flops, and the answers can carry either
+identifier, because the earlier attempt may have chosen either. The reset side can therefore choose
+its identifier on one stale answer and drop its request on the next. We have not shown that a third
+stale answer, a dropped acknowledgement, cannot then let it run while the other side is about to
+acknowledge again. The tests (``fifo_double_wr_reset_*`` and ``fifo_double_rd_reset_*``) and a
+bounded proof to depth 64 found no failure, and the proof with resets at any time is undecided
+(Formal proofs, Asynchronous FIFO).
 
 The request, identifier and acknowledgement bits can change together, and the synchronizer may then
 show a mix of old and new bits for one sample, for example neither a request nor an acknowledgement.

@@ -88,6 +88,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        written.
      - Clock-crossing NI, resets
      - exists
+   * - ``fifo_double_rd_reset_ratio_1_4``, ``_1_1``
+     - The same sweep with two read-side resets a few read cycles apart, so
+       the second lands at each point of the read side's own flush handshake
+       for the first, from its release to past its restart. The read side is
+       the core side, so at 1:4 it is the slow one.
+     - Clock-crossing NI, resets
+     - exists
    * - ``hs_cross_ratio_1_4``, ``_1_3``, ``_2_3``, ``_1_1``
      - Four-phase crossing at the same ratios (the core sending at 1:4 and 2:3,
        receiving at 1:3 and 1:1), with stalls and resets. No transfer delivered
