@@ -97,7 +97,7 @@ its identifier on one stale answer and drop its request on the next. We have not
 stale answer, a dropped acknowledgement, cannot then let it run while the other side is about to
 acknowledge again. The tests (``fifo_double_wr_reset_*`` and ``fifo_double_rd_reset_*``) and a
 bounded proof to depth 64 found no failure, and the proof with resets at any time is undecided
-(Formal proofs, Asynchronous FIFO).
+(Formal proofs, Resets at any time).
 
 The request, identifier and acknowledgement bits can change together, and the synchronizer may then
 show a mix of old and new bits for one sample, for example neither a request nor an acknowledgement.
