@@ -8,7 +8,7 @@ FORMAL_TIME_LIMIT ?= 600
 KNOWN_FAILURES    ?= dv/known_failures.txt
 
 # Each proof is a task of formal/<name>/<name>.sby, written <name>/<task>
-FORMAL_PROOFS ?= router/prove router/cover async_fifo/prove_start async_fifo/prove_running \
+FORMAL_PROOFS ?= router/prove router/cover async_fifo/prove_start async_fifo/prove_running async_fifo/prove_restart \
 	async_fifo/prove_any async_fifo/cover async_fifo/cover_running learn_cache/prove hs_cross/prove \
 	hs_cross/cover
 
