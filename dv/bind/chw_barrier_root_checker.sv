@@ -29,7 +29,12 @@ module chw_barrier_root_checker
     input logic                           steps_none,
     input logic                           run_start,
     input logic              [STEP_W-1:0] command_less,
-    input logic              [STEP_W-1:0] host_root_cmd_value
+    input logic              [STEP_W-1:0] host_root_cmd_value,
+    input logic                           send_stop,
+    input logic              [STEP_W-1:0] watchdog_limit_q,
+    input logic              [STEP_W/2-1:0] watchdog_low_q,
+    input logic              [STEP_W/2-1:0] watchdog_high_q,
+    input logic                           timeout_q
 );
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
@@ -70,6 +75,39 @@ module chw_barrier_root_checker
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       run_start |-> (host_root_cmd_value != '0) && (command_less == host_root_cmd_value - 1'b1))
   else $error("root checker: run started from a stale command value");
+
+  // Watchdog against a plain 32-bit saturating count and the rule of the specification
+  logic [STEP_W-1:0] watchdog_count;
+  logic [STEP_W-1:0] reference_count_q;
+  logic reference_timeout_q;
+
+  assign watchdog_count = {watchdog_high_q, watchdog_low_q};
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      reference_count_q   <= '0;
+      reference_timeout_q <= 1'b0;
+    end else if (send_release || send_stop) begin
+      reference_count_q   <= '0;
+      reference_timeout_q <= 1'b0;
+    end else if (running_q) begin
+      if (reference_count_q != '1) begin
+        reference_count_q <= reference_count_q + 1'b1;
+      end
+      if ((watchdog_limit_q != '0) && (reference_count_q >= watchdog_limit_q)) begin
+        reference_timeout_q <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      watchdog_count == reference_count_q)
+  else $error("root checker: watchdog count %0d, expected %0d", watchdog_count, reference_count_q);
+
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      timeout_q == reference_timeout_q)
+  else $error("root checker: timeout %0b at count %0d and limit %0d", timeout_q,
+              reference_count_q, watchdog_limit_q);
 
   // Status handshake
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)

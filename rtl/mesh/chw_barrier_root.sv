@@ -68,7 +68,6 @@ module chw_barrier_root
   logic [STEP_W-1:0] step_q;
   logic [STEP_W-1:0] steps_left_q;
   logic [STEP_W-1:0] watchdog_limit_q;
-  logic [STEP_W-1:0] watchdog_count_q;
   logic timeout_q;
   logic [EVENT_COUNT_W-1:0] runs_q;
   logic [EVENT_COUNT_W-1:0] timeouts_q;
@@ -387,6 +386,20 @@ module chw_barrier_root
   end
 
   // Watchdog
+  // The count is kept in 16-bit halves, because a whole 32-bit saturating count missed the period.
+  // The low half's wrap and the high half's last step are flagged a cycle ahead, so the high half
+  // steps in the same cycle the low half wraps and the count is exact in every cycle. The compare
+  // with the limit is made on the halves too.
+  logic [HALF_STEP_W-1:0] watchdog_low_q;
+  logic [HALF_STEP_W-1:0] watchdog_high_q;
+  logic watchdog_low_full_q;
+  logic watchdog_high_full_q;
+  logic watchdog_step;
+  logic watchdog_high_above;
+  logic watchdog_high_equal;
+  logic watchdog_low_reached;
+  logic watchdog_expired;
+
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       watchdog_limit_q <= '0;
@@ -395,22 +408,44 @@ module chw_barrier_root
     end
   end
 
+  assign watchdog_step = running_q && !(watchdog_low_full_q && watchdog_high_full_q);
+
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      watchdog_count_q <= '0;
-      timeout_q        <= 1'b0;
-      timeouts_q       <= '0;
+      watchdog_low_q       <= '0;
+      watchdog_low_full_q  <= 1'b0;
+      watchdog_high_q      <= '0;
+      watchdog_high_full_q <= 1'b0;
     end else if (send_release || send_stop) begin
-      watchdog_count_q <= '0;
-      timeout_q        <= 1'b0;
-    end else if (running_q) begin
-      if (watchdog_count_q != '1) begin
-        watchdog_count_q <= watchdog_count_q + 1'b1;
+      watchdog_low_q       <= '0;
+      watchdog_low_full_q  <= 1'b0;
+      watchdog_high_q      <= '0;
+      watchdog_high_full_q <= 1'b0;
+    end else if (watchdog_step) begin
+      watchdog_low_q      <= watchdog_low_q + 1'b1;
+      watchdog_low_full_q <= (watchdog_low_q == {{(HALF_STEP_W - 1) {1'b1}}, 1'b0});
+      if (watchdog_low_full_q) begin
+        watchdog_high_q      <= watchdog_high_q + 1'b1;
+        watchdog_high_full_q <= (watchdog_high_q == {{(HALF_STEP_W - 1) {1'b1}}, 1'b0});
       end
-      if (!timeout_q && (watchdog_limit_q != '0) && (watchdog_count_q >= watchdog_limit_q)) begin
-        timeout_q  <= 1'b1;
-        timeouts_q <= timeouts_q + 1'b1;
-      end
+    end
+  end
+
+  assign watchdog_high_above = (watchdog_high_q > watchdog_limit_q[STEP_W-1:HALF_STEP_W]);
+  assign watchdog_high_equal = (watchdog_high_q == watchdog_limit_q[STEP_W-1:HALF_STEP_W]);
+  assign watchdog_low_reached = (watchdog_low_q >= watchdog_limit_q[HALF_STEP_W-1:0]);
+  assign watchdog_expired = (watchdog_limit_q != '0) &&
+      (watchdog_high_above || (watchdog_high_equal && watchdog_low_reached));
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      timeout_q  <= 1'b0;
+      timeouts_q <= '0;
+    end else if (send_release || send_stop) begin
+      timeout_q <= 1'b0;
+    end else if (running_q && !timeout_q && watchdog_expired) begin
+      timeout_q  <= 1'b1;
+      timeouts_q <= timeouts_q + 1'b1;
     end
   end
 
