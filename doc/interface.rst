@@ -152,11 +152,14 @@ REG_RUN
 
 Bits 31:0 hold N. Writing N > 0 while no run is active starts a run that
 releases steps s0+1 to s0+N, where s0 is ``REG_STEP``. Writing 0 does nothing.
-A write while a run is active, or while the mesh or an array reset is in
-progress, changes nothing and answers SLVERR. The run counts as active from the
-write that starts it until the root reports it running or ended. After a host
-reset, a write is held until the first status report from the root has
-arrived. A read returns the N of the last run started since the host reset.
+A write while a run is active changes nothing and answers SLVERR. The run
+counts as active from the write that starts it until the root reports it
+running or ended. A write that finds the mesh down is held while the mesh
+restarts and then starts the run, as a tile access is held and served. It
+answers SLVERR only if, after it has waited 3 host cycles, the mesh is still
+held in reset by ``rst_mesh_n`` or by an array reset that has not yet reached
+every domain (see Ports during and after reset). After a host reset, a write
+is held until the first status report from the root has arrived. A read returns the N of the last run started since the host reset.
 
 REG_STOP
 --------
@@ -236,9 +239,12 @@ REG_ERROR_COUNT
 
 Bits 31:0 count the flits dropped by the routers of the array for an illegal
 mask, an unprogrammed group or an off-mesh unicast, saturating at 2^32 - 1.
-It is cleared by a host reset and by an array reset. Drops that occur between
-a host reset and the first status report from the root after it are not
-counted. The counters of each router are in its window.
+It is cleared by a host reset and by an array reset. After a host reset every
+drop from the fourth rising edge of ``clk_mesh`` after ``rst_host_n`` rises is
+counted, including those that occur before the first report from the mesh, and
+the count raises the error cause for them. A mesh reset keeps the count, and
+drops from the last few cycles before it that have not yet reached the host
+are lost. The counters of each router are in its window.
 
 REG_LEARN_EPOCH and REG_LEARN_REWARD
 ------------------------------------
@@ -603,7 +609,8 @@ Reset                Seen at the ports
 ``rst_mesh_n``       Tile accesses outstanding when the host sees the reset answer SLVERR, and so do
                      tile accesses that arrive while it is held (see below). ``s_axis_tready`` is low.
                      The run is aborted, and no end-of-step word is sent for its last step. Global
-                     registers are served, and a write to ``REG_RUN`` answers SLVERR.
+                     registers are served, and a ``REG_RUN`` write is refused or held as a tile
+                     access is (see below).
 ``rst_core_n[i]``    Accesses to core i's blocks answer SLVERR. The array runs on without core i.
                      After the reset, an access is held while the core's crossing reopens.
 array reset          As ``rst_mesh_n`` together with every core reset. The mesh counts as held in reset
@@ -612,17 +619,20 @@ array reset          As ``rst_mesh_n`` together with every core reset. The mesh 
 ===================  ======================================================================================
 
 The host interface tells a mesh held in reset from one that is restarting. A
-tile access that finds the mesh down is held, not refused, while the mesh
-restarts, and is then served. It answers SLVERR only if, after it has waited 3
-host cycles, the mesh is still held in reset by ``rst_mesh_n`` or by an array
-reset that has not yet reached every domain. The 3 cycles cover the
-synchronizer that brings ``rst_mesh_n`` into the host clock, so an access that
-arrives after the pin has risen is never refused. The host sees the mesh up
-within 4 mesh cycles and 3 host cycles after ``rst_mesh_n`` rises, which bounds
-the hold. Each beat of a burst is held or refused on its own. In an array
-reset a tile access is held in the same way once every domain has entered the
-reset, and an access to a core's blocks answers SLVERR until that core has left
-its reset, which is before ``REG_ARRAY_RESET`` reads 0.
+tile access or a ``REG_RUN`` write that finds the mesh down is held, not
+refused, while the mesh restarts, and is then served. It answers SLVERR only
+if, after it has waited 3 host cycles, the mesh is still held in reset by
+``rst_mesh_n`` or by an array reset that has not yet reached every domain. The
+3 cycles cover the synchronizer that brings ``rst_mesh_n`` into the host clock,
+so an access that arrives after the pin has risen is never refused. The host
+sees the mesh up within 4 mesh cycles and 3 host cycles after ``rst_mesh_n``
+rises, which bounds the hold. Each beat of a burst is held or refused on its
+own. In an array reset a tile access or a ``REG_RUN`` write is held in the same
+way once every domain has entered the reset, and an access to a core's blocks
+answers SLVERR until that core has left its reset, which is before
+``REG_ARRAY_RESET`` reads 0. A run written in that time starts as soon as the
+mesh is up, and a core still in reset joins it at the first release after it
+leaves, disabled as every core is after an array reset.
 
 A core's crossing reopens some core cycles after the core has left its reset.
 An access to the core's blocks that arrives in that time is held at the tile

@@ -1480,7 +1480,9 @@ streamed, so spikes wait until the first release or stop arrives.
 The array's error count is kept in two parts. The drops of all routers are
 summed in the mesh clock into a wrapping total, which reaches the host with the
 status snapshots, and the host adds each change of that total into the
-saturating ``REG_ERROR_COUNT``.
+saturating ``REG_ERROR_COUNT``. The total restarts from zero with a reset of
+either the mesh or the host, so after a host reset the host counts from zero
+without waiting for a first report to set its base.
 
 
 Clocks and resets

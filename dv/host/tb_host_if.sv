@@ -1129,18 +1129,24 @@ module tb_host_if #(
     int unsigned same_cycle = 0;
     int unsigned cause_later = 0;
     int unsigned cause_earlier = 0;
+    int unsigned boundary = 0;
     axi_stall_enable = 1'b0;
     reg_write(REG_IRQ_ENABLE, 64'hF, 8'hFF, AXI_RESP_OKAY);
 
-    // The first error report only sets the base of the count
+    // A first error, so the loop below starts from a known count
     @(posedge clk_mesh);
     mesh_host_errors <= ERROR_INC_W'(1);
     @(posedge clk_mesh);
     mesh_host_errors <= '0;
     wait_cycles(100);
 
+    // The first 80 attempts sweep the clear across the cause. The crossing's phase drifts from
+    // one attempt to the next, so a single pass can step over the meeting cycle, and the rest
+    // of the attempts stay on the cycles around the point where the order changed.
     for (int attempt = 0; attempt < 240; attempt++) begin
       logic [63:0] expected;
+      int unsigned offset;
+      offset = (attempt < 80 || boundary == 0) ? attempt % 80 : boundary + attempt % 3 - 1;
       reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
       wait_cycles(40);
       error_set_cycle = 0;
@@ -1153,7 +1159,7 @@ module tb_host_if #(
           mesh_host_errors <= '0;
         end
         begin
-          wait_cycles(attempt % 80);
+          wait_cycles(offset);
           reg_write(REG_IRQ_STATUS, 64'(1 << IRQ_ERROR), 8'hFF, AXI_RESP_OKAY);
         end
       join
@@ -1165,6 +1171,7 @@ module tb_host_if #(
       if (error_set_cycle == error_clear_cycle) same_cycle++;
       else if (error_set_cycle > error_clear_cycle) cause_later++;
       else cause_earlier++;
+      if (attempt < 80 && boundary == 0 && error_set_cycle <= error_clear_cycle) boundary = offset;
       expected = (error_set_cycle >= error_clear_cycle) ? 64'(1 << IRQ_ERROR) : '0;
       reg_expect(REG_IRQ_STATUS, 64'(1 << IRQ_ERROR), expected,
                  $sformatf("error bit, cause at cycle %0d, clear at cycle %0d", error_set_cycle,
@@ -1174,6 +1181,144 @@ module tb_host_if #(
     $display("INFO cause and clear: %0d in the same cycle, %0d cause later, %0d cause earlier",
              same_cycle, cause_later, cause_earlier);
     if (same_cycle == 0) fail("the sweep never put a cause and its clear in one cycle");
+    axi_stall_enable = 1'b1;
+  endtask
+
+  // Directed: drops across a host reset. Drops while the host is in reset are cleared with the
+  // count, and every drop from the fourth mesh clock edge after the reset ends is counted and
+  // raises the error cause, also before the first report from the mesh after the reset.
+  task automatic drive_drops(input int unsigned cycles, inout int unsigned total);
+    for (int i = 0; i < cycles; i++) begin
+      int unsigned drops;
+      drops = ($urandom % 2 == 0) ? 1 + $urandom % 7 : 0;
+      @(posedge clk_mesh);
+      mesh_host_errors <= ERROR_INC_W'(drops);
+      total += drops;
+    end
+    @(posedge clk_mesh);
+    mesh_host_errors <= '0;
+  endtask
+
+  int unsigned error_takes = 0;
+
+  always @(posedge clk_host) begin
+    if (dut.u_regs.error_valid && dut.u_regs.mesh_up) error_takes++;
+  end
+
+  task automatic run_errors_across_reset();
+    int unsigned total;
+    int unsigned lost;
+    int unsigned early_drops = 0;
+    total = 0;
+    drive_drops(40, total);
+    wait_cycles(100);
+    reg_expect(REG_ERROR_COUNT, '1, 64'(total), "error count before the host resets");
+    for (int attempt = 0; attempt < 12; attempt++) begin
+      int unsigned takes_at_release;
+      int unsigned takes_at_first_drop;
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      // Drops just before and during the reset are cleared with the count
+      lost = 0;
+      fork
+        drive_drops(3 + attempt, lost);
+        begin
+          wait_cycles(1 + attempt % 3);
+          @(negedge clk_host);
+          rst_host_n = 1'b0;
+        end
+      join
+      drive_drops(5, lost);
+      @(negedge clk_host);
+      rst_host_n = 1'b1;
+      takes_at_release = error_takes;
+
+      // Drops from the fourth mesh edge after the release, before and after the first report
+      repeat (3 + attempt % 4) @(posedge clk_mesh);
+      mesh_host_errors <= ERROR_INC_W'(1);
+      total = 1;
+      takes_at_first_drop = error_takes;
+      if (takes_at_first_drop == takes_at_release) early_drops++;
+      drive_drops(6 + attempt, total);
+      wait_cycles(100);
+      reg_expect(REG_ERROR_COUNT, '1, 64'(total),
+                 $sformatf("attempt %0d: drops after the host reset (%0d lost before it)", attempt,
+                           lost));
+      reg_expect(REG_IRQ_STATUS, 64'(1 << IRQ_ERROR), 64'(1 << IRQ_ERROR),
+                 $sformatf("attempt %0d: error cause after the host reset", attempt));
+    end
+    $display("INFO %0d of 12 attempts had drops ahead of the first report after the reset",
+             early_drops);
+    if (early_drops == 0) fail("no attempt put a drop ahead of the first report after the reset");
+  endtask
+
+  // Directed: REG_RUN while the mesh restarts. A write while the reset pin holds the mesh is
+  // refused. A write issued after the pin has risen is held while the mesh restarts and then
+  // starts the run. In an array reset a write is refused until every domain has entered the
+  // reset, and held in the same way after that.
+  int unsigned run_restart_holds = 0;
+
+  always @(posedge clk_host) begin
+    if (rst_host_n && dut.u_regs.axi_regs_write_valid && dut.u_regs.write_run &&
+        !dut.u_regs.regs_axi_write_ready && dut.u_regs.settled && !dut.u_regs.mesh_up)
+      run_restart_holds++;
+  end
+
+  task automatic run_one_step(input string what);
+    logic [63:0] step_before;
+    logic [63:0] step_after;
+    reg_read(REG_STEP, step_before, AXI_RESP_OKAY);
+    reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_OKAY);
+    wait_run_end(what);
+    reg_read(REG_STEP, step_after, AXI_RESP_OKAY);
+    if (step_after != step_before + 1) fail($sformatf("%s: step %0d after a run of one from %0d",
+                                                      what, step_after, step_before));
+  endtask
+
+  task automatic run_restart_writes();
+    logic [63:0] step;
+    axi_stall_enable = 1'b0;
+    out_check_enable = 1'b0;
+    reg_write(REG_INPUT_GATING, 64'h0, 8'hFF, AXI_RESP_OKAY);
+    gating_off_run = 1'b1;
+
+    // Mesh reset pin: refused while held, held and served when written after the release
+    for (int offset = 0; offset < 8; offset++) begin
+      @(negedge clk_mesh);
+      ext_mesh_rst_n = 1'b0;
+      wait_cycles(10);
+      reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_SLVERR);
+      @(negedge clk_mesh);
+      ext_mesh_rst_n = 1'b1;
+      repeat (offset / 2) @(posedge clk_mesh);
+      if (offset % 2 == 1) @(negedge clk_host);
+      reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_OKAY);
+      wait_run_end($sformatf("run written %0d after the mesh reset", offset));
+      reg_read(REG_STEP, step, AXI_RESP_OKAY);
+      if (step != 1) fail($sformatf("offset %0d: step %0d after a run of one from reset", offset, step));
+    end
+
+    // Array reset: refused while a domain has not yet entered it, then held and served
+    for (int offset = 0; offset < 6; offset++) begin
+      array_enter_cycles = 60;
+      reg_write(REG_ARRAY_RESET, 64'h1, 8'h01, AXI_RESP_OKAY);
+      reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_SLVERR);
+      wait (!host_array_reset);
+      repeat (offset) @(posedge clk_mesh);
+      reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_OKAY);
+      wait_run_end($sformatf("run written %0d after the array reset was seen", offset));
+      reg_read(REG_STEP, step, AXI_RESP_OKAY);
+      if (step != 1) fail($sformatf("array offset %0d: step %0d after a run of one", offset, step));
+      wait_cycles(400);
+      reg_expect(REG_ARRAY_RESET, 64'h1, 64'h0, "array reset over");
+      run_one_step($sformatf("run after array reset %0d", offset));
+    end
+    array_enter_cycles = 2;
+
+    $display("INFO %0d host cycles of REG_RUN held while the mesh restarted", run_restart_holds);
+    if (run_restart_holds == 0) fail("no REG_RUN write met the mesh restarting");
+    wait_cycles(200);
+    gating_off_run = 1'b0;
+    expected_out.delete();
     axi_stall_enable = 1'b1;
   endtask
 
@@ -1204,6 +1349,12 @@ module tb_host_if #(
       finish_test();
     end else if (test_name == "host_irq_clear_race") begin
       run_irq_clear_race();
+      finish_test();
+    end else if (test_name == "host_errors_across_reset") begin
+      run_errors_across_reset();
+      finish_test();
+    end else if (test_name == "host_run_restart") begin
+      run_restart_writes();
       finish_test();
     end
 
@@ -1597,9 +1748,12 @@ module tb_host_if #(
     // Array reset
     $display("INFO %0t %s", $time, "array reset");
     begin
+      // The slowest domain enters the reset late, so the run write meets the mesh held in it.
+      array_enter_cycles = 100;
       reg_write(REG_ARRAY_RESET, 64'h1, 8'h01, AXI_RESP_OKAY);
       reg_expect(REG_ARRAY_RESET, 64'h1, 64'h1, "array reset in progress");
       reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_SLVERR);
+      array_enter_cycles = 2;
       wait_cycles(800);
       reg_expect(REG_ARRAY_RESET, 64'h1, 64'h0, "array reset over");
       reg_expect(REG_ERROR_COUNT, '1, 64'd0, "error count after the array reset");
@@ -1623,12 +1777,14 @@ module tb_host_if #(
   end
 
   // Array reset model: every domain enters reset, then leaves it
+  int unsigned array_enter_cycles = 2;
+
   always @(posedge clk_host) begin
     if (rst_host_n && host_array_reset && array_mesh_rst_n) begin
       repeat (3) @(posedge clk_mesh);
       array_mesh_rst_n <= 1'b0;
       array_host_all_running <= 1'b0;
-      repeat (2) @(posedge clk_mesh);
+      repeat (array_enter_cycles) @(posedge clk_mesh);
       array_host_all_in_reset <= 1'b1;
       wait (!host_array_reset);
       repeat (3) @(posedge clk_mesh);

@@ -32,3 +32,17 @@ host_if_learning_TOP    := tb_host_if
 host_if_learning_ARGS   := +host_period=2.5 +mesh_period=1.667
 host_if_learning_PARAMS := LEARNING=1
 host_if_learning_SEED   := 3
+
+# Directed: drops across host resets, counted from the fourth mesh edge after each reset
+TESTS += host_errors_across_reset
+host_errors_across_reset_FILES := dv/host/tb_host_if.f
+host_errors_across_reset_TOP   := tb_host_if
+host_errors_across_reset_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_errors_across_reset_SEED  := 1
+
+# Directed: REG_RUN written while the mesh restarts after its pin and after an array reset
+TESTS += host_run_restart
+host_run_restart_FILES := dv/host/tb_host_if.f
+host_run_restart_TOP   := tb_host_if
+host_run_restart_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_run_restart_SEED  := 1

@@ -108,7 +108,12 @@ module chw_host_regs
   endfunction
 
   // Mesh side: liveness and the drop total
+  // The total restarts with a reset of either side, so after a host reset the host's count
+  // starts from zero and takes every drop from then on. The drops of a cycle are registered
+  // before they are added, because the input comes late in the cycle.
   logic mesh_alive_q;
+  logic errors_rst_n;
+  logic [ERROR_INC_W-1:0] errors_added_q;
   logic [COUNT_W-1:0] mesh_errors_q;
   logic error_offer_q;
   logic [COUNT_W-1:0] error_offer_total_q;
@@ -116,16 +121,32 @@ module chw_host_regs
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      mesh_alive_q  <= 1'b0;
-      mesh_errors_q <= '0;
+      mesh_alive_q <= 1'b0;
     end else begin
-      mesh_alive_q  <= 1'b1;
-      mesh_errors_q <= mesh_errors_q + COUNT_W'(mesh_host_errors);
+      mesh_alive_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
+  chw_reset_sync u_errors_reset (
+      .clk        (clk_mesh),
+      .rst_n_async(rst_mesh_n && rst_host_n),
+      .rst_n_sync (errors_rst_n)
+  );
+
+  always_ff @(posedge clk_mesh or negedge errors_rst_n) begin
+    if (!errors_rst_n) begin
+      errors_added_q <= '0;
+      mesh_errors_q  <= '0;
+    end else begin
+      errors_added_q <= mesh_host_errors;
+      mesh_errors_q  <= mesh_errors_q + COUNT_W'(errors_added_q);
+    end
+  end
+
+  // The offer is held down while the total restarts, so no total from before a host reset is
+  // offered after it.
+  always_ff @(posedge clk_mesh or negedge errors_rst_n) begin
+    if (!errors_rst_n) begin
       error_offer_q <= 1'b0;
     end else if (error_offer_q) begin
       error_offer_q <= !error_offer_ready;
@@ -299,6 +320,8 @@ module chw_host_regs
   logic array_busy;
   logic run_refused;
   logic run_hold;
+  logic [1:0] run_wait_q;
+  logic run_wait_done;
   logic [STEP_W-1:0] run_value;
   logic run_start;
   logic stop_request;
@@ -307,8 +330,25 @@ module chw_host_regs
   assign running = status_running_q || run_pending_q;
 
   assign run_value = merge_bytes('0, write_data, write_strobe) [STEP_W-1:0];
-  assign run_refused = running || !mesh_up || array_busy;
-  assign run_hold = !settled || (mesh_up && !status_known_q);
+  // A REG_RUN write is held while the mesh restarts, as a tile access is, and refused only if
+  // the mesh is still held in reset after the write has waited 3 cycles. The view of the reset
+  // pin lags by that much, so a write just after the pin has risen is never refused.
+  localparam logic [1:0] RUN_WAIT = 2'd3;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      run_wait_q <= '0;
+    end else if (!(axi_regs_write_valid && write_run) || write_take) begin
+      run_wait_q <= '0;
+    end else if (!run_wait_done) begin
+      run_wait_q <= run_wait_q + 1'b1;
+    end
+  end
+
+  assign run_wait_done = (run_wait_q == RUN_WAIT);
+  assign run_refused = running || regs_host_mesh_held;
+  assign run_hold = !settled ||
+      (regs_host_mesh_held ? !run_wait_done : (!mesh_up || !status_known_q));
   assign run_start = write_take && write_run && !run_refused && (run_value != '0);
   assign stop_request = write_take && write_stop && write_strobe[0] && write_data[0] && running;
 
@@ -590,42 +630,52 @@ module chw_host_regs
   end
 
   // Error count
-  // The mesh keeps a wrapping total. We add each change of it to a saturating count, and the
-  // total restarts from zero whenever the mesh is reset.
-  // We decide the event beside the sum rather than from its result, because the count moves
-  // exactly when the total has moved and the count is not yet saturated.
+  // The mesh keeps a wrapping total. We take the change of each report in one cycle and add it
+  // to a saturating count in the next, which no read can tell apart from the report's own
+  // timing. The total restarts from zero with every reset of either side, and the base with it.
+  // A report taken while an array reset is asserted is dropped, as the count is cleared then.
   logic [COUNT_W-1:0] error_count_q;
   logic [COUNT_W-1:0] error_base_q;
-  logic error_known_q;
+  logic [COUNT_W-1:0] error_change_q;
+  logic error_change_valid_q;
   logic error_take;
   logic [COUNT_W:0] error_sum;
   logic [COUNT_W-1:0] error_next;
   logic error_event;
 
   assign error_take = error_valid && mesh_up;
-  assign error_sum = {1'b0, error_count_q} + {1'b0, error_total - error_base_q};
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      error_base_q         <= '0;
+      error_change_valid_q <= 1'b0;
+    end else begin
+      if (settled && !mesh_up) begin
+        error_base_q <= '0;
+      end else if (error_take) begin
+        error_base_q <= error_total;
+      end
+      error_change_valid_q <= error_take && (array_state_q != ARRAY_ASSERT);
+    end
+  end
+
+  always_ff @(posedge clk_host) begin
+    if (error_take) begin
+      error_change_q <= error_total - error_base_q;
+    end
+  end
+
+  assign error_sum = {1'b0, error_count_q} + {1'b0, error_change_q};
   assign error_next = error_sum[COUNT_W] ? '1 : error_sum[COUNT_W-1:0];
-  assign error_event = error_take && error_known_q && (error_total != error_base_q) &&
-      (error_count_q != '1);
+  assign error_event = error_change_valid_q && (error_change_q != '0) && (error_count_q != '1);
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
       error_count_q <= '0;
-      error_base_q  <= '0;
-      error_known_q <= 1'b0;
-    end else begin
-      if (array_state_q == ARRAY_ASSERT) begin
-        error_count_q <= '0;
-      end else if (error_event) begin
-        error_count_q <= error_next;
-      end
-      if (settled && !mesh_up) begin
-        error_base_q  <= '0;
-        error_known_q <= 1'b1;
-      end else if (error_take) begin
-        error_base_q  <= error_total;
-        error_known_q <= 1'b1;
-      end
+    end else if (array_state_q == ARRAY_ASSERT) begin
+      error_count_q <= '0;
+    end else if (error_event) begin
+      error_count_q <= error_next;
     end
   end
 
