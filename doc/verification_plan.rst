@@ -310,9 +310,28 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - exists
    * - ``host_irq_clear_race``
      - An error cause swept across the write-one-to-clear of its interrupt
-       bit until the two meet in one host cycle (the test fails if they never
-       do). The bit stays set when they meet, and is cleared only when the
+       bit, then held on the cycles around the point where their order
+       changed, until the two meet in one host cycle (the test fails if they
+       never do). The bit stays set when they meet, and is cleared only when the
        cause came first.
+     - Host interface
+     - exists
+   * - ``host_errors_across_reset``
+     - Router drops before, during and after twelve host resets. Drops up to
+       the end of each reset are cleared with the count, and drops from the
+       fourth mesh clock edge after it, the first of them ahead of the first
+       report from the mesh, must all be in ``REG_ERROR_COUNT`` and set the
+       error cause (the test fails if no attempt puts a drop ahead of that
+       report).
+     - Host interface
+     - exists
+   * - ``host_run_restart``
+     - ``REG_RUN`` while the mesh reset pin is held answers SLVERR, and a
+       write issued at eight offsets up to 4 mesh cycles after the pin rises is
+       held if the mesh is still restarting and starts a run of one step. In an array reset whose last domain enters the reset
+       late, a write answers SLVERR, and one issued after every domain has
+       entered it is held and served. The test fails if no write met the
+       mesh restarting.
      - Host interface
      - exists
    * - ``host_if_learning``
