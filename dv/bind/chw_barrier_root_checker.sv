@@ -3,38 +3,38 @@
 module chw_barrier_root_checker
   import chw_pkg::*;
 (
-    input logic                           clk_mesh,
-    input logic                           rst_mesh_n,
-    input logic                           root_node_sample,
-    input logic                           root_node_release,
-    input chw_release_kind_e              root_node_kind,
-    input logic              [STEP_W-1:0] root_node_step,
-    input logic                           round_busy_q,
-    input logic                           send_sample,
-    input logic                           running_q,
-    input logic              [STEP_W-1:0] step_q,
-    input logic                           tile_root_valid,
-    input logic                           host_root_valid,
-    input logic                           tile_seen_q,
-    input logic                           host_seen_q,
-    input logic                           root_host_status_valid,
-    input logic                           host_root_status_ready,
-    input logic              [STEP_W-1:0] root_host_status_step,
-    input logic              [STEP_W-1:0] root_host_status_steps_left,
-    input logic                           send_release,
-    input logic                           step_close,
-    input logic              [STEP_W-1:0] step_next,
-    input logic              [STEP_W-1:0] steps_left_q,
-    input logic              [STEP_W-1:0] steps_less,
-    input logic                           steps_none,
-    input logic                           run_start,
-    input logic              [STEP_W-1:0] command_less,
-    input logic              [STEP_W-1:0] host_root_cmd_value,
-    input logic                           send_stop,
-    input logic              [STEP_W-1:0] watchdog_limit_q,
+    input logic                             clk_mesh,
+    input logic                             rst_mesh_n,
+    input logic                             root_node_sample,
+    input logic                             root_node_release,
+    input chw_release_kind_e                root_node_kind,
+    input logic              [  STEP_W-1:0] root_node_step,
+    input logic                             round_busy_q,
+    input logic                             send_sample,
+    input logic                             running_q,
+    input logic              [  STEP_W-1:0] step_q,
+    input logic                             tile_root_valid,
+    input logic                             host_root_valid,
+    input logic                             tile_seen_q,
+    input logic                             host_seen_q,
+    input logic                             root_host_status_valid,
+    input logic                             host_root_status_ready,
+    input logic              [  STEP_W-1:0] root_host_status_step,
+    input logic              [  STEP_W-1:0] root_host_status_steps_left,
+    input logic                             send_release,
+    input logic                             step_close,
+    input logic              [  STEP_W-1:0] step_next,
+    input logic              [  STEP_W-1:0] steps_left_q,
+    input logic              [  STEP_W-1:0] steps_less,
+    input logic                             steps_none,
+    input logic                             run_start,
+    input logic              [  STEP_W-1:0] command_less,
+    input logic              [  STEP_W-1:0] host_root_cmd_value,
+    input logic                             send_stop,
+    input logic              [  STEP_W-1:0] watchdog_limit_q,
     input logic              [STEP_W/2-1:0] watchdog_low_q,
     input logic              [STEP_W/2-1:0] watchdog_high_q,
-    input logic                           timeout_q
+    input logic                             timeout_q
 );
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
@@ -104,10 +104,14 @@ module chw_barrier_root_checker
       watchdog_count == reference_count_q)
   else $error("root checker: watchdog count %0d, expected %0d", watchdog_count, reference_count_q);
 
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      timeout_q == reference_timeout_q)
-  else $error("root checker: timeout %0b at count %0d and limit %0d", timeout_q,
-              reference_count_q, watchdog_limit_q);
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) timeout_q == reference_timeout_q)
+  else
+    $error(
+        "root checker: timeout %0b at count %0d and limit %0d",
+        timeout_q,
+        reference_count_q,
+        watchdog_limit_q
+    );
 
   // Status handshake
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)

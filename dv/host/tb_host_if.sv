@@ -1294,7 +1294,8 @@ module tb_host_if #(
       reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_OKAY);
       wait_run_end($sformatf("run written %0d after the mesh reset", offset));
       reg_read(REG_STEP, step, AXI_RESP_OKAY);
-      if (step != 1) fail($sformatf("offset %0d: step %0d after a run of one from reset", offset, step));
+      if (step != 1)
+        fail($sformatf("offset %0d: step %0d after a run of one from reset", offset, step));
     end
 
     // Array reset: refused while a domain has not yet entered it, then held and served

@@ -665,8 +665,8 @@ module chw_host_regs
     end
   end
 
-  assign error_sum = {1'b0, error_count_q} + {1'b0, error_change_q};
-  assign error_next = error_sum[COUNT_W] ? '1 : error_sum[COUNT_W-1:0];
+  assign error_sum   = {1'b0, error_count_q} + {1'b0, error_change_q};
+  assign error_next  = error_sum[COUNT_W] ? '1 : error_sum[COUNT_W-1:0];
   assign error_event = error_change_valid_q && (error_change_q != '0) && (error_count_q != '1);
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
