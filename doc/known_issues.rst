@@ -102,13 +102,13 @@ engine's look-ahead went in. The misses below remain.
      - +27.5 ps (mesh)
      - Met.
    * - ``chw_barrier_root``
-     - +109.0 ps
-     - Met.
+     - +291.7 ps
+     - Met. The watchdog is now counted in two 16-bit halves, and its
+       paths are all above +528 ps.
    * - ``chw_host_if`` (8x8)
-     - -20.7 ps (mesh)
-     - ``mesh_errors_q`` of the registers, from the ``mesh_host_errors``
-       input. The design before the last round gives the same in a new run
-       (+9.8 ps in the run before). Not met.
+     - +177.0 ps (mesh), +335.6 ps (host)
+     - Met. The router drops are registered before they are added into
+       ``mesh_errors_q``.
    * - ``chw_host_if`` (2x2)
      - +45.1 ps (mesh), +256.1 ps (host)
      - Met.
@@ -121,9 +121,9 @@ engine's look-ahead went in. The misses below remain.
      - The router's west input FIFO storage, from ``link_in_valid``. The NI
        counts and ``drop_spikes_q`` meet. Not met.
    * - ``chw_top`` 8x8, paths outside the units
-     - -11.6 ps (mesh), +637.7 ps (host)
-     - The barrier root's ``watchdog_count_q``, a 32-bit saturating count
-       built as a ripple chain. ``root_node_step`` meets. Not met.
+     - +145.7 ps (mesh), +732.4 ps (host)
+     - Met. The worst path is the barrier root's ``round_repeated_q``
+       (``make synth SYNTH_UNITS="core host_if tile top"``).
    * - ``chw_top`` 2x2, paths outside the units
      - +144.3 ps (mesh), +573.3 ps (host)
      - Met.
@@ -142,12 +142,16 @@ Limitations
 
    * - Limitation
      - Reason
-   * - Drops lost from ``REG_ERROR_COUNT`` across a host reset
-     - The host adds changes of the array's drop total into its count, and the
-       first status report after a host reset only sets the base for later
-       ones. Drops counted between the host reset and that report are missing
-       from ``REG_ERROR_COUNT`` and raise no error interrupt. The router
-       counters still hold them.
+   * - Drops just before a mesh reset are lost
+     - The array's drop total restarts with a mesh reset. Drops in the
+       last few cycles before the reset that have not yet reached the host
+       are missing from ``REG_ERROR_COUNT``. Drops across a host reset are
+       counted (``host_errors_across_reset``).
+   * - Run and timeout interrupts after a host reset
+     - By reasoning, not tested: the run-done and timeout interrupts take
+       their base from the first status report after a host reset, so a
+       run that ends or a watchdog that fires between a host reset and
+       that report raises no interrupt.
    * - A crossing restarts in 16 to 18 cycles after a reset of one side
      - The flush handshake of ``chw_async_fifo`` carries a request identifier
        and waits for two equal samples of each flag, so a second reset can
@@ -170,10 +174,10 @@ Limitations
      - A tile request that reaches a core whose crossing is reopening after
        a reset is held until the core is up, and later requests to that tile
        wait behind it for that time.
-   * - ``REG_RUN`` is refused while the mesh restarts
-     - A tile access that finds the mesh restarting after its reset is held
-       and served, but a write of ``REG_RUN`` in the same cycles answers
-       SLVERR, as during the reset itself.
+   * - A ``REG_RUN`` write held while the mesh restarts delays later writes
+     - A ``REG_RUN`` write that finds the mesh restarting after its reset is
+       held and served like a tile access (``host_run_restart``), and the
+       writes behind it wait for at most 4 mesh cycles and 3 host cycles.
    * - The 16x16 array is linted by slang alone
      - Verilator's lint of the inference build at 16x16 had not finished after
        23 minutes at 6.9 GB. ``make lint`` runs slang on it, and ``make elab``
