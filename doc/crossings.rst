@@ -132,17 +132,73 @@ The rules below are what a user of either side can rely on. The test benches che
        delivered after those 3 read-clock edges
      - nothing is delivered twice, and entries come out in write order
    * - restart
-     - runs again at most 12 of its own cycles plus 8 read cycles after the later release
-     - runs again at most 12 of its own cycles plus 8 write cycles after the later release
+     - runs again within the bound of the table below, counted from the last release
+     - runs again within the bound of the table below, counted from the last release
 
-A side that was not reset runs again at most 9 of its own cycles plus 8 of the other side's after the
-release. These bounds are counted from the handshake: for each of the choice of the identifier, the
-answer, the drop of the request and the drop of the acknowledgement, two synchronizer stages, one cycle
-to see two equal samples and one register. Each bound assumes a
-synchronizer output that settles within its cycle, and a late one adds at most one cycle per crossing.
-The tests print the measured restart times in their ``INFO restart`` lines (``make test``, tests
-``fifo_out_ratio_*`` and ``fifo_in_ratio_*``). At 1:1 they are 16 to 18 cycles for either side after a
-reset of one side.
+The restart bound is derived from the handshake rather than measured. It corrects the bound this
+section gave before, 12 own cycles plus 8 of the other side's for a reset side and 9 plus 8 for the
+other. That count assumed the other side had already answered the reset while it was still
+asserted, and it left out the wait for a whole flush word to settle, so it is too short for a short reset, for a reset of
+both sides and for a second reset during a restart. The bounds below replace it.
+
+We count in hops. A hop is the time from a change of one side's flush word to the edge at which the
+other side acts on it. The change reaches the first synchronizer flop at the receiver's next edge, less
+than one cycle later, the second flop one edge after that, and the view register a third. The decision
+register is loaded at the fourth edge, because the decision waits for two equal samples. A hop
+therefore takes at most 4 cycles of the receiving side. The last hop, in which a side sees the other
+go quiet, needs no register because ``*_in_reset`` is combinational, and it takes at most 3. Note that
+the two equal samples are compared over the whole word (request, identifier, acknowledgement and its
+identifier). A change that does not concern a decision still starts its count again, so the sender's
+changes that come close together are paid for as separate hops.
+
+.. list-table:: Restart bound of chw_async_fifo, counted from the last release
+   :header-rows: 1
+
+   * - Reset
+     - Side that was reset
+     - Other side
+   * - one side, longer than the other side's answer
+     - 11 own + 8 other cycles
+     - 8 own + 8 other cycles
+   * - one side, any length
+     - 11 own + 12 other cycles
+     - 12 own + 8 other cycles
+   * - both sides, or a second reset of either side before the restart completed
+     - 15 own + 12 other cycles
+     - 15 own + 12 other cycles
+
+A reset of one side (X) that is held until the other side (Y) has answered it costs six hops after
+the release: X sees the answer and chooses its identifier (4 X cycles), Y answers the new identifier
+(4 Y), X sees the answer and drops its request (4 X), Y drops its acknowledgement (4 Y), and X sees Y
+quiet (3 X). Y runs again at the edge that drops its acknowledgement. Y needs up to 4 of its own cycles
+from the assertion to answer, so a reset shorter than that moves the whole chain by up to 4 Y cycles
+after the release, which gives the second row. The second row holds for every length of reset.
+
+When both sides are reset, both handshakes run at once. Each side acts in three rounds (the answer and
+the choice of identifier, the answer to the new identifier and the drop of the request, the drop of the
+acknowledgement), and every change restarts the other side's count. The longest chain we found
+alternates seven hops, but we have not proved that none is longer. For example, with a write side much faster than the read side and both released
+together, the write side answers the read side's request (4 write cycles), the read side answers and
+chooses on that answer (4 read), the write side answers the new identifier and chooses (4 write), the
+read side sees its answer and drops its request (4 read), the write side drops its request and its
+acknowledgement (4 write), the read side drops its acknowledgement (4 read), and the write side sees it
+quiet (3 write). That is 15 write plus 12 read cycles. The same chain with the roles swapped bounds the
+read side.
+
+A second reset of X before the restart completed leaves words of the earlier attempt in Y's
+synchronizer and view, and Y can answer them as described above. X's reset word is steady from the
+assertion, so every such stale answer comes within 4 Y cycles of the last release. It takes the place
+of the first hop of the chain above and adds no hop, so the bound of the both-sides row holds from the
+last release. This argument covers the time until ``*_in_reset`` first falls. It does not cover the
+open point above, a stale answer that lets a side run and then stops it again.
+
+Each bound assumes that every synchronizer output settles within its cycle. A late bit shows a mix of
+old and new bits for one sample and delays the two equal samples by one cycle, so it adds at most one
+cycle of the receiving side per hop (3 own and 3 other cycles for the reset side of one reset, 4 own
+and 3 other for the both-sides row). At equal clocks the waits for the first edge of successive hops
+cannot all be a full cycle, so measured restarts are a few cycles shorter than the bound. The tests
+print the measured restart times in their ``INFO restart`` lines (``make test``, tests
+``fifo_out_ratio_*`` and ``fifo_in_ratio_*``).
 
 Note that the 3-edge window is the synchronizer latency. A side cannot learn of the other side's reset
 faster without sampling an asynchronous event directly, which would let a consumer's flops see a ready
