@@ -933,8 +933,21 @@ void model_array_reset(void) {
 void model_reset(int mesh_x, int mesh_y, int learning) {
   int x;
   int y;
+  int *monitored = NULL;
+  /* The router monitors register once after the array's reset, not the model's, so a model reset on
+     the same mesh keeps their registrations */
   if (model.tiles) {
-    for (x = 0; x < tile_count(); x++) reset_mesh_side(&model.tiles[x]);
+    if (model.mesh_x == mesh_x && model.mesh_y == mesh_y) {
+      monitored = (int *)calloc((size_t)tile_count(), sizeof(int));
+      if (!monitored) {
+        fprintf(stderr, "model: out of memory\n");
+        exit(1);
+      }
+    }
+    for (x = 0; x < tile_count(); x++) {
+      if (monitored) monitored[x] = model.tiles[x].monitored;
+      reset_mesh_side(&model.tiles[x]);
+    }
     free(model.tiles);
   }
   model.mesh_x = mesh_x;
@@ -950,6 +963,10 @@ void model_reset(int mesh_x, int mesh_y, int learning) {
       tile_at(x, y)->x = x;
       tile_at(x, y)->y = y;
     }
+  }
+  if (monitored) {
+    for (x = 0; x < tile_count(); x++) model.tiles[x].monitored = monitored[x];
+    free(monitored);
   }
   model_array_reset();
 }
@@ -1522,6 +1539,19 @@ int model_check_deliveries(void) {
     }
   }
   return mismatches;
+}
+
+/* A model rebuilt from its reset holds the deliveries of every step it replayed, which the array sent
+   and the monitors saw long before, so the testbench empties both sets and checks from there on */
+void model_discard_deliveries(void) {
+  int i;
+  int parity;
+  for (i = 0; i < tile_count(); i++) {
+    for (parity = 0; parity < 2; parity++) {
+      list_free(&model.tiles[i].expected[parity]);
+      list_free(&model.tiles[i].observed[parity]);
+    }
+  }
 }
 
 int model_get_delivery(int step, int tile_x, int tile_y, int port) {

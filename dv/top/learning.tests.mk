@@ -52,15 +52,15 @@ top_power_on_SEED   := 29
 
 # REG_LEARN_REWARD and REG_LEARN_EPOCH written before the end-of-step beat that closes an epoch is taken,
 # at offsets across the cycles in which the root releases the next epoch, and after the release has
-# reached the host, at two ratios. The model is rebuilt for each outcome, so the delivery sets are not
-# compared.
+# reached the host, at two ratios. The model is rebuilt for each outcome, and every trial's router
+# delivery sets are compared with the model as the earlier trials' matched outcomes left it.
 LEARNING_TOP_TESTS += top_learning_race_1_1 top_learning_race_1_3
 top_learning_race_1_1_ARGS   := +scenario=learning_race +ratio=1_1 +steps=24 +learn_epoch=2 +race_trials=7 \
-	+router_monitor=0 +gen_axons=128 +gen_entries_max=12
+	+gen_axons=128 +gen_entries_max=12
 top_learning_race_1_1_PARAMS := LEARNING=1
 top_learning_race_1_1_SEED   := 71
 top_learning_race_1_3_ARGS   := +scenario=learning_race +ratio=1_3 +steps=24 +learn_epoch=1 +race_trials=7 \
-	+router_monitor=0 +gen_axons=128 +gen_entries_max=12
+	+gen_axons=128 +gen_entries_max=12
 top_learning_race_1_3_PARAMS := LEARNING=1
 top_learning_race_1_3_SEED   := 72
 

@@ -50,6 +50,7 @@ module tb_top;
   import "DPI-C" function void model_observe_output(input longint beat);
   import "DPI-C" function int model_check_output(input longint eos_beat);
   import "DPI-C" function int model_check_deliveries();
+  import "DPI-C" function void model_discard_deliveries();
 
   // Random network generator
   import "DPI-C" function int gen_set_knob(

@@ -366,6 +366,9 @@ endtask
 // it, and the writes of REG_LEARN_REWARD and REG_LEARN_EPOCH fall before that beat is taken, between it
 // and the release reaching the host, or after. The new epoch takes each value or the old one, so the
 // model is rebuilt from the start once per outcome and the state read from the array picks the outcome.
+// A trial stops at the first sweep that any outcome makes, so its spikes and router delivery sets are the
+// same under every outcome of that trial. They depend on the outcomes of the earlier trials, which the
+// model carries as matched, and check_run compares them at the end of each trial.
 localparam int RACE_BEFORE = -1;
 localparam int RACE_AFTER = -2;
 
@@ -434,6 +437,9 @@ task automatic race_model_rebuild(input int t, input int early);
   model_reg_write(REG_LEARN_EPOCH, race_start_epoch);
   model_reg_write(REG_LEARN_REWARD, race_start_reward);
   for (int i = 0; i <= t; i++) race_model_trial(i, i == t ? early : race_early[i], 1'b0);
+
+  // The replay's deliveries were compared when the array ran them, so the next trial is checked alone
+  model_discard_deliveries();
 endtask
 
 // The synapse words in use and the traces that learn_check compares, as addresses
