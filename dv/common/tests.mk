@@ -57,3 +57,24 @@ TESTS += ram_wrappers
 ram_wrappers_FILES := dv/common/ram/tb_ram.f
 ram_wrappers_TOP   := tb_ram
 ram_wrappers_SEED  := 1
+
+# Async FIFO reset soak: random resets of either side, of both, back to back and in the middle of a
+# restart, at fixed write and read clock periods in ps, three seeds each. The names give the write to
+# read clock ratio, and "odd" pairs the mesh clock with 2,517 ps.
+define common_fifo_soak_test
+TESTS += fifo_soak_$(1)_seed_$(5)
+fifo_soak_$(1)_seed_$(5)_FILES  := dv/common/async_fifo_soak/tb_async_fifo_soak.f
+fifo_soak_$(1)_seed_$(5)_TOP    := tb_async_fifo_soak
+fifo_soak_$(1)_seed_$(5)_ARGS   := +wr_period=$(2) +rd_period=$(3) +resets=1500
+fifo_soak_$(1)_seed_$(5)_PARAMS := $(4)
+fifo_soak_$(1)_seed_$(5)_SEED   := $(5)
+endef
+
+COMMON_FIFO_SOAK_SEEDS := 1 2 3
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,1_4,6664,1666,,$(seed))))
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,3_1,1666,4998,,$(seed))))
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,2_3,2499,1666,,$(seed))))
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,1_1,1666,1666,,$(seed))))
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,odd,1666,2517,,$(seed))))
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,odd_slow_write,2517,1666,,$(seed))))
+$(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,depth_4_odd,1666,2517,DEPTH=4,$(seed))))
