@@ -88,6 +88,25 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        written.
      - Clock-crossing NI, resets
      - exists
+   * - ``fifo_soak_1_4``, ``_3_1``, ``_2_3``, ``_1_1``, ``_odd``,
+       ``_odd_slow_write`` and ``_depth_4_odd``, each with ``_seed_1`` to
+       ``_seed_3``
+     - Asynchronous FIFO driven at its ports alone, with 1,500 random resets a
+       run: of either side, of both overlapping, back to back on one side, of
+       one side during the other's restart and in the first cycles after a
+       restart. The name gives the write to read clock ratio, and the odd pairs
+       are 1,666 ps and 2,517 ps, with 20 ps of jitter on every edge. The
+       scoreboard holds every rule of the Reset behaviour table in the
+       Clock-domain crossings document: a side in reset or with its in-reset
+       output high takes and shows nothing, the other side stops by its 4th
+       edge, no entry from before a reset comes out after that window, entries
+       come out once and in order, a gap is only the jump past a flush, fewer
+       than ``DEPTH`` entries since a restart always fit, and each side runs
+       again within the restart bound. The restart takes longer than the bound
+       at every ratio, so every run is a known failure, and the other rules
+       hold in each of them.
+     - Clock-crossing NI, resets
+     - known failure
    * - ``hs_cross_ratio_1_4``, ``_1_3``, ``_2_3``, ``_1_1``
      - Four-phase crossing at the same ratios (the core sending at 1:4 and 2:3,
        receiving at 1:3 and 1:1), with stalls and resets. No transfer delivered
@@ -515,7 +534,11 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        prints the outcome it saw, and fails when the state matches none, or
        only one that the Interface document rules out for the cycles at which
        the beat was taken, the release reached the host and the writes were
-       issued and answered.
+       issued and answered. The router delivery sets of each trial are
+       compared as in the other top-level tests. They are the same for every
+       outcome of that trial, because it stops before any sweep that differs,
+       and the model holds the matched outcomes of the earlier trials. Run in
+       the simulator only in ``make test``.
      - Learning, run control
      - exists
    * - ``top_learning_traces``
