@@ -53,7 +53,8 @@ module tb_async_fifo_soak #(
   endtask
 
   function automatic void trace(string message);
-    if (now_ps() >= trace_from && now_ps() <= trace_to) $display("TRACE %0d ps: %s", now_ps(), message);
+    if (now_ps() >= trace_from && now_ps() <= trace_to)
+      $display("TRACE %0d ps: %s", now_ps(), message);
   endfunction
 
   function automatic void fail(string message);
@@ -147,13 +148,12 @@ module tb_async_fifo_soak #(
   // ones in flight at the reset, and none of them may come out at or after the read cut. A side may
   // still be finishing an earlier restart in that window, so it may run and stop again inside it.
   typedef struct {
-    bit      write_side;
-    bit      write_cut;
-    bit      read_cut;
-    int      write_edges;
-    int      read_edges;
-    longint  cut_seq;
-    longint  asserted;
+    bit     write_cut;
+    bit     read_cut;
+    int     write_edges;
+    int     read_edges;
+    longint cut_seq;
+    longint asserted;
   } reset_record_t;
 
   reset_record_t resets[$];
@@ -199,7 +199,7 @@ module tb_async_fifo_soak #(
     foreach (resets[i]) begin
       if (!resets[i].write_cut) begin
         resets[i].write_cut = 1'b1;
-        resets[i].cut_seq = next_seq;
+        resets[i].cut_seq   = next_seq;
       end
     end
     retire_resets();
@@ -250,14 +250,14 @@ module tb_async_fifo_soak #(
     longint fall = write_side ? wr_previous_edge : rd_previous_edge;
     real cycles = real'(fall - episode_release) / real'(own);
     longint over = fall - restart_deadline(write_side);
-    int single = int'(episode_resets > 1);
+    int several = int'(episode_resets > 1);
     if (cycles > restart_max[kind]) restart_max[kind] = cycles;
     if (episode_resets == 1 && cycles > restart_max_single[kind]) restart_max_single[kind] = cycles;
     restart_count[kind]++;
-    if (over > restart_over[single]) begin
-      restart_over[single] = over;
-      restart_over_case[single] = $sformatf("%s side running from %0d after%s",
-                                            write_side ? "write" : "read", fall, episode_events);
+    if (over > restart_over[several]) begin
+      restart_over[several] = over;
+      restart_over_case[several] = $sformatf("%s side running from %0d after%s",
+                                             write_side ? "write" : "read", fall, episode_events);
     end
   endfunction
 
@@ -270,7 +270,9 @@ module tb_async_fifo_soak #(
       episode_resets = 0;
     end
     episode_resets++;
-    episode_events = {episode_events, $sformatf(" %s reset at %0d,", write_side ? "write" : "read", now_ps())};
+    episode_events = {
+      episode_events, $sformatf(" %s reset at %0d,", write_side ? "write" : "read", now_ps())
+    };
     if (write_side) episode_wr_reset = 1'b1;
     else episode_rd_reset = 1'b1;
     wr_restarted = 1'b0;
@@ -294,8 +296,14 @@ module tb_async_fifo_soak #(
     reset_record_t record;
     longint now = now_ps();
     wait_until(((now + GRANULE - 1) / GRANULE) * GRANULE + 1);
-    record = '{write_side: write_side, write_cut: 1'b0, read_cut: 1'b0, write_edges: 0,
-               read_edges: 0, cut_seq: 0, asserted: now_ps()};
+    record = '{
+        write_cut: 1'b0,
+        read_cut: 1'b0,
+        write_edges: 0,
+        read_edges: 0,
+        cut_seq: 0,
+        asserted: now_ps()
+    };
     resets.push_back(record);
     trace($sformatf("%s side reset, next entry %0d", write_side ? "write" : "read", next_seq));
     note_assertion(write_side);
@@ -312,11 +320,14 @@ module tb_async_fifo_soak #(
     end
     #0.001;
     if (write_side && (wr_ready !== 1'b0 || wr_in_reset !== 1'b1))
-      fail($sformatf("write side not stopped at its reset (wr_ready %b, wr_in_reset %b)", wr_ready,
-                     wr_in_reset));
+      fail(
+          $sformatf(
+          "write side not stopped at its reset (wr_ready %b, wr_in_reset %b)", wr_ready, wr_in_reset
+          ));
     if (!write_side && (rd_valid !== 1'b0 || rd_in_reset !== 1'b1))
-      fail($sformatf("read side not stopped at its reset (rd_valid %b, rd_in_reset %b)", rd_valid,
-                     rd_in_reset));
+      fail($sformatf(
+           "read side not stopped at its reset (rd_valid %b, rd_in_reset %b)", rd_valid, rd_in_reset
+           ));
   endtask
 
   // Release just after an edge of the side's own clock, as a reset synchronizer would
@@ -398,8 +409,14 @@ module tb_async_fifo_soak #(
     bit stopped = wr_in_reset === 1'b1;
     bit accept = wr_valid && wr_ready === 1'b1;
 
-    trace($sformatf("write edge: rst_n %b in_reset %b ready %b valid %b seq %0d", wr_rst_n, wr_in_reset,
-                    wr_ready, wr_valid, wr_data[WIDTH-1-:SEQ_W]));
+    trace($sformatf(
+          "write edge: rst_n %b in_reset %b ready %b valid %b seq %0d",
+          wr_rst_n,
+          wr_in_reset,
+          wr_ready,
+          wr_valid,
+          wr_data[WIDTH-1-:SEQ_W]
+          ));
 
     if ($isunknown({wr_ready, wr_in_reset})) fail("write side outputs unknown");
     if (!wr_rst_n && (wr_ready !== 1'b0 || !stopped)) fail("write side open in its own reset");
@@ -408,14 +425,16 @@ module tb_async_fifo_soak #(
     if (!rd_rst_n) wr_edges_in_rd_reset++;
     else wr_edges_in_rd_reset = 0;
     if (wr_edges_in_rd_reset >= STOP_EDGE && !stopped)
-      fail($sformatf("write side running %0d edges into the read side's reset", wr_edges_in_rd_reset));
+      fail($sformatf("write side running %0d edges into the read side's reset", wr_edges_in_rd_reset
+           ));
 
     if (stopped && !wr_stopped_before && !wr_reset_since_edge && wr_rst_n && !write_cut_open())
       fail("write side stopped with no reset");
 
     if (accept) begin
       if (wr_data[WIDTH-1-:SEQ_W] != SEQ_W'(next_seq))
-        fail($sformatf("testbench offered entry %0d, %0d expected", wr_data[WIDTH-1-:SEQ_W], next_seq));
+        fail($sformatf(
+             "testbench offered entry %0d, %0d expected", wr_data[WIDTH-1-:SEQ_W], next_seq));
       next_seq++;
       accepted_count++;
       accepted_since_restart++;
@@ -423,22 +442,26 @@ module tb_async_fifo_soak #(
 
     // "Restart empty": fewer than DEPTH entries written since the restart always leave room
     if (!stopped && wr_ready === 1'b0 && accepted_since_restart < longint'(DEPTH))
-      fail($sformatf("write side full after %0d entries since its restart", accepted_since_restart));
+      fail($sformatf("write side full after %0d entries since its restart", accepted_since_restart
+           ));
 
     // Stop window of a read-side reset, then the write cut of every reset that saw the side stop
     foreach (resets[i]) begin
       if (!resets[i].write_cut) begin
         resets[i].write_edges++;
         if (!stopped && resets[i].write_edges >= STOP_EDGE)
-          fail($sformatf("write side still running %0d edges after the read side's reset at %0d ps",
-                         resets[i].write_edges, resets[i].asserted));
+          fail($sformatf(
+               "write side still running %0d edges after the read side's reset at %0d ps",
+               resets[i].write_edges,
+               resets[i].asserted
+               ));
       end
     end
     if (stopped) accepted_since_restart = 0;
     foreach (resets[i]) begin
       if (!resets[i].write_cut && resets[i].write_edges >= STOP_EDGE) begin
         resets[i].write_cut = 1'b1;
-        resets[i].cut_seq = next_seq;
+        resets[i].cut_seq   = next_seq;
       end
     end
     retire_resets();
@@ -449,9 +472,15 @@ module tb_async_fifo_soak #(
       if (episode_open && !wr_late_reported && now_ps() > restart_deadline(1'b1)) begin
         wr_late_reported = 1'b1;
         restart_misses++;
-        fail($sformatf("write side still stopped %0d ps after the release at %0d ps (bound %0d ps):%s",
-                       now_ps() - episode_release, episode_release,
-                       restart_deadline(1'b1) - episode_release, episode_events));
+        fail($sformatf(
+             "write side still stopped %0d ps after the release at %0d ps (bound %0d ps):%s",
+             now_ps() - episode_release,
+             episode_release,
+             restart_deadline(
+                 1'b1
+             ) - episode_release,
+             episode_events
+             ));
       end
       if (wr_stopped_edges > STUCK_EDGES) begin
         $display("FAIL %s: write side stuck in the flush for %0d edges", test_name, STUCK_EDGES);
@@ -482,8 +511,14 @@ module tb_async_fifo_soak #(
     bit stopped = rd_in_reset === 1'b1;
     bit deliver = rd_valid === 1'b1 && rd_ready;
 
-    trace($sformatf("read edge: rst_n %b in_reset %b valid %b ready %b seq %0d", rd_rst_n, rd_in_reset,
-                    rd_valid, rd_ready, rd_data[WIDTH-1-:SEQ_W]));
+    trace($sformatf(
+          "read edge: rst_n %b in_reset %b valid %b ready %b seq %0d",
+          rd_rst_n,
+          rd_in_reset,
+          rd_valid,
+          rd_ready,
+          rd_data[WIDTH-1-:SEQ_W]
+          ));
 
     if ($isunknown({rd_valid, rd_in_reset})) fail("read side outputs unknown");
     if (!rd_rst_n && (rd_valid !== 1'b0 || !stopped)) fail("read side open in its own reset");
@@ -492,7 +527,8 @@ module tb_async_fifo_soak #(
     if (!wr_rst_n) rd_edges_in_wr_reset++;
     else rd_edges_in_wr_reset = 0;
     if (rd_edges_in_wr_reset >= STOP_EDGE && !stopped)
-      fail($sformatf("read side running %0d edges into the write side's reset", rd_edges_in_wr_reset));
+      fail($sformatf("read side running %0d edges into the write side's reset", rd_edges_in_wr_reset
+           ));
 
     if (stopped && !rd_stopped_before && !rd_reset_since_edge && rd_rst_n && !read_cut_open())
       fail("read side stopped with no reset");
@@ -505,8 +541,11 @@ module tb_async_fifo_soak #(
       if (!resets[i].read_cut) begin
         resets[i].read_edges++;
         if (!stopped && resets[i].read_edges >= STOP_EDGE)
-          fail($sformatf("read side still running %0d edges after the write side's reset at %0d ps",
-                         resets[i].read_edges, resets[i].asserted));
+          fail($sformatf(
+               "read side still running %0d edges after the write side's reset at %0d ps",
+               resets[i].read_edges,
+               resets[i].asserted
+               ));
       end
     end
     foreach (resets[i]) begin
@@ -523,9 +562,15 @@ module tb_async_fifo_soak #(
       if (episode_open && !rd_late_reported && now_ps() > restart_deadline(1'b0)) begin
         rd_late_reported = 1'b1;
         restart_misses++;
-        fail($sformatf("read side still stopped %0d ps after the release at %0d ps (bound %0d ps):%s",
-                       now_ps() - episode_release, episode_release,
-                       restart_deadline(1'b0) - episode_release, episode_events));
+        fail($sformatf(
+             "read side still stopped %0d ps after the release at %0d ps (bound %0d ps):%s",
+             now_ps() - episode_release,
+             episode_release,
+             restart_deadline(
+                 1'b0
+             ) - episode_release,
+             episode_events
+             ));
       end
       if (rd_stopped_edges > STUCK_EDGES) begin
         $display("FAIL %s: read side stuck in the flush for %0d edges", test_name, STUCK_EDGES);
@@ -553,14 +598,17 @@ module tb_async_fifo_soak #(
       fail("delivered entry has unknown bits");
       return;
     end
-    if (data[CHECK_W-1:0] != check_of(SEQ_W'(seq))) fail($sformatf("entry %0d corrupted (%h)", seq, data));
+    if (data[CHECK_W-1:0] != check_of(SEQ_W'(seq)))
+      fail($sformatf("entry %0d corrupted (%h)", seq, data));
     if (seq >= next_seq) fail($sformatf("entry %0d delivered but never accepted", seq));
     if (flush_open()) fail($sformatf("entry %0d delivered while a flush is open", seq));
     if (seq <= last_delivered) begin
       fail($sformatf("entry %0d delivered after entry %0d", seq, last_delivered));
     end else if (seq < first_allowed) begin
-      fail($sformatf("entry %0d from before a reset delivered after it (first allowed %0d)", seq,
-                     first_allowed));
+      fail(
+          $sformatf(
+          "entry %0d from before a reset delivered after it (first allowed %0d)", seq, first_allowed
+          ));
     end else if (seq != last_delivered + 1) begin
       if (seq != first_allowed)
         fail($sformatf("entries %0d to %0d lost with no reset", last_delivered + 1, seq - 1));
@@ -574,12 +622,29 @@ module tb_async_fifo_soak #(
   // A pattern starts at a random time with traffic running, so the other side may be anywhere in its
   // own restart as well.
   task automatic random_traffic();
-    case ($urandom_range(4))
-      0: begin wr_rate = 100; rd_rate = 100; end
-      1: begin wr_rate = 90;  rd_rate = 10;  end
-      2: begin wr_rate = 20;  rd_rate = 90;  end
-      3: begin wr_rate = 0;   rd_rate = 100; end
-      default: begin wr_rate = 60; rd_rate = 60; end
+    case ($urandom_range(
+        4
+    ))
+      0: begin
+        wr_rate = 100;
+        rd_rate = 100;
+      end
+      1: begin
+        wr_rate = 90;
+        rd_rate = 10;
+      end
+      2: begin
+        wr_rate = 20;
+        rd_rate = 90;
+      end
+      3: begin
+        wr_rate = 0;
+        rd_rate = 100;
+      end
+      default: begin
+        wr_rate = 60;
+        rd_rate = 60;
+      end
     endcase
   endtask
 
@@ -587,7 +652,9 @@ module tb_async_fifo_soak #(
     bit side = 1'($urandom_range(1));
     int unsigned gap;
     random_traffic();
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       // One side
       0, 1: pulse(side, random_length());
       // Both sides, overlapping in either order
@@ -602,7 +669,9 @@ module tb_async_fifo_soak #(
       end
       // The same side twice or three times, the next one anywhere in the restart of the last
       3: begin
-        repeat (2 + $urandom_range(1)) begin
+        repeat (2 + $urandom_range(
+            1
+        )) begin
           pulse(side, 1 + $urandom_range(2));
           side_edges(side, $urandom_range(24));
         end
@@ -682,7 +751,7 @@ module tb_async_fifo_soak #(
     join
     wait_running(1'b1);
     wait_running(1'b0);
-    checks_on = 1'b1;
+    checks_on  = 1'b1;
     traffic_on = 1'b1;
     side_edges(1'b1, 50);
 
@@ -700,8 +769,11 @@ module tb_async_fifo_soak #(
     side_edges(1'b0, 4 * DEPTH + 20);
     if (wr_valid) fail("the writer's last offer was never taken");
     if (last_delivered != next_seq - 1 && next_seq > first_allowed)
-      fail($sformatf("entries %0d to %0d, accepted after the last reset, never came out",
-                     last_delivered + 1, next_seq - 1));
+      fail($sformatf(
+           "entries %0d to %0d, accepted after the last reset, never came out",
+           last_delivered + 1,
+           next_seq - 1
+           ));
     if (delivered_count < accepted_count / 4)
       fail($sformatf("only %0d of %0d entries delivered", delivered_count, accepted_count));
     if (flush_jumps < reset_target / 8)
@@ -709,22 +781,25 @@ module tb_async_fifo_soak #(
 
     $display("INFO resets: %0d write side, %0d read side; entries accepted %0d, delivered %0d",
              wr_resets, rd_resets, accepted_count, delivered_count);
-    $display("INFO restart, write side reset: longest %0.1f own cycles after the later release (%0d)",
-             restart_max[3], restart_count[3]);
+    $display(
+        "INFO restart, write side reset: longest %0.1f own cycles after the later release (%0d)",
+        restart_max[3], restart_count[3]);
     $display("INFO restart, write side not reset: longest %0.1f own cycles (%0d)", restart_max[2],
              restart_count[2]);
     $display("INFO restart, read side reset: longest %0.1f own cycles (%0d)", restart_max[1],
              restart_count[1]);
     $display("INFO restart, read side not reset: longest %0.1f own cycles (%0d)", restart_max[0],
              restart_count[0]);
-    $display("INFO restart after one reset, longest in own cycles: write side %0.1f if reset, %0.1f if not, read side %0.1f if reset, %0.1f if not",
-             restart_max_single[3], restart_max_single[2], restart_max_single[1], restart_max_single[0]);
+    $display(
+        "INFO restart after one reset, longest in own cycles: write side %0.1f if reset, %0.1f if not, read side %0.1f if reset, %0.1f if not",
+        restart_max_single[3], restart_max_single[2], restart_max_single[1], restart_max_single[0]);
     $display("INFO restart after one reset: at most %0d ps past the bound, %s", restart_over[0],
              restart_over_case[0]);
-    $display("INFO restart after several resets: at most %0d ps past the bound, %s", restart_over[1],
-             restart_over_case[1]);
+    $display("INFO restart after several resets: at most %0d ps past the bound, %s",
+             restart_over[1], restart_over_case[1]);
 
-    $display("INFO errors: %0d restarts past the bound, %0d others", restart_misses, errors - restart_misses);
+    $display("INFO errors: %0d restarts past the bound, %0d others", restart_misses,
+             errors - restart_misses);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
