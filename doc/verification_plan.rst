@@ -535,10 +535,11 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        only one that the Interface document rules out for the cycles at which
        the beat was taken, the release reached the host and the writes were
        issued and answered. The router delivery sets of each trial are
-       compared as in the other top-level tests. They are the same for every
-       outcome of that trial, because it stops before any sweep that differs,
-       and the model holds the matched outcomes of the earlier trials. Run in
-       the simulator only in ``make test``.
+       compared with the model's for the first outcome, with the matched
+       outcomes of the earlier trials. They are the same for every outcome of
+       the trial, because it stops before any sweep that differs, and a digest
+       of the sets of each rebuilt outcome shows it for the one matched. Run
+       in the simulator only in ``make test``.
      - Learning, run control
      - exists
    * - ``top_learning_traces``

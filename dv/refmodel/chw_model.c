@@ -1554,6 +1554,27 @@ void model_discard_deliveries(void) {
   }
 }
 
+/* An order-free digest of every router's expected delivery sets. It is a sum, so the digest of the steps
+   run between two calls is the difference of the two. */
+long long model_delivery_digest(void) {
+  uint64_t digest = 0;
+  int i;
+  int parity;
+  int j;
+  for (i = 0; i < tile_count(); i++) {
+    for (parity = 0; parity < 2; parity++) {
+      for (j = 0; j < model.tiles[i].expected[parity].count; j++) {
+        uint64_t z = model.tiles[i].expected[parity].items[j] ^ ((uint64_t)i << 48) ^ ((uint64_t)parity << 47);
+        z += 0x9E3779B97F4A7C15ull;
+        z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+        z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+        digest += z ^ (z >> 31);
+      }
+    }
+  }
+  return (long long)digest;
+}
+
 int model_get_delivery(int step, int tile_x, int tile_y, int port) {
   tile_t *tile = tile_at(tile_x, tile_y);
   int parity = step & 1;

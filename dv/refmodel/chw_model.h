@@ -66,6 +66,7 @@ void model_monitor_register(int tile_x, int tile_y);
 void model_observe_flit(int tile_x, int tile_y, int port, int route, int spike, int upper_nonzero);
 int model_check_deliveries(void);
 void model_discard_deliveries(void);
+long long model_delivery_digest(void);
 int model_get_delivery(int step, int tile_x, int tile_y, int port);
 
 /* Coverage tallies since the last take, for the testbench's covergroups */

@@ -51,6 +51,7 @@ module tb_top;
   import "DPI-C" function int model_check_output(input longint eos_beat);
   import "DPI-C" function int model_check_deliveries();
   import "DPI-C" function void model_discard_deliveries();
+  import "DPI-C" function longint model_delivery_digest();
 
   // Random network generator
   import "DPI-C" function int gen_set_knob(

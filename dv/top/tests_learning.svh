@@ -368,7 +368,8 @@ endtask
 // model is rebuilt from the start once per outcome and the state read from the array picks the outcome.
 // A trial stops at the first sweep that any outcome makes, so its spikes and router delivery sets are the
 // same under every outcome of that trial. They depend on the outcomes of the earlier trials, which the
-// model carries as matched, and check_run compares them at the end of each trial.
+// model carries as matched. check_run compares them at the end of each trial with those of the first
+// outcome, and a digest of each rebuild's sets shows that the matched outcome has the same.
 localparam int RACE_BEFORE = -1;
 localparam int RACE_AFTER = -2;
 
@@ -381,6 +382,9 @@ int race_value[$];
 int race_early[$];
 int race_start_epoch;
 int race_start_reward;
+
+// Digest of the router delivery sets of the last trial the model ran
+longint race_trial_digest;
 
 // Words compared after each trial
 int race_word_x[$];
@@ -436,7 +440,10 @@ task automatic race_model_rebuild(input int t, input int early);
   end
   model_reg_write(REG_LEARN_EPOCH, race_start_epoch);
   model_reg_write(REG_LEARN_REWARD, race_start_reward);
-  for (int i = 0; i <= t; i++) race_model_trial(i, i == t ? early : race_early[i], 1'b0);
+  for (int i = 0; i < t; i++) race_model_trial(i, race_early[i], 1'b0);
+  race_trial_digest = model_delivery_digest();
+  race_model_trial(t, early, 1'b0);
+  race_trial_digest = model_delivery_digest() - race_trial_digest;
 
   // The replay's deliveries were compared when the array ran them, so the next trial is checked alone
   model_discard_deliveries();
@@ -548,6 +555,8 @@ task automatic learning_race_test();
     int new_reward = reward_register[7] ? 8'h40 + (gen_learn_reward(t + 1) & 8'h3F) :
         8'h81 + (gen_learn_reward(t + 1) & 8'h3F);
     int allowed[3];
+    longint outcome_digest[3];
+    longint live_digest;
     int matched[$];
     int chosen;
     int length;
@@ -589,7 +598,9 @@ task automatic learning_race_test();
     if (done_steps + length > steps) fail($sformatf("trial %0d needs more than %0d steps", t, steps));
 
     // The model runs ahead with one outcome, whose output stream every outcome shares
+    live_digest = model_delivery_digest();
     race_model_trial(t, 2, 1'b1);
+    live_digest = model_delivery_digest() - live_digest;
 
     // Every beat up to the epoch's last step, whose marker is held back
     for (int k = 0; k < closing_steps; k++) begin
@@ -683,6 +694,7 @@ task automatic learning_race_test();
     race_capture(data);
     for (int early = 2; early >= 0; early--) begin
       if (early != 2) race_model_rebuild(t, early);
+      outcome_digest[early] = early == 2 ? live_digest : race_trial_digest;
       if (race_mismatches(data) == 0) matched.push_back(early);
     end
     if (matched.size() == 0) begin
@@ -714,6 +726,12 @@ task automatic learning_race_test();
       $display("%s: trial %0d: %0d outcomes leave the same state", test_name, t, matched.size());
     end
     $display("%s: trial %0d saw %s", test_name, t, race_outcome_name(t, chosen));
+
+    // check_run compared the delivery sets with those of the first outcome, so the matched one must
+    // have the same sets
+    if (outcome_digest[chosen] != live_digest)
+      report_error($sformatf("trial %0d: the router delivery sets of %s differ from those checked", t,
+                             race_outcome_name(t, chosen)));
     race_early[t] = chosen;
     if (chosen != 0) race_model_rebuild(t, chosen);
 
