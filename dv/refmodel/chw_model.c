@@ -933,8 +933,21 @@ void model_array_reset(void) {
 void model_reset(int mesh_x, int mesh_y, int learning) {
   int x;
   int y;
+  int *monitored = NULL;
+  /* The router monitors register once after the array's reset, not the model's, so a model reset on
+     the same mesh keeps their registrations */
   if (model.tiles) {
-    for (x = 0; x < tile_count(); x++) reset_mesh_side(&model.tiles[x]);
+    if (model.mesh_x == mesh_x && model.mesh_y == mesh_y) {
+      monitored = (int *)calloc((size_t)tile_count(), sizeof(int));
+      if (!monitored) {
+        fprintf(stderr, "model: out of memory\n");
+        exit(1);
+      }
+    }
+    for (x = 0; x < tile_count(); x++) {
+      if (monitored) monitored[x] = model.tiles[x].monitored;
+      reset_mesh_side(&model.tiles[x]);
+    }
     free(model.tiles);
   }
   model.mesh_x = mesh_x;
@@ -950,6 +963,10 @@ void model_reset(int mesh_x, int mesh_y, int learning) {
       tile_at(x, y)->x = x;
       tile_at(x, y)->y = y;
     }
+  }
+  if (monitored) {
+    for (x = 0; x < tile_count(); x++) model.tiles[x].monitored = monitored[x];
+    free(monitored);
   }
   model_array_reset();
 }
@@ -1522,6 +1539,40 @@ int model_check_deliveries(void) {
     }
   }
   return mismatches;
+}
+
+/* A model rebuilt from its reset holds the deliveries of every step it replayed, which the array sent
+   and the monitors saw long before, so the testbench empties both sets and checks from there on */
+void model_discard_deliveries(void) {
+  int i;
+  int parity;
+  for (i = 0; i < tile_count(); i++) {
+    for (parity = 0; parity < 2; parity++) {
+      list_free(&model.tiles[i].expected[parity]);
+      list_free(&model.tiles[i].observed[parity]);
+    }
+  }
+}
+
+/* An order-free digest of every router's expected delivery sets. It is a sum, so the digest of the steps
+   run between two calls is the difference of the two. */
+long long model_delivery_digest(void) {
+  uint64_t digest = 0;
+  int i;
+  int parity;
+  int j;
+  for (i = 0; i < tile_count(); i++) {
+    for (parity = 0; parity < 2; parity++) {
+      for (j = 0; j < model.tiles[i].expected[parity].count; j++) {
+        uint64_t z = model.tiles[i].expected[parity].items[j] ^ ((uint64_t)i << 48) ^ ((uint64_t)parity << 47);
+        z += 0x9E3779B97F4A7C15ull;
+        z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+        z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+        digest += z ^ (z >> 31);
+      }
+    }
+  }
+  return (long long)digest;
 }
 
 int model_get_delivery(int step, int tile_x, int tile_y, int port) {
