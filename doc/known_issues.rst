@@ -152,11 +152,12 @@ Limitations
        their base from the first status report after a host reset, so a
        run that ends or a watchdog that fires between a host reset and
        that report raises no interrupt.
-   * - A crossing restarts in 16 to 18 cycles after a reset of one side
+   * - A crossing restarts in up to 11 own and 12 other cycles
      - The flush handshake of ``chw_async_fifo`` carries a request identifier
-       and waits for two equal samples of each flag, so a second reset can
-       never take an old acknowledgement. This doubles the restart time
-       (Clock-domain crossings and RAM wrappers, Reset of one side).
+       and waits for two equal samples of the other side's flush word, so a
+       side reset once runs again within 11 of its own and 12 of the other
+       side's cycles of the release, and up to 15 and 12 after several
+       resets (Clock-domain crossings and RAM wrappers, Restart bound).
    * - A multicast table read costs the local link up to 20 cycles
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
@@ -229,33 +230,48 @@ Gaps in the tests
        Tests that run in the simulator alone add nothing to it.
    * - Proof undecided
      - ``async_fifo/prove_any`` (resets of either side at any time) does not
-       finish within the 600 s limit and is listed under Failing tests. A
-       side that is reset during its own flush handshake can drop its
-       request on an acknowledgement left over from its earlier attempt, and
-       the harness's invariants, stated per reset episode, do not describe
-       that. A bounded search with resets at any time (``async_fifo/bmc_any``,
-       outside ``make formal``) found no failure to depth 64. Resetting the
-       flush synchronizers to the sender's own reset word on either side's
-       reset lets ``abc pdr`` prove it in 686 s (over the limit, and the two
-       other prove tasks would need new invariants), but it makes the side
-       that was not reset stop at once, out of step with its clock, which the
-       crossing's reset window exists to avoid, so it is not in the design.
-       Clearing them to zero instead fails the FIFO tests. Every other
-       proof passes, ``prove_running`` and the FIFO covers among them.
-       ``prove_running`` had been vacuous before: its assumption allowed no
-       reset after the start. The harness now allows them, and
-       ``async_fifo/cover_running`` shows one.
+       finish within the 600 s limit (``abc pdr`` proves 7 of its 14
+       properties) and is listed under Failing tests. A side that is reset
+       again during its own flush handshake can receive up to three answers
+       to words of its earlier attempt, while its one-bit identifier
+       separates two, so it can drop its request on a stale acknowledgement.
+       The cover task reaches this for either side at step 37. It has not
+       been shown whether a later stale answer can then let the side run
+       while the other side is about to acknowledge again, which would clear
+       a pointer under accepted entries. What is proved with resets at any
+       time is weaker (``async_fifo/prove_restart``): a side runs again only
+       once the other side has settled on a flush word sent since its reset,
+       or holds no older one. The harness's invariants are stated per reset
+       episode, and invariants that follow each attempt are not written.
+       The case needs a late synchronizer bit, which simulation cannot
+       produce. A bounded search (``async_fifo/bmc_any``, outside
+       ``make formal``) found no failure to depth 64, and the random-reset
+       soak (``fifo_soak_*``, 1,500 resets a run) and the double-reset tests
+       of either side found none. Three handshake changes were tried and are
+       not in the design (Formal proofs, Resets at any time): resetting the
+       receivers' flush synchronizers to the sender's reset word (proved in
+       686 s, over the limit, but the side not reset then stops out of step
+       with its clock), presetting only their first flop (3 of 14 properties
+       open after 1,200 s), and a second identifier match before the drop
+       (7 of 14 open after 15 minutes, one round trip more). Every other
+       proof passes.
+   * - The FIFO's restart bound after several resets is argued, not proved
+     - The restart bound after a reset of both sides or a second reset
+       during a restart (15 own and 12 other cycles, Clock-domain crossings
+       and RAM wrappers) rests on the longest handshake chain found, seven
+       hops, not on a proof, and it does not cover a side that runs and is
+       stopped again by a stale answer. The bound first written in that
+       document was short at unequal clocks and for resets shorter than the
+       other side's answer. The soak (``fifo_soak_*``) found that, and the
+       bound was then derived again from the handshake. The bound for a
+       reset held until the other side has answered is checked by no test,
+       because the soak does not track that.
    * - Enable after an array reset
      - Once, in an early debug run, 38 neuron state words moved when a core was
        enabled after an array reset. ``top_array_reset_enable`` now enables
        every core first, reloads the state and then writes one core's enable
        alone, at 0, 2, 5 and 9 host cycles after the run's end. It passes,
        and the change has not been seen again.
-   * - Router delivery sets in the learning race tests
-     - ``top_learning_race_1_1`` and ``top_learning_race_1_3`` rebuild the
-       model once for each outcome the interface allows, so they run
-       without the router delivery monitor. Rasters, synapse words and
-       traces are compared.
    * - ``CCNT_STALLS``, ``CCNT_INTEGRATE_CYCLES`` and ``CCNT_UPDATE_CYCLES``
      - The reference model does not predict them. ``top_power_on``,
        ``top_learning_midrun_*`` and ``top_learning_traces`` hold them to the
