@@ -157,7 +157,7 @@ Limitations
        and waits for two equal samples of the other side's flush word, so a
        side reset once runs again within 11 of its own and 12 of the other
        side's cycles of the release, and up to 15 and 12 after several
-       resets (Clock-domain crossings and RAM wrappers, Restart bound).
+       resets (Clock-domain crossings and RAM wrappers, Reset of one side).
    * - A multicast table read costs the local link up to 20 cycles
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
