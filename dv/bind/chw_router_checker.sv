@@ -21,7 +21,7 @@ module chw_router_checker
     input logic           [PORTS-1:0][  VCS-1:0]                  in_credit,
     input logic           [PORTS-1:0]                             out_valid,
     input logic           [PORTS-1:0][  VCS-1:0]                  out_credit,
-    input logic           [PORTS-1:0][  VCS-1:0][   CREDIT_W-1:0] credit_count_q,
+    input logic           [PORTS-1:0][  VCS-1:0][   CREDIT_W-1:0] credit_count,
     input logic           [PORTS-1:0][  VCS-1:0]                  credit_taken,
     input logic           [PORTS-1:0][  VCS-1:0]                  credit_available_q,
     input logic           [PORTS-1:0][  VCS-1:0]                  head_valid,
@@ -71,7 +71,7 @@ module chw_router_checker
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
       credit_in_bounds :
       assert property (@(posedge clk) disable iff (!rst_n)
-          credit_count_q[port][vc] <= CREDIT_W'(credit_limit(
+          credit_count[port][vc] <= CREDIT_W'(credit_limit(
           port, vc
       )))
       else
@@ -79,18 +79,18 @@ module chw_router_checker
 
       credit_flag_matches_count :
       assert property (@(posedge clk) disable iff (!rst_n)
-          credit_available_q[port][vc] == (credit_count_q[port][vc] != '0))
+          credit_available_q[port][vc] == (credit_count[port][vc] != '0))
       else $error("router output %0d VC %0d credit flag disagrees with its count", port, vc);
 
       credit_before_send :
       assert property (@(posedge clk) disable iff (!rst_n)
-          credit_taken[port][vc] |-> credit_count_q[port][vc] != '0)
+          credit_taken[port][vc] |-> credit_count[port][vc] != '0)
       else $error("router output %0d VC %0d sent without a credit", port, vc);
 
       credit_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
           out_credit[port][vc] && !credit_taken[port][vc]
-          |-> credit_count_q[port][vc] < CREDIT_W'(credit_limit(
+          |-> credit_count[port][vc] < CREDIT_W'(credit_limit(
           port, vc
       )))
       else $error("router output %0d VC %0d got a credit it never spent", port, vc);
@@ -216,7 +216,7 @@ bind chw_router chw_router_checker #(
     .in_credit          (in_credit),
     .out_valid          (out_valid),
     .out_credit         (out_credit),
-    .credit_count_q     (credit_count_q),
+    .credit_count       (credit_count),
     .credit_taken       (credit_taken),
     .credit_available_q (credit_available_q),
     .head_valid         (head_valid),
@@ -246,8 +246,7 @@ module chw_router_input_checker
     input logic                                      clk,
     input logic                                      rst_n,
     input logic [     VCS-1:0]                       in_credit,
-    input logic                                      pop_valid,
-    input logic [    VC_W-1:0]                       alloc_vc,
+    input logic [     VCS-1:0]                       pop,
     input logic [$clog2(SPIKE_DEPTH+1)-1:0]          spike_held,
     input logic [ $clog2(MGMT_DEPTH+1)-1:0]          request_held,
     input logic [ $clog2(MGMT_DEPTH+1)-1:0]          response_held
@@ -266,7 +265,7 @@ module chw_router_input_checker
       if (!rst_n) begin
         owed_q <= '0;
       end else begin
-        owed_q <= owed_q + 32'(pop_valid && (alloc_vc == VC_W'(vc))) - 32'(in_credit[vc]);
+        owed_q <= owed_q + 32'(pop[vc]) - 32'(in_credit[vc]);
       end
     end
 
@@ -291,9 +290,8 @@ bind chw_router_input chw_router_input_checker #(
     .clk          (clk),
     .rst_n        (rst_n),
     .in_credit    (in_credit),
-    .pop_valid    (pop_valid),
-    .alloc_vc     (alloc_vc),
-    .spike_held   (g_vc[chw_pkg::VC_SPIKE].held_q),
-    .request_held (g_vc[chw_pkg::VC_REQ].held_q),
-    .response_held(g_vc[chw_pkg::VC_RSP].held_q)
+    .pop          (pop),
+    .spike_held   (g_vc[chw_pkg::VC_SPIKE].held),
+    .request_held (g_vc[chw_pkg::VC_REQ].held),
+    .response_held(g_vc[chw_pkg::VC_RSP].held)
 );

@@ -3,8 +3,7 @@
 module chw_router_fifo_checker #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8,
-    parameter int unsigned TAG_W = 1,
-    parameter int unsigned POINTER_W = 1
+    parameter int unsigned TAG_W = 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -16,9 +15,7 @@ module chw_router_fifo_checker #(
     input logic                       head_valid,
     input logic [          WIDTH-1:0] head_data,
     input logic [          TAG_W-1:0] head_tag,
-    input logic [$clog2(DEPTH+1)-1:0] count,
-    input logic [      POINTER_W-1:0] write_pointer_q,
-    input logic [      POINTER_W-1:0] read_pointer_q
+    input logic [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam int unsigned SHADOW = 2 * DEPTH;
@@ -60,10 +57,13 @@ module chw_router_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == shadow_write_q - shadow_read_q)
   else $error("router FIFO count disagrees with its contents");
 
-  pointers_match_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_pointer_q - read_pointer_q == POINTER_W'(count))
-  else $error("router FIFO pointers disagree with its count");
+  valid_flag_matches_count :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != '0))
+  else $error("router FIFO head valid flag disagrees with its count");
+
+  count_in_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  else $error("router FIFO pointers are further apart than its depth");
 
   fifo_order :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_data === shadow_q[shadow_read_q%SHADOW])
@@ -76,10 +76,9 @@ module chw_router_fifo_checker #(
 endmodule
 
 bind chw_router_vc_fifo chw_router_fifo_checker #(
-    .DEPTH    (DEPTH),
-    .WIDTH    (WIDTH),
-    .TAG_W    (TAG_W),
-    .POINTER_W(POINTER_W)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .TAG_W(TAG_W)
 ) fifo_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -91,7 +90,5 @@ bind chw_router_vc_fifo chw_router_fifo_checker #(
     .head_valid      (head_valid),
     .head_data       (head_data),
     .head_tag        (head_tag),
-    .count           (count),
-    .write_pointer_q (write_pointer_q),
-    .read_pointer_q  (read_pointer_q)
+    .count           (count)
 );

@@ -122,14 +122,16 @@ module chw_router_formal
       // input, is held back by the input or rides on the link
       logic [2:0] input_held;
 
-      assign input_held = 3'(dut.g_input[port].router_input.g_vc[vc].held_q);
+      assign input_held = 3'(dut.g_input[port].router_input.g_vc[vc].held);
 
       always_ff @(posedge clk) begin
         if (rst_n) begin
           upstream_in_bounds : assert (upstream_credits_q <= 2'(DEPTH));
           output_credit_conserved :
-          assert (32'(dut.credit_count_q[port][vc]) + 32'(receive)
+          assert (32'(dut.credit_count[port][vc]) + 32'(receive)
               + 32'(downstream_held_q) == DEPTH);
+          // The count takes a send one cycle late, as the flit leaves on the link
+          send_counted_late : assert (dut.credit_taken_q[port][vc] == receive);
           input_credit_conserved :
           assert (32'(upstream_credits_q) + 32'(dut.occupancy[port][vc]) + 32'(input_held)
               + 32'(in_credit[port][vc]) == DEPTH);
@@ -149,7 +151,7 @@ module chw_router_formal
       logic [2:0] held;
       logic [2:0] owed;
 
-      assign held = 3'(dut.g_input[port].router_input.g_vc[vc].held_q);
+      assign held = 3'(dut.g_input[port].router_input.g_vc[vc].held);
       assign owed = dut.router_props.g_port[port].g_vc[vc].owed_q;
 
       always_ff @(posedge clk) begin
@@ -188,7 +190,7 @@ module chw_router_formal
       always_ff @(posedge clk) begin
         if (rst_n) begin
           credit_flag_matches_count :
-          assert (dut.credit_available_q[port][vc] == (dut.credit_count_q[port][vc] != '0));
+          assert (dut.credit_available_q[port][vc] == (dut.credit_count[port][vc] != '0));
         end
       end
     end
@@ -206,7 +208,7 @@ module chw_router_formal
 
         assign tag = dut.g_input[port].router_input.g_vc[vc].fifo.storage_q[slot][TAG_W+FLIT_W-1-:TAG_W];
         assign occupied = (2'(slot) - 2'(dut.g_input[port].router_input.g_vc[vc].fifo.read_pointer_q))
-            % 2'(DEPTH) < 2'(dut.g_input[port].router_input.g_vc[vc].fifo.count_q);
+            % 2'(DEPTH) < 2'(dut.g_input[port].router_input.g_vc[vc].fifo.count);
 
         always_ff @(posedge clk) begin
           if (rst_n && occupied) begin
@@ -217,10 +219,10 @@ module chw_router_formal
       end
 
       always_ff @(posedge clk) begin
-        if (rst_n && dut.g_input[port].router_input.g_vc[vc].fifo.count_q != '0) begin
+        if (rst_n && dut.g_input[port].router_input.g_vc[vc].fifo.head_valid) begin
           dropped_head_requests_nothing :
-          assert (dut.g_input[port].router_input.g_vc[vc].fifo.tag_q[TAG_W-1-:ROUTER_ERROR_COUNTERS] == '0
-              || dut.g_input[port].router_input.g_vc[vc].fifo.tag_q[PORTS-1:0] == '0);
+          assert (dut.g_input[port].router_input.g_vc[vc].fifo.head_tag[TAG_W-1-:ROUTER_ERROR_COUNTERS] == '0
+              || dut.g_input[port].router_input.g_vc[vc].fifo.head_tag[PORTS-1:0] == '0);
         end
       end
     end
@@ -232,7 +234,7 @@ module chw_router_formal
       multicast_to_two_outputs : cover ($countones(out_valid) >= 2 && out_vc[0] == out_vc[1]
           && out_flit[0] == out_flit[1] && out_flit[0].route.mcast);
       dropped_flit_counted : cover (router_error_pulse);
-      output_credits_exhausted : cover (dut.credit_count_q[PORT_E][VC_SPIKE] == '0);
+      output_credits_exhausted : cover (dut.credit_count[PORT_E][VC_SPIKE] == '0);
       table_read_answered : cover (table_read_valid);
     end
   end

@@ -15,7 +15,7 @@ module chw_router_props
     input logic           [PORTS-1:0][VC_W-1:0]                  in_vc,
     input logic           [PORTS-1:0][ VCS-1:0]                  in_credit,
     input logic           [PORTS-1:0]                            out_valid,
-    input logic           [PORTS-1:0][ VCS-1:0][   CREDIT_W-1:0] credit_count_q,
+    input logic           [PORTS-1:0][ VCS-1:0][   CREDIT_W-1:0] credit_count,
     input logic           [PORTS-1:0][ VCS-1:0]                  credit_taken,
     input logic           [PORTS-1:0][ VCS-1:0]                  head_valid,
     input chw_port_mask_t [PORTS-1:0][ VCS-1:0]                  head_request,
@@ -80,8 +80,8 @@ module chw_router_props
           credit_for_departure : assert (!in_credit[port][vc] || owed_q != '0);
           credits_owed_in_bounds :
           assert (owed_q <= OCCUPANCY_W'((vc == 0) ? SPIKE_DEPTH : MGMT_DEPTH));
-          credit_in_bounds : assert (credit_count_q[port][vc] <= CREDIT_W'(CREDIT_LIMIT));
-          credit_before_send : assert (!credit_taken[port][vc] || credit_count_q[port][vc] != '0);
+          credit_in_bounds : assert (credit_count[port][vc] <= CREDIT_W'(CREDIT_LIMIT));
+          credit_before_send : assert (!credit_taken[port][vc] || credit_count[port][vc] != '0);
         end
       end
     end
@@ -102,7 +102,7 @@ bind chw_router chw_router_props #(
     .in_vc              (in_vc),
     .in_credit          (in_credit),
     .out_valid          (out_valid),
-    .credit_count_q     (credit_count_q),
+    .credit_count       (credit_count),
     .credit_taken       (credit_taken),
     .head_valid         (head_valid),
     .head_request       (head_request),

@@ -107,6 +107,7 @@ module chw_router
   logic [PORTS-1:0] alloc_input_valid;
   logic [PORTS-1:0][VC_W-1:0] alloc_input_vc;
   logic [PORTS-1:0][VCS-1:0] alloc_input_grant;
+  logic [PORTS-1:0][VCS-1:0] alloc_input_done;
   chw_port_mask_t [PORTS-1:0] alloc_input_outputs;
   logic [PORTS-1:0] alloc_output_valid;
   logic [PORTS-1:0][PORTS-1:0] alloc_output_input;
@@ -142,9 +143,8 @@ module chw_router
         .head_request    (head_request[port]),
         .head_drop       (head_drop[port]),
         .head_error      (head_error[port]),
-        .alloc_valid     (alloc_input_valid[port]),
-        .alloc_vc        (alloc_input_vc[port]),
         .alloc_grant     (alloc_input_grant[port]),
+        .alloc_done      (alloc_input_done[port]),
         .alloc_outputs   (alloc_input_outputs[port]),
         .pop_valid       (pop_valid[port]),
         .pop_error       (pop_error[port]),
@@ -155,7 +155,7 @@ module chw_router
   // Dequeues, occupancy and head errors are also watched by the bound checker
   logic unused_observed;
 
-  assign unused_observed = ^{pop_valid, occupancy, head_error, port_read_ready[PORT_W:PORT_N],
+  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, port_read_ready[PORT_W:PORT_N],
       port_read_valid[PORT_W:PORT_N], port_read_data[PORT_W:PORT_N]};
 
   assign table_read_ready = port_read_ready[PORT_L];
@@ -163,7 +163,11 @@ module chw_router
   assign table_read_data = port_read_data[PORT_L];
 
   // Output credits
+  // A count takes a send one cycle late, from the registered grant, so the grants of this cycle
+  // only pick the next credit flag. The count left after the last send is count minus taken.
   logic [PORTS-1:0][VCS-1:0][CREDIT_W-1:0] credit_count_q;
+  logic [PORTS-1:0][VCS-1:0][CREDIT_W-1:0] credit_count;
+  logic [PORTS-1:0][VCS-1:0]               credit_taken_q;
   logic [PORTS-1:0][VCS-1:0]               credit_available;
   logic [PORTS-1:0][VCS-1:0]               credit_available_q;
   logic [PORTS-1:0][VCS-1:0]               credit_taken;
@@ -171,32 +175,47 @@ module chw_router
   for (genvar port = 0; port < PORTS; port++) begin : g_credit
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
       logic [PORTS-1:0] input_on_vc;
+      logic             available_if_taken;
+      logic             available_if_idle;
 
       for (genvar source = 0; source < PORTS; source++) begin : g_source
         assign input_on_vc[source] = alloc_output_input[port][source]
-            && (alloc_input_vc[source] == VC_W'(vc));
+            && alloc_input_grant[source][vc];
       end
 
-      assign credit_taken[port][vc] = alloc_output_valid[port] && (input_on_vc != '0);
+      assign credit_taken[port][vc] = (input_on_vc != '0);
       assign credit_available[port][vc] = credit_available_q[port][vc];
+      assign credit_count[port][vc] = credit_count_q[port][vc] - CREDIT_W'(credit_taken_q[port][vc]);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_taken_q[port][vc] <= 1'b0;
+        end else begin
+          credit_taken_q[port][vc] <= credit_taken[port][vc];
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_count_q[port][vc] <= credit_init(port, vc);
-        end else if (credit_taken[port][vc] != out_credit[port][vc]) begin
-          credit_count_q[port][vc] <= credit_taken[port][vc] ? credit_count_q[port][vc] - CREDIT_W'(1)
+        end else if (credit_taken_q[port][vc] != out_credit[port][vc]) begin
+          credit_count_q[port][vc] <= credit_taken_q[port][vc] ? credit_count_q[port][vc] - CREDIT_W'(1)
               : credit_count_q[port][vc] + CREDIT_W'(1);
         end
       end
 
       // The allocators start from this flag, so it is a flop of its own and not a compare of the
-      // count. Its next value is ready before the late credit_taken, which only picks one.
+      // count. Both of its next values are ready before the late credit_taken, which only picks one.
+      assign available_if_taken = out_credit[port][vc] ? (credit_count[port][vc] != '0)
+          : (credit_count[port][vc] > CREDIT_W'(1));
+      assign available_if_idle = out_credit[port][vc] || (credit_count[port][vc] != '0);
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_available_q[port][vc] <= (credit_init(port, vc) != '0);
         end else begin
-          credit_available_q[port][vc] <= out_credit[port][vc] || (credit_taken[port][vc] ?
-              (credit_count_q[port][vc] > CREDIT_W'(1)) : (credit_count_q[port][vc] != '0));
+          credit_available_q[port][vc] <= credit_taken[port][vc] ? available_if_taken
+              : available_if_idle;
         end
       end
     end
@@ -212,6 +231,7 @@ module chw_router
       .credit_available(credit_available),
       .input_valid     (alloc_input_valid),
       .input_grant     (alloc_input_grant),
+      .input_done      (alloc_input_done),
       .input_vc        (alloc_input_vc),
       .input_outputs   (alloc_input_outputs),
       .output_valid    (alloc_output_valid),
@@ -221,29 +241,21 @@ module chw_router
   // Switch and output registers
   chw_flit_t [PORTS-1:0] selected_flit;
 
-  always_comb begin
-    selected_flit = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        if (alloc_input_vc[port] == VC_W'(vc)) begin
-          selected_flit[port] = head_flit[port][vc];
-        end
-      end
-    end
+  for (genvar port = 0; port < PORTS; port++) begin : g_select
+    assign selected_flit[port] = head_flit[port][alloc_input_vc[port]];
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_output
     chw_flit_t            switch_flit;
     logic      [VC_W-1:0] switch_vc;
 
+    // The grant is one-hot, so the switch is an OR of its terms
     always_comb begin
       switch_flit = '0;
       switch_vc   = '0;
       for (int source = 0; source < PORTS; source++) begin
-        if (alloc_output_input[port][source]) begin
-          switch_flit = selected_flit[source];
-          switch_vc   = alloc_input_vc[source];
-        end
+        switch_flit = switch_flit | (alloc_output_input[port][source] ? selected_flit[source] : '0);
+        switch_vc = switch_vc | (alloc_output_input[port][source] ? alloc_input_vc[source] : '0);
       end
     end
 
@@ -311,13 +323,14 @@ module chw_router
     end
   end
 
+  // A clear only picks the sum's alternative, so the clear input never feeds the adder's carry chain
   for (genvar counter = 0; counter < ROUTER_COUNTERS; counter++) begin : g_counter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         router_count_q[counter] <= '0;
       end else if (count_clear[counter] || (increment_q[counter] != '0)) begin
-        router_count_q[counter] <= (count_clear[counter] ? '0 : router_count_q[counter])
-            + COUNT_W'(increment_q[counter]);
+        router_count_q[counter] <= count_clear[counter] ? COUNT_W'(increment_q[counter])
+            : router_count_q[counter] + COUNT_W'(increment_q[counter]);
       end
     end
   end

@@ -48,9 +48,8 @@ module chw_router_input
     output logic           [VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error,
 
     // Allocation result for this input
-    input logic                      alloc_valid,
-    input logic           [VC_W-1:0] alloc_vc,
     input logic           [ VCS-1:0] alloc_grant,
+    input logic           [ VCS-1:0] alloc_done,
     input chw_port_mask_t            alloc_outputs,
 
     // Dequeue and occupancy, for counters and checkers
@@ -285,34 +284,28 @@ module chw_router_input
   // Per-VC FIFOs and residual masks
   logic           [                  VCS-1:0] pop;
   chw_port_mask_t [                  VCS-1:0] sent_q;
-  logic           [ROUTER_ERROR_COUNTERS-1:0] alloc_error;
 
+  // A VC pops once its head has every requested output, or is dropped, as the allocator tells
+  assign pop = alloc_done;
+  assign pop_valid = (pop != '0);
+
+  // Only a dropped head has error flags, and it leaves whenever its VC is granted, so the flags of a
+  // pop are taken from the VC grant rather than from the late pop.
   always_comb begin
-    alloc_error = '0;
+    pop_error = '0;
     for (int vc = 0; vc < VCS; vc++) begin
-      if (alloc_vc == VC_W'(vc)) begin
-        alloc_error = head_error[vc];
-      end
+      pop_error = pop_error | (head_error[vc] & {ROUTER_ERROR_COUNTERS{alloc_grant[vc]}});
     end
   end
-
-  // A VC pops once its head has every requested output, or is dropped. The outputs won come last
-  // in the cycle, so each VC compares them with its own request rather than the selected one.
-  // A granted head that is not dropped requests at least one output with a credit.
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_pop
-    assign pop[vc] = alloc_grant[vc] &&
-        (head_drop[vc] || ((head_request[vc] & ~alloc_outputs) == '0));
-  end
-
-  assign pop_valid = (pop != '0);
-  assign pop_error = alloc_error & {ROUTER_ERROR_COUNTERS{pop_valid}};
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
     localparam int unsigned DEPTH = (vc == VC_SPIKE) ? SPIKE_DEPTH : MGMT_DEPTH;
     logic [$clog2(DEPTH+1)-1:0] fifo_count;
+    logic fifo_popped;
     logic [ENTRY_W-1:0] fifo_head;
     logic [HEAD_TAG_W-1:0] fifo_tag;
     entry_t head_tagged;
+    chw_port_mask_t sent;
 
     chw_router_vc_fifo #(
         .DEPTH(DEPTH),
@@ -326,6 +319,7 @@ module chw_router_input
         .push_second     (arrive_valid && !arrive_flit.route.mcast && (arrive_vc == VC_W'(vc))),
         .push_second_data(direct_entry),
         .pop             (pop[vc]),
+        .popped          (fifo_popped),
         .head_valid      (head_valid[vc]),
         .head_data       (fifo_head),
         .head_tag        (fifo_tag),
@@ -338,36 +332,63 @@ module chw_router_input
     assign head_tagged = entry_t'({fifo_tag, fifo_head[FLIT_W-1:0]});
     assign unused_head = ^fifo_head[ENTRY_W-1:FLIT_W];
     assign head_flit[vc] = head_tagged.flit;
-    assign head_request[vc] = head_tagged.mask & ~sent_q[vc];
+    assign head_request[vc] = head_tagged.mask & ~sent;
     assign head_error[vc] = head_tagged.error;
     assign head_drop[vc] = (head_tagged.error != '0);
+
+    // Outputs already sent by the head. A pop clears them through the FIFO's popped flag in the
+    // next cycle, so the late pop stays off this register.
+    assign sent = fifo_popped ? '0 : sent_q[vc];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         sent_q[vc] <= '0;
-      end else if (alloc_valid && (alloc_vc == VC_W'(vc))) begin
-        sent_q[vc] <= pop[vc] ? '0 : (sent_q[vc] | alloc_outputs);
+      end else begin
+        sent_q[vc] <= sent | (alloc_outputs & {PORTS{alloc_grant[vc]}});
       end
     end
 
     // Credit return one cycle after the dequeue, or later while credits are held back
-    // The held count after a pop and after none are both ready before the late pop picks one.
-    logic [$clog2(DEPTH+1)-1:0] held_q;
-    logic [$clog2(DEPTH+1)-1:0] held_popped;
-    logic [$clog2(DEPTH+1)-1:0] held_idle;
+    localparam int unsigned HELD_W = $clog2(DEPTH + 1);
+
+    logic [HELD_W-1:0] held;
     logic credit_return;
 
-    assign credit_return = !hold_credits && (pop[vc] || (held_q != '0));
-    assign held_popped = hold_credits ? held_q + 1'b1 : held_q;
-    assign held_idle = (!hold_credits && (held_q != '0)) ? held_q - 1'b1 : held_q;
+    if (TABLE_READ_PORT) begin : g_hold
+      // Credits held are dequeues counted minus credits returned. The late pop only steps a
+      // counter, where a held count after a pop and after none had to be picked by it.
+      logic [HELD_W-1:0] departed_q;
+      logic [HELD_W-1:0] returned_q;
+
+      assign held = departed_q - returned_q;
+      assign credit_return = !hold_credits && (pop[vc] || (held != '0));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          departed_q <= '0;
+          returned_q <= '0;
+        end else begin
+          if (pop[vc]) begin
+            departed_q <= departed_q + HELD_W'(1);
+          end
+          if (credit_return) begin
+            returned_q <= returned_q + HELD_W'(1);
+          end
+        end
+      end
+    end else begin : g_no_hold
+      logic unused_hold;
+
+      assign unused_hold = ^{hold_credits, held};
+      assign held = '0;
+      assign credit_return = pop[vc];
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_credit[vc] <= 1'b0;
-        held_q <= '0;
       end else begin
         in_credit[vc] <= credit_return;
-        held_q <= pop[vc] ? held_popped : held_idle;
       end
     end
 

@@ -1,6 +1,7 @@
 // Input FIFO of one virtual channel, taking up to two flits a cycle (the older from the lookup stage).
-// The top TAG_W bits of the head entry also come from a register of their own (head_tag), for the
-// allocators.
+// The top TAG_W bits of the head come from registers of their own (head_tag), for the allocators.
+// They hold the tags of the head and of the entry behind it as they stood before the last cycle's
+// pop, and a popped flag picks one, so the late pop from the allocators drives no tag multiplexer.
 
 module chw_router_vc_fifo #(
     parameter int unsigned DEPTH = 4,
@@ -14,6 +15,7 @@ module chw_router_vc_fifo #(
     input  logic                       push_second,
     input  logic [          WIDTH-1:0] push_second_data,
     input  logic                       pop,
+    output logic                       popped,
     output logic                       head_valid,
     output logic [          WIDTH-1:0] head_data,
     output logic [          TAG_W-1:0] head_tag,
@@ -22,15 +24,17 @@ module chw_router_vc_fifo #(
 
   localparam int unsigned POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned WRAP_W = POINTER_W + 1;
 
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
     $error("chw_router_vc_fifo: DEPTH must be a power of two of at least 2");
   end
 
   logic [WIDTH-1:0] storage_q[DEPTH];
-  logic [POINTER_W-1:0] write_pointer_q;
-  logic [POINTER_W-1:0] read_pointer_q;
-  logic [COUNT_W-1:0] count_q;
+  logic [WRAP_W-1:0] write_pointer_q;
+  logic [WRAP_W-1:0] read_pointer_q;
+  logic [COUNT_W-1:0] stored;
+  logic popped_q;
 
   // Either push alone takes the first free slot
   logic both_push;
@@ -41,11 +45,11 @@ module chw_router_vc_fifo #(
   assign both_push = push_first && push_second;
   assign any_push = push_first || push_second;
   assign single_data = push_first ? push_first_data : push_second_data;
-  assign second_pointer = write_pointer_q + POINTER_W'(1);
+  assign second_pointer = write_pointer_q[POINTER_W-1:0] + POINTER_W'(1);
 
   always_ff @(posedge clk) begin
     if (any_push) begin
-      storage_q[write_pointer_q] <= single_data;
+      storage_q[write_pointer_q[POINTER_W-1:0]] <= single_data;
     end
     if (both_push) begin
       storage_q[second_pointer] <= push_second_data;
@@ -53,53 +57,76 @@ module chw_router_vc_fifo #(
   end
 
   // Pointers and occupancy
-  // The pop comes late in the cycle from the allocators, so both counts are ready before it and
-  // it only picks one.
-  logic [COUNT_W-1:0] count_pushed;
-  logic [COUNT_W-1:0] count_pushed_popped;
-
-  assign count_pushed = count_q + COUNT_W'(push_first) + COUNT_W'(push_second);
-  assign count_pushed_popped = count_pushed - COUNT_W'(1);
-
+  // The pointers carry a wrap bit and the count is their difference, so the late pop from the
+  // allocators only steps the read pointer and never reaches an adder of the count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
       read_pointer_q  <= '0;
-      count_q         <= '0;
+      popped_q        <= 1'b0;
     end else begin
       if (any_push) begin
-        write_pointer_q <= write_pointer_q + (both_push ? POINTER_W'(2) : POINTER_W'(1));
+        write_pointer_q <= write_pointer_q + (both_push ? WRAP_W'(2) : WRAP_W'(1));
       end
       if (pop) begin
-        read_pointer_q <= read_pointer_q + POINTER_W'(1);
+        read_pointer_q <= read_pointer_q + WRAP_W'(1);
       end
-      count_q <= pop ? count_pushed_popped : count_pushed;
+      popped_q <= pop;
     end
   end
 
-  // Head tag
-  // The allocators' path starts at the head's tag and ends in the pop of the same cycle, so the tag
-  // is kept in a register rather than read through the mux. After a pop it is the next stored
-  // entry's, or that of the first flit pushed in this cycle when only one was stored.
+  assign stored = COUNT_W'(write_pointer_q - read_pointer_q);
+
+  // The allocators start from the head's valid flag, so it is a flop of its own and not a compare
+  // of the pointers. Its values after a pop and after none are ready before the pop picks one.
+  logic [COUNT_W-1:0] stored_pushed;
+  logic               head_valid_q;
+
+  assign stored_pushed = stored + COUNT_W'(push_first) + COUNT_W'(push_second);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= pop ? (stored_pushed > COUNT_W'(1)) : (stored_pushed != '0);
+    end
+  end
+
+  // Head tags
+  // tag_q and next_tag_q are written with the tags of the head and of the entry behind it, ignoring
+  // this cycle's pop. In the next cycle popped_q picks next_tag_q when the head did leave.
   logic [TAG_W-1:0] tag_q;
-  logic [TAG_W-1:0] tag_after_pop;
+  logic [TAG_W-1:0] next_tag_q;
   logic [TAG_W-1:0] single_tag;
+  logic [TAG_W-1:0] second_tag;
+  logic [TAG_W-1:0] stored_next_tag;
 
   assign single_tag = single_data[WIDTH-1-:TAG_W];
-  assign tag_after_pop = (count_q > COUNT_W'(1)) ?
-      storage_q[read_pointer_q+POINTER_W'(1)][WIDTH-1-:TAG_W] : single_tag;
+  assign second_tag = push_second_data[WIDTH-1-:TAG_W];
+  assign stored_next_tag = storage_q[read_pointer_q[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W];
+  assign head_tag = popped_q ? next_tag_q : tag_q;
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      tag_q <= tag_after_pop;
-    end else if (count_q == '0) begin
+    if (stored != '0) begin
+      tag_q <= head_tag;
+    end else if (any_push) begin
       tag_q <= single_tag;
     end
   end
 
-  assign head_valid = (count_q != '0);
-  assign head_data = storage_q[read_pointer_q];
-  assign head_tag = tag_q;
-  assign count = count_q;
+  always_ff @(posedge clk) begin
+    if (stored > COUNT_W'(1)) begin
+      next_tag_q <= stored_next_tag;
+    end else if (stored == COUNT_W'(1) && any_push) begin
+      next_tag_q <= single_tag;
+    end else if (both_push) begin
+      next_tag_q <= second_tag;
+    end
+  end
+
+  assign popped = popped_q;
+  assign head_valid = head_valid_q;
+  assign head_data = storage_q[read_pointer_q[POINTER_W-1:0]];
+  assign count = stored;
 
 endmodule
