@@ -1,7 +1,8 @@
 // Five-port, three-VC mesh router with credit flow control and multicast by table.
 // A flit enters an input FIFO (multicast flits after a table lookup stage), the separable allocator
-// grants outputs from registered masks and credits, and the granted flit is registered at the output
-// and crosses the link in the next cycle, so a unicast hop takes two cycles and a multicast hop three.
+// grants outputs from registered masks and credits, and the granted flit and the switch setting are
+// registered. The flit crosses the switch and the link in the next cycle, so a unicast hop takes two
+// cycles and a multicast hop three.
 // Coordinates are inputs so that one netlist serves every tile.
 
 module chw_router
@@ -239,38 +240,44 @@ module chw_router
   );
 
   // Switch and output registers
-  chw_flit_t [PORTS-1:0] selected_flit;
+  // The switch sits after the registers. Each input registers the flit it sends and each output the
+  // input it takes, so the late one-hot grants drive single flops and not a hundred-odd multiplexer
+  // cells each. The flit still crosses the link in the cycle after its grant.
+  chw_flit_t [PORTS-1:0]            selected_flit;
+  chw_flit_t [PORTS-1:0]            sent_flit_q;
+  logic      [PORTS-1:0][VC_W-1:0]  sent_vc_q;
+  logic      [PORTS-1:0][PORTS-1:0] switch_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_select
     assign selected_flit[port] = head_flit[port][alloc_input_vc[port]];
+
+    // Loaded whenever a VC is granted, which is earlier in the cycle than the outputs won
+    always_ff @(posedge clk) begin
+      if (alloc_input_grant[port] != '0) begin
+        sent_flit_q[port] <= selected_flit[port];
+        sent_vc_q[port]   <= alloc_input_vc[port];
+      end
+    end
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_output
-    chw_flit_t            switch_flit;
-    logic      [VC_W-1:0] switch_vc;
-
-    // The grant is one-hot, so the switch is an OR of its terms
-    always_comb begin
-      switch_flit = '0;
-      switch_vc   = '0;
-      for (int source = 0; source < PORTS; source++) begin
-        switch_flit = switch_flit | (alloc_output_input[port][source] ? selected_flit[source] : '0);
-        switch_vc = switch_vc | (alloc_output_input[port][source] ? alloc_input_vc[source] : '0);
-      end
-    end
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_valid[port] <= 1'b0;
+        switch_q[port]  <= '0;
       end else begin
         out_valid[port] <= alloc_output_valid[port];
+        switch_q[port]  <= alloc_output_input[port];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (alloc_output_valid[port]) begin
-        out_vc[port]   <= switch_vc;
-        out_flit[port] <= switch_flit;
+    // The registered grant is one-hot or empty, so the switch is an OR of its terms
+    always_comb begin
+      out_flit[port] = '0;
+      out_vc[port]   = '0;
+      for (int source = 0; source < PORTS; source++) begin
+        out_flit[port] = out_flit[port] | (switch_q[port][source] ? sent_flit_q[source] : '0);
+        out_vc[port]   = out_vc[port] | (switch_q[port][source] ? sent_vc_q[source] : '0);
       end
     end
   end

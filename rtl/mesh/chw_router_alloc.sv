@@ -3,9 +3,7 @@
 // inputs asking for it. Both stages use rotating priority and see only registered masks and credits.
 // Selections are one-hot AND-OR terms, so each stage adds about two gates to the path from the
 // heads' registers to the pops. A head leaves (input_done) when no output it asks for lacks a
-// credit or went to another input. That, and whether an input was served at all, are taken from
-// the output arbiters' passed-over flags and not from their grants, which also drive the switch's
-// wide data multiplexers.
+// credit or went to another input, as the output arbiters' passed-over flags tell.
 
 module chw_router_alloc
   import chw_pkg::*;

@@ -301,11 +301,9 @@ module chw_router_input
   for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
     localparam int unsigned DEPTH = (vc == VC_SPIKE) ? SPIKE_DEPTH : MGMT_DEPTH;
     logic [$clog2(DEPTH+1)-1:0] fifo_count;
-    logic fifo_popped;
     logic [ENTRY_W-1:0] fifo_head;
     logic [HEAD_TAG_W-1:0] fifo_tag;
     entry_t head_tagged;
-    chw_port_mask_t sent;
 
     chw_router_vc_fifo #(
         .DEPTH(DEPTH),
@@ -319,7 +317,6 @@ module chw_router_input
         .push_second     (arrive_valid && !arrive_flit.route.mcast && (arrive_vc == VC_W'(vc))),
         .push_second_data(direct_entry),
         .pop             (pop[vc]),
-        .popped          (fifo_popped),
         .head_valid      (head_valid[vc]),
         .head_data       (fifo_head),
         .head_tag        (fifo_tag),
@@ -332,19 +329,15 @@ module chw_router_input
     assign head_tagged = entry_t'({fifo_tag, fifo_head[FLIT_W-1:0]});
     assign unused_head = ^fifo_head[ENTRY_W-1:FLIT_W];
     assign head_flit[vc] = head_tagged.flit;
-    assign head_request[vc] = head_tagged.mask & ~sent;
+    assign head_request[vc] = head_tagged.mask & ~sent_q[vc];
     assign head_error[vc] = head_tagged.error;
     assign head_drop[vc] = (head_tagged.error != '0);
-
-    // Outputs already sent by the head. A pop clears them through the FIFO's popped flag in the
-    // next cycle, so the late pop stays off this register.
-    assign sent = fifo_popped ? '0 : sent_q[vc];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         sent_q[vc] <= '0;
-      end else begin
-        sent_q[vc] <= sent | (alloc_outputs & {PORTS{alloc_grant[vc]}});
+      end else if (alloc_grant[vc]) begin
+        sent_q[vc] <= pop[vc] ? '0 : (sent_q[vc] | alloc_outputs);
       end
     end
 
@@ -355,25 +348,21 @@ module chw_router_input
     logic credit_return;
 
     if (TABLE_READ_PORT) begin : g_hold
-      // Credits held are dequeues counted minus credits returned. The late pop only steps a
-      // counter, where a held count after a pop and after none had to be picked by it.
-      logic [HELD_W-1:0] departed_q;
-      logic [HELD_W-1:0] returned_q;
+      // The held count takes the last cycle's dequeue and return from flops, so the late pop only
+      // reaches the credit register
+      logic [HELD_W-1:0] last_held_q;
+      logic              popped_q;
 
-      assign held = departed_q - returned_q;
+      assign held = last_held_q + HELD_W'(popped_q) - HELD_W'(in_credit[vc]);
       assign credit_return = !hold_credits && (pop[vc] || (held != '0));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          departed_q <= '0;
-          returned_q <= '0;
+          last_held_q <= '0;
+          popped_q    <= 1'b0;
         end else begin
-          if (pop[vc]) begin
-            departed_q <= departed_q + HELD_W'(1);
-          end
-          if (credit_return) begin
-            returned_q <= returned_q + HELD_W'(1);
-          end
+          last_held_q <= held;
+          popped_q    <= pop[vc];
         end
       end
     end else begin : g_no_hold

@@ -15,7 +15,6 @@ module chw_router_vc_fifo #(
     input  logic                       push_second,
     input  logic [          WIDTH-1:0] push_second_data,
     input  logic                       pop,
-    output logic                       popped,
     output logic                       head_valid,
     output logic [          WIDTH-1:0] head_data,
     output logic [          TAG_W-1:0] head_tag,
@@ -124,7 +123,6 @@ module chw_router_vc_fifo #(
     end
   end
 
-  assign popped = popped_q;
   assign head_valid = head_valid_q;
   assign head_data = storage_q[read_pointer_q[POINTER_W-1:0]];
   assign count = stored;
