@@ -507,6 +507,28 @@ A credit returns one cycle after a dequeue, except that the local input holds
 its credits back while a table read has waited too long (see `Tile management
 agent`_).
 
+Allocation has the first cycle of a hop to itself, so its path is kept short.
+It starts only from flops: each FIFO's head valid flag, the head's mask and
+error flags, the outputs the head has already sent, and a credit flag per
+output and VC. Each arbiter keeps its rotating priority as a registered mask,
+from which the order of every pair of requesters is decoded ahead of the
+requests, so a grant is about two gates deep and no adder lies on the path. A
+head leaves its FIFO when none of its requested outputs lacks a credit or went
+to another input, which is read from the output arbiters' passed-over flags.
+The late pops and grants then reach only a few flops:
+
+* Each input registers the flit it sends and each output registers the input
+  it takes. The switch is after these registers, so a grant drives one flop
+  rather than the data multiplexers of a whole flit.
+* The FIFO keeps the tags of its head and of the entry behind it as they stood
+  before the last pop, and a registered popped flag picks one in the next
+  cycle. The count is the difference of the read and write pointers, and the
+  pop only steps the read pointer and picks the next head valid flag.
+* An output's credit count takes a send one cycle late, from the registered
+  grant, so a grant only picks the next credit flag.
+* The count of credits that the local input holds back takes the last cycle's
+  dequeue and return from flops.
+
 Router targets
 ~~~~~~~~~~~~~~
 

@@ -892,7 +892,9 @@ and a 2-row table, and shows:
   where a credit is never returned ahead of its dequeue and no more are owed
   than the FIFO holds,
 * grants only within the head flit's request,
-* a flit leaving its FIFO only when its residual mask is empty.
+* a flit leaving its FIFO only when its residual mask is empty,
+* each FIFO's head valid flag and tag registers agreeing with its stored
+  entries, including the slot of the entry popped in the last cycle.
 
 Four cover properties pass as well. Flit contents and FIFO order are checked in
 simulation only.
