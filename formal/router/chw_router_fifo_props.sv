@@ -57,6 +57,6 @@ bind chw_router_vc_fifo chw_router_fifo_props #(
     .popped_q       (popped_q),
     .tag_q          (tag_q),
     .next_tag_q     (next_tag_q),
-    .stored_tag     (storage_q[read_pointer_q[POINTER_W-1:0]-POINTER_W'(popped_q)][WIDTH-1-:TAG_W]),
-    .stored_next_tag(storage_q[read_pointer_q[POINTER_W-1:0]-POINTER_W'(popped_q)+POINTER_W'(1)][WIDTH-1-:TAG_W])
+    .stored_tag     (storage_q[read_pointer_q[POINTER_W-1:0]][WIDTH-1-:TAG_W]),
+    .stored_next_tag(storage_q[read_pointer_q[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W])
 );

@@ -56,8 +56,13 @@ module chw_router_vc_fifo #(
   end
 
   // Pointers and occupancy
-  // The pointers carry a wrap bit and the count is their difference, so the late pop from the
-  // allocators only steps the read pointer and never reaches an adder of the count.
+  // The pointers carry a wrap bit and the count is their difference. The read pointer takes a pop
+  // one cycle late, from popped_q, and until then the head is the entry after it. The late pop from
+  // the allocators therefore reaches only popped_q and the head valid flag.
+  logic [WRAP_W-1:0] head_pointer;
+
+  assign head_pointer = read_pointer_q + WRAP_W'(popped_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
@@ -67,14 +72,12 @@ module chw_router_vc_fifo #(
       if (any_push) begin
         write_pointer_q <= write_pointer_q + (both_push ? WRAP_W'(2) : WRAP_W'(1));
       end
-      if (pop) begin
-        read_pointer_q <= read_pointer_q + WRAP_W'(1);
-      end
+      read_pointer_q <= head_pointer;
       popped_q <= pop;
     end
   end
 
-  assign stored = COUNT_W'(write_pointer_q - read_pointer_q);
+  assign stored = COUNT_W'(write_pointer_q - head_pointer);
 
   // The allocators start from the head's valid flag, so it is a flop of its own and not a compare
   // of the pointers. Its values after a pop and after none are ready before the pop picks one.
@@ -92,8 +95,8 @@ module chw_router_vc_fifo #(
   end
 
   // Head tags
-  // tag_q and next_tag_q are written with the tags of the head and of the entry behind it, ignoring
-  // this cycle's pop. In the next cycle popped_q picks next_tag_q when the head did leave.
+  // tag_q and next_tag_q hold the tags of the entries at read_pointer_q and after it, so popped_q
+  // picks next_tag_q when the head left in the last cycle.
   logic [TAG_W-1:0] tag_q;
   logic [TAG_W-1:0] next_tag_q;
   logic [TAG_W-1:0] single_tag;
@@ -102,7 +105,7 @@ module chw_router_vc_fifo #(
 
   assign single_tag = single_data[WIDTH-1-:TAG_W];
   assign second_tag = push_second_data[WIDTH-1-:TAG_W];
-  assign stored_next_tag = storage_q[read_pointer_q[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W];
+  assign stored_next_tag = storage_q[head_pointer[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W];
   assign head_tag = popped_q ? next_tag_q : tag_q;
 
   always_ff @(posedge clk) begin
@@ -124,7 +127,7 @@ module chw_router_vc_fifo #(
   end
 
   assign head_valid = head_valid_q;
-  assign head_data = storage_q[read_pointer_q[POINTER_W-1:0]];
+  assign head_data = storage_q[head_pointer[POINTER_W-1:0]];
   assign count = stored;
 
 endmodule
