@@ -102,13 +102,13 @@ First review
      - ``router_mesh`` measures both zero-load latencies. ``make synth``
        times the router of an 8x8 mesh at 1,666 ps on the slow corner, from
        the netlist before placement. In the last runs the router met the
-       clock by 71.7 ps (``make synth SYNTH_UNITS=router``) and the router
-       inside the 8x8 tile by 22.7 ps (``SYNTH_UNITS=tile``). Allocation
+       clock by 88.1 ps (``make synth SYNTH_UNITS=router``) and the router
+       inside the 8x8 tile by 124.1 ps (``SYNTH_UNITS=tile``). Allocation
        starts from flops, and the late pops and grants reach only a few flops
-       (the switch after the output registers, FIFO tags picked by a
-       registered popped flag, credit counts that take a send from the
-       registered grant), because the path through both arbiters to the pop
-       had missed the clock by up to 214 ps.
+       (the switch after the output registers, a FIFO read pointer and head
+       tags that take a pop from a registered popped flag, credit counts that
+       take a send from the registered grant), because the path through both
+       arbiters to the pop had missed the clock by up to 214 ps.
    * - 5
      - A graded spike with payload 0 and a binary spike cannot be told apart,
        because neither the flit nor the inbox nor the axon entry carries a

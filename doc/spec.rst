@@ -520,10 +520,12 @@ The late pops and grants then reach only a few flops:
 * Each input registers the flit it sends and each output registers the input
   it takes. The switch is after these registers, so a grant drives one flop
   rather than the data multiplexers of a whole flit.
-* The FIFO keeps the tags of its head and of the entry behind it as they stood
-  before the last pop, and a registered popped flag picks one in the next
-  cycle. The count is the difference of the read and write pointers, and the
-  pop only steps the read pointer and picks the next head valid flag.
+* The FIFO's read pointer takes a pop one cycle late, from a registered popped
+  flag, and while the flag is set the head is the entry after the pointer. The
+  tags of the entry at the pointer and of the one after it are kept in
+  registers, and the flag picks one. The count is the difference of the
+  pointers, so the pop itself only reaches the popped flag and the next head
+  valid flag.
 * An output's credit count takes a send one cycle late, from the registered
   grant, so a grant only picks the next credit flag.
 * The count of credits that the local input holds back takes the last cycle's
