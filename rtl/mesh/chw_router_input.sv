@@ -48,9 +48,8 @@ module chw_router_input
     output logic           [VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error,
 
     // Allocation result for this input
-    input logic                      alloc_valid,
-    input logic           [VC_W-1:0] alloc_vc,
     input logic           [ VCS-1:0] alloc_grant,
+    input logic           [ VCS-1:0] alloc_done,
     input chw_port_mask_t            alloc_outputs,
 
     // Dequeue and occupancy, for counters and checkers
@@ -285,27 +284,19 @@ module chw_router_input
   // Per-VC FIFOs and residual masks
   logic           [                  VCS-1:0] pop;
   chw_port_mask_t [                  VCS-1:0] sent_q;
-  logic           [ROUTER_ERROR_COUNTERS-1:0] alloc_error;
 
+  // A VC pops once its head has every requested output, or is dropped, as the allocator tells
+  assign pop = alloc_done;
+  assign pop_valid = (pop != '0);
+
+  // Only a dropped head has error flags, and it leaves whenever its VC is granted, so the flags of a
+  // pop are taken from the VC grant rather than from the late pop.
   always_comb begin
-    alloc_error = '0;
+    pop_error = '0;
     for (int vc = 0; vc < VCS; vc++) begin
-      if (alloc_vc == VC_W'(vc)) begin
-        alloc_error = head_error[vc];
-      end
+      pop_error = pop_error | (head_error[vc] & {ROUTER_ERROR_COUNTERS{alloc_grant[vc]}});
     end
   end
-
-  // A VC pops once its head has every requested output, or is dropped. The outputs won come last
-  // in the cycle, so each VC compares them with its own request rather than the selected one.
-  // A granted head that is not dropped requests at least one output with a credit.
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_pop
-    assign pop[vc] = alloc_grant[vc] &&
-        (head_drop[vc] || ((head_request[vc] & ~alloc_outputs) == '0));
-  end
-
-  assign pop_valid = (pop != '0);
-  assign pop_error = alloc_error & {ROUTER_ERROR_COUNTERS{pop_valid}};
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
     localparam int unsigned DEPTH = (vc == VC_SPIKE) ? SPIKE_DEPTH : MGMT_DEPTH;
@@ -345,29 +336,48 @@ module chw_router_input
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         sent_q[vc] <= '0;
-      end else if (alloc_valid && (alloc_vc == VC_W'(vc))) begin
+      end else if (alloc_grant[vc]) begin
         sent_q[vc] <= pop[vc] ? '0 : (sent_q[vc] | alloc_outputs);
       end
     end
 
     // Credit return one cycle after the dequeue, or later while credits are held back
-    // The held count after a pop and after none are both ready before the late pop picks one.
-    logic [$clog2(DEPTH+1)-1:0] held_q;
-    logic [$clog2(DEPTH+1)-1:0] held_popped;
-    logic [$clog2(DEPTH+1)-1:0] held_idle;
+    localparam int unsigned HELD_W = $clog2(DEPTH + 1);
+
+    logic [HELD_W-1:0] held;
     logic credit_return;
 
-    assign credit_return = !hold_credits && (pop[vc] || (held_q != '0));
-    assign held_popped = hold_credits ? held_q + 1'b1 : held_q;
-    assign held_idle = (!hold_credits && (held_q != '0)) ? held_q - 1'b1 : held_q;
+    if (TABLE_READ_PORT) begin : g_hold
+      // The held count takes the last cycle's dequeue and return from flops, so the late pop only
+      // reaches the credit register
+      logic [HELD_W-1:0] last_held_q;
+      logic              popped_q;
+
+      assign held = last_held_q + HELD_W'(popped_q) - HELD_W'(in_credit[vc]);
+      assign credit_return = !hold_credits && (pop[vc] || (held != '0));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_held_q <= '0;
+          popped_q    <= 1'b0;
+        end else begin
+          last_held_q <= held;
+          popped_q    <= pop[vc];
+        end
+      end
+    end else begin : g_no_hold
+      logic unused_hold;
+
+      assign unused_hold = ^{hold_credits, held};
+      assign held = '0;
+      assign credit_return = pop[vc];
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_credit[vc] <= 1'b0;
-        held_q <= '0;
       end else begin
         in_credit[vc] <= credit_return;
-        held_q <= pop[vc] ? held_popped : held_idle;
       end
     end
 
