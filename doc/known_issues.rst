@@ -64,10 +64,13 @@ below come from runs of ``make synth`` on single units and arrays
 the landed design. Edits that leave a path's logic alone move its slack by 50
 to 100 ps from run to run, and by up to 250 ps on the router's allocator,
 because synthesis picks ripple adders where its own estimate of the layout
-shows slack. Four rounds of fixes in the RTL have been made. In the last one
-the barrier node, the barrier root, the NI counts and the tile agent's drop
-count were taken off the mesh clock's critical paths, and the synapse
-engine's look-ahead went in. The misses below remain.
+shows slack. Five rounds of fixes in the RTL have been made. In the last one
+the router's allocation path, the host's drop count, the barrier root's
+watchdog and the unpacker's group decode were taken off the critical paths.
+Every unit's netlist now meets its clocks except the learning build's core.
+``make synth`` also fails on the tool's estimate of the layout, which gives
+one slack for a design, for the two tiles and the 8x8 array (see the last
+column).
 
 .. list-table::
    :header-rows: 1
@@ -77,9 +80,10 @@ engine's look-ahead went in. The misses below remain.
      - Worst slack
      - Failing path or note
    * - ``chw_core`` (inference)
-     - +66.1 ps
-     - Met (166,282 cells, area 109,676). The worst path is now the
-       unpacker's ``cursor_q``.
+     - +133.9 ps
+     - Met (166,455 cells, area 109,716). The worst path is the sequencer's
+       ``update_cycles_q`` from ``lanes_done_seen_q``, and the unpacker's
+       worst is its registered group decode ``group_q`` at +170.4 ps.
    * - ``chw_core`` (learning build)
      - -107.0 ps
      - The unpacker's ``cursor_q`` from the group descriptor register
@@ -90,11 +94,10 @@ engine's look-ahead went in. The misses below remain.
        multiplexer off the start of the path. Not met (296,490 cells, area
        130,471).
    * - ``chw_router`` (8x8)
-     - -65.6 ps
-     - The allocator's path from ``credit_available_q`` through both arbiters
-       to the pop, ending at the input FIFO's ``tag_q``. Runs of the
-       unchanged router have given -214 to +50 ps on this path. It needs the
-       allocator pipelined. Not met.
+     - +88.1 ps
+     - Met. The worst path is an input FIFO's ``head_valid_q``, from the
+       registered popped flag through both arbiters to the pop. Runs of the
+       router before this round gave -214 to +50 ps on its allocator path.
    * - ``chw_barrier_node``
      - +420.8 ps
      - Met.
@@ -113,25 +116,37 @@ engine's look-ahead went in. The misses below remain.
      - +45.1 ps (mesh), +256.1 ps (host)
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - -96.3 ps (mesh), +61.9 ps (core)
-     - The router's ``credit_count_q``, from the allocator, then the router's
-       ``tag_q`` at -42.3 ps. The barrier node and NI paths meet. Not met.
+     - +88.2 ps (mesh), +74.4 ps (core)
+     - Met on the netlist, at the tile agent's ``drop_requests_q``, and the
+       router's paths from +124.1 ps. The estimate of the layout misses by
+       67 ps on the core clock, from the core's ``core_ni_spike_ready``
+       output to the NI's spike input FIFO pointers (65 ps before this
+       round). Not met on the estimate.
    * - ``chw_tile`` (2x2)
-     - -12.4 ps (mesh), +58.3 ps (core)
-     - The router's west input FIFO storage, from ``link_in_valid``. The NI
-       counts and ``drop_spikes_q`` meet. Not met.
+     - +101.8 ps (mesh), +71.3 ps (core)
+     - Met on the netlist, at a router FIFO's ``head_valid_q``. The estimate
+       misses by 73 ps on the same core to NI path. Not met on the
+       estimate.
    * - ``chw_top`` 8x8, paths outside the units
      - +145.7 ps (mesh), +732.4 ps (host)
-     - Met. The worst path is the barrier root's ``round_repeated_q``
-       (``make synth SYNTH_UNITS="core host_if tile top"``).
+     - Met on the netlist. The worst path is the barrier root's
+       ``round_repeated_q`` (``make synth SYNTH_UNITS="core host_if tile
+       top"``). The estimate of the layout misses by 5.7 ps on the path
+       from ``s_axi_wvalid`` to ``s_axi_wready`` through the host interface
+       (-1.1 ps on the design before this round). Not met on the
+       estimate.
    * - ``chw_top`` 2x2, paths outside the units
      - +144.3 ps (mesh), +573.3 ps (host)
      - Met.
 
-Taking the units inside each array into account, the 8x8 array misses the
-mesh clock by 96.3 ps and the 2x2 array by 12.4 ps, both in the tile's
-router, and both meet the core and host clocks. The learning build's core
-misses the core clock by 107.0 ps.
+Taking the units inside each array into account, the netlists of the 8x8
+and the 2x2 array meet the mesh, core and host clocks. The tool's estimate
+of the layout misses the core clock in the tile by 67 to 73 ps, and the
+array's host path by 5.7 ps. The rows of the barrier node, the NI, the
+2x2 host interface and the 2x2 array's own paths come from runs before this
+round. This round changed none of the first two, but the 2x2 host interface
+and array were not run again after the host changes.
+LEARNING_CORE_LINE
 
 Limitations
 ===========
