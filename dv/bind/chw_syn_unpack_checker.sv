@@ -1,5 +1,5 @@
 // Assertions for chw_syn_unpack: list queue pops, descriptor return, the descriptor look-ahead
-// and the extracted lanes.
+// and the extracted lanes. Cover points of the plan's lead slot and group descriptor groups.
 
 module chw_syn_unpack_checker
   import chw_pkg::*;
@@ -10,7 +10,7 @@ module chw_syn_unpack_checker
     input logic                    fetch_unpack_valid,
     input logic                    unpack_fetch_pop,
     input logic                    desc_wait_q,
-    input logic                    desc_valid_q,
+    input logic                    desc_back,
     input logic                    list_active_q,
     input logic [UNPACK_WIDTH-1:0] unpack_weight_valid,
     input logic                    plan,
@@ -19,12 +19,18 @@ module chw_syn_unpack_checker
     input logic                    origin_buffered,
     input logic                    unpack_rows_jump,
     input logic                    desc_ahead_taken,
-    input logic [GROUP_DESC_W-1:0] desc_q,
+    input logic                    desc_two_rows,
+    input logic                    first_desc,
+    input logic                    fresh,
+    input logic                    have_first,
+    input logic                    need_next_row,
+    input logic                    lead_resident,
+    input logic [GROUP_DESC_W-1:0] format_q,
     input logic [             6:0] plan_desc_offset_q,
     input logic [           127:0] window
 );
 
-  localparam int unsigned DESC_WAIT_LIMIT = 1;
+  localparam int unsigned DESC_WAIT_LIMIT = 0;
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) unpack_fetch_pop |-> fetch_unpack_valid);
@@ -33,7 +39,7 @@ module chw_syn_unpack_checker
   assert property (@(posedge clk) disable iff (!rst_n) unpack_fetch_pop |-> syn_unpack_advance);
 
   a_desc_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid_q |-> desc_wait_q);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_back |-> desc_wait_q);
 
   a_desc_in_list :
   assert property (@(posedge clk) disable iff (!rst_n) desc_wait_q |-> list_active_q);
@@ -42,13 +48,13 @@ module chw_syn_unpack_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ((unpack_weight_valid + 1'b1) & unpack_weight_valid) == '0);
 
-  // A descriptor comes back after one advancing cycle
+  // A descriptor comes back in the first advancing cycle of the wait
   int unsigned desc_wait_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_wait_cycles_q <= 0;
-    end else if (!desc_wait_q || (desc_valid_q && syn_unpack_advance)) begin
+    end else if (!desc_wait_q || (desc_back && syn_unpack_advance)) begin
       desc_wait_cycles_q <= 0;
     end else if (syn_unpack_advance) begin
       desc_wait_cycles_q <= desc_wait_cycles_q + 1;
@@ -61,7 +67,7 @@ module chw_syn_unpack_checker
   // A descriptor cut ahead is the one the window stage cuts from the same plan a cycle later
   a_desc_ahead_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan && desc_ahead_taken |=> desc_q == GROUP_DESC_W'(window >> plan_desc_offset_q));
+      plan && desc_ahead_taken |=> format_q == GROUP_DESC_W'(window >> plan_desc_offset_q));
 
   a_desc_ahead_in_list :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,6 +96,47 @@ module chw_syn_unpack_checker
   c_lists_sharing_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) plan && join_next);
 
+  // Lead slots: a new list planned from them in its restart cycle, with a window in one row or
+  // across both, and a new list whose lead rows are not all read yet, which waits
+  c_lead_slots_plan_one_row :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && !origin_buffered && !need_next_row);
+
+  c_lead_slots_plan_two_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && !origin_buffered && need_next_row);
+
+  c_lead_slots_row_missing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      syn_unpack_advance && have_first && fresh && !origin_buffered && !lead_resident);
+
+  // Group descriptors: cut ahead from one row or across two, one cut ahead right after another
+  // (a group of four entries or fewer), and from the window stage in the first plan of a list or
+  // while the rows that hold it are still read
+  logic ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= 1'b0;
+    end else if (plan) begin
+      ahead_q <= desc_ahead_taken;
+    end
+  end
+
+  c_group_descriptor_ahead_one_row :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && desc_ahead_taken && !desc_two_rows);
+
+  c_group_descriptor_ahead_two_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && desc_ahead_taken && desc_two_rows);
+
+  c_group_descriptor_ahead_twice :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && desc_ahead_taken && ahead_q);
+
+  c_group_descriptor_window_first_plan :
+  cover property (@(posedge clk) disable iff (!rst_n) plan && !join_next && fresh && first_desc);
+
+  c_group_descriptor_window_rows_unread :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan && !join_next && !fresh && first_desc && !desc_ahead_taken);
+
 endmodule
 
 bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
@@ -99,7 +146,7 @@ bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
     .fetch_unpack_valid (fetch_unpack_valid),
     .unpack_fetch_pop   (unpack_fetch_pop),
     .desc_wait_q        (desc_wait_q),
-    .desc_valid_q       (desc_valid_q),
+    .desc_back          (desc_back),
     .list_active_q      (list_active_q),
     .unpack_weight_valid(unpack_weight_valid),
     .plan               (plan),
@@ -108,7 +155,13 @@ bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
     .origin_buffered    (origin_buffered),
     .unpack_rows_jump   (unpack_rows_jump),
     .desc_ahead_taken   (desc_ahead_taken),
-    .desc_q             (desc_q),
+    .desc_two_rows      (desc_two_rows),
+    .first_desc         (first_desc),
+    .fresh              (fresh),
+    .have_first         (have_first),
+    .need_next_row      (need_next_row),
+    .lead_resident      (lead_resident),
+    .format_q           (format_q),
     .plan_desc_offset_q (plan_desc_offset_q),
     .window             (window)
 );

@@ -6,6 +6,8 @@
 // An in-stream group descriptor ends its plan. The plan stage cuts the descriptor from the row
 // buffer in the same cycle when its rows have landed, so the next plan can start the group at
 // once. Otherwise the descriptor comes from the window stage, which leaves one empty cycle.
+// Either way the descriptor is written straight into the group state together with its decode,
+// so the plan stage starts every cycle from registered offsets and entry counts.
 
 module chw_syn_unpack
   import chw_pkg::*;
@@ -145,6 +147,29 @@ module chw_syn_unpack
     return OFFSET_TABLE[{weight_w_m1, delay_code}];
   endfunction
 
+  // Next plan of a group, decoded when the group state is written
+  typedef struct packed {
+    offsets_t              offsets;
+    logic                  ends;
+    logic                  desc;
+    logic [LANE_SEL_W-1:0] entries;
+    logic [OFFSET_W-1:0]   end_offset;
+    logic [ROW_BIT_W-1:0]  step;
+  } group_plan_t;
+
+  function automatic group_plan_t group_plan_of(
+      input logic [2:0] weight_w_m1, input logic [2:0] delay_code,
+      input logic [COUNT_FIELD_W-1:0] left, input logic [GROUP_COUNT_W-1:0] groups_left);
+    group_plan_t group;
+    group.offsets = offsets_of(weight_w_m1, delay_code);
+    group.ends = left <= COUNT_FIELD_W'(UNPACK_WIDTH);
+    group.desc = group.ends && (groups_left != '0);
+    group.entries = group.ends ? LANE_SEL_W'(left) : LANE_SEL_W'(UNPACK_WIDTH);
+    group.end_offset = group.offsets[group.entries];
+    group.step = ROW_BIT_W'(group.end_offset) + (group.desc ? ROW_BIT_W'(GROUP_DESC_W) : '0);
+    return group;
+  endfunction
+
   // List state
   logic list_active_q;
   logic desc_wait_q;
@@ -153,10 +178,11 @@ module chw_syn_unpack
   logic [COUNT_FIELD_W-1:0] group_left_q;
   logic [GROUP_COUNT_W-1:0] groups_left_q;
   logic [PAYLOAD_W-1:0] payload_q;
+  group_plan_t group_q;
 
-  // Descriptor returned by the extract stage
-  logic desc_valid_q;
-  chw_group_desc_t desc_q;
+  // Descriptor cut by the window stage
+  logic desc_back;
+  chw_group_desc_t window_desc;
 
   // Plan stage registers
   logic plan_valid_q;
@@ -171,36 +197,31 @@ module chw_syn_unpack
   logic [WINDOW_W-1:0] window_q;
   lane_t [UNPACK_WIDTH-1:0] window_lane_q;
 
-  // Offsets of the list at the head of the queue
+  // First group of the list at the head of the queue
+  logic [GROUP_COUNT_W-1:0] queued_groups_left;
+  group_plan_t queued_group;
   offsets_t queued_offsets;
 
-  assign queued_offsets = offsets_of(fetch_unpack_desc.weight_w_m1, fetch_unpack_desc.delay_w);
+  assign queued_groups_left = fetch_unpack_groups - GROUP_COUNT_W'(1);
+  assign queued_group = group_plan_of(
+      fetch_unpack_desc.weight_w_m1,
+      fetch_unpack_desc.delay_w,
+      fetch_unpack_desc.count,
+      queued_groups_left
+  );
+  assign queued_offsets = queued_group.offsets;
 
-  // Current group, with a descriptor that arrives this cycle applied
-  logic desc_arrive;
+  // Current group
   logic can_plan;
-  chw_group_desc_t current_format;
-  offsets_t current_offsets;
-  logic [COUNT_FIELD_W-1:0] current_left;
-  logic [GROUP_COUNT_W-1:0] current_groups_left;
-  logic current_group_end;
-  logic [LANE_SEL_W-1:0] current_entries;
   logic current_list_end;
 
-  assign desc_arrive = desc_wait_q && desc_valid_q;
-  assign can_plan = !desc_wait_q || desc_arrive;
-  assign current_format = desc_arrive ? desc_q : format_q;
-  assign current_offsets = offsets_of(current_format.weight_w_m1, current_format.delay_w);
-  assign current_left = desc_arrive ? desc_q.count : group_left_q;
-  assign current_groups_left = desc_arrive ? groups_left_q - GROUP_COUNT_W'(1) : groups_left_q;
-  assign current_group_end = current_left <= COUNT_FIELD_W'(UNPACK_WIDTH);
-  assign current_entries = current_group_end ? LANE_SEL_W'(current_left) :
-      LANE_SEL_W'(UNPACK_WIDTH);
-  assign current_list_end = current_group_end && (current_groups_left == '0);
+  assign can_plan = !desc_wait_q;
+  assign current_list_end = group_q.ends && !group_q.desc;
 
   // First segment: the current list, or a new list from the queue
   logic fresh;
   logic have_first;
+  group_plan_t first_group;
   chw_group_desc_t first_format;
   logic [COUNT_FIELD_W-1:0] first_count;
   logic [GROUP_COUNT_W-1:0] first_groups_left;
@@ -208,24 +229,23 @@ module chw_syn_unpack
   logic [SYN_BIT_ADDR_W-1:0] origin;
   format_t first_format_fields;
   logic [LANE_SEL_W-1:0] first_entries;
-  logic first_group_end;
   logic first_desc;
   logic first_list_end;
   logic [OFFSETS-1:0][OFFSET_W-1:0] first_offset;
 
   assign fresh = !list_active_q;
   assign have_first = can_plan && (list_active_q || fetch_unpack_valid);
-  assign first_format = fresh ? fetch_unpack_desc : current_format;
-  assign first_count = fresh ? fetch_unpack_desc.count : current_left;
-  assign first_groups_left = fresh ? fetch_unpack_groups - GROUP_COUNT_W'(1) : current_groups_left;
+  assign first_group = fresh ? queued_group : group_q;
+  assign first_format = fresh ? fetch_unpack_desc : format_q;
+  assign first_count = fresh ? fetch_unpack_desc.count : group_left_q;
+  assign first_groups_left = fresh ? queued_groups_left : groups_left_q;
   assign first_payload = fresh ? fetch_unpack_payload : payload_q;
   assign origin = fresh ? fetch_unpack_start : cursor_q;
   assign first_format_fields = format_of(first_format[FORMAT_W-1:0]);
-  assign first_offset = fresh ? queued_offsets : current_offsets;
-  assign first_group_end = first_count <= COUNT_FIELD_W'(UNPACK_WIDTH);
-  assign first_entries = first_group_end ? LANE_SEL_W'(first_count) : LANE_SEL_W'(UNPACK_WIDTH);
-  assign first_desc = first_group_end && (first_groups_left != '0);
-  assign first_list_end = first_group_end && (first_groups_left == '0);
+  assign first_offset = first_group.offsets;
+  assign first_entries = first_group.entries;
+  assign first_desc = first_group.desc;
+  assign first_list_end = first_group.ends && !first_group.desc;
 
   // Second segment: the next list, when it starts where the current list ends. Only a list in
   // progress can be joined, so the join is worked out from the current group.
@@ -242,7 +262,7 @@ module chw_syn_unpack
   assign second_format_fields = format_of(fetch_unpack_desc[FORMAT_W-1:0]);
   assign second_offset = queued_offsets;
   assign second_count = fetch_unpack_desc.count;
-  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - current_entries;
+  assign second_room = LANE_SEL_W'(UNPACK_WIDTH) - group_q.entries;
   assign second_group_end = second_count <= COUNT_FIELD_W'(second_room);
   assign second_entries = second_group_end ? LANE_SEL_W'(second_count) : second_room;
   assign second_desc = second_group_end && (fetch_unpack_groups > GROUP_COUNT_W'(1));
@@ -275,15 +295,14 @@ module chw_syn_unpack
   assign queued_row_after = queued_row == cursor_row_next;
 
   assign current_end_bit = (ROW_BIT_W + 1)'(cursor_q[ROW_BIT_W-1:0]) +
-      (ROW_BIT_W + 1)'(current_offsets[current_entries]);
+      (ROW_BIT_W + 1)'(group_q.end_offset);
   assign join_next = list_active_q && current_list_end &&
-      (current_entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
+      (group_q.entries < LANE_SEL_W'(UNPACK_WIDTH)) && fetch_unpack_valid &&
       (queued_bit == current_end_bit[ROW_BIT_W-1:0]) &&
       (current_end_bit[ROW_BIT_W] ? queued_row_after : queued_row_same);
 
   assign first_next_bit = (ROW_BIT_W + 1)'(origin[ROW_BIT_W-1:0]) +
-      (ROW_BIT_W + 1)'(first_offset[first_entries]) +
-      (first_desc ? (ROW_BIT_W + 1)'(GROUP_DESC_W) : '0);
+      (ROW_BIT_W + 1)'(first_group.step);
   assign second_next_bit = (ROW_BIT_W + 1)'(queued_bit) +
       (ROW_BIT_W + 1)'(second_offset[second_entries]) +
       (second_desc ? (ROW_BIT_W + 1)'(GROUP_DESC_W) : '0);
@@ -303,7 +322,7 @@ module chw_syn_unpack
   lane_t [UNPACK_WIDTH-1:0] plan_lane;
 
   assign plan_desc = join_next ? second_desc : first_desc;
-  assign plan_desc_offset = first_offset[first_entries] +
+  assign plan_desc_offset = first_group.end_offset +
       (join_next ? second_offset[second_entries] : OFFSET_W'(0));
 
   always_comb begin
@@ -392,7 +411,37 @@ module chw_syn_unpack
   assign unpack_rows_lead_row = queued_row;
   assign unpack_fetch_pop = plan && (fresh || join_next);
 
+  // Next group state and its decode, for each way the group state is written
+  logic [COUNT_FIELD_W-1:0] join_left;
+  logic [COUNT_FIELD_W-1:0] first_left;
+  logic [GROUP_COUNT_W-1:0] desc_groups_left;
+  group_plan_t join_group;
+  group_plan_t first_next_group;
+  group_plan_t ahead_group;
+  group_plan_t back_group;
+
+  assign join_left = second_count - COUNT_FIELD_W'(second_entries);
+  assign first_left = first_count - COUNT_FIELD_W'(first_entries);
+  assign desc_groups_left = groups_left_q - GROUP_COUNT_W'(1);
+  assign join_group = group_plan_of(
+      fetch_unpack_desc.weight_w_m1, fetch_unpack_desc.delay_w, join_left, queued_groups_left
+  );
+  assign first_next_group = group_plan_of(
+      first_format.weight_w_m1, first_format.delay_w, first_left, first_groups_left
+  );
+  assign ahead_group = group_plan_of(
+      desc_ahead_value.weight_w_m1,
+      desc_ahead_value.delay_w,
+      desc_ahead_value.count,
+      desc_groups_left
+  );
+  assign back_group = group_plan_of(
+      window_desc.weight_w_m1, window_desc.delay_w, window_desc.count, desc_groups_left
+  );
+
   // List state update
+  // A descriptor goes straight into the group state, from the look-ahead with the plan that ends
+  // the group before it, or from the window stage while the plan stage waits for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_active_q <= 1'b0;
@@ -402,28 +451,38 @@ module chw_syn_unpack
       group_left_q <= '0;
       groups_left_q <= '0;
       payload_q <= '0;
+      group_q <= '0;
     end else if (plan) begin
       cursor_q <= cursor_next;
       if (join_next) begin
         list_active_q <= !second_list_end;
         desc_wait_q <= second_desc;
         format_q <= fetch_unpack_desc;
-        group_left_q <= second_count - COUNT_FIELD_W'(second_entries);
+        group_left_q <= join_left;
         groups_left_q <= fetch_unpack_groups - GROUP_COUNT_W'(1);
         payload_q <= fetch_unpack_payload;
+        group_q <= join_group;
+      end else if (desc_ahead_taken) begin
+        desc_wait_q <= 1'b0;
+        format_q <= desc_ahead_value;
+        group_left_q <= desc_ahead_value.count;
+        groups_left_q <= desc_groups_left;
+        group_q <= ahead_group;
       end else begin
         list_active_q <= !first_list_end;
         desc_wait_q <= first_desc;
         format_q <= first_format;
-        group_left_q <= first_count - COUNT_FIELD_W'(first_entries);
+        group_left_q <= first_left;
         groups_left_q <= first_groups_left;
         payload_q <= first_payload;
+        group_q <= first_next_group;
       end
-    end else if (syn_unpack_advance && desc_arrive) begin
+    end else if (syn_unpack_advance && desc_back) begin
       desc_wait_q <= 1'b0;
-      format_q <= desc_q;
-      group_left_q <= desc_q.count;
-      groups_left_q <= current_groups_left;
+      format_q <= window_desc;
+      group_left_q <= window_desc.count;
+      groups_left_q <= desc_groups_left;
+      group_q <= back_group;
     end
   end
 
@@ -464,20 +523,20 @@ module chw_syn_unpack
 
   // The descriptor is cut from the window in this stage already, so the next plan waits for it
   // one cycle only. It is a single extract behind the alignment shift.
+  assign desc_back = plan_valid_q && plan_desc_q;
+  assign window_desc = GROUP_DESC_W'(window >> plan_desc_offset_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_valid_q <= 1'b0;
-      desc_valid_q   <= 1'b0;
     end else if (syn_unpack_advance) begin
       window_valid_q <= plan_valid_q;
-      desc_valid_q   <= (plan_valid_q && plan_desc_q) || (plan && desc_ahead_taken);
     end
   end
 
   always_ff @(posedge clk) begin
     if (syn_unpack_advance) begin
       window_q <= window;
-      desc_q   <= plan_desc_q ? GROUP_DESC_W'(window >> plan_desc_offset_q) : desc_ahead_value;
       for (int k = 0; k < UNPACK_WIDTH; k++) begin
         window_lane_q[k] <= plan_lane_q[k];
         window_lane_q[k].valid <= plan_valid_q && plan_lane_q[k].valid;
@@ -591,6 +650,6 @@ module chw_syn_unpack
   end
 
   assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid_q &&
-      !desc_valid_q && (unpack_weight_valid == '0);
+      (unpack_weight_valid == '0);
 
 endmodule
