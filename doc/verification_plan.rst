@@ -855,6 +855,8 @@ exponent                      0 to 7
 delay                         delay widths 0 to 4, base delays 0 and 15, saturation at 15
 slots                         delay 0 and 15 landing in one slot
 list shape                    invalid axon, zero groups, zero-count group, descriptor in a word, width change in a word, list sharing a row, lists sharing a cycle
+lead slots                    new list planned from them with its window in one row, and in two rows, new list waiting for lead rows not yet read
+group descriptor              cut ahead from one row, cut ahead across two rows, cut ahead in two plans running, from the window stage in a list's first plan, from the window stage while its rows are read
 payload                       0, 1 to 254, 255, 256, collision in each order
 decay                         du and dv each at 0, 4,095 and between
 profile                       all 16 in use, every reset mode, graded and binary, shift 0 and 31
@@ -1011,6 +1013,18 @@ points were hit. The table below gives where each group is collected.
        plan). In a coverage run of the synapse tests both were hit by
        ``syn_unpack``, ``syn_unpack_seed2`` and ``syn_bench``, and neither by
        ``syn_bench_sparse``.
+   * - lead slots, group descriptor
+     - Cover properties of the unpacker's checker, whose labels hold the
+       group's name (``c_lead_slots_plan_one_row``,
+       ``c_lead_slots_plan_two_rows``, ``c_lead_slots_row_missing``,
+       ``c_group_descriptor_ahead_one_row``,
+       ``c_group_descriptor_ahead_two_rows``,
+       ``c_group_descriptor_ahead_twice``,
+       ``c_group_descriptor_window_first_plan`` and
+       ``c_group_descriptor_window_rows_unread``). A plan from the lead slots
+       is a new list's plan whose origin is not in the buffer, and a
+       descriptor cut ahead is written into the group state by the plan that
+       ends the group before it.
 
 Mutants
 =======
