@@ -4,30 +4,38 @@
 module chw_syn_unpack_checker
   import chw_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    syn_unpack_advance,
-    input logic                    fetch_unpack_valid,
-    input logic                    unpack_fetch_pop,
-    input logic                    desc_wait_q,
-    input logic                    desc_back,
-    input logic                    list_active_q,
-    input logic [UNPACK_WIDTH-1:0] unpack_weight_valid,
-    input logic                    plan,
-    input logic                    join_next,
-    input logic                    queued_row_same,
-    input logic                    origin_buffered,
-    input logic                    unpack_rows_jump,
-    input logic                    desc_ahead_taken,
-    input logic                    desc_two_rows,
-    input logic                    first_desc,
-    input logic                    fresh,
-    input logic                    have_first,
-    input logic                    need_next_row,
-    input logic                    lead_resident,
-    input logic [GROUP_DESC_W-1:0] format_q,
-    input logic [             6:0] plan_desc_offset_q,
-    input logic [           127:0] window
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            syn_unpack_advance,
+    input logic                            fetch_unpack_valid,
+    input logic                            unpack_fetch_pop,
+    input logic                            desc_wait_q,
+    input logic                            desc_back,
+    input logic                            list_active_q,
+    input logic [   UNPACK_WIDTH-1:0]      unpack_weight_valid,
+    input logic                            plan,
+    input logic                            join_next,
+    input logic                            queued_row_same,
+    input logic                            origin_buffered,
+    input logic                            unpack_rows_jump,
+    input logic                            desc_ahead_taken,
+    input logic                            desc_two_rows,
+    input logic                            first_desc,
+    input logic                            fresh,
+    input logic                            have_first,
+    input logic                            need_next_row,
+    input logic                            lead_resident,
+    input logic [   GROUP_DESC_W-1:0]      format_q,
+    input logic [GROUP_ENTRIES_W-1:0]      group_left_q,
+    input logic [  GROUP_COUNT_W-1:0]      groups_left_q,
+    input logic [                7:0][6:0] group_offsets_q,
+    input logic                            group_ends_q,
+    input logic                            group_desc_q,
+    input logic [                2:0]      group_entries_q,
+    input logic [                6:0]      group_end_offset_q,
+    input logic [                7:0]      group_step_q,
+    input logic [                6:0]      plan_desc_offset_q,
+    input logic [              127:0]      window
 );
 
   localparam int unsigned DESC_WAIT_LIMIT = 0;
@@ -63,6 +71,34 @@ module chw_syn_unpack_checker
 
   a_desc_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) desc_wait_cycles_q <= DESC_WAIT_LIMIT);
+
+  // The registered decode of a group in progress matches its format and counts. Entry k starts
+  // k entry lengths after the first, and a reserved delay width acts as 4.
+  chw_group_desc_t group_format;
+  logic [4:0] group_entry_length;
+  logic [2:0] group_entries;
+  logic [7:0][6:0] group_offsets;
+
+  assign group_format = chw_group_desc_t'(format_q);
+  assign group_entry_length = 5'(NEURON_W) + 5'(group_format.weight_w_m1) + 5'd1 +
+      ((group_format.delay_w > 3'd4) ? 5'd4 : 5'(group_format.delay_w));
+  assign group_entries = (group_left_q > GROUP_ENTRIES_W'(UNPACK_WIDTH)) ? 3'(UNPACK_WIDTH) :
+      3'(group_left_q);
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      group_offsets[k] = 7'(k * int'(group_entry_length));
+    end
+  end
+
+  a_group_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_active_q && !desc_wait_q |->
+      (group_offsets_q == group_offsets) && (group_entries_q == group_entries) &&
+      (group_ends_q == (group_left_q <= GROUP_ENTRIES_W'(UNPACK_WIDTH))) &&
+      (group_desc_q == (group_ends_q && (groups_left_q != '0))) &&
+      (group_end_offset_q == group_offsets[group_entries]) &&
+      (group_step_q == 8'(group_end_offset_q) + (group_desc_q ? 8'(GROUP_DESC_W) : 8'd0)));
 
   // A descriptor cut ahead is the one the window stage cuts from the same plan a cycle later
   a_desc_ahead_matches :
@@ -162,6 +198,14 @@ bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
     .need_next_row      (need_next_row),
     .lead_resident      (lead_resident),
     .format_q           (format_q),
+    .group_left_q       (group_left_q),
+    .groups_left_q      (groups_left_q),
+    .group_offsets_q    (group_q.offsets),
+    .group_ends_q       (group_q.ends),
+    .group_desc_q       (group_q.desc),
+    .group_entries_q    (group_q.entries),
+    .group_end_offset_q (group_q.end_offset),
+    .group_step_q       (group_q.step),
     .plan_desc_offset_q (plan_desc_offset_q),
     .window             (window)
 );
