@@ -1024,7 +1024,11 @@ points were hit. The table below gives where each group is collected.
        ``c_group_descriptor_window_rows_unread``). A plan from the lead slots
        is a new list's plan whose origin is not in the buffer, and a
        descriptor cut ahead is written into the group state by the plan that
-       ends the group before it.
+       ends the group before it. In a coverage run of the seven synapse
+       tests all eight were hit by ``syn_unpack`` and ``syn_unpack_seed2``,
+       the three lead slot points by ``syn_bench_sparse``, and none by
+       ``syn_bench``, whose lists start where the one before ends and have
+       one group each.
 
 Mutants
 =======
