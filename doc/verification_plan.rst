@@ -823,9 +823,12 @@ test that contains the unit.
 * The synapse stream is never reordered, and an untaken event is offered again
   first.
 * A group descriptor that the unpacker cuts ahead from the row buffer equals
-  the one the window stage cuts from the same plan a cycle later. A lead read
-  of the row buffer uses the SRAM port only in a cycle nothing else does, and
-  a restart onto the lead slots leaves the buffer holding their rows.
+  the one the window stage cuts from the same plan a cycle later. The
+  unpacker's registered decode of a group in progress (entry offsets, entries
+  of the next plan, step to the next cursor) matches the group's format and
+  counts. A lead read of the row buffer uses the SRAM port only in a cycle
+  nothing else does, and a restart onto the lead slots leaves the buffer
+  holding their rows.
 * Every management request gets exactly one response.
 * No port takes or offers a transfer while the logic behind it is in reset:
   at the top, every ready, valid and ``irq`` output is low in the host reset
