@@ -298,11 +298,6 @@ Gaps in the tests
      - ``make netlist-smoke`` compares rasters, state and every answer with
        the model, but the per-router delivery monitor needs the RTL's
        router.
-   * - The synapse engine's look-ahead has no cover points
-     - The lead slots and the descriptor look-ahead have assertions and
-       cover properties in their checkers, and the bench counters show both
-       used often, but no cover point of the plan counts them, so
-       ``make coverage`` does not show how often each case is hit.
    * - ``chw_clock_gate`` has no test
      - The wrapper is instantiated nowhere yet, and coverage excludes it for
        that reason.
