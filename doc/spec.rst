@@ -1401,9 +1401,9 @@ the field. The stages are:
 5. A row cache of four rows (row r in slot ``r mod 4``) merges the new fields
    of each cycle's entries, which span at most two rows. Changed rows go back
    to the synapse SRAM when their slot is needed or at the end of the sweep,
-   and free port cycles are used to write back and fill the rows of the next
-   six batches, as they stood a cycle earlier. Each access is chosen a cycle
-   before it goes to the SRAM.
+   and free port cycles are used to write back and fill the rows of the
+   merging batch and of the six batches behind it, as they stood a cycle
+   earlier. Each access is chosen a cycle before it goes to the SRAM.
    Rows are written in place, and a field unchanged by the rule leaves its
    row untouched.
 6. In parallel, an eight-stage chain writes each row of the pre trace memory
