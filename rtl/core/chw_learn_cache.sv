@@ -57,6 +57,7 @@ module chw_learn_cache
   logic [CACHE_SLOTS-1:0] dirty_q;
   logic [CACHE_SLOTS-1:0] filling_q;
   logic [CACHE_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] row_q;
+  logic [CACHE_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] row_below_q;
   logic [CACHE_SLOTS-1:0][SYN_ROW_W-1:0] data_q;
   logic [CACHE_SLOTS-1:0] changed_q;
   logic fill_q;
@@ -79,50 +80,6 @@ module chw_learn_cache
 
   assign row_hi = sweep_cache_row + SYN_ROW_ADDR_W'(1);
 
-  // Rows of the batches behind, a cycle late
-  // The sweep's row flops fan out widely, so we take the rows behind a cycle late, each with the
-  // row after it. They only steer fills ahead of need, and the merging batch's rows stay current.
-  logic [AHEAD-1:0] ahead_want_lo_q;
-  logic [AHEAD-1:0] ahead_want_hi_q;
-  logic [AHEAD-1:0][SYN_ROW_ADDR_W-1:0] ahead_row_lo_q;
-  logic [AHEAD-1:0][SYN_ROW_ADDR_W-1:0] ahead_row_hi_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ahead_want_lo_q <= '0;
-      ahead_want_hi_q <= '0;
-    end else begin
-      for (int b = 0; b < AHEAD; b++) begin
-        ahead_want_lo_q[b] <= sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][0];
-        ahead_want_hi_q[b] <= sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < AHEAD; b++) begin
-      ahead_row_lo_q[b] <= sweep_cache_ahead_row[b];
-      ahead_row_hi_q[b] <= sweep_cache_ahead_row[b] + SYN_ROW_ADDR_W'(1);
-    end
-  end
-
-  // Candidates in order: the merging batch's rows, then those of the batches behind it
-  logic [CANDIDATES-1:0] cand_want;
-  logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_row;
-
-  always_comb begin
-    cand_want[0] = sweep_cache_valid && need[0];
-    cand_want[1] = sweep_cache_valid && need[1];
-    cand_row[0]  = sweep_cache_row;
-    cand_row[1]  = row_hi;
-    for (int b = 0; b < AHEAD; b++) begin
-      cand_want[2+2*b] = ahead_want_lo_q[b];
-      cand_want[3+2*b] = ahead_want_hi_q[b];
-      cand_row[2+2*b]  = ahead_row_lo_q[b];
-      cand_row[3+2*b]  = ahead_row_hi_q[b];
-    end
-  end
-
   // Port action
   // We decide one access a cycle ahead and hold it in a register until the port takes it, which
   // keeps the choice off the SRAM's inputs. The slot of a held access is left alone meanwhile,
@@ -140,6 +97,65 @@ module chw_learn_cache
 
   assign take = req_q && rows_cache_grant;
 
+  // Candidates in order: the merging batch's rows, then those of the batches behind it
+  // The sweep's row flops fan out widely, so the pick takes every candidate a cycle late, with
+  // its match against the slots as they will then stand. A slot's row changes only in a cycle
+  // that also takes the slot out of service, so the next valid bits and the current rows tell
+  // what will be present. A batch that merges drops out at once, and one that has just reached
+  // the merge is still covered, because its rows were the first rows behind in the cycle before.
+  logic [CACHE_SLOTS-1:0] valid_next;
+  logic [CANDIDATES-1:0] next_want;
+  logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] next_row;
+  logic [CANDIDATES-1:0] next_present;
+  logic [CANDIDATES-1:0] cand_want;
+  logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_row;
+  logic [CANDIDATES-1:0] cand_present;
+  logic [CANDIDATES-1:0][CACHE_SLOT_W-1:0] cand_slot;
+
+  always_comb begin
+    valid_next = valid_q;
+    if (fill_q) begin
+      valid_next[fill_slot_q] = 1'b1;
+    end
+    if (take) begin
+      valid_next[req_slot_q] = 1'b0;
+    end
+    next_want[0] = sweep_cache_valid && need[0] && !cache_sweep_merge;
+    next_want[1] = sweep_cache_valid && need[1] && !cache_sweep_merge;
+    next_row[0]  = sweep_cache_row;
+    next_row[1]  = row_hi;
+    for (int b = 0; b < AHEAD; b++) begin
+      next_want[2+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][0];
+      next_want[3+2*b] = sweep_cache_ahead_valid[b] && sweep_cache_ahead_need[b][1];
+      next_row[2+2*b]  = sweep_cache_ahead_row[b];
+      next_row[3+2*b]  = sweep_cache_ahead_row[b] + SYN_ROW_ADDR_W'(1);
+    end
+    for (int i = 0; i < CANDIDATES; i++) begin
+      next_present[i] = !sweep_cache_start && valid_next[next_row[i][CACHE_SLOT_W-1:0]] &&
+          (row_q[next_row[i][CACHE_SLOT_W-1:0]] == next_row[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_want <= '0;
+      cand_present <= '0;
+    end else begin
+      cand_want <= next_want;
+      cand_present <= next_present;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_row <= next_row;
+  end
+
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      cand_slot[i] = cand_row[i][CACHE_SLOT_W-1:0];
+    end
+  end
+
   always_comb begin
     held = filling_q;
     if (req_q) begin
@@ -147,38 +163,64 @@ module chw_learn_cache
     end
   end
 
+  // Candidates that may go
+  // A valid slot holds a row of its own slot number, so an earlier candidate holds slot s exactly
+  // when it is present and its slot is s, and we compare slot numbers rather than rows. Every
+  // candidate's access is formed side by side, and a one-hot pick of the first that may go
+  // selects it, because a chain of priority multiplexers did not meet the core clock.
+  logic [CANDIDATES-1:0][CACHE_SLOTS-1:0] cand_slot_hot;
+  logic [CANDIDATES-1:0][CACHE_SLOTS-1:0] claimed_before;
+  logic [CANDIDATES-1:0] cand_go;
+  logic [CANDIDATES-1:0] cand_first;
+  logic [CANDIDATES-1:0] cand_write;
+  logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_access_row;
+
   always_comb begin
-    pick = 1'b0;
+    logic [CACHE_SLOTS-1:0] claimed;
+    claimed = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      cand_slot_hot[i] = CACHE_SLOTS'(1) << cand_slot[i];
+      claimed_before[i] = claimed;
+      claimed = claimed | (cand_slot_hot[i] & {CACHE_SLOTS{cand_want[i] && cand_present[i]}});
+    end
+    for (int i = 0; i < CANDIDATES; i++) begin
+      logic [CACHE_SLOTS-1:0] blocked;
+      blocked = (i >= 2) ? (held | claimed_before[i]) : held;
+      cand_go[i] = cand_want[i] && !cand_present[i] && ((cand_slot_hot[i] & blocked) == '0);
+      cand_write[i] = valid_q[cand_slot[i]] && dirty_q[cand_slot[i]];
+      cand_access_row[i] = cand_write[i] ? row_q[cand_slot[i]] : cand_row[i];
+    end
+    for (int i = 0; i < CANDIDATES; i++) begin
+      cand_first[i] = cand_go[i] && ((cand_go & ((CANDIDATES'(1) << i) - CANDIDATES'(1))) == '0);
+    end
+  end
+
+  // Write-back of the lowest changed slot at the end of the sweep
+  logic [CACHE_SLOTS-1:0] flush_go;
+  logic [CACHE_SLOTS-1:0] flush_first;
+
+  always_comb begin
+    flush_go = valid_q & dirty_q & ~held & {CACHE_SLOTS{sweep_cache_flush}};
+    flush_first = flush_go & (~flush_go + CACHE_SLOTS'(1));
+  end
+
+  always_comb begin
+    pick = cand_go != '0;
     pick_write = 1'b0;
     pick_slot = '0;
     pick_row = '0;
-    for (int i = 0; i < CANDIDATES; i++) begin
-      logic [CACHE_SLOT_W-1:0] slot;
-      logic present;
-      logic kept;
-      slot = cand_row[i][CACHE_SLOT_W-1:0];
-      present = valid_q[slot] && (row_q[slot] == cand_row[i]);
-      kept = held[slot];
-      for (int j = 0; j < i; j++) begin
-        if (i >= 2 && cand_want[j] && valid_q[slot] && (row_q[slot] == cand_row[j])) begin
-          kept = 1'b1;
-        end
+    if (pick) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        pick_write = pick_write | (cand_first[i] && cand_write[i]);
+        pick_slot = pick_slot | (cand_slot[i] & {CACHE_SLOT_W{cand_first[i]}});
+        pick_row = pick_row | (cand_access_row[i] & {SYN_ROW_ADDR_W{cand_first[i]}});
       end
-      if (!pick && cand_want[i] && !present && !kept) begin
-        pick = 1'b1;
-        pick_slot = slot;
-        pick_write = valid_q[slot] && dirty_q[slot];
-        pick_row = pick_write ? row_q[slot] : cand_row[i];
-      end
-    end
-    if (!pick && sweep_cache_flush) begin
-      for (int s = CACHE_SLOTS - 1; s >= 0; s--) begin
-        if (valid_q[s] && dirty_q[s] && !held[s]) begin
-          pick = 1'b1;
-          pick_write = 1'b1;
-          pick_slot = CACHE_SLOT_W'(s);
-          pick_row = row_q[s];
-        end
+    end else if (flush_go != '0) begin
+      pick = 1'b1;
+      pick_write = 1'b1;
+      for (int s = 0; s < CACHE_SLOTS; s++) begin
+        pick_slot = pick_slot | (CACHE_SLOT_W'(s) & {CACHE_SLOT_W{flush_first[s]}});
+        pick_row = pick_row | (row_q[s] & {SYN_ROW_ADDR_W{flush_first[s]}});
       end
     end
   end
@@ -213,12 +255,14 @@ module chw_learn_cache
   logic ready_hi;
   logic [2*SYN_ROW_W-1:0] pair;
 
+  // The upper row is matched against its slot's row less one, which keeps the increment of the
+  // sweep's row off the merge and so off the pipe's enable.
   assign slot_lo = sweep_cache_row[CACHE_SLOT_W-1:0];
-  assign slot_hi = row_hi[CACHE_SLOT_W-1:0];
+  assign slot_hi = slot_lo + CACHE_SLOT_W'(1);
   assign ready_lo = !need[0] ||
       (valid_q[slot_lo] && (row_q[slot_lo] == sweep_cache_row) && !(req_q && (req_slot_q == slot_lo)));
   assign ready_hi = !need[1] ||
-      (valid_q[slot_hi] && (row_q[slot_hi] == row_hi) && !(req_q && (req_slot_q == slot_hi)));
+      (valid_q[slot_hi] && (row_below_q[slot_hi] == sweep_cache_row) && !(req_q && (req_slot_q == slot_hi)));
   assign cache_sweep_merge = sweep_cache_valid && ready_lo && ready_hi;
 
   // Each field is at most eight bits, so it touches two bytes of the row pair
@@ -285,6 +329,7 @@ module chw_learn_cache
     if (take && !req_write_q) begin
       fill_slot_q <= req_slot_q;
       row_q[req_slot_q] <= req_row_q;
+      row_below_q[req_slot_q] <= req_row_q - SYN_ROW_ADDR_W'(1);
     end
     if (fill_q) begin
       data_q[fill_slot_q] <= rows_cache_rdata;
