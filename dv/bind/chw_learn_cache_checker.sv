@@ -9,6 +9,7 @@ module chw_learn_cache_checker
     input logic [               3:0]                     dirty_q,
     input logic [               3:0]                     filling_q,
     input logic [               3:0][SYN_ROW_ADDR_W-1:0] row_q,
+    input logic [               3:0][SYN_ROW_ADDR_W-1:0] row_below_q,
     input logic                                          req_q,
     input logic                                          req_write_q,
     input logic [               1:0]                     req_slot_q,
@@ -18,7 +19,9 @@ module chw_learn_cache_checker
     input logic [               1:0]                     need,
     input logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
     input logic                                          sweep_cache_flush,
-    input logic                                          sweep_cache_valid
+    input logic                                          sweep_cache_valid,
+    input logic [              13:0]                     cand_present,
+    input logic [              13:0][SYN_ROW_ADDR_W-1:0] cand_row
 );
 
   for (genvar s = 0; s < 4; s++) begin : g_slot
@@ -31,6 +34,11 @@ module chw_learn_cache_checker
     a_slot_of_row :
     assert property (@(posedge clk) disable iff (!rst_n)
         (valid_q[s] || filling_q[s]) |-> row_q[s][1:0] == 2'(s));
+
+    // The pick matches the upper row of a batch against the slot's row less one
+    a_row_below :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_q[s] || filling_q[s]) |-> row_below_q[s] == row_q[s] - SYN_ROW_ADDR_W'(1));
   end
 
   // Only a changed row goes back, and a fill never replaces a changed row
@@ -52,6 +60,15 @@ module chw_learn_cache_checker
       (!need[1] || (valid_q[2'(sweep_cache_row[1:0] + 2'd1)] &&
                     row_q[2'(sweep_cache_row[1:0] + 2'd1)] == sweep_cache_row + SYN_ROW_ADDR_W'(1))));
 
+  // The pick's registered match stands for the slots as they are. A candidate's row is unknown
+  // only until the sweep's first batch, so that case is left out.
+  for (genvar i = 0; i < 14; i++) begin : g_candidate
+    a_cand_present :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown(cand_row[i]) |->
+        cand_present[i] == (valid_q[cand_row[i][1:0]] && (row_q[cand_row[i][1:0]] == cand_row[i])));
+  end
+
   a_flush_drained :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_cache_flush |-> !sweep_cache_valid);
 
@@ -64,6 +81,7 @@ bind chw_learn_cache chw_learn_cache_checker u_chw_learn_cache_checker (
     .dirty_q          (dirty_q),
     .filling_q        (filling_q),
     .row_q            (row_q),
+    .row_below_q      (row_below_q),
     .req_q            (req_q),
     .req_write_q      (req_write_q),
     .req_slot_q       (req_slot_q),
@@ -73,5 +91,7 @@ bind chw_learn_cache chw_learn_cache_checker u_chw_learn_cache_checker (
     .need             (need),
     .sweep_cache_row  (sweep_cache_row),
     .sweep_cache_flush(sweep_cache_flush),
-    .sweep_cache_valid(sweep_cache_valid)
+    .sweep_cache_valid(sweep_cache_valid),
+    .cand_present     (cand_present),
+    .cand_row         (cand_row)
 );

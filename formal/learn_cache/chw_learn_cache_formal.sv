@@ -82,6 +82,7 @@ module chw_learn_cache_formal
   assign slot_lo = sweep_cache_row[1:0];
   assign slot_hi = row_hi[1:0];
 
+`ifndef PRESENT_ONLY
   always_ff @(posedge clk) begin
     if (!start_q && rst_n) begin
       a_merge_present :
@@ -100,9 +101,24 @@ module chw_learn_cache_formal
     always_ff @(posedge clk) begin
       if (!start_q && rst_n) begin
         a_slot_of_row : assert (!slot_valid[s] || (slot_row[s][1:0] == 2'(s)));
+        a_row_below :
+        assert (!(slot_valid[s] || dut.filling_q[s]) || (dut.row_below_q[s] == slot_row[s] - SYN_ROW_ADDR_W'(1)));
         a_changed_valid : assert (!slot_changed[s] || slot_valid[s]);
       end
     end
   end
+
+`else
+  // The candidates' registered match is a word-level invariant that is one step inductive, so
+  // its own task proves it by induction, where the bit-level engine of the main task took minutes.
+  for (genvar i = 0; i < 14; i++) begin : g_candidate
+    always_ff @(posedge clk) begin
+      if (!start_q && rst_n) begin
+        a_cand_present :
+        assert (dut.cand_present[i] == (slot_valid[dut.cand_slot[i]] && (slot_row[dut.cand_slot[i]] == dut.cand_row[i])));
+      end
+    end
+  end
+`endif
 
 endmodule
