@@ -918,7 +918,12 @@ either side.
 The sweep's row cache proof (``formal/learn_cache``) holds the learning
 engine's row cache with its inputs free and shows that a slot holds only a row
 of its own number, that only a dirty row is written back, to its own address,
-and that the cache reports itself clean only with no dirty row.
+and that the cache reports itself clean only with no dirty row. It also shows
+that the copy of each slot's row less one, which the merge matches against a
+batch's upper row, stays equal to the row for every slot that is valid or
+filling. The task ``prove_present`` shows by induction that each candidate's
+registered match, from which the pick starts, equals the match of its row
+against the slots as they stand.
 
 Each proof is a test named ``formal_<proof>_<task>``, and the known-failures
 list holds those that do not finish.
@@ -934,6 +939,8 @@ list holds those that do not finish.
        ``formal_async_fifo_cover``, ``formal_learn_cache_prove``,
        ``formal_hs_cross_prove``, ``formal_hs_cross_cover``
      - Pass in the last ``.ci/run`` (``make formal``).
+   * - ``formal_learn_cache_prove_present``
+     - Passes alone through sby (about 10 s). Not yet run in ``.ci/run``.
    * - ``formal_async_fifo_cover_running``
      - Passes alone through ``make formal`` (57 s). It shows that the
        running task has resets after the start in it.
