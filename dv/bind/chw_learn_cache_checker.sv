@@ -20,8 +20,8 @@ module chw_learn_cache_checker
     input logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
     input logic                                          sweep_cache_flush,
     input logic                                          sweep_cache_valid,
-    input logic [              13:0]                     cand_present,
-    input logic [              13:0][SYN_ROW_ADDR_W-1:0] cand_row
+    input logic [              13:0]                     cand_present_q,
+    input logic [              13:0][SYN_ROW_ADDR_W-1:0] cand_row_q
 );
 
   for (genvar s = 0; s < 4; s++) begin : g_slot
@@ -65,8 +65,8 @@ module chw_learn_cache_checker
   for (genvar i = 0; i < 14; i++) begin : g_candidate
     a_cand_present :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown(cand_row[i]) |->
-        cand_present[i] == (valid_q[cand_row[i][1:0]] && (row_q[cand_row[i][1:0]] == cand_row[i])));
+        !$isunknown(cand_row_q[i]) |->
+        cand_present_q[i] == (valid_q[cand_row_q[i][1:0]] && (row_q[cand_row_q[i][1:0]] == cand_row_q[i])));
   end
 
   a_flush_drained :
@@ -92,6 +92,6 @@ bind chw_learn_cache chw_learn_cache_checker u_chw_learn_cache_checker (
     .sweep_cache_row  (sweep_cache_row),
     .sweep_cache_flush(sweep_cache_flush),
     .sweep_cache_valid(sweep_cache_valid),
-    .cand_present     (cand_present),
-    .cand_row         (cand_row)
+    .cand_present_q   (cand_present_q),
+    .cand_row_q       (cand_row_q)
 );

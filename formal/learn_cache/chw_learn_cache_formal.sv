@@ -115,7 +115,7 @@ module chw_learn_cache_formal
     always_ff @(posedge clk) begin
       if (!start_q && rst_n) begin
         a_cand_present :
-        assert (dut.cand_present[i] == (slot_valid[dut.cand_slot[i]] && (slot_row[dut.cand_slot[i]] == dut.cand_row[i])));
+        assert (dut.cand_present_q[i] == (slot_valid[dut.cand_slot[i]] && (slot_row[dut.cand_slot[i]] == dut.cand_row_q[i])));
       end
     end
   end

@@ -107,9 +107,9 @@ module chw_learn_cache
   logic [CANDIDATES-1:0] next_want;
   logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] next_row;
   logic [CANDIDATES-1:0] next_present;
-  logic [CANDIDATES-1:0] cand_want;
-  logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_row;
-  logic [CANDIDATES-1:0] cand_present;
+  logic [CANDIDATES-1:0] cand_want_q;
+  logic [CANDIDATES-1:0][SYN_ROW_ADDR_W-1:0] cand_row_q;
+  logic [CANDIDATES-1:0] cand_present_q;
   logic [CANDIDATES-1:0][CACHE_SLOT_W-1:0] cand_slot;
 
   always_comb begin
@@ -138,21 +138,21 @@ module chw_learn_cache
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_want <= '0;
-      cand_present <= '0;
+      cand_want_q <= '0;
+      cand_present_q <= '0;
     end else begin
-      cand_want <= next_want;
-      cand_present <= next_present;
+      cand_want_q <= next_want;
+      cand_present_q <= next_present;
     end
   end
 
   always_ff @(posedge clk) begin
-    cand_row <= next_row;
+    cand_row_q <= next_row;
   end
 
   always_comb begin
     for (int i = 0; i < CANDIDATES; i++) begin
-      cand_slot[i] = cand_row[i][CACHE_SLOT_W-1:0];
+      cand_slot[i] = cand_row_q[i][CACHE_SLOT_W-1:0];
     end
   end
 
@@ -181,14 +181,14 @@ module chw_learn_cache
     for (int i = 0; i < CANDIDATES; i++) begin
       cand_slot_hot[i] = CACHE_SLOTS'(1) << cand_slot[i];
       claimed_before[i] = claimed;
-      claimed = claimed | (cand_slot_hot[i] & {CACHE_SLOTS{cand_want[i] && cand_present[i]}});
+      claimed = claimed | (cand_slot_hot[i] & {CACHE_SLOTS{cand_want_q[i] && cand_present_q[i]}});
     end
     for (int i = 0; i < CANDIDATES; i++) begin
       logic [CACHE_SLOTS-1:0] blocked;
       blocked = (i >= 2) ? (held | claimed_before[i]) : held;
-      cand_go[i] = cand_want[i] && !cand_present[i] && ((cand_slot_hot[i] & blocked) == '0);
+      cand_go[i] = cand_want_q[i] && !cand_present_q[i] && ((cand_slot_hot[i] & blocked) == '0);
       cand_write[i] = valid_q[cand_slot[i]] && dirty_q[cand_slot[i]];
-      cand_access_row[i] = cand_write[i] ? row_q[cand_slot[i]] : cand_row[i];
+      cand_access_row[i] = cand_write[i] ? row_q[cand_slot[i]] : cand_row_q[i];
     end
     for (int i = 0; i < CANDIDATES; i++) begin
       cand_first[i] = cand_go[i] && ((cand_go & ((CANDIDATES'(1) << i) - CANDIDATES'(1))) == '0);
