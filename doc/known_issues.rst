@@ -85,14 +85,14 @@ column).
        ``update_cycles_q`` from ``lanes_done_seen_q``, and the unpacker's
        worst is its registered group decode ``group_q`` at +170.4 ps.
    * - ``chw_core`` (learning build)
-     - -107.0 ps
-     - The unpacker's ``cursor_q`` from the group descriptor register
-       ``desc_q``, after the descriptor look-ahead went in (-11.9 ps at
-       ``groups_left_q`` before it). The unpacker's ``format_q``,
-       ``group_left_q`` and ``payload_q`` also miss, by less. Writing a
-       looked-ahead descriptor straight into ``format_q`` would take a
-       multiplexer off the start of the path. Not met (296,490 cells, area
-       130,471).
+     - -129.6 ps
+     - The unpacker's registered group decode ``group_q`` from
+       ``list_active_q``, and ``format_q`` and ``groups_left_q`` by less.
+       The same unpacker gave -2.1 ps and -135.5 ps on this path in the two
+       runs before, with only the row cache changed. The unpacker's
+       ``cursor_q`` path (-107.0 ps before this round) and the row cache's
+       pick (-78.2 ps in between) now meet. Not met (294,351 cells, area
+       130,470).
    * - ``chw_router`` (8x8)
      - +88.1 ps
      - Met. The worst path is an input FIFO's ``head_valid_q``, from the
@@ -146,7 +146,8 @@ array's host path by 5.7 ps. The rows of the barrier node, the NI, the
 2x2 host interface and the 2x2 array's own paths come from runs before this
 round. This round changed none of the first two, but the 2x2 host interface
 and array were not run again after the host changes.
-LEARNING_CORE_LINE
+The learning build's core misses the core clock by 129.6 ps, the last of
+five rounds on its paths.
 
 Limitations
 ===========
