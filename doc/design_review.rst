@@ -67,10 +67,15 @@ First review
        ``top_core_reset_emit`` on 2x2 at 1:3: a core reset in integrate or in
        update and emit with its step held open, the run completing with the
        rest of the array.
-       ``fifo_double_wr_reset_ratio_1_4`` and ``_1_1``: two resets of one side
-       of a crossing a few cycles apart. The FIFO proof with resets of either
-       side at any time (``formal_async_fifo_prove_any``) does not finish
-       within its limit and is listed as a known failure.
+       ``fifo_double_wr_reset_ratio_1_4`` and ``_1_1``, and
+       ``fifo_double_rd_reset_ratio_1_4`` and ``_1_1``: two resets of one side
+       of a crossing a few cycles apart. ``fifo_soak_*``: 1,500 random resets
+       of either side or both in each run, at seven clock pairs. The FIFO
+       proof with resets of either side at any time
+       (``formal_async_fifo_prove_any``) does not finish within its limit and
+       is listed as a known failure. ``formal_async_fifo_prove_restart`` proves
+       with resets at any time that a side runs again only once the other side
+       has seen a flush word of its present attempt.
    * - 3
      - A core resets with management reads queued in it. Their responses never
        come, responses are in order, and after eight the AXI slave blocks
