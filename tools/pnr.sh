@@ -16,6 +16,8 @@ sdc=
 out=
 clocks=
 cores=2
+cell_limit=
+boxes=
 eq_budget=1800
 
 # Summary
@@ -36,8 +38,38 @@ if [ "${1:-}" = summary ]; then
   exit $status
 fi
 
+# Units
+# units DIR BLOCK UNITS OUTSIDE: one line for a block taken unit by unit, which passes when every
+# unit passed and no part of the block lies outside them
+if [ "${1:-}" = units ]; then
+  dir=$2
+  block=$3
+  units=$4
+  outside=$5
+  failed=()
+  for unit in $units; do
+    grep -q "^pnr: $unit PASS" "$dir/$unit/line.txt" 2> /dev/null || failed+=("$unit")
+  done
+  count=$(wc -w <<< "$units")
+  text="taken unit by unit, $((count - ${#failed[@]})) of $count units pass"
+  if [ ${#failed[@]} -eq 0 ] && [ -z "$outside" ]; then
+    echo "pnr: $block PASS: $text"
+    exit 0
+  fi
+  if [ ${#failed[@]} -gt 0 ]; then
+    text="$text; failed: ${failed[*]}"
+  fi
+  if [ -n "$outside" ]; then
+    text="$text; not placed: $outside"
+  fi
+  echo "pnr: $block FAIL: $text"
+  exit 1
+fi
+
 while [ $# -gt 0 ]; do
   case $1 in
+    --cell-limit) cell_limit=$2 ;;
+    --boxes) boxes=$2 ;;
     --block) block=$2 ;;
     --top) top=$2 ;;
     --synth) synth=$2 ;;
@@ -85,6 +117,54 @@ finish() {
 # SRAM macros that the netlist places
 macros=$(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' "$synth/netlist.v" | tr -d ' ' | sort -u | tr '\n' ' ' || true)
 
+# Reference for the equivalence check, written first because a parent's shell needs its box ports
+# The checker refuses inputs in its working folder and paths through links, so the reference and
+# the netlist sit one folder below the real run folder.
+eq_dir=$out/eq
+mkdir -p "$eq_dir/in"
+platform=$FLOW_HOME/platforms/asap7
+cell_libs=("$platform"/lib/NLDM/asap7sc7p5t_{AO,OA,SIMPLE}_RVT_SS_nldm_211120.lib.gz
+  "$platform/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+param_args=()
+for assignment in $params; do
+  param_args+=(-G "$assignment")
+done
+for macro in $macros; do
+  cell_libs+=("$platform/lib/NLDM/$macro.lib")
+done
+lib_args=()
+for lib in "${cell_libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+box_args=()
+for box in $boxes; do
+  box_args+=(--blackbox "$box")
+done
+reference_status=0
+"$syn" ref --top "$top" "${lib_args[@]}" "${param_args[@]}" "${box_args[@]}" \
+  --findings "$eq_dir/in/reference.findings" -o "$eq_dir/in/reference.v" -f "$synth/sources.f" \
+  > "$eq_dir/reference.log" 2>&1 || reference_status=$?
+
+# Shell of a parent unit
+# The parent was synthesized with its child units as black boxes. Its own logic is placed as a
+# block whose extra ports face the children, and the children are put back around the routed
+# shell for the equivalence check.
+flow_top=$top
+flow_netlist=$synth/netlist.v
+if [ -n "$boxes" ]; then
+  if [ "$reference_status" -ne 0 ]; then
+    finish "FAIL: the reference with the child units as boxes failed ($eq_dir/reference.log)"
+  fi
+  mkdir -p "$out/shell"
+  if ! python3 "$script_dir/pnr_shell.py" split --netlist "$synth/netlist.v" --boxes "$eq_dir/in/reference.v.boxes" \
+    --top "$top" --shell "$out/shell/shell.v" --children "$out/shell/children.v" > "$out/shell/split.log" 2>&1; then
+    finish "FAIL: the shell could not be split off ($out/shell/split.log)"
+  fi
+  flow_top=${top}_shell
+  flow_netlist=$out/shell/shell.v
+fi
+
 # Flow
 # The stock flow in the run folder, with the synthesized netlist in place of its own synthesis and
 # the figures hook after its final report
@@ -94,7 +174,7 @@ flow_status=0
   cd "$out"
   /usr/bin/time -f '%e %M' -o flow_time.txt \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out" \
-    PNR_TOP="$top" PNR_BLOCK="$block" PNR_NETLIST="$synth/netlist.v" PNR_SDC="$sdc" PNR_MACROS="$macros" \
+    PNR_TOP="$flow_top" PNR_BLOCK="$block" PNR_NETLIST="$flow_netlist" PNR_SDC="$sdc" PNR_MACROS="$macros" \
     OPENROAD_EXE="$(command -v "$pnr")" NUM_CORES="$cores" \
     POST_FINAL_REPORT_TCL="$script_dir/pnr_figures.tcl" PNR_FIGURES="$out/figures.tsv"
 ) > "$out/flow.log" 2>&1 || flow_status=$?
@@ -154,31 +234,18 @@ for corner in WC BC; do
 done
 
 # Equivalence of the routed netlist with the RTL
-# The checker refuses inputs in its working folder and paths through links, so the reference and
-# the netlist sit one folder below the real run folder.
-eq_dir=$out/eq
-mkdir -p "$eq_dir/in"
-cp "$results/6_final.v" "$eq_dir/in/routed.v"
-platform=$FLOW_HOME/platforms/asap7
-cell_libs=("$platform"/lib/NLDM/asap7sc7p5t_{AO,OA,SIMPLE}_RVT_SS_nldm_211120.lib.gz
-  "$platform/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-param_args=()
-for assignment in $params; do
-  param_args+=(-G "$assignment")
-done
-for macro in $macros; do
-  cell_libs+=("$platform/lib/NLDM/$macro.lib")
-done
-lib_args=()
-for lib in "${cell_libs[@]}"; do
-  lib_args+=(--lib "$lib")
-done
+if [ -n "$boxes" ]; then
+  python3 "$script_dir/pnr_shell.py" join --netlist "$results/6_final.v" --top "$top" \
+    --children "$out/shell/children.v" --out "$eq_dir/in/routed.v" >> "$out/shell/split.log" 2>&1 || true
+else
+  cp "$results/6_final.v" "$eq_dir/in/routed.v"
+fi
 
 eq_result=
-if ! "$syn" ref --top "$top" "${lib_args[@]}" "${param_args[@]}" --findings "$eq_dir/in/reference.findings" \
-  -o "$eq_dir/in/reference.v" -f "$synth/sources.f" > "$eq_dir/reference.log" 2>&1; then
+if [ "$reference_status" -ne 0 ]; then
   eq_result="reference failed"
+elif [ ! -s "$eq_dir/in/routed.v" ]; then
+  eq_result="no routed netlist to check"
 else
   # An x, an undriven net or a case without a full match in the reference lets the netlist take
   # any value there, which the check must know
@@ -222,6 +289,16 @@ if [ "$eq_result" != equivalent ]; then
 fi
 
 cells=$(grep -c -E '^ *[A-Za-z0-9_]+_ASAP7_75t_R +[^ ]+ *\(' "$results/6_final.v" || true)
+
+# Size of the block as synthesized, against the limit for a block placed whole
+synth_cells=$(awk -F'\t' '$1 == "cells" { print $2 }' "$synth/summary.tsv" 2> /dev/null)
+if [ -n "$cell_limit" ]; then
+  if ! [[ $synth_cells =~ ^[0-9]+$ ]]; then
+    problems+=("synthesized cells unread")
+  elif [ "$synth_cells" -gt "$cell_limit" ]; then
+    problems+=("$synth_cells cells synthesized, past the limit of $cell_limit for a block placed whole")
+  fi
+fi
 text="nets $nets routed $((nets - unrouted)), DRC $drc,$corner_text ps, eqcheck $eq_result ($eq_seconds s), cells $cells, flow $flow_seconds s"
 if [ ${#problems[@]} -eq 0 ]; then
   finish "PASS: $text"

@@ -32,6 +32,97 @@ synth_core_FILES  := rtl/common.f rtl/macros.f rtl/core/core.f
 synth_core_PARAMS :=
 synth_core_MODEL  := 1
 
+# Units of the core, each on its own top for make pnr, with the parameters the core gives them
+synth_core_seq_TOP    := chw_core_seq
+synth_core_seq_FILES  := $(synth_core_FILES)
+synth_core_seq_PARAMS := LEARNING=0
+
+synth_core_synapse_TOP    := chw_synapse_engine
+synth_core_synapse_FILES  := $(synth_core_FILES)
+synth_core_synapse_PARAMS := LEARNING=0
+
+synth_core_acc_TOP    := chw_dendrite_acc
+synth_core_acc_FILES  := $(synth_core_FILES)
+synth_core_acc_PARAMS :=
+
+synth_core_lanes_TOP    := chw_neuron_lanes
+synth_core_lanes_FILES  := $(synth_core_FILES)
+synth_core_lanes_PARAMS := LEARNING=0
+
+synth_core_emitter_TOP    := chw_spike_emitter
+synth_core_emitter_FILES  := $(synth_core_FILES)
+synth_core_emitter_PARAMS :=
+
+synth_core_mgmt_TOP    := chw_mgmt_engine
+synth_core_mgmt_FILES  := $(synth_core_FILES)
+synth_core_mgmt_PARAMS := LEARNING=0
+
+synth_core_learning_engine_TOP    := chw_learning_engine
+synth_core_learning_engine_FILES  := $(synth_core_FILES)
+synth_core_learning_engine_PARAMS :=
+
+# Units of the synapse engine, of the neuron lanes and of the learning engine, which are past
+# 40,000 cells on their own. The four weight stages and the eight LIF lanes are alike, so one of
+# each stands for them.
+synth_core_syn_inbox_TOP    := chw_inbox
+synth_core_syn_inbox_FILES  := $(synth_core_FILES)
+synth_core_syn_inbox_PARAMS :=
+
+synth_core_syn_fetch_TOP    := chw_syn_fetch
+synth_core_syn_fetch_FILES  := $(synth_core_FILES)
+synth_core_syn_fetch_PARAMS :=
+
+synth_core_syn_rows_TOP    := chw_syn_rows
+synth_core_syn_rows_FILES  := $(synth_core_FILES)
+synth_core_syn_rows_PARAMS :=
+
+synth_core_syn_unpack_TOP    := chw_syn_unpack
+synth_core_syn_unpack_FILES  := $(synth_core_FILES)
+synth_core_syn_unpack_PARAMS := LEARNING=0
+
+synth_core_syn_weight_TOP    := chw_syn_weight
+synth_core_syn_weight_FILES  := $(synth_core_FILES)
+synth_core_syn_weight_PARAMS :=
+
+synth_core_lif_lane_TOP    := chw_lif_lane
+synth_core_lif_lane_FILES  := $(synth_core_FILES)
+synth_core_lif_lane_PARAMS :=
+
+synth_core_learn_pre_TOP    := chw_learn_pre
+synth_core_learn_pre_FILES  := $(synth_core_FILES)
+synth_core_learn_pre_PARAMS :=
+
+synth_core_learn_sweep_TOP    := chw_learn_sweep
+synth_core_learn_sweep_FILES  := $(synth_core_FILES)
+synth_core_learn_sweep_PARAMS :=
+
+synth_core_learn_cache_TOP    := chw_learn_cache
+synth_core_learn_cache_FILES  := $(synth_core_FILES)
+synth_core_learn_cache_PARAMS :=
+
+# Own logic of the core and of its split units, each synthesized with its child units as black
+# boxes (_BOXES). make pnr places it as a shell whose extra ports face the children.
+synth_core_shell_TOP    := chw_core
+synth_core_shell_FILES  := $(synth_core_FILES)
+synth_core_shell_PARAMS := LEARNING=0
+synth_core_shell_BOXES  := chw_core_seq chw_synapse_engine chw_dendrite_acc chw_neuron_lanes \
+	chw_spike_emitter chw_mgmt_engine
+
+synth_core_synapse_shell_TOP    := chw_synapse_engine
+synth_core_synapse_shell_FILES  := $(synth_core_FILES)
+synth_core_synapse_shell_PARAMS := LEARNING=0
+synth_core_synapse_shell_BOXES  := chw_inbox chw_syn_fetch chw_syn_rows chw_syn_unpack chw_syn_weight
+
+synth_core_lanes_shell_TOP    := chw_neuron_lanes
+synth_core_lanes_shell_FILES  := $(synth_core_FILES)
+synth_core_lanes_shell_PARAMS := LEARNING=0
+synth_core_lanes_shell_BOXES  := chw_lif_lane
+
+synth_core_learning_engine_shell_TOP    := chw_learning_engine
+synth_core_learning_engine_shell_FILES  := $(synth_core_FILES)
+synth_core_learning_engine_shell_PARAMS :=
+synth_core_learning_engine_shell_BOXES  := chw_learn_pre chw_learn_sweep chw_learn_cache
+
 # The learning build's core, timed at the same core clock
 synth_core_learning_TOP    := chw_core
 synth_core_learning_FILES  := $(synth_core_FILES)
