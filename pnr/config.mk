@@ -20,9 +20,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# Units with many pins and few cells get a die set by their pins rather than their cells. The
+# management engine has 1,580 pins on 1,589 cells, and the shells of the parents are mostly the
+# buffers of their ports to the children (the core's has about 5,500 pins and 21 other cells).
+pnr_utilization_core_mgmt                  = 10
+pnr_utilization_core_lif_lane              = 12
+pnr_utilization_core_syn_unpack            = 20
+pnr_utilization_core_shell                 = 2
+pnr_utilization_core_synapse_shell         = 4
+pnr_utilization_core_learning_engine_shell = 1.5
+
 # The blocks are small and wide at their ports (the router has over 1,000 pins), so a low
 # utilization leaves the edges long enough for the pins and the core room to route.
-export CORE_UTILIZATION  = 40
+export CORE_UTILIZATION  = $(or $(pnr_utilization_$(DESIGN_NICKNAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55

@@ -37,6 +37,30 @@ switch -- $design {
   chw_core {
     set domains [list [list clk_core $core_period clk {*}]]
   }
+  chw_core_seq -
+  chw_synapse_engine -
+  chw_dendrite_acc -
+  chw_neuron_lanes -
+  chw_spike_emitter -
+  chw_mgmt_engine -
+  chw_learning_engine -
+  chw_inbox -
+  chw_syn_fetch -
+  chw_syn_rows -
+  chw_syn_unpack -
+  chw_syn_weight -
+  chw_lif_lane -
+  chw_learn_pre -
+  chw_learn_sweep -
+  chw_learn_cache -
+  chw_core_shell -
+  chw_synapse_engine_shell -
+  chw_neuron_lanes_shell -
+  chw_learning_engine_shell {
+    # Units of the core and of its larger units, placed one by one, and the own logic of each
+    # parent as a shell, each with the core's clock and port budgets
+    set domains [list [list clk_core $core_period clk {*}]]
+  }
   chw_tile {
     set domains [list \
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
