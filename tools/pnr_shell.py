@@ -104,7 +104,8 @@ def main():
     widths, directions = declarations(body)
 
     # Box instances
-    instance_re = re.compile(r"^  (\S+) (\\\S+ |\S+)\s*\((.*?)\n  \);\n", re.S | re.M)
+    # A box's parameters are dropped, because the reference has one box for each module
+    instance_re = re.compile(r"^  (\S+) (?:#\(.*?\)\) )?(\\\S+ |\S+)\s*\((.*?)\n  \);\n", re.S | re.M)
     instances = []
     kept = []
     last = 0
