@@ -26,9 +26,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 pnr_utilization_core_mgmt                  = 10
 pnr_utilization_core_lif_lane              = 12
 pnr_utilization_core_syn_unpack            = 20
-pnr_utilization_core_shell                 = 2
-pnr_utilization_core_synapse_shell         = 4
-pnr_utilization_core_learning_engine_shell = 1.5
+pnr_utilization_core_shell                 = 1.5
+pnr_utilization_core_lanes_shell           = 25
+pnr_utilization_core_synapse_shell         = 2
+pnr_utilization_core_learning_engine_shell = 1.2
 
 # The blocks are small and wide at their ports (the router has over 1,000 pins), so a low
 # utilization leaves the edges long enough for the pins and the core room to route.
