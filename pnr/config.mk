@@ -27,7 +27,7 @@ pnr_utilization_core_mgmt                  = 10
 pnr_utilization_core_lif_lane              = 12
 pnr_utilization_core_syn_unpack            = 20
 pnr_utilization_core_shell                 = 1.5
-pnr_utilization_core_lanes_shell           = 25
+pnr_utilization_core_lanes_shell           = 20
 pnr_utilization_core_synapse_shell         = 2
 pnr_utilization_core_learning_engine_shell = 1.2
 
@@ -37,6 +37,13 @@ export CORE_UTILIZATION  = $(or $(pnr_utilization_$(DESIGN_NICKNAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# Macro halos by block. The neuron lanes' shell leaves spacing faults on M4 at the pin edges of
+# some of its register files, with the platform's halo and with this wider one alike.
+pnr_macro_halo_core_lanes_shell = 15 15
+ifneq ($(pnr_macro_halo_$(DESIGN_NICKNAME)),)
+export MACRO_PLACE_HALO = $(pnr_macro_halo_$(DESIGN_NICKNAME))
+endif
 
 # Repair aims a little past zero, so the extracted figures after routing keep their sign
 export SETUP_SLACK_MARGIN = 5
