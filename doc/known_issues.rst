@@ -15,13 +15,28 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Layout of the core, the tile and the array
-     - ``make pnr`` places and routes the router, the NI, the barrier node
-       and root and the host interface whole (README, Layout results). The
-       core (166,404 cells and 86 macros) is over the 40,000-cell limit for a
-       whole block and has not been split into units with their own
-       constraints yet, so the tile and the array are not taken either, and
-       ``make pnr`` fails with one line for each of the three.
+   * - Layout of the core
+     - ``make pnr`` takes the core unit by unit and fails on three units. The
+       inbox synthesizes to 51,270 cells, past the 40,000-cell limit, and has
+       no unit of its own to split by. The dendritic accumulators (2,629
+       router DRC violations) and the neuron lanes' shell (734) leave M4
+       spacing, short and end-of-line faults at the pin edges of their
+       register-file macros, which a 15 um halo and 20% utilization did not
+       clear. The shells are not assembled with their children into one
+       floorplan, so there is no layout of the whole core.
+   * - Layout of the learning build's core
+     - Only the learning engine's units are placed. The sequencer, the
+       synapse engine, the neuron lanes, the management engine and the core
+       shell are not placed in their learning form.
+   * - Layout of the tile and the array
+     - Not taken. Besides the core units above, the router and the host
+       interface at 2x2 size, the host-role NI and the tile's and array's own
+       logic are not placed.
+   * - Paths between the core's units on a layout
+     - Each unit placed alone assumes a fifth of the period outside each
+       port, and the budgets of two units that meet do not add up, so paths
+       between units are timed only by ``make synth``'s run of the whole core,
+       with ideal clocks.
    * - Gate-level test of a random network
      - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
        2x2 array in gates, because the netlist runs 60 to 140 mesh cycles a

@@ -85,25 +85,53 @@ figures.
 
 ## Layout results
 
-`make pnr` places and routes each block under 40,000 cells whole, from its
-netlist of `make synth`, under the stock OpenROAD flow on the ASAP7 platform
-with `pnr/config.mk` and `syn/chw_top.sdc`, at the slow (WC) and fast (BC)
-corners. Every block below has every net routed, no router DRC violation, and
-its routed netlist proved equal to its RTL. The core (166,404 cells and 86
-macros), the tile and the array are not taken yet, so `make pnr` fails on
-those three (see `doc/known_issues.rst`).
+`make pnr` places and routes each block from its netlist of `make synth`,
+under the stock OpenROAD flow on the ASAP7 platform with `pnr/config.mk` and
+`syn/chw_top.sdc`, at the slow (WC) and fast (BC) corners, and proves each
+routed netlist equal to its RTL. Blocks under 40,000 cells are taken whole.
+The core is taken unit by unit: each unit it instantiates is a block, the
+synapse engine, the neuron lanes and the learning engine are split once more
+by their own units, and the logic a parent holds between its children is
+placed as a shell with the children as black boxes, which the equivalence
+check compares at their pins. Of identical instances one is placed (one
+weight stage, one LIF lane). `make pnr` fails on the three core units listed
+below and on the tile and array, which are not taken yet (see
+`doc/known_issues.rst`).
 
 | Block | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) |
 | --- | --- | --- | --- |
+| `chw_ni` | 13,104 | +315.4 / +55.2 | +803.8 / +18.1 |
+| `chw_barrier_node` | 5,302 | +504.3 / +33.4 | +943.3 / +10.4 |
+| `chw_barrier_root` | 6,017 | +377.7 / +46.8 | +1010.8 / +14.1 |
+| core shell | 1,836 | +1174.3 / +1.6 | +1335.1 / +1.6 |
+| sequencer | 5,762 | +168.5 / +50.4 | +1103.4 / +12.0 |
+| management engine | 3,625 | +1369.4 / +27.1 | +1438.1 / +9.5 |
+| spike emitter, 8 macros | 12,588 | +316.3 / +76.0 | +973.2 / +15.7 |
+| synapse engine shell | 6,162 | +1118.8 / +1.2 | +1462.4 / +1.2 |
+| synapse fetch, 16 macros | 3,973 | +462.0 / +88.3 | +1069.7 / +36.1 |
+| synapse rows, 16 macros | 57,878 (10,457 synthesized) | +93.8 / +84.6 | +1062.2 / +39.4 |
+| unpacker | 9,408 | +605.5 / +60.8 | +1079.0 / +17.8 |
+| weight stage | 658 | +687.8 / +27.8 | +1373.2 / +10.1 |
+| LIF lane | 7,556 | +636.1 / +65.0 | +1537.2 / +20.5 |
+| learning engine shell | 1,742 | +1360.4 / +1.3 | +1427.9 / +1.3 |
+| pre-trace unit, 1 macro | 10,148 | +500.5 / +50.9 | +1214.0 / +22.2 |
+| learning sweep | 33,100 | +168.3 / +66.6 | +847.0 / +19.3 |
+| row cache | 20,877 | +652.1 / +70.3 | +1127.3 / +16.5 |
+| inbox, 4 macros | 69,973 | +97.8 / +95.2 | +829.9 / +12.9 |
 | `chw_router` | 43,600 and 5 register-file macros | +83.2 / +75.1 | +765.4 / +32.0 |
-| `chw_ni` | 12,749 | +193.3 / +55.8 | +819.6 / +13.7 |
-| `chw_barrier_node` | 4,088 | +65.5 / +42.3 | +891.2 / +9.2 |
-| `chw_barrier_root` | 4,073 | +165.8 / +49.8 | +785.0 / +12.1 |
 | `chw_host_if` | 13,764 | +458.3 / +45.8 | +926.6 / +10.3 |
 
-These figures come from `make pnr` runs on the design before the last two
-rounds of timing changes to the router, NI, barrier node and root, and have
-not been repeated since.
+Every block above has every net routed, no router DRC violation and its
+routed netlist proved equal to its RTL. The inbox still fails `make pnr`,
+because it synthesizes to 51,270 cells, past the limit, and has no unit of its
+own to split by. The dendritic accumulators (32 register-file macros) and the
+neuron lanes' shell (10) end with 2,629 and 734 router DRC violations on M4 at
+the pin edges of their macros and fail. The figures come from runs of the
+same script and settings as `make pnr`, one block at a time, on the design
+before this round's router, host and learning changes, not from one full
+`make pnr` run, which now takes about an hour and a half. The router and host
+interface rows are older still, from before the two rounds before that, and
+were not run again.
 `make netlist-smoke` runs the 2x2 array in gates (839,817 cells from the unit
 netlists of `make synth`) from X in the simulator through the directed
 `top_multicast` case, compares it with the model, and checks that every
