@@ -54,7 +54,8 @@ meshes, checked against a C reference model:
 
 `doc/known_issues.rst` lists every open item: the setup timing misses found by
 `make synth` (the learning build's core, and the tool's layout estimate of the
-tiles and the 8x8 array), the core, tile and array not yet placed and routed,
+tiles and the 8x8 array), three core units that fail layout and the tile and
+array not yet placed and routed,
 the proof of the asynchronous FIFO with resets at any time that does not
 finish, and the tests that run in one simulator.
 
