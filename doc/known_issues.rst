@@ -194,8 +194,9 @@ Limitations
        holds back its credits until the read is taken, so the link is idle for
        that time.
    * - CI takes more than thirty minutes
-     - The last ``.ci/run`` took 60 minutes on eight cores (``make test``
-       3,566 s), down from 82, against the half hour aimed at. The two
+     - The last ``.ci/run`` took 64 minutes on eight cores (``make test``
+       3,812 s, with the 46 new FIFO runs), against the half hour aimed at
+       (82 and 60 minutes in the two runs before). The two
        top-level Verilator builds take about 20 minutes on a loaded machine
        and the top-level Verilator runs wait for them. The testbench now
        issues its accesses to all tiles at once, and the host interface's
@@ -256,8 +257,8 @@ Gaps in the tests
        time, Tests in one simulator). 26 top-level tests run in both.
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
-       ``make test`` write. In the last CI run it gave 94.9% of the lines
-       and 97.8% of the branches, with every cover point of the plan hit.
+       ``make test`` write. In the last CI run it gave 95.0% of the lines
+       and 97.7% of the branches, with every cover point of the plan hit.
        Tests that run in the simulator alone add nothing to it.
    * - Proof undecided
      - ``async_fifo/prove_any`` (resets of either side at any time) does not

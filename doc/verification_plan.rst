@@ -1221,13 +1221,14 @@ ratio test at that ratio, the reset tests, ``top_watchdog_array_reset`` and
 Time budget
 -----------
 
-The last ``.ci/run``, on a fresh clone of the design as it is now, took 60
-minutes on eight cores, against the half hour aimed at. For its first 25
-minutes other jobs shared the machine. ``make test`` was bound by work, not by
-its longest chain: 242 runs took 21,523 seconds (Verilator 6,587, the
-simulator 14,936, a simulator run using a little more than one core), and the
-Verilator builds 4,980 s of wall time, of which the two top-level builds took 1,215 s and
-1,372 s.
+The last ``.ci/run``, on a fresh clone of the design as it is now, took 64
+minutes on eight cores, against the half hour aimed at, with 293 results of
+``make test`` passing. The run before, with 242 runs, took 60 minutes, and
+``make test`` was then bound by work, not by its longest chain: its runs took
+21,523 seconds (Verilator 6,587, the simulator 14,936, a simulator run using a
+little more than one core), and the Verilator builds 4,980 s of wall time, of
+which the two top-level builds took 1,215 s and 1,372 s. The table gives the
+last run.
 
 .. list-table::
    :header-rows: 1
@@ -1237,24 +1238,24 @@ Verilator builds 4,980 s of wall time, of which the two top-level builds took 1,
      - Wall time
      - Where the time went
    * - ``make lint``
-     - 36 s
+     - 48 s
      - Alone, before the tests.
    * - ``make test``
-     - 3,566 s
+     - 3,812 s
      - The top-level Verilator runs could start only after their builds,
        about 21 minutes in, and ended the run.
    * - ``make formal``
-     - 746 s
+     - 769 s
      - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to the
        600 s limit.
    * - ``make elab``
-     - 98 s
+     - 97 s
      - Beside the tests, after the proofs.
    * - ``make mutants``
-     - 1,510 s
+     - 1,274 s
      - Beside the tests, after elab.
    * - ``make coverage``
-     - 8 s
+     - 7 s
      - After the tests.
 
 The run before these changes took 82 minutes (``make test`` 4,553 s, 24,757

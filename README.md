@@ -156,9 +156,9 @@ control output of the top is known after reset. It passed in 691 s.
 `.ci/run` runs lint, then test with the proofs, elab and the mutants of the
 units listed in the Makefile one after another beside it on two jobs, then
 coverage, from a fresh clone, and prints each target's result and time. Its
-last run took 60 minutes on eight cores (lint 36 s, test 3,566 s, coverage
-8 s, and beside the tests the proofs 746 s, elab 98 s and mutants 1,510 s),
-over the half hour aimed at. That run gave 94.9% of the lines and 97.8% of
+last run took 64 minutes on eight cores (lint 48 s, test 3,812 s, coverage
+7 s, and beside the tests the proofs 769 s, elab 97 s and mutants 1,274 s),
+over the half hour aimed at. That run gave 95.0% of the lines and 97.7% of
 the branches of `rtl/`, every cover point of the verification plan hit, every
 proof but one passing, and 29 of 30 mutants killed with one waived. `make
 test` starts its jobs longest first by the seconds in `dv/test_seconds.txt`,
