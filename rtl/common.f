@@ -5,3 +5,4 @@ rtl/common/chw_ram_sp.sv
 rtl/common/chw_ram_1r1w.sv
 rtl/common/chw_async_fifo.sv
 rtl/common/chw_hs_cross.sv
+rtl/common/chw_skid_buffer.sv

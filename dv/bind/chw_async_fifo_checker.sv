@@ -12,9 +12,9 @@ module chw_async_fifo_checker #(
     input logic                   wr_pointer_clear,
     input logic [$clog2(DEPTH):0] wr_pointer_q,
     input logic                   wr_rd_flush_req_q,
-    input logic                   wr_rd_flush_id_q,
+    input logic [            1:0] wr_rd_flush_id_q,
     input logic                   wr_rd_flush_ack_q,
-    input logic                   wr_chosen_q,
+    input logic                   wr_step_answered,
     input logic                   wr_flush_answered,
     input logic [$clog2(DEPTH):0] wr_rd_gray_q,
     input logic                   rd_clk,
@@ -26,25 +26,30 @@ module chw_async_fifo_checker #(
     input logic                   rd_pointer_clear,
     input logic [$clog2(DEPTH):0] rd_pointer_q,
     input logic                   rd_wr_flush_req_q,
-    input logic                   rd_wr_flush_id_q,
+    input logic [            1:0] rd_wr_flush_id_q,
     input logic                   rd_wr_flush_ack_q,
-    input logic                   rd_chosen_q,
+    input logic                   rd_step_answered,
     input logic                   rd_flush_answered,
     input logic [$clog2(DEPTH):0] rd_wr_gray_q,
 
-    // Flush words {req, id, ack, ack_id} at each stage of both crossings
-    input logic [3:0] wr_flush,
-    input logic [3:0] wr_flush_meta,
-    input logic [3:0] wr_flush_sync,
-    input logic [3:0] wr_flush_view,
-    input logic [3:0] rd_flush,
-    input logic [3:0] rd_flush_meta,
-    input logic [3:0] rd_flush_sync,
-    input logic [3:0] rd_flush_view
+    // Flush words {req, id[1:0], ack, ack_id[1:0]} at each stage of both crossings
+    input logic [5:0] wr_flush,
+    input logic [5:0] wr_flush_meta,
+    input logic [5:0] wr_flush_sync,
+    input logic [5:0] wr_flush_view,
+    input logic [5:0] rd_flush,
+    input logic [5:0] rd_flush_meta,
+    input logic [5:0] rd_flush_sync,
+    input logic [5:0] rd_flush_view
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned POINTER_W = ADDR_W + 1;
+  localparam logic [1:0] LAST_STEP = 2'b11;
+
+  function automatic logic [1:0] next_step(logic [1:0] step);
+    return {step[0], !step[1]};
+  endfunction
 
   logic wr_push;
   logic rd_pop;
@@ -179,26 +184,38 @@ module chw_async_fifo_checker #(
   wr_request_until_acknowledged :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_rd_flush_req_q && !wr_flush_answered |=> wr_rd_flush_req_q);
 
-  // The identifier is fixed from its choice until the next reset
-  wr_request_id_holds :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_chosen_q |=> wr_chosen_q && $stable(
+  // The step moves one Gray step on each matching answer and the request drops on the last one
+  wr_request_steps :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off)
+      wr_step_answered && !wr_flush_answered |=> wr_rd_flush_id_q == next_step($past(wr_rd_flush_id_q)))
+  else $error("chw_async_fifo: step %0b does not follow %0b", wr_rd_flush_id_q, $past(wr_rd_flush_id_q));
+
+  wr_request_step_holds :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) !wr_step_answered |=> $stable(
       wr_rd_flush_id_q
   ));
 
-  wr_answer_after_choice :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) wr_flush_answered |-> wr_chosen_q);
+  wr_drop_on_last_step :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off)
+      wr_flush_answered |-> wr_step_answered && wr_rd_flush_id_q == LAST_STEP);
 
   rd_request_until_acknowledged :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_wr_flush_req_q && !rd_flush_answered |=> rd_wr_flush_req_q);
 
-  // The identifier is fixed from its choice until the next reset
-  rd_request_id_holds :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_chosen_q |=> rd_chosen_q && $stable(
+  // The step moves one Gray step on each matching answer and the request drops on the last one
+  rd_request_steps :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off)
+      rd_step_answered && !rd_flush_answered |=> rd_wr_flush_id_q == next_step($past(rd_wr_flush_id_q)))
+  else $error("chw_async_fifo: step %0b does not follow %0b", rd_wr_flush_id_q, $past(rd_wr_flush_id_q));
+
+  rd_request_step_holds :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) !rd_step_answered |=> $stable(
       rd_wr_flush_id_q
   ));
 
-  rd_answer_after_choice :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off) rd_flush_answered |-> rd_chosen_q);
+  rd_drop_on_last_step :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_off)
+      rd_flush_answered |-> rd_step_answered && rd_wr_flush_id_q == LAST_STEP);
 
   wr_request_drops_with_clear :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n || wr_off) $fell(
@@ -271,44 +288,39 @@ module chw_async_fifo_checker #(
   else $error("chw_async_fifo: read pointer flushed while both sides ran");
 
   // Flush handshake
-  // A side that has not chosen its identifier still requests with identifier 0. In the first
-  // episode, from the release of the first resets to the next reset of either side, each part of a
-  // flush word only moves forward: the request (level 1 raised, 2 identifier chosen, 3 dropped) and
-  // the answer (0 idle, 1 acknowledging identifier 0, 2 identifier 1, 3 dropped). Along a crossing
-  // the levels never rise from the sender to the receiver's view, and each side moves only on what
-  // its view shows of the other. A synchronizer's reset value is request level 0.
-  localparam int unsigned REQ = 3;
-  localparam int unsigned ID = 2;
-  localparam int unsigned ACK = 1;
+  // In the first episode, from the release of the first resets to the next reset of either side,
+  // each part of a flush word only moves forward: the request (levels 1 to 3 for steps 0 to 2,
+  // 4 dropped) and the answer (0 idle, 1 to 3 acknowledging steps 0 to 2, 4 dropped). Along a
+  // crossing the levels never rise from the sender to the receiver's view, and each side moves only
+  // on what its view shows of the other. A synchronizer's reset value is request level 0.
+  localparam int unsigned REQ = 5;
+  localparam int unsigned ID = 3;
+  localparam int unsigned ACK = 2;
   localparam int unsigned ACK_ID = 0;
-  localparam logic [3:0] DONE = 4'b0101;
+  localparam logic [2:0] LEVEL_DONE = 3'd4;
+  localparam logic [5:0] DONE = {1'b0, LAST_STEP, 1'b0, LAST_STEP};
 
-  function automatic logic [1:0] request_level(logic [3:0] flush);
-    return flush[REQ] ? (flush[ID] ? 2'd2 : 2'd1) : (flush[ID] ? 2'd3 : 2'd0);
+  // The unused code 10 has no level
+  function automatic logic [2:0] step_level(logic [1:0] step);
+    return step == 2'b10 ? 3'd0 : 3'({step[1], step[1] ^ step[0]}) + 3'd1;
   endfunction
 
-  function automatic logic [1:0] answer_level(logic [3:0] flush);
-    return flush[ACK] ? (flush[ACK_ID] ? 2'd2 : 2'd1) : (flush[ACK_ID] ? 2'd3 : 2'd0);
+  function automatic logic [2:0] request_level(logic [5:0] flush);
+    return flush[REQ] ? step_level(flush[ID+:2]) : (flush[ID+:2] == LAST_STEP ? LEVEL_DONE : 3'd0);
   endfunction
 
-  function automatic logic in_order(logic [3:0] earlier, logic [3:0] later);
+  function automatic logic [2:0] answer_level(logic [5:0] flush);
+    return flush[ACK] ? step_level(flush[ACK_ID+:2]) : (flush[ACK_ID+:2] == LAST_STEP ? LEVEL_DONE : 3'd0);
+  endfunction
+
+  function automatic logic in_order(logic [5:0] earlier, logic [5:0] later);
     return request_level(earlier) <= request_level(later)
         && answer_level(earlier) <= answer_level(later);
   endfunction
 
-  function automatic logic sent_or_reset(logic [3:0] flush);
+  function automatic logic sent_or_reset(logic [5:0] flush);
     return request_level(flush) != 0 || flush == '0;
   endfunction
-
-  wr_unchosen_request :
-  assert property (@(posedge wr_clk) disable iff (wr_off)
-      !wr_chosen_q |-> wr_flush[REQ] && !wr_flush[ID])
-  else $error("chw_async_fifo: write side requests with an identifier it has not chosen");
-
-  rd_unchosen_request :
-  assert property (@(posedge rd_clk) disable iff (rd_off)
-      !rd_chosen_q |-> rd_flush[REQ] && !rd_flush[ID])
-  else $error("chw_async_fifo: read side requests with an identifier it has not chosen");
 
   bit released = 1'b0;
   bit reset_again = 1'b0;
@@ -330,15 +342,15 @@ module chw_async_fifo_checker #(
     logic in_reset;
     logic peer_clk;
     logic peer_rst_n;
-    logic [3:0] own;
-    logic chosen;
-    logic [3:0] peer_meta;
-    logic [3:0] peer_sync;
-    logic [3:0] peer_view;
-    logic [3:0] peer;
-    logic [3:0] own_meta;
-    logic [3:0] own_sync;
-    logic [3:0] own_view;
+    logic [5:0] own;
+    logic dropped;
+    logic [5:0] peer_meta;
+    logic [5:0] peer_sync;
+    logic [5:0] peer_view;
+    logic [5:0] peer;
+    logic [5:0] own_meta;
+    logic [5:0] own_sync;
+    logic [5:0] own_view;
     logic cleared;
     logic [POINTER_W-1:0] pointer;
 
@@ -349,7 +361,7 @@ module chw_async_fifo_checker #(
       assign peer_clk = rd_clk;
       assign peer_rst_n = rd_rst_n;
       assign own = wr_flush;
-      assign chosen = wr_chosen_q;
+      assign dropped = wr_flush_answered;
       assign peer = rd_flush;
       assign peer_meta = rd_flush_meta;
       assign peer_sync = rd_flush_sync;
@@ -366,7 +378,7 @@ module chw_async_fifo_checker #(
       assign peer_clk = wr_clk;
       assign peer_rst_n = wr_rst_n;
       assign own = rd_flush;
-      assign chosen = rd_chosen_q;
+      assign dropped = rd_flush_answered;
       assign peer = wr_flush;
       assign peer_meta = wr_flush_meta;
       assign peer_sync = wr_flush_sync;
@@ -378,9 +390,6 @@ module chw_async_fifo_checker #(
       assign pointer = rd_pointer_q;
     end
 
-    id_chosen_once :
-    assert property (@(posedge clk) disable iff (first_off) own[ID] == chosen)
-    else $error("chw_async_fifo: side %0d identifier is not its first choice", side);
 
     crossing_in_order :
     assert property (@(posedge clk) disable iff (first_off)
@@ -393,35 +402,20 @@ module chw_async_fifo_checker #(
         && sent_or_reset(own_view))
     else $error("chw_async_fifo: side %0d flush word with no request", side);
 
-    chose_after_ack :
+    steps_after_ack :
     assert property (@(posedge clk) disable iff (first_off)
-        request_level(own) >= 2 |-> answer_level(peer_view) >= 1)
-    else $error("chw_async_fifo: side %0d chose its identifier with no acknowledgement", side);
-
-    dropped_after_ack :
-    assert property (@(posedge clk) disable iff (first_off)
-        request_level(own) == 3 |-> answer_level(peer_view) >= 2)
-    else $error("chw_async_fifo: side %0d dropped its request before its acknowledgement", side);
+        request_level(own) <= answer_level(peer_view) + 3'd1)
+    else $error("chw_async_fifo: side %0d stepped its request with no acknowledgement", side);
 
     ack_after_request :
     assert property (@(posedge clk) disable iff (first_off)
-        answer_level(own) >= 1 |-> request_level(peer_view) >= 1)
-    else $error("chw_async_fifo: side %0d acknowledged no request", side);
+        answer_level(own) <= request_level(peer_view))
+    else $error("chw_async_fifo: side %0d acknowledged a step it did not see", side);
 
-    ack_id_seen :
-    assert property (@(posedge clk) disable iff (first_off)
-        answer_level(own) >= 2 |-> request_level(peer_view) >= 2)
-    else $error("chw_async_fifo: side %0d acknowledged an identifier it did not see", side);
-
-    ack_dropped_seen :
-    assert property (@(posedge clk) disable iff (first_off)
-        answer_level(own) == 3 |-> request_level(peer_view) == 3)
-    else $error("chw_async_fifo: side %0d dropped its acknowledgement too early", side);
-
-    cleared_when_chosen :
+    cleared_when_stepped :
     assert property (@(posedge clk) disable iff (first_off)
         request_level(own) >= 2 |-> cleared)
-    else $error("chw_async_fifo: side %0d chose its identifier before flushing its pointer", side);
+    else $error("chw_async_fifo: side %0d stepped its request before flushing its pointer", side);
 
     idle_until_done :
     assert property (@(posedge clk) disable iff (first_off)
@@ -437,9 +431,9 @@ module chw_async_fifo_checker #(
 
     // Attempts
     // Each reset of this side starts a new attempt, and every stage of the other side's synchronizer
-    // and view keeps the attempt of the word it holds. A side may drop its request on an answer to an
-    // earlier attempt, but it runs only once the other side has settled on a word of the present one
-    // or holds nothing older.
+    // and view keeps the attempt of the word it holds. A side drops its request only on an answer to
+    // a word of its present attempt, and it runs only once the other side has settled on a word of
+    // the present attempt or holds nothing older.
     int unsigned attempt = 0;
     int unsigned meta_attempt = 0;
     int unsigned sync_attempt = 0;
@@ -477,6 +471,29 @@ module chw_async_fifo_checker #(
     assign peer_holds_attempt = (meta_zero || meta_attempt == attempt) && (sync_zero || sync_attempt == attempt)
         && (view_zero || view_attempt == attempt);
 
+    // Attempt of the word that the other side's answer was computed from, as the answer crosses back
+    int unsigned answer_meta_attempt = 0;
+    int unsigned answer_sync_attempt = 0;
+    bit answer_meta_zero = 1'b1;
+    bit answer_sync_zero = 1'b1;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        answer_meta_zero <= 1'b1;
+        answer_sync_zero <= 1'b1;
+      end else begin
+        answer_meta_zero <= !settled_any;
+        answer_sync_zero <= answer_meta_zero;
+        answer_meta_attempt <= settled_attempt;
+        answer_sync_attempt <= answer_meta_attempt;
+      end
+    end
+
+    drops_on_fresh_answer :
+    assert property (@(posedge clk) disable iff (wr_off || !rst_n)
+        dropped |-> !answer_sync_zero && answer_sync_attempt == attempt)
+    else $error("chw_async_fifo: side %0d dropped its request on an answer to an earlier attempt", side);
+
     runs_after_answer :
     assert property (@(posedge clk) disable iff (wr_off || !rst_n)
         !in_reset |-> peer_saw_attempt || peer_holds_attempt)
@@ -505,7 +522,7 @@ bind chw_async_fifo chw_async_fifo_checker #(
     .wr_rd_flush_req_q(wr_rd_flush_q.req),
     .wr_rd_flush_id_q (wr_rd_flush_q.id),
     .wr_rd_flush_ack_q(wr_rd_flush_q.ack),
-    .wr_chosen_q      (wr_chosen_q),
+    .wr_step_answered (wr_step_answered),
     .wr_flush_answered(wr_flush_answered),
     .wr_rd_gray_q     (wr_rd_gray_q),
     .rd_clk           (rd_clk),
@@ -519,15 +536,15 @@ bind chw_async_fifo chw_async_fifo_checker #(
     .rd_wr_flush_req_q(rd_wr_flush_q.req),
     .rd_wr_flush_id_q (rd_wr_flush_q.id),
     .rd_wr_flush_ack_q(rd_wr_flush_q.ack),
-    .rd_chosen_q      (rd_chosen_q),
+    .rd_step_answered (rd_step_answered),
     .rd_flush_answered(rd_flush_answered),
     .rd_wr_gray_q     (rd_wr_gray_q),
     .wr_flush         (wr_rd_flush_q),
-    .wr_flush_meta    (u_wr_to_rd_sync.meta_q[3:0]),
-    .wr_flush_sync    (u_wr_to_rd_sync.sync_q[3:0]),
+    .wr_flush_meta    (u_wr_to_rd_sync.meta_q[5:0]),
+    .wr_flush_sync    (u_wr_to_rd_sync.sync_q[5:0]),
     .wr_flush_view    (rd_view_q),
     .rd_flush         (rd_wr_flush_q),
-    .rd_flush_meta    (u_rd_to_wr_sync.meta_q[3:0]),
-    .rd_flush_sync    (u_rd_to_wr_sync.sync_q[3:0]),
+    .rd_flush_meta    (u_rd_to_wr_sync.meta_q[5:0]),
+    .rd_flush_sync    (u_rd_to_wr_sync.sync_q[5:0]),
     .rd_flush_view    (wr_view_q)
 );

@@ -61,9 +61,11 @@ ram_wrappers_SEED  := 1
 
 # Async FIFO reset soak: random resets of either side, of both, back to back and in the middle of a
 # restart, at fixed write and read clock periods in ps, three seeds each. The names give the write to
-# read clock ratio, and "odd" pairs the mesh clock with 2,517 ps.
+# read clock ratio, and "odd" pairs the mesh clock with 2,517 ps. make test runs the first seed of
+# each, and make regress the others.
 define common_fifo_soak_test
 TESTS += fifo_soak_$(1)_seed_$(5)
+REGRESS_TESTS += $(if $(filter-out $(firstword $(COMMON_FIFO_SOAK_SEEDS)),$(5)),fifo_soak_$(1)_seed_$(5))
 fifo_soak_$(1)_seed_$(5)_FILES  := dv/common/async_fifo_soak/tb_async_fifo_soak.f
 fifo_soak_$(1)_seed_$(5)_TOP    := tb_async_fifo_soak
 fifo_soak_$(1)_seed_$(5)_ARGS   := +wr_period=$(2) +rd_period=$(3) +resets=1500

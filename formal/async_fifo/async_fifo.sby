@@ -12,7 +12,7 @@ multiclock on
 proof: mode prove
 induction: depth 4
 cover: mode cover
-cover: depth 64
+cover: depth 96
 bmc_any: mode bmc
 bmc_any: depth 64
 
@@ -25,7 +25,7 @@ bmc_any: smtbmc yices
 [script]
 prove_start: read_slang --top chw_async_fifo_formal -D RESETS_AT_START chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 prove_running: read_slang --top chw_async_fifo_formal -D RESETS_WHILE_RUNNING chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
-prove_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
+prove_any: read_slang --top chw_async_fifo_formal -D RESETS_ANY_TIME chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 prove_restart: read_slang --top chw_async_fifo_formal -D RESTART_ONLY chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 cover_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv
 bmc_any: read_slang --top chw_async_fifo_formal chw_reset_sync.sv chw_sync2_late.sv chw_async_fifo.sv chw_async_fifo_formal_tag.sv chw_async_fifo_formal.sv

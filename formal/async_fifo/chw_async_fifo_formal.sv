@@ -21,6 +21,19 @@ module chw_async_fifo_formal (
   localparam int unsigned DEPTH = 4;
   localparam int unsigned POINTER_W = $clog2(DEPTH) + 1;
 
+  // Flush word {req, id, ack, ack_id}, with two-bit Gray-coded steps
+  localparam int unsigned ID_W = 2;
+  localparam int unsigned FLUSH_W = 2 * ID_W + 2;
+  localparam int unsigned ANSWER_W = ID_W + 1;
+  localparam int unsigned REQ = 2 * ID_W + 1;
+  localparam int unsigned ID = ID_W + 1;
+  localparam int unsigned ACK = ID_W;
+  localparam int unsigned ACK_ID = 0;
+  localparam logic [ID_W-1:0] LAST_STEP = 2'b11;
+  localparam logic [ANSWER_W-1:0] ANSWER_IDLE = '0;
+  localparam int unsigned LEVEL_W = 3;
+  localparam logic [LEVEL_W-1:0] LEVEL_DONE = 3'd4;
+
   // Flops on global_clk take every solver step (see the proof script)
   logic global_clk;
 
@@ -235,10 +248,10 @@ module chw_async_fifo_formal (
 `endif
 
   // Flush handshake
-  // Each side's flush word has two parts: its own request (raised with identifier 0, identifier chosen,
-  // dropped) and its answer to the other side (idle, acknowledging identifier 0, acknowledging
-  // identifier 1, dropped). After a reset of the sender the request only moves forward, and after a
-  // reset of the other side so does the answer. Each part changes one bit at a time, so a sample that
+  // Each side's flush word has two parts: its own request (raised at step 0, then steps 1 and 2,
+  // dropped) and its answer to the other side (idle, acknowledging step 0, 1 or 2, dropped). After
+  // a reset of the sender the request only moves forward, and after a reset of the other side so does
+  // the answer. Each part changes one bit at a time, so a sample that
   // mixes two words of one reset still shows a level that the sender has passed.
   //
   // Words sent before a later reset are still in flight after it, so we tag every stage of both
@@ -252,20 +265,20 @@ module chw_async_fifo_formal (
   // what is left over sits at level 0. Leftovers are the sender's last quiet word, and a stale answer
   // is the one the sender had when the other side was reset, since these tasks reset a side only
   // while both run.
-  localparam int unsigned REQ = 3;
-  localparam int unsigned ID = 2;
-  localparam int unsigned ACK = 1;
-  localparam int unsigned ACK_ID = 0;
-
-  function automatic logic [1:0] request_level(logic [3:0] flush);
-    return flush[REQ] ? (flush[ID] ? 2'd2 : 2'd1) : (flush[ID] ? 2'd3 : 2'd0);
+  // The unused code 10 has no level, like a word left over from before a reset
+  function automatic logic [LEVEL_W-1:0] step_level(logic [ID_W-1:0] step);
+    return step == 2'b10 ? '0 : LEVEL_W'({step[1], step[1] ^ step[0]}) + LEVEL_W'(1);
   endfunction
 
-  function automatic logic [1:0] answer_level(logic [3:0] flush);
-    return flush[ACK] ? (flush[ACK_ID] ? 2'd2 : 2'd1) : (flush[ACK_ID] ? 2'd3 : 2'd0);
+  function automatic logic [LEVEL_W-1:0] request_level(logic [FLUSH_W-1:0] flush);
+    return flush[REQ] ? step_level(flush[ID+:ID_W]) : (flush[ID+:ID_W] == LAST_STEP ? LEVEL_DONE : '0);
   endfunction
 
-  function automatic logic quiet(logic [3:0] flush);
+  function automatic logic [LEVEL_W-1:0] answer_level(logic [FLUSH_W-1:0] flush);
+    return flush[ACK] ? step_level(flush[ACK_ID+:ID_W]) : (flush[ACK_ID+:ID_W] == LAST_STEP ? LEVEL_DONE : '0);
+  endfunction
+
+  function automatic logic quiet(logic [FLUSH_W-1:0] flush);
     return !flush[REQ] && !flush[ACK];
   endfunction
 
@@ -370,26 +383,26 @@ module chw_async_fifo_formal (
   logic rd_fresh_previous_q;
 
   // Stages of each crossing, from the sender to the receiver's view
-  logic [3:0] wr_flush;
-  logic [3:0] wr_flush_previous;
-  logic [3:0] wr_flush_meta;
-  logic [3:0] wr_flush_sync;
-  logic [3:0] wr_flush_view;
-  logic [3:0] rd_flush;
-  logic [3:0] rd_flush_previous;
-  logic [3:0] rd_flush_meta;
-  logic [3:0] rd_flush_sync;
-  logic [3:0] rd_flush_view;
+  logic [FLUSH_W-1:0] wr_flush;
+  logic [FLUSH_W-1:0] wr_flush_previous;
+  logic [FLUSH_W-1:0] wr_flush_meta;
+  logic [FLUSH_W-1:0] wr_flush_sync;
+  logic [FLUSH_W-1:0] wr_flush_view;
+  logic [FLUSH_W-1:0] rd_flush;
+  logic [FLUSH_W-1:0] rd_flush_previous;
+  logic [FLUSH_W-1:0] rd_flush_meta;
+  logic [FLUSH_W-1:0] rd_flush_sync;
+  logic [FLUSH_W-1:0] rd_flush_view;
 
   assign wr_flush = dut.wr_rd_flush_q;
-  assign wr_flush_previous = dut.u_wr_to_rd_sync.previous_q[3:0];
-  assign wr_flush_meta = dut.u_wr_to_rd_sync.meta_q[3:0];
-  assign wr_flush_sync = dut.u_wr_to_rd_sync.sync_q[3:0];
+  assign wr_flush_previous = dut.u_wr_to_rd_sync.previous_q[FLUSH_W-1:0];
+  assign wr_flush_meta = dut.u_wr_to_rd_sync.meta_q[FLUSH_W-1:0];
+  assign wr_flush_sync = dut.u_wr_to_rd_sync.sync_q[FLUSH_W-1:0];
   assign wr_flush_view = dut.rd_view_q;
   assign rd_flush = dut.rd_wr_flush_q;
-  assign rd_flush_previous = dut.u_rd_to_wr_sync.previous_q[3:0];
-  assign rd_flush_meta = dut.u_rd_to_wr_sync.meta_q[3:0];
-  assign rd_flush_sync = dut.u_rd_to_wr_sync.sync_q[3:0];
+  assign rd_flush_previous = dut.u_rd_to_wr_sync.previous_q[FLUSH_W-1:0];
+  assign rd_flush_meta = dut.u_rd_to_wr_sync.meta_q[FLUSH_W-1:0];
+  assign rd_flush_sync = dut.u_rd_to_wr_sync.sync_q[FLUSH_W-1:0];
   assign rd_flush_view = dut.wr_view_q;
 
   // Ghost tags of the write side's crossing
@@ -410,8 +423,8 @@ module chw_async_fifo_formal (
   logic wr_answer_split_meta_q;
   logic wr_answer_split_sync_q;
   logic wr_answer_split_view_q;
-  logic [1:0] wr_stale_answer_q;
-  logic [1:0] wr_stale_answer;
+  logic [ANSWER_W-1:0] wr_stale_answer_q;
+  logic [ANSWER_W-1:0] wr_stale_answer;
   logic wr_current_meta_q;
   logic wr_current_sync_q;
   logic wr_fresh_meta_q;
@@ -421,11 +434,11 @@ module chw_async_fifo_formal (
   logic wr_zero_sync_q;
   logic wr_zero_view_q;
 
-  assign wr_word_mixed = dut.u_wr_to_rd_sync.captured[3:0] != dut.u_wr_to_rd_sync.in_async[3:0];
-  assign wr_answer_mixed = dut.u_wr_to_rd_sync.captured[1:0] != dut.u_wr_to_rd_sync.in_async[1:0];
-  assign wr_gray_mixed = dut.u_wr_to_rd_sync.captured[4+:POINTER_W] != dut.u_wr_to_rd_sync.in_async[4+:POINTER_W];
-  assign wr_split = dut.u_wr_to_rd_sync.captured[3:0] != dut.u_wr_to_rd_sync.in_async[3:0]
-      && dut.u_wr_to_rd_sync.captured[3:0] != dut.u_wr_to_rd_sync.previous_q[3:0] && !wr_new_previous;
+  assign wr_word_mixed = dut.u_wr_to_rd_sync.captured[FLUSH_W-1:0] != dut.u_wr_to_rd_sync.in_async[FLUSH_W-1:0];
+  assign wr_answer_mixed = dut.u_wr_to_rd_sync.captured[ANSWER_W-1:0] != dut.u_wr_to_rd_sync.in_async[ANSWER_W-1:0];
+  assign wr_gray_mixed = dut.u_wr_to_rd_sync.captured[FLUSH_W+:POINTER_W] != dut.u_wr_to_rd_sync.in_async[FLUSH_W+:POINTER_W];
+  assign wr_split = dut.u_wr_to_rd_sync.captured[FLUSH_W-1:0] != dut.u_wr_to_rd_sync.in_async[FLUSH_W-1:0]
+      && dut.u_wr_to_rd_sync.captured[FLUSH_W-1:0] != dut.u_wr_to_rd_sync.previous_q[FLUSH_W-1:0] && !wr_new_previous;
   assign wr_new_previous = !wr_reset_start;
   assign wr_current_previous = !wr_clear_now;
   assign wr_fresh_previous = wr_fresh_previous_q && !rd_reset_start;
@@ -495,10 +508,10 @@ module chw_async_fifo_formal (
   );
 
   // Last word before the sender's reset
-  logic [3:0] wr_last_q;
-  logic [3:0] wr_last;
+  logic [FLUSH_W-1:0] wr_last_q;
+  logic [FLUSH_W-1:0] wr_last;
 
-  assign wr_last = wr_reset_start ? dut.u_wr_to_rd_sync.previous_q[3:0] : wr_last_q;
+  assign wr_last = wr_reset_start ? dut.u_wr_to_rd_sync.previous_q[FLUSH_W-1:0] : wr_last_q;
 
   always_ff @(posedge global_clk) begin
     wr_last_q <= wr_last;
@@ -530,8 +543,8 @@ module chw_async_fifo_formal (
   );
 
   // A sample that mixes a stale answer with the first fresh one
-  assign wr_answer_split = dut.u_wr_to_rd_sync.captured[1:0] != dut.u_wr_to_rd_sync.in_async[1:0]
-      && dut.u_wr_to_rd_sync.captured[1:0] != dut.u_wr_to_rd_sync.previous_q[1:0] && wr_fresh_q && !wr_fresh_previous;
+  assign wr_answer_split = dut.u_wr_to_rd_sync.captured[ANSWER_W-1:0] != dut.u_wr_to_rd_sync.in_async[ANSWER_W-1:0]
+      && dut.u_wr_to_rd_sync.captured[ANSWER_W-1:0] != dut.u_wr_to_rd_sync.previous_q[ANSWER_W-1:0] && wr_fresh_q && !wr_fresh_previous;
 
   chw_async_fifo_formal_tag u_wr_answer_split_meta (
       .global_clk(global_clk),
@@ -558,7 +571,7 @@ module chw_async_fifo_formal (
   );
 
   // Answer when the other side's reset made it stale
-  assign wr_stale_answer = rd_reset_start ? wr_flush[1:0] : wr_stale_answer_q;
+  assign wr_stale_answer = rd_reset_start ? wr_flush[ANSWER_W-1:0] : wr_stale_answer_q;
 
   always_ff @(posedge global_clk) begin
     wr_stale_answer_q <= wr_stale_answer;
@@ -594,8 +607,8 @@ module chw_async_fifo_formal (
   logic rd_answer_split_meta_q;
   logic rd_answer_split_sync_q;
   logic rd_answer_split_view_q;
-  logic [1:0] rd_stale_answer_q;
-  logic [1:0] rd_stale_answer;
+  logic [ANSWER_W-1:0] rd_stale_answer_q;
+  logic [ANSWER_W-1:0] rd_stale_answer;
   logic rd_current_meta_q;
   logic rd_current_sync_q;
   logic rd_fresh_meta_q;
@@ -605,11 +618,11 @@ module chw_async_fifo_formal (
   logic rd_zero_sync_q;
   logic rd_zero_view_q;
 
-  assign rd_word_mixed = dut.u_rd_to_wr_sync.captured[3:0] != dut.u_rd_to_wr_sync.in_async[3:0];
-  assign rd_answer_mixed = dut.u_rd_to_wr_sync.captured[1:0] != dut.u_rd_to_wr_sync.in_async[1:0];
-  assign rd_gray_mixed = dut.u_rd_to_wr_sync.captured[4+:POINTER_W] != dut.u_rd_to_wr_sync.in_async[4+:POINTER_W];
-  assign rd_split = dut.u_rd_to_wr_sync.captured[3:0] != dut.u_rd_to_wr_sync.in_async[3:0]
-      && dut.u_rd_to_wr_sync.captured[3:0] != dut.u_rd_to_wr_sync.previous_q[3:0] && !rd_new_previous;
+  assign rd_word_mixed = dut.u_rd_to_wr_sync.captured[FLUSH_W-1:0] != dut.u_rd_to_wr_sync.in_async[FLUSH_W-1:0];
+  assign rd_answer_mixed = dut.u_rd_to_wr_sync.captured[ANSWER_W-1:0] != dut.u_rd_to_wr_sync.in_async[ANSWER_W-1:0];
+  assign rd_gray_mixed = dut.u_rd_to_wr_sync.captured[FLUSH_W+:POINTER_W] != dut.u_rd_to_wr_sync.in_async[FLUSH_W+:POINTER_W];
+  assign rd_split = dut.u_rd_to_wr_sync.captured[FLUSH_W-1:0] != dut.u_rd_to_wr_sync.in_async[FLUSH_W-1:0]
+      && dut.u_rd_to_wr_sync.captured[FLUSH_W-1:0] != dut.u_rd_to_wr_sync.previous_q[FLUSH_W-1:0] && !rd_new_previous;
   assign rd_new_previous = !rd_reset_start;
   assign rd_current_previous = !rd_clear_now;
   assign rd_fresh_previous = rd_fresh_previous_q && !wr_reset_start;
@@ -679,10 +692,10 @@ module chw_async_fifo_formal (
   );
 
   // Last word before the sender's reset
-  logic [3:0] rd_last_q;
-  logic [3:0] rd_last;
+  logic [FLUSH_W-1:0] rd_last_q;
+  logic [FLUSH_W-1:0] rd_last;
 
-  assign rd_last = rd_reset_start ? dut.u_rd_to_wr_sync.previous_q[3:0] : rd_last_q;
+  assign rd_last = rd_reset_start ? dut.u_rd_to_wr_sync.previous_q[FLUSH_W-1:0] : rd_last_q;
 
   always_ff @(posedge global_clk) begin
     rd_last_q <= rd_last;
@@ -714,8 +727,8 @@ module chw_async_fifo_formal (
   );
 
   // A sample that mixes a stale answer with the first fresh one
-  assign rd_answer_split = dut.u_rd_to_wr_sync.captured[1:0] != dut.u_rd_to_wr_sync.in_async[1:0]
-      && dut.u_rd_to_wr_sync.captured[1:0] != dut.u_rd_to_wr_sync.previous_q[1:0] && rd_fresh_q && !rd_fresh_previous;
+  assign rd_answer_split = dut.u_rd_to_wr_sync.captured[ANSWER_W-1:0] != dut.u_rd_to_wr_sync.in_async[ANSWER_W-1:0]
+      && dut.u_rd_to_wr_sync.captured[ANSWER_W-1:0] != dut.u_rd_to_wr_sync.previous_q[ANSWER_W-1:0] && rd_fresh_q && !rd_fresh_previous;
 
   chw_async_fifo_formal_tag u_rd_answer_split_meta (
       .global_clk(global_clk),
@@ -742,7 +755,7 @@ module chw_async_fifo_formal (
   );
 
   // Answer when the other side's reset made it stale
-  assign rd_stale_answer = wr_reset_start ? rd_flush[1:0] : rd_stale_answer_q;
+  assign rd_stale_answer = wr_reset_start ? rd_flush[ANSWER_W-1:0] : rd_stale_answer_q;
 
   always_ff @(posedge global_clk) begin
     rd_stale_answer_q <= rd_stale_answer;
@@ -785,55 +798,52 @@ module chw_async_fifo_formal (
   end
 
   // Levels as they count
-  logic [1:0] wr_request;
-  logic [1:0] wr_request_previous;
-  logic [1:0] wr_request_meta;
-  logic [1:0] wr_request_sync;
-  logic [1:0] wr_request_view;
-  logic [1:0] wr_answer;
-  logic [1:0] wr_answer_previous;
-  logic [1:0] wr_answer_meta;
-  logic [1:0] wr_answer_sync;
-  logic [1:0] wr_answer_view;
-  logic [1:0] rd_request;
-  logic [1:0] rd_request_previous;
-  logic [1:0] rd_request_meta;
-  logic [1:0] rd_request_sync;
-  logic [1:0] rd_request_view;
-  logic [1:0] rd_answer;
-  logic [1:0] rd_answer_previous;
-  logic [1:0] rd_answer_meta;
-  logic [1:0] rd_answer_sync;
-  logic [1:0] rd_answer_view;
+  logic [LEVEL_W-1:0] wr_request;
+  logic [LEVEL_W-1:0] wr_request_previous;
+  logic [LEVEL_W-1:0] wr_request_meta;
+  logic [LEVEL_W-1:0] wr_request_sync;
+  logic [LEVEL_W-1:0] wr_request_view;
+  logic [LEVEL_W-1:0] wr_answer;
+  logic [LEVEL_W-1:0] wr_answer_previous;
+  logic [LEVEL_W-1:0] wr_answer_meta;
+  logic [LEVEL_W-1:0] wr_answer_sync;
+  logic [LEVEL_W-1:0] wr_answer_view;
+  logic [LEVEL_W-1:0] rd_request;
+  logic [LEVEL_W-1:0] rd_request_previous;
+  logic [LEVEL_W-1:0] rd_request_meta;
+  logic [LEVEL_W-1:0] rd_request_sync;
+  logic [LEVEL_W-1:0] rd_request_view;
+  logic [LEVEL_W-1:0] rd_answer;
+  logic [LEVEL_W-1:0] rd_answer_previous;
+  logic [LEVEL_W-1:0] rd_answer_meta;
+  logic [LEVEL_W-1:0] rd_answer_sync;
+  logic [LEVEL_W-1:0] rd_answer_view;
 
   assign wr_request = request_level(wr_flush);
-  assign wr_request_previous = wr_new_previous ? request_level(wr_flush_previous) : 2'd0;
-  assign wr_request_meta = (wr_new_meta_q && !wr_zero_meta_q) ? request_level(wr_flush_meta) : 2'd0;
-  assign wr_request_sync = (wr_new_sync_q && !wr_zero_sync_q) ? request_level(wr_flush_sync) : 2'd0;
-  assign wr_request_view = (wr_new_view_q && !wr_zero_view_q) ? request_level(wr_flush_view) : 2'd0;
-  assign wr_answer = wr_fresh_q ? answer_level(wr_flush) : 2'd0;
-  assign wr_answer_previous = (wr_new_previous && wr_fresh_previous) ? answer_level(wr_flush_previous) : 2'd0;
-  assign wr_answer_meta = (wr_new_meta_q && wr_fresh_meta_q && !wr_zero_meta_q) ? answer_level(wr_flush_meta) : 2'd0;
-  assign wr_answer_sync = (wr_new_sync_q && wr_fresh_sync_q && !wr_zero_sync_q) ? answer_level(wr_flush_sync) : 2'd0;
-  assign wr_answer_view = (wr_new_view_q && wr_fresh_view_q && !wr_zero_view_q) ? answer_level(wr_flush_view) : 2'd0;
+  assign wr_request_previous = wr_new_previous ? request_level(wr_flush_previous) : '0;
+  assign wr_request_meta = (wr_new_meta_q && !wr_zero_meta_q) ? request_level(wr_flush_meta) : '0;
+  assign wr_request_sync = (wr_new_sync_q && !wr_zero_sync_q) ? request_level(wr_flush_sync) : '0;
+  assign wr_request_view = (wr_new_view_q && !wr_zero_view_q) ? request_level(wr_flush_view) : '0;
+  assign wr_answer = wr_fresh_q ? answer_level(wr_flush) : '0;
+  assign wr_answer_previous = (wr_new_previous && wr_fresh_previous) ? answer_level(wr_flush_previous) : '0;
+  assign wr_answer_meta = (wr_new_meta_q && wr_fresh_meta_q && !wr_zero_meta_q) ? answer_level(wr_flush_meta) : '0;
+  assign wr_answer_sync = (wr_new_sync_q && wr_fresh_sync_q && !wr_zero_sync_q) ? answer_level(wr_flush_sync) : '0;
+  assign wr_answer_view = (wr_new_view_q && wr_fresh_view_q && !wr_zero_view_q) ? answer_level(wr_flush_view) : '0;
   assign rd_request = request_level(rd_flush);
-  assign rd_request_previous = rd_new_previous ? request_level(rd_flush_previous) : 2'd0;
-  assign rd_request_meta = (rd_new_meta_q && !rd_zero_meta_q) ? request_level(rd_flush_meta) : 2'd0;
-  assign rd_request_sync = (rd_new_sync_q && !rd_zero_sync_q) ? request_level(rd_flush_sync) : 2'd0;
-  assign rd_request_view = (rd_new_view_q && !rd_zero_view_q) ? request_level(rd_flush_view) : 2'd0;
-  assign rd_answer = rd_fresh_q ? answer_level(rd_flush) : 2'd0;
-  assign rd_answer_previous = (rd_new_previous && rd_fresh_previous) ? answer_level(rd_flush_previous) : 2'd0;
-  assign rd_answer_meta = (rd_new_meta_q && rd_fresh_meta_q && !rd_zero_meta_q) ? answer_level(rd_flush_meta) : 2'd0;
-  assign rd_answer_sync = (rd_new_sync_q && rd_fresh_sync_q && !rd_zero_sync_q) ? answer_level(rd_flush_sync) : 2'd0;
-  assign rd_answer_view = (rd_new_view_q && rd_fresh_view_q && !rd_zero_view_q) ? answer_level(rd_flush_view) : 2'd0;
+  assign rd_request_previous = rd_new_previous ? request_level(rd_flush_previous) : '0;
+  assign rd_request_meta = (rd_new_meta_q && !rd_zero_meta_q) ? request_level(rd_flush_meta) : '0;
+  assign rd_request_sync = (rd_new_sync_q && !rd_zero_sync_q) ? request_level(rd_flush_sync) : '0;
+  assign rd_request_view = (rd_new_view_q && !rd_zero_view_q) ? request_level(rd_flush_view) : '0;
+  assign rd_answer = rd_fresh_q ? answer_level(rd_flush) : '0;
+  assign rd_answer_previous = (rd_new_previous && rd_fresh_previous) ? answer_level(rd_flush_previous) : '0;
+  assign rd_answer_meta = (rd_new_meta_q && rd_fresh_meta_q && !rd_zero_meta_q) ? answer_level(rd_flush_meta) : '0;
+  assign rd_answer_sync = (rd_new_sync_q && rd_fresh_sync_q && !rd_zero_sync_q) ? answer_level(rd_flush_sync) : '0;
+  assign rd_answer_view = (rd_new_view_q && rd_fresh_view_q && !rd_zero_view_q) ? answer_level(rd_flush_view) : '0;
 
   // The invariants of a reset episode hold only in the tasks whose resets come from a clean state
 `ifdef RESETS_FROM_CLEAN_STATE
   always_comb begin
     if (!start_q) begin
-      write_id_chosen : assert (wr_flush[ID] == dut.wr_chosen_q && (dut.wr_chosen_q || wr_flush[REQ]));
-      read_id_chosen : assert (rd_flush[ID] == dut.rd_chosen_q && (dut.rd_chosen_q || rd_flush[REQ]));
-
       // Tags only age along a crossing, and a receiver's reset value is its oldest word
       write_tags_in_order :
       assert ((!wr_zero_meta_q || (wr_zero_sync_q && wr_zero_view_q)) && (!wr_zero_sync_q || wr_zero_view_q)
@@ -891,7 +901,7 @@ module chw_async_fifo_formal (
       // Once both sides run, every stage holds its sender's last word
       if (!reset_episode_q && wr_reset_n && rd_reset_n) begin
         handshake_done_when_running :
-        assert (quiet(wr_flush) && wr_flush[ID] && quiet(rd_flush) && rd_flush[ID]
+        assert (quiet(wr_flush) && wr_flush[ID+:ID_W] == LAST_STEP && quiet(rd_flush) && rd_flush[ID+:ID_W] == LAST_STEP
             && wr_flush_previous == wr_flush && wr_flush_meta == wr_flush && wr_flush_sync == wr_flush
             && wr_flush_view == wr_flush && rd_flush_previous == rd_flush && rd_flush_meta == rd_flush
             && rd_flush_sync == rd_flush && rd_flush_view == rd_flush
@@ -901,16 +911,10 @@ module chw_async_fifo_formal (
       end
 
       // Each step of a side follows what its view shows of the other
-      write_chose_after_ack : assert (!wr_live || wr_request < 2 || rd_answer_view >= 1);
-      write_dropped_after_ack : assert (!wr_live || wr_request < 3 || rd_answer_view >= 2);
-      write_ack_after_request : assert (wr_answer < 1 || rd_request_view >= 1);
-      write_ack_id_seen : assert (wr_answer < 2 || rd_request_view >= 2);
-      write_ack_dropped_seen : assert (wr_answer < 3 || rd_request_view == 3);
-      read_chose_after_ack : assert (!rd_live || rd_request < 2 || wr_answer_view >= 1);
-      read_dropped_after_ack : assert (!rd_live || rd_request < 3 || wr_answer_view >= 2);
-      read_ack_after_request : assert (rd_answer < 1 || wr_request_view >= 1);
-      read_ack_id_seen : assert (rd_answer < 2 || wr_request_view >= 2);
-      read_ack_dropped_seen : assert (rd_answer < 3 || wr_request_view == 3);
+      write_steps_after_ack : assert (!wr_live || wr_request <= rd_answer_view + LEVEL_W'(1));
+      write_answer_seen : assert (wr_answer <= rd_request_view);
+      read_steps_after_ack : assert (!rd_live || rd_request <= wr_answer_view + LEVEL_W'(1));
+      read_answer_seen : assert (rd_answer <= wr_request_view);
 
       // A stale answer acknowledges nothing
       write_answer_split_between :
@@ -928,51 +932,51 @@ module chw_async_fifo_formal (
           && (rd_zero_view_q || !rd_new_view_q || !rd_answer_split_view_q || (!rd_fresh_view_q && rd_fresh_sync_q
               && !rd_zero_sync_q)));
       write_stale_answers :
-      assert ((!wr_stale_answer[1] && (!(wr_live && rd_live) || wr_stale_answer == 2'b00)
-          && (wr_fresh_q || wr_flush[1:0] == wr_stale_answer)
-          && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[1:0] == wr_stale_answer)
+      assert ((!wr_stale_answer[ACK] && (!(wr_live && rd_live) || wr_stale_answer == ANSWER_IDLE)
+          && (wr_fresh_q || wr_flush[ANSWER_W-1:0] == wr_stale_answer)
+          && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[ANSWER_W-1:0] == wr_stale_answer)
           && (wr_zero_meta_q || !wr_new_meta_q || wr_fresh_meta_q
-          || (wr_answer_split_meta_q ? wr_flush_meta[1:0] != wr_stale_answer
-              : wr_flush_meta[1:0] == wr_stale_answer))
+          || (wr_answer_split_meta_q ? wr_flush_meta[ANSWER_W-1:0] != wr_stale_answer
+              : wr_flush_meta[ANSWER_W-1:0] == wr_stale_answer))
           && (wr_zero_sync_q || !wr_new_sync_q || wr_fresh_sync_q
-          || (wr_answer_split_sync_q ? wr_flush_sync[1:0] != wr_stale_answer
-              : wr_flush_sync[1:0] == wr_stale_answer))
+          || (wr_answer_split_sync_q ? wr_flush_sync[ANSWER_W-1:0] != wr_stale_answer
+              : wr_flush_sync[ANSWER_W-1:0] == wr_stale_answer))
           && (wr_zero_view_q || !wr_new_view_q || wr_fresh_view_q
-          || (wr_answer_split_view_q ? wr_flush_view[1:0] != wr_stale_answer
-              : wr_flush_view[1:0] == wr_stale_answer))));
+          || (wr_answer_split_view_q ? wr_flush_view[ANSWER_W-1:0] != wr_stale_answer
+              : wr_flush_view[ANSWER_W-1:0] == wr_stale_answer))));
       write_answer_split_unsettled :
       assert (wr_zero_sync_q || !wr_new_sync_q || !wr_answer_split_sync_q || wr_fresh_sync_q
           || wr_flush_sync != wr_flush_view);
       read_stale_answers :
-      assert ((!rd_stale_answer[1] && (!(rd_live && wr_live) || rd_stale_answer == 2'b00)
-          && (rd_fresh_q || rd_flush[1:0] == rd_stale_answer)
-          && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[1:0] == rd_stale_answer)
+      assert ((!rd_stale_answer[ACK] && (!(rd_live && wr_live) || rd_stale_answer == ANSWER_IDLE)
+          && (rd_fresh_q || rd_flush[ANSWER_W-1:0] == rd_stale_answer)
+          && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[ANSWER_W-1:0] == rd_stale_answer)
           && (rd_zero_meta_q || !rd_new_meta_q || rd_fresh_meta_q
-          || (rd_answer_split_meta_q ? rd_flush_meta[1:0] != rd_stale_answer
-              : rd_flush_meta[1:0] == rd_stale_answer))
+          || (rd_answer_split_meta_q ? rd_flush_meta[ANSWER_W-1:0] != rd_stale_answer
+              : rd_flush_meta[ANSWER_W-1:0] == rd_stale_answer))
           && (rd_zero_sync_q || !rd_new_sync_q || rd_fresh_sync_q
-          || (rd_answer_split_sync_q ? rd_flush_sync[1:0] != rd_stale_answer
-              : rd_flush_sync[1:0] == rd_stale_answer))
+          || (rd_answer_split_sync_q ? rd_flush_sync[ANSWER_W-1:0] != rd_stale_answer
+              : rd_flush_sync[ANSWER_W-1:0] == rd_stale_answer))
           && (rd_zero_view_q || !rd_new_view_q || rd_fresh_view_q
-          || (rd_answer_split_view_q ? rd_flush_view[1:0] != rd_stale_answer
-              : rd_flush_view[1:0] == rd_stale_answer))));
+          || (rd_answer_split_view_q ? rd_flush_view[ANSWER_W-1:0] != rd_stale_answer
+              : rd_flush_view[ANSWER_W-1:0] == rd_stale_answer))));
       read_answer_split_unsettled :
       assert (rd_zero_sync_q || !rd_new_sync_q || !rd_answer_split_sync_q || rd_fresh_sync_q
           || rd_flush_sync != rd_flush_view);
 
       // A side reset in this episode answers nothing until it sees a word of the other side's reset
       write_live_answer :
-      assert (!wr_live || ((wr_fresh_q || wr_flush[1:0] == 2'b00)
-          && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[1:0] == 2'b00)
-          && (wr_zero_meta_q || !wr_new_meta_q || wr_fresh_meta_q || wr_flush_meta[1:0] == 2'b00)
-          && (wr_zero_sync_q || !wr_new_sync_q || wr_fresh_sync_q || wr_flush_sync[1:0] == 2'b00)
-          && (wr_zero_view_q || !wr_new_view_q || wr_fresh_view_q || wr_flush_view[1:0] == 2'b00)));
+      assert (!wr_live || ((wr_fresh_q || wr_flush[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (!wr_new_previous || wr_fresh_previous || wr_flush_previous[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_meta_q || !wr_new_meta_q || wr_fresh_meta_q || wr_flush_meta[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_sync_q || !wr_new_sync_q || wr_fresh_sync_q || wr_flush_sync[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_view_q || !wr_new_view_q || wr_fresh_view_q || wr_flush_view[ANSWER_W-1:0] == ANSWER_IDLE)));
       read_live_answer :
-      assert (!rd_live || ((rd_fresh_q || rd_flush[1:0] == 2'b00)
-          && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[1:0] == 2'b00)
-          && (rd_zero_meta_q || !rd_new_meta_q || rd_fresh_meta_q || rd_flush_meta[1:0] == 2'b00)
-          && (rd_zero_sync_q || !rd_new_sync_q || rd_fresh_sync_q || rd_flush_sync[1:0] == 2'b00)
-          && (rd_zero_view_q || !rd_new_view_q || rd_fresh_view_q || rd_flush_view[1:0] == 2'b00)));
+      assert (!rd_live || ((rd_fresh_q || rd_flush[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (!rd_new_previous || rd_fresh_previous || rd_flush_previous[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_meta_q || !rd_new_meta_q || rd_fresh_meta_q || rd_flush_meta[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_sync_q || !rd_new_sync_q || rd_fresh_sync_q || rd_flush_sync[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_view_q || !rd_new_view_q || rd_fresh_view_q || rd_flush_view[ANSWER_W-1:0] == ANSWER_IDLE)));
 
       // A fresh answer to a side reset in this episode has acknowledged its request
       write_fresh_answers_acknowledge :
@@ -999,41 +1003,41 @@ module chw_async_fifo_formal (
           && (wr_zero_sync_q || wr_new_sync_q) && (wr_zero_view_q || wr_new_view_q)
           && rd_new_previous && (rd_zero_meta_q || rd_new_meta_q)
           && (rd_zero_sync_q || rd_new_sync_q) && (rd_zero_view_q || rd_new_view_q)
-          && (wr_fresh_q || wr_flush[1:0] == 2'b00) && (wr_fresh_previous || wr_flush_previous[1:0] == 2'b00)
-          && (wr_zero_meta_q || wr_fresh_meta_q || wr_flush_meta[1:0] == 2'b00)
-          && (wr_zero_sync_q || wr_fresh_sync_q || wr_flush_sync[1:0] == 2'b00)
-          && (wr_zero_view_q || wr_fresh_view_q || wr_flush_view[1:0] == 2'b00)
-          && (rd_fresh_q || rd_flush[1:0] == 2'b00) && (rd_fresh_previous || rd_flush_previous[1:0] == 2'b00)
-          && (rd_zero_meta_q || rd_fresh_meta_q || rd_flush_meta[1:0] == 2'b00)
-          && (rd_zero_sync_q || rd_fresh_sync_q || rd_flush_sync[1:0] == 2'b00)
-          && (rd_zero_view_q || rd_fresh_view_q || rd_flush_view[1:0] == 2'b00)));
+          && (wr_fresh_q || wr_flush[ANSWER_W-1:0] == ANSWER_IDLE) && (wr_fresh_previous || wr_flush_previous[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_meta_q || wr_fresh_meta_q || wr_flush_meta[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_sync_q || wr_fresh_sync_q || wr_flush_sync[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_view_q || wr_fresh_view_q || wr_flush_view[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_fresh_q || rd_flush[ANSWER_W-1:0] == ANSWER_IDLE) && (rd_fresh_previous || rd_flush_previous[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_meta_q || rd_fresh_meta_q || rd_flush_meta[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_sync_q || rd_fresh_sync_q || rd_flush_sync[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_view_q || rd_fresh_view_q || rd_flush_view[ANSWER_W-1:0] == ANSWER_IDLE)));
       write_done_before : assert (wr_live || wr_started_q);
       read_done_before : assert (rd_live || rd_started_q);
       later_episode_started : assert (initial_episode || (wr_started_q && rd_started_q));
       write_live_or_done :
-      assert (wr_live || (wr_request == 3 && wr_request_previous == 3
-          && (wr_zero_meta_q || wr_request_meta == 3) && (wr_zero_sync_q || wr_request_sync == 3)
-          && (wr_zero_view_q || wr_request_view == 3)));
+      assert (wr_live || (wr_request == LEVEL_DONE && wr_request_previous == LEVEL_DONE
+          && (wr_zero_meta_q || wr_request_meta == LEVEL_DONE) && (wr_zero_sync_q || wr_request_sync == LEVEL_DONE)
+          && (wr_zero_view_q || wr_request_view == LEVEL_DONE)));
       read_live_or_done :
-      assert (rd_live || (rd_request == 3 && rd_request_previous == 3
-          && (rd_zero_meta_q || rd_request_meta == 3) && (rd_zero_sync_q || rd_request_sync == 3)
-          && (rd_zero_view_q || rd_request_view == 3)));
+      assert (rd_live || (rd_request == LEVEL_DONE && rd_request_previous == LEVEL_DONE
+          && (rd_zero_meta_q || rd_request_meta == LEVEL_DONE) && (rd_zero_sync_q || rd_request_sync == LEVEL_DONE)
+          && (rd_zero_view_q || rd_request_view == LEVEL_DONE)));
       write_idle_answer :
       assert (rd_live || (wr_fresh_q && wr_fresh_previous && (!wr_new_meta_q || wr_zero_meta_q || wr_fresh_meta_q)
           && (!wr_new_sync_q || wr_zero_sync_q || wr_fresh_sync_q)
           && (!wr_new_view_q || wr_zero_view_q || wr_fresh_view_q)
-          && wr_flush[1:0] == 2'b00 && (!wr_new_previous || wr_flush_previous[1:0] == 2'b00)
-          && (wr_zero_meta_q || !wr_new_meta_q || wr_flush_meta[1:0] == 2'b00)
-          && (wr_zero_sync_q || !wr_new_sync_q || wr_flush_sync[1:0] == 2'b00)
-          && (wr_zero_view_q || !wr_new_view_q || wr_flush_view[1:0] == 2'b00)));
+          && wr_flush[ANSWER_W-1:0] == ANSWER_IDLE && (!wr_new_previous || wr_flush_previous[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_meta_q || !wr_new_meta_q || wr_flush_meta[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_sync_q || !wr_new_sync_q || wr_flush_sync[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (wr_zero_view_q || !wr_new_view_q || wr_flush_view[ANSWER_W-1:0] == ANSWER_IDLE)));
       read_idle_answer :
       assert (wr_live || (rd_fresh_q && rd_fresh_previous && (!rd_new_meta_q || rd_zero_meta_q || rd_fresh_meta_q)
           && (!rd_new_sync_q || rd_zero_sync_q || rd_fresh_sync_q)
           && (!rd_new_view_q || rd_zero_view_q || rd_fresh_view_q)
-          && rd_flush[1:0] == 2'b00 && (!rd_new_previous || rd_flush_previous[1:0] == 2'b00)
-          && (rd_zero_meta_q || !rd_new_meta_q || rd_flush_meta[1:0] == 2'b00)
-          && (rd_zero_sync_q || !rd_new_sync_q || rd_flush_sync[1:0] == 2'b00)
-          && (rd_zero_view_q || !rd_new_view_q || rd_flush_view[1:0] == 2'b00)));
+          && rd_flush[ANSWER_W-1:0] == ANSWER_IDLE && (!rd_new_previous || rd_flush_previous[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_meta_q || !rd_new_meta_q || rd_flush_meta[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_sync_q || !rd_new_sync_q || rd_flush_sync[ANSWER_W-1:0] == ANSWER_IDLE)
+          && (rd_zero_view_q || !rd_new_view_q || rd_flush_view[ANSWER_W-1:0] == ANSWER_IDLE)));
 
       // Zero and stale pointers reach only a receiver that still waits for its own request
       write_stale_words_unused :
@@ -1048,7 +1052,7 @@ module chw_async_fifo_formal (
   end
 
   // Pointers and entries
-  // A side clears its pointer before it chooses its identifier or acknowledges, and keeps it at
+  // A side clears its pointer before it leaves step 0 or acknowledges, and keeps it at
   // zero until its own word and its view of the other side are quiet (for the read side, also until
   // the write side may run). A side that has not flushed yet while the other has still waits for an
   // acknowledgement. While both or neither have flushed in the episode, each quiet, current stage's
@@ -1076,19 +1080,19 @@ module chw_async_fifo_formal (
   assign rd_usable_previous = quiet(rd_flush_previous) && rd_current_previous;
   assign rd_usable_meta = !rd_zero_meta_q && quiet(rd_flush_meta) && rd_current_meta_q;
   assign rd_usable_sync = !rd_zero_sync_q && quiet(rd_flush_sync) && rd_current_sync_q;
-  assign wr_count_previous = to_binary(dut.u_wr_to_rd_sync.previous_q[4+:POINTER_W]);
-  assign wr_count_meta = to_binary(dut.u_wr_to_rd_sync.meta_q[4+:POINTER_W]);
-  assign wr_count_sync = to_binary(dut.u_wr_to_rd_sync.sync_q[4+:POINTER_W]);
-  assign rd_count_previous = to_binary(dut.u_rd_to_wr_sync.previous_q[4+:POINTER_W]);
-  assign rd_count_meta = to_binary(dut.u_rd_to_wr_sync.meta_q[4+:POINTER_W]);
-  assign rd_count_sync = to_binary(dut.u_rd_to_wr_sync.sync_q[4+:POINTER_W]);
+  assign wr_count_previous = to_binary(dut.u_wr_to_rd_sync.previous_q[FLUSH_W+:POINTER_W]);
+  assign wr_count_meta = to_binary(dut.u_wr_to_rd_sync.meta_q[FLUSH_W+:POINTER_W]);
+  assign wr_count_sync = to_binary(dut.u_wr_to_rd_sync.sync_q[FLUSH_W+:POINTER_W]);
+  assign rd_count_previous = to_binary(dut.u_rd_to_wr_sync.previous_q[FLUSH_W+:POINTER_W]);
+  assign rd_count_meta = to_binary(dut.u_rd_to_wr_sync.meta_q[FLUSH_W+:POINTER_W]);
+  assign rd_count_sync = to_binary(dut.u_rd_to_wr_sync.sync_q[FLUSH_W+:POINTER_W]);
 
   always_comb begin
     if (!start_q) begin
       write_flushed_started : assert (!wr_flushed_q || wr_started_q);
       read_flushed_started : assert (!rd_flushed_q || rd_started_q);
-      write_flushed_when_chosen : assert (!wr_live || wr_request < 2 || wr_flushed_q);
-      read_flushed_when_chosen : assert (!rd_live || rd_request < 2 || rd_flushed_q);
+      write_flushed_when_stepped : assert (!wr_live || wr_request < 2 || wr_flushed_q);
+      read_flushed_when_stepped : assert (!rd_live || rd_request < 2 || rd_flushed_q);
       write_flushed_when_acked : assert (wr_answer < 1 || wr_flushed_q);
       read_flushed_when_acked : assert (rd_answer < 1 || rd_flushed_q);
       write_flushed_sees_new :
@@ -1117,7 +1121,7 @@ module chw_async_fifo_formal (
       // Every word left over from before a reset is the sender's last one, which was quiet
       write_leftovers_last :
       assert (((wr_new_previous && (wr_zero_meta_q || wr_new_meta_q) && (wr_zero_sync_q || wr_new_sync_q)
-          && (wr_zero_view_q || wr_new_view_q)) || (quiet(wr_last) && wr_last[ID]))
+          && (wr_zero_view_q || wr_new_view_q)) || (quiet(wr_last) && wr_last[ID+:ID_W] == LAST_STEP))
           && (wr_new_previous || wr_flush_previous == wr_last)
           && (wr_zero_meta_q || wr_new_meta_q
               || (wr_split_meta_q ? wr_flush_meta != wr_last : wr_flush_meta == wr_last))
@@ -1127,7 +1131,7 @@ module chw_async_fifo_formal (
               || (wr_split_view_q ? wr_flush_view != wr_last : wr_flush_view == wr_last)));
       read_leftovers_last :
       assert (((rd_new_previous && (rd_zero_meta_q || rd_new_meta_q) && (rd_zero_sync_q || rd_new_sync_q)
-          && (rd_zero_view_q || rd_new_view_q)) || (quiet(rd_last) && rd_last[ID]))
+          && (rd_zero_view_q || rd_new_view_q)) || (quiet(rd_last) && rd_last[ID+:ID_W] == LAST_STEP))
           && (rd_new_previous || rd_flush_previous == rd_last)
           && (rd_zero_meta_q || rd_new_meta_q
               || (rd_split_meta_q ? rd_flush_meta != rd_last : rd_flush_meta == rd_last))
@@ -1198,12 +1202,12 @@ module chw_async_fifo_formal (
     if (!start_q && !reset_episode_q && wr_reset_n && rd_reset_n) begin
       running_words_settled :
       assert (!dut.wr_rd_flush_q.req && !dut.wr_rd_flush_q.ack && !dut.rd_wr_flush_q.req && !dut.rd_wr_flush_q.ack
-          && dut.u_wr_to_rd_sync.previous_q[3:0] == dut.wr_rd_flush_q
-          && dut.u_wr_to_rd_sync.meta_q[3:0] == dut.wr_rd_flush_q
-          && dut.u_wr_to_rd_sync.sync_q[3:0] == dut.wr_rd_flush_q && dut.rd_view_q == dut.wr_rd_flush_q
-          && dut.u_rd_to_wr_sync.previous_q[3:0] == dut.rd_wr_flush_q
-          && dut.u_rd_to_wr_sync.meta_q[3:0] == dut.rd_wr_flush_q
-          && dut.u_rd_to_wr_sync.sync_q[3:0] == dut.rd_wr_flush_q && dut.wr_view_q == dut.rd_wr_flush_q);
+          && dut.u_wr_to_rd_sync.previous_q[FLUSH_W-1:0] == dut.wr_rd_flush_q
+          && dut.u_wr_to_rd_sync.meta_q[FLUSH_W-1:0] == dut.wr_rd_flush_q
+          && dut.u_wr_to_rd_sync.sync_q[FLUSH_W-1:0] == dut.wr_rd_flush_q && dut.rd_view_q == dut.wr_rd_flush_q
+          && dut.u_rd_to_wr_sync.previous_q[FLUSH_W-1:0] == dut.rd_wr_flush_q
+          && dut.u_rd_to_wr_sync.meta_q[FLUSH_W-1:0] == dut.rd_wr_flush_q
+          && dut.u_rd_to_wr_sync.sync_q[FLUSH_W-1:0] == dut.rd_wr_flush_q && dut.wr_view_q == dut.rd_wr_flush_q);
     end
   end
 
@@ -1214,7 +1218,7 @@ module chw_async_fifo_formal (
 
 `ifdef RESTART_ONLY
   // A side runs only once the other side has settled on a word of its present attempt, or holds nothing
-  // older. Its request may have been dropped on an answer to an earlier attempt (see the covers below).
+  // older.
   logic write_attempt_in_reader;
   logic read_attempt_in_writer;
 
@@ -1231,23 +1235,31 @@ module chw_async_fifo_formal (
   end
 `endif
 
+`ifndef RESETS_ANY_TIME
+  // A side drops its request only on an answer to a word of its present attempt. The task with
+  // resets at any time and the FIFO properties leaves it to the restart task, which has no data.
+  always_ff @(posedge wr_clk) begin
+    if (!start_q) begin
+      write_drops_on_fresh_answer : assert (!wr_rst_n || !dut.wr_flush_answered || rd_fresh_sync_q);
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!start_q) begin
+      read_drops_on_fresh_answer : assert (!rd_rst_n || !dut.rd_flush_answered || wr_fresh_sync_q);
+    end
+  end
+`endif
+
   // Reachability of the interesting cases, so the proof is not vacuous
   always_ff @(posedge rd_clk) begin
     marked_after_restart : cover (rd_pop && rd_data[0] && reset_again_q);
     marked_past_wrap : cover (rd_pop && rd_data[0] && mark_place_q == POINTER_W'(DEPTH));
-`ifndef RESETS_FROM_CLEAN_STATE
-    // A side reset during its own handshake drops its request on an answer to its earlier attempt
-    read_drop_on_stale_ack : cover (rd_rst_n && dut.rd_flush_answered && !wr_fresh_sync_q);
-`endif
   end
 
   always_ff @(posedge wr_clk) begin
     full_while_running : cover (!wr_in_reset && !wr_ready);
     pushed_while_reader_in_reset : cover (wr_push && !rd_rst_n);
-`ifndef RESETS_FROM_CLEAN_STATE
-    // Same on the write side
-    write_drop_on_stale_ack : cover (wr_rst_n && dut.wr_flush_answered && !rd_fresh_sync_q);
-`endif
   end
 
 endmodule

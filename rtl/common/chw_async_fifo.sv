@@ -1,9 +1,9 @@
 // Dual-clock FIFO with Gray-coded pointers and a flush handshake that keeps both sides consistent across a
 // reset of either one. A side in reset raises a flush request, the other side stops, clears its own pointer
-// and acknowledges, and the request drops only once the acknowledgement is seen; the sides run again when
-// neither sees a request or an acknowledgement, so after any reset both restart empty. Each request carries
-// a one-bit identifier that the acknowledgement echoes, so an acknowledgement of an earlier request is
-// never taken for the answer to a new one.
+// and acknowledges, and the sides run again when neither sees a request or an acknowledgement, so after any
+// reset both restart empty. The request counts three steps that the acknowledgement echoes, and a side
+// drops it on the echo of the last step, one step more than the answers to an earlier attempt that can
+// still reach it.
 
 module chw_async_fifo #(
     parameter int unsigned WIDTH = 8,
@@ -36,24 +36,31 @@ module chw_async_fifo #(
     return value ^ (value >> 1);
   endfunction
 
+  // Flush request steps 00, 01 and 11, Gray-coded so that each step changes one bit
+  localparam int unsigned STEP_W = 2;
+  localparam logic [STEP_W-1:0] FIRST_STEP = 2'b00;
+  localparam logic [STEP_W-1:0] LAST_STEP = 2'b11;
+
+  function automatic logic [STEP_W-1:0] next_step(logic [STEP_W-1:0] step);
+    return {step[0], !step[1]};
+  endfunction
+
   logic [WIDTH-1:0] storage_q[DEPTH];
 
-  // Flush handshake: request and acknowledgement, each with its identifier
+  // Flush handshake: request and acknowledgement, each with its step
   typedef struct packed {
     logic req;
-    logic id;
+    logic [STEP_W-1:0] id;
     logic ack;
-    logic ack_id;
+    logic [STEP_W-1:0] ack_id;
   } flush_t;
 
   flush_t wr_rd_flush_q;
   flush_t wr_view_q;
-  logic wr_chosen_q;
   logic [POINTER_W-1:0] wr_pointer_q;
   logic [POINTER_W-1:0] wr_rd_gray_q;
   flush_t rd_wr_flush_q;
   flush_t rd_view_q;
-  logic rd_chosen_q;
   logic [POINTER_W-1:0] rd_pointer_q;
   logic [POINTER_W-1:0] rd_wr_gray_q;
 
@@ -62,6 +69,7 @@ module chw_async_fifo #(
   logic [POINTER_W-1:0] rd_wr_gray_s2;
   logic wr_settled;
   logic wr_peer_quiet;
+  logic wr_step_answered;
   logic wr_flush_answered;
   logic wr_stopped;
   logic wr_pointer_clear;
@@ -85,22 +93,22 @@ module chw_async_fifo #(
   assign wr_peer_quiet = wr_settled && !rd_wr_flush_s2.req && !rd_wr_flush_s2.ack;
   assign wr_stopped = wr_rd_flush_q.req || wr_rd_flush_q.ack || !wr_peer_quiet;
   assign wr_pointer_clear = wr_stopped && (rd_wr_flush_s2.req || rd_wr_flush_s2.ack);
-  assign wr_flush_answered = wr_chosen_q && wr_settled && rd_wr_flush_s2.ack &&
+  assign wr_step_answered = wr_rd_flush_q.req && wr_settled && rd_wr_flush_s2.ack &&
       (rd_wr_flush_s2.ack_id == wr_rd_flush_q.id);
+  assign wr_flush_answered = wr_step_answered && (wr_rd_flush_q.id == LAST_STEP);
   assign wr_full = ((wr_rd_gray_q ^ rd_wr_gray_s2) == GRAY_FULL);
   assign wr_ready = !wr_stopped && !wr_full;
   assign wr_push = wr_valid && wr_ready;
   assign wr_in_reset = wr_stopped;
 
-  // After a reset we wait for the read side to acknowledge, and take the other identifier than the
-  // one it acknowledges. Its later acknowledgements of our requests from before the reset carry
-  // that same identifier, so none of them is taken for the answer to the new one. The reset value
-  // of the synchronizer reads as neither request nor acknowledgement, which only makes us wait.
+  // At most two answers of the read side to words sent before our reset can still be seen after it,
+  // in order and ahead of any answer to a later word. Each step needs a different answer that echoes
+  // it, so the third step is matched only by an answer to a word sent since the reset. The reset
+  // value of the synchronizer reads as neither request nor acknowledgement, which only makes us wait.
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_rd_flush_q <= '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
+      wr_rd_flush_q <= '{req: 1'b1, id: FIRST_STEP, ack: 1'b0, ack_id: FIRST_STEP};
       wr_view_q <= '0;
-      wr_chosen_q <= 1'b0;
     end else begin
       wr_view_q <= rd_wr_flush_s2;
 
@@ -113,12 +121,10 @@ module chw_async_fifo #(
       end
 
       // Own request
-      if (!wr_chosen_q && wr_settled && rd_wr_flush_s2.ack) begin
-        wr_rd_flush_q.id <= !rd_wr_flush_s2.ack_id;
-        wr_chosen_q <= 1'b1;
-      end
       if (wr_flush_answered) begin
         wr_rd_flush_q.req <= 1'b0;
+      end else if (wr_step_answered) begin
+        wr_rd_flush_q.id <= next_step(wr_rd_flush_q.id);
       end
     end
   end
@@ -146,6 +152,7 @@ module chw_async_fifo #(
   logic [POINTER_W-1:0] wr_rd_gray_s2;
   logic rd_settled;
   logic rd_peer_quiet;
+  logic rd_step_answered;
   logic rd_flush_answered;
   logic rd_stopped;
   logic rd_pointer_clear;
@@ -165,8 +172,9 @@ module chw_async_fifo #(
   assign rd_peer_quiet = rd_settled && !wr_rd_flush_s2.req && !wr_rd_flush_s2.ack;
   assign rd_stopped = rd_wr_flush_q.req || rd_wr_flush_q.ack || !rd_peer_quiet;
   assign rd_pointer_clear = rd_stopped && (wr_rd_flush_s2.req || wr_rd_flush_s2.ack);
-  assign rd_flush_answered = rd_chosen_q && rd_settled && wr_rd_flush_s2.ack &&
+  assign rd_step_answered = rd_wr_flush_q.req && rd_settled && wr_rd_flush_s2.ack &&
       (wr_rd_flush_s2.ack_id == rd_wr_flush_q.id);
+  assign rd_flush_answered = rd_step_answered && (rd_wr_flush_q.id == LAST_STEP);
   assign rd_empty = (rd_wr_gray_q == wr_rd_gray_s2);
   assign rd_valid = !rd_stopped && !rd_empty;
   assign rd_pop = rd_valid && rd_ready;
@@ -175,9 +183,8 @@ module chw_async_fifo #(
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_wr_flush_q <= '{req: 1'b1, id: 1'b0, ack: 1'b0, ack_id: 1'b0};
+      rd_wr_flush_q <= '{req: 1'b1, id: FIRST_STEP, ack: 1'b0, ack_id: FIRST_STEP};
       rd_view_q <= '0;
-      rd_chosen_q <= 1'b0;
     end else begin
       rd_view_q <= wr_rd_flush_s2;
 
@@ -190,12 +197,10 @@ module chw_async_fifo #(
       end
 
       // Own request
-      if (!rd_chosen_q && rd_settled && wr_rd_flush_s2.ack) begin
-        rd_wr_flush_q.id <= !wr_rd_flush_s2.ack_id;
-        rd_chosen_q <= 1'b1;
-      end
       if (rd_flush_answered) begin
         rd_wr_flush_q.req <= 1'b0;
+      end else if (rd_step_answered) begin
+        rd_wr_flush_q.id <= next_step(rd_wr_flush_q.id);
       end
     end
   end

@@ -25,6 +25,7 @@ package chw_pkg;
   // Spike payload: 0 to 255 graded, 256 binary
   localparam int unsigned PAYLOAD_W = 9;
   localparam logic [PAYLOAD_W-1:0] PAYLOAD_BINARY = 9'd256;
+  localparam logic [PAYLOAD_W-1:0] PAYLOAD_GRADED_MAX = 9'd255;
 
   // Destination count, zero meaning no target
   localparam int unsigned DCOUNT_W = 9;
@@ -32,6 +33,26 @@ package chw_pkg;
   // Barrier counts and step numbers
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned STEP_W = 32;
+
+  // Barrier sums: one partial sum per byte of a count, wide enough for the largest mesh
+  localparam int unsigned BARRIER_SUM_PARTS = 4;
+  localparam int unsigned BARRIER_SUM_W =
+      BARRIER_SUM_PARTS * (COUNT_W / BARRIER_SUM_PARTS + TILE_INDEX_W + 1);
+
+  // Barrier root run commands and status counts
+  localparam int unsigned ROOT_CMD_KIND_W = 2;
+  localparam logic [ROOT_CMD_KIND_W-1:0] ROOT_CMD_RUN = 2'd0;
+  localparam logic [ROOT_CMD_KIND_W-1:0] ROOT_CMD_STOP = 2'd1;
+  localparam logic [ROOT_CMD_KIND_W-1:0] ROOT_CMD_WATCHDOG = 2'd2;
+  localparam logic [ROOT_CMD_KIND_W-1:0] ROOT_CMD_LEARN = 2'd3;
+  localparam int unsigned ROOT_EVENT_COUNT_W = 8;
+
+  // Core phase, as the sequencer reports it
+  localparam int unsigned CORE_PHASE_W = 2;
+  localparam logic [CORE_PHASE_W-1:0] CORE_PHASE_WAIT = 2'd0;
+  localparam logic [CORE_PHASE_W-1:0] CORE_PHASE_INTEGRATE = 2'd1;
+  localparam logic [CORE_PHASE_W-1:0] CORE_PHASE_UPDATE = 2'd2;
+  localparam logic [CORE_PHASE_W-1:0] CORE_PHASE_SWEEP = 2'd3;
 
   // Arithmetic widths
   localparam int unsigned STATE_W = 24;
@@ -81,12 +102,16 @@ package chw_pkg;
   localparam int unsigned NI_SPIKE_FIFO_DEPTH = 16;
   localparam int unsigned NI_MGMT_FIFO_DEPTH = 4;
 
+  // Router drops of one tile in one cycle, one at most per input
+  localparam int unsigned TILE_ERROR_W = $clog2(PORTS + 1);
+
   // Multicast table: 1,024 groups in 128 rows of eight entries
   localparam int unsigned GROUP_W = 10;
   localparam int unsigned GROUPS = 1024;
   localparam int unsigned MCAST_ROWS = 128;
   localparam int unsigned MCAST_ROW_ADDR_W = 7;
   localparam int unsigned MCAST_ROW_ENTRIES = 8;
+  localparam int unsigned MCAST_ENTRY_W = 3;
 
   typedef struct packed {
     logic           valid;
@@ -237,6 +262,11 @@ package chw_pkg;
   } chw_syn_event_t;
 
   localparam int unsigned UNPACK_WIDTH = 4;
+  localparam int unsigned UNPACK_TAKEN_W = $clog2(UNPACK_WIDTH + 1);
+
+  // Accumulator words: four 16-bit slots in a 64-bit word
+  localparam int unsigned ACC_WORD_SLOTS = MGMT_DATA_W / ACC_W;
+  localparam int unsigned ACC_SLOT_SEL_W = $clog2(ACC_WORD_SLOTS);
 
   // Input axon table entry, one 64-bit word per axon
   typedef struct packed {

@@ -16,6 +16,24 @@ module tb_async_fifo_soak #(
   // with up to two jitters lost on each hop of the handshake and one on the last edge.
   localparam int unsigned STOP_EDGE = 4;
 
+  // Restart bounds in own and other cycles, and the hops of each chain
+  localparam int unsigned ANSWER_EDGES = 4;
+  localparam int unsigned HELD_RESET_OWN = 15;
+  localparam int unsigned HELD_RESET_OTHER = 12;
+  localparam int unsigned HELD_RESET_HOPS = 7;
+  localparam int unsigned HELD_PEER_OWN = 12;
+  localparam int unsigned HELD_PEER_OTHER = 12;
+  localparam int unsigned HELD_PEER_HOPS = 6;
+  localparam int unsigned SHORT_RESET_OWN = 15;
+  localparam int unsigned SHORT_RESET_OTHER = 16;
+  localparam int unsigned SHORT_RESET_HOPS = 8;
+  localparam int unsigned SHORT_PEER_OWN = 16;
+  localparam int unsigned SHORT_PEER_OTHER = 12;
+  localparam int unsigned SHORT_PEER_HOPS = 7;
+  localparam int unsigned SEVERAL_OWN = 19;
+  localparam int unsigned SEVERAL_OTHER = 16;
+  localparam int unsigned SEVERAL_HOPS = 9;
+
   // Clock edges fall on multiples of 4 ps. Resets are asserted and released 1 ps past such a multiple
   // and checked 2 ps past it, so no reset event shares a time step with a clock edge.
   localparam longint GRANULE = 4;
@@ -210,9 +228,11 @@ module tb_async_fifo_soak #(
 
   // Restart episodes
   // An episode opens with the first reset while both sides run and closes once both run again.
-  // Each side's bound counts from the later release, with 12 own cycles for a side reset in the
-  // episode and 9 for one that was not.
+  // Each side's bound counts from the later release. An episode of one reset is held when the
+  // reset lasted longer than the other side takes to answer it (ANSWER_EDGES of its clock).
   bit episode_open = 1'b0;
+  bit episode_held = 1'b0;
+  longint episode_asserted = 0;
   string episode_events = "";
   bit episode_wr_reset = 1'b0;
   bit episode_rd_reset = 1'b0;
@@ -223,9 +243,11 @@ module tb_async_fifo_soak #(
   bit rd_late_reported = 1'b0;
   real restart_max[4];
   real restart_max_single[4] = '{0.0, 0.0, 0.0, 0.0};
+  real restart_max_held[2] = '{0.0, 0.0};
+  int unsigned restart_count_held[2] = '{0, 0};
   int unsigned episode_resets = 0;
-  longint restart_over[2] = '{-1000000, -1000000};
-  string restart_over_case[2];
+  longint restart_over[3] = '{-1000000, -1000000, -1000000};
+  string restart_over_case[3];
   int unsigned restart_count[4];
 
   function automatic longint restart_deadline(bit write_side);
@@ -234,13 +256,17 @@ module tb_async_fifo_soak #(
     bit reset_here = write_side ? episode_wr_reset : episode_rd_reset;
     longint bound;
 
-    // Several resets, one reset of this side, one reset of the other side
+    // Several resets, one held reset, one reset of any length
     if (episode_resets > 1) begin
-      bound = 15 * own + 12 * other + 15 * jitter;
+      bound = SEVERAL_OWN * own + SEVERAL_OTHER * other + (2 * SEVERAL_HOPS + 1) * jitter;
+    end else if (episode_held && reset_here) begin
+      bound = HELD_RESET_OWN * own + HELD_RESET_OTHER * other + (2 * HELD_RESET_HOPS + 1) * jitter;
+    end else if (episode_held) begin
+      bound = HELD_PEER_OWN * own + HELD_PEER_OTHER * other + (2 * HELD_PEER_HOPS + 1) * jitter;
     end else if (reset_here) begin
-      bound = 11 * own + 12 * other + 13 * jitter;
+      bound = SHORT_RESET_OWN * own + SHORT_RESET_OTHER * other + (2 * SHORT_RESET_HOPS + 1) * jitter;
     end else begin
-      bound = 12 * own + 8 * other + 11 * jitter;
+      bound = SHORT_PEER_OWN * own + SHORT_PEER_OTHER * other + (2 * SHORT_PEER_HOPS + 1) * jitter;
     end
     return episode_release + bound + 2 * GRANULE;
   endfunction
@@ -257,9 +283,13 @@ module tb_async_fifo_soak #(
     longint fall = write_side ? wr_previous_edge : rd_previous_edge;
     real cycles = real'(fall - episode_release) / real'(own);
     longint over = fall - restart_deadline(write_side);
-    int several = int'(episode_resets > 1);
+    int several = episode_resets > 1 ? 1 : (episode_held ? 2 : 0);
     if (cycles > restart_max[kind]) restart_max[kind] = cycles;
     if (episode_resets == 1 && cycles > restart_max_single[kind]) restart_max_single[kind] = cycles;
+    if (several == 2) begin
+      if (cycles > restart_max_held[int'(reset_here)]) restart_max_held[int'(reset_here)] = cycles;
+      restart_count_held[int'(reset_here)]++;
+    end
     restart_count[kind]++;
     if (over > restart_over[several]) begin
       restart_over[several] = over;
@@ -277,6 +307,7 @@ module tb_async_fifo_soak #(
       episode_resets = 0;
     end
     episode_resets++;
+    episode_asserted = now_ps();
     episode_events = {
       episode_events, $sformatf(" %s reset at %0d,", write_side ? "write" : "read", now_ps())
     };
@@ -288,8 +319,13 @@ module tb_async_fifo_soak #(
     rd_late_reported = 1'b0;
   endfunction
 
+  // The other side's 4th edge after the assertion comes at most ANSWER_EDGES periods and two
+  // jitters later
   function automatic void note_release();
+    longint other = episode_wr_reset ? rd_period : wr_period;
     episode_events = {episode_events, $sformatf(" released at %0d,", now_ps())};
+    episode_held = episode_resets == 1 &&
+        now_ps() - episode_asserted > longint'(ANSWER_EDGES) * other + 2 * jitter + GRANULE;
     episode_release = now_ps();
     wr_restarted = 1'b0;
     rd_restarted = 1'b0;
@@ -804,6 +840,13 @@ module tb_async_fifo_soak #(
              restart_over_case[0]);
     $display("INFO restart after several resets: at most %0d ps past the bound, %s",
              restart_over[1], restart_over_case[1]);
+    $display(
+        "INFO restart after one reset held past the answer, longest in own cycles: side reset %0.1f (%0d), other side %0.1f (%0d)",
+        restart_max_held[1], restart_count_held[1], restart_max_held[0], restart_count_held[0]);
+    $display("INFO restart after one held reset: at most %0d ps past the bound, %s", restart_over[2],
+             restart_over_case[2]);
+    if (restart_count_held[0] == 0 || restart_count_held[1] == 0)
+      fail("no restart after one reset held past the other side's answer, so its bound went unchecked");
 
     $display("INFO errors: %0d restarts past the bound, %0d others", restart_misses,
              errors - restart_misses);
