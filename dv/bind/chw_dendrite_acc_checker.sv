@@ -10,7 +10,7 @@ module chw_dendrite_acc_checker
     input logic mesh_abandon,
     input logic [UNPACK_WIDTH-1:0] syn_acc_valid,
     input chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
-    input logic [2:0] acc_syn_taken,
+    input logic [UNPACK_TAKEN_W-1:0] acc_syn_taken,
     input logic syn_seq_done,
     input logic acc_seq_idle,
     input logic lanes_acc_read_valid,
@@ -55,7 +55,7 @@ module chw_dendrite_acc_checker
   // Untaken entries come back next cycle, first and unchanged.
   logic [UNPACK_WIDTH-1:0] prev_valid_q;
   chw_syn_event_t [UNPACK_WIDTH-1:0] prev_event_q;
-  logic [2:0] prev_taken_q;
+  logic [UNPACK_TAKEN_W-1:0] prev_taken_q;
   logic replay_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,3 +160,30 @@ module chw_dendrite_acc_checker
   else $error("management response without an access");
 
 endmodule
+
+// The RAM data's slot select in a bank runs on a flag of its own, which must agree with the flags
+// that select the word
+module chw_acc_bank_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic op_valid_s1,
+    input logic forward_s2_s1,
+    input logic forward_s3_s1,
+    input logic forward_any_s1
+);
+
+  a_forward_any :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s1 |-> forward_any_s1 == (forward_s2_s1 || forward_s3_s1))
+  else $error("accumulator bank forward flags disagree");
+
+endmodule
+
+bind chw_acc_bank chw_acc_bank_checker u_bank_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .op_valid_s1   (op_valid_s1),
+    .forward_s2_s1 (forward_s2_s1),
+    .forward_s3_s1 (forward_s3_s1),
+    .forward_any_s1(forward_any_s1)
+);

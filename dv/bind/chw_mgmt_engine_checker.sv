@@ -36,9 +36,12 @@ module chw_mgmt_engine_checker
 
   // verilog_format: off
   // Request and response handshakes
+  // The engine sees the mesh reset through the core's boundary register, a cycle after the NI
+  // withdraws its request, so a withdrawn request must be followed by the reset a cycle later.
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || ni_core_mesh_in_reset)
-      ni_core_req_valid && !core_ni_req_ready |=> ni_core_req_valid && $stable(ni_core_req))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ni_core_mesh_in_reset && ni_core_req_valid && !core_ni_req_ready ##1
+      !(ni_core_req_valid && $stable(ni_core_req)) |=> ni_core_mesh_in_reset)
   else $error("request withdrawn or changed before it was taken");
 
   a_response_held :

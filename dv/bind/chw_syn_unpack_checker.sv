@@ -34,8 +34,10 @@ module chw_syn_unpack_checker
     input logic [                2:0]      group_entries_q,
     input logic [                6:0]      group_end_offset_q,
     input logic [                7:0]      group_step_q,
-    input logic [                6:0]      plan_desc_offset_q,
-    input logic [              127:0]      window
+    input logic [                7:0]      plan_bit_q,
+    input logic [                8:0]      plan_desc_bit_q,
+    input logic [              127:0]      window,
+    input logic [   GROUP_DESC_W-1:0]      window_desc
 );
 
   localparam int unsigned DESC_WAIT_LIMIT = 0;
@@ -100,10 +102,19 @@ module chw_syn_unpack_checker
       (group_end_offset_q == group_offsets[group_entries]) &&
       (group_step_q == 8'(group_end_offset_q) + (group_desc_q ? 8'(GROUP_DESC_W) : 8'd0)));
 
-  // A descriptor cut ahead is the one the window stage cuts from the same plan a cycle later
+  // A descriptor cut ahead is the one the window stage cuts from the same plan a cycle later, and
+  // the window stage's cut from the row pair is the one at the descriptor's offset in the window
+  logic [6:0] plan_desc_offset;
+
+  assign plan_desc_offset = 7'(plan_desc_bit_q - {1'b0, plan_bit_q});
+
   a_desc_ahead_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan && desc_ahead_taken |=> format_q == GROUP_DESC_W'(window >> plan_desc_offset_q));
+      plan && desc_ahead_taken |=> format_q == GROUP_DESC_W'(window >> plan_desc_offset));
+
+  a_desc_cut_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_back |-> window_desc == GROUP_DESC_W'(window >> plan_desc_offset));
 
   a_desc_ahead_in_list :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,6 +217,8 @@ bind chw_syn_unpack chw_syn_unpack_checker u_chw_syn_unpack_checker (
     .group_entries_q    (group_q.entries),
     .group_end_offset_q (group_q.end_offset),
     .group_step_q       (group_q.step),
-    .plan_desc_offset_q (plan_desc_offset_q),
-    .window             (window)
+    .plan_bit_q         (plan_bit_q),
+    .plan_desc_bit_q    (plan_desc_bit_q),
+    .window             (u_extract.window),
+    .window_desc        (window_desc)
 );

@@ -32,20 +32,20 @@ module chw_acc_bank
     output logic signed [        ACC_W-1:0] bank_lane_value,
 
     // Whole-word access for management and the init sweep
-    input  logic                     word_bank_valid,
-    input  logic                     word_bank_write,
-    input  logic [LANE_NEURON_W+1:0] word_bank_addr,
-    input  logic [  MGMT_DATA_W-1:0] word_bank_wdata,
-    output logic                     bank_word_rvalid,
-    output logic [  MGMT_DATA_W-1:0] bank_word_rdata,
+    input  logic                                    word_bank_valid,
+    input  logic                                    word_bank_write,
+    input  logic [LANE_NEURON_W+ACC_SLOT_SEL_W-1:0] word_bank_addr,
+    input  logic [                 MGMT_DATA_W-1:0] word_bank_wdata,
+    output logic                                    bank_word_rvalid,
+    output logic [                 MGMT_DATA_W-1:0] bank_word_rdata,
 
     output logic bank_idle
 );
 
-  localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + 2;
-  localparam int unsigned WORDS = LANE_NEURONS * SLOTS / 4;
+  localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + ACC_SLOT_SEL_W;
+  localparam int unsigned WORDS = LANE_NEURONS * SLOTS / ACC_WORD_SLOTS;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned WORD_W = 4 * ACC_W;
+  localparam int unsigned WORD_W = ACC_WORD_SLOTS * ACC_W;
 
   typedef struct packed {
     logic [LANE_NEURON_W-1:0] index;
@@ -111,7 +111,7 @@ module chw_acc_bank
   logic op_valid_s0;
   op_kind_e op_kind_s0;
   logic [WORD_ADDR_W-1:0] op_addr_s0;
-  logic [1:0] op_lane_s0;
+  logic [ACC_SLOT_SEL_W-1:0] op_lane_s0;
   logic signed [ACC_W-1:0] op_value_s0;
 
   assign fifo_head = fifo_mem_q[fifo_read_ptr_q];
@@ -120,13 +120,13 @@ module chw_acc_bank
   always_comb begin
     op_valid_s0 = 1'b1;
     op_kind_s0  = OP_ADD;
-    op_addr_s0  = {fifo_head.index, fifo_head.slot[SLOT_W-1:2]};
-    op_lane_s0  = fifo_head.slot[1:0];
+    op_addr_s0  = {fifo_head.index, fifo_head.slot[SLOT_W-1:ACC_SLOT_SEL_W]};
+    op_lane_s0  = fifo_head.slot[ACC_SLOT_SEL_W-1:0];
     op_value_s0 = fifo_head.value;
     if (lane_bank_valid) begin
       op_kind_s0 = OP_CLEAR;
-      op_addr_s0 = {lane_bank_index, lane_bank_slot[SLOT_W-1:2]};
-      op_lane_s0 = lane_bank_slot[1:0];
+      op_addr_s0 = {lane_bank_index, lane_bank_slot[SLOT_W-1:ACC_SLOT_SEL_W]};
+      op_lane_s0 = lane_bank_slot[ACC_SLOT_SEL_W-1:0];
     end else if (word_bank_valid) begin
       op_kind_s0 = word_bank_write ? OP_WRITE : OP_READ;
       op_addr_s0 = word_bank_addr;
@@ -160,11 +160,14 @@ module chw_acc_bank
   logic op_valid_s1;
   op_kind_e op_kind_s1;
   logic [WORD_ADDR_W-1:0] op_addr_s1;
-  logic [1:0] op_lane_s1;
+  logic [ACC_SLOT_SEL_W-1:0] op_lane_s1;
   logic signed [ACC_W-1:0] op_value_s1;
   logic [WORD_W-1:0] op_wdata_s1;
   logic forward_s2_s1;
   logic forward_s3_s1;
+  logic forward_any_s1;
+  logic forward_s2_s0;
+  logic forward_s3_s0;
 
   // Stage 2 holds the word written this cycle, stage 3 the word written last cycle
   logic write_valid_s2;
@@ -180,6 +183,10 @@ module chw_acc_bank
     end
   end
 
+  assign forward_s2_s0 = op_valid_s1 && (op_kind_s1 != OP_READ) && (op_addr_s1 == op_addr_s0);
+  assign forward_s3_s0 = write_valid_s2 && (write_addr_s2 == op_addr_s0);
+
+  // The RAM data's slot select has a flag of its own, so the word's select does not load it
   always_ff @(posedge clk) begin
     if (op_valid_s0) begin
       op_kind_s1 <= op_kind_s0;
@@ -187,8 +194,9 @@ module chw_acc_bank
       op_lane_s1 <= op_lane_s0;
       op_value_s1 <= op_value_s0;
       op_wdata_s1 <= word_bank_wdata;
-      forward_s2_s1 <= op_valid_s1 && (op_kind_s1 != OP_READ) && (op_addr_s1 == op_addr_s0);
-      forward_s3_s1 <= write_valid_s2 && (write_addr_s2 == op_addr_s0);
+      forward_s2_s1 <= forward_s2_s0;
+      forward_s3_s1 <= forward_s3_s0;
+      forward_any_s1 <= forward_s2_s0 || forward_s3_s0;
     end
   end
 
@@ -198,8 +206,13 @@ module chw_acc_bank
   // matches are taken in stage 0 against the writes that will be in stages 2 and 3, which
   // keeps the compares off the add.
   logic [WORD_W-1:0] word_base_s1;
+  logic signed [ACC_W-1:0] slot_forward_s1;
+  logic signed [ACC_W-1:0] slot_read_s1;
   logic signed [ACC_W-1:0] slot_old_s1;
+  logic signed [ACC_W-1:0] slot_sum_s1;
+  logic slot_overflow_s1;
   logic signed [ACC_W-1:0] slot_new_s1;
+  logic [ACC_WORD_SLOTS-1:0] lane_hit_s1;
   logic [WORD_W-1:0] word_new_s1;
 
   always_comb begin
@@ -212,17 +225,53 @@ module chw_acc_bank
     end
   end
 
-  assign slot_old_s1 = word_base_s1[ACC_W*op_lane_s1+:ACC_W];
+  // Lane's slot
+  // The lane picks a 16-bit slot out of each source before the forward select, so the
+  // flags drive one slot rather than the word, and the RAM data meets only one 2:1 mux.
+  always_comb begin
+    if (forward_s2_s1) begin
+      slot_forward_s1 = write_data_s2[ACC_W*op_lane_s1+:ACC_W];
+    end else begin
+      slot_forward_s1 = write_data_s3[ACC_W*op_lane_s1+:ACC_W];
+    end
+  end
+
+  assign slot_read_s1 = ram_read_data[ACC_W*op_lane_s1+:ACC_W];
+  assign slot_old_s1 = forward_any_s1 ? slot_forward_s1 : slot_read_s1;
+
+  // Saturating add
+  // Overflow is taken from the operands' signs and the sum's sign, which matches sat_acc
+  // and lets the saturated value be chosen before the carry settles.
+  assign slot_sum_s1 = slot_old_s1 + op_value_s1;
+  assign slot_overflow_s1 = (slot_old_s1[ACC_W-1] == op_value_s1[ACC_W-1])
+      && (slot_sum_s1[ACC_W-1] != op_value_s1[ACC_W-1]);
 
   always_comb begin
-    slot_new_s1 = sat_acc((ACC_W + 2)'(slot_old_s1) + (ACC_W + 2)'(op_value_s1));
+    slot_new_s1 = slot_sum_s1;
+    if (slot_overflow_s1) begin
+      slot_new_s1 = {op_value_s1[ACC_W-1], {(ACC_W - 1) {!op_value_s1[ACC_W-1]}}};
+    end
     if (op_kind_s1 == OP_CLEAR) begin
       slot_new_s1 = '0;
     end
-    word_new_s1 = word_base_s1;
-    word_new_s1[ACC_W*op_lane_s1+:ACC_W] = slot_new_s1;
-    if (op_kind_s1 == OP_WRITE) begin
-      word_new_s1 = op_wdata_s1;
+  end
+
+  // Insert into the word
+  always_comb begin
+    for (int lane = 0; lane < ACC_WORD_SLOTS; lane++) begin
+      lane_hit_s1[lane] = (op_lane_s1 == ACC_SLOT_SEL_W'(lane)) && (op_kind_s1 != OP_WRITE);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ACC_WORD_SLOTS; lane++) begin
+      if (lane_hit_s1[lane]) begin
+        word_new_s1[ACC_W*lane+:ACC_W] = slot_new_s1;
+      end else if (op_kind_s1 == OP_WRITE) begin
+        word_new_s1[ACC_W*lane+:ACC_W] = op_wdata_s1[ACC_W*lane+:ACC_W];
+      end else begin
+        word_new_s1[ACC_W*lane+:ACC_W] = word_base_s1[ACC_W*lane+:ACC_W];
+      end
     end
   end
 

@@ -1,8 +1,10 @@
 // Neuromorphic core: the inbox and synapse engine, the dendritic accumulators, the eight LIF lanes,
 // the spike emitter, the sequencer and the management engine, all in the core clock. The core talks
-// to the core side of its network interface and to its barrier leaf, both of which sit in the tile.
-// The learning build adds the learning engine, which marks the histories of the axons integrate
-// walks and runs the end-of-epoch sweep through the synapse engine after emit.
+// to the core side of its network interface and to its barrier leaf, both of which sit in the tile,
+// and every signal it drives toward them comes from its own flops, so no path runs through the core
+// from one tile unit to another. The learning build adds the learning engine, which marks the
+// histories of the axons integrate walks and runs the end-of-epoch sweep through the synapse
+// engine after emit.
 
 module chw_core
   import chw_pkg::*;
@@ -177,6 +179,41 @@ module chw_core
   logic pre_mgmt_rvalid;
   logic [MGMT_DATA_W-1:0] pre_mgmt_rdata;
 
+  // Boundary registers
+  // The mesh-side reset flag is taken through a flop, because the emitter's valid, the management
+  // engine's ready and the sequencer's release ready all fall with it. Each unit still sees the
+  // flag before its crossing reopens, since the crossings' own ready and valid are low meanwhile.
+  logic mesh_in_reset_q;
+  logic buffer_syn_spike_valid;
+  chw_spike_t buffer_syn_spike;
+  logic syn_buffer_spike_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mesh_in_reset_q <= 1'b0;
+    end else begin
+      mesh_in_reset_q <= ni_core_mesh_in_reset;
+    end
+  end
+
+  // Inbound spikes pass a two-entry buffer, so the ready toward the interface is a flop and not
+  // the inbox's collision, management and walk decision on the arriving flit's parity. Flits in
+  // the buffer count as taken by the inbox, and a mesh reset leaves them there like those the inbox
+  // already holds, which the init after that reset clears.
+  chw_skid_buffer #(
+      .WIDTH($bits(chw_spike_t))
+  ) u_spike_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (ni_core_spike_valid),
+      .in_data  (ni_core_spike),
+      .in_ready (core_ni_spike_ready),
+      .out_valid(buffer_syn_spike_valid),
+      .out_data (buffer_syn_spike),
+      .out_ready(syn_buffer_spike_ready)
+  );
+
   // Sequencer
   chw_core_seq #(
       .LEARNING(LEARNING)
@@ -187,7 +224,7 @@ module chw_core
       .leaf_core_release      (leaf_core_release),
       .core_leaf_release_ready(core_leaf_release_ready),
       .core_leaf_record       (core_leaf_record),
-      .ni_core_mesh_in_reset  (ni_core_mesh_in_reset),
+      .ni_core_mesh_in_reset  (mesh_in_reset_q),
       .seq_syn_start          (seq_syn_start),
       .seq_syn_step           (seq_syn_step),
       .seq_syn_needed         (seq_syn_needed),
@@ -228,9 +265,9 @@ module chw_core
   ) u_synapse (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .ni_core_spike_valid    (ni_core_spike_valid),
-      .ni_core_spike          (ni_core_spike),
-      .core_ni_spike_ready    (core_ni_spike_ready),
+      .ni_core_spike_valid    (buffer_syn_spike_valid),
+      .ni_core_spike          (buffer_syn_spike),
+      .core_ni_spike_ready    (syn_buffer_spike_ready),
       .seq_syn_start          (seq_syn_start),
       .seq_syn_step           (seq_syn_step),
       .seq_syn_needed         (seq_syn_needed),
@@ -433,7 +470,7 @@ module chw_core
       .core_ni_spike_valid        (core_ni_spike_valid),
       .core_ni_spike              (core_ni_spike),
       .ni_core_spike_ready        (ni_core_spike_ready),
-      .ni_core_mesh_in_reset      (ni_core_mesh_in_reset),
+      .ni_core_mesh_in_reset      (mesh_in_reset_q),
       .mgmt_axon_out_valid        (mgmt_unit_valid[U_AXON_OUT]),
       .mgmt_axon_out_write        (mgmt_unit_write),
       .mgmt_axon_out_addr         (mgmt_unit_addr[$clog2(WIN_AXON_OUT_WORDS)-1:0]),
@@ -455,7 +492,7 @@ module chw_core
       .core_ni_rsp_valid    (core_ni_rsp_valid),
       .core_ni_rsp          (core_ni_rsp),
       .ni_core_rsp_ready    (ni_core_rsp_ready),
-      .ni_core_mesh_in_reset(ni_core_mesh_in_reset),
+      .ni_core_mesh_in_reset(mesh_in_reset_q),
       .mgmt_unit_valid      (mgmt_unit_valid),
       .mgmt_unit_write      (mgmt_unit_write),
       .mgmt_unit_addr       (mgmt_unit_addr),

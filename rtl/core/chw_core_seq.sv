@@ -45,7 +45,7 @@ module chw_core_seq
     output logic                                  seq_mgmt_active,
     output logic [       STEP_W-1:0]              seq_mgmt_step,
     output logic                                  seq_mgmt_enabled,
-    output logic [              1:0]              seq_mgmt_phase,
+    output logic [ CORE_PHASE_W-1:0]              seq_mgmt_phase,
     output logic                                  seq_mgmt_done,
     output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
     output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
@@ -69,11 +69,6 @@ module chw_core_seq
     SEQ_SWEEP_START     = 3'd5,
     SEQ_SWEEP           = 3'd6
   } seq_state_e;
-
-  localparam logic [1:0] PHASE_WAIT = 2'd0;
-  localparam logic [1:0] PHASE_INTEGRATE = 2'd1;
-  localparam logic [1:0] PHASE_UPDATE = 2'd2;
-  localparam logic [1:0] PHASE_SWEEP = 2'd3;
 
   seq_state_e state_q;
 
@@ -108,7 +103,6 @@ module chw_core_seq
   assign release_is_release = leaf_core_release.kind == REL_RELEASE;
   assign release_is_stop = leaf_core_release.kind == REL_STOP;
 
-  // The epoch length and reward of the release are for the learning build
   // Phase completion
   logic integrate_end;
   logic update_end;
@@ -121,7 +115,10 @@ module chw_core_seq
       (emit_done_seen_q || emit_seq_done);
 
   assign seq_syn_start = (state_q == SEQ_INTEGRATE_START) && !mgmt_seq_hold;
-  assign seq_lane_start = (state_q == SEQ_UPDATE_START) && !mgmt_seq_hold;
+  // A mesh reset seen in the start cycle abandons the step there, so it must also hold back the
+  // lanes' start, or they would run while the state returns to idle
+  assign seq_lane_start = (state_q == SEQ_UPDATE_START) && !mgmt_seq_hold && !abort_q &&
+      !ni_core_mesh_in_reset;
   assign seq_learn_sweep_start = (state_q == SEQ_SWEEP_START) && !mgmt_seq_hold;
   assign sweep_end = (state_q == SEQ_SWEEP) && learn_seq_done;
 
@@ -375,10 +372,10 @@ module chw_core_seq
 
   always_comb begin
     case (state_q)
-      SEQ_INTEGRATE_START, SEQ_INTEGRATE: seq_mgmt_phase = PHASE_INTEGRATE;
-      SEQ_UPDATE_START, SEQ_UPDATE: seq_mgmt_phase = PHASE_UPDATE;
-      SEQ_SWEEP_START, SEQ_SWEEP: seq_mgmt_phase = PHASE_SWEEP;
-      default: seq_mgmt_phase = PHASE_WAIT;
+      SEQ_INTEGRATE_START, SEQ_INTEGRATE: seq_mgmt_phase = CORE_PHASE_INTEGRATE;
+      SEQ_UPDATE_START, SEQ_UPDATE: seq_mgmt_phase = CORE_PHASE_UPDATE;
+      SEQ_SWEEP_START, SEQ_SWEEP: seq_mgmt_phase = CORE_PHASE_SWEEP;
+      default: seq_mgmt_phase = CORE_PHASE_WAIT;
     endcase
   end
 

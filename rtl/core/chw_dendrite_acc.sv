@@ -1,9 +1,8 @@
-// Dendritic accumulators: eight banks, neuron n in bank n mod 8.
-// Up to four synapse events a cycle are steered into the bank FIFOs in stream order. We take
-// the longest prefix in which no bank gets more than two entries or more than its free room,
-// so the order of the adds into one slot never depends on timing. During update, lane i
-// reads and clears its slot in bank i. Management and the init sweep reach the banks only
-// while no phase is running.
+// Dendritic accumulators: eight banks, neuron n in bank n mod 8, taking up to four synapse events
+// a cycle into the bank FIFOs in stream order. We take the longest prefix in which no bank gets
+// more than two entries or more than its free room, so the order of the adds into one slot never
+// depends on timing. During update, lane i reads and clears its slot in bank i. Management and the
+// init sweep reach the banks only while no phase is running.
 
 module chw_dendrite_acc
   import chw_pkg::*;
@@ -14,9 +13,9 @@ module chw_dendrite_acc
     input logic rst_n,
 
     // Synapse events
-    input  logic           [UNPACK_WIDTH-1:0] syn_acc_valid,
-    input  chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
-    output logic           [             2:0] acc_syn_taken,
+    input  logic           [  UNPACK_WIDTH-1:0] syn_acc_valid,
+    input  chw_syn_event_t [  UNPACK_WIDTH-1:0] syn_acc_event,
+    output logic           [UNPACK_TAKEN_W-1:0] acc_syn_taken,
 
     // Phase tracking
     input  logic seq_syn_start,
@@ -45,12 +44,13 @@ module chw_dendrite_acc
 );
 
   localparam int unsigned ACC_MGMT_ADDR_W = $clog2(WIN_ACC_WORDS);
-  localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + 2;
+  localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + ACC_SLOT_SEL_W;
   localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1;
+  localparam int unsigned BANK_PUSHES = 2;
 
   // Bank of each entry and its rank among the entries of that bank
   logic [UNPACK_WIDTH-1:0][LANE_W-1:0] entry_bank;
-  logic [UNPACK_WIDTH-1:0][2:0] entry_rank;
+  logic [UNPACK_WIDTH-1:0][UNPACK_TAKEN_W-1:0] entry_rank;
   logic [LANES-1:0][FREE_W-1:0] bank_free;
   logic [UNPACK_WIDTH-1:0] entry_fits;
 
@@ -59,30 +59,23 @@ module chw_dendrite_acc
       entry_bank[j] = syn_acc_event[j].neuron[LANE_W-1:0];
     end
     for (int j = 0; j < UNPACK_WIDTH; j++) begin
-      entry_rank[j] = 3'd1;
+      entry_rank[j] = UNPACK_TAKEN_W'(1);
       for (int i = 0; i < j; i++) begin
         if (entry_bank[i] == entry_bank[j]) begin
-          entry_rank[j] = entry_rank[j] + 3'd1;
+          entry_rank[j] = entry_rank[j] + UNPACK_TAKEN_W'(1);
         end
       end
-      entry_fits[j] = syn_acc_valid[j] && (entry_rank[j] <= 3'd2) &&
+      entry_fits[j] = syn_acc_valid[j] && (entry_rank[j] <= UNPACK_TAKEN_W'(BANK_PUSHES)) &&
           (FREE_W'(entry_rank[j]) <= bank_free[entry_bank[j]]);
     end
   end
 
-  // Taken prefix
+  // Taken prefix, up to the first entry that does not fit
   always_comb begin
-    acc_syn_taken = 3'd0;
-    if (entry_fits[0]) begin
-      acc_syn_taken = 3'd1;
-      if (entry_fits[1]) begin
-        acc_syn_taken = 3'd2;
-        if (entry_fits[2]) begin
-          acc_syn_taken = 3'd3;
-          if (entry_fits[3]) begin
-            acc_syn_taken = 3'd4;
-          end
-        end
+    acc_syn_taken = UNPACK_TAKEN_W'(UNPACK_WIDTH);
+    for (int j = UNPACK_WIDTH - 1; j >= 0; j--) begin
+      if (!entry_fits[j]) begin
+        acc_syn_taken = UNPACK_TAKEN_W'(j);
       end
     end
   end
@@ -100,8 +93,8 @@ module chw_dendrite_acc
       push0_event[b] = syn_acc_event[0];
       push1_event[b] = syn_acc_event[1];
       for (int j = UNPACK_WIDTH - 1; j >= 0; j--) begin
-        if ((3'(j) < acc_syn_taken) && (entry_bank[j] == LANE_W'(b))) begin
-          if (entry_rank[j] == 3'd1) begin
+        if ((UNPACK_TAKEN_W'(j) < acc_syn_taken) && (entry_bank[j] == LANE_W'(b))) begin
+          if (entry_rank[j] == UNPACK_TAKEN_W'(1)) begin
             push0_valid[b] = 1'b1;
             push0_event[b] = syn_acc_event[j];
           end else begin
@@ -155,8 +148,10 @@ module chw_dendrite_acc
   logic [WORD_ADDR_W-1:0] mgmt_word;
   logic mgmt_accept;
 
-  assign mgmt_bank = mgmt_acc_addr[2+:LANE_W];
-  assign mgmt_word = {mgmt_acc_addr[ACC_MGMT_ADDR_W-1:2+LANE_W], mgmt_acc_addr[1:0]};
+  assign mgmt_bank = mgmt_acc_addr[ACC_SLOT_SEL_W+:LANE_W];
+  assign mgmt_word = {
+    mgmt_acc_addr[ACC_MGMT_ADDR_W-1:ACC_SLOT_SEL_W+LANE_W], mgmt_acc_addr[ACC_SLOT_SEL_W-1:0]
+  };
   assign acc_mgmt_ready = !integrating_q && !seq_syn_start && !init_busy_q &&
       !lanes_acc_read_valid && banks_idle;
   assign mgmt_accept = mgmt_acc_valid && acc_mgmt_ready;

@@ -7,10 +7,12 @@
 module chw_learn_pre
   import chw_pkg::*;
 #(
-    parameter  int unsigned RING    = 32,
-    localparam int unsigned RING_W  = $clog2(RING),
-    localparam int unsigned LIST_TAG_W   = PAYLOAD_W,
-    localparam int unsigned ENTRIES = UNPACK_WIDTH
+    parameter  int unsigned RING          = 32,
+    localparam int unsigned RING_W        = $clog2(RING),
+    localparam int unsigned LIST_TAG_W    = PAYLOAD_W,
+    localparam int unsigned ENTRIES       = UNPACK_WIDTH,
+    localparam int unsigned INBOX_WORD_W  = 64,
+    localparam int unsigned INBOX_INDEX_W = AXON_W - $clog2(INBOX_WORD_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,11 +24,11 @@ module chw_learn_pre
     input logic [    TRACE_W-1:0] learn_bump,
 
     // Inbox words of the integrate walk
-    input  logic                inbox_learn_word_valid,
-    input  logic [AXON_W-1-6:0] inbox_learn_word_index,
-    input  logic [        63:0] inbox_learn_word_bits,
-    output logic                learn_inbox_stall,
-    output logic                pre_walk_busy,
+    input  logic                     inbox_learn_word_valid,
+    input  logic [INBOX_INDEX_W-1:0] inbox_learn_word_index,
+    input  logic [ INBOX_WORD_W-1:0] inbox_learn_word_bits,
+    output logic                     learn_inbox_stall,
+    output logic                     pre_walk_busy,
 
     // Sweep walk into the synapse fetch
     input  logic                  sweep_pre_start,
@@ -55,14 +57,16 @@ module chw_learn_pre
     output logic                   pre_init_busy
 );
 
-  localparam int unsigned ROWS = AXONS / 16;
+  localparam int unsigned ROW_WORDS = 16;
+  localparam int unsigned ROWS = AXONS / ROW_WORDS;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
-  localparam int unsigned ROW_W = 16 * $bits(chw_trace_t);
-  localparam int unsigned WORD_SEL_W = 4;
-  localparam int unsigned SUBROWS = 4;
   localparam int unsigned TRACE_WORD_W = $bits(chw_trace_t);
+  localparam int unsigned ROW_W = ROW_WORDS * TRACE_WORD_W;
+  localparam int unsigned WORD_SEL_W = $clog2(ROW_WORDS);
+  localparam int unsigned SUBROWS = INBOX_WORD_W / ROW_WORDS;
+  localparam int unsigned SUBROW_W = $clog2(SUBROWS);
 
-  typedef chw_trace_t [15:0] trace_row_t;
+  typedef chw_trace_t [ROW_WORDS-1:0] trace_row_t;
 
   // RAM port
   logic ram_req;
@@ -111,27 +115,27 @@ module chw_learn_pre
   // One inbox word waits while the one before it is served, and the inbox holds its walk while
   // both are taken. Each row with a set axon costs a read and a write.
   logic word_valid_q;
-  logic [AXON_W-1-6:0] word_index_q;
-  logic [63:0] word_bits_q;
+  logic [INBOX_INDEX_W-1:0] word_index_q;
+  logic [INBOX_WORD_W-1:0] word_bits_q;
   logic next_valid_q;
-  logic [AXON_W-1-6:0] next_index_q;
-  logic [63:0] next_bits_q;
+  logic [INBOX_INDEX_W-1:0] next_index_q;
+  logic [INBOX_WORD_W-1:0] next_bits_q;
   logic [SUBROWS-1:0] subrow_left;
-  logic [1:0] subrow;
+  logic [SUBROW_W-1:0] subrow;
   logic history_read;
   logic history_write_q;
   logic [ROW_ADDR_W-1:0] history_row_q;
-  logic [15:0] history_mask_q;
+  logic [ROW_WORDS-1:0] history_mask_q;
   logic word_finish;
 
   always_comb begin
     for (int j = 0; j < SUBROWS; j++) begin
-      subrow_left[j] = word_bits_q[16*j+:16] != '0;
+      subrow_left[j] = word_bits_q[ROW_WORDS*j+:ROW_WORDS] != '0;
     end
     subrow = '0;
     for (int j = SUBROWS - 1; j >= 0; j--) begin
       if (subrow_left[j]) begin
-        subrow = 2'(j);
+        subrow = SUBROW_W'(j);
       end
     end
   end
@@ -171,7 +175,7 @@ module chw_learn_pre
         word_bits_q  <= inbox_learn_word_bits;
       end
       if (history_read) begin
-        word_bits_q[16*subrow+:16] <= '0;
+        word_bits_q[ROW_WORDS*subrow+:ROW_WORDS] <= '0;
       end
     end
     if (word_in && (word_valid_q && !word_finish || next_valid_q)) begin
@@ -180,7 +184,7 @@ module chw_learn_pre
     end
     if (history_read) begin
       history_row_q  <= {word_index_q, subrow};
-      history_mask_q <= word_bits_q[16*subrow+:16];
+      history_mask_q <= word_bits_q[ROW_WORDS*subrow+:ROW_WORDS];
     end
   end
 
@@ -188,7 +192,7 @@ module chw_learn_pre
 
   always_comb begin
     history_row = ram_read_data;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < ROW_WORDS; i++) begin
       if (history_mask_q[i]) begin
         history_row[i].history[seq_learn_epoch_pos] = 1'b1;
       end

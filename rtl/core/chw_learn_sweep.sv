@@ -2,8 +2,8 @@
 // the post trace of each target from its lane bank, rebuilds both traces over the epoch in eight
 // stages and forms LTP, LTD and the new weight field, which the row cache writes back. Two batches
 // share the banks' read ports, and a batch that waits for its rows in the cache holds the whole
-// pipe, so entries leave in the order they came. We also hold an unpacker plan whose bits meet a
-// batch not yet merged.
+// pipe, so entries leave in the order they came. We also hold the unpacker's next plan when the
+// bits it may read meet a batch not yet merged.
 
 module chw_learn_sweep
   import chw_pkg::*;
@@ -38,7 +38,7 @@ module chw_learn_sweep
     input  logic [               7:0]                   unpack_learn_length,
     output logic                                        learn_unpack_advance,
 
-    // Bits the unpacker plans to read, and those its first two stages have read
+    // Bits the unpacker's plans of the next cycle may read, and those its first two stages read
     input  logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
     input  logic [               7:0]                     unpack_learn_plan_length,
     input  logic [               1:0]                     unpack_learn_stage_valid,
@@ -430,6 +430,7 @@ module chw_learn_sweep
   logic [1:0] m0_need_q;
   logic [ENTRIES-1:0] m0_lane_valid_q;
   logic [ENTRIES-1:0][DIFF_W-1:0] m0_difference_q;
+  logic [ENTRIES-1:0][REWARD_W-1:0] m0_reward_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m0_field_q;
   logic [ENTRIES-1:0][2:0] m0_width_m1_q;
   logic [ENTRIES-1:0] m0_signed_q;
@@ -460,6 +461,9 @@ module chw_learn_sweep
       for (int k = 0; k < ENTRIES; k++) begin
         m0_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
         m0_difference_q[k] <= DIFF_W'(last_ltp[k]) - DIFF_W'(last_ltd[k]);
+        // Each lane has its own copy of the reward, which drives a multiplier. An empty lane takes
+        // 0, which keeps the copies apart in synthesis, and its product is not used.
+        m0_reward_q[k] <= chain_q[CHAIN-1][k].valid ? seq_learn_reward : '0;
         m0_field_q[k] <= chain_q[CHAIN-1][k].field;
         m0_width_m1_q[k] <= chain_q[CHAIN-1][k].width_m1;
         m0_signed_q[k] <= chain_q[CHAIN-1][k].is_signed;
@@ -501,13 +505,13 @@ module chw_learn_sweep
       m1_need_q   <= m0_need_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic toward_zero;
-        toward_zero = seq_learn_reward[REWARD_W-1] ^ m0_difference_q[k][DIFF_W-1];
+        toward_zero = m0_reward_q[k][REWARD_W-1] ^ m0_difference_q[k][DIFF_W-1];
         // Each lane has its own copy of the shift, which drives a wide shifter. An empty lane
         // takes 0, which keeps the copies apart in synthesis, and its result is not used.
         m1_shift_q[k] <= m0_lane_valid_q[k] ? learn_shift : '0;
         m1_lane_valid_q[k] <= m0_lane_valid_q[k];
         m1_product_q[k] <= PRODUCT_W'(PRODUCT_W'($signed(
-            seq_learn_reward
+            m0_reward_q[k]
         )) * PRODUCT_W'($signed(
             m0_difference_q[k]
         ))) + (toward_zero ? round_bias : '0);
@@ -644,12 +648,16 @@ module chw_learn_sweep
   };
 
   // Read hazard
-  // A plan waits while its bits meet those of a batch not yet merged, so every rewrite is seen by
-  // every later read, also where lists overlap. Packed lists never meet, because each batch ends
-  // where the next begins. Ranges are short, so a 20-bit difference below the length tells.
+  // The unpacker's next plan waits while the bits it may read meet those of a batch not yet merged,
+  // so every rewrite is seen by every later read, also where lists overlap. The hold is worked out
+  // a cycle ahead and registered, which keeps the twenty-bit compares off the unpacker's plan
+  // decision. A batch that merges in this cycle still counts, so the hold errs only toward waiting.
+  // Packed lists never meet, because each batch ends where the next begins. Ranges are short, so a
+  // 20-bit difference below the length tells.
   logic [PENDING-1:0] pending_valid;
   logic [PENDING*SYN_BIT_ADDR_W-1:0] pending_origin;
   logic [PENDING*8-1:0] pending_length;
+  logic plan_meets_pending;
 
   always_comb begin
     pending_valid = {
@@ -685,19 +693,27 @@ module chw_learn_sweep
       m2_length_q,
       w_length_q
     };
-    learn_unpack_hold = 1'b0;
+    plan_meets_pending = 1'b0;
     for (int i = 0; i < PENDING; i++) begin
       logic [SYN_BIT_ADDR_W-1:0] after_pending;
       logic [SYN_BIT_ADDR_W-1:0] after_plan;
       after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
       after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
-      // The plan's length settles late, so it meets only the low byte of a difference
       if (pending_valid[i] &&
           ((after_pending < SYN_BIT_ADDR_W'(pending_length[i*8+:8])) ||
            ((after_plan[SYN_BIT_ADDR_W-1:8] == '0) &&
             (after_plan[7:0] < unpack_learn_plan_length)))) begin
-        learn_unpack_hold = 1'b1;
+        plan_meets_pending = 1'b1;
       end
+    end
+  end
+
+  // Held out of reset until the first range has been compared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_unpack_hold <= 1'b1;
+    end else begin
+      learn_unpack_hold <= plan_meets_pending;
     end
   end
 

@@ -257,8 +257,8 @@ module chw_lif_lane
     if (fire_s6) begin
       if (!late_s6.graded) begin
         payload_s6 = PAYLOAD_BINARY;
-      end else if (over_shifted_s6 > DIFF_W'(255)) begin
-        payload_s6 = PAYLOAD_W'(255);
+      end else if (over_shifted_s6 > DIFF_W'(PAYLOAD_GRADED_MAX)) begin
+        payload_s6 = PAYLOAD_GRADED_MAX;
       end else begin
         payload_s6 = PAYLOAD_W'(over_shifted_s6);
       end

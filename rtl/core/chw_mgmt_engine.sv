@@ -47,7 +47,7 @@ module chw_mgmt_engine
     input  logic                                  seq_mgmt_active,
     input  logic [       STEP_W-1:0]              seq_mgmt_step,
     input  logic                                  seq_mgmt_enabled,
-    input  logic [              1:0]              seq_mgmt_phase,
+    input  logic [ CORE_PHASE_W-1:0]              seq_mgmt_phase,
     input  logic                                  seq_mgmt_done,
     input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
     input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
@@ -86,8 +86,8 @@ module chw_mgmt_engine
   localparam int unsigned CREG_W = $clog2(WIN_CORE_REG_WORDS);
   localparam logic [MGMT_STRB_W-1:0] STROBE_ALL = '1;
   localparam int unsigned WINDOW_W = MGMT_ADDR_W + 1;
-  localparam logic [1:0] PHASE_SWEEP = 2'd3;
   localparam int unsigned CONFIG_W = $bits(chw_learn_config_t);
+  localparam int unsigned CONFIG_STRB_W = (CONFIG_W + 7) / 8;
 
   // Address decode
   function automatic logic in_window(input logic [MGMT_ADDR_W-1:0] addr,
@@ -195,11 +195,11 @@ module chw_mgmt_engine
   assign is_protected = (unit_q == UNIT_STATE) || (unit_q == UNIT_PROFILE) ||
       (unit_q == UNIT_FIRED) || (unit_q == UNIT_PAYLOAD) || (unit_q == UNIT_ACC) ||
       (unit_q == UNIT_INBOX) || (unit_q == UNIT_PRE) || (unit_q == UNIT_POST) ||
-      (LEARNING && (unit_q == UNIT_SYNAPSE) && (seq_mgmt_phase == PHASE_SWEEP));
+      (LEARNING && (unit_q == UNIT_SYNAPSE) && (seq_mgmt_phase == CORE_PHASE_SWEEP));
   assign init_requested = (offset_q[CREG_W-1:0] == CREG_W'(CREG_COMMAND)) && req_q.strobe[0] &&
       req_q.data[0];
   assign config_requested = LEARNING && is_write &&
-      (offset_q[CREG_W-1:0] == CREG_W'(CREG_LEARN_CONFIG)) && (req_q.strobe[3:0] != '0);
+      (offset_q[CREG_W-1:0] == CREG_W'(CREG_LEARN_CONFIG)) && (req_q.strobe[CONFIG_STRB_W-1:0] != '0);
 
   // Core registers
   logic [MGMT_DATA_W-1:0] creg_data;

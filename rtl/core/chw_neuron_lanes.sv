@@ -103,7 +103,7 @@ module chw_neuron_lanes
   localparam int unsigned LATENCY = 7;
   localparam int unsigned ROW_W = LANES * PAYLOAD_W;
   localparam int unsigned STATE_WORD_W = $bits(chw_neuron_state_t);
-  localparam int unsigned FIRED_WORD_W = 64;
+  localparam int unsigned FIRED_WORD_W = MGMT_DATA_W;
 
   typedef logic [LANES-1:0][PAYLOAD_W-1:0] payload_row_t;
 

@@ -2,7 +2,7 @@
 // The plan stage keeps the bit cursor and the current group's format. Entries of one group have
 // equal width, so entry k of a plan starts at a multiple of that width, and a list that ends is
 // followed in the same plan by the next one when it starts exactly where the first ends. The
-// window stage aligns 128 bits at the plan's first bit, and the extract stage cuts the fields out.
+// window and extract stages, in a module of their own, cut the plan's fields out of the rows.
 // An in-stream group descriptor ends its plan. The plan stage cuts the descriptor from the row
 // buffer in the same cycle when its rows have landed, so the next plan can start the group at
 // once. Otherwise the descriptor comes from the window stage, which leaves one empty cycle.
@@ -58,7 +58,8 @@ module chw_syn_unpack
     output logic [UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_weight_payload,
     output logic                                      unpack_syn_idle,
 
-    // Entry positions and read ranges for the sweep, learning build only
+    // Entry positions and read ranges for the sweep, learning build only. The hold applies to the
+    // next cycle's plans.
     output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_origin,
     output logic [               7:0]                     unpack_learn_length,
     output logic [  UNPACK_WIDTH-1:0][               6:0] unpack_learn_offset,
@@ -68,6 +69,7 @@ module chw_syn_unpack
     output logic [               1:0]                     unpack_learn_stage_valid,
     output logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
     output logic [               1:0][               7:0] unpack_learn_stage_length,
+    input  logic                                          syn_unpack_sweep = 1'b0,
     input  logic                                          learn_unpack_hold = 1'b0
 );
 
@@ -190,12 +192,11 @@ module chw_syn_unpack
   logic [ROW_BIT_W-1:0] plan_bit_q;
   lane_t [UNPACK_WIDTH-1:0] plan_lane_q;
   logic plan_desc_q;
-  logic [OFFSET_W-1:0] plan_desc_offset_q;
+  logic [ROW_BIT_W:0] plan_desc_bit_q;
 
-  // Window stage registers
-  logic window_valid_q;
-  logic [WINDOW_W-1:0] window_q;
-  lane_t [UNPACK_WIDTH-1:0] window_lane_q;
+  // Window stage
+  logic window_valid;
+  logic window_entries;
 
   // First group of the list at the head of the queue
   logic [GROUP_COUNT_W-1:0] queued_groups_left;
@@ -212,6 +213,7 @@ module chw_syn_unpack
   assign queued_offsets = queued_group.offsets;
 
   // Current group
+  logic plan_hold;
   logic can_plan;
   logic current_list_end;
 
@@ -346,9 +348,33 @@ module chw_syn_unpack
   end
 
   // Row residency of the 128-bit window at the origin
+  // The buffer holds at most four rows, so a row's offset from the head is taken on the low row
+  // bits, and the high bits must be equal, or one more than the head's when the low bits wrap.
+  // This keeps a 12-bit subtract out of the residency test. Both possible origin rows are placed
+  // side by side and the origin is picked last, which keeps the origin's select and fan-out off
+  // the buffer's SRAM address, which the residency decides.
+  typedef struct packed {
+    logic                  ahead;
+    logic [ROW_NEAR_W-1:0] offset;
+  } row_place_t;
+
+  function automatic row_place_t row_place(input logic [SYN_ROW_ADDR_W-1:0] row,
+                                           input logic [SYN_ROW_ADDR_W-1:0] head);
+    row_place_t place;
+    place.offset = row[ROW_NEAR_W-1:0] - head[ROW_NEAR_W-1:0];
+    place.ahead = (row[ROW_NEAR_W-1:0] < head[ROW_NEAR_W-1:0]) ?
+        (row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == head[SYN_ROW_ADDR_W-1:ROW_NEAR_W] +
+         (SYN_ROW_ADDR_W - ROW_NEAR_W)'(1)) :
+        (row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == head[SYN_ROW_ADDR_W-1:ROW_NEAR_W]);
+    return place;
+  endfunction
+
   logic [SYN_ROW_ADDR_W-1:0] origin_row;
+  row_place_t cursor_place;
+  row_place_t queued_place;
+  logic cursor_buffered;
+  logic queued_buffered;
   logic [ROW_NEAR_W-1:0] row_offset;
-  logic row_near;
   logic need_next_row;
   logic origin_buffered;
   logic lead_resident;
@@ -356,16 +382,15 @@ module chw_syn_unpack
   logic plan;
 
   assign origin_row = origin[SYN_BIT_ADDR_W-1:ROW_BIT_W];
-  // The buffer holds at most four rows, so the origin's offset from the head is taken on the low
-  // row bits, and the high bits must be equal, or one more than the head's when the low bits
-  // wrap. This keeps a 12-bit subtract out of the residency test.
-  assign row_offset = origin_row[ROW_NEAR_W-1:0] - rows_unpack_head[ROW_NEAR_W-1:0];
-  assign row_near = (origin_row[ROW_NEAR_W-1:0] < rows_unpack_head[ROW_NEAR_W-1:0]) ?
-      (origin_row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == rows_unpack_head[SYN_ROW_ADDR_W-1:ROW_NEAR_W] +
-       (SYN_ROW_ADDR_W - ROW_NEAR_W)'(1)) :
-      (origin_row[SYN_ROW_ADDR_W-1:ROW_NEAR_W] == rows_unpack_head[SYN_ROW_ADDR_W-1:ROW_NEAR_W]);
+  assign cursor_place = row_place(cursor_row, rows_unpack_head);
+  assign queued_place = row_place(queued_row, rows_unpack_head);
+  assign cursor_buffered = cursor_place.ahead &&
+      (cursor_place.offset < ROW_NEAR_W'(rows_unpack_count));
+  assign queued_buffered = queued_place.ahead &&
+      (queued_place.offset < ROW_NEAR_W'(rows_unpack_count));
+  assign row_offset = fresh ? queued_place.offset : cursor_place.offset;
+  assign origin_buffered = fresh ? queued_buffered : cursor_buffered;
   assign need_next_row = origin[ROW_BIT_W-1:0] > ROW_BIT_W'(SYN_ROW_W - WINDOW_W);
-  assign origin_buffered = row_near && (row_offset < ROW_NEAR_W'(rows_unpack_count));
   // A window in the lead slots is resident too, because the restart copies them into the buffer
   // in time for the window stage
   assign lead_resident = (origin_row == rows_unpack_lead_row) &&
@@ -373,7 +398,7 @@ module chw_syn_unpack
   assign resident = origin_buffered ?
       (!need_next_row || ((ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(1) <
                           (ROW_NEAR_W + 1)'(rows_unpack_count))) : lead_resident;
-  assign plan = syn_unpack_advance && have_first && resident && !learn_unpack_hold;
+  assign plan = syn_unpack_advance && have_first && resident && !plan_hold;
 
   // Descriptor look-ahead
   // In a list in progress the descriptor that ends a group sits at the end bit worked out for the
@@ -500,7 +525,8 @@ module chw_syn_unpack
       plan_slot_q <= origin_row[SLOT_SEL_W-1:0];
       plan_bit_q <= origin[ROW_BIT_W-1:0];
       plan_desc_q <= plan && plan_desc && !desc_ahead_taken;
-      plan_desc_offset_q <= plan_desc_offset;
+      plan_desc_bit_q <= (ROW_BIT_W + 1)'(origin[ROW_BIT_W-1:0]) +
+          (ROW_BIT_W + 1)'(plan_desc_offset);
       for (int k = 0; k < UNPACK_WIDTH; k++) begin
         plan_lane_q[k] <= plan_lane[k];
         plan_lane_q[k].valid <= plan && plan_lane[k].valid;
@@ -508,99 +534,91 @@ module chw_syn_unpack
     end
   end
 
-  // Window stage
-  logic [ SLOT_SEL_W-1:0] plan_slot;
-  logic [ SLOT_SEL_W-1:0] plan_next_slot;
-  logic [2*SYN_ROW_W-1:0] row_pair;
-  logic [   WINDOW_W-1:0] window;
-
-  assign plan_slot = plan_slot_q;
-  assign plan_next_slot = plan_slot + SLOT_SEL_W'(1);
-  // A plan from the lead slots reads them in the cycle their rows are copied into the buffer
-  assign row_pair = rows_unpack_lead_copy ? {rows_unpack_lead_data[1], rows_unpack_lead_data[0]} :
-      {rows_unpack_data[plan_next_slot], rows_unpack_data[plan_slot]};
-  assign window = WINDOW_W'(row_pair >> plan_bit_q);
-
-  // The descriptor is cut from the window in this stage already, so the next plan waits for it
-  // one cycle only. It is a single extract behind the alignment shift.
-  assign desc_back = plan_valid_q && plan_desc_q;
-  assign window_desc = GROUP_DESC_W'(window >> plan_desc_offset_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_valid_q <= 1'b0;
-    end else if (syn_unpack_advance) begin
-      window_valid_q <= plan_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (syn_unpack_advance) begin
-      window_q <= window;
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        window_lane_q[k] <= plan_lane_q[k];
-        window_lane_q[k].valid <= plan_valid_q && plan_lane_q[k].valid;
-      end
-    end
-  end
-
-  // Extract stage
-  logic [UNPACK_WIDTH-1:0][ ENTRY_MAX_W-1:0] entry_bits;
-  logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] entry_delay;
-  logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] entry_weight;
+  // Window and extract stages
+  logic [UNPACK_WIDTH-1:0] plan_lane_valid;
+  logic [UNPACK_WIDTH-1:0][OFFSET_W-1:0] plan_lane_offset;
+  logic [UNPACK_WIDTH-1:0][2:0] plan_lane_width_m1;
+  logic [UNPACK_WIDTH-1:0][2:0] plan_lane_delay_w;
+  logic [UNPACK_WIDTH-1:0] plan_lane_signed;
+  logic [UNPACK_WIDTH-1:0][EXP_W-1:0] plan_lane_exponent;
+  logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] plan_lane_base;
+  logic [UNPACK_WIDTH-1:0][PAYLOAD_W-1:0] plan_lane_payload;
 
   always_comb begin
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
-      logic [ENTRY_MAX_W-NEURON_W-1:0] upper;
-      logic [2:0] delay_w;
-      logic [2:0] weight_w_m1;
-      delay_w = window_lane_q[k].format.delay_w;
-      weight_w_m1 = window_lane_q[k].format.weight_w_m1;
-      entry_bits[k] = ENTRY_MAX_W'(window_q >> window_lane_q[k].offset);
-      upper = entry_bits[k][ENTRY_MAX_W-1:NEURON_W];
-      entry_delay[k] = DELAY_MAX_W'(upper) & ~({DELAY_MAX_W{1'b1}} << delay_w);
-      entry_weight[k] = WEIGHT_MAX_W'(upper >> delay_w) &
-          ({WEIGHT_MAX_W{1'b1}} >> (3'd7 - weight_w_m1));
+      plan_lane_valid[k] = plan_lane_q[k].valid;
+      plan_lane_offset[k] = plan_lane_q[k].offset;
+      plan_lane_width_m1[k] = plan_lane_q[k].format.weight_w_m1;
+      plan_lane_delay_w[k] = plan_lane_q[k].format.delay_w;
+      plan_lane_signed[k] = plan_lane_q[k].format.is_signed;
+      plan_lane_exponent[k] = plan_lane_q[k].format.exponent;
+      plan_lane_base[k] = plan_lane_q[k].format.base_delay;
+      plan_lane_payload[k] = plan_lane_q[k].payload;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unpack_weight_valid <= '0;
-    end else if (syn_unpack_advance) begin
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        unpack_weight_valid[k] <= window_valid_q && window_lane_q[k].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (syn_unpack_advance) begin
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        unpack_weight_target[k] <= entry_bits[k][NEURON_W-1:0];
-        unpack_weight_delay[k] <= entry_delay[k];
-        unpack_weight_field[k] <= entry_weight[k];
-        unpack_weight_width_m1[k] <= window_lane_q[k].format.weight_w_m1;
-        unpack_weight_signed[k] <= window_lane_q[k].format.is_signed;
-        unpack_weight_exponent[k] <= window_lane_q[k].format.exponent;
-        unpack_weight_base[k] <= window_lane_q[k].format.base_delay;
-        unpack_weight_payload[k] <= window_lane_q[k].payload;
-      end
-    end
-  end
+  chw_syn_extract #(
+      .LEARNING(LEARNING)
+  ) u_extract (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .unpack_extract_advance       (syn_unpack_advance),
+      .unpack_extract_valid         (plan_valid_q),
+      .unpack_extract_slot          (plan_slot_q),
+      .unpack_extract_bit           (plan_bit_q),
+      .unpack_extract_desc          (plan_desc_q),
+      .unpack_extract_desc_bit      (plan_desc_bit_q),
+      .unpack_extract_lane_valid    (plan_lane_valid),
+      .unpack_extract_offset        (plan_lane_offset),
+      .unpack_extract_width_m1      (plan_lane_width_m1),
+      .unpack_extract_delay_w       (plan_lane_delay_w),
+      .unpack_extract_signed        (plan_lane_signed),
+      .unpack_extract_exponent      (plan_lane_exponent),
+      .unpack_extract_base          (plan_lane_base),
+      .unpack_extract_payload       (plan_lane_payload),
+      .rows_unpack_lead_copy        (rows_unpack_lead_copy),
+      .rows_unpack_lead_data        (rows_unpack_lead_data),
+      .rows_unpack_data             (rows_unpack_data),
+      .extract_unpack_desc_valid    (desc_back),
+      .extract_unpack_desc          (window_desc),
+      .extract_unpack_window_valid  (window_valid),
+      .extract_unpack_window_entries(window_entries),
+      .unpack_weight_valid          (unpack_weight_valid),
+      .unpack_weight_target         (unpack_weight_target),
+      .unpack_weight_delay          (unpack_weight_delay),
+      .unpack_weight_field          (unpack_weight_field),
+      .unpack_weight_width_m1       (unpack_weight_width_m1),
+      .unpack_weight_signed         (unpack_weight_signed),
+      .unpack_weight_exponent       (unpack_weight_exponent),
+      .unpack_weight_base           (unpack_weight_base),
+      .unpack_weight_payload        (unpack_weight_payload),
+      .unpack_learn_offset          (unpack_learn_offset),
+      .unpack_learn_delay_w         (unpack_learn_delay_w)
+  );
 
   // Entry positions and read ranges
   // The sweep rewrites each weight field in place, so it needs the plan's first bit and each
-  // entry's offset from it, and it holds a plan that would read bits an earlier plan may still
-  // change. Each plan reads the bits from its origin up to the next cursor.
+  // entry's offset from it, and each plan reads the bits from its origin up to the next cursor.
+  // The sweep holds our plans of the next cycle where their bits may meet a batch it has not yet
+  // merged, from registers only, so we give it a range that holds every such plan. A list in
+  // progress moves less than a plan a cycle, so its next plan lies within two plans of this
+  // cycle's origin. A new list's first plan lies there too when its list starts after the current
+  // list's last plan and within a plan of that plan's start, and otherwise we hold it a cycle
+  // ourselves, as we do after a pop.
   if (LEARNING) begin : g_learn
+    localparam int unsigned PLAN_MAX_W = UNPACK_WIDTH * ENTRY_MAX_W + GROUP_DESC_W;
+    localparam int unsigned PLAN_REACH = 2 * PLAN_MAX_W;
+
+    if (PLAN_REACH > 255) begin : g_reach_check
+      $error("chw_syn_unpack: the reach of two plans must fit the 8-bit range length");
+    end
+
     logic [7:0] plan_length;
     logic [SYN_BIT_ADDR_W-1:0] plan_origin_q;
     logic [7:0] plan_length_q;
     logic [SYN_BIT_ADDR_W-1:0] window_origin_q;
     logic [7:0] window_length_q;
     logic plan_entries;
-    logic window_entries;
 
     // The length comes from the plan's offsets, which keeps a 20-bit subtract off the plan path
     assign plan_length = 8'(plan_desc_offset) + (plan_desc ? 8'(GROUP_DESC_W) : 8'd0);
@@ -613,32 +631,42 @@ module chw_syn_unpack
         window_length_q <= plan_length_q;
         unpack_learn_origin <= window_origin_q;
         unpack_learn_length <= window_length_q;
-        for (int k = 0; k < UNPACK_WIDTH; k++) begin
-          unpack_learn_offset[k]  <= window_lane_q[k].offset;
-          unpack_learn_delay_w[k] <= window_lane_q[k].format.delay_w;
-        end
       end
     end
 
-    always_comb begin
-      plan_entries   = 1'b0;
-      window_entries = 1'b0;
-      for (int k = 0; k < UNPACK_WIDTH; k++) begin
-        plan_entries   = plan_entries || plan_lane_q[k].valid;
-        window_entries = window_entries || window_lane_q[k].valid;
-      end
-    end
+    assign plan_entries = plan_lane_valid != '0;
 
-    assign unpack_learn_plan_origin  = origin;
-    assign unpack_learn_plan_length  = plan_length;
-    assign unpack_learn_stage_valid  = {window_entries, plan_entries};
+    assign unpack_learn_plan_origin = origin;
+    assign unpack_learn_plan_length = 8'(PLAN_REACH);
+    assign unpack_learn_stage_valid = {window_entries, plan_entries};
     assign unpack_learn_stage_origin = {window_origin_q, plan_origin_q};
     assign unpack_learn_stage_length = {window_length_q, plan_length_q};
+
+    // New list held a cycle
+    // The head follows when it starts after the current group's next plan, which ends the list
+    // whenever a new list is planned next, and within a plan of that plan's start. A head that
+    // only just arrived, or the one behind a popped head, was not in this cycle's range.
+    logic [SYN_BIT_ADDR_W-1:0] head_distance;
+    logic head_follows;
+    logic fresh_hold_q;
+
+    assign head_distance = fetch_unpack_start - cursor_q;
+    assign head_follows = (head_distance[SYN_BIT_ADDR_W-1:8] == '0) &&
+        (head_distance[7:0] >= 8'(group_q.step)) &&
+        (head_distance[7:0] <= 8'(PLAN_REACH - PLAN_MAX_W));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fresh_hold_q <= 1'b1;
+      end else begin
+        fresh_hold_q <= !fetch_unpack_valid || unpack_fetch_pop || (list_active_q && !head_follows);
+      end
+    end
+
+    assign plan_hold = learn_unpack_hold || (syn_unpack_sweep && fresh && fresh_hold_q);
   end else begin : g_no_learn
     assign unpack_learn_origin = '0;
     assign unpack_learn_length = '0;
-    assign unpack_learn_offset = '0;
-    assign unpack_learn_delay_w = '0;
     assign unpack_learn_plan_origin = '0;
     assign unpack_learn_plan_length = '0;
     assign unpack_learn_stage_valid = '0;
@@ -646,10 +674,11 @@ module chw_syn_unpack
     assign unpack_learn_stage_length = '0;
 
     logic unused_hold;
-    assign unused_hold = learn_unpack_hold;
+    assign unused_hold = learn_unpack_hold || syn_unpack_sweep || window_entries;
+    assign plan_hold   = 1'b0;
   end
 
-  assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid_q &&
+  assign unpack_syn_idle = !list_active_q && !desc_wait_q && !plan_valid_q && !window_valid &&
       (unpack_weight_valid == '0);
 
 endmodule

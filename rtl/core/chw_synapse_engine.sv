@@ -327,6 +327,7 @@ module chw_synapse_engine
       .unpack_learn_stage_valid (syn_learn_stage_valid),
       .unpack_learn_stage_origin(syn_learn_stage_origin),
       .unpack_learn_stage_length(syn_learn_stage_length),
+      .syn_unpack_sweep         (sweep),
       .learn_unpack_hold        (sweep && learn_syn_plan_hold)
   );
 

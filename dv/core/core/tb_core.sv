@@ -349,17 +349,22 @@ module tb_core;
   end
 
   // Network interface: outbound spikes
+  // The crossing's ready is low in every cycle its side shows the mesh in reset, as the
+  // interface's FIFO gives it, and the core may offer a flit then.
   chw_out_spike_t flit_log[$];
+  logic spike_ready_q;
+
+  assign ni_core_spike_ready = spike_ready_q && !ni_core_mesh_in_reset;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ni_core_spike_ready <= 1'b0;
+      spike_ready_q <= 1'b0;
     end else begin
       if (core_ni_spike_valid && ni_core_spike_ready) begin
         if (ni_core_mesh_in_reset) fail("flit handed over while the mesh side is in reset");
         flit_log.push_back(core_ni_spike);
       end
-      ni_core_spike_ready <= !ni_core_mesh_in_reset && !chance(stall);
+      spike_ready_q <= !ni_core_mesh_in_reset && !chance(stall);
     end
   end
 
@@ -368,14 +373,18 @@ module tb_core;
   logic [TAG_W-1:0] next_tag = '0;
   logic generation = 1'b0;
 
+  logic rsp_ready_q;
+
+  assign ni_core_rsp_ready = rsp_ready_q && !ni_core_mesh_in_reset;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ni_core_rsp_ready <= 1'b0;
+      rsp_ready_q <= 1'b0;
     end else begin
       if (core_ni_rsp_valid && ni_core_rsp_ready) begin
         response_queue.push_back(core_ni_rsp);
       end
-      ni_core_rsp_ready <= !chance(stall);
+      rsp_ready_q <= !chance(stall);
     end
   end
 
@@ -1222,6 +1231,36 @@ module tb_core;
     mgmt_expect(WIN_STATE + 17'd3, 64'h5, "state after a mesh reset");
   endtask
 
+  // Mesh reset that the sequencer sees in the first cycle of update start
+  task automatic mesh_reset_at_update_start(input int unsigned step);
+    int unsigned lane_starts;
+    send_release(REL_RELEASE, step, 0, 1);
+
+    // The core takes the flag through a flop, so we raise it in the cycle integrate ends
+    @(negedge clk);
+    while (!dut.u_seq.integrate_end) @(negedge clk);
+    ni_core_mesh_in_reset <= 1'b1;
+    lane_starts = 0;
+    repeat (30) begin
+      @(posedge clk);
+      if (dut.u_seq.seq_lane_start) lane_starts++;
+    end
+    ni_core_mesh_in_reset <= 1'b0;
+    repeat (100) begin
+      @(posedge clk);
+      if (dut.u_seq.seq_lane_start) lane_starts++;
+    end
+    if (lane_starts != 0) begin
+      fail($sformatf("update started %0d times after a mesh reset", lane_starts));
+    end
+    if (core_leaf_record.done) fail("record done after a mesh reset at update start");
+    if (dut.u_seq.seq_mgmt_active) fail("sequencer in a phase after a mesh reset at update start");
+
+    send_release(REL_RELEASE, 1, 0, 0);
+    wait_done(1);
+    $display("mesh reset at update start: %0d update starts", lane_starts);
+  endtask
+
   // Main sequence
   initial begin
     int unsigned delivered;
@@ -1305,6 +1344,7 @@ module tb_core;
     init_command();
 
     mesh_reset_during_update(steps + 1);
+    mesh_reset_at_update_start(2);
 
     $display("free-cycle read during update: at most %0d cycles from request to response",
              free_latency_max);

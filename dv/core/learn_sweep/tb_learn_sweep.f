@@ -15,5 +15,6 @@ dv/core/synapse/chw_syn_tb_pkg.sv
 dv/bind/chw_learn_rows_checker.sv
 dv/bind/chw_learn_pre_checker.sv
 dv/bind/chw_learn_sweep_checker.sv
+dv/bind/chw_learn_hazard_checker.sv
 dv/bind/chw_learn_cache_checker.sv
 dv/core/learn_sweep/tb_learn_sweep.sv
