@@ -56,7 +56,9 @@ module chw_barrier_root_checker
 
   // Each release names the step after the last one, and a stop names the last one
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      root_node_release && root_node_kind == REL_RELEASE |-> root_node_step == step_q)
+      root_node_release && root_node_kind == REL_RELEASE |-> root_node_step == $past(
+      step_q
+  ) + 1'b1)
   else $error("root checker: release does not name the next step");
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)

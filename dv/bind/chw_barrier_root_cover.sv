@@ -37,11 +37,14 @@ module chw_barrier_root_cover
   assign tile_answered = tile_answered_q || tile_root_valid;
   assign host_answered = host_answered_q || host_root_valid;
   // An answer holds the partial sums of the four bytes of the counts
+  localparam int unsigned PART_W = SUM_W / BARRIER_SUM_PARTS;
+  localparam int unsigned CHUNK_W = COUNT_W / BARRIER_SUM_PARTS;
+
   function automatic logic [SUM_W:0] total(input logic [SUM_W-1:0] answer);
     logic [SUM_W:0] value;
     value = '0;
-    for (int k = 0; k < 4; k++) begin
-      value = value + ((SUM_W + 1)'(answer[k*(SUM_W/4)+:SUM_W/4]) << (k * COUNT_W / 4));
+    for (int k = 0; k < BARRIER_SUM_PARTS; k++) begin
+      value = value + ((SUM_W + 1)'(answer[k*PART_W+:PART_W]) << (k * CHUNK_W));
     end
     return value;
   endfunction

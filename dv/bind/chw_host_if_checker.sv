@@ -241,5 +241,5 @@ bind chw_host_if chw_host_if_checker u_host_if_checker (
     .irq_enable         (u_regs.irq_enable_q),
     .read_burst_active  (u_axi.read_active_q),
     .write_burst_active (u_axi.write_active_q),
-    .write_beats_left   (u_axi.write_burst_q.left)
+    .write_beats_left   (u_axi.write_port_left_q)
 );

@@ -247,6 +247,7 @@ module chw_router_input_checker
     input logic                                      rst_n,
     input logic [     VCS-1:0]                       in_credit,
     input logic [     VCS-1:0]                       pop,
+    input logic                                      hold_credits,
     input logic [$clog2(SPIKE_DEPTH+1)-1:0]          spike_held,
     input logic [ $clog2(MGMT_DEPTH+1)-1:0]          request_held,
     input logic [ $clog2(MGMT_DEPTH+1)-1:0]          response_held
@@ -273,6 +274,22 @@ module chw_router_input_checker
     assert property (@(posedge clk) disable iff (!rst_n) owed_q == held[vc] + 32'(in_credit[vc]))
     else $error("router input %0d VC %0d holds %0d credits but owes %0d", PORT, vc, held[vc], owed_q);
 
+    // A credit returns in the cycle after a dequeue, and a held one in the cycle after the hold
+    // ends, unless the local input is holding its credits back.
+    credit_after_dequeue :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[vc] && !hold_credits |=> in_credit[vc])
+    else
+      $error("router input %0d VC %0d returned no credit in the cycle after a dequeue", PORT, vc);
+
+    held_credit_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (held[vc] != '0) && !hold_credits |=> in_credit[vc])
+    else $error("router input %0d VC %0d kept a held credit with the hold over", PORT, vc);
+
+    no_credit_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_credits |=> !in_credit[vc])
+    else $error("router input %0d VC %0d returned a credit while holding them back", PORT, vc);
+
     if (PORT != int'(PORT_L)) begin : g_prompt
       held_only_at_local :
       assert property (@(posedge clk) disable iff (!rst_n) held[vc] == '0)
@@ -291,6 +308,7 @@ bind chw_router_input chw_router_input_checker #(
     .rst_n        (rst_n),
     .in_credit    (in_credit),
     .pop          (pop),
+    .hold_credits (hold_credits),
     .spike_held   (g_vc[chw_pkg::VC_SPIKE].held),
     .request_held (g_vc[chw_pkg::VC_REQ].held),
     .response_held(g_vc[chw_pkg::VC_RSP].held)

@@ -27,6 +27,37 @@ module chw_rr_arbiter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (request != '0) == (grant != '0))
   else $error("arbiter left every request waiting");
 
+  // Reference order: the first requester after the last winner, counting up and wrapping, with
+  // requester 0 first after reset
+  int unsigned last_winner_q;
+  logic [WIDTH-1:0] expected_grant;
+
+  always_comb begin
+    expected_grant = '0;
+    for (int unsigned step = WIDTH; step >= 1; step--) begin
+      if (request[(last_winner_q+step)%WIDTH]) begin
+        expected_grant = '0;
+        expected_grant[(last_winner_q+step)%WIDTH] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_winner_q <= WIDTH - 1;
+    end else if (advance) begin
+      for (int unsigned index = 0; index < WIDTH; index++) begin
+        if (expected_grant[index]) begin
+          last_winner_q <= index;
+        end
+      end
+    end
+  end
+
+  grant_in_rotating_order :
+  assert property (@(posedge clk) disable iff (!rst_n) grant == expected_grant)
+  else $error("arbiter granted %b where the rotating order gives %b", grant, expected_grant);
+
   // Grants that went to others while a requester kept asking
   for (genvar index = 0; index < WIDTH; index++) begin : g_requester
     int unsigned passed_over_q;

@@ -1210,6 +1210,8 @@ module tb_host_if #(
     int unsigned lost;
     int unsigned early_drops = 0;
     total = 0;
+    // Drops count from the fourth mesh edge after the reset, so the first ones wait for it
+    repeat (4) @(posedge clk_mesh);
     drive_drops(40, total);
     wait_cycles(100);
     reg_expect(REG_ERROR_COUNT, '1, 64'(total), "error count before the host resets");
@@ -1323,6 +1325,374 @@ module tb_host_if #(
     axi_stall_enable = 1'b1;
   endtask
 
+  // Directed: run-done and timeout causes across a host reset. A root event after rst_host_n has
+  // fallen sets its cause once the reset is over, also during the reset and before the first
+  // status report. One more than 16 mesh plus 16 host cycles before the fall is cleared by the
+  // reset. The root is driven by hand here, so each event lands on a chosen mesh edge.
+  realtime first_take_time = 0;
+
+  always @(posedge clk_host) begin
+    if (rst_host_n && dut.u_regs.status_take && !dut.u_regs.status_known_q)
+      first_take_time = $realtime;
+  end
+
+  task automatic root_event(input int unsigned cause);
+    if (cause == IRQ_RUN_DONE) begin
+      root_running <= 1'b0;
+      root_steps_left <= '0;
+      root_runs <= root_runs + 1'b1;
+    end else begin
+      root_timed_out <= 1'b1;
+      root_timeouts <= root_timeouts + 1'b1;
+    end
+  endtask
+
+  function automatic string cause_name(input int unsigned cause);
+    if (cause == IRQ_RUN_DONE) return "run-done";
+    return "timeout";
+  endfunction
+
+  task automatic run_irq_across_reset();
+    localparam int unsigned LEAD_CYCLES = 120;
+    realtime window;
+    int unsigned outcomes[2][3][2];
+    int unsigned in_reset[2];
+    int unsigned ahead_of_report[2];
+    int unsigned edges_max;
+    int unsigned edge_step;
+    int unsigned positions;
+    axi_stall_enable = 1'b0;
+    out_check_enable = 1'b0;
+    window = 16.0 * mesh_period + 16.0 * host_period;
+    edges_max = int'(((LEAD_CYCLES + 40) * host_period + 150.0) / mesh_period);
+    edge_step = edges_max / 160 + 1;
+    positions = edges_max / edge_step + 1;
+    foreach (outcomes[i, j, k]) outcomes[i][j][k] = 0;
+    in_reset = '{0, 0};
+    ahead_of_report = '{0, 0};
+
+    for (int attempt = 0; attempt < 4 * positions; attempt++) begin
+      int unsigned cause;
+      int unsigned index;
+      int unsigned reset_cycles;
+      int unsigned event_edges;
+      realtime fall_time;
+      realtime rise_time;
+      realtime event_time;
+      logic [63:0] status;
+      int unsigned place;
+
+      index = attempt % 2;
+      cause = (index == 0) ? IRQ_RUN_DONE : IRQ_TIMEOUT;
+      reset_cycles = ((attempt / 2) % 2 == 0) ? 2 : 40;
+      event_edges = (attempt / 4) * edge_step;
+
+      // A run active at the root and seen by the host, with no cause pending
+      @(posedge clk_mesh);
+      root_running <= 1'b1;
+      root_steps_left <= 32'd7;
+      root_timed_out <= 1'b0;
+      wait_cycles(60);
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      reg_expect(REG_STATUS, 64'h9, 64'h1, "run active before the host reset");
+      reg_expect(REG_IRQ_STATUS, 64'hF, 64'h0, "no cause before the host reset");
+
+      // The reset falls LEAD_CYCLES host cycles after the start, the event on a swept mesh edge
+      @(posedge clk_host);
+      fork
+        begin
+          wait_cycles(LEAD_CYCLES);
+          @(negedge clk_host);
+          rst_host_n = 1'b0;
+          fall_time = $realtime;
+          wait_cycles(reset_cycles);
+          @(negedge clk_host);
+          rst_host_n = 1'b1;
+          rise_time = $realtime;
+        end
+        begin
+          repeat (event_edges) @(posedge clk_mesh);
+          root_event(cause);
+          event_time = $realtime;
+        end
+      join
+      wait_cycles(150);
+
+      // Expected cause from the rule: cleared, free in the last cycles before the fall, or set
+      if (event_time < fall_time - window) place = 0;
+      else if (event_time <= fall_time) place = 1;
+      else place = 2;
+      if (event_time > fall_time && event_time < rise_time) in_reset[index]++;
+      if (event_time > rise_time && event_time < first_take_time) ahead_of_report[index]++;
+
+      reg_read(REG_IRQ_STATUS, status, AXI_RESP_OKAY);
+      outcomes[index][place][status[cause]]++;
+      if (place != 1 && status[cause] != (place == 2)) begin
+        fail($sformatf(
+             "%s cause is %0d after a host reset from %0.3f to %0.3f ns, event at %0.3f ns",
+             cause_name(cause), status[cause], fall_time,
+             rise_time, event_time));
+      end
+      if ((status[3:0] & ~(4'(1) << cause)) != '0)
+        fail($sformatf("causes %b after a host reset with one %0d event", status[3:0], cause));
+
+      // The enables start at 0, and irq follows them once written
+      if (irq) fail("irq high with the enables at their reset value");
+      reg_write(REG_IRQ_ENABLE, 64'(1) << cause, 8'hFF, AXI_RESP_OKAY);
+      wait_cycles(3);
+      if (irq != status[cause])
+        fail($sformatf("irq %0d with the cause at %0d", irq, status[cause]));
+      reg_write(REG_IRQ_ENABLE, 64'h0, 8'hFF, AXI_RESP_OKAY);
+
+      // The run state comes from the first report after the reset
+      reg_expect(REG_STATUS, 64'h9, (cause == IRQ_RUN_DONE) ? 64'h0 : 64'h9,
+                 "run state after the host reset");
+      reg_expect(REG_STEPS_LEFT, '1, (cause == IRQ_RUN_DONE) ? 64'd0 : 64'd7,
+                 "steps left after the host reset");
+    end
+
+    @(posedge clk_mesh);
+    root_running <= 1'b0;
+    root_steps_left <= '0;
+    root_timed_out <= 1'b0;
+    for (int index = 0; index < 2; index++) begin
+      $display("INFO %s events set/clear: %0d/%0d early, %0d/%0d just before the reset",
+               cause_name((index == 0) ? IRQ_RUN_DONE : IRQ_TIMEOUT), outcomes[index][0][1],
+               outcomes[index][0][0], outcomes[index][1][1], outcomes[index][1][0]);
+      $display("INFO %s events set/clear: %0d/%0d after the fall, %0d in the reset, %0d %s",
+               cause_name((index == 0) ? IRQ_RUN_DONE : IRQ_TIMEOUT), outcomes[index][2][1],
+               outcomes[index][2][0], in_reset[index], ahead_of_report[index],
+               "ahead of the first report");
+      if (outcomes[index][0][0] + outcomes[index][0][1] == 0)
+        fail("no event came before the last cycles ahead of the reset");
+      if (in_reset[index] == 0) fail("no event fell inside the host reset");
+      if (ahead_of_report[index] == 0)
+        fail("no event fell between the release and the first report");
+    end
+    axi_stall_enable = 1'b1;
+    out_check_enable = 1'b1;
+  endtask
+
+  // Directed: the register map as software sees it. The register header's constants are
+  // checked against chw_pkg and the interface document, and every global register's reset value,
+  // width and access type, and every hole of the page, are read and written through them.
+  import "DPI-C" function longint unsigned chw_header_value(input string name, output int found);
+  import "DPI-C" function int unsigned chw_header_tile_word(input int x, input int y,
+                                                            input int word);
+
+  task automatic header_expect(input string name, input longint unsigned expected);
+    longint unsigned value;
+    int found;
+    value = chw_header_value(name, found);
+    if (found == 0) fail($sformatf("%s is missing from the header table", name));
+    else if (value != expected)
+      fail($sformatf("header %s is %h, expected %h", name, value, expected));
+  endtask
+
+  function automatic logic [11:0] header_offset(input string name);
+    int found;
+    return 12'(chw_header_value(name, found));
+  endfunction
+
+  task automatic check_header();
+    string global_names[14] = '{"CHW_REG_ID", "CHW_REG_RUN", "CHW_REG_STOP", "CHW_REG_STATUS",
+                                "CHW_REG_STEP", "CHW_REG_INPUT_GATING", "CHW_REG_WATCHDOG",
+                                "CHW_REG_ARRAY_RESET", "CHW_REG_IRQ_STATUS", "CHW_REG_IRQ_ENABLE",
+                                "CHW_REG_ERROR_COUNT", "CHW_REG_LEARN_EPOCH",
+                                "CHW_REG_LEARN_REWARD", "CHW_REG_STEPS_LEFT"};
+    logic [11:0] global_offsets[14] = '{REG_ID, REG_RUN, REG_STOP, REG_STATUS, REG_STEP,
+                                        REG_INPUT_GATING, REG_WATCHDOG, REG_ARRAY_RESET,
+                                        REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR_COUNT,
+                                        REG_LEARN_EPOCH, REG_LEARN_REWARD, REG_STEPS_LEFT};
+    string window_names[16] = '{"CHW_WIN_SYNAPSE", "CHW_WIN_AXON_IN", "CHW_WIN_AXON_OUT",
+                                "CHW_WIN_STATE", "CHW_WIN_PROFILE", "CHW_WIN_CORE_REG",
+                                "CHW_WIN_FIRED", "CHW_WIN_FIRED_PAYLOAD", "CHW_WIN_ACC",
+                                "CHW_WIN_INBOX", "CHW_WIN_PRE_TRACE", "CHW_WIN_POST_TRACE",
+                                "CHW_WIN_ROUTER", "CHW_WIN_MCAST", "CHW_WIN_ROUTER_COUNT",
+                                "CHW_WIN_TILE_CTRL"};
+    logic [MGMT_ADDR_W-1:0] window_words[16] = '{WIN_SYNAPSE, WIN_AXON_IN, WIN_AXON_OUT,
+                                                 WIN_STATE, WIN_PROFILE, WIN_CORE_REG, WIN_FIRED,
+                                                 WIN_FIRED_PAYLOAD, WIN_ACC, WIN_INBOX,
+                                                 WIN_PRE_TRACE, WIN_POST_TRACE, WIN_ROUTER,
+                                                 WIN_MCAST, WIN_ROUTER_COUNT, WIN_TILE_CTRL};
+    string status_names[8] = '{"CHW_STATUS_RUNNING", "CHW_STATUS_STOP_PENDING",
+                               "CHW_STATUS_ABORTED", "CHW_STATUS_TIMEOUT", "CHW_STATUS_MESH_RESET",
+                               "CHW_STATUS_ARRAY_RESET", "CHW_STATUS_DRAINING",
+                               "CHW_STATUS_GATING"};
+    string counter_names[8] = '{"CHW_CCNT_SPIKES_IN", "CHW_CCNT_SYN_EVENTS", "CHW_CCNT_FIRED",
+                                "CHW_CCNT_FLITS_OUT", "CHW_CCNT_STALLS", "CHW_CCNT_COLLISIONS",
+                                "CHW_CCNT_INTEGRATE_CYCLES", "CHW_CCNT_UPDATE_CYCLES"};
+    int counter_words[8] = '{CCNT_SPIKES_IN, CCNT_SYN_EVENTS, CCNT_FIRED, CCNT_FLITS_OUT,
+                             CCNT_STALLS, CCNT_COLLISIONS, CCNT_INTEGRATE_CYCLES,
+                             CCNT_UPDATE_CYCLES};
+
+    // Address map and global registers
+    header_expect("CHW_GLOBAL_BASE", 64'(GLOBAL_BASE));
+    header_expect("CHW_GLOBAL_SIZE", 64'(GLOBAL_SIZE));
+    header_expect("CHW_TILE_BASE", 64'(TILE_BASE));
+    header_expect("CHW_TILE_WINDOW_SIZE", 64'(1) << TILE_WINDOW_W);
+    foreach (global_names[i]) header_expect(global_names[i], 64'(global_offsets[i]));
+
+    // Register fields, as the interface document gives them
+    header_expect("CHW_ID_MESH_X_SHIFT", 0);
+    header_expect("CHW_ID_MESH_X_MASK", 64'hFF);
+    header_expect("CHW_ID_MESH_Y_SHIFT", 8);
+    header_expect("CHW_ID_MESH_Y_MASK", 64'hFF);
+    header_expect("CHW_ID_LEARNING_SHIFT", 16);
+    header_expect("CHW_COUNT_MASK", 64'hFFFF_FFFF);
+    header_expect("CHW_STOP_BIT", 1);
+    header_expect("CHW_INPUT_GATING_BIT", 1);
+    header_expect("CHW_ARRAY_RESET_BIT", 1);
+    foreach (status_names[i]) header_expect(status_names[i], 64'(1) << i);
+    header_expect("CHW_IRQ_RUN_DONE", 64'(1) << IRQ_RUN_DONE);
+    header_expect("CHW_IRQ_ERROR", 64'(1) << IRQ_ERROR);
+    header_expect("CHW_IRQ_TIMEOUT", 64'(1) << IRQ_TIMEOUT);
+    header_expect("CHW_IRQ_ABORT", 64'(1) << IRQ_ABORT);
+    header_expect("CHW_LEARN_EPOCH_MASK", (64'(1) << EPOCH_W) - 1);
+    header_expect("CHW_LEARN_EPOCH_MAX", EPOCH_MAX);
+    header_expect("CHW_LEARN_REWARD_MASK", (64'(1) << REWARD_W) - 1);
+
+    // Tile window blocks and the words inside them
+    foreach (window_names[i]) header_expect(window_names[i], 64'(window_words[i]));
+    header_expect("CHW_CREG_COMMAND", CREG_COMMAND);
+    header_expect("CHW_CREG_STATUS", CREG_STATUS);
+    header_expect("CHW_CREG_LEARN_CONFIG", CREG_LEARN_CONFIG);
+    header_expect("CHW_CREG_STEP_COUNT", CREG_STEP_COUNT);
+    header_expect("CHW_CREG_TOTAL_COUNT", CREG_TOTAL_COUNT);
+    foreach (counter_names[i]) header_expect(counter_names[i], 64'(counter_words[i]));
+    header_expect("CHW_CORE_COUNTERS", CORE_COUNTERS);
+    header_expect("CHW_RCNT_ILLEGAL_MASK", RCNT_ILLEGAL_MASK);
+    header_expect("CHW_RCNT_UNPROGRAMMED", RCNT_UNPROGRAMMED);
+    header_expect("CHW_RCNT_OFF_MESH", RCNT_OFF_MESH);
+    header_expect("CHW_RCNT_FLITS_IN", RCNT_FLITS_IN);
+    header_expect("CHW_RCNT_FLITS_OUT", RCNT_FLITS_OUT);
+    header_expect("CHW_TCTL_CORE_ENABLE", TCTL_CORE_ENABLE);
+    header_expect("CHW_TCTL_DROP_SPIKES", TCTL_DROP_SPIKES);
+    header_expect("CHW_TCTL_DROP_REQUESTS", TCTL_DROP_REQUESTS);
+    header_expect("CHW_TCTL_STATUS", TCTL_STATUS);
+
+    // The document's example: neuron 5's state in tile (1, 2)
+    if (chw_header_tile_word(1, 2, 32'(WIN_STATE) + 5) != 32'h1213_0028)
+      fail("CHW_TILE_WORD does not give byte 0x1213_0028 for neuron 5's state in tile (1, 2)");
+  endtask
+
+  task automatic expect_header_reg(input string name, input logic [63:0] expected,
+                                   input string what);
+    reg_expect(header_offset(name), '1, expected, $sformatf("%s: %s", what, name));
+  endtask
+
+  task automatic write_header_reg(input string name, input logic [63:0] data,
+                                  input logic [7:0] strobe, input logic [1:0] resp);
+    reg_write(header_offset(name), data, strobe, resp);
+  endtask
+
+  // Every global register at its reset value, with the step mirrored from the root
+  task automatic expect_reset_values(input logic [63:0] step, input string what);
+    logic [63:0] value;
+    expect_header_reg("CHW_REG_ID", 64'h0202 | (64'(LEARNING) << 16), what);
+    expect_header_reg("CHW_REG_RUN", 0, what);
+    expect_header_reg("CHW_REG_STOP", 0, what);
+    expect_header_reg("CHW_REG_STATUS", 0, what);
+    expect_header_reg("CHW_REG_STEP", step, what);
+    expect_header_reg("CHW_REG_INPUT_GATING", 0, what);
+    expect_header_reg("CHW_REG_WATCHDOG", 0, what);
+    expect_header_reg("CHW_REG_ARRAY_RESET", 0, what);
+    expect_header_reg("CHW_REG_IRQ_STATUS", 0, what);
+    expect_header_reg("CHW_REG_IRQ_ENABLE", 0, what);
+    expect_header_reg("CHW_REG_ERROR_COUNT", 0, what);
+    expect_header_reg("CHW_REG_STEPS_LEFT", 0, what);
+    if (LEARNING) begin
+      expect_header_reg("CHW_REG_LEARN_EPOCH", 0, what);
+      expect_header_reg("CHW_REG_LEARN_REWARD", 0, what);
+    end else begin
+      reg_read(header_offset("CHW_REG_LEARN_EPOCH"), value, AXI_RESP_DECERR);
+      reg_read(header_offset("CHW_REG_LEARN_REWARD"), value, AXI_RESP_DECERR);
+    end
+    if (irq) fail($sformatf("%s: irq high", what));
+  endtask
+
+  task automatic run_reg_map();
+    logic [63:0] value;
+    int unsigned drops;
+    axi_stall_enable = 1'b0;
+    out_check_enable = 1'b0;
+    check_header();
+    wait_cycles(20);
+    expect_reset_values(0, "after the first host reset");
+
+    // Read-only registers take a write of all ones and keep their value
+    $display("INFO %0t %s", $time, "access types and widths");
+    write_header_reg("CHW_REG_ID", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_STATUS", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_STEP", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_ERROR_COUNT", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_STEPS_LEFT", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_STOP", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_ARRAY_RESET", 64'h0, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_IRQ_STATUS", '1, 8'hFF, AXI_RESP_OKAY);
+    expect_reset_values(0, "after writes to the read-only registers");
+
+    // Read-write registers keep their listed bits only
+    write_header_reg("CHW_REG_INPUT_GATING", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_WATCHDOG", '1, 8'hFF, AXI_RESP_OKAY);
+    write_header_reg("CHW_REG_IRQ_ENABLE", '1, 8'hFF, AXI_RESP_OKAY);
+    expect_header_reg("CHW_REG_INPUT_GATING", 64'h1, "bit 0 only");
+    expect_header_reg("CHW_REG_WATCHDOG", 64'hFFFF_FFFF, "bits 31:0");
+    expect_header_reg("CHW_REG_IRQ_ENABLE", 64'hF, "bits 3:0");
+    if (LEARNING) begin
+      learn_write(header_offset("CHW_REG_LEARN_EPOCH"), '1, 8'hFF);
+      learn_write(header_offset("CHW_REG_LEARN_REWARD"), '1, 8'hFF);
+    end else begin
+      write_header_reg("CHW_REG_LEARN_EPOCH", 64'h1, 8'hFF, AXI_RESP_DECERR);
+      write_header_reg("CHW_REG_LEARN_REWARD", 64'h1, 8'hFF, AXI_RESP_DECERR);
+    end
+
+    // A narrow REG_RUN write takes the bytes it does not strobe as 0, not from the last N
+    $display("INFO %0t %s", $time, "narrow run writes");
+    write_header_reg("CHW_REG_INPUT_GATING", 64'h0, 8'h01, AXI_RESP_OKAY);
+    gating_off_run = 1'b1;
+    write_header_reg("CHW_REG_RUN", 64'hFFFF_FF02, 8'h01, AXI_RESP_OKAY);
+    expect_header_reg("CHW_REG_RUN", 64'd2, "run of the strobed byte");
+    wait_run_end("run of two written through byte 0");
+    expect_header_reg("CHW_REG_STEP", 64'd2, "step after a run of two");
+    write_header_reg("CHW_REG_RUN", 64'h0000_0105, 8'h02, AXI_RESP_OKAY);
+    expect_header_reg("CHW_REG_RUN", 64'd256, "run of byte 1 alone");
+    wait_run_end("run of 256 written through byte 1");
+    expect_header_reg("CHW_REG_STEP", 64'd258, "step after a run of 256");
+    expect_header_reg("CHW_REG_IRQ_STATUS", 64'h1, "run-done cause after the runs");
+    wait_cycles(200);
+    gating_off_run = 1'b0;
+    expected_out.delete();
+
+    // Values away from reset everywhere, then a host reset
+    write_header_reg("CHW_REG_INPUT_GATING", 64'h1, 8'h01, AXI_RESP_OKAY);
+    drops = 0;
+    drive_drops(20, drops);
+    wait_cycles(100);
+    expect_header_reg("CHW_REG_ERROR_COUNT", 64'(drops), "drops before the host reset");
+    reg_read(header_offset("CHW_REG_IRQ_STATUS"), value, AXI_RESP_OKAY);
+    if (value != 64'h3)
+      fail($sformatf("causes %h before the host reset, expected run done and error", value));
+    if (!irq) fail("irq low before the host reset");
+    @(negedge clk_host);
+    rst_host_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk_host);
+    rst_host_n = 1'b1;
+    wait_cycles(20);
+    expect_reset_values(258, "after a host reset");
+
+    // Every hole of the page answers DECERR with data 0
+    $display("INFO %0t %s", $time, "holes of the register page");
+    for (int offset = int'(REG_STEPS_LEFT) + 8; offset < int'(GLOBAL_SIZE); offset += 8) begin
+      reg_read(12'(offset), value, AXI_RESP_DECERR);
+      reg_write(12'(offset), '1, 8'hFF, AXI_RESP_DECERR);
+    end
+    expect_reset_values(258, "after writes to the holes");
+    axi_stall_enable = 1'b1;
+    out_check_enable = 1'b1;
+  endtask
+
   task automatic finish_test();
     wait_cycles(50);
     if (errors == 0) begin
@@ -1356,6 +1726,13 @@ module tb_host_if #(
       finish_test();
     end else if (test_name == "host_run_restart") begin
       run_restart_writes();
+      finish_test();
+    end else if (test_name inside {"host_irq_across_reset",
+                                   "host_irq_across_reset_slow_mesh"}) begin
+      run_irq_across_reset();
+      finish_test();
+    end else if (test_name inside {"host_reg_map", "host_reg_map_learning"}) begin
+      run_reg_map();
       finish_test();
     end
 

@@ -46,3 +46,32 @@ host_run_restart_FILES := dv/host/tb_host_if.f
 host_run_restart_TOP   := tb_host_if
 host_run_restart_ARGS  := +host_period=2.5 +mesh_period=1.667
 host_run_restart_SEED  := 1
+
+# Directed: run-done and timeout events swept across host resets, from before the reset to after
+# the first status report
+TESTS += host_irq_across_reset
+host_irq_across_reset_FILES := dv/host/tb_host_if.f
+host_irq_across_reset_TOP   := tb_host_if
+host_irq_across_reset_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_irq_across_reset_SEED  := 1
+
+TESTS += host_irq_across_reset_slow_mesh
+host_irq_across_reset_slow_mesh_FILES := dv/host/tb_host_if.f
+host_irq_across_reset_slow_mesh_TOP   := tb_host_if
+host_irq_across_reset_slow_mesh_ARGS  := +host_period=2.5 +mesh_period=6.667
+host_irq_across_reset_slow_mesh_SEED  := 2
+
+# Directed: the register header against chw_pkg, and every global register's reset value, width,
+# access type and hole, through the header's offsets
+TESTS += host_reg_map
+host_reg_map_FILES := dv/host/tb_host_if.f
+host_reg_map_TOP   := tb_host_if
+host_reg_map_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_reg_map_SEED  := 1
+
+TESTS += host_reg_map_learning
+host_reg_map_learning_FILES  := dv/host/tb_host_if.f
+host_reg_map_learning_TOP    := tb_host_if
+host_reg_map_learning_ARGS   := +host_period=2.5 +mesh_period=1.667
+host_reg_map_learning_PARAMS := LEARNING=1
+host_reg_map_learning_SEED   := 1

@@ -270,6 +270,52 @@ module chw_host_axi
     end
   end
 
+  // Write data register
+  // Write beats pass a two-entry buffer, so WREADY comes from flops and not from the grant of the
+  // beat offered in the same cycle. The port opens when it takes a burst's address and closes
+  // with the burst's last beat, counted at the port. A beat that finds the buffer empty goes on
+  // in the same cycle, so a burst ends, and the next address is taken, as early as without it.
+  localparam int unsigned WRITE_BEAT_W = AXI_DATA_W + AXI_STRB_W;
+
+  logic write_port_open_q;
+  logic [7:0] write_port_left_q;
+  logic write_buffer_ready;
+  logic write_port_take;
+  logic write_beat_valid;
+  logic [AXI_DATA_W-1:0] write_beat_data;
+  logic [AXI_STRB_W-1:0] write_beat_strobe;
+
+  assign s_axi_wready = write_port_open_q && write_buffer_ready;
+  assign write_port_take = s_axi_wvalid && s_axi_wready;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      write_port_open_q <= 1'b0;
+      write_port_left_q <= '0;
+    end else if (s_axi_awvalid && s_axi_awready) begin
+      write_port_open_q <= 1'b1;
+      write_port_left_q <= s_axi_awlen;
+    end else if (write_port_take) begin
+      write_port_open_q <= (write_port_left_q != '0);
+      write_port_left_q <= write_port_left_q - 1'b1;
+    end
+  end
+
+  chw_skid_buffer #(
+      .WIDTH (WRITE_BEAT_W),
+      .BYPASS(1'b1)
+  ) u_write_data (
+      .clk      (clk_host),
+      .rst_n    (rst_host_n),
+      .flush    (1'b0),
+      .in_valid (s_axi_wvalid && write_port_open_q),
+      .in_data  ({s_axi_wdata, s_axi_wstrb}),
+      .in_ready (write_buffer_ready),
+      .out_valid(write_beat_valid),
+      .out_data ({write_beat_data, write_beat_strobe}),
+      .out_ready(write_issue)
+  );
+
   assign read_kind = beat_kind(
       read_burst_q.addr, read_burst_q.size, read_burst_q.burst, read_burst_q.len
   );
@@ -319,7 +365,7 @@ module chw_host_axi
 
   assign read_wants_tile = read_active_q && (read_kind == BEAT_TILE) && tile_open &&
       read_queue_room && tag_available && req_slot_free;
-  assign write_wants_tile = write_active_q && s_axi_wvalid && (write_kind == BEAT_TILE) &&
+  assign write_wants_tile = write_active_q && write_beat_valid && (write_kind == BEAT_TILE) &&
       tile_open && write_queue_room && tag_available && req_slot_free;
   assign read_grant = read_wants_tile && (!write_wants_tile || !prefer_write_q);
   assign write_grant = write_wants_tile && (!read_wants_tile || prefer_write_q);
@@ -379,8 +425,8 @@ module chw_host_axi
           tag: tag_free,
           op: MGMT_WRITE,
           addr: write_burst_q.addr[3+:MGMT_ADDR_W],
-          strobe: s_axi_wstrb,
-          data: s_axi_wdata
+          strobe: write_beat_strobe,
+          data: write_beat_data
       };
     end
   end
@@ -466,8 +512,8 @@ module chw_host_axi
 
   assign axi_regs_read_index   = read_burst_q.addr[3+:REG_INDEX_W];
   assign axi_regs_write_index  = write_burst_q.addr[3+:REG_INDEX_W];
-  assign axi_regs_write_data   = s_axi_wdata;
-  assign axi_regs_write_strobe = s_axi_wstrb;
+  assign axi_regs_write_data   = write_beat_data;
+  assign axi_regs_write_strobe = write_beat_strobe;
 
   always_comb begin
     read_now_data = '0;
@@ -492,8 +538,8 @@ module chw_host_axi
   // Register beats wait until the host side has settled after its reset, and a register write
   // may be held by the register block.
   assign read_register_ready = regs_axi_settled;
-  assign axi_regs_write_valid = write_active_q && s_axi_wvalid && (write_kind == BEAT_REGISTER) &&
-      write_queue_room && regs_axi_settled;
+  assign axi_regs_write_valid = write_active_q && write_beat_valid &&
+      (write_kind == BEAT_REGISTER) && write_queue_room && regs_axi_settled;
   assign write_register_ready = regs_axi_settled && regs_axi_write_ready;
 
   // Beat age
@@ -557,9 +603,8 @@ module chw_host_axi
   end
 
   assign read_issue = read_active_q && read_queue_room && (read_grant || read_immediate);
-  assign write_issue = write_active_q && s_axi_wvalid && write_queue_room &&
+  assign write_issue = write_active_q && write_beat_valid && write_queue_room &&
       (write_grant || write_immediate);
-  assign s_axi_wready = write_issue;
 
   // Read queue
   read_entry_t read_queue_q[QUEUE_DEPTH];

@@ -107,6 +107,31 @@ module chw_host_stream_out
     end
   end
 
+  // Inbound spike register
+  // Spikes from the interface pass a two-entry buffer, so the ready toward the interface comes
+  // from flops and not from the output slot and the parity test below. The buffer empties while
+  // the mesh is down, as the crossing in front of it does, so spikes of the aborted step that
+  // it held are dropped like those still in the crossing.
+  logic       spike_valid;
+  chw_spike_t spike;
+  logic       slot_free;
+  logic       send_eos;
+  logic       send_spike;
+
+  chw_skid_buffer #(
+      .WIDTH($bits(chw_spike_t))
+  ) u_spike_in (
+      .clk      (clk_host),
+      .rst_n    (rst_host_n),
+      .flush    (!regs_host_mesh_up),
+      .in_valid (ni_host_spike_valid),
+      .in_data  (ni_host_spike),
+      .in_ready (host_ni_spike_ready),
+      .out_valid(spike_valid),
+      .out_data (spike),
+      .out_ready(send_spike)
+  );
+
   // Parity of the step being streamed
   // After a reset of either side it is unknown, and spikes wait for the first release. This
   // cannot hang, because the host NI drops spikes until a release enables the host again, and
@@ -114,17 +139,13 @@ module chw_host_stream_out
   logic parity_known_q;
   logic parity_q;
   logic [COUNT_W-1:0] spikes_q;
-  logic slot_free;
-  logic send_eos;
-  logic send_spike;
   logic eos_due_q;
 
   assign slot_free = !m_axis_tvalid || m_axis_tready;
   assign send_eos = slot_free && eos_due_q;
-  assign send_spike = slot_free && !send_eos && ni_host_spike_valid &&
-      (eos_pending || (parity_known_q && (ni_host_spike.parity == parity_q)));
+  assign send_spike = slot_free && !send_eos && spike_valid &&
+      (eos_pending || (parity_known_q && (spike.parity == parity_q)));
   assign eos_pop = send_eos;
-  assign host_ni_spike_ready = send_spike;
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
@@ -150,10 +171,10 @@ module chw_host_stream_out
   end
 
   // Word due
-  // eos_due_q holds eos_pending && (spikes_q >= eos_head.count) as a flop, because the ready toward
-  // the network interface ends that interface's pop in the same cycle, and a 32-bit compare of a
-  // queue read in front of it misses the host clock. The compares for each next state are made
-  // from registers and the release, and send_spike and send_eos only pick one.
+  // eos_due_q holds eos_pending && (spikes_q >= eos_head.count) as a flop, because the spike send
+  // ends the spike buffer's pop in the same cycle, and a 32-bit compare of a queue read in front
+  // of it misses the host clock. The compares for each next state are made from registers and
+  // the release, and send_spike and send_eos only pick one.
   logic [COUNT_W-1:0] eos_next_count;
   logic due_kept;
   logic due_after_spike;
@@ -187,13 +208,8 @@ module chw_host_stream_out
   chw_out_spike_beat_t spike_beat;
   chw_out_eos_beat_t   eos_beat;
 
-  assign spike_beat = '{
-          kind: BEAT_SPIKE,
-          spare: '0,
-          axon: ni_host_spike.axon,
-          payload: ni_host_spike.payload
-      };
-  assign eos_beat = '{kind: BEAT_END_OF_STEP, count: eos_head.count[29:0], step: eos_head_step};
+  assign spike_beat = '{kind: BEAT_SPIKE, spare: '0, axon: spike.axon, payload: spike.payload};
+  assign eos_beat   = '{kind: BEAT_END_OF_STEP, count: eos_head.count[29:0], step: eos_head_step};
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin

@@ -3,17 +3,15 @@
 // upward once its children have. A release or stop switches the tile's step and parity, applies
 // a pending core enable, clears the counts and hands the release with its delivered count to
 // the leaf. Messages go down through one register per hop, and answers go up through two: the
-// child's output register and the parent's input register, so the sum starts from flops. Each
-// sum travels as four partial sums, one for each byte of the counts, which the root alone
-// combines, so no adder in a node is wider than one partial sum.
+// child's output register and the parent's input register, so the sum starts from flops.
 
 module chw_barrier_node
   import chw_pkg::*;
 #(
     parameter bit HAS_EAST = 1'b0,
     parameter bit HAS_NORTH = 1'b0,
-    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
-    localparam int unsigned SUM_PARTS = 4,
+    parameter int unsigned SUM_W = BARRIER_SUM_W,
+    localparam int unsigned SUM_PARTS = BARRIER_SUM_PARTS,
     localparam int unsigned PART_W = SUM_W / SUM_PARTS,
     localparam int unsigned CHUNK_W = COUNT_W / SUM_PARTS
 ) (

@@ -3,17 +3,12 @@
 // tile (0,0) and the host's node. Step s closes after two consecutive rounds in which every
 // participant is done, the expected and received sums are equal, and both sums are the same in
 // both rounds. It then releases step s+1, or sends a stop once the run count is used up.
-// A watchdog counts mesh cycles since the last release against a limit set by the host. In the
-// learning build every release and stop also carries the epoch length and reward last sent by
-// the host.
 
 module chw_barrier_root
   import chw_pkg::*;
 #(
     parameter bit LEARNING = 1'b0,
-    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
-    localparam int unsigned ROOT_CMD_W = 2,
-    localparam int unsigned EVENT_COUNT_W = 8,
+    parameter int unsigned SUM_W = BARRIER_SUM_W,
     localparam int unsigned HALF_STEP_W = STEP_W / 2
 ) (
     input logic clk_mesh,
@@ -40,28 +35,23 @@ module chw_barrier_root
     input logic [SUM_W-1:0] host_root_received,
 
     // Run commands from the host
-    input  logic                  host_root_cmd_valid,
-    input  logic [ROOT_CMD_W-1:0] host_root_cmd_kind,
-    input  logic [    STEP_W-1:0] host_root_cmd_value,
-    output logic                  root_host_cmd_ready,
+    input  logic                       host_root_cmd_valid,
+    input  logic [ROOT_CMD_KIND_W-1:0] host_root_cmd_kind,
+    input  logic [         STEP_W-1:0] host_root_cmd_value,
+    output logic                       root_host_cmd_ready,
 
     // Run status toward the host, published continuously
-    output logic                     root_host_status_valid,
-    output logic                     root_host_status_running,
-    output logic [       STEP_W-1:0] root_host_status_step,
-    output logic [       STEP_W-1:0] root_host_status_steps_left,
-    output logic [EVENT_COUNT_W-1:0] root_host_status_runs,
-    output logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
-    input  logic                     host_root_status_ready,
+    output logic                          root_host_status_valid,
+    output logic                          root_host_status_running,
+    output logic [            STEP_W-1:0] root_host_status_step,
+    output logic [            STEP_W-1:0] root_host_status_steps_left,
+    output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
+    output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    input  logic                          host_root_status_ready,
 
     // Watchdog expired in the current step
     output logic root_timeout
 );
-
-  localparam logic [ROOT_CMD_W-1:0] CMD_RUN = 2'd0;
-  localparam logic [ROOT_CMD_W-1:0] CMD_STOP = 2'd1;
-  localparam logic [ROOT_CMD_W-1:0] CMD_WATCHDOG = 2'd2;
-  localparam logic [ROOT_CMD_W-1:0] CMD_LEARN = 2'd3;
 
   // Run state
   logic running_q;
@@ -69,8 +59,8 @@ module chw_barrier_root
   logic [STEP_W-1:0] steps_left_q;
   logic [STEP_W-1:0] watchdog_limit_q;
   logic timeout_q;
-  logic [EVENT_COUNT_W-1:0] runs_q;
-  logic [EVENT_COUNT_W-1:0] timeouts_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] runs_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] timeouts_q;
 
   // Round state
   logic round_busy_q;
@@ -84,7 +74,7 @@ module chw_barrier_root
   logic [SUM_W-1:0] host_received_q;
   // An answer holds four partial sums of PART_W bits, one for each byte of the counts. The
   // total of a round needs TOTAL_W bits.
-  localparam int unsigned SUM_PARTS = 4;
+  localparam int unsigned SUM_PARTS = BARRIER_SUM_PARTS;
   localparam int unsigned PART_W = SUM_W / SUM_PARTS;
   localparam int unsigned CHUNK_W = COUNT_W / SUM_PARTS;
   localparam int unsigned PAIR_W = PART_W + CHUNK_W + 2;
@@ -103,7 +93,7 @@ module chw_barrier_root
   logic [1:0][PAIR_W-1:0] received_pair_q;
   logic [TOTAL_W-1:0] round_expected;
   logic [TOTAL_W-1:0] round_received;
-  logic round_end;
+  logic round_end_q;
   logic round_done_q;
   logic round_balanced_q;
   logic round_repeated_q;
@@ -151,7 +141,7 @@ module chw_barrier_root
 
   assign root_host_cmd_ready = !step_close && !round_paired_q && command_waited_q;
   assign command = host_root_cmd_valid && root_host_cmd_ready;
-  assign run_start = command && (host_root_cmd_kind == CMD_RUN) && !running_q &&
+  assign run_start = command && (host_root_cmd_kind == ROOT_CMD_RUN) && !running_q &&
       !(command_low_zero_q && command_high_zero_q);
 
   // Round results
@@ -196,11 +186,11 @@ module chw_barrier_root
     if (!rst_mesh_n) begin
       round_added_q  <= 1'b0;
       round_paired_q <= 1'b0;
-      round_end      <= 1'b0;
+      round_end_q    <= 1'b0;
     end else begin
       round_added_q  <= round_answered;
       round_paired_q <= round_added_q;
-      round_end      <= round_paired_q;
+      round_end_q    <= round_paired_q;
     end
   end
 
@@ -244,14 +234,14 @@ module chw_barrier_root
   end
 
   assign round_good = round_done_q && round_balanced_q;
-  assign step_close = round_end && running_q && round_good && previous_good_q && round_repeated_q;
+  assign step_close = round_end_q && running_q && round_good && previous_good_q && round_repeated_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       previous_good_q <= 1'b0;
     end else if (step_close || run_start) begin
       previous_good_q <= 1'b0;
-    end else if (round_end) begin
+    end else if (round_end_q) begin
       previous_good_q <= round_good;
     end
   end
@@ -293,14 +283,14 @@ module chw_barrier_root
 
   assign send_release = run_start || (step_close && !steps_none);
   assign send_stop = step_close && steps_none;
-  assign send_sample = running_q && (!round_busy_q || round_end) && !step_close;
+  assign send_sample = running_q && (!round_busy_q || round_end_q) && !step_close;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       round_busy_q <= 1'b0;
     end else if (send_sample) begin
       round_busy_q <= 1'b1;
-    end else if (round_end) begin
+    end else if (round_end_q) begin
       round_busy_q <= 1'b0;
     end
   end
@@ -326,9 +316,9 @@ module chw_barrier_root
 
       // A command in the cycle of a release acts on the count left after it.
       if (command && running_q) begin
-        if (host_root_cmd_kind == CMD_RUN) begin
+        if (host_root_cmd_kind == ROOT_CMD_RUN) begin
           steps_left_q <= host_root_cmd_value;
-        end else if (host_root_cmd_kind == CMD_STOP) begin
+        end else if (host_root_cmd_kind == ROOT_CMD_STOP) begin
           steps_left_q <= '0;
         end
       end
@@ -355,7 +345,8 @@ module chw_barrier_root
   end
 
   // Epoch length and reward
-  // The host sends both after every write and after every reset of either side. A release takes
+  // In the learning build every release and stop carries the values last sent by the host. The
+  // host sends both after every write and after every reset of either side. A release takes
   // the values held when it leaves the root, and the cores latch them only at an epoch start.
   if (LEARNING) begin : g_learning
     logic [ EPOCH_W-1:0] learn_epoch_q;
@@ -365,7 +356,7 @@ module chw_barrier_root
       if (!rst_mesh_n) begin
         learn_epoch_q  <= '0;
         learn_reward_q <= '0;
-      end else if (command && (host_root_cmd_kind == CMD_LEARN)) begin
+      end else if (command && (host_root_cmd_kind == ROOT_CMD_LEARN)) begin
         learn_epoch_q  <= host_root_cmd_value[EPOCH_W-1:0];
         learn_reward_q <= host_root_cmd_value[EPOCH_W+:REWARD_W];
       end
@@ -386,7 +377,8 @@ module chw_barrier_root
   end
 
   // Watchdog
-  // The count is kept in 16-bit halves, because a whole 32-bit saturating count missed the period.
+  // It counts mesh cycles since the last release against the limit set by the host. The count is
+  // kept in 16-bit halves, because a whole 32-bit saturating count missed the period.
   // The low half's wrap and the high half's last step are flagged a cycle ahead, so the high half
   // steps in the same cycle the low half wraps and the count is exact in every cycle. The compare
   // with the limit is made on the halves too.
@@ -403,7 +395,7 @@ module chw_barrier_root
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       watchdog_limit_q <= '0;
-    end else if (command && (host_root_cmd_kind == CMD_WATCHDOG)) begin
+    end else if (command && (host_root_cmd_kind == ROOT_CMD_WATCHDOG)) begin
       watchdog_limit_q <= host_root_cmd_value;
     end
   end

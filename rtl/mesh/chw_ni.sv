@@ -333,15 +333,18 @@ module chw_ni
   logic      rsp_out_take;
 
   if (!HOST_ROLE) begin : g_core_role
-    chw_mgmt_req_t mgmt_core_req;
-    logic          mgmt_core_req_valid;
-    logic          mgmt_core_req_ready;
-    chw_mgmt_rsp_t core_rsp;
-    logic          core_rsp_valid;
-    logic          core_rsp_ready;
-    logic          mgmt_rsp_valid;
-    chw_mgmt_rsp_t mgmt_rsp;
-    logic          mgmt_req_ready;
+    chw_mgmt_req_t                         mgmt_core_req;
+    logic                                  mgmt_core_req_valid;
+    logic                                  mgmt_core_req_ready;
+    chw_mgmt_rsp_t                         core_rsp;
+    logic                                  core_rsp_valid;
+    logic                                  core_rsp_ready;
+    logic                                  mgmt_rsp_valid;
+    chw_mgmt_rsp_t                         mgmt_rsp;
+    logic                                  mgmt_req_ready;
+    logic                                  agent_table_write_en;
+    logic           [MCAST_ROW_ADDR_W-1:0] agent_table_write_row;
+    chw_mcast_row_t                        agent_table_write_data;
 
     chw_async_fifo #(
         .WIDTH(REQ_W),
@@ -425,9 +428,9 @@ module chw_ni
         .node_mgmt_step        (node_ni_step),
         .node_mgmt_running     (node_ni_running),
         .mgmt_node_core_enable (ni_node_enable),
-        .table_write_en        (table_write_en),
-        .table_write_row       (table_write_row),
-        .table_write_data      (table_write_data),
+        .table_write_en        (agent_table_write_en),
+        .table_write_row       (agent_table_write_row),
+        .table_write_data      (agent_table_write_data),
         .table_read_en         (table_read_en),
         .table_read_row        (table_read_row),
         .table_read_ready      (table_read_ready),
@@ -435,6 +438,25 @@ module chw_ni
         .table_read_data       (table_read_data),
         .router_mgmt_count     (router_mgmt_count)
     );
+
+    // Table write register
+    // A partial row write merges the row the router has just read, so the write leaves through
+    // a flop and reaches the router a cycle later. The agent serves one request at a time, and
+    // its next table read comes two cycles after the write at the earliest.
+    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+      if (!rst_mesh_n) begin
+        table_write_en <= 1'b0;
+      end else begin
+        table_write_en <= agent_table_write_en;
+      end
+    end
+
+    always_ff @(posedge clk_mesh) begin
+      if (agent_table_write_en) begin
+        table_write_row  <= agent_table_write_row;
+        table_write_data <= agent_table_write_data;
+      end
+    end
 
     assign in_pop[VC_REQ] = in_head_valid[VC_REQ] && mgmt_req_ready;
     // Responses never travel toward a tile, so one that arrives is discarded.

@@ -98,6 +98,11 @@ module chw_router
   chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request;
   logic [PORTS-1:0][VCS-1:0] head_drop;
   logic [PORTS-1:0][VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error;
+  chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request_held;
+  chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request_popped;
+  logic [PORTS-1:0][VCS-1:0] head_drop_held;
+  logic [PORTS-1:0][VCS-1:0] head_drop_popped;
+  logic [PORTS-1:0][VCS-1:0] head_popped;
   logic [PORTS-1:0] pop_valid;
   logic [PORTS-1:0][ROUTER_ERROR_COUNTERS-1:0] pop_error;
   logic [PORTS-1:0][VCS-1:0][OCCUPANCY_W-1:0] occupancy;
@@ -123,41 +128,46 @@ module chw_router
         .TABLE_ROWS     (TABLE_ROWS),
         .TABLE_READ_PORT(port == int'(PORT_L))
     ) router_input (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .my_x            (my_x),
-        .my_y            (my_y),
-        .in_valid        (in_valid[port]),
-        .in_vc           (in_vc[port]),
-        .in_flit         (in_flit[port]),
-        .in_credit       (in_credit[port]),
-        .table_write_en  (table_write_en),
-        .table_write_row (table_write_row),
-        .table_write_data(table_write_data),
-        .table_read_en   (table_read_en && (port == int'(PORT_L))),
-        .table_read_row  (table_read_row),
-        .table_read_ready(port_read_ready[port]),
-        .table_read_valid(port_read_valid[port]),
-        .table_read_data (port_read_data[port]),
-        .head_valid      (head_valid[port]),
-        .head_flit       (head_flit[port]),
-        .head_request    (head_request[port]),
-        .head_drop       (head_drop[port]),
-        .head_error      (head_error[port]),
-        .alloc_grant     (alloc_input_grant[port]),
-        .alloc_done      (alloc_input_done[port]),
-        .alloc_outputs   (alloc_input_outputs[port]),
-        .pop_valid       (pop_valid[port]),
-        .pop_error       (pop_error[port]),
-        .occupancy       (occupancy[port])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .my_x               (my_x),
+        .my_y               (my_y),
+        .in_valid           (in_valid[port]),
+        .in_vc              (in_vc[port]),
+        .in_flit            (in_flit[port]),
+        .in_credit          (in_credit[port]),
+        .table_write_en     (table_write_en),
+        .table_write_row    (table_write_row),
+        .table_write_data   (table_write_data),
+        .table_read_en      (table_read_en && (port == int'(PORT_L))),
+        .table_read_row     (table_read_row),
+        .table_read_ready   (port_read_ready[port]),
+        .table_read_valid   (port_read_valid[port]),
+        .table_read_data    (port_read_data[port]),
+        .head_valid         (head_valid[port]),
+        .head_flit          (head_flit[port]),
+        .head_request       (head_request[port]),
+        .head_drop          (head_drop[port]),
+        .head_error         (head_error[port]),
+        .head_request_held  (head_request_held[port]),
+        .head_request_popped(head_request_popped[port]),
+        .head_drop_held     (head_drop_held[port]),
+        .head_drop_popped   (head_drop_popped[port]),
+        .head_popped        (head_popped[port]),
+        .alloc_grant        (alloc_input_grant[port]),
+        .alloc_done         (alloc_input_done[port]),
+        .alloc_outputs      (alloc_input_outputs[port]),
+        .pop_valid          (pop_valid[port]),
+        .pop_error          (pop_error[port]),
+        .occupancy          (occupancy[port])
     );
   end
 
   // Dequeues, occupancy and head errors are also watched by the bound checker
   logic unused_observed;
 
-  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, port_read_ready[PORT_W:PORT_N],
-      port_read_valid[PORT_W:PORT_N], port_read_data[PORT_W:PORT_N]};
+  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, head_request, head_drop,
+      port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N], port_read_data[PORT_W:PORT_N]};
 
   assign table_read_ready = port_read_ready[PORT_L];
   assign table_read_valid = port_read_valid[PORT_L];
@@ -224,19 +234,22 @@ module chw_router
 
   // Allocation
   chw_router_alloc router_alloc (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .head_valid      (head_valid),
-      .head_request    (head_request),
-      .head_drop       (head_drop),
-      .credit_available(credit_available),
-      .input_valid     (alloc_input_valid),
-      .input_grant     (alloc_input_grant),
-      .input_done      (alloc_input_done),
-      .input_vc        (alloc_input_vc),
-      .input_outputs   (alloc_input_outputs),
-      .output_valid    (alloc_output_valid),
-      .output_input    (alloc_output_input)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head_valid         (head_valid),
+      .head_request_held  (head_request_held),
+      .head_request_popped(head_request_popped),
+      .head_drop_held     (head_drop_held),
+      .head_drop_popped   (head_drop_popped),
+      .head_popped        (head_popped),
+      .credit_available   (credit_available),
+      .input_valid        (alloc_input_valid),
+      .input_grant        (alloc_input_grant),
+      .input_done         (alloc_input_done),
+      .input_vc           (alloc_input_vc),
+      .input_outputs      (alloc_input_outputs),
+      .output_valid       (alloc_output_valid),
+      .output_input       (alloc_output_input)
   );
 
   // Switch and output registers

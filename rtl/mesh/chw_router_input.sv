@@ -47,6 +47,13 @@ module chw_router_input
     output logic           [VCS-1:0]                            head_drop,
     output logic           [VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error,
 
+    // Head requests for both values of the FIFO's popped flag, which the allocator picks late
+    output chw_port_mask_t [VCS-1:0] head_request_held,
+    output chw_port_mask_t [VCS-1:0] head_request_popped,
+    output logic           [VCS-1:0] head_drop_held,
+    output logic           [VCS-1:0] head_drop_popped,
+    output logic           [VCS-1:0] head_popped,
+
     // Allocation result for this input
     input logic           [ VCS-1:0] alloc_grant,
     input logic           [ VCS-1:0] alloc_done,
@@ -70,6 +77,11 @@ module chw_router_input
     chw_port_mask_t                   mask;
     chw_flit_t                        flit;
   } entry_t;
+
+  typedef struct packed {
+    logic [ROUTER_ERROR_COUNTERS-1:0] error;
+    chw_port_mask_t                   mask;
+  } head_tag_t;
 
   // Local input only: a held flit delayed by a management table read
   logic                 skid_valid_q;
@@ -205,7 +217,7 @@ module chw_router_input
   logic                             steal_q;
 
   assign table_ram_read_en  = steal_grant || (arrive_valid && arrive_flit.route.mcast);
-  assign table_ram_read_row = steal_grant ? table_read_row : arrive_flit.route.id[3+:ROW_W];
+  assign table_ram_read_row = steal_grant ? table_read_row : arrive_flit.route.id[MCAST_ENTRY_W+:ROW_W];
 
   chw_ram_1r1w #(
       .DEPTH(TABLE_ROWS),
@@ -266,7 +278,7 @@ module chw_router_input
     end
   end
 
-  assign lookup_entry = looked_up_row[lookup_flit_q.route.id[2:0]];
+  assign lookup_entry = looked_up_row[lookup_flit_q.route.id[MCAST_ENTRY_W-1:0]];
   assign lookup_uturn = (PORT != int'(PORT_L)) && lookup_entry.mask[PORT];
   assign lookup_turn = ((PORT == int'(PORT_N)) || (PORT == int'(PORT_S)))
       && (lookup_entry.mask[PORT_E] || (lookup_entry.mask[PORT_W] && !at_origin));
@@ -303,6 +315,8 @@ module chw_router_input
     logic [$clog2(DEPTH+1)-1:0] fifo_count;
     logic [ENTRY_W-1:0] fifo_head;
     logic [HEAD_TAG_W-1:0] fifo_tag;
+    head_tag_t fifo_tag_held;
+    head_tag_t fifo_tag_popped;
     entry_t head_tagged;
 
     chw_router_vc_fifo #(
@@ -320,6 +334,9 @@ module chw_router_input
         .head_valid      (head_valid[vc]),
         .head_data       (fifo_head),
         .head_tag        (fifo_tag),
+        .head_tag_held   (fifo_tag_held),
+        .head_tag_popped (fifo_tag_popped),
+        .head_popped     (head_popped[vc]),
         .count           (fifo_count)
     );
 
@@ -332,6 +349,11 @@ module chw_router_input
     assign head_request[vc] = head_tagged.mask & ~sent_q[vc];
     assign head_error[vc] = head_tagged.error;
     assign head_drop[vc] = (head_tagged.error != '0);
+
+    assign head_request_held[vc] = fifo_tag_held.mask & ~sent_q[vc];
+    assign head_request_popped[vc] = fifo_tag_popped.mask & ~sent_q[vc];
+    assign head_drop_held[vc] = (fifo_tag_held.error != '0);
+    assign head_drop_popped[vc] = (fifo_tag_popped.error != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

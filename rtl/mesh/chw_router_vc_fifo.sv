@@ -2,6 +2,7 @@
 // The top TAG_W bits of the head come from registers of their own (head_tag), for the allocators.
 // They hold the tags of the head and of the entry behind it as they stood before the last cycle's
 // pop, and a popped flag picks one, so the late pop from the allocators drives no tag multiplexer.
+// The allocators also take both tags and the flag, to pick between their results late.
 
 module chw_router_vc_fifo #(
     parameter int unsigned DEPTH = 4,
@@ -18,6 +19,9 @@ module chw_router_vc_fifo #(
     output logic                       head_valid,
     output logic [          WIDTH-1:0] head_data,
     output logic [          TAG_W-1:0] head_tag,
+    output logic [          TAG_W-1:0] head_tag_held,
+    output logic [          TAG_W-1:0] head_tag_popped,
+    output logic                       head_popped,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -107,6 +111,10 @@ module chw_router_vc_fifo #(
   assign second_tag = push_second_data[WIDTH-1-:TAG_W];
   assign stored_next_tag = storage_q[head_pointer[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W];
   assign head_tag = popped_q ? next_tag_q : tag_q;
+
+  assign head_tag_held = tag_q;
+  assign head_tag_popped = next_tag_q;
+  assign head_popped = popped_q;
 
   always_ff @(posedge clk) begin
     if (stored != '0) begin

@@ -115,6 +115,9 @@ module chw_tile_mgmt
   logic          [      COUNT_W-1:0] drop_spikes_now;
   logic          [      COUNT_W-1:0] drop_requests_q;
   logic                              drop_request_event;
+  logic                              drop_request_q;
+  logic          [      COUNT_W-1:0] drop_requests_next;
+  logic          [      COUNT_W-1:0] drop_requests_now;
 
   // Response merge
   logic                              core_rsp_turn_q;
@@ -286,7 +289,7 @@ module chw_tile_mgmt
       MGMT_ADDR_W'(TCTL_CORE_ENABLE):
       ctrl_read_data = {62'd0, node_mgmt_core_enable, core_enable_q};
       MGMT_ADDR_W'(TCTL_DROP_SPIKES): ctrl_read_data = MGMT_DATA_W'(drop_spikes_now);
-      MGMT_ADDR_W'(TCTL_DROP_REQUESTS): ctrl_read_data = MGMT_DATA_W'(drop_requests_q);
+      MGMT_ADDR_W'(TCTL_DROP_REQUESTS): ctrl_read_data = MGMT_DATA_W'(drop_requests_now);
       MGMT_ADDR_W'(TCTL_STATUS): begin
         ctrl_read_data = {30'd0, node_mgmt_running, ni_mgmt_core_in_reset, node_mgmt_step};
       end
@@ -395,18 +398,23 @@ module chw_tile_mgmt
   assign mgmt_node_core_enable = core_enable_q;
 
   // Drop counters
-  // A dropped spike is counted one cycle later, from a flop, because the drop decision settles
-  // late in the cycle. A read in the cycle between adds the pending drop, so it returns the same
-  // count as an immediate counter would.
+  // A dropped spike or request is counted one cycle later, from a flop, because the drop decision
+  // settles late in the cycle and the request's comes from the tracking queue's level. A read in
+  // the cycle between adds the pending drop, so it returns the same count as an immediate counter
+  // would.
   assign drop_request_event = drain_issue || (agent_state_q == AGENT_SERVE && agent_refused_q);
   assign drop_spikes_next = drop_spikes_q + 1'b1;
   assign drop_spikes_now = drop_spike_q ? drop_spikes_next : drop_spikes_q;
+  assign drop_requests_next = drop_requests_q + 1'b1;
+  assign drop_requests_now = drop_request_q ? drop_requests_next : drop_requests_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      drop_spike_q <= 1'b0;
+      drop_spike_q   <= 1'b0;
+      drop_request_q <= 1'b0;
     end else begin
-      drop_spike_q <= ni_mgmt_spike_drop;
+      drop_spike_q   <= ni_mgmt_spike_drop;
+      drop_request_q <= drop_request_event;
     end
   end
 
@@ -418,8 +426,8 @@ module chw_tile_mgmt
       if (drop_spike_q) begin
         drop_spikes_q <= drop_spikes_next;
       end
-      if (drop_request_event) begin
-        drop_requests_q <= drop_requests_q + 1'b1;
+      if (drop_request_q) begin
+        drop_requests_q <= drop_requests_next;
       end
     end
   end

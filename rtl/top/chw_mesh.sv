@@ -10,9 +10,7 @@ module chw_mesh
     parameter int unsigned MESH_Y = 2,
     parameter bit LEARNING = 1'b0,
     localparam int unsigned CORES = MESH_X * MESH_Y,
-    localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1),
-    localparam int unsigned ROOT_CMD_W = 2,
-    localparam int unsigned EVENT_COUNT_W = 8
+    localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1)
 ) (
     // Mesh clock domain, reset already synchronized
     input logic clk_mesh,
@@ -50,18 +48,18 @@ module chw_mesh
     input  logic          host_leaf_release_ready,
 
     // Barrier root run control, mesh clock
-    input  logic                     host_root_cmd_valid,
-    input  logic [   ROOT_CMD_W-1:0] host_root_cmd_kind,
-    input  logic [       STEP_W-1:0] host_root_cmd_value,
-    output logic                     root_host_cmd_ready,
-    output logic                     root_host_status_valid,
-    output logic                     root_host_status_running,
-    output logic [       STEP_W-1:0] root_host_status_step,
-    output logic [       STEP_W-1:0] root_host_status_steps_left,
-    output logic [EVENT_COUNT_W-1:0] root_host_status_runs,
-    output logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
-    input  logic                     host_root_status_ready,
-    output logic                     root_host_timeout,
+    input  logic                          host_root_cmd_valid,
+    input  logic [   ROOT_CMD_KIND_W-1:0] host_root_cmd_kind,
+    input  logic [            STEP_W-1:0] host_root_cmd_value,
+    output logic                          root_host_cmd_ready,
+    output logic                          root_host_status_valid,
+    output logic                          root_host_status_running,
+    output logic [            STEP_W-1:0] root_host_status_step,
+    output logic [            STEP_W-1:0] root_host_status_steps_left,
+    output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
+    output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    input  logic                          host_root_status_ready,
+    output logic                          root_host_timeout,
 
     // Router drops across the array in one mesh cycle
     output logic [ERROR_INC_W-1:0] mesh_host_errors
@@ -72,8 +70,7 @@ module chw_mesh
   localparam int unsigned LINK_E = int'(PORT_E) - 1;
   localparam int unsigned LINK_S = int'(PORT_S) - 1;
   localparam int unsigned LINK_W = int'(PORT_W) - 1;
-  localparam int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1);
-  localparam int unsigned TILE_ERROR_W = 3;
+  localparam int unsigned SUM_W = BARRIER_SUM_W;
   localparam int unsigned HOST_SPIKE_DEPTH = 4;
   localparam int unsigned HOST_MGMT_DEPTH = 2;
 

@@ -1,4 +1,6 @@
 // Cahow-SNN array top: a MESH_X by MESH_Y mesh of tiles behind an AXI4 slave and two AXI4-Stream ports.
+// Each of the host, mesh and core clock domains releases its reset through its own synchronizer, and
+// the host's array reset joins the mesh and core resets ahead of theirs.
 
 module chw_top
   import chw_pkg::*;
@@ -75,8 +77,6 @@ module chw_top
 );
 
   localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1);
-  localparam int unsigned ROOT_CMD_W = 2;
-  localparam int unsigned EVENT_COUNT_W = 8;
 
   // Resets
   // The array reset from the host registers is a flop in the host clock, so it can join the
@@ -125,38 +125,38 @@ module chw_top
   assign array_host_all_running  = !mesh_in_reset_q && !(|mesh_core_in_reset);
 
   // Host interface
-  logic                               host_ni_spike_valid;
-  chw_out_spike_t                     host_ni_spike;
-  logic                               ni_host_spike_ready;
-  logic                               ni_host_spike_valid;
-  chw_spike_t                         ni_host_spike;
-  logic                               host_ni_spike_ready;
-  logic                               host_ni_req_valid;
-  chw_dest_t                          host_ni_req_dest;
-  chw_mgmt_req_t                      host_ni_req;
-  logic                               ni_host_req_ready;
-  logic                               ni_host_rsp_valid;
-  chw_mgmt_rsp_t                      ni_host_rsp;
-  logic                               host_ni_rsp_ready;
-  logic                               mesh_host_draining;
-  logic                               ni_host_draining;
-  chw_leaf_rec_t                      host_leaf_record;
-  logic                               leaf_host_release_valid;
-  chw_release_t                       leaf_host_release;
-  logic                               host_leaf_release_ready;
-  logic                               host_root_cmd_valid;
-  logic           [   ROOT_CMD_W-1:0] host_root_cmd_kind;
-  logic           [       STEP_W-1:0] host_root_cmd_value;
-  logic                               root_host_cmd_ready;
-  logic                               root_host_status_valid;
-  logic                               root_host_status_running;
-  logic           [       STEP_W-1:0] root_host_status_step;
-  logic           [       STEP_W-1:0] root_host_status_steps_left;
-  logic           [EVENT_COUNT_W-1:0] root_host_status_runs;
-  logic           [EVENT_COUNT_W-1:0] root_host_status_timeouts;
-  logic                               host_root_status_ready;
-  logic                               root_host_timeout;
-  logic           [  ERROR_INC_W-1:0] mesh_host_errors;
+  logic                                    host_ni_spike_valid;
+  chw_out_spike_t                          host_ni_spike;
+  logic                                    ni_host_spike_ready;
+  logic                                    ni_host_spike_valid;
+  chw_spike_t                              ni_host_spike;
+  logic                                    host_ni_spike_ready;
+  logic                                    host_ni_req_valid;
+  chw_dest_t                               host_ni_req_dest;
+  chw_mgmt_req_t                           host_ni_req;
+  logic                                    ni_host_req_ready;
+  logic                                    ni_host_rsp_valid;
+  chw_mgmt_rsp_t                           ni_host_rsp;
+  logic                                    host_ni_rsp_ready;
+  logic                                    mesh_host_draining;
+  logic                                    ni_host_draining;
+  chw_leaf_rec_t                           host_leaf_record;
+  logic                                    leaf_host_release_valid;
+  chw_release_t                            leaf_host_release;
+  logic                                    host_leaf_release_ready;
+  logic                                    host_root_cmd_valid;
+  logic           [   ROOT_CMD_KIND_W-1:0] host_root_cmd_kind;
+  logic           [            STEP_W-1:0] host_root_cmd_value;
+  logic                                    root_host_cmd_ready;
+  logic                                    root_host_status_valid;
+  logic                                    root_host_status_running;
+  logic           [            STEP_W-1:0] root_host_status_step;
+  logic           [            STEP_W-1:0] root_host_status_steps_left;
+  logic           [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs;
+  logic           [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts;
+  logic                                    host_root_status_ready;
+  logic                                    root_host_timeout;
+  logic           [       ERROR_INC_W-1:0] mesh_host_errors;
 
   chw_host_if #(
       .MESH_X     (MESH_X),
