@@ -1,4 +1,4 @@
-# Clocks, port delays and crossing limits of the array, and of each unit on its own top
+# Clocks, port delays and crossing limits of the array, and of each unit that synthesis or layout takes on its own top
 
 # Periods in ps
 # The mesh period is 600 MHz rounded down to a whole picosecond, so the clock is never slower than stated.
@@ -34,31 +34,13 @@ switch -- $design {
   chw_barrier_root {
     set domains [list [list clk_mesh $mesh_period clk_mesh {*}]]
   }
-  chw_core {
-    set domains [list [list clk_core $core_period clk {*}]]
+  chw_barrier_leaf {
+    # Synthesized alone only for its timing abstract, which the boundary check reads
+    set domains [list \
+        [list clk_core $core_period clk_core {rst_core_n core_leaf_* leaf_core_*}] \
+        [list clk_mesh $mesh_period clk_mesh {*}]]
   }
-  chw_core_seq -
-  chw_synapse_engine -
-  chw_dendrite_acc -
-  chw_neuron_lanes -
-  chw_spike_emitter -
-  chw_mgmt_engine -
-  chw_learning_engine -
-  chw_inbox -
-  chw_syn_fetch -
-  chw_syn_rows -
-  chw_syn_unpack -
-  chw_syn_weight -
-  chw_lif_lane -
-  chw_learn_pre -
-  chw_learn_sweep -
-  chw_learn_cache -
-  chw_core_shell -
-  chw_synapse_engine_shell -
-  chw_neuron_lanes_shell -
-  chw_learning_engine_shell {
-    # Units of the core and of its larger units, placed one by one, and the own logic of each
-    # parent as a shell, each with the core's clock and port budgets
+  chw_core {
     set domains [list [list clk_core $core_period clk {*}]]
   }
   chw_tile {
