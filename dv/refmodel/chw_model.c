@@ -1227,6 +1227,16 @@ int model_read(int tile_x, int tile_y, int word_addr, long long *data) {
   return status | (unknown ? MODEL_UNKNOWN : 0);
 }
 
+int model_peek(int tile_x, int tile_y, int word_addr, long long *data) {
+  tile_t *tile = tile_at(tile_x, tile_y);
+  int unknown = 0;
+  *data = 0;
+  if (!tile || word_addr < 0 || word_addr >= (1 << 17)) return MODEL_ERR_ADDR;
+  if (word_addr >= WIN_ROUTER ? !agent_window_valid(word_addr) : !core_window_valid(word_addr)) return MODEL_ERR_ADDR;
+  *data = (long long)peek(tile, word_addr, &unknown);
+  return MODEL_OK | (unknown ? MODEL_UNKNOWN : 0);
+}
+
 long long model_reg_read(int offset) {
   switch (offset) {
     case REG_ID:

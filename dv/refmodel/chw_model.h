@@ -33,6 +33,8 @@ void model_set_verbose(int level);
 /* Management transactions on a tile window, one call per request */
 int model_write(int tile_x, int tile_y, int word_addr, long long data, int strobe);
 int model_read(int tile_x, int tile_y, int word_addr, long long *data);
+/* A word as model_read gives it, without the refusal a disabled core counts: for the testbench's backdoor */
+int model_peek(int tile_x, int tile_y, int word_addr, long long *data);
 
 /* Global registers the model follows */
 long long model_reg_read(int offset);

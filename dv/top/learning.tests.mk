@@ -4,7 +4,9 @@
 # Random learning networks, one run per epoch with its own reward, the synapse memory and traces of every
 # tile compared with the model after each epoch
 LEARNING_TOP_TESTS := top_learning_2_3 top_learning_1_3 top_learning_3x2
-top_learning_2_3_ARGS   := +scenario=learning +ratio=2_3 +steps=9 +learn_epoch=3 +state_every=3 +gen_axons=128 +gen_entries_max=12
+# top_learning_2_3 configures and reads back through the window, the others through the backdoor
+top_learning_2_3_ARGS   := +scenario=learning +ratio=2_3 +steps=9 +learn_epoch=3 +state_every=3 +gen_axons=128 +gen_entries_max=12 \
+	+backdoor=0
 top_learning_2_3_PARAMS := LEARNING=1
 top_learning_2_3_SEED   := 21
 top_learning_1_3_ARGS   := +scenario=learning +ratio=1_3 +steps=15 +learn_epoch=5 +state_every=3 +gen_axons=128 +gen_entries_max=12
@@ -13,6 +15,8 @@ top_learning_1_3_SEED   := 22
 top_learning_3x2_ARGS   := +scenario=learning +ratio=1_3 +steps=16 +learn_epoch=0 +state_every=2 +gen_axons=96 +gen_entries_max=12
 top_learning_3x2_PARAMS := LEARNING=1 MESH_X=3 MESH_Y=2
 top_learning_3x2_SEED   := 23
+# A Verilator run would need a top-level build of its own for MESH_X=3
+top_learning_3x2_SIMS   := $(SIM_TAG)
 
 # A stop and a disable written while a core sweeps
 LEARNING_TOP_TESTS += top_learning_stop top_learning_disable

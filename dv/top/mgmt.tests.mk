@@ -2,11 +2,16 @@
 # A test names its scenario in tests_mgmt.svh with +scenario=NAME in its ARGS.
 MGMT_TOP_TESTS :=
 
-# Every block of the window, global registers, bursts, errors, eight in flight, requests on one address
-MGMT_TOP_TESTS += top_mgmt_all_memories
-top_mgmt_all_memories_ARGS := +scenario=mgmt_all_memories +ratio=2_3
+# Every block of the window, global registers, bursts, errors, eight in flight, requests on one
+# address, and the backdoor's map of every memory against the window, in both builds
+MGMT_TOP_TESTS += top_mgmt_all_memories top_mgmt_all_memories_learning
+top_mgmt_all_memories_ARGS := +scenario=mgmt_all_memories +ratio=2_3 +backdoor=0
 top_mgmt_all_memories_SEED := 21
 top_mgmt_all_memories_TIMEOUT := 1200
+top_mgmt_all_memories_learning_ARGS    := $(top_mgmt_all_memories_ARGS)
+top_mgmt_all_memories_learning_PARAMS  := LEARNING=1
+top_mgmt_all_memories_learning_SEED    := 21
+top_mgmt_all_memories_learning_TIMEOUT := 1200
 
 # Each domain reset alone in mid-traffic, accesses in the first cycle after it, then a clean run
 MGMT_TOP_TESTS += top_core_reset_integrate top_core_reset_emit top_host_reset_reads top_host_reset_mid_step top_mesh_reset_mgmt
@@ -33,13 +38,6 @@ top_gating_eos_1_3_ARGS := +scenario=gating_eos +ratio=1_3 +steps=10
 top_gating_eos_1_2_ARGS := +scenario=gating_eos +ratio=1_2 +steps=10
 top_gating_eos_2_3_ARGS := +scenario=gating_eos +ratio=2_3 +steps=10
 top_gating_eos_1_1_ARGS := +scenario=gating_eos +ratio=1_1 +steps=10
-# The gating logic is the same at every ratio, so each ratio runs in one simulator, the simulator
-# being the faster one for the top-level testbench
-top_gating_eos_1_4_SIMS := $(SIM_TAG)
-top_gating_eos_1_3_SIMS := $(SIM_TAG)
-top_gating_eos_1_1_SIMS := $(SIM_TAG)
-top_gating_eos_1_2_SIMS := $(SIM_TAG)
-top_gating_eos_2_3_SIMS := $(SIM_TAG)
 top_gating_eos_1_4_SEED := 27
 top_gating_eos_1_3_SEED := 28
 top_gating_eos_1_2_SEED := 29
@@ -55,8 +53,6 @@ top_barrier_mgmt_SEED := 32
 MGMT_TOP_TESTS += top_core_figures
 top_core_figures_ARGS := +scenario=core_figures +ratio=2_3 +steps=4 +stall_percent=0
 top_core_figures_SEED := 33
-# Cycle counts do not depend on the simulator, so Verilator alone measures them
-top_core_figures_SIMS := verilator
 
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(MGMT_TOP_TESTS)

@@ -17,7 +17,6 @@ top_range_decay_SEED   := 12
 RANGE_TOP_TESTS += top_ratio_sweep
 top_ratio_sweep_ARGS := +scenario=ratio_sweep +steps=4 +gen_axons=128
 top_ratio_sweep_SEED := 13
-top_ratio_sweep_SIMS := $(SIM_TAG)
 
 # Directed corner cases
 RANGE_TOP_TESTS += top_axon_empty top_multicast top_delay_slot top_formats top_payload_mix top_saturation_refractory top_core_reset_held

@@ -26,6 +26,8 @@ top_stop_during_run_SEED := 44
 top_broadcast_ARGS   := +scenario=broadcast +ratio=2_3
 top_broadcast_PARAMS := MESH_X=4 MESH_Y=4
 top_broadcast_SEED   := 45
+# A Verilator run would need a top-level build of its own for the 4x4 mesh
+top_broadcast_SIMS   := $(SIM_TAG)
 
 # The first core access after an array reset, in the cycles its crossing may still be reopening
 RECOVERY_TOP_TESTS += top_array_reset_first_access
@@ -36,6 +38,3 @@ top_array_reset_first_access_SEED := 46
 TESTS += $(RECOVERY_TOP_TESTS)
 $(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
 $(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
-# The watchdog and the stop run in both simulators, for the barrier and run control cover points
-RECOVERY_SIMULATOR_ONLY := top_reset_stopped_core top_host_double_reset top_host_double_reset_1_4 top_broadcast
-$(foreach test,$(RECOVERY_SIMULATOR_ONLY),$(eval $(test)_SIMS := $$(SIM_TAG)))

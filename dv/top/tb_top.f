@@ -1,5 +1,9 @@
 -f rtl/chw_inference.f
 -f dv/top/top_checkers.f
+dv/bind/chw_backdoor_pkg.sv
+dv/bind/chw_ram_sp_backdoor.sv
+dv/bind/chw_ram_1r1w_backdoor.sv
+dv/bind/chw_core_backdoor.sv
 dv/refmodel/chw_model.c
 dv/refmodel/chw_gen.c
 dv/top/chw_router_monitor.sv

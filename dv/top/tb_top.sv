@@ -93,6 +93,7 @@ module tb_top;
   int router_monitor;
   int full_payloads;
   int bulk_beats;
+  int backdoor;
   longint max_mesh_cycles;
   realtime mesh_period;
   realtime core_period;
@@ -213,10 +214,10 @@ module tb_top;
     $fatal(1, "%s failed", test_name);
   endtask
 
-  task automatic report_error(input string what);
+  function automatic void report_error(input string what);
     errors++;
     if (errors <= 20) $display("ERROR %0t: %s", $realtime, what);
-  endtask
+  endfunction
 
   // Generator knobs, given as +gen_<knob>=<value>
   string generator_knobs[] = '{
@@ -282,6 +283,12 @@ module tb_top;
     if (!$value$plusargs("router_monitor=%d", router_monitor)) router_monitor = 1;
     if (!$value$plusargs("full_payloads=%d", full_payloads)) full_payloads = 0;
     if (!$value$plusargs("bulk_beats=%d", bulk_beats)) bulk_beats = 2;
+`ifdef CHW_GATE_NETLIST
+    if (!$value$plusargs("backdoor=%d", backdoor)) backdoor = 0;
+    if (backdoor != 0) fail("the netlist has no backdoor");
+`else
+    if (!$value$plusargs("backdoor=%d", backdoor)) backdoor = 1;
+`endif
     if (!$value$plusargs("max_mesh_cycles=%d", max_mesh_cycles)) max_mesh_cycles = 6_000_000;
     if (!$value$plusargs("max_idle_cycles=%d", max_idle_cycles)) max_idle_cycles = 1_000_000;
     if (!$value$plusargs("mesh_ps=%f", mesh_ps)) mesh_ps = 1667.0;
@@ -296,8 +303,9 @@ module tb_top;
         void'(gen_set_knob(generator_knobs[i], value));
       end
     end
-    $display("%s: %s, seed %0d, %0dx%0d, ratio %s, %0d steps in runs of %0d, stalls %0d%%",
-             test_name, scenario, seed, MESH_X, MESH_Y, ratio, steps, steps_per_run, stall_percent);
+    $display("%s: %s, seed %0d, %0dx%0d, ratio %s, %0d steps in runs of %0d, stalls %0d%%, %s", test_name, scenario,
+             seed, MESH_X, MESH_Y, ratio, steps, steps_per_run, stall_percent,
+             backdoor != 0 ? "memories by the backdoor" : "memories by the window");
   endtask
 
 
@@ -822,6 +830,56 @@ module tb_top;
     run_segments();
   endtask
 
+  // A check of memory words with the array stopped: by the backdoor at once when it is on and serves
+  // the core (images fetched by the caller), or queued for the window
+  task automatic queue_memory_check(input int x, input int y, input int word, input int words, input string what);
+    bit window = 1'b1;
+    if (backdoor != 0) backdoor_check_words(x, y, word, words, what, window);
+    if (window) queue_tile_check(x, y, word, words, what, bulk_beats);
+  endtask
+
+  // Backdoor of the memories, none in a netlist
+`ifndef CHW_GATE_NETLIST
+  `include "top_backdoor.svh"
+`else
+  task automatic backdoor_fetch();
+    fail("the netlist has no backdoor");
+  endtask
+
+  function automatic bit backdoor_serves(input int x, input int y, input int word);
+    return 1'b0;
+  endfunction
+
+  function automatic bit backdoor_serves_core(input int x, input int y);
+    return 1'b0;
+  endfunction
+
+  task automatic backdoor_check_words(input int x, input int y, input int word, input int words, input string what,
+                                      output bit window);
+    window = 1'b1;
+  endtask
+
+  function automatic logic [MGMT_DATA_W-1:0] backdoor_peek(input int x, input int y, input int word);
+    return 'x;
+  endfunction
+
+  function automatic int backdoor_compare(input int x, input int y, input int word, input int words,
+                                          input string what);
+    $fatal(1, "the netlist has no backdoor");
+    return 0;
+  endfunction
+
+  task automatic backdoor_write_list(input int list_x[$], input int list_y[$], input int list_word[$],
+                                     input longint list_data[$], output int front_x[$], output int front_y[$],
+                                     output int front_word[$], output longint front_data[$]);
+    fail("the netlist has no backdoor");
+  endtask
+
+  task automatic backdoor_check_memories(input string when);
+    fail("the netlist has no backdoor");
+  endtask
+`endif
+
   // Spike input stream
   longint input_beats[$];
   int inputs_pending;
@@ -930,11 +988,26 @@ module tb_top;
     end
   endfunction
 
-  // Writes a list of (tile, word, data) writes, each tile's in its own order
+  // Writes a list of (tile, word, data) writes, each tile's in its own order. With the backdoor on,
+  // the memory words go straight into the memories and the rest through the window.
   task automatic write_list(input int list_x[$], input int list_y[$], input int list_word[$],
                             input longint list_data[$]);
-    queue_write_list(list_x, list_y, list_word, list_data);
+    queue_list(list_x, list_y, list_word, list_data);
     run_segments();
+  endtask
+
+  task automatic queue_list(input int list_x[$], input int list_y[$], input int list_word[$],
+                            input longint list_data[$]);
+    if (backdoor != 0) begin
+      int front_x[$];
+      int front_y[$];
+      int front_word[$];
+      longint front_data[$];
+      backdoor_write_list(list_x, list_y, list_word, list_data, front_x, front_y, front_word, front_data);
+      queue_write_list(front_x, front_y, front_word, front_data);
+    end else begin
+      queue_write_list(list_x, list_y, list_word, list_data);
+    end
   endtask
 
   task automatic enable_cores(input bit enabled[MESH_X][MESH_Y]);
@@ -947,10 +1020,11 @@ module tb_top;
     run_segments();
   endtask
 
-  // One run of words of every tile against the model
+  // One run of words of every tile against the model, with the array stopped
   task automatic check_every_tile(input int word, input int words, input string what);
+    if (backdoor != 0) backdoor_fetch();
     for (int y = 0; y < MESH_Y; y++) begin
-      for (int x = 0; x < MESH_X; x++) queue_tile_check(x, y, word, words, what, bulk_beats);
+      for (int x = 0; x < MESH_X; x++) queue_memory_check(x, y, word, words, what);
     end
     run_segments();
   endtask
@@ -968,6 +1042,9 @@ module tb_top;
       for (int x = 0; x < MESH_X; x++) enabled[x][y] = gen_core_enabled(x, y) != 0;
     end
     queue_enables(enabled);
+
+    // The backdoor serves a core's words only once its enable is written
+    if (backdoor != 0) run_segments();
     for (int index = 0; index < writes; index++) begin
       int x;
       int y;
@@ -979,7 +1056,7 @@ module tb_top;
       list_word.push_back(word);
       list_data.push_back(data);
     end
-    queue_write_list(list_x, list_y, list_word, list_data);
+    queue_list(list_x, list_y, list_word, list_data);
     queue_commit();
     run_segments();
     $display("%s: %0d configuration words written by mesh cycle %0d", test_name, writes, mesh_cycles);
@@ -1015,11 +1092,12 @@ module tb_top;
     reg_read(REG_STATUS, value);
     if (value[0]) report_error("REG_STATUS.running after run_done");
 
+    if (backdoor != 0) backdoor_fetch();
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
-        queue_tile_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap", bulk_beats);
-        if (full_payloads != 0) begin
-          queue_tile_check(x, y, WIN_FIRED_PAYLOAD, WIN_FIRED_PAYLOAD_WORDS, "fired payloads", bulk_beats);
+        queue_memory_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap");
+        if (full_payloads != 0 || (backdoor != 0 && backdoor_serves_core(x, y))) begin
+          queue_memory_check(x, y, WIN_FIRED_PAYLOAD, WIN_FIRED_PAYLOAD_WORDS, "fired payloads");
         end else begin
           for (int n = 0; n < NEURONS; n++) begin
             if (model_get_fired(x, y, n) >= 0)
@@ -1030,7 +1108,7 @@ module tb_top;
         queue_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters", bulk_beats);
         queue_tile_check(x, y, WIN_ROUTER_COUNT, ROUTER_ERROR_COUNTERS, "router drop counters", bulk_beats);
         queue_tile_check(x, y, WIN_TILE_CTRL, 4, "tile control", bulk_beats);
-        if (dump_state) queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
+        if (dump_state) queue_memory_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
       end
     end
     run_segments();
@@ -1042,17 +1120,25 @@ module tb_top;
     end
   endtask
 
+  // With the backdoor on, every memory of every tile is compared with the model, and with it off the
+  // window reads the state, the accumulators and the inbox, and the backdoor then compares every
+  // memory too
   task automatic final_checks();
     longint value;
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
         queue_tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters", bulk_beats);
-        queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
-        queue_tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators", bulk_beats);
-        queue_tile_check(x, y, WIN_INBOX, WIN_INBOX_WORDS, "inbox", bulk_beats);
+        if (backdoor == 0 || !backdoor_serves_core(x, y)) begin
+          queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
+          queue_tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators", bulk_beats);
+          queue_tile_check(x, y, WIN_INBOX, WIN_INBOX_WORDS, "inbox", bulk_beats);
+        end
       end
     end
     run_segments();
+`ifndef CHW_GATE_NETLIST
+    backdoor_check_memories("at the end");
+`endif
     reg_read(REG_ERROR_COUNT, value);
     if (value != model_reg_read(REG_ERROR_COUNT))
       report_error($sformatf("REG_ERROR_COUNT is %0d", value));

@@ -66,23 +66,25 @@ task automatic learn_configure();
 endtask
 
 // The synapse words in use, both trace windows and the configuration of every tile against the model
-// Axons above the generator's never spike, so their traces are sampled at the end of the window only,
-// unless full is set and +learn_full_traces=1 asks for all 4,096 words of every core.
+// Axons above the generator's never spike, so the window samples their traces at the end of the window
+// only, unless full is set and +learn_full_traces=1 asks for all 4,096 words of every core. The
+// backdoor compares all of them.
 task automatic learn_check(input string when, input bit full = 1'b1);
   int errors_before = errors;
+  if (backdoor != 0) backdoor_fetch();
   foreach (learn_run_word[i]) begin
-    queue_tile_check(learn_run_x[i], learn_run_y[i], WIN_SYNAPSE + learn_run_word[i], learn_run_words[i],
-                     {"synapse memory ", when}, bulk_beats);
+    queue_memory_check(learn_run_x[i], learn_run_y[i], WIN_SYNAPSE + learn_run_word[i], learn_run_words[i],
+                       {"synapse memory ", when});
   end
   for (int y = 0; y < MESH_Y; y++) begin
     for (int x = 0; x < MESH_X; x++) begin
-      if (full && learn_full_traces != 0) begin
-        queue_tile_check(x, y, WIN_PRE_TRACE, AXONS, {"pre traces ", when}, bulk_beats);
+      if ((full && learn_full_traces != 0) || (backdoor != 0 && backdoor_serves_core(x, y))) begin
+        queue_memory_check(x, y, WIN_PRE_TRACE, AXONS, {"pre traces ", when});
       end else begin
         queue_tile_check(x, y, WIN_PRE_TRACE, learn_axons, {"pre traces ", when}, bulk_beats);
         queue_tile_check(x, y, WIN_PRE_TRACE + AXONS - 64, 64, {"pre traces ", when}, bulk_beats);
       end
-      queue_tile_check(x, y, WIN_POST_TRACE, NEURONS, {"post traces ", when}, bulk_beats);
+      queue_memory_check(x, y, WIN_POST_TRACE, NEURONS, {"post traces ", when});
       queue_tile_check(x, y, WIN_CORE_REG + CREG_LEARN_CONFIG, 1, {"learning configuration ", when}, bulk_beats);
     end
   end
@@ -476,10 +478,12 @@ task automatic race_words();
   end
 endtask
 
-// Reads every compared word from the array, in bursts of consecutive words
+// Reads every compared word from the array, through the backdoor where it serves the word, or in
+// bursts of consecutive words
 task automatic race_capture(output longint data[$]);
   int index = 0;
   data.delete();
+  if (backdoor != 0) backdoor_fetch();
   while (index < race_word.size()) begin
     int x = race_word_x[index];
     int y = race_word_y[index];
@@ -487,6 +491,11 @@ task automatic race_capture(output longint data[$]);
     int words = 1;
     longint burst[$];
     logic [1:0] resp[$];
+    if (backdoor != 0 && backdoor_serves(x, y, word)) begin
+      data.push_back(longint'(backdoor_peek(x, y, word)));
+      index++;
+      continue;
+    end
     while (index + words < race_word.size() && race_word_x[index+words] == x &&
            race_word_y[index+words] == y && race_word[index+words] == word + words &&
            words < burst_beats(word, 256))

@@ -137,6 +137,14 @@
         REG_IRQ_ENABLE[11:3]: data = shadow_irq_enable & ((1 << IRQ_W) - 1);
         REG_ERROR_COUNT[11:3]: data = model_reg_read(REG_ERROR_COUNT);
         REG_STEPS_LEFT[11:3]: data = model_reg_read(REG_STEPS_LEFT);
+        REG_LEARN_EPOCH[11:3], REG_LEARN_REWARD[11:3]: begin
+          if (LEARNING) begin
+            data = model_reg_read(int'(addr[11:0]));
+          end else begin
+            resp = AXI_RESP_DECERR;
+            mask = 0;
+          end
+        end
         default: begin
           resp = AXI_RESP_DECERR;
           mask = 0;
@@ -666,6 +674,110 @@
     m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, value);
   endtask
 
+  // The backdoor's map of every memory against the window: words written through the window are
+  // compared by the backdoor, and words written by the backdoor are read through the window, both
+  // against the model. In the far tile each block takes its first 32 words, which cover every lane,
+  // half, row word and bank of the low five bits, its last word and 16 random ones for the high
+  // bits. Every other tile takes 8 random words a block, for the tile's part of the map. Runs of
+  // words go out in bursts of up to 16 beats.
+  function automatic void map_check_words(input int base, input int words, input bit thorough,
+                                          output int picked[$]);
+    int seen[int];
+    picked.delete();
+    if (thorough) begin
+      for (int i = 0; i < 32 && i < words; i++) seen[base+i] = 1;
+      seen[base+words-1] = 1;
+    end
+    for (int i = 0; i < (thorough ? 16 : 8); i++) seen[base+$urandom_range(words-1)] = 1;
+    foreach (seen[word]) picked.push_back(word);
+  endfunction
+
+  task automatic serve_backdoor_map_check();
+`ifndef CHW_GATE_NETLIST
+    int list_x[$];
+    int list_y[$];
+    int list_word[$];
+    longint list_data[$];
+    int checked = 0;
+    int mismatches = 0;
+    int saved_bulk_beats = bulk_beats;
+
+    bulk_beats = 16;
+
+    // Window writes, backdoor reads
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        for (int b = 0; b < BACKDOOR_BLOCKS; b++) begin
+          int picked[$];
+          if (!backdoor_serves(x, y, backdoor_block_base[b])) continue;
+          map_check_words(backdoor_block_base[b], backdoor_block_words[b], x == MESH_X - 1 && y == MESH_Y - 1,
+                          picked);
+          foreach (picked[i]) begin
+            list_x.push_back(x);
+            list_y.push_back(y);
+            list_word.push_back(picked[i]);
+            list_data.push_back(longint'({$urandom, $urandom}));
+          end
+        end
+      end
+    end
+    queue_write_list(list_x, list_y, list_word, list_data);
+    run_segments();
+    backdoor_fetch();
+    foreach (list_word[i]) mismatches += backdoor_compare(list_x[i], list_y[i], list_word[i], 1, "window write");
+    checked = list_word.size();
+
+    // Backdoor writes, window reads
+    list_x.delete();
+    list_y.delete();
+    list_word.delete();
+    list_data.delete();
+    for (int y = 0; y < MESH_Y; y++) begin
+      for (int x = 0; x < MESH_X; x++) begin
+        for (int b = 0; b < BACKDOOR_BLOCKS; b++) begin
+          int picked[$];
+          if (!backdoor_serves(x, y, backdoor_block_base[b])) continue;
+          map_check_words(backdoor_block_base[b], backdoor_block_words[b], x == MESH_X - 1 && y == MESH_Y - 1,
+                          picked);
+          foreach (picked[i]) begin
+            list_x.push_back(x);
+            list_y.push_back(y);
+            list_word.push_back(picked[i]);
+            list_data.push_back(longint'({$urandom, $urandom}));
+          end
+        end
+      end
+    end
+    backdoor_fetch();
+    foreach (list_word[i]) begin
+      if (model_write(list_x[i], list_y[i], list_word[i], list_data[i], 8'hFF) != MGMT_OK)
+        report_error($sformatf("the model refuses word %h of (%0d,%0d)", list_word[i], list_x[i], list_y[i]));
+      backdoor_poke(list_x[i], list_y[i], list_word[i], list_data[i]);
+    end
+    chw_backdoor_pkg::store();
+    begin
+      int first = 0;
+      while (first < list_word.size()) begin
+        int words = 1;
+        while (first + words < list_word.size() && list_x[first+words] == list_x[first] &&
+               list_y[first+words] == list_y[first] && list_word[first+words] == list_word[first] + words)
+          words++;
+        queue_tile_check(list_x[first], list_y[first], list_word[first], words, "backdoor write", bulk_beats);
+        first += words;
+      end
+    end
+    run_segments();
+    checked += list_word.size();
+    bulk_beats = saved_bulk_beats;
+
+    // Every memory word against the model
+    backdoor_check_memories("after the map check");
+    $display("%s: backdoor map checked on %0d words, %0d backdoor mismatches", test_name, checked, mismatches);
+`else
+    fail("the netlist has no backdoor");
+`endif
+  endtask
+
   task automatic test_mgmt_all_memories();
     void'(gen_build(seed, MESH_X, MESH_Y, 1));
     enable_and_init();
@@ -693,6 +805,7 @@
     outstanding_reads(20);
     outstanding_writes(12);
     outstanding_reads(12);
+    backdoor_map_check();
 
     // The init command, last, and the blocks it clears read back as zeros
     for (int y = 0; y < MESH_Y; y++) begin
@@ -1481,7 +1594,8 @@
     ACT_CONFIGURE,
     ACT_START_ARRAY,
     ACT_WAIT_RUN_DONE,
-    ACT_WRITE_LIST
+    ACT_WRITE_LIST,
+    ACT_BACKDOOR_MAP
   } action_kind_e;
 
   typedef struct {
@@ -1544,6 +1658,7 @@
         ACT_START_ARRAY: start_array();
         ACT_WAIT_RUN_DONE: wait_run_done(action.count);
         ACT_WRITE_LIST: write_list(action.list_x, action.list_y, action.list_word, action.values);
+        ACT_BACKDOOR_MAP: serve_backdoor_map_check();
         default: fail($sformatf("unknown action %0d", action.kind));
       endcase
       actions_done++;
@@ -1716,6 +1831,12 @@
     action_t a;
     a.kind = ACT_WAIT_RUN_DONE;
     a.count = run;
+    act(a);
+  endtask
+
+  task automatic backdoor_map_check();
+    action_t a;
+    a.kind = ACT_BACKDOOR_MAP;
     act(a);
   endtask
 

@@ -1,5 +1,10 @@
 # Top-level random network tests
 # Every test runs the generated network of its seed through the array and compares each step with the model.
+# The testbench writes the memories of a network and reads them back for the checks through the
+# backdoor (dv/bind/chw_backdoor_pkg.sv), and the registers, the enables and the init command through
+# the window. +backdoor=0 sends every access through the window, about six and a half core cycles a
+# word, and the management tests, top_ratio_2_3 and top_learning_2_3 keep it, so the window's path
+# stays covered.
 TOP_TB_FILES := dv/top/tb_top.f
 TOP_TB_TOP   := tb_top
 TOP_TIMEOUT  := 1800
@@ -7,14 +12,12 @@ TOP_TIMEOUT  := 1800
 # Core to mesh clock ratios
 # Four steps take every check once with the neuron state dumped after the fourth, and the final
 # checks read every memory, so a longer run adds time and no kind of check. The 2:3 run keeps its
-# eight steps, because the top and host mutants are killed by it. The configuration and
-# the final checks take about six and a half core cycles a word, so they take most of a test's time,
-# and the tests whose subject is not the ratio run at a fast one. The 1:1 run has low thresholds,
-# so neurons of nearly every profile fire.
+# eight steps, because the top and host mutants are killed by it, and configures and reads back
+# through the window. The 1:1 run has low thresholds, so neurons of nearly every profile fire.
 TESTS += top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1
 top_ratio_1_4_ARGS := +ratio=1_4 +steps=4
 top_ratio_1_3_ARGS := +ratio=1_3 +steps=4
-top_ratio_2_3_ARGS := +ratio=2_3 +steps=8
+top_ratio_2_3_ARGS := +ratio=2_3 +steps=8 +backdoor=0
 top_ratio_1_1_ARGS := +ratio=1_1 +steps=4 +gen_threshold_max=6000
 top_ratio_1_4_SEED := 1
 top_ratio_1_3_SEED := 1
@@ -39,13 +42,15 @@ top_weight_1_SEED   := 5
 top_no_stalls_SEED  := 6
 top_disabled_SEED   := 7
 
-# A mesh that is not square, with a smaller network at 1:1, because six tiles take half as long
-# again to configure and to read back as four
+# A mesh that is not square, with a smaller network at 1:1
 TESTS += top_mesh_3x2
 top_mesh_3x2_ARGS   := +ratio=1_1 +steps=4 +gen_axons=128 +gen_entries_max=12
 top_mesh_3x2_PARAMS := MESH_X=3 MESH_Y=2
 top_mesh_3x2_SEED   := 8
 top_mesh_3x2_TIMEOUT := 1200
+# A Verilator run would need a top-level build of its own for MESH_X=3 (doc/verification_plan.rst,
+# Tests in one simulator)
+top_mesh_3x2_SIMS := $(SIM_TAG)
 
 # The learning build with learning off must match the inference build
 TESTS += top_learning_off
@@ -59,23 +64,3 @@ TOP_TESTS := top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1 top_multist
 $(foreach test,$(TOP_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
 $(foreach test,$(TOP_TESTS),$(eval $(test)_TOP := $(TOP_TB_TOP)))
 $(foreach test,$(TOP_TESTS),$(eval $(test)_TIMEOUT ?= $(TOP_TIMEOUT)))
-
-# Top-level tests that run in the simulator alone
-# The top-level testbench runs about twice as slowly in Verilator as in the simulator, and coverage
-# comes from Verilator's runs alone. Every test that hits a cover point no other Verilator test hits
-# runs in both. These run in the simulator only, to keep CI near its half hour:
-# - the longer learning tests, whose lines the learning core's unit tests and the Verilator runs of
-#   top_learning_2_3, top_power_on and top_learning_off also reach
-# - the longer reset tests, whose points the Verilator reset tests also hit
-# - the random networks with one setting at its limit, which take the paths of the ratio tests and
-#   hit no cover point those miss
-# - the 3x2 mesh, whose Verilator run would need a top-level build of its own, about 15 minutes
-#   long and the last job of the run to end
-# - the learning register race tests, which passed in Verilator when they were written but take
-#   15 to 20 minutes there
-TOP_SIMULATOR_ONLY := top_learning_1_3 top_learning_3x2 top_learning_stop top_learning_disable \
-	top_learning_midrun_1_1 top_learning_midrun_1_3 top_learning_traces \
-	top_learning_race_1_1 top_learning_race_1_3 \
-	top_disable_mid_step top_array_reset_enable top_barrier_mgmt \
-	top_multistep top_decay_0 top_decay_4095 top_weight_1 top_no_stalls top_disabled top_mesh_3x2
-$(foreach test,$(TOP_SIMULATOR_ONLY),$(eval $(test)_SIMS := $$(SIM_TAG)))

@@ -1,5 +1,6 @@
 dv/bind/chw_async_fifo_checker.sv
 dv/bind/chw_hs_cross_checker.sv
+dv/bind/chw_skid_buffer_checker.sv
 dv/bind/chw_router_checker.sv
 dv/bind/chw_router_fifo_checker.sv
 dv/bind/chw_rr_arbiter_checker.sv
