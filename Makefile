@@ -8,6 +8,8 @@ SHELL := bash
 
 BUILD := build
 JOBS  ?= $(shell nproc)
+# Half the jobs, at least one
+HALF_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 space := $(subst x, ,x)
 
 # Shipped builds
@@ -31,7 +33,8 @@ learning_PARAMS := LEARNING=1
 
 # The clock gate wrapper has its own list, because no unit uses it yet.
 common_FILES  := rtl/common.f rtl/clock_gate.f rtl/macros.f
-common_TOPS   := chw_sync2 chw_reset_sync chw_clock_gate chw_ram_sp chw_ram_1r1w chw_async_fifo chw_hs_cross
+common_TOPS   := chw_sync2 chw_reset_sync chw_clock_gate chw_ram_sp chw_ram_1r1w chw_async_fifo chw_hs_cross \
+	chw_skid_buffer
 common_PARAMS :=
 
 neuron_FILES  := rtl/common.f rtl/macros.f rtl/core/neuron.f
@@ -75,40 +78,63 @@ SLANG_LINT     := $(SLANG) -f lint/slang.f
 
 # Tests
 # Every dv/<area>/tests.mk and dv/<area>/<unit>.tests.mk appends its tests to TESTS,
-# and TESTS=name runs one.
+# and TESTS=name runs one. A fragment also names in REGRESS_TESTS the soaks, extra seeds
+# and long runs that make regress takes instead of make test (TEST_SET=regress).
 TEST_FRAGMENTS  ?= $(wildcard dv/*/tests.mk dv/*/*.tests.mk)
 KNOWN_FAILURES  ?= dv/known_failures.txt
 TEST_TIMEOUT    ?= 600
 BUILD_TIMEOUT   ?= 1800
 TEST_SIMULATORS := verilator $(SIM_TAG)
+TEST_SET        ?= test
 
 include $(TEST_FRAGMENTS)
+
+ALL_TESTS := $(TESTS)
+ifeq ($(TEST_SET),regress)
+TESTS := $(filter $(REGRESS_TESTS),$(ALL_TESTS))
+else ifeq ($(TEST_SET),test)
+TESTS := $(filter-out $(REGRESS_TESTS),$(ALL_TESTS))
+else
+$(error TEST_SET is test or regress, not '$(TEST_SET)')
+endif
+ifneq ($(origin TESTS),command line)
+ifneq ($(filter-out $(ALL_TESTS),$(REGRESS_TESTS)),)
+$(error REGRESS_TESTS names tests that no fragment registers: $(filter-out $(ALL_TESTS),$(REGRESS_TESTS)))
+endif
+endif
+
+# Bounded searches for make regress, with a time limit of their own
+REGRESS_PROOFS            ?= async_fifo/bmc_any
+REGRESS_FORMAL_TIME_LIMIT ?= 3600
 
 # Verilator test builds
 # We keep -march=native out and the C++ at -O1, because at -O2 the array
 # testbench took twice as long to build and ran no faster. Code that runs once
 # (constructors and the registration of coverage points) is compiled at -O0,
 # because at -O1 gcc took over twenty minutes on the coverage registration of
-# the 8x8 barrier testbench alone. Each build gets four compile jobs even when
-# builds run side by side, because the array testbench alone takes minutes on
-# one.
+# the 8x8 barrier testbench alone. Each build compiles on half the make jobs,
+# because the two top-level builds start together and hold up their tests.
 #
-# Verilator joins its C++ files into as many groups as there are compile jobs.
-# The top-level testbench's first group then held every initial block of the
-# tests, about 390 s of compiling in one job, so its builds keep the files
-# apart (--output-groups 0). Its largest file, one test file's initial block,
-# then takes about 115 s and the rest spread over the jobs, for about 13% more
-# processor time in all. The unit testbenches keep the groups.
-VERILATOR_BUILD_JOBS ?= 4
+# Verilator inlines every task that a testbench's initial block calls into one
+# function, 57,000 lines in the learning core testbench, and gcc's points-to
+# analysis took 206 of the 320 s that file took at -O1. Without it
+# (-fno-tree-pta) the file took 112 s, and the tests ran as fast.
+#
+# Verilator would join its C++ files into as many groups as there are compile
+# jobs. The top-level testbench's first group then held every initial block of
+# the tests, about 390 s of compiling in one job, so the builds keep the files
+# apart (--output-groups 0).
+VERILATOR_BUILD_JOBS ?= $(HALF_JOBS)
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
-verilator_groups = $(if $(filter $(TOP_TB_FILES),$($(1)_FILES)),--output-groups 0)
+	--output-groups 0 -CFLAGS -fno-tree-pta -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # The test builds count coverage, so that make coverage reads what the tests of
 # make test wrote instead of running them again. Line coverage brings the
 # branch points with it. Cover properties and covergroups are the user points.
-VERILATOR_COVERAGE_FLAGS := --coverage-line --coverage-user
+# The exclusions keep line and branch points to the design, which also keeps
+# them out of the testbench code that gcc compiles.
+VERILATOR_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 
 # Test runs are niced below the Verilator builds, which hold up every test of their own.
 export TEST_RUN_NICE ?= 5
@@ -149,12 +175,12 @@ check_build = test -n "$($(1)_FILES)" -a -n "$($(1)_TOPS)" || { echo "$(2): FAIL
 	  test -f $$list || { echo "$(2): FAIL $(1): file list $$list is missing"; exit 1; }; \
 	done
 
-.PHONY: all check-tools lint elab test test-results test-seconds model clean FORCE
+.PHONY: all check-tools lint elab test regress test-results test-seconds model clean FORCE
 
 all: lint test coverage elab formal
 
 check-tools:
-	@for tool in $(firstword $(SIM)) $(firstword $(SYN)) $(VERILATOR) $(SLANG) $(VERILATOR_COVERAGE) python3 \
+	@for tool in $(firstword $(SIM)) $(firstword $(SYN)) $(VERILATOR) $(SLANG) $(VERILATOR_COVERAGE) $(LCOV) python3 \
 	  $(SBY) yosys yosys-abc bitwuzla; do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
 	  echo "$$tool: $$(command -v $$tool)"; \
@@ -201,6 +227,18 @@ test:
 
 test-results: $(TEST_RESULTS)
 
+# The regression tests, with the bounded searches beside them on a job of their own
+regress:
+	@mkdir -p $(BUILD)/regress; \
+	$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(REGRESS_PROOFS)" FORMAL_DIR=$(BUILD)/regress/formal \
+	  FORMAL_TIME_LIMIT=$(REGRESS_FORMAL_TIME_LIMIT) > $(BUILD)/regress/formal.log 2>&1 < /dev/null & formal=$$!; \
+	status=0; \
+	$(MAKE) --no-print-directory TEST_SET=regress test || status=1; \
+	wait $$formal || status=1; \
+	cat $(BUILD)/regress/formal.log; \
+	if [ $$status -ne 0 ]; then echo "regress: FAIL"; exit 1; fi; \
+	echo "regress: PASS"
+
 # The time table of the test order, from the results of the last make test
 test-seconds:
 	@dv/run_tests.sh seconds --table $(TEST_SECONDS) --dir $(BUILD)/test > $(TEST_SECONDS).new
@@ -213,7 +251,7 @@ test-seconds:
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE
 	@dv/run_tests.sh build --dir $$(@D) --files "$($(1)_FILES)" --top "$($(1)_TOP)" --timeout $(BUILD_TIMEOUT) \
-	  --command "$(VERILATOR_TEST) $(call verilator_groups,$(1)) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim \
+	  --command "$(VERILATOR_TEST) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim \
 	  --top-module $($(1)_TOP) \
 	  $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
 
@@ -274,5 +312,5 @@ include pnr/pnr.mk
 # Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
 # CI runs the units whose own tests pass and whose mutants are all caught. The
 # units with survivors wait for a test that catches them (doc/known_issues.rst).
-MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross top learning
+MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross async_fifo top learning
 include dv/mutants/mutants.mk

@@ -1,16 +1,16 @@
 # Line and branch coverage from the Verilator runs of make test
 # Include after the test fragments and the test rules. The Verilator test builds count coverage,
-# and each Verilator run writes coverage.dat into its own result folder.
+# and each Verilator run writes coverage.dat into its own result folder. verilator_coverage merges
+# the files and writes them as lcov files, and lcov sums them up. dv/coverage/check.py holds the
+# totals to target and checks the cover points of the verification plan, which the tools cannot do.
 
 COVERAGE_DIR        ?= $(BUILD)/coverage
-COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
 COVERAGE_MISSED     ?= dv/coverage/missed_points.txt
 COVERAGE_PLAN       ?= doc/verification_plan.rst
 COVERAGE_TARGET     ?= 90
 VERILATOR_COVERAGE  ?= verilator_coverage
+LCOV                ?= lcov
 
-# Tests without a Verilator run hold no coverage (native programs, tests that name the simulator)
-COVERAGE_OTHERS  := $(filter-out $(VERILATOR_TESTS),$(TESTS))
 COVERAGE_RESULTS := $(patsubst verilator/%,$(BUILD)/test/verilator/%/result,$(filter verilator/%,$(TEST_ORDER)))
 
 .PHONY: coverage
@@ -24,7 +24,7 @@ coverage:
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_MAKE_JOBS) $$missing \
 	    || echo "coverage: some results could not be made"; \
 	fi
-	@python3 dv/coverage/summarize.py --dir $(COVERAGE_DIR) --results $(BUILD)/test/verilator \
-	  --tests "$(foreach test,$(VERILATOR_TESTS),$(test)=$(call verilator_dir,$(test)))" --others "$(COVERAGE_OTHERS)" \
-	  --known $(KNOWN_FAILURES) --exclusions $(COVERAGE_EXCLUSIONS) --missed $(COVERAGE_MISSED) \
-	  --plan $(COVERAGE_PLAN) --target $(COVERAGE_TARGET) --merge "$(VERILATOR_COVERAGE)"
+	@python3 dv/coverage/check.py --dir $(COVERAGE_DIR) --results $(BUILD)/test/verilator \
+	  --tests "$(foreach test,$(VERILATOR_TESTS),$(test)=$(call verilator_dir,$(test)))" \
+	  --known $(KNOWN_FAILURES) --missed $(COVERAGE_MISSED) --plan $(COVERAGE_PLAN) \
+	  --target $(COVERAGE_TARGET) --tool "$(VERILATOR_COVERAGE)" --lcov "$(LCOV)"

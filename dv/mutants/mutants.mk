@@ -5,6 +5,8 @@ MUTANT_WAIVERS ?= dv/mutants/waivers.tsv
 MUTANT_DIR     ?= $(BUILD)/mutants
 MUTANT_SIM     ?= $(SIM_TAG)
 MUTANT_TIMEOUT ?= 900
+# The unmutated copy runs the tests of every row at once, so it gets an hour
+MUTANT_BASE_TIMEOUT ?= 3600
 # Units whose own tests pass, and whose rows therefore run
 MUTANT_UNITS   ?=
 
@@ -29,7 +31,7 @@ mutant-outcomes: $(MUTANT_DIR)/base/outcome $(foreach id,$(MUTANT_IDS),$(MUTANT_
 
 # The unmutated copy must pass every test that the rows name
 $(MUTANT_DIR)/base/outcome: FORCE
-	+@$(MUTANT_RUN) --id base --dir $(@D) --tests "$(MUTANT_TESTS)"
+	+@$(MUTANT_RUN) --id base --dir $(@D) --tests "$(MUTANT_TESTS)" --timeout $(MUTANT_BASE_TIMEOUT)
 
 $(MUTANT_DIR)/%/outcome: FORCE
 	+@$(MUTANT_RUN) --id $* --dir $(@D)
