@@ -1,55 +1,35 @@
-# Blocks of make pnr, each placed and routed whole from its unit of make synth
+# Hard blocks of make pnr: the core, and the 2x2 array with the hardened core placed four times
 
-PNR_CONFIG ?= pnr/config.mk
-PNR_SDC    ?= syn/chw_top.sdc
+PNR_SDC ?= syn/chw_top.sdc
 
-# Units of the core, each under 40,000 cells
-# The synapse engine (83,373 cells) and the neuron lanes (48,655) are split further by their own
-# submodules, and so is the learning engine (51,850). The four weight stages and the eight LIF
-# lanes are alike, so one of each is placed. A parent's own logic is placed as a shell whose extra
-# ports face its children (core_shell, core_synapse_shell, core_lanes_shell). The inbox (51,270
-# cells) has no submodule but its RAM wrappers, so it is placed whole and fails the cell limit.
-PNR_CORE_UNITS ?= core_shell core_seq core_mgmt core_emitter core_acc \
-	core_synapse_shell core_syn_inbox core_syn_fetch core_syn_rows core_syn_unpack core_syn_weight \
-	core_lanes_shell core_lif_lane
-PNR_CORE_LEARNING_UNITS ?= core_learning_engine_shell core_learn_pre core_learn_sweep core_learn_cache
+# PNR_BUILD=learning takes the learning build's core instead, on its own. The array is the
+# inference build's.
+PNR_BUILD ?= inference
+pnr_inference_BLOCKS := core top_2x2
+pnr_learning_BLOCKS  := core_learning
+PNR_BLOCKS ?= $(pnr_$(PNR_BUILD)_BLOCKS)
 
-# Every block that is placed and routed
-PNR_BLOCKS ?= router ni barrier_node barrier_root host_if $(PNR_CORE_UNITS) $(PNR_CORE_LEARNING_UNITS)
+# Each block is a unit of make synth (_UNIT), with its layout settings (_CONFIG), the clock ports
+# for the equivalence check (_CLOCKS), the blocks hardened before it that it places (_HARD) and the
+# modules that those stand for (_BOXES), which the equivalence check compares at their pins.
+pnr_core_UNIT   := core
+pnr_core_CONFIG := pnr/core/config.mk
+pnr_core_CLOCKS := clk
 
-# Clock ports of each block, for the equivalence check
-pnr_router_CLOCKS       := clk
-pnr_ni_CLOCKS           := clk_mesh clk_core
-pnr_barrier_node_CLOCKS := clk_mesh
-pnr_barrier_root_CLOCKS := clk_mesh
-pnr_host_if_CLOCKS      := clk_mesh clk_host
-$(foreach unit,$(PNR_CORE_UNITS) $(PNR_CORE_LEARNING_UNITS),$(eval pnr_$(unit)_CLOCKS := clk))
+pnr_core_learning_UNIT   := core_learning
+pnr_core_learning_CONFIG := pnr/core/config.mk
+pnr_core_learning_CLOCKS := clk
 
-# Cell limit of a block that is placed whole
-PNR_CELL_LIMIT ?= 40000
+pnr_top_2x2_UNIT   := top_2x2_hard
+pnr_top_2x2_CONFIG := pnr/top/config.mk
+pnr_top_2x2_CLOCKS := clk_mesh clk_core[0] clk_core[1] clk_core[2] clk_core[3] clk_host
+pnr_top_2x2_HARD   := core
+pnr_top_2x2_BOXES  := chw_core
 
-# Blocks taken unit by unit
-# Each passes when every unit in its list passes and nothing of it lies outside the units. The
-# parts that lie outside are listed with their cells, and each fails the block until it is placed.
-PNR_BY_UNITS ?= core core_learning tile top
-
-pnr_core_UNITS := $(PNR_CORE_UNITS)
-pnr_core_OUTSIDE :=
-
-# The learning build changes the sequencer, the synapse engine, the lanes and the management engine,
-# and none of them is placed in that form
-pnr_core_learning_UNITS := $(PNR_CORE_LEARNING_UNITS)
-pnr_core_learning_OUTSIDE := \
-	the sequencer, synapse engine, neuron lanes, management engine and the core's own logic in \
-	their learning form (LEARNING=1)
-
-pnr_tile_UNITS := $(PNR_CORE_UNITS) ni barrier_node
-pnr_tile_OUTSIDE := \
-	the router at the 2x2 array's size (MESH_X=2 MESH_Y=2), of which only the 8x8 form is placed; \
-	the tile's own logic (core reset synchronizer, barrier leaf)
-
-pnr_top_UNITS := $(pnr_tile_UNITS) barrier_root
-pnr_top_OUTSIDE := \
-	every part of the tile outside its units (see tile); \
-	the host interface at the 2x2 array's size, of which only the 8x8 form is placed; \
-	the host-role NI, the host's barrier leaf and the array's own logic
+# The 2x2 array with the core as a cell of its routed abstract at the slow corner, and everything
+# else in gates
+synth_top_2x2_hard_TOP          := chw_top
+synth_top_2x2_hard_FILES        := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/host/host.f \
+	rtl/top.f rtl/core/chw_core.sv
+synth_top_2x2_hard_PARAMS       := MESH_X=2 MESH_Y=2 LEARNING=0
+synth_top_2x2_hard_ABSTRACT_LIBS = $(PNR_DIR)/core/results/asap7/core/base/chw_core_WC.lib
