@@ -72,40 +72,41 @@ Reset of one side
 ~~~~~~~~~~~~~~~~~
 
 A reset of either side empties the FIFO, and afterwards both sides start again from empty. Each side
-sends the other a flush request with a one-bit identifier and a flush acknowledgement with the
-identifier of the request it answers, all flops that cross through the pointer synchronizer. A side
-raises its request when it is reset and keeps it up until it sees an acknowledgement carrying its
-request's identifier. A side acknowledges while it sees the other side's request, and drops the
-acknowledgement when the request drops. A side is stopped (``wr_ready`` or ``rd_valid`` low,
-``*_in_reset`` high) while its own request or acknowledgement is up, or while it sees either of the
-other side's.
+sends the other a flush request with a two-bit step and a flush acknowledgement with the step of the
+request it answers, all flops that cross through the pointer synchronizer. A side raises its request at
+step 0 when it is reset. Each time it sees an acknowledgement that carries its present step, it moves
+to the next step, and on the acknowledgement of step 2 it drops its request. A side acknowledges while
+it sees the other side's request, with that request's step, and drops the acknowledgement when the
+request drops. A side is stopped (``wr_ready`` or ``rd_valid`` low, ``*_in_reset`` high) while its own
+request or acknowledgement is up, or while it sees either of the other side's. The steps are Gray-coded
+(binary 00, 01 and 11), so each step changes one bit of the request and, once answered, one bit of the
+acknowledgement.
 
-The identifier tells one request from the next. After its reset a side waits for the other side's
-acknowledgement, and takes for its request the identifier that this acknowledgement does not carry.
-An acknowledgement still up for a request that was answered before the reset carries the old
-identifier, so it is not taken for the answer to the new request. Without the identifier, a side
-reset twice in quick succession could take the first flush's acknowledgement for the second's,
-restart, and then see the second acknowledgement stop it again and clear its pointer under entries
-it had accepted.
+The steps keep a side from taking an answer to an earlier attempt for the answer to its present one.
+When a side (X) is reset, the other side (Y) may still answer words that X sent before the reset. Its
+acknowledgement flop holds the answer to one of them, and its view and two synchronizer flops hold
+three more samples. Y answers a sample only when it equals the sample before it, so these three give at
+most two answers, and a second one only if the newest sample differs from the two before it and the
+sample that Y's first edge after the reset takes repeats it. That sample can repeat the old word only
+through a late bit, when the reset came within the settling time of that edge, and the answer to the
+view's word then replaces the one in Y's flop at that same edge. X cannot see the replaced answer,
+because its own reset holds its synchronizer for at least two of its edges. At most two stale answers
+can thus reach X, and they come ahead of every answer to a later word, because Y's flops pass X's words
+in order. Each step of X needs an answer that carries its present step, and the step changes after each
+match, so no answer serves two steps. The match of step 2 is therefore made on the third answer X acts
+on or a later one, which Y computed from a word that X sent after its reset. X drops its request only
+once Y has seen its present request, stopped and cleared its pointer, and this holds however many
+resets come in a row, since each reset starts the count again. Three steps need two bits. With two
+steps, a side reset again during its own handshake can match both on stale answers and drop its
+request while the other side has its reset still to answer. The proof ``async_fifo/prove_restart``
+shows that with three steps a side drops its request only on an answer to a word of its present
+attempt, and on a copy with two steps it finds such a stale drop (Formal proofs, Resets at any time).
 
-The identifier does not cover every order of events. When a side is reset again during its own
-handshake, the other side's synchronizer flops and view still hold words of the earlier
-attempt, and a late bit at its first edge after the reset can pass one more. The other side answers
-each of these once, after the answer already in its flops, and the answers can carry either
-identifier, because the earlier attempt may have chosen either. The reset side can therefore choose
-its identifier on one stale answer and drop its request on the next. We have not shown that a third
-stale answer, a dropped acknowledgement, cannot then let it run while the other side is about to
-acknowledge again. What is proved with resets at any time (``async_fifo/prove_restart``) is weaker: a
-side runs again only once the other side has settled on a flush word sent since the side's reset, or
-holds no older word. The tests (``fifo_double_wr_reset_*`` and ``fifo_double_rd_reset_*``) and a
-bounded proof to depth 64 found no failure, and the proof of the FIFO's properties with resets at
-any time is undecided (Formal proofs, Resets at any time).
-
-The request, identifier and acknowledgement bits can change together, and the synchronizer may then
-show a mix of old and new bits for one sample, for example neither a request nor an acknowledgement.
-Every decision of the handshake is therefore taken on two equal samples in a row: a side answers,
-takes its identifier, sees its answer and runs again only when the other side's flush bits are the same
-as one cycle earlier.
+The request, step and acknowledgement bits can change together, and the synchronizer may then show a
+mix of old and new bits for one sample, for example neither a request nor an acknowledgement. Every
+decision of the handshake is therefore taken on two equal samples in a row: a side answers, moves to
+its next step, drops its request and runs again only when the other side's flush bits are the same as
+one cycle earlier.
 
 Each side clears its own pointer only while it is stopped and sees the other side's request or
 acknowledgement, which means the other side has stopped too and ignores the pointer. We never clear the
@@ -137,21 +138,16 @@ The rules below are what a user of either side can rely on. The test benches che
      - runs again within the bound of the table below, counted from the last release
      - runs again within the bound of the table below, counted from the last release
 
-The restart bound is derived from the handshake rather than measured. It corrects the bound this
-section gave before, 12 own cycles plus 8 of the other side's for a reset side and 9 plus 8 for the
-other. That count assumed the other side had already answered the reset while it was still
-asserted, and it left out the wait for a whole flush word to settle, so it is too short for a short reset, for a reset of
-both sides and for a second reset during a restart. The bounds below replace it.
-
-We count in hops. A hop is the time from a change of one side's flush word to the edge at which the
-other side acts on it. The change reaches the first synchronizer flop at the receiver's next edge, less
-than one cycle later, the second flop one edge after that, and the view register a third. The decision
-register is loaded at the fourth edge, because the decision waits for two equal samples. A hop
-therefore takes at most 4 cycles of the receiving side. The last hop, in which a side sees the other
-go quiet, needs no register because ``*_in_reset`` is combinational, and it takes at most 3. Note that
-the two equal samples are compared over the whole word (request, identifier, acknowledgement and its
-identifier). A change that does not concern a decision still starts its count again, so the sender's
-changes that come close together are paid for as separate hops.
+The restart bound is derived from the handshake rather than measured. We count in hops. A hop is the
+time from a change of one side's flush word to the edge at which the other side acts on it. The change
+reaches the first synchronizer flop at the receiver's next edge, less than one cycle later, the second
+flop one edge after that, and the view register a third. The decision register is loaded at the fourth
+edge, because the decision waits for two equal samples. A hop therefore takes at most 4 cycles of the
+receiving side. The last hop, in which a side sees the other go quiet, needs no register because
+``*_in_reset`` is combinational, and it takes at most 3. The two equal samples are compared over the
+whole word (request, step, acknowledgement and its step), so a change that does not concern a decision
+still starts the count again, and the sender's changes that come close together are paid for as
+separate hops.
 
 .. list-table:: Restart bound of chw_async_fifo, counted from the last release
    :header-rows: 1
@@ -159,48 +155,51 @@ changes that come close together are paid for as separate hops.
    * - Reset
      - Side that was reset
      - Other side
-   * - one side, longer than the other side's answer
-     - 11 own + 8 other cycles
-     - 8 own + 8 other cycles
+   * - one side, held longer than 4 cycles of the other side
+     - 15 own + 12 other cycles
+     - 12 own + 12 other cycles
    * - one side, any length
-     - 11 own + 12 other cycles
-     - 12 own + 8 other cycles
+     - 15 own + 16 other cycles
+     - 16 own + 12 other cycles
    * - both sides, or a second reset of either side before the restart completed
-     - 15 own + 12 other cycles
-     - 15 own + 12 other cycles
+     - 19 own + 16 other cycles
+     - 19 own + 16 other cycles
 
-A reset of one side (X) that is held until the other side (Y) has answered it costs six hops after
-the release: X sees the answer and chooses its identifier (4 X cycles), Y answers the new identifier
-(4 Y), X sees the answer and drops its request (4 X), Y drops its acknowledgement (4 Y), and X sees Y
-quiet (3 X). Y runs again at the edge that drops its acknowledgement. Y needs up to 4 of its own cycles
-from the assertion to answer, so a reset shorter than that moves the whole chain by up to 4 Y cycles
-after the release, which gives the second row. The second row holds for every length of reset.
+The other side (Y) answers a reset of one side (X) within 4 of its own cycles of the assertion, one hop
+for X's reset word. A reset held longer than that has been answered by its release, and the restart
+then takes seven hops: X sees the answer and moves to step 1 (4 X cycles), Y answers step 1 (4 Y), X
+moves to step 2 (4 X), Y answers (4 Y), X drops its request (4 X), Y drops its acknowledgement (4 Y),
+and X sees Y quiet (3 X). Y runs again at the edge that drops its acknowledgement. A shorter reset
+moves the whole chain by up to the 4 Y cycles of the first answer after the release, which gives the
+second row. The second row holds for every length of reset.
 
-When both sides are reset, both handshakes run at once. Each side acts in three rounds (the answer and
-the choice of identifier, the answer to the new identifier and the drop of the request, the drop of the
-acknowledgement), and every change restarts the other side's count. The longest chain we found
-alternates seven hops, but we have not proved that none is longer. For example, with a write side much faster than the read side and both released
-together, the write side answers the read side's request (4 write cycles), the read side answers and
-chooses on that answer (4 read), the write side answers the new identifier and chooses (4 write), the
-read side sees its answer and drops its request (4 read), the write side drops its request and its
-acknowledgement (4 write), the read side drops its acknowledgement (4 read), and the write side sees it
-quiet (3 write). That is 15 write plus 12 read cycles. The same chain with the roles swapped bounds the
-read side.
+When both sides are reset, both handshakes run at once. Each side's word then changes in up to five
+rounds: the answer to step 0, three rounds that each answer the other side's next step and take its own
+next step or drop its request, and the drop of the acknowledgement. Every change restarts the other
+side's count. The longest chain we found alternates nine hops, but we have not proved that none is
+longer. For example, with a write side much faster than the read side and both released together, the
+write side answers step 0 (4 write cycles), the read side answers and moves to step 1 (4 read), the
+write side answers step 1 and moves to step 1 (4 write), the read side answers step 1 and moves to step
+2 (4 read), the write side answers step 2 and moves to step 2 (4 write), the read side answers step 2
+and drops its request (4 read), the write side drops its request and its acknowledgement (4 write), the
+read side drops its acknowledgement (4 read), and the write side sees it quiet (3 write). That is 19
+write plus 16 read cycles. The same chain with the roles swapped bounds the read side.
 
-A second reset of X before the restart completed leaves words of the earlier attempt in Y's
-synchronizer and view, and Y can answer them as described above. X's reset word is steady from the
-assertion, so every such stale answer comes within 4 Y cycles of the last release. It takes the place
-of the first hop of the chain above and adds no hop, so the bound of the both-sides row holds from the
-last release. This argument covers the time until ``*_in_reset`` first falls. It does not cover the
-open point above, a stale answer that lets a side run and then stops it again.
+A second reset of X before the restart completed leaves words of the earlier attempt in Y's synchronizer
+and view, and Y can answer them as described above. X's reset word is steady from the assertion, so
+every such stale answer is sent within 4 Y cycles of the last assertion and reaches X in the first hop
+after the release. It can move X forward by up to two steps, ahead of the answers that the chain above
+waits for, but it never lets X drop its request, so it adds no hop and the bound of the both-sides row
+holds from the last release.
 
 Each bound assumes that every synchronizer output settles within its cycle. A late bit shows a mix of
 old and new bits for one sample and delays the two equal samples by one cycle, so it adds at most one
-cycle of the receiving side per hop (3 own and 3 other cycles for the reset side of one reset, 4 own
-and 3 other for the both-sides row). At equal clocks the waits for the first edge of successive hops
-cannot all be a full cycle, so measured restarts are a few cycles shorter than the bound. The tests
-print the measured restart times in their ``INFO restart`` lines (``make test``, tests
-``fifo_out_ratio_*`` and ``fifo_in_ratio_*``).
+cycle of the receiving side per hop: 4 own and 3 other cycles for the reset side of a held reset, 4
+own and 4 other for one of any length, and 5 own and 4 other for the both-sides row. At equal clocks
+the waits for the first edge of successive hops cannot all be a full cycle, so measured restarts are
+a few cycles shorter than the bound. The tests print the measured restart times in their ``INFO
+restart`` lines (``make test``, tests ``fifo_out_ratio_*``, ``fifo_in_ratio_*`` and ``fifo_soak_*``),
+and the soak checks every row of the table.
 
 Note that the 3-edge window is the synchronizer latency. A side cannot learn of the other side's reset
 faster without sampling an asynchronous event directly, which would let a consumer's flops see a ready

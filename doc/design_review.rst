@@ -6,17 +6,22 @@ Before design work started, the architecture plan was reviewed by reviewers
 who had no part in it and saw only the requirements and the plan. They worked
 concrete cases through it (ordinary operation, limits, errors, resets in
 mid-operation and the budgets) and reported only faults they could show with a
-failing case. A second review later worked four more cases. Every case below
-held for the plan, and the plan was fixed before the affected units were
-written. The model check of the termination protocol later found one more
-fault, listed last. The `Specification <spec.rst>`_ carries each fix.
+failing case. A second review later worked four more cases. Every case of
+these two reviews was a fault of the plan, and the plan was fixed before the
+affected units were written. The model check of the termination protocol later
+found one more fault, listed in its own section. A third review worked two later
+changes to the architecture, the FIFO's three-step flush handshake and the
+registered unit boundaries, and its table also keeps the cases that held. The
+`Specification <spec.rst>`_ carries each fix of the first two reviews and of
+the model check. The fault that the third review found was a gap in the
+documents, which now state what the design does, and no test covers it yet.
 
 The last column names the tests and runs that cover the case, with what each
 one exercises. Tests are run by ``make test`` unless another target is named,
 and ``make model`` (the termination model) and ``make synth`` run outside CI.
-"Planned" marks a test that does not exist yet, and the entry is updated as
-tests land. The top-level tests (``top_*``) run the whole array on a 2x2 or
-3x2 mesh against the reference model.
+"Planned" or "No test yet" marks a case that no test exercises yet, and the
+entry is updated as tests land. The top-level tests (``top_*``) run the whole
+array on a 2x2 or 3x2 mesh against the reference model.
 
 First review
 ============
@@ -362,3 +367,170 @@ Termination model
        ``barrier_disable_boundary_r1_4``: a core disabled by reset and by an
        enable write at a step boundary at 1:4, with stalls on its release
        handshake, over a ten-step run.
+
+Third review
+============
+
+The third review read the requirements, the Clock-domain crossings document
+(Asynchronous FIFO), the Specification (Unit boundaries, Resets) and the
+Interface document (AXI4 slave, Spike output stream, Ports during and after
+reset). It worked each case below on paper. Rows marked "holds" record a
+reset or first-cycle case that the changed plan gets right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - The host holds ``m_axis_tready`` low. The output stream register offers
+       a spike beat of step 3, and the two-entry buffer behind it holds two
+       more, when ``rst_mesh_n`` falls. Neither the Specification (Reset of the
+       mesh, Unit boundaries) nor the Interface document (Spike output stream,
+       Ports during and after reset) says what becomes of the three. If the
+       buffer keeps its two, they wait for the first release, as output spikes
+       do after any reset, and leave in step 1 of the next run, so the host
+       sees up to N+3 spike beats ahead of the end-of-step word of step 1 that
+       carries count N. If the register is cleared as well, ``m_axis_tvalid``
+       falls without a transfer, which AXI4-Stream forbids.
+     - major
+     - Empty the buffer while the mesh is in reset and keep the offered beat
+       until it is taken. The design already did both (the buffer is flushed
+       while the host sees the mesh down, and the output register is cleared
+       only by the host reset), but the documents did not say so. The
+       Interface document now states it: after a mesh or array reset, at
+       most one spike beat of the aborted run still leaves, and a host that
+       counts the next run's first step takes it before it writes
+       ``REG_RUN``.
+     - No test yet. ``top_mesh_reset_mgmt`` and ``top_reset_mesh_phases`` reset
+       the mesh in mid-run, but the documents name no test that holds
+       ``m_axis_tready`` low across the reset.
+   * - 21
+     - A core side has dropped its flush request after the mesh side answered
+       step 2, and waits for that acknowledgement to drop. The mesh side is
+       reset at that moment, so its word goes from acknowledgement up to
+       request up in one change. A late bit shows the core side one sample with
+       neither, and a side that ran on that one sample would raise
+       ``wr_ready`` for a cycle in mid-flush.
+     - holds
+     - None needed, provided the ``*_in_reset`` outputs follow the rule that a
+       side runs again only on two equal samples, and not the view register
+       alone. The next sample shows the request, so the side stays stopped,
+       and the last hop still takes 3 cycles.
+     - No test yet. Simulation produces no late bit, and
+       ``formal_async_fifo_prove_any``, which would see it, is undecided.
+   * - 22
+     - A fast side X (mesh, 1:4) is reset for 2 of its cycles during its own
+       restart, twice in a row. The slow side Y's acknowledgement flop still
+       holds its answer to X's step 0 when X leaves reset, and X takes it.
+       Y's view and synchronizer hold X's step 1 twice, so Y's first edge
+       answers step 1, and X takes that too.
+     - holds
+     - None needed. Without a late bit at Y's first edge, Y's flop and one
+       sample give the only two stale answers. With one, the flop is replaced
+       at that edge, while X's reset still holds its synchronizer. X then
+       matches step 2 only on an answer to a word it sent after its reset, as
+       the Clock-domain crossings document derives.
+     - ``fifo_double_wr_reset_ratio_1_4`` and ``_1_1``,
+       ``fifo_double_rd_reset_ratio_1_4`` and ``_1_1``, ``fifo_soak_*`` (back to
+       back resets of one side), ``formal_async_fifo_prove_restart``.
+   * - 23
+     - Restart bounds, recomputed hop by hop (4 cycles of the receiver each,
+       3 for the last). One side held in reset: 4+4+4+3 = 15 own and 12 other
+       cycles, and 12 and 12 for the other side. Any length: one more hop of
+       the other side, 15 and 16, and 16 and 12. Both sides: the nine-hop
+       chain gives 19 and 16. When one side is reset during the other's
+       restart, with the other side at step 0, the reset side runs again
+       within 16 own and 12 other cycles and the other side within 15 own and
+       16 other. With it at step 1 they are 15 and 12, and 12 and 12.
+     - holds
+     - None needed. At 1:1 the known issues give 23 to 25 cycles for a reset
+       side, within the 27 of a held reset.
+       The Clock-domain crossings document gives the late-bit allowance for
+       the reset side of a held reset but not for the other side (3 own and 3
+       other cycles by the same count), which it should state. The both-sides
+       row remains the longest chain found, not a proved bound, as that
+       document says.
+     - ``fifo_soak_*`` checks every row. ``fifo_out_ratio_*`` and
+       ``fifo_in_ratio_*`` print the measured restarts.
+   * - 24
+     - The write side of a FIFO alone is reset in mid-traffic, and the writer
+       offers an entry in its first cycle after the release.
+     - holds
+     - None needed. The read side stops by its third edge, no entry from
+       before the reset follows, and the first write waits with ``wr_ready``
+       low until the handshake ends, 15 own and 16 other cycles at most.
+     - ``fifo_out_ratio_*``, ``fifo_in_ratio_*``, ``fifo_soak_*``.
+   * - 25
+     - The core's two-entry input buffer holds two spike flits when
+       ``rst_mesh_n`` falls. The core learns of the reset up to 3 core edges
+       later through the crossing and one more through its flop. The two
+       flits enter the inbox after the reset, as the Known issues list says.
+     - holds
+     - None needed beyond that entry. The init that a bit-exact restart needs
+       clears them, and the mesh must be up before the init can come, so they
+       land ahead of it.
+     - No test yet (the known issue says so).
+   * - 26
+     - The core sees the mesh reset one core cycle late, at its start and in
+       the first core cycle after the crossing reopens.
+     - holds
+     - None needed. At the start the crossing's own ready and valid are
+       already low. At the end a flit or request written after the restart
+       needs 2 or 3 core edges to show, so none is offered in the cycle the
+       flop still holds the reset, and the emitter waits one cycle more.
+     - ``ni_ratio_*`` (mesh reset in mid-traffic, first-cycle access),
+       ``core`` (mesh reset in update), ``top_mesh_reset_mgmt``,
+       ``top_reset_mesh_phases``.
+   * - 27
+     - A core is reset alone while its input buffer holds two flits.
+     - holds
+     - None needed. The buffer is in the core's domain and is lost with the
+       inbox, which is undefined until an init, and the delivered count
+       restarts at 0.
+     - ``ni_ratio_*`` (core reset in mid-traffic),
+       ``top_core_reset_integrate``, ``top_reset_stopped_core``.
+   * - 28
+     - An AXI write burst whose data arrives before its address, and one whose
+       first beat arrives in the address's cycle.
+     - holds
+     - None needed. ``s_axi_wready`` stays low until the address is taken,
+       which AXI allows because ``s_axi_awready`` does not wait for
+       ``s_axi_wvalid``. The beat is taken in the next cycle and passes the
+       empty buffer in that cycle.
+     - No test yet. ``host_if`` runs bursts of every type and size, but the
+       documents do not say that it sends data ahead of the address.
+   * - 29
+     - The write data buffer holds two beats of a tile burst, waiting for a
+       tag, when the mesh resets, and again when the host resets.
+     - holds
+     - None needed. In a mesh reset each beat is held or refused on its own,
+       and the burst answers SLVERR if any beat was refused. In a host reset
+       every ready and valid is low and the beats are lost, which needs the
+       master reset with the slave, as for any AXI slave.
+     - No test yet with the buffer full at the reset. ``host_if`` runs host,
+       mesh and array resets with eight accesses in flight.
+   * - 30
+     - The tile agent makes a multicast table write, and a flit looks up the
+       same row in the next mesh cycle, while the write is still in the NI's
+       table write register. A mesh reset lands in that cycle.
+     - holds
+     - None needed. The flit uses the old entry, which the Interface document
+       allows, and a read that must see the write waits for its response, as
+       that document asks. In the reset the write lands or is lost, the host
+       gets SLVERR as for any tile access cut off by a mesh reset, and the
+       tables keep their contents.
+     - ``router_unit`` (table reads and writes under traffic),
+       ``ni_ratio_*`` (router window through the tile agent).
+   * - 31
+     - The host is reset alone while the output stream buffer holds two
+       spikes, and the mesh runs on.
+     - holds
+     - None needed. The buffer is in the host's domain, spikes to the host are
+       dropped and counted until the next release, and the next end-of-step
+       word has count 0.
+     - ``host_if`` (host resets), ``top_host_reset_mid_step``.

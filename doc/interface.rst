@@ -104,7 +104,9 @@ Every address that names no register or memory word in the build answers
 DECERR. This covers the holes between registers and between windows, the
 undefined words of the core register, router counter and tile control blocks,
 and in the inference build the learning registers, the trace windows and
-``CREG_LEARN_CONFIG``.
+``CREG_LEARN_CONFIG``. Below ``WIN_ROUTER`` the tile refuses a request to a
+core in reset or disabled before it is decoded, so there the holes answer
+SLVERR like the blocks around them (see Tile window).
 
 
 Global registers
@@ -152,6 +154,8 @@ REG_RUN
 
 Bits 31:0 hold N. Writing N > 0 while no run is active starts a run that
 releases steps s0+1 to s0+N, where s0 is ``REG_STEP``. Writing 0 does nothing.
+N is taken from the bytes the write strobes, and a byte it does not strobe
+counts as 0, so a narrow write never combines with the N of an earlier run.
 A write while a run is active changes nothing and answers SLVERR. The run
 counts as active from the write that starts it until the root reports it
 running or ended. A write that finds the mesh down is held while the mesh
@@ -233,6 +237,14 @@ Bit    Cause            Set when
 Writing 1 to a status bit clears it. A cause that occurs in the same cycle as
 the clear leaves the bit set. ``irq`` is high while
 ``REG_IRQ_STATUS & REG_IRQ_ENABLE`` is not zero.
+
+A host reset clears every cause, but the array runs on through it and its
+events are not lost. A run that ends, or a watchdog that expires, after
+``rst_host_n`` has fallen sets its cause once the reset is over, also when it
+came during the reset or before the root's first status report after it. One
+from earlier is cleared with the reset, except that one in the last 16 mesh
+cycles plus 16 host cycles before ``rst_host_n`` fell may set its cause after
+the reset instead.
 
 REG_ERROR_COUNT
 ---------------
@@ -479,7 +491,12 @@ A read beat returns the whole word on all eight byte lanes, whatever its size
 and address. A write beat changes exactly the bytes whose ``s_axi_wstrb`` bit is
 set, so narrow and unaligned writes need the usual strobes. A write beat with no
 strobe bit set changes nothing and is answered like any write to that address.
-The slave may hold ``s_axi_wready`` low until it has taken the write's address.
+The slave holds ``s_axi_wready`` low until it has taken the write's address,
+and again from the burst's last beat until it takes the next address. In
+between, a two-entry buffer takes one beat a cycle and hands a beat that finds
+it empty on in the same cycle. ``s_axi_wready`` never depends on
+``s_axi_wvalid`` in the same cycle, and no other ready of the slave or of the
+stream ports depends on a valid.
 
 Each beat to a tile window is one management request, and at most eight are in
 the array at a time, reads and writes together. A longer burst, or more
@@ -608,9 +625,12 @@ Reset                Seen at the ports
                      report from the root.
 ``rst_mesh_n``       Tile accesses outstanding when the host sees the reset answer SLVERR, and so do
                      tile accesses that arrive while it is held (see below). ``s_axis_tready`` is low.
-                     The run is aborted, and no end-of-step word is sent for its last step. Global
-                     registers are served, and a ``REG_RUN`` write is refused or held as a tile
-                     access is (see below).
+                     The run is aborted, and no end-of-step word is sent for its last step. Spikes
+                     of the aborted run that wait behind the output stream are dropped, but a beat
+                     already offered on ``m_axis`` stays offered until it is taken, so at most one
+                     spike beat of the aborted run leaves after the reset. Global registers are
+                     served, and a ``REG_RUN`` write is refused or held as a tile access is (see
+                     below).
 ``rst_core_n[i]``    Accesses to core i's blocks answer SLVERR. The array runs on without core i.
                      After the reset, an access is held while the core's crossing reopens.
 array reset          As ``rst_mesh_n`` together with every core reset. The mesh counts as held in reset

@@ -16,27 +16,56 @@ Features not yet built
    * - Item
      - Reason
    * - Layout of the core
-     - ``make pnr`` takes the core unit by unit and fails on three units. The
-       inbox synthesizes to 51,270 cells, past the 40,000-cell limit, and has
-       no unit of its own to split by. The dendritic accumulators (2,629
-       router DRC violations) and the neuron lanes' shell (734) leave M4
-       spacing, short and end-of-line faults at the pin edges of their
-       register-file macros, which a 15 um halo and 20% utilization did not
-       clear. The shells are not assembled with their children into one
-       floorplan, so there is no layout of the whole core.
+     - ``make pnr`` takes the core whole but does not reach GDS. The
+       detailed router ends with 5,206 violations (2,581 M4 spacing, 680 M4
+       end-of-line, 625 M4 end-of-line keep-out, 451 M4 shorts, 343 M4 corner
+       spacing and 526 others), stops because the count no longer falls, and
+       leaves nets unrouted, so the flow stops before extraction, GDS and the
+       abstract. Of them, 5,094 lie at the pin edges of the 42 register-file
+       macros (dendritic accumulators, neuron lanes' state and payload): 287
+       to 457 at each of 13 of them, 1 to 25 at 11 and none at 18. The
+       register file's M4 pins sit in one column at its edge, 24 nm from the
+       ends of its 96 nm wide M4 supply rails. The faulted ones had that
+       column within a few nm of an M5 or an M3 track. ``pnr/macro_pins.tcl``
+       now moves each register file after macro placement by at most 72 nm,
+       so that its column lies 24 nm from the nearest M5 track and 15 nm from
+       the nearest M3 track. In a shortened run of the core with that hook
+       (no timing-driven placement and no timing or hold repair, so its
+       timing means nothing) the router ended with no violation after five
+       passes in 406 s, against 5,206 left without the hook. No full run with
+       the hook and its repairs was made, so the core's final violation
+       count, timing, GDS and abstract are not yet known.
    * - Layout of the learning build's core
-     - Only the learning engine's units are placed. The sequencer, the
-       synapse engine, the neuron lanes, the management engine and the core
-       shell are not placed in their learning form.
-   * - Layout of the tile and the array
-     - Not taken. Besides the core units above, the router and the host
-       interface at 2x2 size, the host-role NI and the tile's and array's own
-       logic are not placed.
-   * - Paths between the core's units on a layout
-     - Each unit placed alone assumes a fifth of the period outside each
-       port, and the budgets of two units that meet do not add up, so paths
-       between units are timed only by ``make synth``'s run of the whole core,
-       with ideal clocks.
+     - ``make pnr PNR_BUILD=learning`` took the learning build's core
+       (294,351 synthesized cells, 87 SRAM macros, die 667.0 um square) on
+       one thread only as far as the clock tree, where setup is met with
+       +6.2 ps after 31,876 hold buffers. Routing, GDS, abstract and the
+       equivalence check were not reached. It holds the same 42 register
+       files as the inference core.
+   * - Layout of the 2x2 array
+     - ``make pnr`` takes the array as one layout with the core placed four
+       times, but it has not reached GDS: the core it places has no final
+       layout, so the array was run with an abstract written from the core
+       after global route, and only as far as detailed routing, which was
+       stopped after five passes with 1,514 violations, 1,471 of them at the
+       edges of the routers' 13 register files. After the clock tree and its
+       setup repair the array misses setup by 2,582.6 ps
+       (2,206,937 ps summed over the failing ends). The worst path runs from
+       an NI's spike FIFO storage through the core's spike input and, inside
+       the core, combinationally to its ``core_ni_spike_ready`` output (up to
+       2,312 ps in the core's abstract) and back to the FIFO's read pointer.
+       That run took an older core: the core's inbound spike ready now comes
+       from a register at its boundary (specification, Unit boundaries), and
+       the array has not been laid out again with it.
+       The mesh reset runs from the array's one mesh reset synchronizer to
+       reset pins in all four tiles and missed its recovery check by
+       4,035 ps after placement, the mesh clock by 2,131 ps from a barrier
+       node to the next tile's NI, and the crossing limit by 2,882 ps inside
+       an NI's spike FIFO. After global route the worst slack is still
+       -1,651.9 ps. The array's equivalence check gives no answer (exit 2):
+       the reference keeps all 20 register files of the four routers as
+       boxes, synthesis removed the 7 whose reads the mesh edge leaves
+       unused, and the checker stops at a box without a partner.
    * - Gate-level test of a random network
      - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
        2x2 array in gates, because the netlist runs 60 to 140 mesh cycles a
@@ -66,7 +95,11 @@ check that read a synapse word never written whole, a race of two
 back-to-back write-response handshakes, and input beats that the port had not
 taken before a mesh reset and that the model dropped. The network generator
 also drew its random values in an order that C leaves open, so the two
-simulators built different networks from one seed. All are fixed.
+simulators built different networks from one seed. All are fixed. A host
+interface test had a fault of the same kind: ``host_errors_across_reset``
+drove its first drops from the first mesh edge after the power-on reset, before
+the fourth, from which the count is defined, and lost one of them in the
+simulator once its random draws moved. It now waits for the fourth edge.
 
 Timing
 ======
@@ -79,90 +112,135 @@ below come from runs of ``make synth`` on single units and arrays
 the landed design. Edits that leave a path's logic alone move its slack by 50
 to 100 ps from run to run, and by up to 250 ps on the router's allocator,
 because synthesis picks ripple adders where its own estimate of the layout
-shows slack. Five rounds of fixes in the RTL have been made. In the last one
-the router's allocation path, the host's drop count, the barrier root's
-watchdog and the unpacker's group decode were taken off the critical paths.
-Every unit's netlist now meets its clocks except the learning build's core.
-``make synth`` also fails on the tool's estimate of the layout, which gives
-one slack for a design, for the two tiles and the 8x8 array (see the last
-column).
+shows slack. Six rounds of fixes in the RTL have been made. In the last one
+every handshake between the core and its tile, the AXI write data and the
+output stream's spikes from the host NI were registered at the unit boundary
+(see the specification, Unit boundaries), which took the core-to-NI path of
+the tiles and the array's write ready path off the tool's estimate of the
+layout, and ``make synth`` now fails on a combinational arc through a unit.
+In the same round the sweep's read hazard was taken off the unpacker's plan
+decision (it is now worked out a cycle ahead and registered), a group
+descriptor is cut from the row pair by one shift, the buffer's residency test
+no longer waits for the origin's select, and each sweep lane has its own copy
+of the reward. Then each accumulator bank took the lane's slot before its
+forward select, and the router's allocator formed its requests for both
+values of the popped flag. Two runs of the same RTL and options give the same
+netlist and slack, so the spread comes from edits elsewhere in the design.
+The runs of the core, the learning build's core, the router and the 2x2 tile
+that give the first figure of their rows were made on the merged design
+before its last change, a one-line hold of the sequencer's lane start on a
+mesh reset. The other rows come from runs before the accumulator and router
+changes. One full ``make synth`` of the landed design has not been run: a run
+was started beside the last CI run and stopped, because on a shared machine
+it would not have finished in time.
+The columns give the worst slack of the netlist and the tool's estimate of
+the layout, which gives one slack for a design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 55
+   :widths: 24 22 54
 
    * - Unit
-     - Worst slack
+     - Worst slack, estimate
      - Failing path or note
    * - ``chw_core`` (inference)
-     - +133.9 ps
-     - Met (166,455 cells, area 109,716). The worst path is the sequencer's
-       ``update_cycles_q`` from ``lanes_done_seen_q``, and the unpacker's
-       worst is its registered group decode ``group_q`` at +170.4 ps.
+     - +208.8 ps, +19 ps (accumulator slot select); +21.4 ps, +3 ps (boundary
+       registers); +140.6 ps (unpacker and sweep)
+     - Met in every run. With the accumulator banks' slot select (173,776
+       cells, area 110,341) the worst path is the inbox's ``reached_q``
+       (``make synth SYNTH_UNITS="core_learning core"``). With the boundary
+       registers (173,790 cells, area 110,378) the worst path is the
+       unpacker's registered group decode ``group_q``, from the rows'
+       ``copy_q``, whose logic did not change (``make synth SYNTH_UNITS="core
+       tile tile_2x2 top top_2x2"``). With the unpacker and sweep changes
+       (170,659 cells, area 110,033) it is the sequencer's ``total_count_q``
+       from ``lanes_done_seen_q``, with the unpacker's ``group_q`` at +224.4
+       ps (``make synth SYNTH_UNITS=core``).
    * - ``chw_core`` (learning build)
-     - -129.6 ps
-     - The unpacker's registered group decode ``group_q`` from
-       ``list_active_q``, and ``format_q`` and ``groups_left_q`` by less.
-       The same unpacker gave -2.1 ps and -135.5 ps on this path in the two
-       runs before, with only the row cache changed. The unpacker's
-       ``cursor_q`` path (-107.0 ps before this round) and the row cache's
-       pick (-78.2 ps in between) now meet. Not met (294,351 cells, area
-       130,470).
+     - +38.5 ps, +37 ps
+     - Met (300,452 cells, area 130,853). The worst path is the synapse
+       SRAM's address from the list queue's ``head_q``, whose logic did not
+       change. Each accumulator bank now takes the lane's 16-bit slot out of
+       the forwarded words and out of the RAM data before the forward select,
+       saturates from the operands' signs, and inserts the slot into the
+       word apart from the add. The RAM data's slot select has a registered
+       flag of its own. The banks' ``write_data_s2`` is at +249.1 ps, from the
+       RAM's bank select. Before, it missed by 1.36 ps from ``forward_s2_s1``
+       (fan-out 67, then 64), and other runs gave +45.4 ps and +13.5 ps. A
+       run with the slot taken first but without the flag of its own gave
+       +160.3 ps at ``write_data_s2`` from ``forward_s3_s1`` (fan-out 70),
+       and missed by 3.7 ps at the synapse SRAM's address from ``head_q``
+       (310,845 cells) (``make synth SYNTH_UNITS=core_learning``).
    * - ``chw_router`` (8x8)
-     - +88.1 ps
+     - +89.8 ps, +27 ps
      - Met. The worst path is an input FIFO's ``head_valid_q``, from the
-       registered popped flag through both arbiters to the pop. Runs of the
-       router before this round gave -214 to +50 ps on its allocator path.
+       registered popped flag through both arbiters to the pop. The
+       allocator now forms each VC's request, credit test and eligibility
+       for both values of the popped flag, which picks one just ahead of the
+       VC arbiter. The unchanged router gave +88.1 ps on the same path, and
+       runs of the router before gave -214 to +50 ps on its allocator path
+       (``make synth SYNTH_UNITS="router tile_2x2"``).
    * - ``chw_barrier_node``
-     - +420.8 ps
+     - +420.8 ps, +391 ps
      - Met.
    * - ``chw_ni`` (core role)
-     - +27.5 ps (mesh)
-     - Met.
+     - +52.9 ps (mesh), +26 ps
+     - Met. A run after the table write register and before the dropped
+       requests were counted from a registered event gave -3.4 ps at the
+       tile agent's ``drop_requests_q`` (+27.5 ps before this round).
+   * - ``chw_ni`` (host role)
+     - +252.5 ps (mesh), +864.7 ps (host side), +273 ps
+     - Met. Synthesized for its abstract alone.
    * - ``chw_barrier_root``
-     - +291.7 ps
-     - Met. The watchdog is now counted in two 16-bit halves, and its
-       paths are all above +528 ps.
+     - +291.7 ps, +321 ps
+     - Met.
+   * - ``chw_barrier_leaf``
+     - +760.3 ps (mesh), +1,298.3 ps (core), +849 ps
+     - Met. Synthesized for its abstract alone.
    * - ``chw_host_if`` (8x8)
-     - +177.0 ps (mesh), +335.6 ps (host)
-     - Met. The router drops are registered before they are added into
-       ``mesh_errors_q``.
+     - +176.2 ps (mesh), +334.9 ps (host), +212 ps
+     - Met.
    * - ``chw_host_if`` (2x2)
-     - +45.1 ps (mesh), +256.1 ps (host)
+     - +267.5 ps (mesh), +336.0 ps (host), +319 ps
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - +88.2 ps (mesh), +74.4 ps (core)
-     - Met on the netlist, at the tile agent's ``drop_requests_q``, and the
-       router's paths from +124.1 ps. The estimate of the layout misses by
-       67 ps on the core clock, from the core's ``core_ni_spike_ready``
-       output to the NI's spike input FIFO pointers (65 ps before this
-       round). Not met on the estimate.
+     - +57.9 ps (mesh), +729.5 ps (core), +23 ps
+     - Met on the netlist, at a router input's ``sent_q``, and on the
+       estimate, whose latest path is the router's skid register. The
+       estimate missed by 67 ps before this round and by 109 ps in a run of
+       the unchanged design on this branch, from ``core_ni_spike_ready`` to
+       the NI's spike FIFO read pointer.
    * - ``chw_tile`` (2x2)
-     - +101.8 ps (mesh), +71.3 ps (core)
-     - Met on the netlist, at a router FIFO's ``head_valid_q``. The estimate
-       misses by 73 ps on the same core to NI path. Not met on the
-       estimate.
+     - +103.2 ps (mesh), +887.7 ps (core), +15 ps
+     - Met on the netlist, at a router FIFO's ``head_valid_q`` from another
+       input's ``popped_q``, with the allocator's late pick by the popped
+       flag. Before, it missed by 10.4 ps on the same allocator path, to
+       another input's ``sent_q``. No width on that path depends on the
+       mesh size (it runs over ports, VCs and the FIFOs' tags), and the
+       netlists of the tile and of the router alone place the same start
+       register: synthesis merges ``popped_q`` with the input's
+       ``in_credit`` register, which has the same input, so the link's
+       credit output loads it too. The spread between the 2x2 and 8x8 tiles
+       is therefore the run-to-run spread of the same logic.
    * - ``chw_top`` 8x8, paths outside the units
-     - +145.7 ps (mesh), +732.4 ps (host)
-     - Met on the netlist. The worst path is the barrier root's
-       ``round_repeated_q`` (``make synth SYNTH_UNITS="core host_if tile
-       top"``). The estimate of the layout misses by 5.7 ps on the path
-       from ``s_axi_wvalid`` to ``s_axi_wready`` through the host interface
-       (-1.1 ps on the design before this round). Not met on the
-       estimate.
+     - +138.6 ps (mesh), +715.1 ps (host), +147 ps
+     - Met, at the barrier root's ``round_repeated_q``, and the estimate
+       meets (-5.7 ps before, from ``s_axi_wvalid`` to ``s_axi_wready``)
+       (``make synth SYNTH_UNITS="host_if host_if_2x2 top top_2x2"``, 144 s
+       for the array). A run with the write data buffer not yet passing a
+       beat through gave +40.3 ps at the root's ``steps_left_q``.
    * - ``chw_top`` 2x2, paths outside the units
-     - +144.3 ps (mesh), +573.3 ps (host)
-     - Met.
+     - +63.9 ps (mesh), +751.1 ps (host), +83 ps
+     - Met, at the barrier root's ``round_repeated_q``.
 
-Taking the units inside each array into account, the netlists of the 8x8
-and the 2x2 array meet the mesh, core and host clocks. The tool's estimate
-of the layout misses the core clock in the tile by 67 to 73 ps, and the
-array's host path by 5.7 ps. The rows of the barrier node, the NI, the
-2x2 host interface and the 2x2 array's own paths come from runs before this
-round. This round changed none of the first two, but the 2x2 host interface
-and array were not run again after the host changes.
-The learning build's core misses the core clock by 129.6 ps, the last of
-five rounds on its paths.
+Taking the units inside each array into account, the netlist of the 8x8 array
+meets the mesh, core and host clocks, and so does the 2x2 array's tile (+103.2
+ps at the mesh clock). Every estimate of the layout now meets. The learning
+build's core meets by 38.5 ps, and its accumulators by 249.1 ps. The arrays
+(``top`` and ``top_2x2``) were not synthesized again with the new router and
+accumulators. The abstracts that the boundary check needs add about 9 minutes
+of OpenSTA to a full ``make synth`` on a loaded machine (316 s for the
+learning build's core and 132 s for the router).
 
 Limitations
 ===========
@@ -178,31 +256,43 @@ Limitations
        last few cycles before the reset that have not yet reached the host
        are missing from ``REG_ERROR_COUNT``. Drops across a host reset are
        counted (``host_errors_across_reset``).
-   * - Run and timeout interrupts after a host reset
-     - By reasoning, not tested: the run-done and timeout interrupts take
-       their base from the first status report after a host reset, so a
-       run that ends or a watchdog that fires between a host reset and
-       that report raises no interrupt.
-   * - A crossing restarts in up to 11 own and 12 other cycles
-     - The flush handshake of ``chw_async_fifo`` carries a request identifier
-       and waits for two equal samples of the other side's flush word, so a
-       side reset once runs again within 11 of its own and 12 of the other
-       side's cycles of the release, and up to 15 and 12 after several
-       resets (Clock-domain crossings and RAM wrappers, Reset of one side).
+   * - A crossing restarts in up to 15 own and 16 other cycles
+     - The flush request of ``chw_async_fifo`` counts three steps, each
+       answered by the other side, and every decision waits for two equal
+       samples of the other side's flush word, so a side reset once runs
+       again within 15 of its own and 16 of the other side's cycles of the
+       release, and up to 19 and 16 after several resets (Clock-domain
+       crossings and RAM wrappers, Reset of one side). At 1:1 a reset side
+       runs again 23 to 25 cycles after the release, 7 more than with the
+       one-bit identifier the handshake had before (``fifo_out_ratio_1_1``).
+   * - Flits in the core's input buffer outlive a mesh reset
+     - By reasoning, not tested: up to two spike flits that the core took from
+       its NI before a mesh reset, and that the inbox had not yet taken, enter
+       the inbox after the reset, as flits the inbox already held stay there.
+       The init that a bit-exact restart needs clears them
+       (specification, Reset of the mesh).
+   * - Three arcs run through a unit
+     - The barrier node passes the parent's release to its NI's count clear
+       as a wire, and the barrier leaf and the host interface's status
+       crossing hold a ready low in their own side's reset, from the reset
+       pin (specification, Unit boundaries).
    * - A multicast table read costs the local link up to 20 cycles
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
        that time.
    * - CI takes more than thirty minutes
-     - The last ``.ci/run`` took 64 minutes on eight cores (``make test``
-       3,812 s, with the 46 new FIFO runs), against the half hour aimed at
-       (82 and 60 minutes in the two runs before). The two
-       top-level Verilator builds take about 20 minutes on a loaded machine
-       and the top-level Verilator runs wait for them. The testbench now
-       issues its accesses to all tiles at once, and the host interface's
-       eight requests in flight then set the pace, so the read-back of every
-       memory at the end is still two thirds of a network test. This was the
-       second attempt at the target (verification plan, Regression run time).
+     - The last ``.ci/run``, on a fresh clone with eight cores, took 2,312 s
+       (39 minutes): lint 28 s, test 2,154 s, coverage 7 s, and beside the
+       tests the proofs 851 s, elab 117 s and the mutants 2,284 s (82, 60 and
+       64 minutes in the three runs before). It was the third attempt at the
+       half hour, and it was run on a machine that other jobs shared for its
+       first minutes. The longest chains are the learning build's top-level
+       Verilator build (1,321 s) with its longest run, and the mutants, whose
+       host and top rows run ``top_ratio_2_3`` through the AXI port. Each
+       simulator run of a top-level test compiles the design again, about a
+       minute of its time. From the seconds of that run, ``.ci/run`` needs
+       about 18,000 core-seconds, so on a machine of two cores it would take
+       about two and a half hours, past CI's limit of two.
    * - A request held for a core that is reopening delays the tile
      - A tile request that reaches a core whose crossing is reopening after
        a reset is held until the core is up, and later requests to that tile
@@ -222,6 +312,15 @@ Limitations
    * - A learning sweep takes at least about 4,400 core cycles
      - The sweep walks every one of the 4,096 axons, however few synapses
        there are.
+   * - The sweep holds some plans that read no bit in flight
+     - The read hazard is worked out a cycle ahead on the 226 bits from the
+       unpacker's first bit, and a new list's first plan waits a cycle when
+       the list ahead of it was popped in the cycle before, or when it does
+       not start between the end of the last plan of the list ahead and one
+       plan past that plan's start (specification, Sweep). Lists packed back
+       to back never wait. ``learn_overlap`` took 31,239 cycles against 31,059 with
+       the exact test, ``learn_sweep`` 26,518 against 26,497, and
+       ``learn_sweep_bench`` one cycle more (13,582).
    * - Router drop counters lag by two cycles
      - A router counter takes an event two cycles after it, because the
        events are registered before they are summed for timing. A read in
@@ -229,8 +328,10 @@ Limitations
        ``TCTL_DROP_SPIKES`` adds a pending drop to a read, so it is exact.
    * - Crossings and glitches of the two-clock units are not checked for
        equivalence
-     - The equivalence check of the routed NI and host interface runs with
-       its clock-crossing and glitch rules off, because each has two clocks.
+     - The equivalence check of the 2x2 array (``make pnr``) runs with its
+       clock-crossing and glitch rule off (``control_rule: off``), because
+       the array has six clocks (mesh, host and four core clocks), which that
+       rule cannot judge together.
    * - Crossing exceptions cover whole clock pairs
      - ``syn/chw_top.sdc`` declares each pair of clock domains asynchronous,
        so an unintended path between two domains would not show as a timing
@@ -249,55 +350,67 @@ Gaps in the tests
 
    * - Gap
      - Reason
-   * - Some top-level tests run in one simulator
-     - To keep CI's time down, 30 top-level tests run in the simulator alone,
-       so Verilator's coverage does not count them and they miss
-       Verilator's random initial values, and six run in Verilator alone.
-       The verification plan lists them with their reasons (Regression run
-       time, Tests in one simulator). 26 top-level tests run in both.
+   * - Three top-level tests run in one simulator
+     - ``top_mesh_3x2``, ``top_learning_3x2`` (3x2) and ``top_broadcast``
+       (4x4) run in the simulator alone, because Verilator would need a
+       top-level build of its own for each mesh size, so its coverage does not
+       count them and they miss Verilator's random initial values. Every other
+       top-level test runs in both (Regression run time, Tests in one
+       simulator).
+   * - Most top-level tests load and read back their memories through the
+       backdoor
+     - The window's path for the memories is taken by the management tests,
+       ``top_ratio_2_3``, ``top_learning_2_3`` and the netlist test alone.
+       The backdoor's map is checked against the window by
+       ``top_mgmt_all_memories`` and ``top_mgmt_all_memories_learning`` on a
+       sample of each block's words (every combination of the low five bits
+       in one tile, and random words), not on every word.
+   * - The backdoor writes storage that the RTL writes in ``always_ff``
+     - The simulator warns that the macro models' and wrappers' ``mem`` and
+       the core's ``profile_q``, ``fired_q`` and ``valid_q`` get a second
+       writer. A window write also updates copies that the backdoor leaves
+       alone (a buffered synapse row, the router's forwarded table row), which
+       hold only while a unit is busy, so the testbench uses the backdoor only
+       with the array stopped.
+   * - The gate-level test has no backdoor
+     - Synthesis flattens the RAM wrappers and turns the small arrays into
+       gates, so ``make netlist-smoke`` configures and reads back through the
+       window (``+backdoor=0``).
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
-       ``make test`` write. In the last CI run it gave 95.0% of the lines
-       and 97.7% of the branches, with every cover point of the plan hit.
-       Tests that run in the simulator alone add nothing to it.
+       ``make test`` write. In the last CI run it gave 96.4% of the lines
+       (2,075 of 2,152) and 93.2% of the branches (12,723 of 13,642) of
+       ``rtl/``, with every cover point of the plan hit. Tests that run in
+       the simulator alone add nothing to it.
    * - Proof undecided
      - ``async_fifo/prove_any`` (resets of either side at any time) does not
        finish within the 600 s limit (``abc pdr`` proves 7 of its 14
-       properties) and is listed under Failing tests. A side that is reset
-       again during its own flush handshake can receive up to three answers
-       to words of its earlier attempt, while its one-bit identifier
-       separates two, so it can drop its request on a stale acknowledgement.
-       The cover task reaches this for either side at step 37. It has not
-       been shown whether a later stale answer can then let the side run
-       while the other side is about to acknowledge again, which would clear
-       a pointer under accepted entries. What is proved with resets at any
-       time is weaker (``async_fifo/prove_restart``): a side runs again only
-       once the other side has settled on a flush word sent since its reset,
-       or holds no older one. The harness's invariants are stated per reset
-       episode, and invariants that follow each attempt are not written.
-       The case needs a late synchronizer bit, which simulation cannot
-       produce. A bounded search (``async_fifo/bmc_any``, outside
-       ``make formal``) found no failure to depth 64, and the random-reset
-       soak (``fifo_soak_*``, 1,500 resets a run) and the double-reset tests
-       of either side found none. Three handshake changes were tried and are
-       not in the design (Formal proofs, Resets at any time): resetting the
-       receivers' flush synchronizers to the sender's reset word (proved in
-       686 s, over the limit, but the side not reset then stops out of step
-       with its clock), presetting only their first flop (3 of 14 properties
-       open after 1,200 s), and a second identifier match before the drop
-       (7 of 14 open after 15 minutes, one round trip more). Every other
-       proof passes.
+       properties) and is listed under Failing tests. The two flush checks,
+       the settling property, the order, no underflow, no overflow and the
+       mark helper stay open. The handshake itself is proved with resets at
+       any time (``async_fifo/prove_restart``): a side drops its flush
+       request only on an answer to a word of its present attempt, and runs
+       again only once the other side has settled on such a word. The
+       episode invariants that close the other FIFO proofs fail with resets
+       at any time, and invariants that follow each attempt are not
+       written. Assuming the proved handshake properties, and even the
+       settling property and flush checks, did not let pdr close the order,
+       underflow, overflow and mark properties (Formal proofs, Resets at any
+       time).
+   * - The FIFO's wait for a settled quiet word is checked only by a bounded search
+     - A side of ``chw_async_fifo`` runs again only when two samples in a
+       row of the other side's flush word are quiet. With that wait taken
+       out of the write side, on a copy outside the repository, the FIFO
+       tests in the simulator and ``async_fifo/prove_restart`` still pass,
+       because simulation never shows a mixed sample. The bounded search
+       ``async_fifo/bmc_any``, which ``make formal`` does not run, fails
+       ``running_words_settled`` at step 60.
    * - The FIFO's restart bound after several resets is argued, not proved
      - The restart bound after a reset of both sides or a second reset
-       during a restart (15 own and 12 other cycles, Clock-domain crossings
-       and RAM wrappers) rests on the longest handshake chain found, seven
-       hops, not on a proof, and it does not cover a side that runs and is
-       stopped again by a stale answer. The bound first written in that
-       document was short at unequal clocks and for resets shorter than the
-       other side's answer. The soak (``fifo_soak_*``) found that, and the
-       bound was then derived again from the handshake. The bound for a
-       reset held until the other side has answered is checked by no test,
-       because the soak does not track that.
+       during a restart (19 own and 16 other cycles, Clock-domain crossings
+       and RAM wrappers) rests on the longest handshake chain found, nine
+       hops, not on a proof. The soak (``fifo_soak_*``) checks it and every
+       other row of that table, and found no restart past them.
    * - Enable after an array reset
      - Once, in an early debug run, 38 neuron state words moved when a core was
        enabled after an array reset. ``top_array_reset_enable`` now enables
@@ -315,9 +428,93 @@ Gaps in the tests
      - ``make netlist-smoke`` compares rasters, state and every answer with
        the model, but the per-router delivery monitor needs the RTL's
        router.
+   * - Interrupts across a host reset are tested at the host unit only
+     - ``host_irq_across_reset`` drives a root model that holds the snapshot
+       it offers until it is taken, as ``chw_barrier_root`` does, and this is
+       what lets a run end inside the host reset set its cause. No top-level
+       test resets the host around the end of a run.
+   * - Coverage counts branches per instance
+     - ``make coverage`` takes its totals from ``lcov`` on the files that
+       ``verilator_coverage`` writes, which counts a line once when any
+       instance reached it but a branch once per instance, so a branch that
+       the mesh-edge routers never take counts as missed. The tests of the
+       regression set (``make regress``) add nothing to the totals.
+   * - A mesh reset first seen in the integrate start cycle
+     - The sequencer holds back the lanes' start when it first sees a mesh
+       reset in the update start cycle (``core``, case
+       ``mesh_reset_at_update_start``). In the integrate start cycle the
+       synapse walk still starts and its events are dropped only from the
+       next cycle, when the abort is registered. Whether an event can be
+       applied in that cycle has not been analysed or tested, and
+       ``top_reset_mesh_phases`` no longer reaches either cycle at the
+       backdoor's timing.
+   * - Cases of the third design review with no test
+     - No test holds ``m_axis_tready`` low across a mesh reset to see the one
+       beat of the aborted run leave (case 20), sends AXI write data ahead of
+       its address, or resets the mesh or the host while the write data
+       buffer is full (cases 28 and 29). The FIFO's in-reset outputs follow
+       the two-equal-samples rule (case 21), which only the undecided
+       ``async_fifo/prove_any`` would check, because simulation produces no
+       late synchronizer bit.
    * - ``chw_clock_gate`` has no test
      - The wrapper is instantiated nowhere yet, and coverage excludes it for
        that reason.
+   * - No test measures the AXI write rates
+     - That a burst's write data still passes one beat a host cycle, and that
+       the next write address is taken as early as before the write data
+       buffer, rests on reasoning and on the buffer checker's cover point of
+       four transfers in a row (hit in ``host_if`` and
+       ``host_wrap_lengths``). No test gives a figure for either.
+
+Review findings not yet fixed
+=============================
+
+A read of the router, barrier, neuron, accumulator, emitter, sequencer,
+management, learning-trace and top files, with their checkers, found the
+items below and left them. None changes what the block does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Finding
+     - Reason it is left
+   * - Logic kept in the RTL only for a checker
+     - ``chw_router`` works out the FIFO occupancy, and ``chw_router_input``
+       ``pop_valid`` and ``alloc_input_valid``, only for the bound checker.
+       Moving them into the checker needs more than additions to it.
+   * - Literals copied into checkers
+     - The router checker repeats the table-read wait limit of 8 and its
+       4-bit counter, the sequencer checker the sequencer's state codes,
+       and the management engine and its checker the unit count of 11.
+   * - Repeated logic that a shared module could hold
+     - The spike emitter's lane priority re-implements ``chw_rr_arbiter``.
+       The init and close sweep counters are written out in the dendritic
+       accumulators, the neuron lanes, the post traces and the pre traces,
+       and the epoch trace-step chain in the pre and post traces. The four
+       single-port SRAM models have the same body, and ``chw_mesh`` writes
+       the link wiring out once per direction.
+   * - Constants repeated outside the package
+     - ``chw_host_if`` and ``chw_host_regs`` keep their own root command
+       width, event count width and command codes, ``chw_tile`` the barrier
+       sum width and its error increment width, ``chw_core`` a 2-bit phase
+       port, and the synapse side a 3-bit taken count.
+   * - Request registers of the management engine are not reset
+     - ``unit_q``, ``offset_q``, ``error_q``, ``rmw_q`` and ``req_q`` steer
+       its state machine. Each is loaded before it is used, so no behaviour
+       depends on its start value, but control state should be reset.
+   * - Checks that restate their RTL line
+     - ``a_refractory_no_fire`` and ``a_refractory_count`` (LIF lane),
+       ``a_flit_quiet_in_reset`` (spike emitter), the drain check of the
+       barrier checker, ``a_port_used`` (pre traces) and the top checker's
+       received-at-most-expected check (implied by the equality before it)
+       fail only if the line they restate is edited. The four-phase
+       crossing's ``dst_quiet_in_reset`` repeats its port checker's
+       ``dst_closed_in_own_reset``.
+   * - Names and line lengths
+     - The ``skid_*_q`` signals of a non-local router input are constants,
+       not flops, and some lines of ``chw_router``, ``chw_router_input`` and
+       ``chw_mgmt_engine`` are over 100 columns.
 
 Mutants
 =======
@@ -326,7 +523,10 @@ Rows m18, m20, m21, m25, m29, m30, m32, m36, m37 and m39 left the table
 because their lines were rewritten after the draw (m18's subtraction in the
 tile agent went with the full-address match of the router counters). Row m09
 (four-phase crossing) survives and is waived as equivalent, with its reason
-in ``dv/mutants/waivers.tsv``. Every other row of the units in CI is caught.
+in ``dv/mutants/waivers.tsv``. Every other row of the units in CI is caught,
+the router rows m41 to m44 (chosen by hand) by ``router_table_read_bound``.
+Row m44 survived until the router input checker took the specification's
+credit timing.
 
 Missed targets
 ==============

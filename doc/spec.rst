@@ -661,8 +661,9 @@ The agent tracks the requests outstanding at the core. When the core resets,
 it answers each of them with ``MGMT_ERR_CORE``, and a response the core would
 have sent for them can no longer arrive because the crossing is flushed.
 
-A table write whose strobe covers bytes 5:0 (the 48 used bits of the row)
-replaces the row in all five input copies at once. A lookup in the same cycle
+The agent's table writes leave the NI through a register, one mesh cycle
+after the agent makes them. A table write whose strobe covers bytes 5:0 (the
+48 used bits of the row) replaces the row in all five input copies at once. A lookup in the same cycle
 as a write to its row sees the new row. A table read (a management read, or
 the read half of a write with a partial strobe) uses the local input's copy,
 and its data comes one cycle after it is accepted.
@@ -957,6 +958,11 @@ entry has both its valid bit and its payload at 0. Each buffer counts the flits
 it accepts (collisions included) and its collisions, and the walk latches both
 counts when it starts, so ``CCNT_SPIKES_IN`` and ``CCNT_COLLISIONS`` of step s
 count the flits integrated in step s, which were delivered during step s-1.
+
+Flits reach the inbox through a two-entry buffer at the core's input, whose
+ready toward the NI is a flop, so a flit the inbox cannot take (a collision
+being written, a management access, or a flit for the buffer being walked)
+waits there and holds the two behind it. The buffer passes one flit a cycle.
 
 Synapse engine
 --------------
@@ -1438,10 +1444,19 @@ cache's fills and write-backs, with the cache first. Lists share rows, so a row
 the cache has changed and not yet written is forwarded to every later read:
 the row buffer takes a row held by the cache from the cache instead of the
 SRAM, and every change the cache makes is copied into the row buffer's copy
-in the next cycle. An unpacker plan waits while the bits it reads meet those of
-a batch still in the entry pipeline, so no entry is parsed from bits an earlier
-entry may still rewrite. Lists packed back to back never wait, because each
-batch ends where the next begins.
+in the next cycle. An unpacker plan waits while the bits it may read meet those
+of a batch still in the entry pipeline, so no entry is parsed from bits an
+earlier entry may still rewrite. The test is made a cycle ahead and registered,
+which keeps it off the unpacker's plan decision. In each cycle the unpacker
+names the 226 bits from its current first bit, two of the longest plans, which
+hold every plan of the list in progress that it can make in the next cycle, and
+the sweep compares them with every batch in flight, so a batch that merges in
+that cycle still holds the plan. The first plan of a new list is held one cycle
+more by the unpacker when the list starts before the end of the last plan of
+the list ahead of it or more than one plan past its start, when it reached the
+head of the queue only in that cycle, or when the list ahead of it was popped
+in that cycle. Lists packed back to back never wait, because each batch ends
+where the next begins.
 
 When the walker has handed out the last axon and the pipeline is empty, the
 cache writes its changed rows back. The learning engine then starts the
@@ -1457,9 +1472,11 @@ list that does not start where the one before it ends), C the extra cycles of
 lane bank conflicts, W the cycles a batch waits for its rows in the cache, less
 the cycles in which a conflict and a wait fall together, and 30 the pipeline's
 length. With the read window, C stays small unless the targets crowd on a few
-banks: for random targets it is about 0.12 B. The walker hands out about one
-axon a cycle, so a sweep takes at least about 4,400 cycles however few synapses
-there are. The lanes' close pass adds 137 cycles.
+banks: for random targets it is about 0.12 B. Plans held for the bits of a
+batch in flight add to this, none for lists packed back to back and under 1%
+in the tests with overlapping and randomly placed lists. The walker hands out
+about one axon a cycle, so a sweep takes at least about 4,400 cycles however
+few synapses there are. The lanes' close pass adds 137 cycles.
 
 The sweep must handle at least one synapse entry per core cycle. It is
 measured with the synapse benchmark's memory (47,600 entries of 8-bit weights
@@ -1471,7 +1488,7 @@ and with no synapse at all by test ``learn_sweep_empty``:
 Figure                                         Target      Measured
 =============================================  ==========  ===========================================
 entries per core cycle over a full sweep       >= 1.0      3.498 (Verilator), 3.505 (simulator)
-sweep of a full synapse memory, core cycles    none        13,581 (simulator)
+sweep of a full synapse memory, core cycles    none        13,582 (simulator)
 sweep with no synapse, core cycles             none        4,365 (both)
 =============================================  ==========  ===========================================
 
@@ -1507,6 +1524,163 @@ status snapshots, and the host adds each change of that total into the
 saturating ``REG_ERROR_COUNT``. The total restarts from zero with a reset of
 either the mesh or the host, so after a host reset the host counts from zero
 without waiting for a first report to set its base.
+
+
+Unit boundaries
+===============
+
+Every signal that leaves a unit of the array starts at a flop of that unit or
+at logic fed only by its flops. No combinational path runs through a unit from
+one of its inputs to one of its outputs, so a path between two units holds the
+wires between them and the receiving unit's own logic, and each unit closes
+its timing alone. The units are those that synthesis builds on their own: the
+router, the NI in each role, the barrier node, root and leaf, the core, the
+host interface, and the tile, which holds a router, an NI, a node, a leaf and
+a core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 27 25
+
+   * - Boundary
+     - Signals
+     - Driving side
+     - Receiving side
+   * - Core to NI
+     - ``core_ni_spike_valid``, ``core_ni_spike``
+     - emitter output register, gated by the core's mesh-reset flop
+     - NI outbound spike FIFO
+   * -
+     - ``core_ni_rsp_valid``, ``core_ni_rsp``
+     - management engine response register
+     - NI response FIFO
+   * -
+     - ``core_ni_spike_ready``
+     - core's two-entry inbound spike buffer
+     - NI inbound spike FIFO read pointer
+   * -
+     - ``core_ni_req_ready``
+     - management engine state and the core's mesh-reset flop
+     - NI request FIFO read pointer
+   * - NI to core
+     - ``ni_core_spike_valid``, ``ni_core_spike``, ``ni_core_req_valid``,
+       ``ni_core_req``
+     - FIFO read pointer, synchronized write pointer and storage
+     - core's spike buffer, management engine request register
+   * -
+     - ``ni_core_spike_ready``, ``ni_core_rsp_ready``
+     - FIFO write pointer and synchronized read pointer
+     - emitter, management engine
+   * -
+     - ``ni_core_mesh_in_reset``
+     - crossing flush state of the four FIFOs
+     - core's mesh-reset flop
+   * - Core and leaf
+     - ``core_leaf_record``, ``core_leaf_release_ready``
+     - sequencer record registers, and its state with the mesh-reset flop
+     - leaf offer register, release crossing
+   * -
+     - ``leaf_core_release_valid``, ``leaf_core_release``
+     - release crossing's destination register
+     - sequencer
+   * - NI and router
+     - local link, credits both ways
+     - NI link and credit registers, router output and credit registers
+     - router input FIFOs, NI input buffers and credit counts
+   * - Tile agent and router
+     - ``table_write_*``, ``table_read_en``, ``table_read_row``
+     - NI table write register, agent state
+     - router table copies
+   * -
+     - ``table_read_ready``, ``table_read_valid``, ``table_read_data``,
+       router counters
+     - router input and counter flops
+     - agent response register, NI table write register
+   * - Router and router
+     - links, credits
+     - output link registers, credit registers
+     - input FIFOs, credit counts
+   * - Barrier node, parent and children
+     - sample, release, kind and step down, valid, done and sums up
+     - node registers
+     - child input registers of the parent, node registers of the child
+   * - Barrier node and NI
+     - ``node_ni_parity``, ``node_ni_step``, ``node_ni_enable``,
+       ``node_ni_running``, ``ni_node_*``
+     - node step and enable registers, NI count registers
+     - NI counts and agent, node sums
+   * -
+     - ``node_ni_clear``
+     - the parent's release register, passed through the node (see below)
+     - NI count registers
+   * - Barrier leaf and node, root and host interface
+     - records, releases, run control
+     - four-phase crossing registers
+     - four-phase crossing registers
+   * - Host interface and host NI
+     - ``host_ni_spike_valid``, ``host_ni_spike``
+     - input stream head register
+     - NI outbound spike FIFO
+   * -
+     - ``host_ni_spike_ready``
+     - output stream's two-entry spike buffer
+     - NI inbound spike FIFO read pointer
+   * -
+     - ``host_ni_req_valid``, ``host_ni_req``, ``host_ni_rsp_ready``
+     - AXI slave request register, its live flop
+     - NI request and response FIFOs
+   * - Host ports
+     - ``s_axi_awready``, ``s_axi_arready``
+     - burst state of each channel
+     - host
+   * -
+     - ``s_axi_wready``
+     - write port open flag and the ready of the two-entry write data buffer
+     - host
+   * -
+     - ``s_axi_bvalid``, ``s_axi_rvalid`` and their payloads
+     - response queues and tag table
+     - host
+   * -
+     - ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tdata``
+     - input stream step state and beat registers, output stream register
+     - host
+
+Three arcs run through a unit by design. ``make synth`` reads the timing
+abstract of each unit and fails on any combinational arc from an input to an
+output that is not one of them (``syn/chw_boundaries.tsv``), and it writes
+what it found into ``build/synth/boundaries.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Unit
+     - Arc
+     - Reason
+   * - ``chw_barrier_node``
+     - ``parent_node_release`` to ``node_ni_clear``
+     - A wire through the node. The parent's release register clears the NI's
+       counts in the cycle the node takes the release, as the count rules of
+       the barrier need, and no gate lies on the way.
+   * - ``chw_barrier_leaf``
+     - ``rst_mesh_n`` to ``leaf_node_release_ready``
+     - The release crossing holds its ready low while its own side is in
+       reset. The reset is asynchronous and is not timed as data.
+   * - ``chw_host_if``
+     - ``rst_mesh_n`` to ``host_root_status_ready``
+     - The same rule in the status crossing from the root.
+
+The registers at the boundaries add latency in four places. A spike flit
+reaches the inbox one core cycle after the core takes it from its NI, and a
+spike flit reaches the host's output stream one host cycle after the host
+interface takes it. The core's view of the mesh-side reset is one core cycle
+late, which changes no outcome, since the crossing's own ready and valid are
+low while it is in reset. A table write reaches the router one mesh cycle
+after the agent makes it. The AXI write data buffer passes a beat that finds
+it empty on in the same cycle, so write bursts keep their latency and the next
+address is taken as early as before. No buffer changes a rate: each passes one
+transfer a cycle.
 
 
 Clocks and resets

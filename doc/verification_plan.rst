@@ -109,9 +109,9 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        edge, no entry from before a reset comes out after that window, entries
        come out once and in order, a gap is only the jump past a flush, fewer
        than ``DEPTH`` entries since a restart always fit, and each side runs
-       again within the restart bound of that document. The bound first
-       written there was short at unequal clocks and for short resets, which
-       this soak found. It was then derived again from the handshake.
+       again within the restart bound of that document, with the row for a
+       reset held past the other side's answer (longer than 4 of its cycles)
+       where it applies. A run fails if it met no such reset on either side.
      - Clock-crossing NI, resets
      - exists
    * - ``hs_cross_ratio_1_4``, ``_1_3``, ``_2_3``, ``_1_1``
@@ -315,7 +315,8 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - One core with the NI and leaf played by the testbench, against a
        timestep model: every window, directed cases, random networks over 20
        steps, management against running phases, a disabled step, a stop, a
-       mesh reset in update, and whole inbox words after init. The phase
+       mesh reset in update, a mesh reset that the sequencer first sees in the
+       cycle it would start update, and whole inbox words after init. The phase
        lengths are held to the bounds of the specification and their totals to
        the sum of the steps.
      - Core, management engine
@@ -359,6 +360,30 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        entered it is held and served. The test fails if no write met the
        mesh restarting.
      - Host interface
+     - exists
+   * - ``host_irq_across_reset``, ``host_irq_across_reset_slow_mesh``
+     - Run-done and timeout events at the root, swept mesh edge by mesh edge
+       from 120 host cycles before a host reset of 2 or 40 host cycles to
+       150 ns after it. An event after ``rst_host_n`` falls, in the reset or
+       ahead of the first status report, must set its cause, and one more than
+       16 mesh plus 16 host cycles before the fall must not. ``irq`` follows
+       the enables written after the reset, and ``REG_STATUS`` and
+       ``REG_STEPS_LEFT`` come from the first report. The root model holds the
+       snapshot it offers until it is taken, as the barrier root does. The
+       test fails if no event fell in the reset or ahead of the first report.
+       The second runs the mesh clock at a quarter of its speed.
+     - Host interface
+     - exists
+   * - ``host_reg_map``, ``host_reg_map_learning``
+     - The register header, read through DPI, against ``chw_pkg`` and the
+       interface document: every global offset, field bit, window and word
+       index, and the document's address example. Then, through the header's
+       offsets, every global register's reset value after the first reset and
+       after a host reset with each register away from it, writes of all ones
+       to the read-only and read-write registers, narrow ``REG_RUN`` writes,
+       and a read and a write of every hole of the page (DECERR). The second
+       is the learning build.
+     - Host interface, register header
      - exists
    * - ``host_if_learning``
      - The learning build: the learning registers with clamping and strobes,
@@ -451,9 +476,84 @@ them as bursts of two beats (``+bulk_beats``), the tiles in turn, so that all
 cores serve requests at once. Every word read is still compared with the
 model, and a tile's writes go out, and into the model, in their own order.
 The pace is then set by the eight requests the array holds at a time and
-their round trip, rather than by one core. At 1:1, ``top_ratio_1_1`` writes
+their round trip, rather than by one core. At 1:1, ``top_ratio_1_1`` wrote
 its 19,724 configuration words in about 93,000 mesh cycles, 4.7 a word, so a
 request takes about 38 mesh cycles from the host and back (``make test``).
+
+Most tests load the memories of their network, and read them back for the
+checks, through a backdoor instead (``+backdoor=1``, the default). A module
+bound into each RAM wrapper (``chw_ram_sp``, ``chw_ram_1r1w``) copies the
+wrapper's flops or macro models to and from an image of the memory in
+``chw_backdoor_pkg``, and one bound into the core does the same for the
+profiles, the fired bitmap and the inbox's valid bits. The testbench maps each
+window word to its memory, word and bits as the management engine and the
+units pack them, puts every write into the model as the window would, and
+compares every word it reads with the model. The table below gives the
+blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Block
+     - Memory of the tile
+     - Word w of the block
+   * - synapse memory
+     - ``u_core.u_synapse.u_rows.u_synapse_sram``
+     - row w / 4, bits 64 (w mod 4) up
+   * - input axon table
+     - ``u_core.u_synapse.u_fetch.u_axon_table``
+     - word w
+   * - output axon table
+     - ``u_core.u_emitter.g_half[w mod 2].u_table``
+     - word w / 2
+   * - neuron state
+     - ``u_core.u_lanes.g_lane[w mod 8].u_state``
+     - word w / 8
+   * - profiles
+     - ``u_core.u_lanes.profile_q``
+     - profile w / 2, low word or threshold
+   * - fired bitmap
+     - ``u_core.u_lanes.fired_q``
+     - bits 64 w up
+   * - fired payloads
+     - ``u_core.u_lanes.u_payload``
+     - row w / 8, bits 9 (w mod 8) up
+   * - accumulators
+     - ``u_core.u_acc.g_bank[(w / 4) mod 8].u_bank.u_ram``
+     - word 4 (w / 32) + w mod 4
+   * - inbox
+     - ``u_core.u_synapse.u_inbox.g_payload[w / 4096].u_payload_ram`` and
+       ``valid_q``
+     - payload w mod 4096, and its valid bit
+   * - pre traces
+     - ``u_core.g_learning.u_learning.u_pre.u_pre_ram``
+     - row w / 16, bits 16 (w mod 16) up
+   * - post traces
+     - ``u_core.u_lanes.g_post.u_post.g_lane[w mod 8].u_bank``
+     - word w / 8
+   * - multicast table
+     - ``u_router.g_input[p].router_input.table_ram``, all five inputs
+     - row w, every copy
+
+A memory word goes through the backdoor only where the window would serve it:
+in the router's table, or in a core whose written enable is set and that is
+out of reset. Every other word, the core enables, the core and router
+registers, ``CREG_LEARN_CONFIG``, the init command and the global registers
+still go through the window, so a refused access still counts its drop. The
+init command clears the accumulators, the inbox, the fired state and the
+traces after the load, as it does after a load through the window. With the
+backdoor on, the checks after a run read the fired bitmap, every fired
+payload and the neuron state through it, the learning checks every synapse
+word in use and all 4,096 pre trace and 1,024 post trace words, and the final
+checks every word of every memory of every tile, where the window read the
+state, the accumulators and the inbox. A test with ``+backdoor=0`` makes
+every access through the window and then compares every memory through the
+backdoor at the end as well. The management tests, ``top_ratio_2_3`` and
+``top_learning_2_3`` keep the window, so its path keeps its coverage, and
+``top_mgmt_all_memories`` checks the backdoor's map against it. The netlist
+test has no backdoor, because synthesis flattens the wrappers and turns the
+small arrays into gates.
 
 .. list-table::
    :header-rows: 1
@@ -475,7 +575,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        resets, at 1:4 without stalls, 1:1 with 40% random stalls and 1:2 with
        bursts of stalls. Each pass against the model, and the fired bitmaps,
        payloads and neuron states read in every pass equal to those of the
-       first. Runs in the simulator only.
+       first.
      - Bit-exact across ratios and backpressure
      - exists
    * - ``top_range_formats``
@@ -494,17 +594,16 @@ request takes about 38 mesh cycles from the host and back (``make test``).
      - exists
    * - ``top_multistep``
      - Runs of four steps, output stream and state checked at the end of each
-       run. Runs in the simulator only.
+       run.
      - Run control
      - exists
    * - ``top_decay_0``, ``top_decay_4095``, ``top_weight_1``, ``top_no_stalls``
      - Decays at 0 and 4,095, 1-bit weights with no delay field, no stalls.
-       Run in the simulator only.
      - Range
      - exists
    * - ``top_disabled``
-     - Random networks with 40% of the cores disabled. Runs in the simulator
-       only.
+     - Random networks with 40% of the cores disabled. The writes to the
+       disabled cores go through the window and answer SLVERR.
      - Core enable
      - exists
    * - ``top_mesh_3x2``
@@ -519,8 +618,9 @@ request takes about 38 mesh cycles from the host and back (``make test``).
      - Random learning networks over several epochs, one run per epoch with
        its own reward, at the ratios 2:3 and 1:3 on 2x2 and at 1:3 on 3x2.
        After every epoch the synapse memory in use, both trace windows and
-       the learning configuration of every tile are read over AXI and
-       compared with the model.
+       the learning configuration of every tile are read (over AXI in
+       ``top_learning_2_3``, through the backdoor in the others) and compared
+       with the model. The 3x2 run is in the simulator only.
      - Learning, bit-exact across ratios
      - exists
    * - ``top_learning_stop``, ``top_learning_disable``
@@ -540,7 +640,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        model does, so the synapse memory, the traces of the axons in use and
        of every neuron, and the state are compared after the run. The registers read
        back, and the step counters of the last step, which sweeps, keep the
-       timing rules below. Run in the simulator only.
+       timing rules below.
      - Learning, run control
      - exists
    * - ``top_learning_race_1_1``, ``top_learning_race_1_3``
@@ -564,8 +664,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        compared with the model's for the first outcome, with the matched
        outcomes of the earlier trials. They are the same for every outcome of
        the trial, because it stops before any sweep that differs, and a digest
-       of the sets of each rebuilt outcome shows it for the one matched. Run
-       in the simulator only in ``make test``.
+       of the sets of each rebuilt outcome shows it for the one matched.
      - Learning, run control
      - exists
    * - ``top_learning_traces``
@@ -574,7 +673,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        trace words of every core, with the synapse memory in use, are
        compared with the model. Between the two runs of an epoch the post
        traces and the pre traces of the axons in use are compared, so the
-       histories are seen in mid-epoch. Runs in the simulator only.
+       histories are seen in mid-epoch.
      - Learning
      - exists
    * - ``top_power_on``
@@ -637,15 +736,30 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        burst that runs off a block. SLVERR from a disabled core, with the
        router blocks still served. Twenty reads and twelve writes in flight.
        Two writes to one word in flight, and a read beside a write to one word.
-     - Management, interface
+       The backdoor's map: in tile (1,1) the first 32 words of every memory
+       block (every lane, half, row word and bank of the low bits), its last
+       word and 16 random ones, and 8 random words a block in the other
+       tiles, written through the window and compared through the backdoor,
+       then as many written through the backdoor and read through the window,
+       and every memory word compared through the backdoor at the end.
+       ``top_mgmt_all_memories_learning`` runs the same on the learning
+       build, with the trace windows and the learning registers.
+     - Management, interface, testbench backdoor
+     - exists
+   * - ``backdoor_rams``
+     - The backdoor of the RAM wrappers alone, on the eight shapes the array
+       uses (flops, the four macro kinds of ``chw_ram_sp``, banks, slices and
+       lanes of ``chw_ram_1r1w``): every word written through the ports is
+       read from the image, and every word written into the image is read
+       through the ports.
+     - Testbench backdoor
      - exists
    * - ``top_gating_eos_1_4``, ``_1_3``, ``_1_2``, ``_2_3``, ``_1_1``
      - At each ratio, a run whose next run's beats wait behind its last
        marker and are not taken between the runs, that next run, a run with
        gating off in which ``s_axis_tready`` stays low and nothing is taken,
        and a run with gating on that starts with the beats left waiting. Every
-       step against the model. The 1:4, 1:3 and 1:1 runs are in Verilator
-       only. Review case 1.
+       step against the model. Review case 1.
      - Barrier, host stream
      - exists
    * - ``top_core_reset_integrate``, ``top_core_reset_emit``
@@ -703,8 +817,8 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        the model) is reset with the array stopped. Its state reads answer
        SLVERR in the reset and its enable is 0 after it. It is enabled,
        initialized and its state reloaded, and a three-step run must close
-       and match the model, with the state and the counters. The simulator
-       only. Review case 16.
+       and match the model, with the state and the counters. Review case
+       16.
      - Resets
      - exists
    * - ``top_host_reset_mid_step``, ``top_host_reset_update``
@@ -730,7 +844,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        between them. In the first cycle after the second reset eight reads to
        other profile words of the core, so one has the held read's tag: each
        must return its own word. The run goes on, its end-of-step word has
-       count 0, and it and a clean run match the model. The simulator only.
+       count 0, and it and a clean run match the model.
        The 1:4 run is a known failure, because the configuration writes to
        tile (0,0) answer SLVERR. Review case 18.
      - Resets, management
@@ -757,17 +871,17 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        then an array reset, a reload and a three-step run against the model,
        and at the end the final checks. A write of ``REG_RUN`` in each held
        run must answer SLVERR, and ``REG_STATUS.mesh_reset`` is read during
-       each mesh reset. Verilator only, for the reset cover points.
-       ``top_reset_core_wait_1_4`` repeats the core reset at 1:4 in the
-       simulator, where the reload after the array reset meets the core's
-       access window, which the tile agent holds.
+       each mesh reset. Written for the reset cover points.
+       ``top_reset_core_wait_1_4`` repeats the core reset at 1:4, where the
+       reload after the array reset meets the core's access window, which the
+       tile agent holds.
      - Resets
      - exists
    * - ``top_axi_bursts``
      - The burst checks of ``top_mgmt_all_memories`` alone on tile (1,1),
        a hole answering DECERR, a disabled core answering SLVERR and twelve
-       reads in flight. Verilator only, for the AXI cover points. It was
-       written while ``top_mgmt_all_memories`` still failed in Verilator.
+       reads in flight, for the AXI cover points. It was written while
+       ``top_mgmt_all_memories`` still failed in Verilator.
      - Management, interface
      - exists
    * - ``top_array_reset_enable``
@@ -783,7 +897,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
      - Four array resets at 1:4. After each, one core is enabled once the mesh
        is up, and a synapse word is written and read back as soon as
        ``REG_ARRAY_RESET`` reads 0, while the core's crossing may still be
-       reopening. Both must answer OKAY. The simulator only.
+       reopening. Both must answer OKAY.
      - Resets, management
      - exists
    * - ``top_stop_during_run``
@@ -816,7 +930,7 @@ request takes about 38 mesh cycles from the host and back (``make test``).
        (``FIGURE top_synapse_events_per_cycle``, target >= 3.2) and the
        largest update cycle count (``FIGURE top_neuron_update_cycles``,
        target <= 140) are printed. Needs ``CCNT_INTEGRATE_CYCLES`` and
-       ``CCNT_UPDATE_CYCLES``. Runs in Verilator only.
+       ``CCNT_UPDATE_CYCLES``.
      - Synapse and update targets
      - exists
    * - ``top_saturation_refractory``
@@ -862,7 +976,9 @@ test that contains the unit.
   below expected sum).
 * No flit is accepted in the wrong step.
 * Credits stay within the receiver's depth, and no FIFO is written full or
-  read empty.
+  read empty. A router input returns a credit in the cycle after each
+  dequeue, and a held one in the cycle after its hold ends, and none while
+  it holds them back.
 * Handshakes: valid holds until ready, data is stable while valid or req is
   high.
 * Mesh-side counts never decrease within a step, no flit is taken or drained
@@ -880,6 +996,13 @@ test that contains the unit.
   nothing else does, and a restart onto the lead slots leaves the buffer
   holding their rows.
 * Every management request gets exactly one response.
+* Each two-entry register buffer at a unit boundary (the core's inbound
+  spikes, the AXI write data, the output stream's spikes) hands on its entries
+  in order and unchanged, offers only an entry it holds or, with its bypass,
+  one it takes in the same cycle, holds the offer until it is taken, and shows
+  ready whenever its spare entry has been free for a cycle. That no combinational
+  path runs through a unit is checked by ``make synth`` on the units' timing
+  abstracts, not in simulation.
 * No port takes or offers a transfer while the logic behind it is in reset:
   at the top, every ready, valid and ``irq`` output is low in the host reset
   and ``s_axis_tready`` is low from four host edges into a mesh reset, and at
@@ -957,8 +1080,9 @@ simulation only.
 The asynchronous FIFO proofs (order, no overflow, no underflow, no entry
 discarded outside a reset) are split by when resets may come: at the start
 only, while both sides run, or at any time. With resets at any time a further
-task proves only that a side runs again after its reset only once the other
-side has settled on a flush word sent since that reset, or holds no older one.
+task proves the flush handshake alone: a side drops its flush request only on
+an answer to a word it sent since its last reset, and runs again only once the
+other side has settled on such a word, or holds no older one.
 
 The four-phase crossing proof (``formal/hs_cross``) holds ``chw_hs_cross``
 between two free clocks with resets of either side at any time, and checks
@@ -996,11 +1120,11 @@ list holds those that do not finish.
    * - ``formal_learn_cache_prove_present``
      - Passes alone through sby (about 10 s). Not yet run in ``.ci/run``.
    * - ``formal_async_fifo_cover_running``
-     - Passes alone through ``make formal`` (57 s). It shows that the
-       running task has resets after the start in it.
+     - Passes in ``make formal`` with the FIFO proofs alone (193 s, depth
+       96). It shows that the running task has resets after the start in it.
    * - ``formal_async_fifo_prove_restart``
-     - Passes alone (``abc pdr``, 69 s). ``make formal`` runs it once its
-       list names it.
+     - Passes in ``make formal`` with the FIFO proofs alone (``abc pdr``,
+       82 s), after the flush request went to three steps.
    * - ``formal_async_fifo_prove_any``
      - Undecided within the 600 s limit, listed as a known failure.
 
@@ -1018,11 +1142,39 @@ Verilator measures line and branch coverage over the test list. The target is
 reason, and every cover point above hit.
 
 ``make test`` builds every Verilator test with line and user coverage, and each
-Verilator run writes its coverage data into its result folder. ``make coverage``
-merges those files and fails below 90% of the lines or branches of ``rtl/``, on
-a missing or broken data file of a passing test, and on a cover point of the
-table that was not hit, unless it is listed with a reason in
-``dv/coverage/missed_points.txt``.
+Verilator run writes its coverage data into its result folder. The builds read
+``dv/coverage/exclusions.vlt``, which turns line and branch points off, with a
+comment giving each reason, for the testbenches, checkers and monitors under
+``dv/``, for the std package that comes with Verilator, for the memory macros'
+simulation models and for the clock gate wrapper. The cover properties and
+covergroups of the testbenches stay.
+
+``make coverage`` merges the data files with ``verilator_coverage``, which
+also writes the line points and the branch points as lcov files, and
+annotated sources. ``lcov --summary`` gives the totals from those files. It
+counts a line as covered when a point on it was hit in any instance of its
+module. Branches it counts from the records that the tool writes, one or more
+for each branch point of each instance, so a branch that the edge routers of a
+mesh never take counts as missed there even where the inner routers take it. The target is then held by
+``dv/coverage/check.py``, which fails below 90% of the lines or branches, on a
+line or branch point outside ``rtl/``, on a Verilator test of ``make test``
+that failed without being a known failure or passed without a data file, on a
+summary or point line that it cannot read, and on a cover point of the table
+that was not hit, unless it is listed with a reason in
+``dv/coverage/missed_points.txt``. A cover point counts as hit when any
+instance hit it.
+
+``verilator_coverage`` prints a summary of its own, which counts every point
+of every instance. ``make coverage`` after a ``make test`` of the unit tests
+alone (``TEST_FRAGMENTS`` without ``dv/top``, 88 Verilator runs) took 6 s.
+Leaving out the 25 points of the std package that comes with Verilator, which
+builds made before that exclusion still held, lcov gave 96.3% of the lines
+(1,983 of 2,060) and 92.5% of the branches (8,362 of 9,042). Counted as the
+tool's summary counts, the same runs gave 80.9% of the line points (3,005 of
+3,713) and 90.4% of the branch points (4,353 of 4,814), and counted once per
+source location, as ``make coverage`` did before, 95.0% (918 of 966) and
+97.5% (1,332 of 1,366). No whole ``make test`` was run with the present
+settings, so its totals are not known.
 
 Only Verilator's runs count, so a test that runs in the simulator alone adds
 nothing, and each cover point must be hit by a test that runs in Verilator.
@@ -1114,6 +1266,21 @@ two are waived, each with its reason. A unit's share of the thirty joins CI in
 the landing where its own tests first pass. The drawing script, the runner and
 ``make mutants`` exist.
 
+Rows m41 to m44 were chosen by hand for the credit return of the router's
+local input, which no draw had reached: the registered pop stuck at 0, a pop
+passed over while credits are held back and never returned, the held count's
+subtraction turned round, and a dequeue's credit passed to the held count and
+returned a cycle late. The first three were caught at once, m41 by the router
+checker in both tests its row names, and m42 and m43 by
+``router_table_read_bound`` alone, because only it keeps the local link busy
+while table reads wait past the point where credits are held (``router_unit``
+passes with either). Row m44 survived every router test. The router input
+checker now asserts the credit timing of the specification, and ``make
+mutants MUTANT_UNITS=router`` then caught every router row (m26 and m41 to
+m44) in the simulator, m44 in ``router_unit`` and ``router_table_read_bound``.
+Run in Verilator (``MUTANT_SIM=verilator``, rows m41 to m44 alone), the same
+tests caught m41 to m44.
+
 The network interface rows (m04, m07, m14, m15, m17, m18) are all caught, m04
 and m14 by the checks of ``ni_contention``. Row m09 of the four-phase crossing
 survives every test, including ``hs_cross_dst_reset_ratio_1_4``: the
@@ -1121,13 +1288,32 @@ destination's discard flag only matters in the first cycle it is settled, in
 which it answers the request it finds either way, so the fault changes no
 output.
 
+Row m45 was chosen by hand for the FIFO checker's ``runs_after_answer``, not
+drawn. It cuts the flush request of ``chw_async_fifo`` to a single step, so a
+side reset again during its restart can drop its request on the other side's
+answer to its earlier attempt. ``make mutant-m45`` reports it killed by
+``fifo_double_wr_reset_ratio_1_4``, first through the checker's
+``rd_drop_on_last_step``. On a copy of the checker with every other assertion
+disabled the same test still fails, through ``runs_after_answer`` alone, and
+the test's own scoreboard finds nothing. With two steps in place of three,
+``runs_after_answer`` alone catches nothing in these tests, because the stale
+answers that this fault needs take a late synchronizer bit, which simulation
+does not produce. The proofs see it, and the checker's step checks catch the
+changed count.
+``make mutants`` runs the row with the unit ``async_fifo``, and it is killed.
+
 Regression run time
 ===================
 
-``.ci/run`` is meant to finish in half an hour on eight cores. It runs
-``make lint``, then ``make test``, with ``make formal``, ``make elab`` and
-``make mutants`` one after another beside it on two jobs of their own, and
-then ``make coverage``, which merges what the Verilator runs wrote.
+``.ci/run`` is meant to finish in half an hour on eight cores, and must finish
+within CI's two hours on a machine of two. It runs ``make lint``, then
+``make test`` on every core, and then ``make coverage``, which merges what the
+Verilator runs wrote. Beside the tests run two chains, ``make formal`` then
+``make elab``, and ``make mutants``, each on a quarter of the cores (at least
+one). Every job count comes from ``nproc``: ``make`` runs as many jobs as there
+are cores unless ``JOBS`` says otherwise, and each Verilator build compiles on
+half as many. ``.ci/run`` prints each target's result and time, and a table of
+them at the end.
 
 ``make test`` starts its jobs longest first. Each test run and each Verilator
 build has its seconds in ``dv/test_seconds.txt``, which ``make test-seconds``
@@ -1139,12 +1325,59 @@ by its own time-out. make passes over a Verilator test whose build is still
 running, and the test runs are niced below the builds so that the compiles on
 the critical path are not slowed by them.
 
+With the backdoor, a network test is mostly its run. ``top_ratio_1_1`` went
+from 373,028 mesh cycles to 4,064 and ``top_ratio_1_4`` from 695,608 to
+10,812, while ``top_ratio_2_3``, which keeps the window, took 454,497. The
+management test takes 94,149 with its map check. These are the simulator's
+runs of each test's own result target of ``make test``, on a machine loaded
+to 30 to 40 jobs on eight cores, so their seconds are not comparable with
+``dv/test_seconds.txt``, while the mesh cycles do not depend on the load. The
+backdoor's work runs in one process of the testbench, because Verilator
+inlines a task that waits with everything it calls at each call, and the
+checks at every call site had grown the top-level build's C++ from 65 MB to
+117 MB, its largest file from 3.6 MB to 26.8 MB. With the server it is 76 MB
+and 3.6 MB (Verilator's output alone, without the C++ build).
+
+Regression set
+--------------
+
+``make regress`` runs what ``make test`` leaves out: further seeds of the
+soaks, the longest runs and the bounded proof searches. A test fragment
+registers such a test in ``TESTS`` as usual and also names it in
+``REGRESS_TESTS``, and ``make test`` runs ``TESTS`` less those. ``make
+regress`` runs them as ``make test`` would (``TEST_SET=regress``), with the
+proofs of ``REGRESS_PROOFS`` beside them under a time limit of an hour each.
+``TESTS=name`` runs one test of either set. The seconds are those of the last
+run that measured them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Test or proof
+     - Why it is in the regression set
+     - Last run
+   * - ``fifo_soak_*_seed_2`` and ``fifo_soak_*_seed_3``, 14 runs in each
+       simulator
+     - Further seeds of the FIFO reset soak. Seed 1 of each of the seven
+       clock pairs stays in ``make test``.
+     - 1 s or less each (``make test``, ``dv/test_seconds.txt``)
+   * - ``async_fifo/bmc_any``
+     - Bounded search of the FIFO properties with resets at any time, to
+       depth 64 (Formal proofs)
+     - 17 minutes of processor time, 18 elapsed, run alone by hand before
+       ``make regress`` existed (Formal proofs)
+
 Tests in one simulator
 ----------------------
 
-Coverage counts Verilator's runs alone, and the top-level testbench runs about
-twice as slowly there. A top-level test that hits a cover point no other
-Verilator test hits runs in both simulators. The tests below run in one.
+Coverage counts Verilator's runs alone, so every top-level test runs in both
+simulators, with three exceptions that would each need a top-level Verilator
+build of their own. A build takes 21 to 23 minutes (1,261 s and 1,356 s for
+the 2x2 builds in the last run), and the 3x2 build and run ended the last run
+that had them on their own. The 3x2 and 4x4 meshes are built from the same
+modules as the 2x2 one, and their runs in the simulator check the tiles on the
+east and north edges away from the origin and the longer trees.
 
 .. list-table::
    :header-rows: 1
@@ -1153,50 +1386,12 @@ Verilator test hits runs in both simulators. The tests below run in one.
    * - Tests
      - Simulator
      - Reason
-   * - ``top_learning_1_3``, ``top_learning_3x2``, ``top_learning_stop``,
-       ``top_learning_disable``, ``top_learning_midrun_1_1``,
-       ``top_learning_midrun_1_3``, ``top_learning_traces``
+   * - ``top_mesh_3x2``, ``top_learning_3x2``
      - simulator
-     - The learning core's unit tests and the Verilator runs of
-       ``top_learning_2_3``, ``top_power_on`` and ``top_learning_off`` reach
-       the same lines.
-   * - ``top_multistep``, ``top_decay_0``, ``top_decay_4095``,
-       ``top_weight_1``, ``top_no_stalls``, ``top_disabled``
+     - Verilator would need the 3x2 inference and learning builds.
+   * - ``top_broadcast``
      - simulator
-     - Random networks with one setting at its limit. They take the paths of
-       the ratio and range tests, whose default networks mix decays of 0,
-       4,095 and in between in every run.
-   * - ``top_mesh_3x2``, ``top_broadcast``
-     - simulator
-     - Each would need a top-level Verilator build of its own (3x2 and 4x4).
-       The 3x2 build and run ended the last run on their own.
-   * - ``top_disable_mid_step``, ``top_array_reset_enable``,
-       ``top_barrier_mgmt``, ``top_reset_stopped_core``,
-       ``top_host_double_reset``, ``top_host_double_reset_1_4``
-     - simulator
-     - Longer reset, enable and recovery tests whose points the Verilator
-       reset tests also hit.
-   * - ``top_gating_eos_*``, ``top_ratio_sweep``
-     - simulator
-     - The gating logic is the same at every ratio, and the ratio sweep runs
-       its network at ratios that the ratio tests run in Verilator.
-   * - ``top_learning_race_1_1``, ``top_learning_race_1_3``
-     - simulator
-     - Both passed in Verilator when they were written, in 871 s and
-       1,181 s, too long for CI there. Coverage does not count their runs.
-   * - ``top_reset_core_wait_1_4``
-     - simulator
-     - It reproduces the reload answered with SLVERR at 1:4 that was seen
-       there.
-   * - ``top_core_figures``
-     - Verilator
-     - Cycle counts do not depend on the simulator.
-   * - ``top_reset_core_wait``, ``top_reset_mesh_phases``,
-       ``top_reset_array_phases``, ``top_host_reset_update``,
-       ``top_axi_bursts``
-     - Verilator
-     - Written for the reset and AXI cover points, which only Verilator
-       collects.
+     - Verilator would need a 4x4 build.
    * - ``lif_float_bound``
      - native
      - A program of its own, not a testbench.
@@ -1218,11 +1413,62 @@ is sampled by a test that keeps its Verilator run and was not run here: the
 ratio test at that ratio, the reset tests, ``top_watchdog_array_reset`` and
 ``top_stop_during_run``.
 
+Verilator build time
+--------------------
+
+A build spends little of its time in Verilator itself (8 s for the learning
+core testbench, 71 s for the top-level testbench) and the rest in gcc. Most of
+gcc's time went into the initial blocks of the testbenches: Verilator inlines
+every task and function that an initial block calls, at each call, into one
+C++ function, which reached 57,000 lines in the learning core testbench and
+47,000 in the top-level management tests. Compiled by hand with
+``-ftime-report``, the learning core testbench's file took 320 s at -O1, of
+which gcc's points-to analysis took 206 s. Without it (``-fno-tree-pta``) the
+file took 112 s, and ``learn_decays`` ran as fast (22.3 s of processor time
+with the earlier build and 21.5 s with every file built so, side by side). At
+-O0 the file took about 20 s, but ``learn_decays`` took 23.4 s against 21.3 s,
+so we kept -O1. Turning line and branch coverage off for the sources under
+``dv/`` also shortens the testbench code that gcc compiles.
+
+The table gives the builds of ``make TESTS=learn_decays`` and
+``make TESTS=router_mesh`` on one compile job, with the earlier settings and
+with the present ones, one after the other, on a machine that other work kept
+loaded (load average 35 to 43 on eight cores), so processor time is the figure
+to compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - Earlier settings
+     - Present settings
+   * - Learning core testbench (``learn_decays``)
+     - 429 s of processor time, 1,129 s elapsed
+     - 207 s of processor time, 472 s elapsed
+   * - 4x4 router mesh testbench (``router_mesh``)
+     - 443 s of processor time, 1,460 s elapsed
+     - 400 s of processor time, 1,456 s elapsed
+
+The router mesh testbench gained little, because its time goes into the
+design's own evaluation, written once for each of its 16 routers, and into
+the sampling of their checkers' assertions (a function of 12,000 lines), not
+into its initial block. Its files now spread over the compile jobs, where the
+earlier settings joined them into as many groups as there were jobs.
+
+The inference build of the top-level testbench, by hand with the present
+settings, took 71 s to verilate and 1,058 s to compile on two jobs under the
+same load. Of the 2,093 s that its
+files took one by one, the testbench module's took 1,036 s, the longest being
+the initial blocks of ``tb_top.sv`` (33,000 lines, 355 s) and of the
+management tests (47,000 lines, 226 s). The four tiles, whose code Verilator
+writes once for each tile, took 612 s, and the rest 444 s.
+
 Time budget
 -----------
 
-The last ``.ci/run``, on a fresh clone of the design as it is now, took 64
-minutes on eight cores, against the half hour aimed at, with 293 results of
+The last ``.ci/run``, with two fixed jobs for each side target and the
+earlier Verilator build settings, took 64 minutes on eight cores, against the half hour aimed at, with 293 results of
 ``make test`` passing. The run before, with 242 runs, took 60 minutes, and
 ``make test`` was then bound by work, not by its longest chain: its runs took
 21,523 seconds (Verilator 6,587, the simulator 14,936, a simulator run using a
@@ -1270,3 +1516,49 @@ requests that the host interface keeps in the array then set the pace, about
 still two thirds of a network test (249,423 of the 373,028 cycles of
 ``top_ratio_1_1``). Fewer steps save little for that reason: ``top_multistep``
 ended at 836,592 mesh cycles with its eight steps and at 829,944 with four.
+
+Half an hour on eight cores is 14,400 core-seconds, and two hours on two cores
+14,400 as well, so ``.ci/run`` fits both only when its work is well under that
+and no chain is longer than the half hour. The table estimates the work of
+each part with the present settings, from the figures above and the last run's
+seconds. It was not measured by a whole ``.ci/run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Part
+     - Core-seconds
+     - Basis
+   * - ``make lint``
+     - about 150
+     - 48 s alone in the last run. Its four builds now run in parallel.
+   * - Top-level Verilator builds
+     - about 1,600
+     - Two builds of about 800 s of processor time each, estimated from the
+       inference build above, whose last 114 files got 0.37 of a core on
+       average. The longest file, the initial block of ``tb_top.sv``, and
+       Verilator's 43 s of processor time before it keep a build above about
+       three minutes however many jobs it has.
+   * - Unit builds and runs
+     - about 2,900
+     - ``make test`` of the unit tests alone (``TEST_FRAGMENTS`` without
+       ``dv/top``, ``JOBS=2``) took 2,896 s of processor time for its 24
+       builds and 177 runs in both simulators, and 4,287 s elapsed on the
+       loaded machine. Six Verilator soak runs, whose build had read a
+       configuration file while it was being edited, passed when run again. The last run's unit builds took 3,082 s of elapsed
+       time on four jobs each, and their runs 791 s.
+   * - ``make formal``, ``make elab``, ``make mutants``
+     - about 3,900
+     - The last run's 769 s, 97 s and 1,274 s on two jobs each.
+       ``async_fifo/prove_any`` alone runs to its 600 s limit.
+   * - Top-level runs
+     - 26,467 in the last run
+     - Verilator 13,773 s and the simulator 12,694 s over 98 runs.
+
+Everything but the top-level runs comes to about 8,550 core-seconds. With the
+cores kept about 80% busy, the half hour on eight cores then leaves about
+3,000 core-seconds for the top-level runs that ``make test`` keeps, and two
+hours on two cores about 5,000. No top-level run should take more than about
+15 minutes, so that a top-level build and its longest run stay inside the half
+hour. The rest belong in ``REGRESS_TESTS``.
