@@ -106,141 +106,139 @@ Timing
 
 ``make synth`` times each unit at the slow corner on its synthesized netlist
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps), and
-the arrays from the units' timing abstracts (see the README). The figures
-below come from runs of ``make synth`` on single units and arrays
-(``SYNTH_UNITS``) after the last changes to each, not from one full run of
-the landed design. Edits that leave a path's logic alone move its slack by 50
-to 100 ps from run to run, and by up to 250 ps on the router's allocator,
-because synthesis picks ripple adders where its own estimate of the layout
-shows slack. Six rounds of fixes in the RTL have been made. In the last one
-every handshake between the core and its tile, the AXI write data and the
-output stream's spikes from the host NI were registered at the unit boundary
-(see the specification, Unit boundaries), which took the core-to-NI path of
-the tiles and the array's write ready path off the tool's estimate of the
-layout, and ``make synth`` now fails on a combinational arc through a unit.
-In the same round the sweep's read hazard was taken off the unpacker's plan
-decision (it is now worked out a cycle ahead and registered), a group
-descriptor is cut from the row pair by one shift, the buffer's residency test
-no longer waits for the origin's select, and each sweep lane has its own copy
-of the reward. Then each accumulator bank took the lane's slot before its
-forward select, and the router's allocator formed its requests for both
-values of the popped flag. Two runs of the same RTL and options give the same
-netlist and slack, so the spread comes from edits elsewhere in the design.
-The runs of the core, the learning build's core, the router and the 2x2 tile
-that give the first figure of their rows were made on the merged design
-before its last change, a one-line hold of the sequencer's lane start on a
-mesh reset. The other rows come from runs before the accumulator and router
-changes. One full ``make synth`` of the landed design has not been run: a run
-was started beside the last CI run and stopped, because on a shared machine
-it would not have finished in time.
-The columns give the worst slack of the netlist and the tool's estimate of
-the layout, which gives one slack for a design.
+the arrays from the units' timing abstracts (see the README). Every figure
+below comes from one full run of ``make synth`` on the landed design (commit
+d8ab135), with three synthesis threads on a shared machine. The run took 504
+s of wall-clock time, of which about 220 s went to OpenSTA writing the
+abstracts, and it ends in FAIL because the 2x2 array misses the mesh clock.
+Every other unit and the 8x8 array meet at every clock, every estimate of the
+layout meets, and the boundary check passes.
+
+The slack columns give the worst slack of the netlist for each kind of clock
+that the unit captures on. The estimate is synthesis's own estimate of the
+layout (wires, clock tree and port buffers), which gives one slack for a
+design, at 2,500 ps for the two cores and at 1,666 ps for every other unit.
+The core-clock figures of the NI, the leaf, the tiles and the arrays, and the
+host-clock figures of the arrays, are crossings from the mesh side, which the
+constraints hold to a maximum delay. Cells are the unit's own, and the area
+counts in the macros and the abstracts. Slack on paths whose logic did not
+change has moved by 50 to 100 ps between revisions, and by up to 250 ps on the
+router's allocator, because synthesis trades spare time for area.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 22 54
+   :widths: 20 17 9 16 38
 
    * - Unit
-     - Worst slack, estimate
-     - Failing path or note
-   * - ``chw_core`` (inference)
-     - +208.8 ps, +19 ps (accumulator slot select); +21.4 ps, +3 ps (boundary
-       registers); +140.6 ps (unpacker and sweep)
-     - Met in every run. With the accumulator banks' slot select (173,776
-       cells, area 110,341) the worst path is the inbox's ``reached_q``
-       (``make synth SYNTH_UNITS="core_learning core"``). With the boundary
-       registers (173,790 cells, area 110,378) the worst path is the
-       unpacker's registered group decode ``group_q``, from the rows'
-       ``copy_q``, whose logic did not change (``make synth SYNTH_UNITS="core
-       tile tile_2x2 top top_2x2"``). With the unpacker and sweep changes
-       (170,659 cells, area 110,033) it is the sequencer's ``total_count_q``
-       from ``lanes_done_seen_q``, with the unpacker's ``group_q`` at +224.4
-       ps (``make synth SYNTH_UNITS=core``).
-   * - ``chw_core`` (learning build)
-     - +38.5 ps, +37 ps
-     - Met (300,452 cells, area 130,853). The worst path is the synapse
-       SRAM's address from the list queue's ``head_q``, whose logic did not
-       change. Each accumulator bank now takes the lane's 16-bit slot out of
-       the forwarded words and out of the RAM data before the forward select,
-       saturates from the operands' signs, and inserts the slot into the
-       word apart from the add. The RAM data's slot select has a registered
-       flag of its own. The banks' ``write_data_s2`` is at +249.1 ps, from the
-       RAM's bank select. Before, it missed by 1.36 ps from ``forward_s2_s1``
-       (fan-out 67, then 64), and other runs gave +45.4 ps and +13.5 ps. A
-       run with the slot taken first but without the flag of its own gave
-       +160.3 ps at ``write_data_s2`` from ``forward_s3_s1`` (fan-out 70),
-       and missed by 3.7 ps at the synapse SRAM's address from ``head_q``
-       (310,845 cells) (``make synth SYNTH_UNITS=core_learning``).
+     - Worst slack
+     - Estimate
+     - Cells, area (um\ :sup:`2`)
+     - Worst path and note
    * - ``chw_router`` (8x8)
-     - +89.8 ps, +27 ps
-     - Met. The worst path is an input FIFO's ``head_valid_q``, from the
-       registered popped flag through both arbiters to the pop. The
-       allocator now forms each VC's request, credit test and eligibility
-       for both values of the popped flag, which picks one just ahead of the
-       VC arbiter. The unchanged router gave +88.1 ps on the same path, and
-       runs of the router before gave -214 to +50 ps on its allocator path
-       (``make synth SYNTH_UNITS="router tile_2x2"``).
-   * - ``chw_barrier_node``
-     - +420.8 ps, +391 ps
-     - Met.
+     - +89.8 ps (mesh)
+     - +27 ps
+     - 29,013, 5,636.0
+     - Met. A VC FIFO's ``head_valid_q`` from another input's ``popped_q``,
+       through both arbiters to the pop.
    * - ``chw_ni`` (core role)
-     - +52.9 ps (mesh), +26 ps
-     - Met. A run after the table write register and before the dropped
-       requests were counted from a registered event gave -3.4 ps at the
-       tile agent's ``drop_requests_q`` (+27.5 ps before this round).
+     - +113.8 ps (mesh), +864.5 ps (core)
+     - +169 ps
+     - 10,020, 1,544.8
+     - Met. The request FIFO's ``wr_pointer_q`` from an input buffer's
+       ``read_index_q``. Earlier single-unit runs gave +52.9 ps, with an
+       estimate of +26 ps.
    * - ``chw_ni`` (host role)
-     - +252.5 ps (mesh), +864.7 ps (host side), +273 ps
-     - Met. Synthesized for its abstract alone.
+     - +242.7 ps (mesh), +864.5 ps (host side)
+     - +261 ps
+     - 9,072, 1,388.6
+     - Met. The spike FIFO's ``storage_q`` from an input buffer's
+       ``read_index_q``. Built for its abstract alone, because the array
+       holds the host's NI in its own logic.
+   * - ``chw_barrier_node``
+     - +420.8 ps (mesh)
+     - +391 ps
+     - 2,148, 340.2
+     - Met, at ``node_parent_received``.
    * - ``chw_barrier_root``
-     - +291.7 ps, +321 ps
-     - Met.
+     - +291.7 ps (mesh)
+     - +321 ps
+     - 3,744, 571.3
+     - Met. ``round_repeated_q`` from ``expected_pair_q``.
    * - ``chw_barrier_leaf``
-     - +760.3 ps (mesh), +1,298.3 ps (core), +849 ps
-     - Met. Synthesized for its abstract alone.
+     - +760.3 ps (mesh), +1,298.3 ps (core)
+     - +849 ps
+     - 1,131, 172.1
+     - Met. Built for its abstract alone.
+   * - ``chw_core`` (inference)
+     - +130.2 ps (core)
+     - +24 ps
+     - 177,072, 110,470.4
+     - Met. The emitter's ``pending_q`` from another bit of ``pending_q``.
+       The estimate's latest path is the unpacker's ``group_q`` from the
+       rows' ``copy_q``. Earlier single-unit runs gave +208.8 ps at the
+       inbox's ``reached_q``.
+   * - ``chw_core`` (learning build)
+     - +98.9 ps (core)
+     - +43 ps
+     - 299,003, 130,707.5
+     - Met. The synapse SRAM's address from the list fetch's ``head_q``.
+       Earlier single-unit runs gave +38.5 ps on the same path.
    * - ``chw_host_if`` (8x8)
-     - +176.2 ps (mesh), +334.9 ps (host), +212 ps
-     - Met.
+     - +176.2 ps (mesh), +334.9 ps (host)
+     - +212 ps
+     - 10,316, 1,539.8
+     - Met. ``mesh_errors_q`` from ``errors_added_q``, and on the host side
+       ``error_count_q``.
    * - ``chw_host_if`` (2x2)
-     - +267.5 ps (mesh), +336.0 ps (host), +319 ps
-     - Met.
+     - +267.5 ps (mesh), +336.0 ps (host)
+     - +319 ps
+     - 10,156, 1,533.8
+     - Met, on the same paths as the 8x8 build.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - +57.9 ps (mesh), +729.5 ps (core), +23 ps
-     - Met on the netlist, at a router input's ``sent_q``, and on the
-       estimate, whose latest path is the router's skid register. The
-       estimate missed by 67 ps before this round and by 109 ps in a run of
-       the unchanged design on this branch, from ``core_ni_spike_ready`` to
-       the NI's spike FIFO read pointer.
+     - +165.0 ps (mesh), +786.6 ps (core)
+     - +9 ps
+     - 39,518 (216,589 with the core), 117,843.0
+     - Met. A router FIFO's ``storage_q`` from the ``tile_x`` strap. The
+       estimate's latest path is a FIFO's ``head_valid_q`` from the router's
+       ``credit_available_q``. Earlier single-unit runs gave +57.9 ps.
    * - ``chw_tile`` (2x2)
-     - +103.2 ps (mesh), +887.7 ps (core), +15 ps
-     - Met on the netlist, at a router FIFO's ``head_valid_q`` from another
-       input's ``popped_q``, with the allocator's late pick by the popped
-       flag. Before, it missed by 10.4 ps on the same allocator path, to
-       another input's ``sent_q``. No width on that path depends on the
-       mesh size (it runs over ports, VCs and the FIFOs' tags), and the
-       netlists of the tile and of the router alone place the same start
-       register: synthesis merges ``popped_q`` with the input's
-       ``in_credit`` register, which has the same input, so the link's
-       credit output loads it too. The spread between the 2x2 and 8x8 tiles
-       is therefore the run-to-run spread of the same logic.
+     - +32.2 ps (mesh), +786.6 ps (core)
+     - +57 ps
+     - 39,379 (216,450 with the core), 117,857.6
+     - Met. A router input's ``sent_q`` from another input's ``popped_q``,
+       on the allocator. Earlier single-unit runs gave +103.2 ps on the
+       allocator's path to a FIFO's ``head_valid_q``.
    * - ``chw_top`` 8x8, paths outside the units
-     - +138.6 ps (mesh), +715.1 ps (host), +147 ps
-     - Met, at the barrier root's ``round_repeated_q``, and the estimate
-       meets (-5.7 ps before, from ``s_axi_wvalid`` to ``s_axi_wready``)
-       (``make synth SYNTH_UNITS="host_if host_if_2x2 top top_2x2"``, 144 s
-       for the array). A run with the write data buffer not yet passing a
-       beat through gave +40.3 ps at the root's ``steps_left_q``.
+     - +4.7 ps (mesh), +713.4 ps (host), +1,179.3 ps (core)
+     - +140 ps
+     - 14,800 (13,886,747 with every unit), 7,544,582.5
+     - Met. The host NI's spike FIFO ``storage_q`` from an input buffer's
+       ``read_index_q``, which meets by 242.7 ps in the host NI's own run.
+       Earlier runs gave +138.6 ps at the barrier root.
    * - ``chw_top`` 2x2, paths outside the units
-     - +63.9 ps (mesh), +751.1 ps (host), +83 ps
-     - Met, at the barrier root's ``round_repeated_q``.
+     - **-32.6 ps (mesh)**, +755.0 ps (host), +1,240.4 ps (core)
+     - +95 ps
+     - 14,281 (890,232 with every unit), 475,093.7
+     - Missed. Seventeen endpoints fail with a total negative slack of
+       -531.3 ps, all in the barrier root: the 16 bits of ``steps_left_q`` by
+       32.6 ps and ``timeouts_q[7]`` by 9.7 ps, each from ``round_paired_q``,
+       which here drives two inverters with fan-outs of 115 and 76. The root's
+       own run, of the same RTL and parameters, meets every endpoint by 291.7
+       ps or more, and the array's estimate meets by 95 ps at the same
+       registers, so the miss lies in how the array's run builds the root's
+       logic. Earlier runs gave +63.9 ps at the root's ``round_repeated_q``.
+       This run's figure is the best one of the landed design.
 
-Taking the units inside each array into account, the netlist of the 8x8 array
-meets the mesh, core and host clocks, and so does the 2x2 array's tile (+103.2
-ps at the mesh clock). Every estimate of the layout now meets. The learning
-build's core meets by 38.5 ps, and its accumulators by 249.1 ps. The arrays
-(``top`` and ``top_2x2``) were not synthesized again with the new router and
-accumulators. The abstracts that the boundary check needs add about 9 minutes
-of OpenSTA to a full ``make synth`` on a loaded machine (316 s for the
-learning build's core and 132 s for the router).
+With the units inside each array taken into account, the 8x8 array meets by
+4.7 ps at the mesh clock (its own paths), 130.2 ps at the core clock (the
+core) and 334.9 ps at the host clock (the host interface). The 2x2 array
+misses the mesh clock by 32.6 ps and meets the core clock by 130.2 ps and the
+host clock by 336.0 ps.
+
+The boundary check of the same run reads the abstracts of the 12 units other
+than the arrays and passes. No unit has a combinational arc from an input to an
+output but the three kept by design (see Limitations), and the host
+interface's arc is found in both of its builds.
 
 Limitations
 ===========

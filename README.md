@@ -80,9 +80,10 @@ hundredths where stalls are random (3.806 for `syn_bench`, 0.587 for
 `router_mesh`, 161 and 165 for the 8x8 barrier).
 
 Each run of `make test` collects these lines into `build/test/figures.txt`.
-Setup timing at the slow corner is not met everywhere; `make synth` reports
-the slack per unit and per array, and `doc/known_issues.rst` gives the
-figures.
+In the last full run of `make synth`, every unit and the 8x8 array met setup
+timing at the slow corner, and the 2x2 array missed the mesh clock by 32.6 ps
+in its barrier root, so the run fails. The known issues give the figures
+(Timing).
 
 ## Layout results
 
