@@ -109,16 +109,16 @@ First review
      - One copy of the table per input in a 1R1W register-file macro, read in
        its own stage as the flit arrives, with the mask stored beside the flit.
        Unicast keeps two cycles per hop and multicast takes three.
-     - ``router_mesh`` measures both zero-load latencies. ``make synth``
-       times the router of an 8x8 mesh at 1,666 ps on the slow corner, from
-       the netlist before placement. In the last runs the router met the
-       clock by 88.1 ps (``make synth SYNTH_UNITS=router``) and the router
-       inside the 8x8 tile by 124.1 ps (``SYNTH_UNITS=tile``). Allocation
-       starts from flops, and the late pops and grants reach only a few flops
-       (the switch after the output registers, a FIFO read pointer and head
-       tags that take a pop from a registered popped flag, credit counts that
-       take a send from the registered grant), because the path through both
-       arbiters to the pop had missed the clock by up to 214 ps.
+     - ``router_mesh`` measures both zero-load latencies. ``make synth`` times
+       the router of an 8x8 mesh at 1,666 ps on the slow corner, from the
+       netlist before placement. In the last full ``make synth`` the router met
+       the clock by 89.8 ps, and the 8x8 tile, whose worst path ends in its
+       router, met it by 165.0 ps. Allocation starts from flops, and the late
+       pops and grants reach only a few flops (the switch after the output
+       registers, a FIFO read pointer and head tags that take a pop from a
+       registered popped flag, credit counts that take a send from the
+       registered grant), because the path through both arbiters to the pop had
+       missed the clock by up to 214 ps.
    * - 5
      - A graded spike with payload 0 and a binary spike cannot be told apart,
        because neither the flit nor the inbox nor the axon entry carries a
