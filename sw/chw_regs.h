@@ -91,6 +91,15 @@
 #define CHW_PROFILE_HI_WORD(profile)      (CHW_WIN_PROFILE + 2u * (profile) + 1u)
 #define CHW_ACC_WORD(neuron, slot)        (CHW_WIN_ACC + 4u * (neuron) + ((slot) >> 2))
 #define CHW_INBOX_WORD(parity, axon)      (CHW_WIN_INBOX + 4096u * (parity) + (axon))
+#define CHW_FIRED_WORD(neuron)            (CHW_WIN_FIRED + ((neuron) >> 6))
+
+/* Fields of the words inside the blocks */
+#define CHW_FIRED_BIT(neuron)      (1ull << ((neuron) & 63u))
+#define CHW_FIRED_PAYLOAD_MASK     0x1FFull
+#define CHW_ACC_SLOT_SHIFT(slot)   (16u * ((slot) & 3u))
+#define CHW_ACC_SLOT_MASK          0xFFFFull
+#define CHW_INBOX_VALID            (1ull << 9)
+#define CHW_INBOX_PAYLOAD_MASK     0x1FFull
 
 /* Core registers, word index inside CHW_WIN_CORE_REG */
 #define CHW_CREG_COMMAND      0u
@@ -185,9 +194,12 @@
 #define CHW_DESC_COUNT_MASK       0x7FFu
 #define CHW_DESC_WEIGHT_W_M1_SHIFT 11
 #define CHW_DESC_DELAY_W_SHIFT    8
+#define CHW_DESC_WIDTH_MASK       0x7u /* weight_w_m1 and delay_w */
 #define CHW_DESC_SIGNED           (1u << 7)
 #define CHW_DESC_EXPONENT_SHIFT   4
+#define CHW_DESC_EXPONENT_MASK    0x7u
 #define CHW_DESC_BASE_DELAY_SHIFT 0
+#define CHW_DESC_BASE_DELAY_MASK  0xFu
 #define CHW_DESC_BITS             25u
 
 /* Output axon target, two per word (target k at bits 32 * (k % 2)) */
@@ -212,8 +224,11 @@
 #define CHW_PROFILE_DECAY_VOLTAGE_SHIFT 40
 #define CHW_PROFILE_DECAY_MASK          0xFFFull
 #define CHW_PROFILE_BIAS_SHIFT          16
+#define CHW_PROFILE_BIAS_MASK           0xFFFFFFull
 #define CHW_PROFILE_REFRACTORY_SHIFT    8
+#define CHW_PROFILE_REFRACTORY_MASK     0xFFull
 #define CHW_PROFILE_RESET_MODE_SHIFT    6
+#define CHW_PROFILE_RESET_MODE_MASK     0x3ull
 #define CHW_PROFILE_GRADED              (1ull << 5)
 #define CHW_PROFILE_PAYLOAD_SHIFT_MASK  0x1Full
 #define CHW_PROFILE_THRESHOLD_MASK      0xFFFFFFull /* in the high word */

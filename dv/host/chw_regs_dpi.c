@@ -98,6 +98,95 @@ static const struct header_value values[] = {
     VALUE(CHW_TCTL_DROP_SPIKES),
     VALUE(CHW_TCTL_DROP_REQUESTS),
     VALUE(CHW_TCTL_STATUS),
+    VALUE(CHW_FIRED_PAYLOAD_MASK),
+    VALUE(CHW_ACC_SLOT_MASK),
+    VALUE(CHW_INBOX_VALID),
+    VALUE(CHW_INBOX_PAYLOAD_MASK),
+    VALUE(CHW_CREG_COMMAND_INIT),
+    VALUE(CHW_CSTATUS_STEP_MASK),
+    VALUE(CHW_CSTATUS_ENABLED),
+    VALUE(CHW_CSTATUS_PHASE_SHIFT),
+    VALUE(CHW_CSTATUS_PHASE_MASK),
+    VALUE(CHW_CSTATUS_DONE),
+    VALUE(CHW_PHASE_WAIT),
+    VALUE(CHW_PHASE_INTEGRATE),
+    VALUE(CHW_PHASE_UPDATE),
+    VALUE(CHW_PHASE_SWEEP),
+    VALUE(CHW_LEARN_DECAY_PRE_SHIFT),
+    VALUE(CHW_LEARN_DECAY_POST_SHIFT),
+    VALUE(CHW_LEARN_BUMP_SHIFT),
+    VALUE(CHW_LEARN_SHIFT_SHIFT),
+    VALUE(CHW_LEARN_FIELD_MASK),
+    VALUE(CHW_LEARN_SHIFT_MASK),
+    VALUE(CHW_TRACE_START_SHIFT),
+    VALUE(CHW_TRACE_HISTORY_SHIFT),
+    VALUE(CHW_TRACE_FIELD_MASK),
+    VALUE(CHW_CORE_ENABLE_WRITTEN),
+    VALUE(CHW_CORE_ENABLE_IN_FORCE),
+    VALUE(CHW_TSTATUS_STEP_MASK),
+    VALUE(CHW_TSTATUS_CORE_IN_RESET),
+    VALUE(CHW_TSTATUS_RUN_ACTIVE),
+    VALUE(CHW_MCAST_VALID),
+    VALUE(CHW_PORT_L),
+    VALUE(CHW_PORT_N),
+    VALUE(CHW_PORT_E),
+    VALUE(CHW_PORT_S),
+    VALUE(CHW_PORT_W),
+    VALUE(CHW_PAYLOAD_BINARY),
+    VALUE(CHW_AXON_VALID),
+    VALUE(CHW_AXON_GROUPS_SHIFT),
+    VALUE(CHW_AXON_GROUPS_MASK),
+    VALUE(CHW_AXON_START_SHIFT),
+    VALUE(CHW_AXON_START_MASK),
+    VALUE(CHW_AXON_DESC_MASK),
+    VALUE(CHW_DESC_COUNT_SHIFT),
+    VALUE(CHW_DESC_COUNT_MASK),
+    VALUE(CHW_DESC_WEIGHT_W_M1_SHIFT),
+    VALUE(CHW_DESC_DELAY_W_SHIFT),
+    VALUE(CHW_DESC_WIDTH_MASK),
+    VALUE(CHW_DESC_SIGNED),
+    VALUE(CHW_DESC_EXPONENT_SHIFT),
+    VALUE(CHW_DESC_EXPONENT_MASK),
+    VALUE(CHW_DESC_BASE_DELAY_SHIFT),
+    VALUE(CHW_DESC_BASE_DELAY_MASK),
+    VALUE(CHW_DESC_BITS),
+    VALUE(CHW_TARGET_DCOUNT_SHIFT),
+    VALUE(CHW_TARGET_DCOUNT_MASK),
+    VALUE(CHW_TARGET_UNICAST),
+    VALUE(CHW_TARGET_DEST_SHIFT),
+    VALUE(CHW_TARGET_DEST_MASK),
+    VALUE(CHW_TARGET_AXON_MASK),
+    VALUE(CHW_STATE_PROFILE_SHIFT),
+    VALUE(CHW_STATE_PROFILE_MASK),
+    VALUE(CHW_STATE_REFRACTORY_SHIFT),
+    VALUE(CHW_STATE_REFRACTORY_MASK),
+    VALUE(CHW_STATE_VOLTAGE_SHIFT),
+    VALUE(CHW_STATE_CURRENT_SHIFT),
+    VALUE(CHW_STATE_VALUE_MASK),
+    VALUE(CHW_PROFILE_DECAY_CURRENT_SHIFT),
+    VALUE(CHW_PROFILE_DECAY_VOLTAGE_SHIFT),
+    VALUE(CHW_PROFILE_DECAY_MASK),
+    VALUE(CHW_PROFILE_BIAS_SHIFT),
+    VALUE(CHW_PROFILE_BIAS_MASK),
+    VALUE(CHW_PROFILE_REFRACTORY_SHIFT),
+    VALUE(CHW_PROFILE_REFRACTORY_MASK),
+    VALUE(CHW_PROFILE_RESET_MODE_SHIFT),
+    VALUE(CHW_PROFILE_RESET_MODE_MASK),
+    VALUE(CHW_PROFILE_GRADED),
+    VALUE(CHW_PROFILE_PAYLOAD_SHIFT_MASK),
+    VALUE(CHW_PROFILE_THRESHOLD_MASK),
+    VALUE(CHW_RESET_ZERO),
+    VALUE(CHW_RESET_SUBTRACT),
+    VALUE(CHW_RESET_NONE),
+    VALUE(CHW_BEAT_KIND_SHIFT),
+    VALUE(CHW_BEAT_SPIKE),
+    VALUE(CHW_BEAT_END_OF_STEP),
+    VALUE(CHW_OUT_AXON_SHIFT),
+    VALUE(CHW_OUT_AXON_MASK),
+    VALUE(CHW_OUT_PAYLOAD_MASK),
+    VALUE(CHW_EOS_COUNT_SHIFT),
+    VALUE(CHW_EOS_COUNT_MASK),
+    VALUE(CHW_EOS_STEP_MASK),
 };
 
 /* Value of a header constant, and 1 in found when the name is in the table */
@@ -115,6 +204,35 @@ uint64_t chw_header_value(const char *name, int *found) {
 /* Byte address of word w of the window of tile (x, y) */
 uint32_t chw_header_tile_word(int x, int y, int word) {
   return CHW_TILE_WORD(x, y, word);
+}
+
+/* The header's macros and functions with arguments, for the testbench to compare with chw_pkg */
+uint32_t chw_header_macro_word(const char *name, int a, int b) {
+  if (strcmp(name, "CHW_AXON_OUT_WORD") == 0) return CHW_AXON_OUT_WORD((uint32_t)a, (uint32_t)b);
+  if (strcmp(name, "CHW_PROFILE_LO_WORD") == 0) return CHW_PROFILE_LO_WORD((uint32_t)a);
+  if (strcmp(name, "CHW_PROFILE_HI_WORD") == 0) return CHW_PROFILE_HI_WORD((uint32_t)a);
+  if (strcmp(name, "CHW_ACC_WORD") == 0) return CHW_ACC_WORD((uint32_t)a, (uint32_t)b);
+  if (strcmp(name, "CHW_INBOX_WORD") == 0) return CHW_INBOX_WORD((uint32_t)a, (uint32_t)b);
+  if (strcmp(name, "CHW_FIRED_WORD") == 0) return CHW_FIRED_WORD((uint32_t)a);
+  if (strcmp(name, "CHW_ACC_SLOT_SHIFT") == 0) return CHW_ACC_SLOT_SHIFT((uint32_t)a);
+  if (strcmp(name, "CHW_MCAST_ROW") == 0) return CHW_MCAST_ROW((uint32_t)a);
+  if (strcmp(name, "CHW_MCAST_ENTRY_SHIFT") == 0) return CHW_MCAST_ENTRY_SHIFT((uint32_t)a);
+  if (strcmp(name, "CHW_DEST") == 0) return CHW_DEST(a & 0xF, (a >> 4) & 0xF, b);
+  if (strcmp(name, "CHW_ROUTE_UNICAST") == 0) return CHW_ROUTE_UNICAST((uint32_t)a);
+  if (strcmp(name, "CHW_ROUTE_MCAST") == 0) return CHW_ROUTE_MCAST((uint32_t)a);
+  return 0xFFFFFFFFu;
+}
+
+uint64_t chw_header_fired_bit(int neuron) {
+  return CHW_FIRED_BIT((uint32_t)neuron);
+}
+
+uint64_t chw_header_in_spike_beat(int dcount, int route, int axon, int payload) {
+  return chw_in_spike_beat((uint32_t)dcount, (uint32_t)route, (uint32_t)axon, (uint32_t)payload);
+}
+
+uint64_t chw_header_in_end_of_step_beat(void) {
+  return chw_in_end_of_step_beat();
 }
 
 #ifdef __cplusplus

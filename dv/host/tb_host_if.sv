@@ -1479,6 +1479,14 @@ module tb_host_if #(
   import "DPI-C" function longint unsigned chw_header_value(input string name, output int found);
   import "DPI-C" function int unsigned chw_header_tile_word(input int x, input int y,
                                                             input int word);
+  import "DPI-C" function int unsigned chw_header_macro_word(input string name, input int a,
+                                                             input int b);
+  import "DPI-C" function longint unsigned chw_header_fired_bit(input int neuron);
+  import "DPI-C" function longint unsigned chw_header_in_spike_beat(input int dcount,
+                                                                    input int route,
+                                                                    input int axon,
+                                                                    input int payload);
+  import "DPI-C" function longint unsigned chw_header_in_end_of_step_beat();
 
   task automatic header_expect(input string name, input longint unsigned expected);
     longint unsigned value;
@@ -1574,6 +1582,243 @@ module tb_host_if #(
     // The document's example: neuron 5's state in tile (1, 2)
     if (chw_header_tile_word(1, 2, 32'(WIN_STATE) + 5) != 32'h1213_0028)
       fail("CHW_TILE_WORD does not give byte 0x1213_0028 for neuron 5's state in tile (1, 2)");
+    check_header_fields();
+  endtask
+
+  // A header field, given as mask and shift names, against the same field set to ones in a word
+  task automatic field_expect(input string mask_name, input string shift_name,
+                              input logic [63:0] expected);
+    longint unsigned mask;
+    longint unsigned shift;
+    int found;
+    mask = chw_header_value(mask_name, found);
+    if (found == 0) begin
+      fail($sformatf("%s is missing from the header table", mask_name));
+      return;
+    end
+    shift = 0;
+    if (shift_name != "") begin
+      shift = chw_header_value(shift_name, found);
+      if (found == 0) begin
+        fail($sformatf("%s is missing from the header table", shift_name));
+        return;
+      end
+    end
+    if ((mask << shift) != expected)
+      fail($sformatf("header %s << %s is %h, expected %h", mask_name,
+                     (shift_name == "") ? "0" : shift_name, mask << shift, expected));
+  endtask
+
+  task automatic macro_expect(input string name, input int a, input int b,
+                              input int unsigned expected);
+    int unsigned value;
+    value = chw_header_macro_word(name, a, b);
+    if (value != expected)
+      fail($sformatf("header %s(%0d, %0d) is %h, expected %h", name, a, b, value, expected));
+  endtask
+
+  // Field layouts of the header against the packed types of chw_pkg, and the register fields that
+  // only the RTL's concatenations and the interface document define
+  task automatic check_header_fields();
+    chw_axon_entry_t axon_entry;
+    chw_group_desc_t desc;
+    chw_target_t target;
+    chw_neuron_state_t state;
+    chw_profile_lo_t profile_lo;
+    chw_profile_hi_t profile_hi;
+    chw_learn_config_t learn_config;
+    chw_trace_t trace;
+    chw_mcast_row_t mcast_row;
+    chw_in_beat_t in_beat;
+    chw_out_spike_beat_t out_spike;
+    chw_out_eos_beat_t out_eos;
+    chw_dest_t dest;
+    chw_route_t route;
+    logic [63:0] word;
+    int found;
+
+    $display("INFO %0t %s", $time, "header field layouts");
+    axon_entry = '0;
+    axon_entry.valid = 1'b1;
+    header_expect("CHW_AXON_VALID", 64'(axon_entry));
+    axon_entry = '0;
+    axon_entry.groups = '1;
+    field_expect("CHW_AXON_GROUPS_MASK", "CHW_AXON_GROUPS_SHIFT", 64'(axon_entry));
+    axon_entry = '0;
+    axon_entry.start = '1;
+    field_expect("CHW_AXON_START_MASK", "CHW_AXON_START_SHIFT", 64'(axon_entry));
+    axon_entry = '0;
+    axon_entry.desc = '1;
+    field_expect("CHW_AXON_DESC_MASK", "", 64'(axon_entry));
+
+    header_expect("CHW_DESC_BITS", $bits(chw_group_desc_t));
+    desc = '0;
+    desc.count = '1;
+    field_expect("CHW_DESC_COUNT_MASK", "CHW_DESC_COUNT_SHIFT", 64'(desc));
+    desc = '0;
+    desc.weight_w_m1 = '1;
+    field_expect("CHW_DESC_WIDTH_MASK", "CHW_DESC_WEIGHT_W_M1_SHIFT", 64'(desc));
+    desc = '0;
+    desc.delay_w = '1;
+    field_expect("CHW_DESC_WIDTH_MASK", "CHW_DESC_DELAY_W_SHIFT", 64'(desc));
+    desc = '0;
+    desc.is_signed = 1'b1;
+    header_expect("CHW_DESC_SIGNED", 64'(desc));
+    desc = '0;
+    desc.exponent = '1;
+    field_expect("CHW_DESC_EXPONENT_MASK", "CHW_DESC_EXPONENT_SHIFT", 64'(desc));
+    desc = '0;
+    desc.base_delay = '1;
+    field_expect("CHW_DESC_BASE_DELAY_MASK", "CHW_DESC_BASE_DELAY_SHIFT", 64'(desc));
+
+    target = '0;
+    target.dcount = '1;
+    field_expect("CHW_TARGET_DCOUNT_MASK", "CHW_TARGET_DCOUNT_SHIFT", 64'(target));
+    target = '0;
+    target.unicast = 1'b1;
+    header_expect("CHW_TARGET_UNICAST", 64'(target));
+    target = '0;
+    target.dest = '1;
+    field_expect("CHW_TARGET_DEST_MASK", "CHW_TARGET_DEST_SHIFT", 64'(target));
+    target = '0;
+    target.axon = '1;
+    field_expect("CHW_TARGET_AXON_MASK", "", 64'(target));
+
+    state = '0;
+    state.profile = '1;
+    field_expect("CHW_STATE_PROFILE_MASK", "CHW_STATE_PROFILE_SHIFT", 64'(state));
+    state = '0;
+    state.refractory = '1;
+    field_expect("CHW_STATE_REFRACTORY_MASK", "CHW_STATE_REFRACTORY_SHIFT", 64'(state));
+    state = '0;
+    state.voltage = '1;
+    field_expect("CHW_STATE_VALUE_MASK", "CHW_STATE_VOLTAGE_SHIFT", 64'(state));
+    state = '0;
+    state.current = '1;
+    field_expect("CHW_STATE_VALUE_MASK", "CHW_STATE_CURRENT_SHIFT", 64'(state));
+
+    profile_lo = '0;
+    profile_lo.decay_current = '1;
+    field_expect("CHW_PROFILE_DECAY_MASK", "CHW_PROFILE_DECAY_CURRENT_SHIFT", 64'(profile_lo));
+    profile_lo = '0;
+    profile_lo.decay_voltage = '1;
+    field_expect("CHW_PROFILE_DECAY_MASK", "CHW_PROFILE_DECAY_VOLTAGE_SHIFT", 64'(profile_lo));
+    profile_lo = '0;
+    profile_lo.bias = '1;
+    field_expect("CHW_PROFILE_BIAS_MASK", "CHW_PROFILE_BIAS_SHIFT", 64'(profile_lo));
+    profile_lo = '0;
+    profile_lo.refractory_period = '1;
+    field_expect("CHW_PROFILE_REFRACTORY_MASK", "CHW_PROFILE_REFRACTORY_SHIFT", 64'(profile_lo));
+    profile_lo = '0;
+    profile_lo.reset_mode = chw_reset_mode_e'('1);
+    field_expect("CHW_PROFILE_RESET_MODE_MASK", "CHW_PROFILE_RESET_MODE_SHIFT", 64'(profile_lo));
+    profile_lo = '0;
+    profile_lo.graded = 1'b1;
+    header_expect("CHW_PROFILE_GRADED", 64'(profile_lo));
+    profile_lo = '0;
+    profile_lo.payload_shift = '1;
+    field_expect("CHW_PROFILE_PAYLOAD_SHIFT_MASK", "", 64'(profile_lo));
+    profile_hi = '0;
+    profile_hi.threshold = '1;
+    field_expect("CHW_PROFILE_THRESHOLD_MASK", "", 64'(profile_hi));
+    header_expect("CHW_RESET_ZERO", RESET_ZERO);
+    header_expect("CHW_RESET_SUBTRACT", RESET_SUBTRACT);
+    header_expect("CHW_RESET_NONE", RESET_NONE);
+
+    // Core registers, as the interface document gives them
+    header_expect("CHW_CREG_COMMAND_INIT", 64'h1);
+    header_expect("CHW_CSTATUS_STEP_MASK", (64'(1) << STEP_W) - 1);
+    header_expect("CHW_CSTATUS_ENABLED", 64'(1) << 32);
+    field_expect("CHW_CSTATUS_PHASE_MASK", "CHW_CSTATUS_PHASE_SHIFT", 64'h3 << 33);
+    header_expect("CHW_CSTATUS_DONE", 64'(1) << 35);
+    header_expect("CHW_PHASE_WAIT", CORE_PHASE_WAIT);
+    header_expect("CHW_PHASE_INTEGRATE", CORE_PHASE_INTEGRATE);
+    header_expect("CHW_PHASE_UPDATE", CORE_PHASE_UPDATE);
+    header_expect("CHW_PHASE_SWEEP", CORE_PHASE_SWEEP);
+    learn_config = '0;
+    learn_config.decay_pre = '1;
+    field_expect("CHW_LEARN_FIELD_MASK", "CHW_LEARN_DECAY_PRE_SHIFT", 64'(learn_config));
+    learn_config = '0;
+    learn_config.decay_post = '1;
+    field_expect("CHW_LEARN_FIELD_MASK", "CHW_LEARN_DECAY_POST_SHIFT", 64'(learn_config));
+    learn_config = '0;
+    learn_config.bump = '1;
+    field_expect("CHW_LEARN_FIELD_MASK", "CHW_LEARN_BUMP_SHIFT", 64'(learn_config));
+    learn_config = '0;
+    learn_config.shift = '1;
+    field_expect("CHW_LEARN_SHIFT_MASK", "CHW_LEARN_SHIFT_SHIFT", 64'(learn_config));
+    trace = '0;
+    trace.start = '1;
+    field_expect("CHW_TRACE_FIELD_MASK", "CHW_TRACE_START_SHIFT", 64'(trace));
+    trace = '0;
+    trace.history = '1;
+    field_expect("CHW_TRACE_FIELD_MASK", "CHW_TRACE_HISTORY_SHIFT", 64'(trace));
+
+    // Words inside the blocks
+    macro_expect("CHW_AXON_OUT_WORD", 1023, 3, 32'(WIN_AXON_OUT) + 2 * 1023 + 1);
+    macro_expect("CHW_PROFILE_LO_WORD", 15, 0, 32'(WIN_PROFILE) + 30);
+    macro_expect("CHW_PROFILE_HI_WORD", 15, 0, 32'(WIN_PROFILE) + 31);
+    macro_expect("CHW_ACC_WORD", 1023, 15, 32'(WIN_ACC) + ACC_WORD_SLOTS * 1023 + 3);
+    macro_expect("CHW_ACC_SLOT_SHIFT", 7, 0, ACC_W * 3);
+    field_expect("CHW_ACC_SLOT_MASK", "", (64'(1) << ACC_W) - 1);
+    macro_expect("CHW_INBOX_WORD", 1, 4095, 32'(WIN_INBOX) + AXONS + 4095);
+    header_expect("CHW_INBOX_VALID", 64'(1) << PAYLOAD_W);
+    field_expect("CHW_INBOX_PAYLOAD_MASK", "", (64'(1) << PAYLOAD_W) - 1);
+    macro_expect("CHW_FIRED_WORD", 1023, 0, 32'(WIN_FIRED) + 15);
+    if (chw_header_fired_bit(1023) != 64'(1) << 63) fail("CHW_FIRED_BIT(1023) is not bit 63");
+    field_expect("CHW_FIRED_PAYLOAD_MASK", "", (64'(1) << PAYLOAD_W) - 1);
+    header_expect("CHW_PAYLOAD_BINARY", PAYLOAD_BINARY);
+
+    // Router blocks
+    mcast_row = '0;
+    mcast_row[7].valid = 1'b1;
+    macro_expect("CHW_MCAST_ROW", 1023, 0, 127);
+    if ((chw_header_value("CHW_MCAST_VALID", found) <<
+         chw_header_macro_word("CHW_MCAST_ENTRY_SHIFT", 1023, 0)) != 64'(mcast_row))
+      fail("CHW_MCAST_ENTRY_SHIFT(1023) and CHW_MCAST_VALID do not give entry 7's valid bit");
+    header_expect("CHW_PORT_L", PORT_L);
+    header_expect("CHW_PORT_N", PORT_N);
+    header_expect("CHW_PORT_E", PORT_E);
+    header_expect("CHW_PORT_S", PORT_S);
+    header_expect("CHW_PORT_W", PORT_W);
+    header_expect("CHW_CORE_ENABLE_WRITTEN", 64'h1);
+    header_expect("CHW_CORE_ENABLE_IN_FORCE", 64'h2);
+    header_expect("CHW_TSTATUS_STEP_MASK", (64'(1) << STEP_W) - 1);
+    header_expect("CHW_TSTATUS_CORE_IN_RESET", 64'(1) << 32);
+    header_expect("CHW_TSTATUS_RUN_ACTIVE", 64'(1) << 33);
+
+    // Routes and stream beats
+    dest = '{spare: 1'b0, host: 1'b1, y: 4'd9, x: 4'd6};
+    macro_expect("CHW_DEST", 32'h96, 1, 32'(dest));
+    route = unicast_route(4'd6, 4'd9, 1'b0);
+    macro_expect("CHW_ROUTE_UNICAST", int'(chw_header_macro_word("CHW_DEST", 32'h96, 0)), 0,
+                 32'(route));
+    route = '{mcast: 1'b1, id: 10'd1021};
+    macro_expect("CHW_ROUTE_MCAST", 1021, 0, 32'(route));
+    in_beat = '{kind: BEAT_SPIKE, spare: '0, dcount: 9'd300, route: route, axon: 12'd4001,
+                payload: 9'd256};
+    if (chw_header_in_spike_beat(300, int'(route), 4001, 256) != 64'(in_beat))
+      fail("chw_in_spike_beat does not pack a chw_in_beat_t");
+    in_beat = '0;
+    in_beat.kind = BEAT_END_OF_STEP;
+    if (chw_header_in_end_of_step_beat() != 64'(in_beat))
+      fail("chw_in_end_of_step_beat does not pack a chw_in_beat_t");
+    out_spike = '0;
+    out_spike.axon = '1;
+    field_expect("CHW_OUT_AXON_MASK", "CHW_OUT_AXON_SHIFT", 64'(out_spike));
+    out_spike = '0;
+    out_spike.payload = '1;
+    field_expect("CHW_OUT_PAYLOAD_MASK", "", 64'(out_spike));
+    out_eos = '0;
+    out_eos.count = '1;
+    field_expect("CHW_EOS_COUNT_MASK", "CHW_EOS_COUNT_SHIFT", 64'(out_eos));
+    out_eos = '0;
+    out_eos.step = '1;
+    field_expect("CHW_EOS_STEP_MASK", "", 64'(out_eos));
+    word = '0;
+    word[63:62] = BEAT_END_OF_STEP;
+    field_expect("CHW_BEAT_END_OF_STEP", "CHW_BEAT_KIND_SHIFT", word);
+    header_expect("CHW_BEAT_SPIKE", BEAT_SPIKE);
   endtask
 
   task automatic expect_header_reg(input string name, input logic [63:0] expected,
