@@ -63,6 +63,7 @@ module chw_host_if_checker
     input logic                 in_step,
     input logic                 gating,
     input logic                 host_done,
+    input logic                 release_take,
     input logic [    IRQ_W-1:0] irq_status,
     input logic [    IRQ_W-1:0] irq_enable,
     input logic                 read_burst_active,
@@ -175,6 +176,27 @@ module chw_host_if_checker
       s_axis_tready |-> in_step && gating && !host_done && mesh_up)
   else $error("host_if checker: TREADY high outside an open gated step");
 
+  // Input stream: closed from the end-of-step beat at the port until the next release
+  // This is kept apart from the host's own done flag, which rises only once the beat has left
+  // the input registers, so a beat taken behind the marker in between is caught here.
+  logic marker_taken_q;
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      marker_taken_q <= 1'b0;
+    end else if (release_take) begin
+      marker_taken_q <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready &&
+                 (s_axis_tdata[AXI_DATA_W-1-:2] == BEAT_END_OF_STEP)) begin
+      marker_taken_q <= 1'b1;
+    end
+  end
+
+  stream_closed_after_marker :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n)
+      marker_taken_q |-> !s_axis_tready)
+  else $error("host_if checker: TREADY high after the end-of-step beat, before the next release");
+
   // Interrupt, registered from the enabled causes
   assert property (@(posedge clk_host) disable iff (!rst_host_n) $past(
       rst_host_n
@@ -237,6 +259,7 @@ bind chw_host_if chw_host_if_checker u_host_if_checker (
     .in_step            (u_stream_in.in_step_q),
     .gating             (u_regs.regs_host_gating),
     .host_done          (u_stream_in.done_q),
+    .release_take       (release_take),
     .irq_status         (u_regs.irq_status_q),
     .irq_enable         (u_regs.irq_enable_q),
     .read_burst_active  (u_axi.read_active_q),
