@@ -105,6 +105,13 @@ ni_reopen_hold_TOP   := tb_ni
 ni_reopen_hold_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664 +mode=reopen_hold
 ni_reopen_hold_SEED  := 9
 
+# Directed: reserved management operations at the tile agent's own words
+TESTS += ni_agent_reserved_op
+ni_agent_reserved_op_FILES := dv/mesh/ni/tb_ni.f
+ni_agent_reserved_op_TOP   := tb_ni
+ni_agent_reserved_op_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=2.5 +mode=reserved_op
+ni_agent_reserved_op_SEED  := 1
+
 # Rate of the core's interface at 1:1, both ways, with the host side at the mesh rate
 TESTS += ni_rate_1_1
 ni_rate_1_1_FILES := dv/mesh/ni/tb_ni.f

@@ -1247,6 +1247,31 @@ module tb_ni;
     if (responses_total == 0) fail("no management response was checked");
   endtask
 
+  // Reserved operations at the agent's own words: the specification answers op 2 and 3 as an
+  // address error, and a reserved op must change neither the table nor the enable. The read of
+  // the enable afterwards shows that the reserved op with data 0 left it set.
+  task automatic directed_reserved_op();
+    set_core_enable(1'b1);
+    wait_requests_done();
+    for (int code = 2; code < 4; code++) begin
+      chw_mgmt_op_e op;
+      op = chw_mgmt_op_e'(code);
+      queue_request(op, WIN_MCAST + 17'd3, 8'h01, '0, EXPECT_AGENT, '0, MGMT_ERR_ADDR);
+      queue_request(op, WIN_MCAST + 17'd4, 8'h3F, '0, EXPECT_AGENT, '0, MGMT_ERR_ADDR);
+      queue_request(op, WIN_ROUTER_COUNT + MGMT_ADDR_W'(RCNT_FLITS_IN), '0, '0, EXPECT_AGENT, '0,
+                    MGMT_ERR_ADDR);
+      queue_request(op, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), 8'h01, '0, EXPECT_AGENT,
+                    '0, MGMT_ERR_ADDR);
+      queue_request(op, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_STATUS), '0, '0, EXPECT_AGENT, '0,
+                    MGMT_ERR_ADDR);
+      wait_requests_done();
+    end
+    queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), '0, '0, EXPECT_AGENT,
+                  64'h3, MGMT_OK);
+    wait_requests_done();
+    if (responses_total == 0) fail("no management response was checked");
+  endtask
+
   // Rate of the core's interface: both sources offer in every cycle and both sinks always take.
   // Spikes taken from the core and delivered to it are counted over a window of core cycles after
   // the crossings have filled.
@@ -1491,6 +1516,7 @@ module tb_ni;
     else if (mode == "contention") directed_contention();
     else if (mode == "rate") directed_rate();
     else if (mode == "reopen_hold") directed_reopen_hold();
+    else if (mode == "reserved_op") directed_reserved_op();
     else fail($sformatf("unknown mode %s", mode));
 
     if (errors == 0) begin
