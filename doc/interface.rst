@@ -113,7 +113,8 @@ Global registers
 ================
 
 The global registers are 64 bits wide at 8-byte offsets. Bits not listed read
-0 and are ignored on write. Writes honour ``s_axi_wstrb`` byte by byte.
+0 and are ignored on write. Writes honour ``s_axi_wstrb`` byte by byte. A write
+to a read-only register is answered OKAY and ignored.
 
 ========  ======================  ======  =========  ====================================
 Offset    Register                Access  Reset      Contents
@@ -182,7 +183,7 @@ Bits   Field              Meaning
 0      ``running``        a run is active
 1      ``stop_pending``   a stop was written and the run has not ended yet
 2      ``aborted``        the last run was aborted by a mesh or array reset
-3      ``timeout``        the watchdog expired in the current step (cleared at the next release)
+3      ``timeout``        the watchdog expired in the current step (cleared at the next release or stop)
 4      ``mesh_reset``     the mesh domain is in reset or restarting
 5      ``array_reset``    an array reset is in progress
 6      ``draining``       after a host reset, old responses are still outstanding
@@ -468,7 +469,7 @@ Word r holds row r: the entry of group ``8r + k`` at bits ``6k+5 : 6k``, with
 the row, and any other strobe is a read-modify-write of it. A read, and the
 read of a partial write, takes the table copy of the router's local input, and
 a flit arriving on the local link has that copy first. The read is taken within
-20 mesh cycles of the agent asking for it and its data comes one cycle later,
+19 mesh cycles of the agent asking for it and its data comes one cycle later,
 whatever the traffic on the local link (see the specification, Tile management
 agent).
 
@@ -515,7 +516,7 @@ Outcome of a beat                                      Response
 =====================================================  ===========
 done                                                   OKAY
 address not mapped, or ``MGMT_ERR_ADDR`` from a tile   DECERR
-``MGMT_ERR_CORE`` or ``MGMT_ERR_ABORT``                SLVERR
+``MGMT_ERR_CORE``, or ended by a mesh reset            SLVERR
 write to ``REG_RUN`` refused                           SLVERR
 reserved burst type, oversize beat, bad WRAP length    SLVERR
 =====================================================  ===========

@@ -74,7 +74,17 @@ Features not yet built
 Defects
 =======
 
-None is known to be open. The last ones found are fixed:
+One is open. The tile management agent answers a request with a reserved
+operation code (2 or 3) at its own words, the multicast table, the router
+counters and the tile control words, with ``MGMT_OK``, where the specification
+(Formats, Management request) gives ``MGMT_ERR_ADDR``. The request changes
+nothing, and the host interface sends only reads and writes, so the case
+cannot arise from the array's ports. ``ni_agent_reserved_op`` shows it and is
+listed as failing. The fix is in ``chw_tile_mgmt``: keep a reserved code out of
+the table read (line 260) and answer it with ``MGMT_ERR_ADDR`` in the serve
+step (lines 328 to 345).
+
+The last ones found before are fixed:
 
 * The four-phase crossing (``chw_hs_cross``) could deliver a record twice or
   lose it when a request or an acknowledgement from before a reset of one side
@@ -459,6 +469,22 @@ Gaps in the tests
    * - ``chw_clock_gate`` has no test
      - The wrapper is instantiated nowhere yet, and coverage excludes it for
        that reason.
+   * - The first counted drop after a host reset, at the ports
+     - The rule that every drop from the fourth rising edge of ``clk_mesh``
+       after ``rst_host_n`` rises is counted (interface document,
+       REG_ERROR_COUNT) is tested on ``chw_host_if`` alone
+       (``host_errors_across_reset``), where ``rst_host_n`` is the host
+       interface's own reset. At the array's port the reset first passes the
+       host reset synchronizer (two host edges), and a router's drop passes
+       the tile's, the row's and the array's drop registers, which the host
+       reset does not clear, before it reaches the host interface. Which
+       router drop is the first one counted, as seen from the ports, is
+       therefore not the one the rule gives, and no top-level test measures
+       it.
+   * - The register header is not used by the top-level tests
+     - The top-level tests build their addresses and words from ``chw_pkg``.
+       The header is compared with the package field by field in
+       ``host_reg_map``, but no test makes a tile access through its macros.
    * - No test measures the AXI write rates
      - That a burst's write data still passes one beat a host cycle, and that
        the next write address is taken as early as before the write data
@@ -516,6 +542,122 @@ items below and left them. None changes what the block does.
        not flops, and some lines of ``chw_router``, ``chw_router_input`` and
        ``chw_mgmt_engine`` are over 100 columns.
 
+A second read covered the register map and the host and top RTL. Read
+whole: ``rtl/host/`` (``chw_host_axi``, ``chw_host_if``, ``chw_host_regs``,
+``chw_host_stream_in``, ``chw_host_stream_out``), ``rtl/top/`` (``chw_top``,
+``chw_mesh``, ``chw_tile``), ``chw_tile_mgmt``, ``chw_mgmt_engine``,
+``sw/chw_regs.h``, the interface document, the checkers
+``chw_host_if_checker``, ``chw_host_stream_out_checker``,
+``chw_top_checker``, ``chw_top_known_checker`` and ``chw_top_port_checker``,
+and the header's table for the testbench. Read in part: ``chw_pkg`` (its
+types and the address map), the specification's sections on formats, the
+network interface, the tile management agent, run control, the host leaf,
+core enable, the watchdog, the core sequencer, the management engine, the
+host interface and resets, and the lines of ``chw_barrier_root``,
+``chw_router``, ``chw_inbox`` and ``chw_neuron_lanes`` that the registers
+read. The rest of the RTL and the other documents were not read for it.
+
+Every register and window of the header agrees with the RTL in address,
+field, width, reset value, access type and side effect, and so do the
+register and window descriptions of the documents, except for five places
+that are now corrected: the error total's crossing and ``MGMT_ERR_ABORT`` in
+the specification, and in the interface document the table read bound, the
+answer to a write to a read-only global register and the stop that also
+clears ``REG_STATUS.timeout``. The timing figures of the interface document
+(the interrupt window across a host reset, the hold after a mesh reset and
+the watchdog's count) were not worked out from the RTL. The header gained masks for the fields that had only a
+shift and macros for the fired bitmap, the accumulator slots and the inbox
+entries, and ``host_reg_map`` now compares every field of the header with the
+packed types of ``chw_pkg``. The items below were left in the RTL. Apart from
+the one under Defects, none changes what the array does at its ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Finding
+     - Where, and the fix
+   * - A comment that no longer holds
+     - ``chw_host_regs`` (lines 110 to 113, 136 to 144) registers the array's
+       drops before adding them "because the input comes late in the cycle",
+       but ``mesh_host_errors`` already leaves a flop in ``chw_mesh`` (lines
+       519 to 525). If the register is kept as a stage of the route from the
+       mesh, the comment should say so. If it goes, the counted edge of
+       ``REG_ERROR_COUNT`` moves one mesh cycle earlier.
+   * - Widths written as numbers
+     - ``REG_INDEX_W = 9`` stands in ``chw_host_if`` (131), ``chw_host_axi``
+       (13) and ``chw_host_regs`` (13) for ``$clog2(GLOBAL_SIZE /
+       AXI_STRB_W)``, the byte offset 3 in ``chw_host_axi`` (412, 427, 513,
+       514) for ``$clog2(AXI_STRB_W)``, and the 4-bit region field at
+       ``chw_host_axi`` 163 for the bits above the window index. The
+       ``REG_ID`` and learning reads at ``chw_host_regs`` 727, 728, 742 and
+       746 use 8, 4 and 8 bits where ``EPOCH_W`` and ``REWARD_W`` exist, the
+       end-of-step word takes ``count[29:0]`` at ``chw_host_stream_out`` 212,
+       and ``chw_tile_mgmt`` pads with ``62'd0`` and ``30'd0`` (290, 294).
+       The host's 3-cycle hold is set twice, with 2-bit counters, in
+       ``chw_host_regs`` (81, 82, 336) and ``chw_host_axi`` (91), and the two
+       must agree. Each belongs in ``chw_pkg`` or in ``$bits`` of its type.
+   * - One width worked out in four places
+     - The array's drop increment width is computed in ``chw_top`` (79) and
+       again in ``chw_mesh`` (13), defaults to 9 (the 8x8 value) in
+       ``chw_host_if`` and ``chw_host_regs`` (12), and is 3 in ``chw_tile``
+       (19) where ``chw_pkg`` has ``TILE_ERROR_W``. A function in ``chw_pkg``
+       would serve all of them.
+   * - Buffer depths that must match another module's
+     - ``chw_mesh`` (74, 75) writes ``HOST_SPIKE_DEPTH = 4`` and
+       ``HOST_MGMT_DEPTH = 2`` and passes them as the west credits of every
+       tile (214, 215), although only tile (0,0) faces the host NI there. The
+       other tiles face a router whose buffers are ``SPIKE_FIFO_DEPTH`` and
+       ``MGMT_FIFO_DEPTH`` deep, which is right only because the numbers are
+       equal. ``chw_tile`` (88, 89) writes the NI's buffer depths as numbers
+       too. Taking both from ``chw_pkg``, or checking them at elaboration,
+       would tie them.
+   * - Parameters whose range is not checked
+     - ``QUEUE_DEPTH`` of ``chw_host_axi`` (12) and ``EOS_DEPTH`` of
+       ``chw_host_stream_out`` (9) are never set from outside, and their
+       pointers wrap at a power of two (``chw_host_axi`` 611 to 640,
+       ``chw_host_stream_out`` 46 to 98), so another value breaks the queue
+       without a message. They should be localparams or be checked.
+   * - Dead ports and values
+     - ``chw_router``'s ``count_clear`` is tied to 0 in ``chw_tile`` (181),
+       and its ``router_error_pulse`` and ``router_error`` are unused (148,
+       149, 310, 311), while ``chw_tile`` (187 to 208) rebuilds each cycle's
+       drops by differencing the low bits of three counters, a number the
+       router's own per-cycle increments already hold. Exporting that
+       increment would replace both. ``MGMT_ERR_ABORT`` (``chw_pkg`` 160) is
+       never produced.
+   * - Comments that name too little or read wrongly
+     - ``chw_host_if`` (91 to 94) says the host does not use the enable bit
+       of a release, but it does not use the epoch length and the reward
+       either. In ``chw_host_stream_out`` (174 to 177) the reason for the
+       registered due flag says the spike send "ends" the buffer's pop,
+       where it drives it.
+   * - Repeated logic in the host interface
+     - ``chw_host_axi`` writes the read and the write channel out separately:
+       the burst registers (217 to 271), the wait counters (549 to 575) and
+       the response queues (609 to 714), which one per-channel module could
+       hold. The byte merge of a strobed write is written three times
+       (``chw_host_regs`` 100 to 108, ``chw_tile_mgmt`` 264 to 271,
+       ``chw_mgmt_engine`` 229 to 238 and 374), and the flop that marks a
+       domain out of reset four times (``chw_top`` 114 to 122, ``chw_tile``
+       101 to 107, ``chw_host_regs`` 122 to 128, ``chw_host_axi`` 172 to
+       180). The port lists repeat between ``chw_top``, ``chw_host_if`` and
+       ``chw_host_axi``, as they do without interfaces.
+   * - Checks of the host and top checkers that cannot fail
+     - In ``chw_host_if_checker`` the input stream check restated
+       ``chw_host_stream_in``'s own ready (lines 102 to 104) and could not
+       see a beat taken behind the end-of-step beat. The new
+       ``stream_closed_after_marker`` checks the port against the marker's
+       handshake and the release. On a copy of the RTL without the marker
+       term it failed in ``host_if`` while the old check passed, and the
+       unchanged RTL passes every ``host_*`` test in both simulators. Still
+       restating their line: the read address check (``chw_host_axi`` 214),
+       the host bit of a request (a constant at ``chw_host_axi`` 404 and 419)
+       and the interrupt check (``chw_host_regs`` 701). The stability checks
+       of AR, AW, W and the input stream check the testbench, not the design.
+       The five checks of ``chw_top_known_checker`` cannot fail in Verilator,
+       which has two states, and hold only in the four-state simulator.
+
 Mutants
 =======
 
@@ -549,3 +691,6 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
+   * - ``ni_agent_reserved_op``
+     - The tile agent answers reserved operation codes with ``MGMT_OK``
+       (see Defects). It fails in both simulators.

@@ -264,8 +264,11 @@ Code   Status              Meaning
 0      ``MGMT_OK``         done
 1      ``MGMT_ERR_ADDR``   the word address names nothing in this build, or op is reserved
 2      ``MGMT_ERR_CORE``   the core is in reset or disabled, or reset while holding the request
-3      ``MGMT_ERR_ABORT``  made by the host interface for a request cut off by a mesh reset
+3      ``MGMT_ERR_ABORT``  reserved, never sent
 =====  ==================  ==========================================================
+
+A request cut off by a mesh reset gets no response from the array. The host
+interface answers its AXI beat with SLVERR itself.
 
 Management requests go only from the host to tiles, with route
 ``{mcast 0, dest {host 0, x, y}}``. Responses go only to the host, with route
@@ -1519,9 +1522,9 @@ After any reset the host side does not know the parity of the step being
 streamed, so spikes wait until the first release or stop arrives.
 
 The array's error count is kept in two parts. The drops of all routers are
-summed in the mesh clock into a wrapping total, which reaches the host with the
-status snapshots, and the host adds each change of that total into the
-saturating ``REG_ERROR_COUNT``. The total restarts from zero with a reset of
+summed in the mesh clock into a wrapping total, which crosses to the host on a
+four-phase handshake of its own beside the status snapshots, and the host adds
+each change of that total into the saturating ``REG_ERROR_COUNT``. The total restarts from zero with a reset of
 either the mesh or the host, so after a host reset the host counts from zero
 without waiting for a first report to set its base.
 

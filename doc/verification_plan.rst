@@ -180,6 +180,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        in that window, and every one must be served by the core, not refused.
      - Clock-crossing NI, management, resets
      - exists
+   * - ``ni_agent_reserved_op``
+     - Requests with the reserved operation codes 2 and 3 to a multicast row
+       (a partial and a full strobe), a router counter and two tile control
+       words. Each must be answered ``MGMT_ERR_ADDR``, and the core enable
+       must still read as written afterwards.
+     - Management
+     - exists, fails (known issue)
    * - ``ni_rate_1_1``
      - Both spike sources offer every cycle and both sinks always take, at
        1:1 with the host side at the mesh rate. Spikes taken from and
@@ -376,8 +383,12 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - exists
    * - ``host_reg_map``, ``host_reg_map_learning``
      - The register header, read through DPI, against ``chw_pkg`` and the
-       interface document: every global offset, field bit, window and word
-       index, and the document's address example. Then, through the header's
+       interface document: every global offset and register field, window and
+       word index, and the document's address example. Every field of the
+       memory words, core and tile registers, routes and stream beats is
+       compared with the same field set to ones in the packed type of
+       ``chw_pkg``, and the word macros and the beat functions with the
+       package's indices and types. Then, through the header's
        offsets, every global register's reset value after the first reset and
        after a host reset with each register away from it, writes of all ones
        to the read-only and read-write registers, narrow ``REG_RUN`` writes,
