@@ -1248,10 +1248,12 @@ module tb_ni;
   endtask
 
   // Reserved operations at the agent's own words: the specification answers op 2 and 3 as an
-  // address error, and a reserved op must change neither the table nor the enable. The read of
-  // the enable afterwards shows that the reserved op with data 0 left it set.
+  // address error, and a reserved op must change neither the table nor the enable. The reads
+  // afterwards show that the rows and the enable kept what was written before.
   task automatic directed_reserved_op();
     set_core_enable(1'b1);
+    table_write(3, 8'h3F, 64'h0000_A5A5_5A5A_A5A5);
+    table_write(4, 8'h3F, 64'h0000_0F0F_F0F0_0F0F);
     wait_requests_done();
     for (int code = 2; code < 4; code++) begin
       chw_mgmt_op_e op;
@@ -1268,6 +1270,10 @@ module tb_ni;
     end
     queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), '0, '0, EXPECT_AGENT,
                   64'h3, MGMT_OK);
+    for (int row = 3; row < 5; row++) begin
+      queue_request(MGMT_READ, WIN_MCAST + MGMT_ADDR_W'(row), '0, '0, EXPECT_AGENT,
+                    64'(table_model[row]), MGMT_OK);
+    end
     wait_requests_done();
     if (responses_total == 0) fail("no management response was checked");
   endtask
