@@ -549,7 +549,7 @@ whole: ``rtl/host/`` (``chw_host_axi``, ``chw_host_if``, ``chw_host_regs``,
 ``sw/chw_regs.h``, the interface document, the checkers
 ``chw_host_if_checker``, ``chw_host_stream_out_checker``,
 ``chw_top_checker``, ``chw_top_known_checker`` and ``chw_top_port_checker``,
-and the header's table for the testbench. Read in part: ``chw_pkg`` (its
+and ``dv/host/chw_regs_dpi.c``. Read in part: ``chw_pkg`` (its
 types and the address map), the specification's sections on formats, the
 network interface, the tile management agent, run control, the host leaf,
 core enable, the watchdog, the core sequencer, the management engine, the
@@ -558,18 +558,19 @@ host interface and resets, and the lines of ``chw_barrier_root``,
 read. The rest of the RTL and the other documents were not read for it.
 
 Every register and window of the header agrees with the RTL in address,
-field, width, reset value, access type and side effect, and so do the
-register and window descriptions of the documents, except for five places
-that are now corrected: the error total's crossing and ``MGMT_ERR_ABORT`` in
-the specification, and in the interface document the table read bound, the
-answer to a write to a read-only global register and the stop that also
-clears ``REG_STATUS.timeout``. The timing figures of the interface document
-(the interrupt window across a host reset, the hold after a mesh reset and
-the watchdog's count) were not worked out from the RTL. The header gained masks for the fields that had only a
-shift and macros for the fired bitmap, the accumulator slots and the inbox
-entries, and ``host_reg_map`` now compares every field of the header with the
-packed types of ``chw_pkg``. The items below were left in the RTL. Apart from
-the one under Defects, none changes what the array does at its ports.
+field and width. The register and window descriptions of the documents agree
+with it in these and in reset value, access type and side effect, except for
+five places that are now corrected: the error total's crossing and
+``MGMT_ERR_ABORT`` in the specification, and in the interface document the
+table read bound, the answer to a write to a read-only global register and
+the stop that also clears ``REG_STATUS.timeout``. The timing figures of the
+interface document (the interrupt window across a host reset, the hold after
+a mesh reset and the watchdog's count) were not worked out from the RTL. The
+header gained masks for the fields that had only a shift, and macros for the
+fired bitmap, the accumulator slots and the inbox entries. ``host_reg_map``
+now compares every field of the header with the packed types of ``chw_pkg``.
+The items below were left in the RTL. Apart from the one under Defects, none
+changes what the array does at its ports.
 
 .. list-table::
    :header-rows: 1
@@ -649,8 +650,11 @@ the one under Defects, none changes what the array does at its ports.
        see a beat taken behind the end-of-step beat. The new
        ``stream_closed_after_marker`` checks the port against the marker's
        handshake and the release. On a copy of the RTL without the marker
-       term it failed in ``host_if`` while the old check passed, and the
-       unchanged RTL passes every ``host_*`` test in both simulators. Still
+       term it failed in ``host_if`` and ``top_gating_eos_1_1`` while the old
+       check passed, and the unchanged RTL passes every ``host_*`` test,
+       ``top_gating_eos_1_1`` and ``top_mesh_reset_mgmt`` in both
+       simulators. The host testbench had the same check of its own, which
+       the top-level tests lacked. Still
        restating their line: the read address check (``chw_host_axi`` 214),
        the host bit of a request (a constant at ``chw_host_axi`` 404 and 419)
        and the interrupt check (``chw_host_regs`` 701). The stability checks
