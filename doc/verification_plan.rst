@@ -855,9 +855,7 @@ small arrays into gates.
        between them. In the first cycle after the second reset eight reads to
        other profile words of the core, so one has the held read's tag: each
        must return its own word. The run goes on, its end-of-step word has
-       count 0, and it and a clean run match the model.
-       The 1:4 run is a known failure, because the configuration writes to
-       tile (0,0) answer SLVERR. Review case 18.
+       count 0, and it and a clean run match the model. Review case 18.
      - Resets, management
      - exists
    * - ``top_mesh_reset_mgmt``
