@@ -27,3 +27,19 @@ core_inbox_clear_FILES := dv/core/core/tb_core.f
 core_inbox_clear_TOP   := tb_core
 core_inbox_clear_ARGS  := +steps=3 +inbox_word_check
 core_inbox_clear_SEED  := 4
+
+# Mesh reset first seen one cycle before, in and one cycle after the integrate start cycle, with
+# spikes in the walked buffer, and at cycles around the first event offered to the accumulators
+TESTS += core_mesh_reset_integrate
+core_mesh_reset_integrate_FILES := dv/core/core/tb_core.f
+core_mesh_reset_integrate_TOP   := tb_core
+core_mesh_reset_integrate_ARGS  := +case=mesh_reset_integrate +stall=30
+core_mesh_reset_integrate_SEED  := 6
+
+# The same cases in the learning build with learning off
+TESTS += core_mesh_reset_integrate_learning
+core_mesh_reset_integrate_learning_FILES  := dv/core/core/tb_core.f
+core_mesh_reset_integrate_learning_TOP    := tb_core
+core_mesh_reset_integrate_learning_PARAMS := LEARNING=1
+core_mesh_reset_integrate_learning_ARGS   := +case=mesh_reset_integrate +stall=30
+core_mesh_reset_integrate_learning_SEED   := 7

@@ -18,6 +18,7 @@ module tb_core;
 
   // Knobs
   string test_name;
+  string case_name;
   int unsigned seed;
   int unsigned steps;
   int unsigned stall;
@@ -169,21 +170,23 @@ module tb_core;
     return int'(sat((value * longint'(payload)) / 256, ACC_W));
   endfunction
 
-  // Integrate of step s
-  function automatic void model_integrate(input int unsigned s);
+  // Synapse events of one integrate in stream order: inbox in ascending axon order, each list in
+  // list order
+  typedef struct {
+    int unsigned target;
+    int unsigned slot;
+    int value;
+  } model_event_t;
+
+  function automatic void model_events(input int unsigned s, output model_event_t events[$]);
     int unsigned buffer;
     buffer = (s - 1) % 2;
-    model_count[CCNT_SPIKES_IN] = model_buffer_flits[buffer];
-    model_count[CCNT_COLLISIONS] = model_buffer_collisions[buffer];
-    model_buffer_flits[buffer] = 0;
-    model_buffer_collisions[buffer] = 0;
+    events = {};
     for (int unsigned a = 0; a < AXONS; a++) begin
       if (model_inbox_valid[buffer][a]) begin
         int unsigned payload;
         chw_axon_entry_t entry;
         payload = model_inbox_payload[buffer][a];
-        model_inbox_valid[buffer][a] = 0;
-        model_inbox_payload[buffer][a] = 0;
         entry = model_axon[a];
         if (entry.valid && (entry.groups != 0)) begin
           longint unsigned address;
@@ -201,27 +204,49 @@ module tb_core;
             weight_width = desc.weight_w_m1 + 1;
             for (int unsigned i = 0; i < desc.count; i++) begin
               longint unsigned bits;
-              int unsigned target;
               int unsigned delay;
-              int unsigned slot;
+              model_event_t event_entry;
               bits = get_bits(address, NEURON_W + delay_width + weight_width);
               address += NEURON_W + delay_width + weight_width;
-              target = bits % NEURONS;
-              delay  = desc.base_delay + int'((bits >> NEURON_W) % (1 << delay_width));
+              delay = desc.base_delay + int'((bits >> NEURON_W) % (1 << delay_width));
               if (delay > 15) delay = 15;
-              slot = (s + delay) % SLOTS;
-              model_acc[target][slot] = int'(sat(
-                  longint'(model_acc[target][slot]) + contribution(
-                      desc, bits >> (NEURON_W + delay_width), payload
-                  ),
-                  ACC_W
-              ));
-              model_count[CCNT_SYN_EVENTS]++;
+              event_entry.target = bits % NEURONS;
+              event_entry.slot = (s + delay) % SLOTS;
+              event_entry.value = contribution(desc, bits >> (NEURON_W + delay_width), payload);
+              events.push_back(event_entry);
             end
           end
         end
       end
     end
+  endfunction
+
+  function automatic void model_apply(input model_event_t event_entry);
+    model_acc[event_entry.target][event_entry.slot] = int'(sat(
+        longint'(model_acc[event_entry.target][event_entry.slot]) + event_entry.value, ACC_W));
+  endfunction
+
+  // The walk of integrate empties its buffer
+  function automatic void model_walk(input int unsigned s);
+    int unsigned buffer;
+    buffer = (s - 1) % 2;
+    model_count[CCNT_SPIKES_IN] = model_buffer_flits[buffer];
+    model_count[CCNT_COLLISIONS] = model_buffer_collisions[buffer];
+    model_buffer_flits[buffer] = 0;
+    model_buffer_collisions[buffer] = 0;
+    for (int unsigned a = 0; a < AXONS; a++) begin
+      model_inbox_valid[buffer][a]   = 0;
+      model_inbox_payload[buffer][a] = 0;
+    end
+  endfunction
+
+  // Integrate of step s
+  function automatic void model_integrate(input int unsigned s);
+    model_event_t events[$];
+    model_events(s, events);
+    model_walk(s);
+    foreach (events[i]) model_apply(events[i]);
+    model_count[CCNT_SYN_EVENTS] += events.size();
   endfunction
 
   // LIF update of step s, written from the update rule, with the expected flits
@@ -1052,10 +1077,13 @@ module tb_core;
   // Hands the inputs of a step to the network interface, holding back a few until the next release
   int unsigned held_back = 0;
 
+  bit hold_none = 1'b0;
+
   task automatic queue_inputs();
     int unsigned late;
     late = (step_inputs.size() > 0) ?
         $urandom_range(0, (step_inputs.size() > 3) ? 3 : step_inputs.size()) : 0;
+    if (hold_none) late = 0;
     foreach (step_inputs[i]) begin
       spike_queue.push_back(step_inputs[i]);
       model_arrive(step_inputs[i]);
@@ -1261,6 +1289,302 @@ module tb_core;
     $display("mesh reset at update start: %0d update starts", lane_starts);
   endtask
 
+  // Mesh reset around the start of integrate
+  // The core sees the flag one cycle after the pin. Raised with the release, it is first seen in
+  // the integrate start cycle. Raised a cycle earlier, it is seen with the release offered, and a
+  // cycle later in the first cycle after the start.
+  longint unsigned syn_start_cycle = 0;
+  longint unsigned reset_seen_cycle = 0;
+  longint unsigned walk_start_cycle = 0;
+  logic [2:0] reset_seen_state = '0;
+  logic reset_seen_release_valid = 1'b0;
+  logic reset_seen_q = 1'b0;
+  int unsigned reset_rises = 0;
+  int unsigned lane_start_total = 0;
+  int unsigned acc_take_total = 0;
+  int unsigned syn_start_total = 0;
+  int unsigned first_offer_latency = 0;
+  bit offer_pending = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_seq.seq_syn_start) begin
+        syn_start_cycle <= cycle;
+        offer_pending <= 1'b1;
+        syn_start_total <= syn_start_total + 1;
+      end else if (offer_pending && dut.syn_acc_valid[0]) begin
+        offer_pending <= 1'b0;
+        if ((first_offer_latency == 0) || (cycle - syn_start_cycle < first_offer_latency)) begin
+          first_offer_latency <= int'(cycle - syn_start_cycle);
+        end
+      end
+      if (dut.u_synapse.u_inbox.walk_start) walk_start_cycle <= cycle;
+      reset_seen_q <= dut.u_seq.ni_core_mesh_in_reset;
+      if (dut.u_seq.ni_core_mesh_in_reset && !reset_seen_q) begin
+        reset_rises <= reset_rises + 1;
+        reset_seen_cycle <= cycle;
+        reset_seen_state <= dut.u_seq.state_q;
+        reset_seen_release_valid <= leaf_core_release_valid;
+      end
+      if (dut.u_seq.seq_lane_start) lane_start_total <= lane_start_total + 1;
+      acc_take_total <= acc_take_total + 32'(dut.acc_syn_taken);
+    end
+  end
+
+  // Reads every accumulator word and lists each prefix of the step's events that it matches.
+  // Events of zero value change nothing, so several prefixes can match.
+  task automatic match_event_prefix(input model_event_t events[$], input string when,
+                                    output int unsigned prefixes[$]);
+    int read_acc[NEURONS][SLOTS];
+    int expected_acc[NEURONS][SLOTS];
+    bit touched[NEURONS][SLOTS];
+    int unsigned mismatches;
+    int unsigned untouched_mismatches;
+    for (int n = 0; n < NEURONS; n++) begin
+      for (int k = 0; k < 4; k++) begin
+        logic [63:0] word;
+        mgmt_read(WIN_ACC + MGMT_ADDR_W'(4 * n + k), word);
+        for (int j = 0; j < 4; j++) begin
+          read_acc[n][4*k+j] = int'($signed(word[16*j+:16]));
+          expected_acc[n][4*k+j] = model_acc[n][4*k+j];
+          touched[n][4*k+j] = 1'b0;
+        end
+      end
+    end
+    foreach (events[i]) touched[events[i].target][events[i].slot] = 1'b1;
+
+    // Slots that no event of the step reaches must hold their value from before the step
+    mismatches = 0;
+    untouched_mismatches = 0;
+    for (int n = 0; n < NEURONS; n++) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (read_acc[n][k] != expected_acc[n][k]) begin
+          if (touched[n][k]) mismatches++;
+          else untouched_mismatches++;
+        end
+      end
+    end
+    if (untouched_mismatches != 0) begin
+      fail($sformatf("%s: %0d accumulator slots that no event reaches have changed", when,
+                     untouched_mismatches));
+    end
+
+    // Apply the events one at a time in stream order
+    prefixes = {};
+    if (mismatches == 0) prefixes.push_back(0);
+    foreach (events[i]) begin
+      int unsigned target;
+      int unsigned slot;
+      target = events[i].target;
+      slot = events[i].slot;
+      if (read_acc[target][slot] == expected_acc[target][slot]) mismatches++;
+      expected_acc[target][slot] = int'(sat(longint'(expected_acc[target][slot]) +
+                                            events[i].value, ACC_W));
+      if (read_acc[target][slot] == expected_acc[target][slot]) mismatches--;
+      if (mismatches == 0) prefixes.push_back(i + 1);
+    end
+    if (prefixes.size() == 0) begin
+      fail($sformatf("%s: the accumulators hold no prefix of the step's %0d events", when,
+                     events.size()));
+    end
+  endtask
+
+  // Valid bit and payload of every inbox word against the model
+  task automatic check_inbox(input string when);
+    for (int b = 0; b < 2; b++) begin
+      for (int a = 0; a < AXONS; a++) begin
+        logic [63:0] data;
+        mgmt_read(WIN_INBOX + MGMT_ADDR_W'(4096 * b + a), data);
+        if (data[PAYLOAD_W] != model_inbox_valid[b][a]) begin
+          fail($sformatf("%s: inbox buffer %0d axon %0d valid %0d, expected %0d", when, b, a,
+                         data[PAYLOAD_W], model_inbox_valid[b][a]));
+        end else if (model_inbox_valid[b][a] &&
+                     (data[PAYLOAD_W-1:0] != PAYLOAD_W'(model_inbox_payload[b][a]))) begin
+          fail($sformatf("%s: inbox buffer %0d axon %0d payload %0d, expected %0d", when, b, a,
+                         data[PAYLOAD_W-1:0], model_inbox_payload[b][a]));
+        end
+      end
+    end
+  endtask
+
+  // One case: step 1 leaves its spikes in the buffer that step 2 walks, and the mesh resets
+  // around the release of step 2. Starved adds flits to the delivered count that never come, so
+  // that integrate is still waiting when the reset is seen.
+  task automatic mesh_reset_near_integrate(input int offset, input bit starved);
+    model_event_t events[$];
+    string when;
+    int unsigned prefixes[$];
+    int unsigned delivered;
+    int unsigned flits_before;
+    int unsigned collisions_before;
+    logic [63:0] data;
+    bit taken;
+    int unsigned lane_starts_before;
+    int unsigned acc_takes_before;
+    int unsigned syn_starts_before;
+    int unsigned rises_before;
+    int unsigned syn_starts;
+
+    when = $sformatf("mesh reset seen %0d cycles from integrate start", offset);
+    if (starved) when = {when, ", integrate waiting"};
+    if (offset > 30) fail($sformatf("%s: offset past the release window", when));
+
+    // A fresh run: init, then step 1 with every spike let through
+    init_command();
+    hold_none = 1'b1;
+    run_step(1, 1, 0, 0);
+    delivered = step_inputs.size();
+    while (spikes_taken != spikes_pushed) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Expected outcome from the model: no update, and the events of step 2 dropped from the reset
+    model_events(2, events);
+    flits_before = model_buffer_flits[1];
+    collisions_before = model_buffer_collisions[1];
+    if (events.size() == 0) fail($sformatf("%s: step 2 has no events to drop", when));
+    flit_log.delete();
+    lane_starts_before = lane_start_total;
+    acc_takes_before = acc_take_total;
+    syn_starts_before = syn_start_total;
+    rises_before = reset_rises;
+
+    // Release of step 2 with the reset raised at the offset
+    @(posedge clk);
+    if (offset < 0) begin
+      ni_core_mesh_in_reset <= 1'b1;
+      @(posedge clk);
+    end
+    leaf_core_release_valid <= 1'b1;
+    leaf_core_release <= '{
+        learn_epoch: '0,
+        learn_reward: '0,
+        kind: REL_RELEASE,
+        step: 2,
+        delivered: delivered + (starved ? 2 : 0),
+        enabled: 1'b1
+    };
+    if (offset == 0) ni_core_mesh_in_reset <= 1'b1;
+    taken = 1'b0;
+    for (int c = 1; c <= 30; c++) begin
+      @(posedge clk);
+      if (leaf_core_release_valid && core_leaf_release_ready) begin
+        taken = 1'b1;
+        leaf_core_release_valid <= 1'b0;
+      end
+      if (c == offset) ni_core_mesh_in_reset <= 1'b1;
+    end
+    ni_core_mesh_in_reset <= 1'b1;
+    repeat (30) @(posedge clk);
+
+    // A release refused in the reset stays offered, as the crossing holds it, and is taken once
+    // the core no longer sees the reset. That step then runs in full.
+    if (offset < 0) begin
+      syn_starts = syn_start_total - syn_starts_before;
+      if (taken || (syn_starts != 0)) fail($sformatf("%s: release taken in the reset", when));
+      if (reset_rises != rises_before + 1) fail($sformatf("%s: the core never saw the reset", when));
+      if ((reset_seen_state != 3'd0) || !reset_seen_release_valid) begin
+        fail($sformatf("%s: reset first seen in state %0d, release offered %0d", when,
+                       reset_seen_state, reset_seen_release_valid));
+      end
+      ni_core_mesh_in_reset <= 1'b0;
+      do @(posedge clk); while (!core_leaf_release_ready);
+      leaf_core_release_valid <= 1'b0;
+      for (int k = 0; k < CORE_COUNTERS; k++) model_count[k] = 0;
+      model_integrate(2);
+      model_update(2);
+      for (int k = 0; k < CORE_COUNTERS; k++) model_total[k] += model_count[k];
+      wait_done(2);
+      repeat (4) @(posedge clk);
+      check_flits(2);
+      check_counters(2, 1);
+      check_status(2, 1, 1);
+      check_states(when);
+      check_fired(when, 1);
+      check_accumulators(when);
+      check_inbox(when);
+      $display("%s: release refused in the reset and step 2 run after it", when);
+      hold_none = 1'b0;
+      return;
+    end
+
+    leaf_core_release_valid <= 1'b0;
+    ni_core_mesh_in_reset <= 1'b0;
+    while (dut.u_seq.state_q != 3'd0 || !dut.acc_seq_idle) @(posedge clk);
+    repeat (100) @(posedge clk);
+
+    // The reset must have met the intended cycle
+    syn_starts = syn_start_total - syn_starts_before;
+    if (reset_rises != rises_before + 1) fail($sformatf("%s: the core never saw the reset", when));
+    if (!taken || (syn_starts != 1)) begin
+      fail($sformatf("%s: release taken %0d, %0d integrate starts", when, taken, syn_starts));
+    end
+    if (reset_seen_cycle != syn_start_cycle + longint'(offset)) begin
+      fail($sformatf("%s: reset first seen %0d cycles after integrate start", when,
+                     longint'(reset_seen_cycle) - longint'(syn_start_cycle)));
+    end
+    if (starved && (walk_start_cycle <= reset_seen_cycle)) begin
+      fail($sformatf("%s: the walk started %0d cycles after integrate start, before the reset",
+                     when, longint'(walk_start_cycle) - longint'(syn_start_cycle)));
+    end
+
+    // No update, no flit, no done
+    if (lane_start_total != lane_starts_before) fail($sformatf("%s: update started", when));
+    if (flit_log.size() != 0) fail($sformatf("%s: %0d flits", when, flit_log.size()));
+    if (core_leaf_record.done) fail($sformatf("%s: record done", when));
+    check_status(2, 1, 0);
+    check_states(when);
+    check_fired(when, 1);
+
+    // Accumulators hold a prefix of the step's events. The discard holds from the cycle after the
+    // reset is first seen, and an event offered in that cycle is still taken, which the prefix
+    // allows. Within a cycle of the start no event has reached the accumulators yet, so none may
+    // be applied.
+    match_event_prefix(events, when, prefixes);
+    if ((offset <= 1) && (prefixes.size() != 0) && (prefixes[0] != 0)) begin
+      fail($sformatf("%s: %0d of %0d events applied", when, prefixes[0], events.size()));
+    end
+
+    // The walk still runs to its end and empties its buffer
+    model_walk(2);
+    check_inbox(when);
+
+    // Counters: the walk's counts, the events taken, and nothing of update. The event count must
+    // be one of the prefixes that the accumulators match.
+    for (int k = 0; k < CORE_COUNTERS; k++) model_count[k] = 0;
+    model_count[CCNT_SPIKES_IN] = flits_before;
+    model_count[CCNT_COLLISIONS] = collisions_before;
+    model_count[CCNT_SYN_EVENTS] = (prefixes.size() != 0) ? prefixes[0] : 0;
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_SYN_EVENTS), data);
+    foreach (prefixes[i]) begin
+      if (data == 64'(prefixes[i])) model_count[CCNT_SYN_EVENTS] = prefixes[i];
+    end
+    for (int k = 0; k < CORE_COUNTERS; k++) model_total[k] += model_count[k];
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_INTEGRATE_CYCLES), data);
+    model_total[CCNT_INTEGRATE_CYCLES] += int'(data);
+    for (int k = 0; k < CORE_COUNTERS; k++) begin
+      if ((k == CCNT_STALLS) || (k == CCNT_INTEGRATE_CYCLES)) continue;
+      mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + k), data);
+      if (data != 64'(model_count[k])) begin
+        fail($sformatf("%s: step counter %0d is %0d, expected %0d", when, k, data,
+                       model_count[k]));
+      end
+    end
+    for (int k = 0; k < CORE_COUNTERS; k++) begin
+      if (k == CCNT_STALLS) continue;
+      mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_TOTAL_COUNT + k), data);
+      if (data != 64'(model_total[k])) begin
+        fail($sformatf("%s: total %0d is %0d, expected %0d", when, k, data, model_total[k]));
+      end
+      // Later cases are checked from the totals read here, so one miss is reported once
+      model_total[k] = int'(data);
+    end
+
+    $display("%s: %0d of %0d events applied (%0d prefixes match), %0d taken by the accumulators",
+             when, model_count[CCNT_SYN_EVENTS], events.size(), prefixes.size(),
+             acc_take_total - acc_takes_before);
+    hold_none = 1'b0;
+  endtask
+
   // Main sequence
   initial begin
     int unsigned delivered;
@@ -1269,6 +1593,7 @@ module tb_core;
     int unsigned disabled_stop_step;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "core";
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("steps=%d", steps)) steps = 20;
     if (!$value$plusargs("stall=%d", stall)) stall = 30;
@@ -1298,6 +1623,29 @@ module tb_core;
     configure();
     check_states("after configuration");
     $display("configured: %0d lists, %0d synapse bits", list_axons.size() + 3, syn_bit_next);
+
+    if (case_name == "mesh_reset_integrate") begin
+      int unsigned latency;
+      mesh_reset_near_integrate(0, 0);
+      mesh_reset_near_integrate(-1, 0);
+      mesh_reset_near_integrate(1, 0);
+      mesh_reset_near_integrate(0, 1);
+      mesh_reset_near_integrate(1, 1);
+      mesh_reset_near_integrate(4, 1);
+
+      // Past the first offer the reset cuts the stream, and the accumulators keep a prefix of it
+      latency = first_offer_latency;
+      $display("first event offered to the accumulators %0d cycles after integrate start",
+               latency);
+      if (latency < 2) fail($sformatf("first event offered %0d cycles after start", latency));
+      for (int offset = int'(latency) - 1; offset <= int'(latency) + 2; offset++) begin
+        mesh_reset_near_integrate(offset, 0);
+      end
+      mesh_reset_near_integrate(int'(latency) + 8, 0);
+      if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+      $display("PASS %s", test_name);
+      $finish;
+    end
 
     delivered = 0;
     for (int unsigned s = 1; s <= steps; s++) begin
