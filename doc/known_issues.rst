@@ -74,7 +74,22 @@ Features not yet built
 Defects
 =======
 
-None is known to be open. The last ones found are fixed:
+One defect is open. When a mesh reset cuts an integrate short, the step's
+``CCNT_SYN_EVENTS`` and its total count every event of the walk, also those
+that were dropped and never reached the accumulators
+(``core_mesh_reset_integrate`` and ``core_mesh_reset_integrate_learning``).
+The specification defines the counter as the events taken by the accumulators,
+so it must count only the events applied before the abort, and none when the
+reset is seen at the start of integrate. The discard path in the core takes
+every offered event off the synapse engine's queue, and the engine counts that
+take. A fix would give the engine's event count the accumulators' own take,
+which is zero while the discard runs, and keep the discard's take for the
+queue alone. With that change made on a copy outside the repository, both
+tests and ``core`` passed in the simulator. The other counters of the aborted
+step, the neuron state, the fired state, the accumulators and the inbox match
+the specification in both tests.
+
+The last defects found before it are fixed:
 
 * The four-phase crossing (``chw_hs_cross``) could deliver a record twice or
   lose it when a request or an acknowledgement from before a reset of one side
@@ -437,15 +452,26 @@ Gaps in the tests
        instance reached it but a branch once per instance, so a branch that
        the mesh-edge routers never take counts as missed. The tests of the
        regression set (``make regress``) add nothing to the totals.
-   * - A mesh reset first seen in the integrate start cycle
-     - The sequencer holds back the lanes' start when it first sees a mesh
-       reset in the update start cycle (``core``, case
-       ``mesh_reset_at_update_start``). In the integrate start cycle the
-       synapse walk still starts and its events are dropped only from the
-       next cycle, when the abort is registered. Whether an event can be
-       applied in that cycle has not been analysed or tested, and
+   * - A mesh reset at a phase start is tested at the core only
+     - ``core_mesh_reset_integrate`` puts the reset on the integrate start
+       cycle and the cycles beside it, and ``core`` (case
+       ``mesh_reset_at_update_start``) on the update start cycle. No event
+       reaches the accumulators in the integrate start cycle. The first is
+       offered 12 cycles after the start in both simulators, and the discard
+       holds from the cycle after the core first sees the reset.
        ``top_reset_mesh_phases`` no longer reaches either cycle at the
        backdoor's timing.
+   * - A release held across a mesh reset
+     - By reasoning, not tested in the array. The leaf's release crossing
+       keeps an offer that reached the core side before the mesh reset, and
+       the core takes it once it no longer sees the reset
+       (``core_mesh_reset_integrate`` shows the core's side). A core that is
+       idle takes a release in the cycle it arrives, before it can see the
+       reset. It is busy only while it walks its buffer after a stop that
+       found it disabled, so a new run's release arriving in that walk,
+       followed by a mesh reset, would run a step of the aborted run after
+       the reset. Whether the host's write of a new run can reach the core
+       within that walk has not been worked out.
    * - Cases of the third design review with no test
      - No test holds ``m_axis_tready`` low across a mesh reset to see the one
        beat of the aborted run leave (case 20), sends AXI write data ahead of
@@ -547,3 +573,7 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
+   * - ``core_mesh_reset_integrate``, ``core_mesh_reset_integrate_learning``
+     - ``CCNT_SYN_EVENTS`` counts the events that a mesh reset dropped (see
+       Defects). Verilator stops at the first failed check, so its runs end
+       in the first case.

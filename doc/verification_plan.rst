@@ -321,6 +321,24 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        the sum of the steps.
      - Core, management engine
      - exists
+   * - ``core_mesh_reset_integrate``, ``core_mesh_reset_integrate_learning``
+     - A mesh reset around the release of step 2, with the spikes of step 1
+       waiting in the buffer it walks. The core first sees the reset in the
+       integrate start cycle, in the cycle after it, and in the cycle the
+       release is offered, and at 0, 1 and 4 cycles from the start with a
+       delivered count two flits above those that arrived, so that integrate is
+       still waiting when it sees the reset. Four more cases put the reset on
+       the cycles around the first event offered to the accumulators, and one 8
+       cycles after it. After each aborted step the neuron state, fired state,
+       every accumulator word, both inbox buffers, the step counters and the
+       totals are read back against the model. The accumulators must hold a
+       prefix of the step's events in stream order, none of them when the reset
+       is seen within a cycle of the start. A refused release must stay offered
+       and run its step in full once the reset ends. The second test runs the
+       learning build with learning off. Both fail on ``CCNT_SYN_EVENTS`` (see
+       Known issues).
+     - Core sequencer, synapse engine, accumulators
+     - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
        holes, bursts of every type and size, eight in flight, both streams,
