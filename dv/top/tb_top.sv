@@ -1253,6 +1253,7 @@ module tb_top;
   `include "tests_first_cycle.svh"
   `include "tests_recovery.svh"
   `include "tests_cover.svh"
+  `include "tests_host_port.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;

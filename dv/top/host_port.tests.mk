@@ -1,0 +1,26 @@
+# AXI write rates, write data ahead of its address, resets with the write data buffer full, the output
+# stream held across a mesh reset and the interrupt causes across a host reset, at the top level
+# A test names its scenario in tests_host_port.svh with +scenario=NAME in its ARGS.
+HOST_PORT_TOP_TESTS := top_axi_write_rate top_axi_data_before_address top_write_buffer_mesh_reset \
+	top_write_buffer_host_reset top_out_stream_mesh_reset top_irq_host_reset
+
+top_axi_write_rate_ARGS          := +scenario=axi_write_rate +ratio=2_3
+top_axi_write_rate_SEED          := 51
+top_axi_data_before_address_ARGS := +scenario=axi_data_before_address +ratio=2_3
+top_axi_data_before_address_SEED := 52
+
+# At 1:4 the core serves its requests more slowly than the port takes beats, so the tags run out
+top_write_buffer_mesh_reset_ARGS := +scenario=write_buffer_mesh_reset +ratio=1_4
+top_write_buffer_mesh_reset_SEED := 53
+top_write_buffer_host_reset_ARGS := +scenario=write_buffer_host_reset +ratio=1_4
+top_write_buffer_host_reset_SEED := 54
+
+top_out_stream_mesh_reset_ARGS := +scenario=out_stream_mesh_reset +ratio=2_3
+top_out_stream_mesh_reset_SEED := 55
+top_irq_host_reset_ARGS        := +scenario=irq_host_reset +ratio=2_3
+top_irq_host_reset_SEED        := 56
+
+# Registration on the top-level testbench, deferred because top.tests.mk may be read later
+TESTS += $(HOST_PORT_TOP_TESTS)
+$(foreach test,$(HOST_PORT_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
+$(foreach test,$(HOST_PORT_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
