@@ -164,6 +164,7 @@
     longint tile_span;
     longint address_gap;
     longint data_gap;
+    string miss = "";
     int x = 1;
     int y = 0;
 
@@ -186,9 +187,11 @@
     span = port_w_cycles[15] - port_w_cycles[0] + 1;
     $display("%s: 16 register beats taken in %0d host cycles, address at cycle %0d, first beat at %0d", test_name,
              span, port_aw_cycles[0], port_w_cycles[0]);
-    if (span != 16) report_error($sformatf("16 register beats took %0d host cycles", span));
-    $display("FIGURE top_axi_write_beats_per_cycle %0.3f beats/cycle target == 1.0%s", 16.0 / real'(span),
-             span == 16 ? "" : " MISS");
+    if (span != 16) begin
+      report_error($sformatf("16 register beats took %0d host cycles", span));
+      miss = " MISS";
+    end
+    $display("FIGURE top_axi_write_beats_per_cycle %0.3f beats/cycle target == 1.0%s", 16.0 / real'(span), miss);
 
     // Two register bursts back to back, which wait for no tag
     port_clear_monitor();
