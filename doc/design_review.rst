@@ -406,9 +406,7 @@ reset or first-cycle case that the changed plan gets right.
        most one spike beat of the aborted run still leaves, and a host that
        counts the next run's first step takes it before it writes
        ``REG_RUN``.
-     - No test yet. ``top_mesh_reset_mgmt`` and ``top_reset_mesh_phases`` reset
-       the mesh in mid-run, but the documents name no test that holds
-       ``m_axis_tready`` low across the reset.
+     - ``top_out_stream_mesh_reset``.
    * - 21
      - A core side has dropped its flush request after the mesh side answered
        step 2, and waits for that acknowledgement to drop. The mesh side is
@@ -502,8 +500,7 @@ reset or first-cycle case that the changed plan gets right.
        which AXI allows because ``s_axi_awready`` does not wait for
        ``s_axi_wvalid``. The beat is taken in the next cycle and passes the
        empty buffer in that cycle.
-     - No test yet. ``host_if`` runs bursts of every type and size, but the
-       documents do not say that it sends data ahead of the address.
+     - ``top_axi_data_before_address``.
    * - 29
      - The write data buffer holds two beats of a tile burst, waiting for a
        tag, when the mesh resets, and again when the host resets.
@@ -512,8 +509,7 @@ reset or first-cycle case that the changed plan gets right.
        and the burst answers SLVERR if any beat was refused. In a host reset
        every ready and valid is low and the beats are lost, which needs the
        master reset with the slave, as for any AXI slave.
-     - No test yet with the buffer full at the reset. ``host_if`` runs host,
-       mesh and array resets with eight accesses in flight.
+     - ``top_write_buffer_mesh_reset``, ``top_write_buffer_host_reset``.
    * - 30
      - The tile agent makes a multicast table write, and a flit looks up the
        same row in the next mesh cycle, while the write is still in the NI's

@@ -428,11 +428,6 @@ Gaps in the tests
      - ``make netlist-smoke`` compares rasters, state and every answer with
        the model, but the per-router delivery monitor needs the RTL's
        router.
-   * - Interrupts across a host reset are tested at the host unit only
-     - ``host_irq_across_reset`` drives a root model that holds the snapshot
-       it offers until it is taken, as ``chw_barrier_root`` does, and this is
-       what lets a run end inside the host reset set its cause. No top-level
-       test resets the host around the end of a run.
    * - Coverage counts branches per instance
      - ``make coverage`` takes its totals from ``lcov`` on the files that
        ``verilator_coverage`` writes, which counts a line once when any
@@ -448,23 +443,31 @@ Gaps in the tests
        applied in that cycle has not been analysed or tested, and
        ``top_reset_mesh_phases`` no longer reaches either cycle at the
        backdoor's timing.
-   * - Cases of the third design review with no test
-     - No test holds ``m_axis_tready`` low across a mesh reset to see the one
-       beat of the aborted run leave (case 20), sends AXI write data ahead of
-       its address, or resets the mesh or the host while the write data
-       buffer is full (cases 28 and 29). The FIFO's in-reset outputs follow
-       the two-equal-samples rule (case 21), which only the undecided
-       ``async_fifo/prove_any`` would check, because simulation produces no
-       late synchronizer bit.
+   * - A case of the third design review with no test
+     - The FIFO's in-reset outputs follow the two-equal-samples rule (case
+       21), which only the undecided ``async_fifo/prove_any`` would check,
+       because simulation produces no late synchronizer bit.
    * - ``chw_clock_gate`` has no test
      - The wrapper is instantiated nowhere yet, and coverage excludes it for
        that reason.
-   * - No test measures the AXI write rates
-     - That a burst's write data still passes one beat a host cycle, and that
-       the next write address is taken as early as before the write data
-       buffer, rests on reasoning and on the buffer checker's cover point of
-       four transfers in a row (hit in ``host_if`` and
-       ``host_wrap_lengths``). No test gives a figure for either.
+   * - The next write address has no bound to test
+     - The Interface document gives no cycle count for taking the next write
+       address, so ``top_axi_write_rate`` prints it and holds it to no
+       bound. With the next address offered as soon as the last one was
+       taken, the second of two 16-beat register bursts had its address taken
+       1 host cycle after the first burst's last beat and its first beat 2
+       cycles after it, so such bursts pass 16 beats in 18 host cycles.
+       Between two synapse bursts it was 12 and 13 cycles, because the last
+       beats wait for tags. The rate of one beat a cycle within a burst is
+       held only on the global registers, which take no tag. Sixteen synapse
+       beats took 56 host cycles at 2:3. All figures are the same in both
+       simulators (``top_axi_write_rate`` in ``make test``).
+   * - A run's end in the last cycles before a host reset
+     - A cause from the last 16 mesh cycles plus 16 host cycles before
+       ``rst_host_n`` falls may either be cleared with the reset or set after
+       it. ``top_irq_host_reset`` ends runs and watchdogs inside the reset,
+       after it and 300 host cycles before it, but not in that window, where
+       the only check would be that the cause is not raised twice.
 
 Review findings not yet fixed
 =============================

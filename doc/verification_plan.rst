@@ -933,6 +933,68 @@ small arrays into gates.
        ``CCNT_UPDATE_CYCLES``.
      - Synapse and update targets
      - exists
+   * - ``top_axi_write_rate``
+     - The AXI write channel driven with its valids held high and
+       ``s_axi_bready`` high. An INCR burst of 16 beats with no strobe to the
+       global registers must pass one beat a host cycle
+       (``FIGURE top_axi_write_beats_per_cycle``, target == 1.0), answer
+       DECERR for its two beats past ``REG_STEPS_LEFT`` and leave
+       ``REG_WATCHDOG`` and ``REG_IRQ_ENABLE`` as they were. Two such bursts back to back, and 16 and twice 16 beats to a
+       synapse memory, print the beat rate and the host cycles from a burst's
+       last beat to the next address and to the next beat, with no bound,
+       since the Interface document gives none and tile beats wait for tags.
+       Throughout, ``s_axi_wready`` may be high only while a taken address
+       has beats to come, and no beat may be taken in its address's cycle or
+       before it.
+     - Interface
+     - exists
+   * - ``top_axi_data_before_address``
+     - Synapse bursts of 1, 4, 16 and 2 beats whose data is offered 0, 1, 3
+       and 20 host cycles ahead of the address, and a register write and a
+       state burst whose data all goes out 8 cycles ahead of the first
+       address. ``s_axi_wready`` stays low until each address is taken, every
+       burst answers OKAY, and the words read back as the model has them. A
+       clean run follows. Review case 28.
+     - Interface
+     - exists
+   * - ``top_write_buffer_mesh_reset``, ``top_write_buffer_host_reset``
+     - At 1:4 a burst of 64 beats to core (1,1)'s synapse memory runs out of
+       tags, and the reset falls once ``s_axi_wready`` has been low for three
+       cycles with a beat offered. In the mesh reset every beat is still
+       taken and the burst answers SLVERR. In the host reset the burst gets
+       no response and nothing answers for 300 host cycles,
+       ``REG_STATUS.draining`` clears and the global registers read their
+       reset values. After either, every
+       word of the burst holds its old value or the written one, and the
+       last beat taken before the reset and every later one hold the old
+       value. The mesh reset leaves step 0, no abort cause and every enable 0.
+       A burst written and read back and a clean run follow. Review case 29.
+     - Resets, interface
+     - exists
+   * - ``top_out_stream_mesh_reset``
+     - A network with many spikes to the host, run one step at a time until
+       a step sends at least three. ``m_axis_tready`` is held low from before
+       that step's run, and the mesh is reset with the step stuck. The
+       offered beat must stay offered and unchanged in the reset and after
+       it, the abort cause and ``REG_STATUS.aborted`` must be set, and once
+       ``m_axis_tready`` rises exactly that one beat leaves in 3,000 host
+       cycles and in the array reset after them. A clean run then checks the
+       output stream against the model. Review case 20.
+     - Resets, interface
+     - exists
+   * - ``top_irq_host_reset``
+     - Host resets around the ends of runs, with the causes read before
+       ``REG_IRQ_ENABLE`` is written again and ``irq`` following the enable
+       and the clear. A step held open by its withheld end-of-step marker and
+       a run of four steps with gating off that ends inside a reset three
+       times its length must each set ``run_done``. A run ended, and a
+       watchdog expired, 300 host cycles before the reset must leave no cause
+       (the latter's run ends after the reset, so ``run_done`` alone). A
+       watchdog that expires inside a 4,000-cycle reset, on a step held open
+       by a unicast spike with a wrong count, must set ``timeout`` alone, and
+       an array reset then sets ``abort``.
+     - Interrupt, resets
+     - exists
    * - ``top_saturation_refractory``
      - Current at both rails in the step in which the refractory period
        expires, voltage at both rails in the next, accumulators at both rails,
