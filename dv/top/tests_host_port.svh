@@ -325,6 +325,56 @@
     $display("%s: %0d beats taken before the reset, %0d of them landed", what, taken, landed);
   endtask
 
+  // Write data offered with its address held back, and the reset 20 cycles into it. The slave takes no
+  // beat before the address, so nothing is buffered. After a mesh reset the same beats, still offered,
+  // go with their address to the router counters, which answer OKAY and ignore writes. A host reset
+  // takes the master down with the slave, so its beats are dropped.
+  task automatic port_reset_before_address(input bit host_domain);
+    port_clear_monitor();
+    port_bursts.delete();
+    port_bursts.push_back(port_burst(tile_address(0, 0, WIN_ROUTER_COUNT), 4));
+    port_watch = 1'b1;
+    port_lead = -60;
+    port_abort = 1'b0;
+    fork
+      port_drive_writes();
+      begin
+        repeat (20) @(posedge clk_host);
+        @(negedge clk_host);
+        if (port_w_taken != 0) report_error($sformatf("%0d beats taken before their address", port_w_taken));
+        if (host_domain) begin
+          sample_reset(2, 0);
+          port_abort = 1'b1;
+          rst_host_n = 1'b0;
+          model_host_reset();
+          shadow_host_reset();
+          repeat (20) @(posedge clk_host);
+          rst_host_n = 1'b1;
+        end else begin
+          sample_reset(1, 0);
+          rst_mesh_n = 1'b0;
+          repeat (30) @(posedge clk_host);
+          @(posedge clk_mesh);
+          rst_mesh_n = 1'b1;
+        end
+      end
+    join
+    port_abort = 1'b0;
+    port_watch = 1'b0;
+    if (host_domain) begin
+      if (port_w_taken != 0) report_error($sformatf("%0d beats taken across the host reset", port_w_taken));
+      repeat (50) @(posedge clk_host);
+      if (s_axi_bvalid) report_error("a write response after the host reset with no address sent");
+      port_restore_host();
+    end else begin
+      port_check_order("data ahead across the mesh reset", 0);
+      if (port_resps.size() != 1 || port_resps[0] != AXI_RESP_OKAY)
+        report_error($sformatf("router counter burst after the mesh reset answers %0d, expected OKAY",
+                               port_resps.size() != 0 ? port_resps[0] : 2'bxx));
+      array_reset_and_reload();
+    end
+  endtask
+
   task automatic test_write_buffer_reset(input bit host_domain);
     int x = 1;
     int y = 1;
@@ -335,6 +385,7 @@
     string what = host_domain ? "host reset" : "mesh reset";
 
     clean_run(0, 1, 1'b1);
+    port_reset_before_address(host_domain);
     for (int i = 0; i < PORT_RESET_BEATS; i++) begin
       longint word;
       void'(model_read(x, y, WIN_SYNAPSE + PORT_RESET_WORD + i, word));
