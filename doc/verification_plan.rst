@@ -958,17 +958,20 @@ small arrays into gates.
      - Interface
      - exists
    * - ``top_write_buffer_mesh_reset``, ``top_write_buffer_host_reset``
-     - At 1:4 a burst of 64 beats to core (1,1)'s synapse memory runs out of
-       tags, and the reset falls once ``s_axi_wready`` has been low for three
-       cycles with a beat offered. In the mesh reset every beat is still
-       taken and the burst answers SLVERR. In the host reset the burst gets
-       no response and nothing answers for 300 host cycles,
-       ``REG_STATUS.draining`` clears and the global registers read their
-       reset values. After either, every
-       word of the burst holds its old value or the written one, and the
-       last beat taken before the reset and every later one hold the old
-       value. The mesh reset leaves step 0, no abort cause and every enable 0.
-       A burst written and read back and a clean run follow. Review case 29.
+     - First, write data is offered with its address held back and the reset
+       falls 20 cycles into it: no beat may be taken before the address, and
+       after a mesh reset the same beats go with their address to the router
+       counters and answer OKAY. Then at 1:4 a burst of 64 beats to core
+       (1,1)'s synapse memory runs out of tags, and the reset falls once
+       ``s_axi_wready`` has been low for three cycles with a beat offered. In
+       the mesh reset every beat is still taken and the burst answers SLVERR.
+       In the host reset the burst gets no response and nothing answers for 300
+       host cycles, ``REG_STATUS.draining`` clears and the global registers
+       read their reset values. After either, every word of the burst holds its
+       old value or the written one, and the last beat taken before the reset
+       and every later one hold the old value. The mesh reset leaves step 0, no
+       abort cause and every enable 0. A burst written and read back and a
+       clean run follow. Review case 29.
      - Resets, interface
      - exists
    * - ``top_out_stream_mesh_reset``
