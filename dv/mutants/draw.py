@@ -32,9 +32,9 @@ UNITS = [
     ("router", ["rtl/mesh/chw_router*.sv", "rtl/mesh/chw_rr_arbiter.sv"], ["router_*"]),
     ("ni", ["rtl/mesh/chw_ni.sv", "rtl/mesh/chw_ni_*.sv", "rtl/mesh/chw_tile_mgmt.sv"], ["ni_*"]),
     ("barrier", ["rtl/mesh/chw_barrier_*.sv"], ["barrier_*"]),
-    # A top-level test takes minutes, so one ratio stands for all of them here
-    ("host", ["rtl/host/*.sv"], ["host_*", "top_ratio_2_3"]),
-    ("top", ["rtl/top/*.sv"], ["top_ratio_2_3"]),
+    # A top-level test takes minutes, so one short run, its memories loaded by backdoor, stands for all of them here
+    ("host", ["rtl/host/*.sv"], ["host_*", "top_ratio_1_1"]),
+    ("top", ["rtl/top/*.sv"], ["top_ratio_1_1"]),
 ]
 
 # The package holds no logic, and the macro and clock gate models are replaced in synthesis.

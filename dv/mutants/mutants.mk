@@ -14,7 +14,7 @@ MUTANT_UNITS   ?=
 MUTANT_BUILD_CHECK := $(VERILATOR) --lint-only --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps
 
-MUTANT_RUN = dv/mutants/run.sh mutant --table $(MUTANT_TABLE) --sim $(MUTANT_SIM) \
+MUTANT_RUN = dv/mutants/run.sh mutant --table $(MUTANT_TABLE) --sim $(MUTANT_SIM) --seconds $(TEST_SECONDS) \
 	--timeout $(MUTANT_TIMEOUT) --build-check "$(MUTANT_BUILD_CHECK)"
 MUTANT_IDS   = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" 2> /dev/null)
 MUTANT_TESTS = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --tests 1 2> /dev/null)

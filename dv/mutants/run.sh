@@ -3,7 +3,8 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 mutant --id ID --table T --dir D --sim S --timeout SECONDS --build-check CMD [--tests 'N..'] [--keep 1]" >&2
+  echo "usage: $0 mutant --id ID --table T --dir D --sim S --timeout SECONDS --build-check CMD [--tests 'N..']" >&2
+  echo "         [--seconds FILE] [--keep 1]" >&2
   echo "       $0 list --table T --units 'U..' [--tests 1]" >&2
   echo "       $0 summary --table T --waivers W --units 'U..' --dir D" >&2
   exit 2
@@ -13,7 +14,7 @@ usage() {
 mode=$1
 shift
 
-id= table= dir= sim= timeout_s= build_check= tests= keep=0 units= waivers=
+id= table= dir= sim= timeout_s= build_check= tests= keep=0 units= waivers= seconds_table=
 while [ $# -gt 0 ]; do
   [ $# -ge 2 ] || usage
   case $1 in
@@ -27,6 +28,7 @@ while [ $# -gt 0 ]; do
     --keep) keep=$2 ;;
     --units) units=$2 ;;
     --waivers) waivers=$2 ;;
+    --seconds) seconds_table=$2 ;;
     *) usage ;;
   esac
   shift 2
@@ -66,6 +68,49 @@ write_outcome() {
     rm -rf "$tree"
   fi
   exit 0
+}
+
+# Tests in the simulator under make test, within a wall-clock limit
+run_tests() {
+  timeout "$2" make -C "$tree" --no-print-directory test TESTS="$1" TEST_SIMULATORS="$sim" \
+    TEST_TIMEOUT="$timeout_s" BUILD=build >> "$dir/logs/test.log" 2>&1
+}
+
+# Tests by their seconds in the simulator, as the time table gives them, with unknown ones last
+shortest_first() {
+  if [ -z "$seconds_table" ] || [ ! -f "$seconds_table" ]; then
+    echo "$1"
+    return 0
+  fi
+  echo "$1" | tr ' ' '\n' | awk -v sim="$sim" '
+    FNR == NR { if (!/^#/ && NF == 3 && $1 == sim) seconds[$2] = $3; next }
+    NF { print (($1 in seconds) ? seconds[$1] : 1e9), ++n, $1 }' "$seconds_table" - \
+    | sort -k1,1n -k2,2n | cut -d ' ' -f 3
+}
+
+# Killed when a test reports a failure; a time-out or a build failure decides nothing
+judge() {
+  local name=$1 result status reason log
+  result=$tree/build/test/$sim/$name/result
+  log=$tree/build/test/$sim/$name/run.log
+  [ -f "$log" ] && head -n 1000 "$log" > "$dir/logs/$name.log"
+  if [ ! -f "$result" ]; then
+    undecided="$undecided $name: no result;"
+    return 0
+  fi
+  IFS=$'\t' read -r status _ _ _ reason < "$result"
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+  elif [[ $reason == "timed out"* ]]; then
+    undecided="$undecided $name: time-out;"
+  elif [[ $reason == "build "* ]] || [[ $reason == "no build status"* ]]; then
+    undecided="$undecided $name: build error;"
+  elif [[ $reason == "no 'PASS $name' line" ]] || { [ -f "$log" ] && grep -q -E "$TEST_ERROR_RE" "$log"; }; then
+    [ -n "$killed" ] || first_reason=$reason
+    killed="$killed $name"
+  else
+    undecided="$undecided $name: $reason;"
+  fi
 }
 
 mutant() {
@@ -132,38 +177,32 @@ mutant() {
     fi
   done <<< "$builds"
 
-  # The tests, in one simulator, within the wall-clock limit
-  local rc=0
-  timeout "$timeout_s" make -C "$tree" --no-print-directory test TESTS="$test_list" TEST_SIMULATORS="$sim" \
-    TEST_TIMEOUT="$timeout_s" BUILD=build > "$dir/logs/test.log" 2>&1 || rc=$?
-  if [ "$rc" -eq 124 ]; then
-    write_outcome "time-out" "the tests took over $timeout_s s"
+  # The baseline runs every test at once on the make jobs it is given
+  local name rc=0 killed= undecided= passed=0 first_reason= remaining deadline=$((SECONDS + timeout_s))
+  if [ "$id" = base ]; then
+    run_tests "$test_list" "$timeout_s" || rc=$?
+    if [ "$rc" -eq 124 ]; then
+      write_outcome "time-out" "the tests took over $timeout_s s"
+    fi
+    for name in $test_list; do
+      judge "$name"
+    done
   fi
 
-  # Killed when one test reports a failure; a time-out or a build failure decides nothing
-  local name result status reason log killed= undecided= passed=0 first_reason=
-  for name in $test_list; do
-    result=$tree/build/test/$sim/$name/result
-    log=$tree/build/test/$sim/$name/run.log
-    [ -f "$log" ] && head -n 1000 "$log" > "$dir/logs/$name.log"
-    if [ ! -f "$result" ]; then
-      undecided="$undecided $name: no result;"
-      continue
-    fi
-    IFS=$'\t' read -r status _ _ _ reason < "$result"
-    if [ "$status" = PASS ]; then
-      passed=$((passed + 1))
-    elif [[ $reason == "timed out"* ]]; then
-      undecided="$undecided $name: time-out;"
-    elif [[ $reason == "build "* ]] || [[ $reason == "no build status"* ]]; then
-      undecided="$undecided $name: build error;"
-    elif [[ $reason == "no 'PASS $name' line" ]] || { [ -f "$log" ] && grep -q -E "$TEST_ERROR_RE" "$log"; }; then
-      [ -n "$killed" ] || first_reason=$reason
-      killed="$killed $name"
-    else
-      undecided="$undecided $name: $reason;"
-    fi
-  done
+  # A row runs its tests one at a time, shortest first, and stops at the first that fails
+  if [ "$id" != base ]; then
+    for name in $(shortest_first "$test_list"); do
+      remaining=$((deadline - SECONDS))
+      [ "$remaining" -gt 0 ] || write_outcome "time-out" "the tests took over $timeout_s s"
+      rc=0
+      run_tests "$name" "$remaining" || rc=$?
+      if [ "$rc" -eq 124 ]; then
+        write_outcome "time-out" "the tests took over $timeout_s s"
+      fi
+      judge "$name"
+      [ -z "$killed" ] || break
+    done
+  fi
 
   if [ "$id" = base ]; then
     if [ -z "$killed" ] && [ -z "$undecided" ]; then
