@@ -115,6 +115,11 @@ REGRESS_FORMAL_TIME_LIMIT ?= 3600
 # the 8x8 barrier testbench alone. Each build compiles on half the make jobs,
 # because the two top-level builds start together and hold up their tests.
 #
+# Verilator drops its own -j when it finds make's jobserver in MAKEFLAGS, and
+# its make then takes only the job slots that are free. make test fills every
+# slot from the start, so each build compiled its files one at a time. The
+# build command clears MAKEFLAGS, so that --build-jobs holds.
+#
 # Verilator inlines every task that a testbench's initial block calls into one
 # function, 57,000 lines in the learning core testbench, and gcc's points-to
 # analysis took 206 of the 320 s that file took at -O1. Without it
@@ -251,7 +256,7 @@ test-seconds:
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE
 	@dv/run_tests.sh build --dir $$(@D) --files "$($(1)_FILES)" --top "$($(1)_TOP)" --timeout $(BUILD_TIMEOUT) \
-	  --command "$(VERILATOR_TEST) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim \
+	  --command "MAKEFLAGS= $(VERILATOR_TEST) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim \
 	  --top-module $($(1)_TOP) \
 	  $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
 
