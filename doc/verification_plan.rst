@@ -1260,10 +1260,14 @@ mux inputs, change a logical operator). The table of old text, new text and the
 test that should catch each one is committed before any run, a row leaves it
 only if it does not build or its line is gone, and later draws only add rows.
 
-Each mutant is applied to a copy of the RTL and run against its test. A
-survivor gets a new test, or is shown equivalent with eqy or mcy, and at most
-two are waived, each with its reason. A unit's share of the thirty joins CI in
-the landing where its own tests first pass. The drawing script, the runner and
+Each mutant is applied to a copy of the RTL and run against its tests, one at
+a time and shortest first, until one of them fails, so a survivor has passed
+every test of its row. The host and top rows name ``top_ratio_1_1``, whose
+memories are loaded by backdoor, in place of the drawn ``top_ratio_2_3``, and
+``make mutant-<id>`` with that test alone killed each of them. A survivor gets
+a new test, or is shown equivalent with eqy or mcy, and at most two are
+waived, each with its reason. A unit's share of the thirty joins CI in the
+landing where its own tests first pass. The drawing script, the runner and
 ``make mutants`` exist.
 
 Rows m41 to m44 were chosen by hand for the credit return of the router's
@@ -1534,12 +1538,13 @@ seconds. It was not measured by a whole ``.ci/run``.
      - about 150
      - 48 s alone in the last run. Its four builds now run in parallel.
    * - Top-level Verilator builds
-     - about 1,600
-     - Two builds of about 800 s of processor time each, estimated from the
-       inference build above, whose last 114 files got 0.37 of a core on
-       average. The longest file, the initial block of ``tb_top.sv``, and
-       Verilator's 43 s of processor time before it keep a build above about
-       three minutes however many jobs it has.
+     - about 1,100
+     - The commands of the inference and learning builds, run on their own on
+       three jobs, took 425 s and 558 s of processor time (264 s and 320 s
+       elapsed), about 30 s of each Verilator's and the rest gcc's. The
+       longest file, the initial block of ``tb_top.sv``, and Verilator's time
+       before it keep a build above about two and a half minutes however many
+       jobs it has.
    * - Unit builds and runs
      - about 2,900
      - ``make test`` of the unit tests alone (``TEST_FRAGMENTS`` without
@@ -1549,16 +1554,19 @@ seconds. It was not measured by a whole ``.ci/run``.
        configuration file while it was being edited, passed when run again. The last run's unit builds took 3,082 s of elapsed
        time on four jobs each, and their runs 791 s.
    * - ``make formal``, ``make elab``, ``make mutants``
-     - about 3,900
-     - The last run's 769 s, 97 s and 1,274 s on two jobs each.
-       ``async_fifo/prove_any`` alone runs to its 600 s limit.
+     - about 2,400
+     - The last run's 769 s and 97 s on two jobs each for the proofs and
+       elab. ``make mutants JOBS=2`` took 343 s on its own, with each row
+       stopping at its first kill, against 917 s for the earlier runner on
+       the same machine. ``async_fifo/prove_any`` alone runs to its 600 s
+       limit.
    * - Top-level runs
      - 26,467 in the last run
      - Verilator 13,773 s and the simulator 12,694 s over 98 runs.
 
-Everything but the top-level runs comes to about 8,550 core-seconds. With the
+Everything but the top-level runs comes to about 6,550 core-seconds. With the
 cores kept about 80% busy, the half hour on eight cores then leaves about
-3,000 core-seconds for the top-level runs that ``make test`` keeps, and two
-hours on two cores about 5,000. No top-level run should take more than about
+5,000 core-seconds for the top-level runs that ``make test`` keeps, and two
+hours on two cores about 7,000. No top-level run should take more than about
 15 minutes, so that a top-level build and its longest run stay inside the half
 hour. The rest belong in ``REGRESS_TESTS``.
