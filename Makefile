@@ -117,7 +117,7 @@ REGRESS_FORMAL_TIME_LIMIT ?= 3600
 #
 # Verilator drops its own -j when it finds make's jobserver in MAKEFLAGS, and
 # its make then takes only the job slots that are free. make test fills every
-# slot from the start, so each build compiled its files one at a time. The
+# slot from the start, so a build would compile its files one at a time. The
 # build command clears MAKEFLAGS, so that --build-jobs holds.
 #
 # Verilator inlines every task that a testbench's initial block calls into one
