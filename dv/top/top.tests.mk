@@ -12,8 +12,8 @@ TOP_TIMEOUT  := 1800
 # Core to mesh clock ratios
 # Four steps take every check once with the neuron state dumped after the fourth, and the final
 # checks read every memory, so a longer run adds time and no kind of check. The 2:3 run keeps its
-# eight steps, because the top and host mutants are killed by it, and configures and reads back
-# through the window. The 1:1 run has low thresholds, so neurons of nearly every profile fire.
+# eight steps and configures and reads back through the window, so one random network of the
+# inference build takes the AXI path. The 1:1 run has low thresholds, so neurons of nearly every profile fire.
 TESTS += top_ratio_1_4 top_ratio_1_3 top_ratio_2_3 top_ratio_1_1
 top_ratio_1_4_ARGS := +ratio=1_4 +steps=4
 top_ratio_1_3_ARGS := +ratio=1_3 +steps=4
