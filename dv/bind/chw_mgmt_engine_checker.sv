@@ -50,12 +50,10 @@ module chw_mgmt_engine_checker
       ni_core_mesh_in_reset || (core_ni_rsp_valid && $stable(core_ni_rsp)))
   else $error("response withdrawn or changed before it was taken");
 
-  a_response_source_blank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      core_ni_rsp_valid |-> (core_ni_rsp.src_x == '0) && (core_ni_rsp.src_y == '0));
-
   // Exactly one response per request, and a request only with room for its response
   logic outstanding_q;
+  logic open_generation_q;
+  logic [TAG_W-1:0] open_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,6 +64,21 @@ module chw_mgmt_engine_checker
       outstanding_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (ni_core_req_valid && core_ni_req_ready) begin
+      open_generation_q <= ni_core_req.generation;
+      open_tag_q <= ni_core_req.tag;
+    end
+  end
+
+  // The response carries the tag and generation of the request it answers, and leaves the source
+  // fields to the tile agent
+  a_response_answers_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_ni_rsp_valid |-> (core_ni_rsp.generation == open_generation_q) &&
+      (core_ni_rsp.tag == open_tag_q) && (core_ni_rsp.src_x == '0) && (core_ni_rsp.src_y == '0))
+  else $error("response tag %0d does not answer the open request's %0d", core_ni_rsp.tag, open_tag_q);
 
   a_take_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,11 +11,14 @@ module chw_ni_checker
 ) (
     input logic                     clk_mesh,
     input logic                     rst_mesh_n,
+    input logic       [COORD_W-1:0] tile_x,
+    input logic       [COORD_W-1:0] tile_y,
     input logic                     router_ni_valid,
     input logic       [   VC_W-1:0] router_ni_vc,
     input logic       [    VCS-1:0] ni_router_credit,
     input logic                     ni_router_valid,
     input logic       [   VC_W-1:0] ni_router_vc,
+    input chw_flit_t                ni_router_flit,
     input logic       [    VCS-1:0] router_ni_credit,
     input logic                     node_ni_parity,
     input logic                     node_ni_clear,
@@ -170,9 +173,17 @@ module chw_ni_checker
         !(router_ni_valid && router_ni_vc == VC_W'(VC_RSP)))
     else $error("ni checker: response sent toward a tile");
 
+    // A tile sends no request, and every management flit it sends is a response for the host
+    // that names this tile as its source
+    chw_mgmt_rsp_t sent_rsp;
+
+    assign sent_rsp = chw_mgmt_rsp_t'(ni_router_flit.body[$bits(chw_mgmt_rsp_t)-1:0]);
+
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-        !(ni_router_valid && ni_router_vc == VC_W'(VC_REQ)))
-    else $error("ni checker: request sent by a tile");
+        ni_router_valid && (ni_router_vc != VC_W'(VC_SPIKE)) |->
+        (ni_router_vc == VC_W'(VC_RSP)) && (ni_router_flit.route == unicast_route('0, '0, 1'b1)) &&
+        (sent_rsp.src_x == tile_x) && (sent_rsp.src_y == tile_y))
+    else $error("ni checker: management flit of a tile that is not its response to the host");
   end
 
   // Output link
