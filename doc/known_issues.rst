@@ -473,169 +473,181 @@ A read of the router, barrier, neuron, accumulator, emitter, sequencer,
 management, learning-trace and top files, with their checkers, found some of
 the items below. A second read covered the core top, the synapse engine with
 its inbox, fetch, row buffer, unpacker, extract and contribution stages, the
-network interface with its input buffer and tile agent, and the common units
-(package, synchronizers, clock gate, RAM wrappers and two-entry buffer), with
-their checkers. The learning engine, sweep and row cache, the FIFO and the
-handshake crossing were only skimmed in that read. Both reads left the items
-below, heaviest first. None changes what the block does, because every pair
-of widths that should agree does agree at the package's values.
+network interface with its input buffer and tile agent, and the common units,
+with their checkers (of the FIFO's checker, its first half). The learning
+engine, sweep and row cache were read only in part in that read, and the pre
+traces not at all. The RTL was held unchanged during the second read for a
+full synthesis and layout run, so its rows give the fix still to be made.
+The rows stand heaviest first. None changes what the block does, because
+every pair of widths that should agree does agree at the package's values.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Finding
-     - Reason it is left
+     - Reason it is left, or the fix
    * - The inbox's word index is sized by its bit select
-     - ``chw_inbox`` (lines 10-11, 49, 73-74, 119, 224, 331-332) sizes the walked
-       word number and ``inbox_learn_word_index`` with ``WORD_SEL_W``, the bit
-       select within a 64-bit word. They agree only because ``AXONS`` / 64 is
-       64, and ``chw_core`` (134-135) and ``chw_synapse_engine`` (69-70) repeat
-       it as ``[AXON_W-7:0]`` and ``[63:0]``. The fix is a word index of
-       ``$clog2(AXONS / 64)`` bits in the package, beside the bit select.
+     - ``chw_inbox`` (10-11, 49, 73-74, 119, 224, 331-332) sizes the word
+       number with ``WORD_SEL_W``, the bit select in a word, which agrees only
+       because ``AXONS`` / 64 is 64, and ``chw_core`` (134-135) and
+       ``chw_synapse_engine`` (69-70) repeat it as ``[AXON_W-7:0]``. The fix is
+       a package width of ``$clog2(AXONS / 64)``.
    * - The sweep's new weight field is typed as a trace
      - ``sweep_cache_field`` is ``[TRACE_W-1:0]`` in ``chw_learn_sweep`` (67),
-       ``chw_learn_cache`` (29) and ``chw_learning_engine`` (150) but carries
-       a weight field, so it should be ``WEIGHT_MAX_W`` wide. Both are 8 today.
+       ``chw_learn_cache`` (29) and ``chw_learning_engine`` (150), but it
+       carries a weight field and should be ``WEIGHT_MAX_W`` wide. Both are 8
+       today.
    * - Request registers of the management engine are not reset
-     - ``unit_q``, ``offset_q``, ``error_q``, ``rmw_q`` and ``req_q`` steer
-       its state machine. Each is loaded before it is used, so no behaviour
-       depends on its start value, but control state should be reset.
-   * - Row buffer, window and sweep geometry is set in each file
+     - ``unit_q``, ``offset_q``, ``error_q``, ``rmw_q`` and ``req_q`` steer its
+       state machine. Each is loaded before it is used, so no behaviour depends
+       on its start value, but control state should be reset.
+   * - The row buffer's slot count is set in each file
      - ``ROW_SLOTS = 4`` is a local of ``chw_syn_rows`` (11),
        ``chw_syn_unpack`` (16), ``chw_syn_extract`` (10),
-       ``chw_synapse_engine`` (109) and ``chw_learning_engine`` (12), and
-       ``CACHE_SLOTS`` of ``chw_learn_cache`` (10), while ``chw_core``
-       (168-171) and ``chw_synapse_engine`` (103-106) write the slot ports as
-       ``[3:0]`` and ``chw_syn_rows`` (28-32) its counts as ``[2:0]`` and
-       ``[1:0]``. ``WINDOW_W = 128`` and ``OFFSET_W = 7`` stand in both
-       ``chw_syn_unpack`` (76-77) and ``chw_syn_extract`` (13, 63), and
-       ``POS_W = 9`` and ``AHEAD = 6`` in both ``chw_learn_sweep`` (13, 15)
-       and ``chw_learn_cache`` (11-12), with ``[8:0]`` and ``[5:0]`` in
-       ``chw_learning_engine`` (148-153). The fix is package constants and
-       widths derived from them.
-   * - Width codes, group counts and range lengths are literals
-     - Weight and delay width codes are ``[2:0]`` in ``chw_syn_unpack``,
-       ``chw_syn_extract``, ``chw_learn_sweep``, ``chw_learn_cache`` and
-       ``chw_core``, and their masks are built with ``8'hFF`` and
-       ``3'd7 - width_m1`` (``chw_syn_extract`` 149, ``chw_learn_sweep`` 558
-       and 571, ``chw_learn_cache`` 275), where ``chw_syn_weight`` uses
-       ``WIDTH_CODE_W`` and a ``WIDTH_CODE_MAX``. ``COUNT_FIELD_W = 11`` in
-       ``chw_syn_unpack`` (79) repeats ``GROUP_ENTRIES_W``, and the 8-bit read
-       range lengths and the 7-bit entry offsets of the unpacker's learning
-       ports have no named width. ``chw_learn_sweep`` (156) takes the bit
-       within the row as ``unpack_learn_origin[7:0]`` instead of
-       ``ROW_BIT_W`` bits.
+       ``chw_synapse_engine`` (109), ``chw_learning_engine`` (12) and, as
+       ``CACHE_SLOTS``, ``chw_learn_cache`` (10), and the slot ports of
+       ``chw_core`` (168-171) are ``[3:0]``. The fix is a package constant and
+       widths derived from it.
+   * - Window, offset, position and look-ahead widths are set twice
+     - ``WINDOW_W = 128`` and ``OFFSET_W = 7`` stand in ``chw_syn_unpack``
+       (76-77) and ``chw_syn_extract`` (13, 63), and ``POS_W = 9`` and
+       ``AHEAD = 6`` in ``chw_learn_sweep`` (13, 15) and ``chw_learn_cache``
+       (11-12), with ``[8:0]`` and ``[5:0]`` in ``chw_learning_engine``
+       (148-153).
+   * - Width codes, counts and lengths are literals
+     - Width codes are ``[2:0]`` and their masks ``3'd7 - width_m1`` in the
+       unpacker, extract stage, sweep and row cache (``chw_syn_extract`` 149,
+       ``chw_learn_sweep`` 558 and 571, ``chw_learn_cache`` 275), where
+       ``chw_syn_weight`` uses ``WIDTH_CODE_W``. ``COUNT_FIELD_W = 11``
+       (``chw_syn_unpack`` 79) repeats ``GROUP_ENTRIES_W``, and the row
+       buffer's counts (``chw_syn_rows`` 28-32) and the 8-bit range lengths
+       have no named width.
    * - Constants repeated outside the package
-     - ``chw_host_if`` and ``chw_host_regs`` keep their own root command
-       width, event count width and command codes, ``chw_tile`` the barrier
-       sum width and its error increment width, ``chw_core`` a 2-bit phase
-       port, and the synapse side a 3-bit taken count. ``chw_core`` (47-57)
-       numbers the management units again beside ``mgmt_unit_e`` of
-       ``chw_mgmt_engine`` (59-72), and the two lists must agree.
+     - ``chw_host_if`` and ``chw_host_regs`` keep their own root command width,
+       event count width and command codes, ``chw_tile`` the barrier sum width
+       and its error increment width, ``chw_core`` a 2-bit phase port, and the
+       synapse side a 3-bit taken count.
+   * - The management units are numbered twice
+     - ``chw_core`` (47-57) numbers the eleven units again beside
+       ``mgmt_unit_e`` of ``chw_mgmt_engine`` (59-72), and the two lists must
+       agree. The fix is one enumeration in the package.
    * - Literal paddings and depths in the interface and tile agent
-     - ``chw_tile_mgmt`` pads its control reads with ``62'd0`` and ``30'd0``
-       (290, 294), which holds only for a 64-bit word and a 32-bit step. The
-       interface's input buffer depths (``chw_ni`` 13-14) and the router
-       counter count of 5 (``chw_ni`` 15, ``chw_tile_mgmt`` 11) are literal
-       defaults, though the package names every counter index. The fix is
-       ``MGMT_DATA_W'()`` zero extension and package constants.
+     - ``chw_tile_mgmt`` pads control reads with ``62'd0`` and ``30'd0`` (290,
+       294), right only for a 64-bit word and a 32-bit step. The input buffer
+       depths (``chw_ni`` 13-14) and the router counter count of 5 (``chw_ni``
+       15, ``chw_tile_mgmt`` 11) are literal defaults.
+   * - The sweep takes the bit in the row by a literal
+     - ``chw_learn_sweep`` (147-165) forms each entry's position from
+       ``unpack_learn_origin[7:0]`` rather than ``ROW_BIT_W`` bits, in an
+       expression laid out one token a line.
    * - Repeated logic that a shared module could hold
      - The spike emitter's lane priority and the interface's output link
-       (``chw_ni`` 587-638) re-implement ``chw_rr_arbiter``. The interface
-       writes its split-carry barrier counter out four times (``chw_ni``
-       235-317). The sweep and the row cache work out the rows a batch needs
-       with the same loop (``chw_learn_sweep`` 340-348, ``chw_learn_cache``
-       71-78), and the sweep's later stages carry a batch's origin, length
-       and rows needed as loose flops where ``batch_t`` exists (428 on). The
-       fetch and the row buffer each write the free-cycle wait counter of
-       management, and the emitter the same rule with another bound
-       convention (``MGMT_WAIT_MAX - 1``). ``chw_hs_cross`` (94-101) builds its
-       settled flag from ``chw_sync2`` with a constant input, which is what
-       ``chw_reset_sync`` does. The init and close sweep counters
-       are written out in the dendritic accumulators, the neuron lanes, the
-       post traces and the pre traces, and the epoch trace-step chain in the
-       pre and post traces. The four single-port SRAM models have the same
-       body, and ``chw_mesh`` writes the link wiring out once per direction.
+       (``chw_ni`` 587-638) re-implement ``chw_rr_arbiter``. The init and close
+       sweep counters are written out in the dendritic accumulators, the neuron
+       lanes, the post traces and the pre traces, and the epoch trace-step
+       chain in the pre and post traces.
+   * - Repeated logic in the interface and the sweep
+     - ``chw_ni`` (235-317) writes its split-carry barrier counter out four
+       times. The sweep and the row cache find a batch's rows with the same
+       loop (``chw_learn_sweep`` 340-348, ``chw_learn_cache`` 71-78), and the
+       sweep's stages from 428 on carry a batch as loose flops, though
+       ``batch_t`` exists.
+   * - Repeated management wait and settle logic
+     - The fetch and the row buffer each write management's free-cycle wait
+       counter, and the emitter the same rule with a bound of
+       ``MGMT_WAIT_MAX - 1``. ``chw_hs_cross`` (94-101) builds a settled flag
+       from ``chw_sync2`` with a constant input, which is what
+       ``chw_reset_sync`` does.
+   * - Repeated models and wiring
+     - The four single-port SRAM models have the same body, and ``chw_mesh``
+       writes the link wiring out once per direction.
    * - Port defaults that the unit benches rely on
      - The learning ports of ``chw_syn_rows``, ``chw_syn_unpack``,
-       ``chw_inbox`` and ``chw_synapse_engine`` default to 0 in the port list
-       (``= 1'b0``), and the synapse benches leave them open. The core ties
-       them itself. The fix is to tie them in the benches and drop the
-       defaults, which not every tool honours.
+       ``chw_inbox`` and ``chw_synapse_engine`` default to 0 in the port list,
+       and the synapse benches leave them open. The fix is to tie them in the
+       benches and drop the defaults, which not every tool honours.
    * - Logic kept in the RTL only for a checker
      - ``chw_router`` works out the FIFO occupancy, and ``chw_router_input``
-       ``pop_valid`` and ``alloc_input_valid``, only for the bound checker.
-       ``chw_core`` (642-643) drops the accumulators' ``acc_lanes_read_valid``
-       into an unused signal, and in the core only the accumulator checker
-       reads it.
-       Moving them into the checkers needs more than additions to them.
-   * - Comments and unused-signal sinks that say more than the logic
-     - ``chw_tile_mgmt`` (301-302) says an offset past the last router
-       counter reads 0, but such an offset never reaches that read, because
-       ``agent_in_count`` (249) answers it ``MGMT_ERR_ADDR``.
-       ``unused_learning`` in ``chw_core`` (631-632) lists ``pre_mgmt_ready``,
-       ``pre_mgmt_rvalid`` and ``pre_mgmt_rdata``, which are used at 637-639.
-       ``chw_synapse_engine`` (22-25) waives an unused step with an inline
-       pragma, where every other unit collects such bits into an
-       ``unused_*`` signal. The entry position in ``chw_learn_sweep``
-       (147-165) is laid out one token a line.
+       ``pop_valid`` and ``alloc_input_valid``, only for the bound checker, and
+       ``chw_core`` (642-643) keeps ``acc_lanes_read_valid``, which only the
+       accumulator checker reads. Moving them into the checkers needs more than
+       additions to them.
+   * - A comment and a sink that say more than the logic
+     - ``chw_tile_mgmt`` (301-302) says an offset past the last router counter
+       reads 0, but ``agent_in_count`` (249) answers it ``MGMT_ERR_ADDR``
+       first. ``unused_learning`` in ``chw_core`` (631-632) lists the pre trace
+       port's ready, valid and data, which are used at 637-639.
+   * - An inline lint waiver
+     - ``chw_synapse_engine`` (22-25) waives its unused step bits with a
+       pragma, where every other unit collects such bits into an ``unused_*``
+       signal.
    * - Checks that restate their RTL line
      - ``a_refractory_no_fire`` and ``a_refractory_count`` (LIF lane),
        ``a_flit_quiet_in_reset`` (spike emitter), the drain check of the
        barrier checker, ``a_port_used`` (pre traces) and the top checker's
-       received-at-most-expected check (implied by the equality before it)
-       fail only if the line they restate is edited. The four-phase
-       crossing's ``dst_quiet_in_reset`` repeats its port checker's
-       ``dst_closed_in_own_reset``. The same holds for ``a_prefetch_room``,
-       ``a_rmw_owns_port``, ``a_rmw_single``, ``a_lead_read_alone``,
-       ``a_lead_not_in_sweep``, ``a_lead_take_on_restart`` and
-       ``a_lead_take_no_landing`` (row buffer), ``a_grant_requested``,
-       ``a_grant_owns_port`` and ``a_no_management_in_sweep`` (sweep rows),
-       ``a_take_has_room`` (fetch), ``a_pop_valid``, ``a_pop_on_advance`` and
-       ``a_desc_ahead_in_list`` (unpacker), ``grant_within_request`` and
-       ``passed_when_not_granted`` (arbiter), the tile agent checker's counter
-       read check, whose antecedent ``agent_in_count`` is the range it
-       checks, and its full-queue, table access and response wait checks,
-       and the interface checker's ``link_first_q`` bound, which only
-       constants are written to.
-   * - Checks that few or no runs reach
+       received-at-most-expected check (implied by the equality before it) fail
+       only if the line they restate is edited. The four-phase crossing's
+       ``dst_quiet_in_reset`` repeats its port checker's
+       ``dst_closed_in_own_reset``.
+   * - More checks that restate their RTL
+     - The row buffer's ``a_prefetch_room``, ``a_rmw_owns_port``,
+       ``a_rmw_single``, ``a_lead_read_alone``, ``a_lead_not_in_sweep``,
+       ``a_lead_take_on_restart`` and ``a_lead_take_no_landing``, the sweep
+       rows' ``a_grant_requested``, ``a_grant_owns_port`` and
+       ``a_no_management_in_sweep``, the fetch's ``a_take_has_room``, and the
+       unpacker's ``a_pop_valid``, ``a_pop_on_advance`` and
+       ``a_desc_ahead_in_list`` each follow from the lines that drive them.
+   * - Checks of the agent, arbiter and interface that restate their RTL
+     - The tile agent checker's counter read check (its antecedent
+       ``agent_in_count`` is the range it checks) and its full-queue, table
+       access and response wait checks, the arbiter's ``grant_within_request``
+       and ``passed_when_not_granted``, and the interface checker's
+       ``link_first_q`` bound, to which only constants are written.
+       ``ready_after_room`` (two-entry buffer) repeats its disable condition in
+       its antecedent.
+   * - Checkers bound in few benches
      - The sweep's checkers (rows, pre traces, sweep, hazard and cache) are
-       bound only in the sweep bench, not in the learning core bench or at
-       the top. The unpacker's checker is not bound in the core benches, nor
-       the post trace checker in the learning core bench.
-       With every implication's antecedent turned into a cover point, on a
-       copy outside the repository, 30 unit tests in Verilator (synapse, sweep,
-       core, accumulator, lanes, interface and barrier benches) reached 169
-       of the 177 antecedents of the checkers bound there. The neuron lanes' three request hold checks never
-       met a low ready, because every window request in those runs found its
-       port free. The barrier bench ties the drain flag of the barrier
-       checker's drain check to 0, so that check runs only at the top. The
-       management engine's ``a_unit_held``, ``a_request_held`` and
-       ``a_config_between_phases`` and the sequencer's ``a_release_held``
-       were not reached in those unit runs, and the top-level runs were not
-       probed.
+       bound only in the sweep bench, not in the learning core bench or at the
+       top. The unpacker's checker is not bound in the core benches, nor the
+       post trace checker in the learning core bench.
+   * - Checks that no probed run reaches
+     - With every antecedent made a cover point on a copy outside the
+       repository, 33 unit tests and 18 top-level tests in Verilator (listed in
+       the text below) reached 239 of 244 antecedents. Never reached: the
+       neuron lanes' three request hold checks (every window request found its
+       port free), the sequencer's ``a_release_held`` and the management
+       engine's ``a_config_between_phases``.
    * - Literals copied into checkers
-     - The router checker repeats the table-read wait limit of 8 and its
-       4-bit counter, the sequencer checker the sequencer's state codes,
-       and the management engine and its checker the unit count of 11. The
-       sweep hazard checker repeats the sweep's ``EPOCH_MAX + 9`` pending
-       batches, the row cache checker its 4 slots and 14 candidates, the row
-       buffer checker its 4 slots and 2 lead slots, the tile agent checker
-       the code of ``AGENT_SERVE``, and the synapse checker spells out the
-       lane prefixes of four lanes.
+     - The router checker repeats the table-read wait limit of 8 and its 4-bit
+       counter, the sequencer checker the sequencer's state codes, and the
+       management engine and its checker the unit count of 11.
+   * - More literals copied into checkers
+     - The sweep hazard checker repeats ``EPOCH_MAX + 9`` pending batches, the
+       row cache checker 4 slots and 14 candidates, the row buffer checker 4
+       slots and 2 lead slots, the tile agent checker the code of
+       ``AGENT_SERVE``, and the synapse checker spells out the lane prefixes of
+       four lanes.
    * - Names and line lengths
-     - The ``skid_*_q`` signals of a non-local router input are constants,
-       not flops. Lines over 100 columns stand in 22 files of ``rtl/core``,
+     - The ``skid_*_q`` signals of a non-local router input are constants, not
+       flops. Lines over 100 columns stand in 22 files of ``rtl/core``,
        ``rtl/mesh`` and ``rtl/common``, most in ``chw_hs_cross``,
        ``chw_async_fifo`` and ``chw_router``.
+
+The probe of the antecedents ran these benches: synapse, synapse rate, sweep,
+core, accumulator, neuron lanes, interface, barrier, router and router mesh
+(33 tests), and 18 top-level tests, ``top_power_on`` in the learning build and
+the others in the inference build. The learning configuration is tied to 0
+in the inference build and ``top_power_on`` does not write it. The barrier
+bench ties the flag of the barrier checker's drain check to 0, so that check
+runs only at the top.
 
 Repeated code in ``rtl/``, searched for as runs of six or more lines of the
 same shape, gave 479 pairs (125 at ten lines). The 60 largest pairs and the
 ten-line pairs not marked as boilerplate were sorted by where they stand, and a
 few of each group were opened. They fall into these groups:
 
-* Shared module or function (the repeated-logic finding above): the
+* Shared module or function (the repeated-logic findings above): the
   management wait counter of the fetch and the row buffer, the rows a sweep
   batch needs in the sweep and the row cache, the sweep's stage registers of
   a batch, and the four SRAM models.
