@@ -473,13 +473,13 @@ A read of the router, barrier, neuron, accumulator, emitter, sequencer,
 management, learning-trace and top files, with their checkers, found some of
 the items below. A second read covered the core top, the synapse engine with
 its inbox, fetch, row buffer, unpacker, extract and contribution stages, the
-network interface with its input buffer and tile agent, and the common units,
-with their checkers (of the FIFO's checker, its first half). The learning
-engine, sweep and row cache were read only in part in that read, and the pre
-traces not at all. The RTL was held unchanged during the second read for a
-full synthesis and layout run, so its rows give the fix still to be made.
-The rows stand heaviest first. None changes what the block does, because
-every pair of widths that should agree does agree at the package's values.
+network interface with its input buffer and tile agent, the common units and
+the learning engine with its sweep and row cache, with their checkers (of the
+FIFO's checker, its first half). The pre traces were not read again. The RTL
+was held unchanged during the second read for a full synthesis and layout run,
+so its rows give the fix still to be made. The rows stand heaviest first. None
+changes what the block does, because every pair of widths that should agree
+does agree at the package's values.
 
 .. list-table::
    :header-rows: 1
@@ -490,9 +490,10 @@ every pair of widths that should agree does agree at the package's values.
    * - The inbox's word index is sized by its bit select
      - ``chw_inbox`` (10-11, 49, 73-74, 119, 224, 331-332) sizes the word
        number with ``WORD_SEL_W``, the bit select in a word, which agrees only
-       because ``AXONS`` / 64 is 64, and ``chw_core`` (134-135) and
-       ``chw_synapse_engine`` (69-70) repeat it as ``[AXON_W-7:0]``. The fix is
-       a package width of ``$clog2(AXONS / 64)``.
+       because ``AXONS`` / 64 is 64. ``chw_core`` (134), ``chw_synapse_engine``
+       (69) and ``chw_learning_engine`` (28) write it as ``[AXON_W-7:0]``.
+       ``chw_learn_pre`` (15) derives it as ``AXON_W - $clog2(64)``, which
+       should be one package constant for all of them.
    * - The sweep's new weight field is typed as a trace
      - ``sweep_cache_field`` is ``[TRACE_W-1:0]`` in ``chw_learn_sweep`` (67),
        ``chw_learn_cache`` (29) and ``chw_learning_engine`` (150), but it
@@ -541,6 +542,10 @@ every pair of widths that should agree does agree at the package's values.
      - ``chw_learn_sweep`` (147-165) forms each entry's position from
        ``unpack_learn_origin[7:0]`` rather than ``ROW_BIT_W`` bits, in an
        expression laid out one token a line.
+   * - The sweep counts its stage lists by hand
+     - ``PENDING = CHAIN + 9`` and ``AHEAD = 6`` (``chw_learn_sweep`` 105, 15)
+       are the lengths of the lists at 625 and 663, counted by hand. The fix
+       is to derive them from named stage counts.
    * - Repeated logic that a shared module could hold
      - The spike emitter's lane priority and the interface's output link
        (``chw_ni`` 587-638) re-implement ``chw_rr_arbiter``. The init and close
