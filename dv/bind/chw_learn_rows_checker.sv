@@ -39,7 +39,8 @@ module chw_learn_rows_checker
   assert property (@(posedge clk) disable iff (!rst_n) syn_rows_sweep |-> !mgmt_take);
 
   // A row held by both the cache and the buffer reads the same in both, except in the cycle its
-  // change is copied and the cycle a row lands
+  // change is copied and the cycle a row lands. The rows are compared with ===, because a word the
+  // test never wrote is unknown in both copies.
   for (genvar s = 0; s < ROW_SLOTS; s++) begin : g_slot
     logic buffered;
 
@@ -52,11 +53,11 @@ module chw_learn_rows_checker
     a_coherent :
     assert property (@(posedge clk) disable iff (!rst_n)
         cache_rows_slot_valid[s] && buffered && !cache_rows_slot_changed[s] &&
-        !(land_q && (land_slot_q == 2'(s))) |-> slot_q[s] == cache_rows_slot_data[s]);
+        !(land_q && (land_slot_q == 2'(s))) |-> slot_q[s] === cache_rows_slot_data[s]);
 
     a_change_copied :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cache_rows_slot_changed[s] && buffered |=> slot_q[s] == $past(
+        cache_rows_slot_changed[s] && buffered |=> slot_q[s] === $past(
         cache_rows_slot_data[s]
     ));
   end
