@@ -995,7 +995,9 @@ test that contains the unit.
   counts. A lead read of the row buffer uses the SRAM port only in a cycle
   nothing else does, and a restart onto the lead slots leaves the buffer
   holding their rows.
-* Every management request gets exactly one response.
+* Every management request gets exactly one response, with the request's
+  tag and generation. A tile sends no request, and each of its responses
+  goes to the host and names the tile as its source.
 * Each two-entry register buffer at a unit boundary (the core's inbound
   spikes, the AXI write data, the output stream's spikes) hands on its entries
   in order and unchanged, offers only an entry it holds or, with its bypass,
