@@ -633,6 +633,10 @@ does agree at the package's values.
        slots and 2 lead slots, the tile agent checker the code of
        ``AGENT_SERVE``, and the synapse checker spells out the lane prefixes of
        four lanes.
+   * - Unlabelled assertions
+     - The interface, tile agent, barrier and barrier root checkers hold 18, 9,
+       9 and 12 assertions without a label, so a failure is named only by its
+       file and line.
    * - Names and line lengths
      - The ``skid_*_q`` signals of a non-local router input are constants, not
        flops. Lines over 100 columns stand in 22 files of ``rtl/core``,
