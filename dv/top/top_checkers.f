@@ -22,6 +22,11 @@ dv/bind/chw_post_traces_checker.sv
 dv/bind/chw_spike_emitter_checker.sv
 dv/bind/chw_core_seq_checker.sv
 dv/bind/chw_mgmt_engine_checker.sv
+dv/bind/chw_learn_rows_checker.sv
+dv/bind/chw_learn_pre_checker.sv
+dv/bind/chw_learn_sweep_checker.sv
+dv/bind/chw_learn_hazard_checker.sv
+dv/bind/chw_learn_cache_checker.sv
 dv/bind/chw_host_if_checker.sv
 dv/bind/chw_host_stream_out_checker.sv
 dv/bind/chw_top_checker.sv
