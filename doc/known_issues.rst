@@ -611,11 +611,6 @@ does agree at the package's values.
        ``link_first_q`` bound, to which only constants are written.
        ``ready_after_room`` (two-entry buffer) repeats its disable condition in
        its antecedent.
-   * - The sweep's checkers are not bound at the top
-     - The checkers of the sweep rows, pre traces, sweep, hazard and row
-       cache are bound in the sweep and core benches but not in
-       ``dv/top/top_checkers.f``, so the top-level learning tests run without
-       them.
    * - Checks that no probed run reaches
      - With every antecedent made a cover point on a copy outside the
        repository, 33 unit tests and 18 top-level tests in Verilator (listed in
