@@ -641,10 +641,12 @@ does agree at the package's values.
 The probe of the antecedents ran these benches: synapse, synapse rate, sweep,
 core, accumulator, neuron lanes, interface, barrier, router and router mesh
 (33 tests), and 18 top-level tests, ``top_power_on`` in the learning build and
-the others in the inference build. The learning configuration is tied to 0
-in the inference build and ``top_power_on`` does not write it. The barrier
-bench ties the flag of the barrier checker's drain check to 0, so that check
-runs only at the top.
+the others in the inference build. It ran before the sweep's checkers were
+bound in the core benches and at the top, so their antecedents were counted
+in the sweep bench alone. The learning configuration is tied to 0 in the
+inference build and ``top_power_on`` does not write it. The barrier bench ties
+the flag of the barrier checker's drain check to 0, so that check runs only
+at the top.
 
 Repeated code in ``rtl/``, searched for as runs of six or more lines of the
 same shape, gave 479 pairs (125 at ten lines). The 60 largest pairs and the
