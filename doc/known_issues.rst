@@ -561,51 +561,205 @@ Review findings not yet fixed
 =============================
 
 A read of the router, barrier, neuron, accumulator, emitter, sequencer,
-management, learning-trace and top files, with their checkers, found the
-items below and left them. None changes what the block does.
+management, learning-trace and top files, with their checkers, found some of
+the items below. A second read covered the core top, the synapse engine with
+its inbox, fetch, row buffer, unpacker, extract and contribution stages, the
+network interface with its input buffer and tile agent, the common units and
+the learning engine with its sweep and row cache, with their checkers (of the
+FIFO's checker, its first half). The pre traces were not read again. The RTL
+was held unchanged during the second read for a full synthesis and layout run,
+so its rows give the fix still to be made. The rows stand heaviest first. None
+changes what the block does, because every pair of widths that should agree
+does agree at the package's values.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Finding
-     - Reason it is left
+     - Reason it is left, or the fix
+   * - The inbox's word index is sized by its bit select
+     - ``chw_inbox`` (10-11, 49, 73-74, 119, 224, 331-332) sizes the word
+       number with ``WORD_SEL_W``, the bit select in a word, which agrees only
+       because ``AXONS`` / 64 is 64. ``chw_core`` (134), ``chw_synapse_engine``
+       (69) and ``chw_learning_engine`` (28) write it as ``[AXON_W-7:0]``.
+       ``chw_learn_pre`` (15) derives it as ``AXON_W - $clog2(64)``, which
+       should be one package constant for all of them.
+   * - The sweep's new weight field is typed as a trace
+     - ``sweep_cache_field`` is ``[TRACE_W-1:0]`` in ``chw_learn_sweep`` (67),
+       ``chw_learn_cache`` (29) and ``chw_learning_engine`` (150), but it
+       carries a weight field and should be ``WEIGHT_MAX_W`` wide. Both are 8
+       today.
+   * - Request registers of the management engine are not reset
+     - ``unit_q``, ``offset_q``, ``error_q``, ``rmw_q`` and ``req_q`` steer its
+       state machine. Each is loaded before it is used, so no behaviour depends
+       on its start value, but control state should be reset.
+   * - The row buffer's slot count is set in each file
+     - ``ROW_SLOTS = 4`` is a local of ``chw_syn_rows`` (11),
+       ``chw_syn_unpack`` (16), ``chw_syn_extract`` (10),
+       ``chw_synapse_engine`` (109), ``chw_learning_engine`` (12) and, as
+       ``CACHE_SLOTS``, ``chw_learn_cache`` (10), and the slot ports of
+       ``chw_core`` (168-171) are ``[3:0]``. The fix is a package constant and
+       widths derived from it.
+   * - Window, offset, position and look-ahead widths are set twice
+     - ``WINDOW_W = 128`` and ``OFFSET_W = 7`` stand in ``chw_syn_unpack``
+       (76-77) and ``chw_syn_extract`` (13, 63), and ``POS_W = 9`` and
+       ``AHEAD = 6`` in ``chw_learn_sweep`` (13, 15) and ``chw_learn_cache``
+       (11-12), with ``[8:0]`` and ``[5:0]`` in ``chw_learning_engine``
+       (148-153).
+   * - Width codes, counts and lengths are literals
+     - Width codes are ``[2:0]`` and their masks ``3'd7 - width_m1`` in the
+       unpacker, extract stage, sweep and row cache (``chw_syn_extract`` 149,
+       ``chw_learn_sweep`` 558 and 571, ``chw_learn_cache`` 275), where
+       ``chw_syn_weight`` uses ``WIDTH_CODE_W``. ``COUNT_FIELD_W = 11``
+       (``chw_syn_unpack`` 79) repeats ``GROUP_ENTRIES_W``, and the row
+       buffer's counts (``chw_syn_rows`` 28-32) and the 8-bit range lengths
+       have no named width.
+   * - Constants repeated outside the package
+     - ``chw_host_if`` and ``chw_host_regs`` keep their own root command width,
+       event count width and command codes, ``chw_tile`` the barrier sum width
+       and its error increment width, ``chw_core`` a 2-bit phase port, and the
+       synapse side a 3-bit taken count.
+   * - The management units are numbered twice
+     - ``chw_core`` (47-57) numbers the eleven units again beside
+       ``mgmt_unit_e`` of ``chw_mgmt_engine`` (59-72), and the two lists must
+       agree. The fix is one enumeration in the package.
+   * - Literal paddings and depths in the interface and tile agent
+     - ``chw_tile_mgmt`` pads control reads with ``62'd0`` and ``30'd0`` (290,
+       294), right only for a 64-bit word and a 32-bit step. The input buffer
+       depths (``chw_ni`` 13-14) and the router counter count of 5 (``chw_ni``
+       15, ``chw_tile_mgmt`` 11) are literal defaults.
+   * - The sweep takes the bit in the row by a literal
+     - ``chw_learn_sweep`` (147-165) forms each entry's position from
+       ``unpack_learn_origin[7:0]`` rather than ``ROW_BIT_W`` bits, in an
+       expression laid out one token a line.
+   * - The sweep counts its stage lists by hand
+     - ``PENDING = CHAIN + 9`` and ``AHEAD = 6`` (``chw_learn_sweep`` 105, 15)
+       are the lengths of the lists at 625 and 663, counted by hand. The fix
+       is to derive them from named stage counts.
+   * - Repeated logic that a shared module could hold
+     - The spike emitter's lane priority and the interface's output link
+       (``chw_ni`` 587-638) re-implement ``chw_rr_arbiter``. The init and close
+       sweep counters are written out in the dendritic accumulators, the neuron
+       lanes, the post traces and the pre traces, and the epoch trace-step
+       chain in the pre and post traces.
+   * - Repeated logic in the interface and the sweep
+     - ``chw_ni`` (235-317) writes its split-carry barrier counter out four
+       times. The sweep and the row cache find a batch's rows with the same
+       loop (``chw_learn_sweep`` 340-348, ``chw_learn_cache`` 71-78), and the
+       sweep's stages from 428 on carry a batch as loose flops, though
+       ``batch_t`` exists.
+   * - Repeated management wait and settle logic
+     - The fetch and the row buffer each write management's free-cycle wait
+       counter, and the emitter the same rule with a bound of
+       ``MGMT_WAIT_MAX - 1``. ``chw_hs_cross`` (94-101) builds a settled flag
+       from ``chw_sync2`` with a constant input, which is what
+       ``chw_reset_sync`` does.
+   * - Repeated models and wiring
+     - The four single-port SRAM models have the same body, and ``chw_mesh``
+       writes the link wiring out once per direction.
+   * - Port defaults that the unit benches rely on
+     - The learning ports of ``chw_syn_rows``, ``chw_syn_unpack``,
+       ``chw_inbox`` and ``chw_synapse_engine`` default to 0 in the port list,
+       and the synapse benches leave them open. The fix is to tie them in the
+       benches and drop the defaults, which not every tool honours.
    * - Logic kept in the RTL only for a checker
      - ``chw_router`` works out the FIFO occupancy, and ``chw_router_input``
-       ``pop_valid`` and ``alloc_input_valid``, only for the bound checker.
-       Moving them into the checker needs more than additions to it.
-   * - Literals copied into checkers
-     - The router checker repeats the table-read wait limit of 8 and its
-       4-bit counter, the sequencer checker the sequencer's state codes,
-       and the management engine and its checker the unit count of 11.
-   * - Repeated logic that a shared module could hold
-     - The spike emitter's lane priority re-implements ``chw_rr_arbiter``.
-       The init and close sweep counters are written out in the dendritic
-       accumulators, the neuron lanes, the post traces and the pre traces,
-       and the epoch trace-step chain in the pre and post traces. The four
-       single-port SRAM models have the same body, and ``chw_mesh`` writes
-       the link wiring out once per direction.
-   * - Constants repeated outside the package
-     - ``chw_host_if`` and ``chw_host_regs`` keep their own root command
-       width, event count width and command codes, ``chw_tile`` the barrier
-       sum width and its error increment width, ``chw_core`` a 2-bit phase
-       port, and the synapse side a 3-bit taken count.
-   * - Request registers of the management engine are not reset
-     - ``unit_q``, ``offset_q``, ``error_q``, ``rmw_q`` and ``req_q`` steer
-       its state machine. Each is loaded before it is used, so no behaviour
-       depends on its start value, but control state should be reset.
+       ``pop_valid`` and ``alloc_input_valid``, only for the bound checker, and
+       ``chw_core`` (642-643) keeps ``acc_lanes_read_valid``, which only the
+       accumulator checker reads. Moving them into the checkers needs more than
+       additions to them.
+   * - A comment and a sink that say more than the logic
+     - ``chw_tile_mgmt`` (301-302) says an offset past the last router counter
+       reads 0, but ``agent_in_count`` (249) answers it ``MGMT_ERR_ADDR``
+       first. ``unused_learning`` in ``chw_core`` (631-632) lists the pre trace
+       port's ready, valid and data, which are used at 637-639.
+   * - An inline lint waiver
+     - ``chw_synapse_engine`` (22-25) waives its unused step bits with a
+       pragma, where every other unit collects such bits into an ``unused_*``
+       signal.
    * - Checks that restate their RTL line
      - ``a_refractory_no_fire`` and ``a_refractory_count`` (LIF lane),
        ``a_flit_quiet_in_reset`` (spike emitter), the drain check of the
        barrier checker, ``a_port_used`` (pre traces) and the top checker's
-       received-at-most-expected check (implied by the equality before it)
-       fail only if the line they restate is edited. The four-phase
-       crossing's ``dst_quiet_in_reset`` repeats its port checker's
+       received-at-most-expected check (implied by the equality before it) fail
+       only if the line they restate is edited. The four-phase crossing's
+       ``dst_quiet_in_reset`` repeats its port checker's
        ``dst_closed_in_own_reset``.
+   * - More checks that restate their RTL
+     - The row buffer's ``a_prefetch_room``, ``a_rmw_owns_port``,
+       ``a_rmw_single``, ``a_lead_read_alone``, ``a_lead_not_in_sweep``,
+       ``a_lead_take_on_restart`` and ``a_lead_take_no_landing``, the sweep
+       rows' ``a_grant_requested``, ``a_grant_owns_port`` and
+       ``a_no_management_in_sweep``, the fetch's ``a_take_has_room``, and the
+       unpacker's ``a_pop_valid``, ``a_pop_on_advance`` and
+       ``a_desc_ahead_in_list`` each follow from the lines that drive them.
+   * - Checks of the agent, arbiter and interface that restate their RTL
+     - The tile agent checker's counter read check (its antecedent
+       ``agent_in_count`` is the range it checks) and its full-queue, table
+       access and response wait checks, the arbiter's ``grant_within_request``
+       and ``passed_when_not_granted``, and the interface checker's
+       ``link_first_q`` bound, to which only constants are written.
+       ``ready_after_room`` (two-entry buffer) repeats its disable condition in
+       its antecedent.
+   * - Checks that no probed run reaches
+     - With every antecedent made a cover point on a copy outside the
+       repository, 33 unit tests and 18 top-level tests in Verilator (listed in
+       the text below) reached 239 of 244 antecedents. Never reached: the
+       neuron lanes' three request hold checks (every window request found its
+       port free), the sequencer's ``a_release_held`` and the management
+       engine's ``a_config_between_phases``.
+   * - Literals copied into checkers
+     - The router checker repeats the table-read wait limit of 8 and its 4-bit
+       counter, the sequencer checker the sequencer's state codes, and the
+       management engine and its checker the unit count of 11.
+   * - More literals copied into checkers
+     - The sweep hazard checker repeats ``EPOCH_MAX + 9`` pending batches, the
+       row cache checker 4 slots and 14 candidates, the row buffer checker 4
+       slots and 2 lead slots, the tile agent checker the code of
+       ``AGENT_SERVE``, and the synapse checker spells out the lane prefixes of
+       four lanes.
+   * - Unlabelled assertions
+     - The interface, tile agent, barrier and barrier root checkers hold 18, 9,
+       9 and 12 assertions without a label, so a failure is named only by its
+       file and line.
    * - Names and line lengths
-     - The ``skid_*_q`` signals of a non-local router input are constants,
-       not flops, and some lines of ``chw_router``, ``chw_router_input`` and
-       ``chw_mgmt_engine`` are over 100 columns.
+     - The ``skid_*_q`` signals of a non-local router input are constants, not
+       flops. Lines over 100 columns stand in 22 files of ``rtl/core``,
+       ``rtl/mesh`` and ``rtl/common``, most in ``chw_hs_cross``,
+       ``chw_async_fifo`` and ``chw_router``.
+
+The probe of the antecedents ran these benches: synapse, synapse rate, sweep,
+core, accumulator, neuron lanes, interface, barrier, router and router mesh
+(33 tests), and 18 top-level tests, ``top_power_on`` in the learning build and
+the others in the inference build. It ran before the sweep's checkers were
+bound in the core benches and at the top, so their antecedents were counted
+in the sweep bench alone. The learning configuration is tied to 0 in the
+inference build and ``top_power_on`` does not write it. The barrier bench ties
+the flag of the barrier checker's drain check to 0, so that check runs only
+at the top.
+
+Repeated code in ``rtl/``, searched for as runs of six or more lines of the
+same shape, gave 479 pairs (125 at ten lines). The 60 largest pairs and the
+ten-line pairs not marked as boilerplate were sorted by where they stand, and a
+few of each group were opened. They fall into these groups:
+
+* Shared module or function (the repeated-logic findings above): the
+  management wait counter of the fetch and the row buffer, the rows a sweep
+  batch needs in the sweep and the row cache, the sweep's stage registers of
+  a batch, and the four SRAM models.
+* Stays, because they are the two ends of one bus: the port lists of units on
+  the same interface and the connection lists of ``chw_core`` and
+  ``chw_synapse_engine``, whose instances share signal names, and the
+  package's lists of constants and struct fields.
+* Stays, because only the shape is shared: valid flags set and cleared under
+  different conditions, RAM port priority selects, and the per-macro
+  instance arms of ``chw_ram_sp``, each of which names another macro.
+* Stays: the write and read sides of ``chw_async_fifo``, which mirror each
+  other but differ in pointer direction, and whose proofs name their
+  signals.
+* Not judged here: pairs within ``rtl/host`` and ``rtl/top``, but for the
+  link wiring of ``chw_mesh`` listed above.
 
 A second read covered the register map and the host and top RTL. Read
 whole: ``rtl/host/`` (``chw_host_axi``, ``chw_host_if``, ``chw_host_regs``,
