@@ -272,10 +272,35 @@ $(BUILD)/test/verilator/%/result: FORCE
 	  --command "$(call verilator_dir,$*)/obj/sim +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(@D)/coverage.dat $(call test_plusargs,$*)"
 
+# Simulator runs
+# The runs of one build key (as for Verilator) share the simulator's cache of the compiled design.
+# Runs that start together on an empty cache each compile it, so under make test the other runs of
+# a key wait for its shortest run, the last of the key in the test order. A result target made on
+# its own runs alone.
+sim_cache_dir = $(BUILD)/test/$(SIM_TAG)/_cache/$(call verilator_key,$(1))
+
+SIM_ORDER := $(patsubst $(SIM_TAG)/%,%,$(filter $(SIM_TAG)/%,$(TEST_ORDER)))
+$(foreach test,$(SIM_ORDER),$(eval sim_key_$(test) := $(call verilator_key,$(test))))
+SIM_KEYS  := $(sort $(foreach test,$(SIM_ORDER),$(sim_key_$(test))))
+sim_key_tests = $(foreach test,$(SIM_ORDER),$(if $(filter $(1),$(sim_key_$(test))),$(test)))
+
+define sim_first_run
+$(foreach test,$(filter-out $(lastword $(1)),$(1)),$(BUILD)/test/$(SIM_TAG)/$(test)/result): \
+	$(BUILD)/test/$(SIM_TAG)/$(lastword $(1))/result
+
+endef
+
+ifneq ($(filter test-results,$(MAKECMDGOALS)),)
+$(foreach key,$(SIM_KEYS),$(if $(word 2,$(call sim_key_tests,$(key))),$(eval $(call sim_first_run,$(call sim_key_tests,$(key))))))
+endif
+
+# The simulator makes only the last folder of the cache's path, and runs on without a cache when
+# it cannot.
 $(BUILD)/test/$(SIM_TAG)/%/result: FORCE
+	@mkdir -p $(call sim_cache_dir,$*)
 	@dv/run_tests.sh run --name $* --sim $(SIM_TAG) --dir $(@D) --files "$($*_FILES)" --top "$($*_TOP)" \
 	  --timeout $(call test_timeout,$*) \
-	  --command "$(call SIM_RUN,$($*_FILES),$($*_TOP),$(call test_seed,$*),$($*_PARAMS),$(call test_plusargs,$*),$(@D))"
+	  --command "$(call SIM_RUN,$($*_FILES),$($*_TOP),$(call test_seed,$*),$($*_PARAMS),$(call test_plusargs,$*),$(call sim_cache_dir,$*))"
 
 $(BUILD)/test/native/%/result: FORCE
 	@dv/run_tests.sh run --name $* --sim native --dir $(@D) --files "$($*_FILES)" --top native \

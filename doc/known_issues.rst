@@ -289,10 +289,17 @@ Limitations
        first minutes. The longest chains are the learning build's top-level
        Verilator build (1,321 s) with its longest run, and the mutants, whose
        host and top rows run ``top_ratio_2_3`` through the AXI port. Each
-       simulator run of a top-level test compiles the design again, about a
-       minute of its time. From the seconds of that run, ``.ci/run`` needs
-       about 18,000 core-seconds, so on a machine of two cores it would take
-       about two and a half hours, past CI's limit of two.
+       simulator run of a top-level test compiles the design again, beside
+       its run, because the simulator keeps no compile of a design that
+       loads C code and the top-level testbench loads the reference model.
+       The unit tests of one build key now share their compile, which saves
+       about 20 core-seconds of a ``make test``. One compile thread a run
+       took 20% to 36% less processor time than the default threads in the
+       top-level runs that were measured (Tools, Simulation), but no full
+       ``make test`` or ``.ci/run`` has been made with it. From the seconds
+       of that run, ``.ci/run`` needs about 18,000 core-seconds, so on a
+       machine of two cores it would take about two and a half hours, past
+       CI's limit of two.
    * - A request held for a core that is reopening delays the tile
      - A tile request that reaches a core whose crossing is reopening after
        a reset is held until the core is up, and later requests to that tile

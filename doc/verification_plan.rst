@@ -1325,6 +1325,17 @@ by its own time-out. make passes over a Verilator test whose build is still
 running, and the test runs are niced below the builds so that the compiles on
 the critical path are not slowed by them.
 
+The simulator's runs of one build key share its cache of the compiled
+design, in ``build/test/sim/_cache``, and under ``make test`` the other runs
+of a key wait for its shortest run, which fills the cache. The simulator keeps
+no compile of a design that loads C code, so the runs of the top-level, host
+interface, learning core and reference model testbenches still compile the
+design each time. A warm cache saves a unit test's run 1.4 s of processor
+time or less, so the shared cache saves about 20 core-seconds of a
+``make test``. Each run compiles on one thread beside the simulation, which
+took 20% to 36% less processor time than the default threads in the
+top-level runs that were measured (Tools, Simulation).
+
 With the backdoor, a network test is mostly its run. ``top_ratio_1_1`` went
 from 373,028 mesh cycles to 4,064 and ``top_ratio_1_4`` from 695,608 to
 10,812, while ``top_ratio_2_3``, which keeps the window, took 454,497. The
