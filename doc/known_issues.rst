@@ -340,6 +340,14 @@ Limitations
        mutants JOBS=2`` took 343 s, against 917 s with the earlier runner and
        lists on the same machine.
 
+       The simulator's runs of a top-level test compile the design again,
+       beside the run, because the simulator keeps no compile of a design
+       that loads C code, and the top-level testbench loads the reference
+       model. The unit tests of one build key now share their compile, which
+       saves about 20 core-seconds of a ``make test``, and each run compiles
+       on one thread, which took 20% to 36% less processor time in the
+       top-level runs that were measured (Tools, Simulation).
+
        As an estimate, not a measurement, the mutants save about 2,800 of the
        18,000 core-seconds, and on eight cores the top-level builds no longer
        set the length of ``make test``, which is then bound by its work, so
