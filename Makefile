@@ -154,6 +154,19 @@ test_sims    = $(or $($(1)_SIMS),$(TEST_SIMULATORS))
 TEST_PAIRS   := $(foreach test,$(TESTS),$(foreach sim,$(call test_sims,$(test)),$(sim)/$(test)))
 VERILATOR_TESTS := $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sims,$(test))),$(test)))
 
+# A fragment may name in REGRESS_PAIRS a simulator run (sim/test) of a test whose Verilator run stays
+# in make test, so that make regress takes that run instead. Only runs of the simulator go there,
+# because a Verilator run needs the build that make test makes for its own tests.
+ifneq ($(filter-out $(SIM_TAG)/%,$(REGRESS_PAIRS)),)
+$(error REGRESS_PAIRS names runs of another simulator: $(filter-out $(SIM_TAG)/%,$(REGRESS_PAIRS)))
+endif
+ifeq ($(TEST_SET),regress)
+TEST_PAIRS += $(filter-out $(TEST_PAIRS),$(REGRESS_PAIRS))
+else
+TEST_PAIRS := $(filter-out $(REGRESS_PAIRS),$(TEST_PAIRS))
+endif
+SUMMARY_TESTS := $(TESTS) $(filter-out $(TESTS),$(notdir $(filter $(SIM_TAG)/%,$(TEST_PAIRS))))
+
 # One Verilator build serves every test of the same file list, top and parameters
 verilator_key = $(subst $(space),+,$(subst /,_,$(basename $($(1)_FILES))))-$($(1)_TOP)$(subst $(space),,$(subst =,_,$(addprefix -,$($(1)_PARAMS))))
 verilator_dir = $(BUILD)/test/verilator/_build/$(call verilator_key,$(1))
@@ -227,7 +240,7 @@ elab-%: FORCE
 # A result that could not be made is counted as a failure by the summary.
 test:
 	@$(MAKE) --no-print-directory -k $(TEST_MAKE_JOBS) test-results || echo "test: some results could not be made"
-	@dv/run_tests.sh summary --dir $(BUILD)/test --pairs "$(TEST_PAIRS)" --tests "$(TESTS)" \
+	@dv/run_tests.sh summary --dir $(BUILD)/test --pairs "$(TEST_PAIRS)" --tests "$(SUMMARY_TESTS)" \
 	  --known $(KNOWN_FAILURES)
 
 test-results: $(TEST_RESULTS)

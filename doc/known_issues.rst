@@ -418,6 +418,14 @@ Gaps in the tests
        count them and they miss Verilator's random initial values. Every other
        top-level test runs in both (Regression run time, Tests in one
        simulator).
+   * - The longest learning runs are in the simulator only in ``make regress``
+     - To bring ``.ci/run`` nearer two hours on two cores, the simulator's
+       runs of ``top_learning_2_3``, ``top_learning_race_1_3`` and
+       ``top_learning_race_1_1``, and the whole of ``top_learning_3x2``, moved
+       to ``make regress``. The Verilator runs of the first three stay in
+       ``make test``, so CI runs the learning build's front door and race
+       cases in Verilator alone, and no learning test on a mesh that is not
+       square.
    * - Most top-level tests load and read back their memories through the
        backdoor
      - The window's path for the memories is taken by the management tests,

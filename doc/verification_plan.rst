@@ -1456,8 +1456,10 @@ registers such a test in ``TESTS`` as usual and also names it in
 ``REGRESS_TESTS``, and ``make test`` runs ``TESTS`` less those. ``make
 regress`` runs them as ``make test`` would (``TEST_SET=regress``), with the
 proofs of ``REGRESS_PROOFS`` beside them under a time limit of an hour each.
-``TESTS=name`` runs one test of either set. The seconds are those of the last
-run that measured them.
+A fragment can also name in ``REGRESS_PAIRS`` the simulator's run of a test
+whose Verilator run stays in ``make test``, so that coverage still counts the
+test. ``TESTS=name`` runs one test of either set. The seconds are those of the
+last run that measured them.
 
 .. list-table::
    :header-rows: 1
@@ -1471,6 +1473,18 @@ run that measured them.
      - Further seeds of the FIFO reset soak. Seed 1 of each of the seven
        clock pairs stays in ``make test``.
      - 1 s or less each (``make test``, ``dv/test_seconds.txt``)
+   * - The simulator's runs of ``top_learning_2_3``,
+       ``top_learning_race_1_3`` and ``top_learning_race_1_1``
+     - The longest learning runs in the simulator. Their Verilator runs stay
+       in ``make test``, so the AXI path of the learning build and the race
+       cases keep their coverage.
+     - 400 s, 299 s and 169 s (``make test`` of the last CI run,
+       ``dv/test_seconds.txt``)
+   * - ``top_learning_3x2``
+     - The learning build on a 3x2 mesh, which runs in the simulator alone
+       (Tests in one simulator). The inference build's ``top_mesh_3x2`` keeps
+       a mesh that is not square in ``make test``.
+     - 260 s (``make test`` of the last CI run, ``dv/test_seconds.txt``)
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)

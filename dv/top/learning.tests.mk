@@ -68,6 +68,11 @@ top_learning_race_1_3_ARGS   := +scenario=learning_race +ratio=1_3 +steps=24 +le
 top_learning_race_1_3_PARAMS := LEARNING=1
 top_learning_race_1_3_SEED   := 72
 
+# The longest learning runs: the simulator's runs go to make regress, and their Verilator runs, which
+# coverage counts, stay in make test. The 3x2 run has no Verilator run and goes whole.
+REGRESS_PAIRS += $(SIM_TAG)/top_learning_2_3 $(SIM_TAG)/top_learning_race_1_3 $(SIM_TAG)/top_learning_race_1_1
+REGRESS_TESTS += top_learning_3x2
+
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(LEARNING_TOP_TESTS)
 $(foreach test,$(LEARNING_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
