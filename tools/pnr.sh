@@ -72,12 +72,17 @@ fi
 macros=$(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' "$synth/netlist.v" | tr -d ' ' | sort -u | tr '\n' ' ' || true)
 
 # Hard blocks placed in this one, each as a run folder of this script: its LEF, its Liberty at
-# each corner and its GDS go to the flow
+# each corner and its GDS go to the flow. The flow runs in the block's own folder, so they go to
+# it by absolute path.
 hard_lefs=
 hard_wc=
 hard_bc=
 hard_gds=
-for run in $hard; do
+for folder in $hard; do
+  if ! run=$(cd "$folder" 2> /dev/null && pwd -P); then
+    echo "pnr: the hard block's run folder $folder is missing" >&2
+    exit 1
+  fi
   results=$(ls -d "$run"/results/asap7/*/base 2> /dev/null | head -n 1)
   name=$(sed -n 's/^top\t//p' "$run/block.tsv" 2> /dev/null)
   for view in "$name.lef" "${name}_WC.lib" "${name}_BC.lib" 6_final.gds; do
@@ -102,11 +107,14 @@ flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out"
   OPENROAD_EXE="$(command -v "$pnr")" NUM_CORES="$cores"
   POST_FINAL_REPORT_TCL="$script_dir/pnr_figures.tcl" PNR_FIGURES="$out/figures.tsv")
 # --flow 0 keeps the flow's results of an earlier run in the same folder and only checks them again.
+# The abstract's call takes the synthesis results as made, or the flow would redo every stage.
+results=$out/results/asap7/$block/base
 if [ "$flow" = 1 ]; then
   printf 'block\t%s\ntop\t%s\nparams\t%s\nclocks\t%s\n' "$block" "$top" "$params" "$clocks" > "$out/block.tsv"
   flow_start=$(date +%s)
   flow_status=0
-  (cd "$out" && make "${flow_args[@]}" && make "${flow_args[@]}" generate_abstract) > "$out/flow.log" 2>&1 \
+  (cd "$out" && make "${flow_args[@]}" && make "${flow_args[@]}" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+    generate_abstract) > "$out/flow.log" 2>&1 \
     || flow_status=$?
   printf 'flow_seconds\t%s\nflow_status\t%s\n' "$(($(date +%s) - flow_start))" "$flow_status" >> "$out/block.tsv"
 fi
@@ -136,7 +144,6 @@ box_args=()
 for box in $boxes; do
   box_args+=(--blackbox "$box")
 done
-results=$out/results/asap7/$block/base
 if [ "$flow_status" != 0 ] || [ ! -s "$results/6_final.v" ]; then
   echo "eqcheck not run: the flow left no routed netlist" > "$eq_dir/result.txt"
   exit 0
