@@ -65,7 +65,8 @@ def block_line(run):
     if equivalence != "equivalent":
         misses.append(f"eqcheck {equivalence}")
     eq_time = run / "eq/eq_time.txt"
-    eq_seconds = eq_time.read_text().split()[0].split(".")[0] if eq_time.is_file() else "-"
+    # The timer puts a line of its own before the figures when the check exits with other than 0.
+    eq_seconds = eq_time.read_text().splitlines()[-1].split()[0].split(".")[0] if eq_time.is_file() else "-"
 
     text = (f"{top} {block['params']}, cells {cells:,}, macros {macros}, area {area:,.0f} um2, "
             f"setup / hold ps {', '.join(slack_text)}, nets {nets - unrouted:,} of {nets:,} routed, "
