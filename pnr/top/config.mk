@@ -13,9 +13,10 @@ export ADDITIONAL_GDS  += $(PNR_HARD_GDS)
 # The four cores sit in a 2x2 grid with a channel between them and a margin around them, where the
 # routers, NIs, barrier, tile agents and host interface are placed. Places and sizes are on a
 # 2.16 um grid, which the rows, the sites and the M4 and M5 tracks all divide, so the cores' pins
-# land on the array's tracks. The die follows from the core's size in its LEF.
+# land on the array's tracks. The die follows from the core's size in its LEF. The margin holds a
+# row of the bottom tiles' register files (33.6 um tall) below their cores.
 export PNR_CORE_CHANNEL = 64.80
-export PNR_CORE_MARGIN  = 32.40
+export PNR_CORE_MARGIN  = 43.20
 pnr_top_die := $(shell awk -v channel=$(PNR_CORE_CHANNEL) -v margin=$(PNR_CORE_MARGIN) \
 	'function up(value) { return 2.16 * int((value + 2.159) / 2.16) } \
 	 /^ *SIZE/ { printf "%.2f %.2f", 2 * up(margin) + up($$2 + channel) + up($$2), \
