@@ -15,57 +15,33 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Layout of the core
-     - ``make pnr`` takes the core whole but does not reach GDS. The
-       detailed router ends with 5,206 violations (2,581 M4 spacing, 680 M4
-       end-of-line, 625 M4 end-of-line keep-out, 451 M4 shorts, 343 M4 corner
-       spacing and 526 others), stops because the count no longer falls, and
-       leaves nets unrouted, so the flow stops before extraction, GDS and the
-       abstract. Of them, 5,094 lie at the pin edges of the 42 register-file
-       macros (dendritic accumulators, neuron lanes' state and payload): 287
-       to 457 at each of 13 of them, 1 to 25 at 11 and none at 18. The
-       register file's M4 pins sit in one column at its edge, 24 nm from the
-       ends of its 96 nm wide M4 supply rails. The faulted ones had that
-       column within a few nm of an M5 or an M3 track. ``pnr/macro_pins.tcl``
-       now moves each register file after macro placement by at most 72 nm,
-       so that its column lies 24 nm from the nearest M5 track and 15 nm from
-       the nearest M3 track. In a shortened run of the core with that hook
-       (no timing-driven placement and no timing or hold repair, so its
-       timing means nothing) the router ended with no violation after five
-       passes in 406 s, against 5,206 left without the hook. No full run with
-       the hook and its repairs was made, so the core's final violation
-       count, timing, GDS and abstract are not yet known.
-   * - Layout of the learning build's core
-     - ``make pnr PNR_BUILD=learning`` took the learning build's core
-       (294,351 synthesized cells, 87 SRAM macros, die 667.0 um square) on
-       one thread only as far as the clock tree, where setup is met with
-       +6.2 ps after 31,876 hold buffers. Routing, GDS, abstract and the
-       equivalence check were not reached. It holds the same 42 register
-       files as the inference core.
    * - Layout of the 2x2 array
-     - ``make pnr`` takes the array as one layout with the core placed four
-       times, but it has not reached GDS: the core it places has no final
-       layout, so the array was run with an abstract written from the core
-       after global route, and only as far as detailed routing, which was
-       stopped after five passes with 1,514 violations, 1,471 of them at the
-       edges of the routers' 13 register files. After the clock tree and its
-       setup repair the array misses setup by 2,582.6 ps
-       (2,206,937 ps summed over the failing ends). The worst path runs from
-       an NI's spike FIFO storage through the core's spike input and, inside
-       the core, combinationally to its ``core_ni_spike_ready`` output (up to
-       2,312 ps in the core's abstract) and back to the FIFO's read pointer.
-       That run took an older core: the core's inbound spike ready now comes
-       from a register at its boundary (specification, Unit boundaries), and
-       the array has not been laid out again with it.
-       The mesh reset runs from the array's one mesh reset synchronizer to
-       reset pins in all four tiles and missed its recovery check by
-       4,035 ps after placement, the mesh clock by 2,131 ps from a barrier
-       node to the next tile's NI, and the crossing limit by 2,882 ps inside
-       an NI's spike FIFO. After global route the worst slack is still
-       -1,651.9 ps. The array's equivalence check gives no answer (exit 2):
-       the reference keeps all 20 register files of the four routers as
-       boxes, synthesis removed the 7 whose reads the mesh edge leaves
-       unused, and the checker stops at a box without a partner.
+     - ``make pnr`` takes the array to GDS and its abstract with every net
+       routed and no router violation left, but it misses setup at the slow
+       corner by 29.7 ps, and its equivalence check gives no answer. These
+       are the figures of the run of 2026-12-21 on commit f839168, with the
+       cores of the run on commit d8ab135. Four ends fail (-48.8 ps summed),
+       the two worst in tile (0,1). The worst runs on core clock 1 from the NI's spike
+       output FIFO (``u_spike_out.wr_rd_gray_q``) to the core's
+       ``ni_core_spike_ready`` pin, where the core's abstract asks for
+       1,341.8 ps of setup, and the next misses the 1,666 ps crossing limit
+       by 11.5 ps from the NI's spike input FIFO storage to the core's
+       ``ni_core_spike`` pins (393.6 ps of setup in the abstract). Hold and
+       the fast corner meet (+52.9 ps and +13.5 ps hold, +803.9 ps setup at
+       BC). Synthesis of the array against the routed core's abstract had
+       already missed the core clocks by 135.6 ps at each core's
+       ``ni_core_req`` pins, which the layout's repair closed.
+       The equivalence check stops with exit code 2 at a register file
+       without a partner. The reference keeps the register files of all 20
+       router inputs as boxes, while synthesis removed the 7 whose inputs
+       face the mesh edge and carry no traffic, since nothing they return is
+       used. The array's synthesis stages name the core without its
+       definition, so the checker also leaves them out as hints.
+       An earlier run of the same day, with the register files left to the
+       macro placer, put them in far corners of the die and missed setup by
+       1,091.2 ps after routing, on a path inside one router input that
+       crossed the die. The array's own run of ``make netlist-smoke`` has not
+       been made.
    * - Gate-level test of a random network
      - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
        2x2 array in gates, because the netlist runs 60 to 140 mesh cycles a
@@ -251,6 +227,15 @@ Limitations
 
    * - Limitation
      - Reason
+   * - Transition faults left after layout
+     - The final report of ``make pnr`` lists 6 pins past the library's
+       320 ps maximum transition in the learning build's core, all at
+       buffers that the timing repair added (worst 361.9 ps), and 8 in the
+       2x2 array, at each core's ``core_ni_spike_ready`` output pin and the
+       wire buffer beside it (up to 497.0 ps). The inference core has none.
+       ``make pnr`` passes a block with them, because it checks routing,
+       router violations, setup, hold and equivalence only. These are the
+       figures of the runs of 2026-12-21.
    * - Drops just before a mesh reset are lost
      - The array's drop total restarts with a mesh reset. Drops in the
        last few cycles before the reset that have not yet reached the host

@@ -52,10 +52,10 @@ meshes, checked against a C reference model:
   registers, run control, interrupt, and AXI4-Stream spike input and output.
 - C register header in `sw/chw_regs.h`.
 
-`doc/known_issues.rst` lists every open item: the core and the 2x2 array,
-which do not yet pass layout, the proof of the asynchronous FIFO with resets
-at any time, which does not finish, and the limitations and gaps in the tests
-that are left, each with its reason.
+`doc/known_issues.rst` lists every open item: the 2x2 array, which misses
+setup by 29.7 ps in layout and has no answer from the equivalence check, the
+proof of the asynchronous FIFO with resets at any time, which does not finish,
+and the limitations and gaps in the tests that are left, each with its reason.
 
 ## Measured results
 
@@ -92,90 +92,56 @@ on the ASAP7 platform (`pnr/config.mk`, and `pnr/core/config.mk` and
 `pnr/top/config.mk` for the two blocks) with `syn/chw_top.sdc`, at the slow
 (WC) and fast (BC) corners, through to GDS and the block's abstract (LEF and a
 Liberty model at each corner). Each routed netlist is checked against its RTL
-by the equivalence checker, with the array's four cores compared at their
-pins. `make pnr PNR_BUILD=learning` takes the learning build's core the same
-way. The report prints one line a block and fails on a missing GDS or
-abstract, an unplaced instance, an unrouted net, a router violation, a
-negative slack or an equivalence check that does not pass.
+by the equivalence checker, with the SRAM macros and the array's four cores
+compared at their pins. `make pnr PNR_BUILD=learning` takes the learning
+build's core the same way. The report prints one line a block and fails on a
+missing GDS or abstract, an unplaced instance, an unrouted net, a router
+violation, a negative slack or an equivalence check that does not pass.
 
 The hard block is the core, not the tile. The core runs on one clock and
-holds 86 SRAM macros and most of the array's cells, while the
-router, NI and barrier node of a tile run mostly on the mesh clock and are
-joined to their neighbours by the mesh links. With the core as the block,
-every mesh path, every crossing between the mesh and a core and every link
-between tiles is placed, repaired and timed in the array's own run, and only
-the core's ports are timed through its abstract.
+holds 86 SRAM macros and most of the array's cells, while the router, NI and
+barrier node of a tile run mostly on the mesh clock and are joined to their
+neighbours by the mesh links. With the core as the block, every mesh path,
+every crossing between the mesh and a core and every link between tiles is
+placed, repaired and timed in the array's own run, and only the core's ports
+are timed through its abstract.
 
-The core's die is 612.5 um square at 30% utilization, since its SRAM macros
-(86,887 um2) take most of the area. It routes on M2 to M6 and leaves M7 to
-the array, whose M7 stripes cross the cores and meet their M6 power pins. The
-array places the cores on a 2.16 um grid, which the rows and the M4 and M5
-tracks all divide, with a 64.8 um channel between them and a 32.4 um margin
-around them for the routers, NIs, barrier, tile agents and host interface
-(`pnr/top/macros.tcl`, `pnr/top/pdn.tcl`).
+The core's die is 614.6 um square at 30% utilization, since its SRAM macros
+(86,887 um2) take most of the area. It routes on M2 to M6 and leaves M7 to the
+array, whose M7 stripes cross the cores and meet their M6 power pins. The
+array places the cores on a 2.16 um grid with a 64.8 um channel between them
+and a 43.2 um margin around them, and sets each router's register files in a
+row just below its core, where most of the core's pins lie
+(`pnr/top/macros.tcl`).
 
-Neither block passes yet (see `doc/known_issues.rst`). The core does not
-reach GDS: the detailed router ends with 5,206 violations, almost all on M4
-at the pin edges of the 42 register-file macros, gives up and leaves nets
-unrouted, and the flow stops there. The figures below are those the flow
-reached, from runs of `make pnr`'s settings and scripts stage by stage, not
-from one `make pnr` run, and from before `pnr/macro_pins.tcl` moved the
-register files onto the pin-access grid. With that move, a shortened run of
-the core (no timing-driven placement and no timing or hold repair) routed
-with no violation left, but no full run has used it yet.
+| Block | Cells (synthesized) | Area (um2) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| core (`make pnr`) | 209,974 (177,072) | 114,606 | 86 | +300.7 / +41.5 | +1,266.5 / +6.1 | 0 | equal (300 s) | 30 min, 3 threads |
+| learning build's core (`make pnr PNR_BUILD=learning`) | 342,585 (299,003) | 136,008 | 87 | +344.8 / +48.6 | +1,266.0 / +21.6 | 0 | equal (278 s) | 38 min, 2 threads |
+| 2x2 array (`make pnr`) | 193,286 (137,791) | 1,540,751 | 4 cores, 13 register files | -29.7 / +52.9 | +803.9 / +13.5 | 0 | no answer | 12 min, 3 threads |
 
-| Block | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- |
-| core, after global route | 248,782 (166,455 synthesized) | 86 | +91.1 / +29.3 | +833.2 / +5.8 | 5,206 left, nets unrouted | equal to its RTL after global route (1,137 s) |
-
-The slack is that of the global-route parasitics, since the flow stops before
-extraction. As there is no routed netlist, the equivalence checker was run on
-the netlist after global route, with every hold buffer and repair in it,
-against the RTL with the 86 SRAM macros compared at their pins, and proved
-them equal. Of the 82,327 cells added by layout, 55,635 are hold buffers,
-most of them on the SRAM macros' inputs, whose Liberty files ask for 50 ps of
-hold at both corners. The core took about 54 minutes up to the end of
-detailed routing on four threads: global placement 10 minutes (five timing and five routability
-passes over 181,000 instances, on one thread), the clock tree with hold repair
-9 minutes, global route with repair 7 minutes and detailed routing 22 minutes.
-
-The 2x2 array was taken with an abstract of the core written from the core's
-layout after global route (the flow's `generate_abstract` with
-`ABSTRACT_SOURCE=5_1_grt`), since the core has no final layout, on a
-netlist synthesized against the core's timing abstract of `make synth`
-rather than the routed one that `make pnr` gives it, and only as
-far as detailed routing, which was stopped after five passes with 1,514
-violations, 1,471 of them at the edges of the routers' 13 register files.
-Its die is 1,356.5 um square, with 133,642 synthesized cells, the four cores
-and the routers' 13 register files. After placement,
-before the setup repair of the clock-tree step, it misses the clocks by far:
-by 4,035 ps on the mesh reset, which runs from the array's one mesh reset
-synchronizer to the reset pins of mesh registers in all four tiles, by
-2,882 ps on the crossing limit inside an NI's spike FIFO, by 2,131 ps on the
-mesh clock from a barrier node to the next tile's NI, and by 1,374 ps on a
-core clock from the NI into its core's pins. After the flow's repairs at the
-clock tree and at global route the worst setup slack is still -1,651.9 ps
-(-2,565,238 ps summed over the failing ends). The worst path runs from an
-NI's spike FIFO through the core's spike input and, inside the core,
-combinationally to its ready output and back to the FIFO's read pointer.
-The array's equivalence check gives no answer: the reference keeps the
-register files of all five inputs of each router as boxes (20), synthesis
-removed the 7 whose reads the mesh edge leaves unused, and the checker
-stops at a box without a partner.
-
-`make pnr PNR_BUILD=learning` took the learning build's core (294,351
-synthesized cells, 87 SRAM macros, die 667.0 um square) on one thread as far
-as the clock tree, where setup is met with +6.2 ps after 31,876 hold buffers.
-It was stopped during global route, so routing, GDS and its equivalence
-check were not reached.
+Both cores pass and the array does not. The learning build's core keeps six
+pins past the library's maximum transition, which `make pnr` does not count,
+and the array has eight. Every figure comes from one run of each block on
+2026-12-21 on a shared, loaded machine. The cores ran on the RTL, constraints
+and layout settings of commit d8ab135, and the array on commit f839168, which
+adds the placement of its register files. Area is that of the cells and
+macros, with each core counted at its full die in the array. Every net is
+routed in all three. The run time is the block's whole share of `make pnr`:
+synthesis, the flow and the equivalence check. The core's flow took 1,470 s,
+of which the first pass reached GDS in about 11 minutes. Its second call for
+the abstract then ran every stage again, which the flow scripts no longer do.
+Hold repair added 6,014 buffers to the core, against 55,635 in the older runs
+of its earlier RTL, which did not reach GDS. `doc/known_issues.rst` gives the
+array's misses, which are four failing ends, the worst in tile (0,1), and an
+equivalence check that stops at seven register files that synthesis removed.
 
 `make netlist-smoke` runs the routed 2x2 array of `make pnr` (the array's
 netlist with the routed core in its four core cells) from X in the simulator
 through the directed `top_multicast` case, compares it with the model, and
-checks that every control output of the top is known after reset. It stops
-while `make pnr` has left no routed netlist, which is the case today.
-`NETLIST_SMOKE_FROM=synth` runs the unit netlists of `make synth` instead
-(839,817 cells), which passed in 691 s.
+checks that every control output of the top is known after reset. It has not
+been run on the routed array yet. `NETLIST_SMOKE_FROM=synth` runs the unit
+netlists of `make synth` instead (839,817 cells), which passed in 691 s.
 
 ## Running
 
