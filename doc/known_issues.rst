@@ -36,7 +36,15 @@ Features not yet built
        router inputs as boxes, while synthesis removed the 7 whose inputs
        face the mesh edge and carry no traffic, since nothing they return is
        used. The array's synthesis stages name the core without its
-       definition, so the checker also leaves them out as hints.
+       definition, so the checker also leaves them out as hints. A check run
+       by hand on the same routed netlist, outside ``make pnr``, took the
+       read data of those 7 register files as free inputs of both designs,
+       so that the netlist must match the RTL whatever they return, and gave
+       the stages the core as a black box. It proved the two equal in 85 s,
+       with the other 13 register files and the four cores compared at their
+       pins and with the glitch and crossing rule off. Without the stages as
+       hints the same check gave no answer after 1,096 s. ``make pnr`` does
+       not take either step yet.
        An earlier run of the same day, with the register files left to the
        macro placer, put them in far corners of the die and missed setup by
        1,091.2 ps after routing, on a path inside one router input that

@@ -135,6 +135,8 @@ Hold repair added 6,014 buffers to the core, against 55,635 in the older runs
 of its earlier RTL, which did not reach GDS. `doc/known_issues.rst` gives the
 array's misses, which are four failing ends, the worst in tile (0,1), and an
 equivalence check that stops at seven register files that synthesis removed.
+A check run by hand, with the outputs of those seven as free inputs, proved
+the routed array equal to its RTL.
 
 `make netlist-smoke` runs the routed 2x2 array of `make pnr` (the array's
 netlist with the routed core in its four core cells) from X in the simulator
