@@ -298,55 +298,6 @@ Limitations
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
        that time.
-   * - CI takes more than thirty minutes
-     - The last ``.ci/run``, on a fresh clone with eight cores, took 2,312 s
-       (39 minutes): lint 28 s, test 2,154 s, coverage 7 s, and beside the
-       tests the proofs 851 s, elab 117 s and the mutants 2,284 s (82, 60 and
-       64 minutes in the three runs before). It was the third attempt at the
-       half hour, and it was run on a machine that other jobs shared for its
-       first minutes. The longest chains were the learning build's top-level
-       Verilator build (1,321 s) with its longest run, and the mutants. Each
-       simulator run of a top-level test compiles the design again, about a
-       minute of its time. From the seconds of that run, ``.ci/run`` needs
-       about 18,000 core-seconds, so on a machine of two cores it would take
-       about two and a half hours, past CI's limit of two.
-
-       Two changes since then have not been through a whole ``.ci/run``, and
-       the figures below come from single targets on a machine that other
-       jobs shared. Verilator leaves out its own ``-j`` when it finds make's
-       jobserver, so under ``make test`` a Verilator build compiled only on
-       the job slots that no run held, one file at a time while the runs held
-       them all. The build command now clears ``MAKEFLAGS``. The inference
-       build of the top-level testbench
-       (``make build/test/verilator/_build/dv_top_tb_top-tb_top/status``
-       beside a waiting target that held the second job, ``-j2 JOBS=4``) took
-       512 s before and 405 s after the change, on two compile jobs. Its command alone took 347 s on two jobs
-       and 264 s on three, of which Verilator took 27 s. One file, the
-       testbench's initial block compiled as a single 41,000-line function,
-       takes about 95 to 130 s at any job count. At ``-O0`` it still took
-       90 s, and ``--output-split-cfuncs`` leaves the function whole. The
-       coverage flags add about 3% of the build's processor time, because the
-       exclusions already keep the testbench out.
-
-       The mutants' rows now run their tests shortest first and stop at the
-       first kill, and the host and top rows run ``top_ratio_1_1``. ``make
-       mutants JOBS=2`` took 343 s, against 917 s with the earlier runner and
-       lists on the same machine.
-
-       The simulator's runs of a top-level test compile the design again,
-       beside the run, because the simulator keeps no compile of a design
-       that loads C code, and the top-level testbench loads the reference
-       model. The unit tests of one build key now share their compile, which
-       saves about 20 core-seconds of a ``make test``, and each run compiles
-       on one thread, which took 20% to 36% less processor time in the
-       top-level runs that were measured (Tools, Simulation).
-
-       As an estimate, not a measurement, the mutants save about 2,800 of the
-       18,000 core-seconds, and on eight cores the top-level builds no longer
-       set the length of ``make test``, which is then bound by its work, so
-       ``.ci/run`` would take about 32 to 38 minutes on eight cores and 130 to
-       150 minutes on two. The largest part left is the simulator's compile at
-       each top-level run.
    * - A request held for a core that is reopening delays the tile
      - A tile request that reaches a core whose crossing is reopening after
        a reset is held until the core is up, and later requests to that tile

@@ -1478,13 +1478,14 @@ last run that measured them.
      - The longest learning runs in the simulator. Their Verilator runs stay
        in ``make test``, so the AXI path of the learning build and the race
        cases keep their coverage.
-     - 400 s, 299 s and 169 s (``make test`` of the last CI run,
-       ``dv/test_seconds.txt``)
+     - 400 s, 299 s and 169 s (``make test`` of an earlier CI run on a
+       loaded machine, ``dv/test_seconds.txt``)
    * - ``top_learning_3x2``
      - The learning build on a 3x2 mesh, which runs in the simulator alone
        (Tests in one simulator). The inference build's ``top_mesh_3x2`` keeps
        a mesh that is not square in ``make test``.
-     - 260 s (``make test`` of the last CI run, ``dv/test_seconds.txt``)
+     - 260 s (``make test`` of an earlier CI run on a loaded machine,
+       ``dv/test_seconds.txt``)
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)
@@ -1496,9 +1497,9 @@ Tests in one simulator
 
 Coverage counts Verilator's runs alone, so every top-level test runs in both
 simulators, with three exceptions that would each need a top-level Verilator
-build of their own. A build takes 21 to 23 minutes (1,261 s and 1,356 s for
-the 2x2 builds in the last run), and the 3x2 build and run ended the last run
-that had them on their own. The 3x2 and 4x4 meshes are built from the same
+build of their own. A build took 499 s and 535 s for the 2x2 builds in the
+last ``.ci/run``, and the 3x2 build and run ended the last run that had them
+on their own. The 3x2 and 4x4 meshes are built from the same
 modules as the 2x2 one, and their runs in the simulator check the tiles on the
 east and north edges away from the origin and the longer trees.
 
@@ -1590,14 +1591,9 @@ writes once for each tile, took 612 s, and the rest 444 s.
 Time budget
 -----------
 
-The last ``.ci/run``, with two fixed jobs for each side target and the
-earlier Verilator build settings, took 64 minutes on eight cores, against the half hour aimed at, with 293 results of
-``make test`` passing. The run before, with 242 runs, took 60 minutes, and
-``make test`` was then bound by work, not by its longest chain: its runs took
-21,523 seconds (Verilator 6,587, the simulator 14,936, a simulator run using a
-little more than one core), and the Verilator builds 4,980 s of wall time, of
-which the two top-level builds took 1,215 s and 1,372 s. The table gives the
-last run.
+The last ``.ci/run``, on a fresh clone with an empty home folder, passed in
+981 s on eight cores, and its processes used 5,503 s of processor time
+(``/usr/bin/time`` around ``.ci/run``). The table gives the eight-core run.
 
 .. list-table::
    :header-rows: 1
@@ -1607,85 +1603,33 @@ last run.
      - Wall time
      - Where the time went
    * - ``make lint``
-     - 48 s
+     - 15 s
      - Alone, before the tests.
    * - ``make test``
-     - 3,812 s
-     - The top-level Verilator runs could start only after their builds,
-       about 21 minutes in, and ended the run.
+     - 961 s
+     - 318 results passing and 6 known failures. The two top-level
+       Verilator builds took 499 s and 535 s with four compile jobs each.
    * - ``make formal``
-     - 769 s
-     - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to the
+     - 785 s
+     - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to its
        600 s limit.
    * - ``make elab``
-     - 97 s
+     - 45 s
      - Beside the tests, after the proofs.
    * - ``make mutants``
-     - 1,274 s
-     - Beside the tests, after elab.
+     - 905 s
+     - Beside the tests on two jobs, niced.
    * - ``make coverage``
-     - 7 s
+     - 5 s
      - After the tests.
 
-The run before these changes took 82 minutes (``make test`` 4,553 s, 24,757
-seconds over 250 runs). Since then the 3x2 Verilator build and 4,334 s of
-Verilator runs were removed by the assignment above, the jobs start by their
-measured seconds, and formal, elab and the mutants run beside the tests. The
-testbench now issues the configuration and read-back of every memory to all
-tiles at once, which took ``top_ratio_1_1`` (``make test``) from 561,862 mesh
-cycles to 373,028 and ``top_ratio_1_4`` from 2,091,093 to 695,608. The eight
-requests that the host interface keeps in the array then set the pace, about
-4.7 mesh cycles a word at 1:1 and 8.8 at 1:4, and the final read-back is
-still two thirds of a network test (249,423 of the 373,028 cycles of
-``top_ratio_1_1``). Fewer steps save little for that reason: ``top_multistep``
-ended at 836,592 mesh cycles with its eight steps and at 829,944 with four.
+The runs before took 39 to 82 minutes on eight cores. Three changes brought
+the time down. Verilator leaves out its own ``-j`` when it finds make's
+jobserver, so the builds had compiled one file at a time, and the build
+command now clears ``MAKEFLAGS``. The mutants' rows run their tests shortest
+first and stop at the first kill, and the host and top rows run
+``top_ratio_1_1``. The simulator compiles on one thread beside each run.
+Before this run, the work of ``.ci/run`` had been estimated at about 18,000
+core-seconds from the seconds of runs on a machine loaded to 30 to 45 jobs on
+eight cores, which counted the waiting of every job as its work.
 
-Half an hour on eight cores is 14,400 core-seconds, and two hours on two cores
-14,400 as well, so ``.ci/run`` fits both only when its work is well under that
-and no chain is longer than the half hour. The table estimates the work of
-each part with the present settings, from the figures above and the last run's
-seconds. It was not measured by a whole ``.ci/run``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 16 50
-
-   * - Part
-     - Core-seconds
-     - Basis
-   * - ``make lint``
-     - about 150
-     - 48 s alone in the last run. Its four builds now run in parallel.
-   * - Top-level Verilator builds
-     - about 1,100
-     - The commands of the inference and learning builds, run on their own on
-       three jobs, took 425 s and 558 s of processor time (264 s and 320 s
-       elapsed), about 30 s of each Verilator's and the rest gcc's. The
-       longest file, the initial block of ``tb_top.sv``, and Verilator's time
-       before it keep a build above about two and a half minutes however many
-       jobs it has.
-   * - Unit builds and runs
-     - about 2,900
-     - ``make test`` of the unit tests alone (``TEST_FRAGMENTS`` without
-       ``dv/top``, ``JOBS=2``) took 2,896 s of processor time for its 24
-       builds and 177 runs in both simulators, and 4,287 s elapsed on the
-       loaded machine. Six Verilator soak runs, whose build had read a
-       configuration file while it was being edited, passed when run again. The last run's unit builds took 3,082 s of elapsed
-       time on four jobs each, and their runs 791 s.
-   * - ``make formal``, ``make elab``, ``make mutants``
-     - about 2,400
-     - The last run's 769 s and 97 s on two jobs each for the proofs and
-       elab. ``make mutants JOBS=2`` took 343 s on its own, with each row
-       stopping at its first kill, against 917 s for the earlier runner on
-       the same machine. ``async_fifo/prove_any`` alone runs to its 600 s
-       limit.
-   * - Top-level runs
-     - 26,467 in the last run
-     - Verilator 13,773 s and the simulator 12,694 s over 98 runs.
-
-Everything but the top-level runs comes to about 6,550 core-seconds. With the
-cores kept about 80% busy, the half hour on eight cores then leaves about
-5,000 core-seconds for the top-level runs that ``make test`` keeps, and two
-hours on two cores about 7,000. No top-level run should take more than about
-15 minutes, so that a top-level build and its longest run stay inside the half
-hour. The rest belong in ``REGRESS_TESTS``.

@@ -1,0 +1,87 @@
+==============
+Implementation
+==============
+
+The design is synthesized at the slow corner of the ASAP7 platform and laid
+out with the stock OpenROAD flow. Both steps read the constraints in
+``syn/chw_top.sdc``: the mesh clock at 1,666 ps, the core and host clocks at
+2,500 ps, port delays with separate minimum and maximum, and the limits on the
+crossings between the clocks. The tools that run each step are named in
+``tools/README.rst``, and the figures of the last runs are in the README and
+in the known issues (Timing).
+
+Synthesis
+=========
+
+``make synth`` takes the 8x8 array hierarchically. The core, the tile and the
+host interface are each synthesized once at the slow corner with their SRAM
+macros, and OpenSTA writes a timing abstract of each netlist under
+``syn/chw_top.sdc``: a Liberty cell with the unit's area and the timing arcs at
+its pins. The tile is synthesized with the core as a cell of its abstract, and
+the array with its 64 tiles and the host interface as cells of theirs. Each
+tile takes its place in the mesh from straps, so one tile netlist serves every
+position. The array's own run times every path between units, and each unit's
+run times the paths inside it. The 2x2 array is built the same way from a tile
+and host interface made for its size. ``build/synth/summary.txt`` lists, for
+each unit and clock, the worst setup slack, the unit's own cell count, the
+count with everything inside its abstracts, and the area with the macros.
+Every unit's handshakes leave it from its own flops, and ``make synth`` fails
+on any combinational arc from an input to an output in a unit's abstract but
+the three kept by design (``build/synth/boundaries.txt``, and the specification,
+Unit boundaries).
+
+Layout
+======
+
+``make pnr`` takes the core as one hard block, and then the 2x2 array as one
+layout with that core placed four times, each under the stock OpenROAD flow
+on the ASAP7 platform (``pnr/config.mk``, and ``pnr/core/config.mk`` and
+``pnr/top/config.mk`` for the two blocks) with ``syn/chw_top.sdc``, at the slow
+(WC) and fast (BC) corners, through to GDS and the block's abstract (LEF and a
+Liberty model at each corner). Each routed netlist is checked against its RTL
+by the equivalence checker, with the SRAM macros and the array's four cores
+compared at their pins. ``make pnr PNR_BUILD=learning`` takes the learning
+build's core the same way. The report prints one line a block and fails on a
+missing GDS or abstract, an unplaced instance, an unrouted net, a router
+violation, a negative slack or an equivalence check that does not pass.
+
+The hard block is the core, not the tile. The core runs on one clock and
+holds 86 SRAM macros and most of the array's cells, while the router, NI and
+barrier node of a tile run mostly on the mesh clock and are joined to their
+neighbours by the mesh links. With the core as the block, every mesh path,
+every crossing between the mesh and a core and every link between tiles is
+placed, repaired and timed in the array's own run, and only the core's ports
+are timed through its abstract.
+
+The core's die is 614.6 um square at 30% utilization, since its SRAM macros
+(86,887 um2) take most of the area. It routes on M2 to M6 and leaves M7 to the
+array, whose M7 stripes cross the cores and meet their M6 power pins. The
+array places the cores on a 2.16 um grid with a 64.8 um channel between them
+and a 43.2 um margin around them, and sets each router's register files in a
+row just below its core, where most of the core's pins lie
+(``pnr/top/macros.tcl``).
+
+Both cores pass and the array does not. The learning build's core keeps six
+pins past the library's maximum transition, which ``make pnr`` does not count,
+and the array has eight. Every figure comes from one run of each block on
+2026-12-21 on a shared, loaded machine. The cores ran on the RTL, constraints
+and layout settings of commit d8ab135, and the array on commit f839168, which
+adds the placement of its register files. Area is that of the cells and
+macros, with each core counted at its full die in the array. Every net is
+routed in all three. The run time is the block's whole share of ``make pnr``:
+synthesis, the flow and the equivalence check. The core's flow took 1,470 s,
+of which the first pass reached GDS in about 11 minutes. Its second call for
+the abstract then ran every stage again, which the flow scripts no longer do.
+Hold repair added 6,014 buffers to the core, against 55,635 in the older runs
+of its earlier RTL, which did not reach GDS. ``doc/known_issues.rst`` gives the
+array's misses, which are four failing ends, the worst in tile (0,1), and an
+equivalence check that stops at seven register files that synthesis removed.
+A check run by hand, with the outputs of those seven as free inputs, proved
+the routed array equal to its RTL.
+
+``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
+netlist with the routed core in its four core cells) from X in the simulator
+through the directed ``top_multicast`` case, compares it with the model, and
+checks that every control output of the top is known after reset. It has not
+been run on the routed array yet. ``NETLIST_SMOKE_FROM=synth`` runs the unit
+netlists of ``make synth`` instead (839,817 cells), which passed in 691 s.
