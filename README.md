@@ -55,7 +55,7 @@ meshes, checked against a C reference model:
 ## Status
 
 This revision is a pre-release of version 1.0 of both builds. Every feature
-below is built and tested, and `doc/known_issues.rst` lists what is still
+above is built and tested, and `doc/known_issues.rst` lists what is still
 open: two defects, the 2x2 array's layout, which misses setup by 29.7 ps,
 the 2x2 array's synthesis, which misses the mesh clock by 32.6 ps, the
 proof of the asynchronous FIFO with resets at any time, which does not
@@ -79,7 +79,7 @@ finish, and the limitations and gaps in the tests, each with its reason.
 | Layout at WC and BC, setup and hold, no DRC, equal to RTL | met | core and learning build's core met; 2x2 array -29.7 ps WC setup, equivalence without an answer | `make pnr` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.2% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
-| Mutants | every one killed or waived | 34 killed, 1 waived (equivalent) | `make mutants` |
+| Mutants, one-line faults drawn across the units | every one caught, at most two waived | 34 of 35 caught, 1 waived | `make mutants` |
 | Proofs | every one decided | 11 of 12 pass; `async_fifo/prove_any` has no answer in 600 s | `make formal` |
 
 The test figures are the simulator's, from the `make test` of `.ci/run` on
