@@ -82,6 +82,8 @@ the routed array equal to its RTL.
 ``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
 netlist with the routed core in its four core cells) from X in the simulator
 through the directed ``top_multicast`` case, compares it with the model, and
-checks that every control output of the top is known after reset. It has not
-been run on the routed array yet. ``NETLIST_SMOKE_FROM=synth`` runs the unit
+checks that every control output of the top is known after reset. On the
+routed array of this run it passed in 145 s (3 steps, 9 neurons fired, 6
+output spikes, 50,351 mesh cycles, with the memories loaded and read through
+the window). ``NETLIST_SMOKE_FROM=synth`` runs the unit
 netlists of ``make synth`` instead (839,817 cells), which passed in 691 s.

@@ -48,8 +48,7 @@ Features not yet built
        An earlier run of the same day, with the register files left to the
        macro placer, put them in far corners of the die and missed setup by
        1,091.2 ps after routing, on a path inside one router input that
-       crossed the die. The array's own run of ``make netlist-smoke`` has not
-       been made.
+       crossed the die.
    * - Gate-level test of a random network
      - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
        2x2 array in gates, because the netlist runs 60 to 140 mesh cycles a

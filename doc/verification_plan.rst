@@ -1040,8 +1040,10 @@ small arrays into gates.
      - Resets
      - exists
    * - ``top_netlist_smoke``
-     - The 2x2 array in gates, from the netlists of its units that
-       ``make synth`` writes, with the SRAM macros as their behavioural
+     - The 2x2 array in gates, from the routed netlists of the array and the
+       core that ``make pnr`` writes (or, with ``NETLIST_SMOKE_FROM=synth``,
+       the netlists of its units that ``make synth`` writes), with the SRAM
+       macros as their behavioural
        models and the cells as the kit's models, runs the directed case of
        ``top_multicast`` at the 2:3 ratio in four states from X. The
        outputs and the state are compared with the model as on RTL, without

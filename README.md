@@ -77,6 +77,7 @@ finish, and the limitations and gaps in the tests, each with its reason.
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
 | Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps | >= 0 ps | every unit and the 8x8 array met (8x8 array +4.7 ps on the mesh clock); the 2x2 array -32.6 ps on the mesh clock | `make synth` |
 | Layout at WC and BC, setup and hold, no DRC, equal to RTL | met | core and learning build's core met; 2x2 array -29.7 ps WC setup, equivalence without an answer | `make pnr` |
+| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (145 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.2% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units | every one caught, at most two waived | 34 of 35 caught, 1 waived | `make mutants` |
