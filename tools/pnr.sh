@@ -155,6 +155,37 @@ if ! "$syn" ref --top "$top" "${lib_args[@]}" "${param_args[@]}" "${box_args[@]}
   exit 0
 fi
 cp "$results/6_final.v" "$eq_dir/in/routed.v"
+boxes_file=$eq_dir/in/reference.v.boxes
+[ -e "$boxes_file" ] || : > "$boxes_file"
+
+# Boxes that synthesis removed
+# eqcheck stops at a box of the reference with no partner. A register file whose read data nothing
+# uses is removed by synthesis, so each box of the reference that the routed netlist lacks has its
+# outputs cut to new inputs of both designs, and its input pins are no longer compared. The netlist
+# must then match the RTL whatever the box returns. A box left in the routed netlist that the
+# reference lacks is not touched and still fails the check.
+macro_lib_args=()
+for macro in $macros; do
+  macro_lib_args+=(--lib "$platform/lib/NLDM/$macro.lib")
+done
+# The synthesis stages serve as hints only where they have the same ports and name no module
+# without a definition, so where there are cut boxes or black boxes the hints are a copy of the
+# stages with the new inputs and the reference's black-box modules.
+if ! "$script_dir/pnr_cut_boxes.py" --top "$top" --reference "$eq_dir/in/reference.v" \
+  --routed "$eq_dir/in/routed.v" --boxes "$boxes_file" "${macro_lib_args[@]}" \
+  --stages "$synth/stages" --stages-out "$eq_dir/in/stages" \
+  --list "$eq_dir/cut_boxes.tsv" > "$eq_dir/cut_boxes.log" 2>&1; then
+  echo "eqcheck not run: the boxes that the routed netlist lacks could not be cut (eq/cut_boxes.log)" \
+    > "$eq_dir/result.txt"
+  exit 0
+fi
+cut_count=$(cut -f 1 "$eq_dir/cut_boxes.tsv" | sort -u | wc -l)
+if [ "$cut_count" -gt 0 ]; then
+  echo "pnr: $block: $cut_count boxes of the reference are gone from the routed netlist, so their" \
+    "outputs are free inputs of both designs and their inputs are not compared (eq/cut_boxes.tsv)"
+fi
+hints=$synth/stages
+[ -d "$eq_dir/in/stages" ] && hints=$eq_dir/in/stages
 
 # An x, an undriven net or a case without a full match in the reference lets the netlist take any
 # value there, which the check must know
@@ -162,8 +193,6 @@ golden_x=free
 if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$eq_dir/in/reference.findings"; then
   golden_x=dont_care
 fi
-boxes_file=$eq_dir/in/reference.v.boxes
-[ -e "$boxes_file" ] || : > "$boxes_file"
 {
   echo "input_paths:"
   echo "  - ['in/reference.v', 'in/reference.v.boxes']"
@@ -179,8 +208,9 @@ boxes_file=$eq_dir/in/reference.v.boxes
   if [ "$(wc -w <<< "$clocks")" -gt 1 ]; then
     echo "control_rule: off"
   fi
-  echo "hints: ['$synth/stages']"
+  echo "hints: ['$hints']"
   echo "budget_wall_s: $eq_budget"
+  echo "threads: $cores"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
 } > "$eq_dir/job.yaml"
