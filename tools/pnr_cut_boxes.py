@@ -9,7 +9,9 @@ from pathlib import Path
 
 
 def read_text(path):
-    if path.suffix == ".gz":
+    with open(path, "rb") as handle:
+        compressed = handle.read(2) == b"\x1f\x8b"
+    if compressed:
         with gzip.open(path, "rt") as handle:
             return handle.read()
     return path.read_text()
@@ -57,7 +59,7 @@ def liberty_outputs(path):
 def module_outputs(path):
     """Output ports of each module of a Verilog file of black boxes, as {module: {port: width}}."""
     modules = {}
-    for module in re.finditer(r"^module\s+(\w+)\b(.*?)^endmodule", path.read_text(), re.M | re.S):
+    for module in re.finditer(r"^module\s+(\w+)\b(.*?)^endmodule", read_text(path), re.M | re.S):
         ports = {}
         for port in re.finditer(r"^\s*output\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;", module.group(2), re.M):
             msb, lsb = port.group(1), port.group(2)
@@ -82,7 +84,7 @@ def add_inputs(text, top, inputs, path):
 
 def copy_stages(arguments, inputs, boxes):
     """The stages as hints, with the cut inputs and the black-box modules the reference has."""
-    if not arguments.stages or not arguments.stages_out or not (inputs or boxes.strip()):
+    if not arguments.stages or not arguments.stages_out or not (inputs or re.search(r"^module\b", boxes, re.M)):
         return
     arguments.stages_out.mkdir(parents=True, exist_ok=True)
     for stage in sorted(arguments.stages.iterdir()):
@@ -90,7 +92,7 @@ def copy_stages(arguments, inputs, boxes):
         if stage.suffix != ".v":
             target.write_bytes(stage.read_bytes())
             continue
-        text = stage.read_text()
+        text = read_text(stage)
         if inputs:
             text = add_inputs(text, arguments.top, inputs, stage)
         target.write_text(text + boxes)
@@ -118,8 +120,8 @@ def main():
         copy_stages(arguments, [], "")
         return 0
 
-    reference = arguments.reference.read_text()
-    routed = arguments.routed.read_text()
+    reference = read_text(arguments.reference)
+    routed = read_text(arguments.routed)
     routed_boxes = instance_names(routed, outputs)
 
     # Each box of the reference whose instance is gone from the routed netlist
