@@ -74,10 +74,13 @@ of which the first pass reached GDS in about 11 minutes. Its second call for
 the abstract then ran every stage again, which the flow scripts no longer do.
 Hold repair added 6,014 buffers to the core, against 55,635 in the older runs
 of its earlier RTL, which did not reach GDS. ``doc/known_issues.rst`` gives the
-array's misses, which are four failing ends, the worst in tile (0,1), and an
-equivalence check that stops at seven register files that synthesis removed.
-A check run by hand, with the outputs of those seven as free inputs, proved
-the routed array equal to its RTL.
+array's misses, which are four failing ends, the worst in tile (0,1). The
+array's equivalence check first stopped at the seven edge register files that
+synthesis removed. The check of ``make pnr`` now cuts the outputs of such
+boxes to free inputs of both designs and says so in its report line, and,
+run alone on the routed netlist of the same run, it proved the array equal
+to its RTL in 71 s. The array's run time counts the earlier check, which
+stopped after 1 s.
 
 ``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
 netlist with the routed core in its four core cells) from X in the simulator

@@ -18,7 +18,7 @@ Features not yet built
    * - Layout of the 2x2 array
      - ``make pnr`` takes the array to GDS and its abstract with every net
        routed and no router violation left, but it misses setup at the slow
-       corner by 29.7 ps, and its equivalence check gives no answer. These
+       corner by 29.7 ps. These
        are the figures of the run of 2026-12-21 on commit f839168, with the
        cores of the run on commit d8ab135. Four ends fail (-48.8 ps summed),
        the two worst in tile (0,1). The worst runs on core clock 1 from the NI's spike
@@ -31,20 +31,23 @@ Features not yet built
        BC). Synthesis of the array against the routed core's abstract had
        already missed the core clocks by 135.6 ps at each core's
        ``ni_core_req`` pins, which the layout's repair closed.
-       The equivalence check stops with exit code 2 at a register file
-       without a partner. The reference keeps the register files of all 20
-       router inputs as boxes, while synthesis removed the 7 whose inputs
-       face the mesh edge and carry no traffic, since nothing they return is
-       used. The array's synthesis stages name the core without its
-       definition, so the checker also leaves them out as hints. A check run
-       by hand on the same routed netlist, outside ``make pnr``, took the
-       read data of those 7 register files as free inputs of both designs,
-       so that the netlist must match the RTL whatever they return, and gave
-       the stages the core as a black box. It proved the two equal in 85 s,
-       with the other 13 register files and the four cores compared at their
-       pins and with the glitch and crossing rule off. Without the stages as
-       hints the same check gave no answer after 1,096 s. ``make pnr`` does
-       not take either step yet.
+       The equivalence check passes only with a changed rule. The reference
+       keeps the register files of all 20 router inputs as boxes, while
+       synthesis removed the 7 whose inputs face the mesh edge and carry no
+       traffic, since nothing they return is used. The checker stops with no
+       answer at a box without a partner, so the check of ``make pnr`` now
+       takes the read data of every box of the reference that the routed
+       netlist lacks as a free input of both designs. The netlist must then
+       match the RTL whatever those 7 register files return, but their
+       write pins are not compared. The array's synthesis stages name the
+       core without its definition, so the check's copy of them as hints
+       gets the core as a black box. That check, run alone on the routed
+       netlist of the layout run above, proved the array equal to its RTL
+       in 71 s on 3 threads, with the other 13 register files and the four
+       cores compared at their pins and with the glitch and crossing rule
+       off. The whole of ``make pnr`` has not been run again since. Without
+       the stages as hints, a check run by hand gave no answer after
+       1,096 s.
        An earlier run of the same day, with the register files left to the
        macro placer, put them in far corners of the die and missed setup by
        1,091.2 ps after routing, on a path inside one router input that

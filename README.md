@@ -76,7 +76,7 @@ finish, and the limitations and gaps in the tests, each with its reason.
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.505 (13,582 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
 | Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps | >= 0 ps | every unit and the 8x8 array met (8x8 array +4.7 ps on the mesh clock); the 2x2 array -32.6 ps on the mesh clock | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, equal to RTL | met | core and learning build's core met; 2x2 array -29.7 ps WC setup, equivalence without an answer | `make pnr` |
+| Layout at WC and BC, setup and hold, no DRC, equal to RTL | met | core and learning build's core met; 2x2 array -29.7 ps WC setup, and equal to its RTL only with the 7 register files that synthesis removed cut to free inputs | `make pnr` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.2% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants | every one killed or waived | 34 killed, 1 waived (equivalent) | `make mutants` |
@@ -108,7 +108,7 @@ placed four times, and checks each routed netlist against its RTL
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | core (`make pnr`) | 209,974 (177,072) | 114,606 | 86 | +300.7 / +41.5 | +1,266.5 / +6.1 | 0 | equal (300 s) | 30 min, 3 threads |
 | learning build's core (`make pnr PNR_BUILD=learning`) | 342,585 (299,003) | 136,008 | 87 | +344.8 / +48.6 | +1,266.0 / +21.6 | 0 | equal (278 s) | 38 min, 2 threads |
-| 2x2 array (`make pnr`) | 193,286 (137,791) | 1,540,751 | 4 cores, 13 register files | -29.7 / +52.9 | +803.9 / +13.5 | 0 | no answer | 12 min, 3 threads |
+| 2x2 array (`make pnr`) | 193,286 (137,791) | 1,540,751 | 4 cores, 13 register files | -29.7 / +52.9 | +803.9 / +13.5 | 0 | equal with 7 removed register files cut to free inputs (71 s, check alone) | 12 min, 3 threads |
 
 ## Running
 
