@@ -1595,7 +1595,11 @@ Time budget
 
 The last ``.ci/run``, on a fresh clone with an empty home folder, passed in
 981 s on eight cores, and its processes used 5,503 s of processor time
-(``/usr/bin/time`` around ``.ci/run``). The table gives the eight-core run.
+(``/usr/bin/time`` around ``.ci/run``). Run again on two cores of the same
+machine (``taskset``, so that ``nproc`` gave two), it passed in 3,049 s with
+5,714 s of processor time: test 3,024 s, and beside it formal 1,084 s, elab
+70 s and mutants 1,831 s, each on one job. The table gives the eight-core
+run.
 
 .. list-table::
    :header-rows: 1

@@ -131,7 +131,8 @@ placed four times, and checks each routed netlist against its RTL
 then runs lint, test on every core and coverage from a fresh clone, with two
 chains beside the tests on a quarter of the cores each: the proofs then elab,
 and the mutants. Every job count comes from `nproc`. On this revision's code
-it passed in 981 s on eight cores, using 5,503 processor-seconds. Every unit and top-level test runs in both the simulator and
+it passed in 981 s on eight cores, using 5,503 processor-seconds, and in
+3,049 s on two cores of the same machine. Every unit and top-level test runs in both the simulator and
 Verilator, except the floating-point bound check (a program of its own) and
 the top-level tests on 3x2 and 4x4 meshes, which run in the simulator alone.
 Most top-level tests load their networks through a backdoor into the RAM
