@@ -852,8 +852,10 @@ Kind  Command       Effect at the root
 ====  ============  ================================================================
 
 The root takes a command no earlier than its second cycle of valid, and never
-in the cycle in which a step closes or the cycle before it, so a command that
-arrives then waits and acts on the count left after that release. The root sends back status
+in the last three cycles of a round, the last of which is the one in which a
+step can close. It applies the command in the cycle after it takes it, so a
+command that arrives near a close waits and acts on the count left after that
+release. The root sends back status
 snapshots ``{running, step, steps_left, runs, timeouts}``, in which ``runs``
 counts the runs that ended and ``timeouts`` the watchdog expiries. The host
 interface raises its run-done and timeout causes when these counts change, and
@@ -924,17 +926,16 @@ From the last delivered spike to every core starting the next step, the barrier
 takes at most ``6 (MESH_X + MESH_Y) + 80`` mesh cycles. This is measured from
 the last delivered flit to the last release handshake at a core, at core:mesh
 clock ratios 2:3 and 1:3, on a 4x4 mesh (128 cycles allowed) and on the 8x8
-mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
-``barrier_4x4_r1_3``, ``barrier_8x8_r2_3`` and ``barrier_8x8_r1_3``:
-
-=====  =====  =========  ========================================
+mesh (176 cycles allowed), by ``make test``, te=====  =====  =========  ========================================
 Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 =====  =====  =========  ========================================
-4x4    2:3    <= 128     80
-4x4    1:3    <= 128     88
-8x8    2:3    <= 176     153
+4x4    2:3    <= 128     83
+4x4    1:3    <= 128     90
+8x8    2:3    <= 176     154
 8x8    1:3    <= 176     164
 =====  =====  =========  ========================================
+
+Verilator measures 78, 86, 157 and 160 ==  =========  ========================================
 
 Verilator measures 80, 88, 161 and 165 on the same tests. The four-byte
 partial sums and the root's extra compare stage added about five cycles to

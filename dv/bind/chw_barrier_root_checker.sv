@@ -29,12 +29,15 @@ module chw_barrier_root_checker
     input logic                             steps_none,
     input logic                             run_start,
     input logic              [  STEP_W-1:0] command_less,
-    input logic              [  STEP_W-1:0] host_root_cmd_value,
     input logic                             send_stop,
     input logic              [  STEP_W-1:0] watchdog_limit_q,
     input logic              [STEP_W/2-1:0] watchdog_low_q,
     input logic              [STEP_W/2-1:0] watchdog_high_q,
-    input logic                             timeout_q
+    input logic                             timeout_q,
+    input logic                             command_q,
+    input logic              [  STEP_W-1:0] command_value_q,
+    input logic                             round_paired_q,
+    input logic                             round_end_q
 );
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
@@ -53,6 +56,11 @@ module chw_barrier_root_checker
       running_q
   ))
   else $error("root checker: sample while no run is active");
+
+  // A command is neither taken nor applied at a close or in the cycle before it
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      command_q |-> !round_paired_q && !round_end_q && !$past(round_end_q))
+  else $error("root checker: command taken or applied at the end of a round");
 
   // Each release names the step after the last one, and a stop names the last one
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
@@ -75,7 +83,7 @@ module chw_barrier_root_checker
   else $error("root checker: steps left less one, or none left, is stale at a close");
 
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      run_start |-> (host_root_cmd_value != '0) && (command_less == host_root_cmd_value - 1'b1))
+      run_start |-> (command_value_q != '0) && (command_less == command_value_q - 1'b1))
   else $error("root checker: run started from a stale command value");
 
   // Watchdog against a plain 32-bit saturating count and the rule of the specification

@@ -105,12 +105,17 @@ module chw_barrier_root
   logic send_sample;
 
   // Commands
-  // A command waits out the cycle in which a step closes, so a run is never started or changed
-  // in the middle of a stop, and the cycle before, so the step counts it changes have settled
-  // when a step closes. It is taken no earlier than its second cycle of valid, so the zero test
-  // and the decrement of its value come from flops. From the port they missed the period.
-  logic command;
+  // A command is taken into registers and applied in the next cycle. Neither cycle is one of the
+  // last three of a round, so a run is never started or changed in the middle of a stop, and the
+  // step counts it changes have settled when a step closes. The ready is a flop set from the
+  // round's flags a cycle ahead, because a ready decoded from the close and a command applied
+  // from the ports both missed the period. A command is taken no earlier than its second cycle
+  // of valid, so the zero test and the decrement of its value come from flops.
+  logic command_take;
+  logic command_q;
   logic command_waited_q;
+  logic [ROOT_CMD_KIND_W-1:0] command_kind_q;
+  logic [STEP_W-1:0] command_value_q;
   logic [HALF_STEP_W:0] command_low_less_q;
   logic [STEP_W-1:HALF_STEP_W] command_high_less_q;
   logic command_low_zero_q;
@@ -120,8 +125,18 @@ module chw_barrier_root
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       command_waited_q <= 1'b0;
+      command_q <= 1'b0;
     end else begin
-      command_waited_q <= host_root_cmd_valid && !command;
+      command_waited_q <= host_root_cmd_valid && !command_take && !round_answered && !round_added_q &&
+          !round_paired_q;
+      command_q <= command_take;
+    end
+  end
+
+  always_ff @(posedge clk_mesh) begin
+    if (command_take) begin
+      command_kind_q  <= host_root_cmd_kind;
+      command_value_q <= host_root_cmd_value;
     end
   end
 
@@ -134,14 +149,13 @@ module chw_barrier_root
 
   // The low half's borrow picks the high half
   assign command_less = {
-    command_low_less_q[HALF_STEP_W] ? command_high_less_q :
-        host_root_cmd_value[STEP_W-1:HALF_STEP_W],
+    command_low_less_q[HALF_STEP_W] ? command_high_less_q : command_value_q[STEP_W-1:HALF_STEP_W],
     command_low_less_q[HALF_STEP_W-1:0]
   };
 
-  assign root_host_cmd_ready = !step_close && !round_paired_q && command_waited_q;
-  assign command = host_root_cmd_valid && root_host_cmd_ready;
-  assign run_start = command && (host_root_cmd_kind == ROOT_CMD_RUN) && !running_q &&
+  assign root_host_cmd_ready = command_waited_q;
+  assign command_take = host_root_cmd_valid && command_waited_q;
+  assign run_start = command_q && (command_kind_q == ROOT_CMD_RUN) && !running_q &&
       !(command_low_zero_q && command_high_zero_q);
 
   // Round results
@@ -315,10 +329,10 @@ module chw_barrier_root
       end
 
       // A command in the cycle of a release acts on the count left after it.
-      if (command && running_q) begin
-        if (host_root_cmd_kind == ROOT_CMD_RUN) begin
-          steps_left_q <= host_root_cmd_value;
-        end else if (host_root_cmd_kind == ROOT_CMD_STOP) begin
+      if (command_q && running_q) begin
+        if (command_kind_q == ROOT_CMD_RUN) begin
+          steps_left_q <= command_value_q;
+        end else if (command_kind_q == ROOT_CMD_STOP) begin
           steps_left_q <= '0;
         end
       end
@@ -356,9 +370,9 @@ module chw_barrier_root
       if (!rst_mesh_n) begin
         learn_epoch_q  <= '0;
         learn_reward_q <= '0;
-      end else if (command && (host_root_cmd_kind == ROOT_CMD_LEARN)) begin
-        learn_epoch_q  <= host_root_cmd_value[EPOCH_W-1:0];
-        learn_reward_q <= host_root_cmd_value[EPOCH_W+:REWARD_W];
+      end else if (command_q && (command_kind_q == ROOT_CMD_LEARN)) begin
+        learn_epoch_q  <= command_value_q[EPOCH_W-1:0];
+        learn_reward_q <= command_value_q[EPOCH_W+:REWARD_W];
       end
     end
 
@@ -395,8 +409,8 @@ module chw_barrier_root
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       watchdog_limit_q <= '0;
-    end else if (command && (host_root_cmd_kind == ROOT_CMD_WATCHDOG)) begin
-      watchdog_limit_q <= host_root_cmd_value;
+    end else if (command_q && (command_kind_q == ROOT_CMD_WATCHDOG)) begin
+      watchdog_limit_q <= command_value_q;
     end
   end
 
