@@ -926,7 +926,10 @@ From the last delivered spike to every core starting the next step, the barrier
 takes at most ``6 (MESH_X + MESH_Y) + 80`` mesh cycles. This is measured from
 the last delivered flit to the last release handshake at a core, at core:mesh
 clock ratios 2:3 and 1:3, on a 4x4 mesh (128 cycles allowed) and on the 8x8
-mesh (176 cycles allowed), by ``make test``, te=====  =====  =========  ========================================
+mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
+``barrier_4x4_r1_3``, ``barrier_8x8_r2_3`` and ``barrier_8x8_r1_3``:
+
+=====  =====  =========  ========================================
 Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 =====  =====  =========  ========================================
 4x4    2:3    <= 128     83
@@ -935,9 +938,7 @@ Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 8x8    1:3    <= 176     164
 =====  =====  =========  ========================================
 
-Verilator measures 78, 86, 157 and 160 ==  =========  ========================================
-
-Verilator measures 80, 88, 161 and 165 on the same tests. The four-byte
+Verilator measures 78, 86, 157 and 160 on the same tests. The four-byte
 partial sums and the root's extra compare stage added about five cycles to
 each figure.
 
@@ -1159,8 +1160,10 @@ and for every target with ``dcount`` != 0 makes one flit:
 * spike ``{parity = s[0], axon = target.axon, payload}``,
 * destination count ``dcount`` for a multicast target and 1 for a unicast one.
 
-It hands one flit per cycle to the NI under backpressure, and counts the flits
-the NI accepts (``CCNT_FLITS_OUT``, the leaf's ``sent``). The order of the
+It hands one flit per cycle to the NI under backpressure from a two-entry output
+buffer, whose ready is a flop, and counts the flits the NI accepts
+(``CCNT_FLITS_OUT``, the leaf's ``sent``). The emitter is done only when that
+buffer is empty. The order of the
 flits is free: results never depend on it. The lanes never stall on the
 emitter, because the fired bitmap holds every possible spike.
 
@@ -1552,7 +1555,7 @@ a core.
      - Receiving side
    * - Core to NI
      - ``core_ni_spike_valid``, ``core_ni_spike``
-     - emitter output register, gated by the core's mesh-reset flop
+     - emitter's two-entry output buffer, gated by the core's mesh-reset flop
      - NI outbound spike FIFO
    * -
      - ``core_ni_rsp_valid``, ``core_ni_rsp``
@@ -1574,7 +1577,7 @@ a core.
    * -
      - ``ni_core_spike_ready``, ``ni_core_rsp_ready``
      - FIFO write pointer and synchronized read pointer
-     - emitter, management engine
+     - emitter's output buffer, management engine
    * -
      - ``ni_core_mesh_in_reset``
      - crossing flush state of the four FIFOs

@@ -31,7 +31,8 @@ module chw_spike_emitter_checker
     input logic dropping,
     input logic fetch_valid_q,
     input logic [$clog2(BUFFER_DEPTH):0] buffer_count_q,
-    input logic lanes_done_q
+    input logic lanes_done_q,
+    input logic flit_taken_q
 );
 
   // Rows never overwrite a spike still waiting
@@ -126,6 +127,10 @@ module chw_spike_emitter_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     emit_seq_done |-> lanes_done_q && (pending_q == '0) && (buffer_count_q == '0) && !core_ni_spike_valid)
   else $error("emit_seq_done with spikes left");
+
+  a_done_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_seq_done |-> !flit_taken_q)
+  else $error("emit_seq_done before the last flit was counted");
 
   a_start_drained :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,7 +2,7 @@
 // Fired rows from the lanes set bits in a pending map. Each cycle the lowest pending neuron of
 // every lane is a candidate and a rotating-priority arbiter picks one lane, whose neuron then
 // has its target row and payload read. Rows wait in a small buffer and leave one flit a cycle
-// through a registered output that holds under backpressure.
+// through a two-entry output buffer that holds under backpressure.
 
 module chw_spike_emitter
   import chw_pkg::*;
@@ -235,13 +235,14 @@ module chw_spike_emitter
     end
   end
 
-  // Head of the buffer to the output register, lowest remaining target first
+  // Head of the buffer to the output buffer, lowest remaining target first
   row_entry_t head;
   logic head_valid;
   logic [$clog2(TARGETS)-1:0] head_target;
   logic [TARGETS-1:0] head_remaining_next;
-  logic out_valid_q;
-  chw_out_spike_t out_spike_q;
+  chw_target_t head_selected;
+  chw_out_spike_t head_spike;
+  logic out_ready;
   logic out_load;
   logic head_pop;
 
@@ -259,7 +260,7 @@ module chw_spike_emitter
     head_remaining_next[head_target] = 1'b0;
   end
 
-  assign out_load = head_valid && !dropping && (!out_valid_q || ni_core_spike_ready);
+  assign out_load = head_valid && !dropping && out_ready;
   assign head_pop = out_load && (head_remaining_next == '0);
 
   always_ff @(posedge clk) begin
@@ -297,56 +298,61 @@ module chw_spike_emitter
     end
   end
 
-  // Output register
-  chw_target_t head_selected;
+  // Output buffer
+  // The interface's ready steers only the two entries of this buffer, whose own ready is a flop,
+  // because through the load decision it reached the row buffer and the picks, and the array's
+  // layout missed setup at that pin. A flit counts as sent when the interface takes it from here.
+  logic out_valid;
 
   assign head_selected = head.targets[head_target];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (dropping) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-    end else if (ni_core_spike_ready) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_load) begin
-      out_spike_q <= '{
+  assign head_spike = '{
           dcount: head_selected.unicast ? DCOUNT_W'(1) : head_selected.dcount,
           route: '{mcast: !head_selected.unicast, id: head_selected.dest},
           spike: '{parity: parity_q, axon: head_selected.axon, payload: head.payload}
       };
-    end
-  end
 
-  assign core_ni_spike_valid = out_valid_q && !ni_core_mesh_in_reset;
-  assign core_ni_spike = out_spike_q;
+  chw_skid_buffer #(
+      .WIDTH($bits(chw_out_spike_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (dropping),
+      .in_valid (head_valid && !dropping),
+      .in_data  (head_spike),
+      .in_ready (out_ready),
+      .out_valid(out_valid),
+      .out_data (core_ni_spike),
+      .out_ready(ni_core_spike_ready)
+  );
+
+  assign core_ni_spike_valid = out_valid && !ni_core_mesh_in_reset;
 
   // Flit count and completion
+  // A take is counted in the cycle after it, so the interface's ready reaches one flop here and
+  // not the counter's carry chain. The done pulse is registered from the drained state, so the
+  // count is whole in the cycle the sequencer sees it.
   logic [COUNT_W-1:0] flits_q;
+  logic flit_taken_q;
   logic drained;
 
-  assign drained = !(|pending_q) && !fetch_valid_q && (buffer_count_q == '0) && !out_valid_q;
+  assign drained = !(|pending_q) && !fetch_valid_q && (buffer_count_q == '0) && !out_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flits_q <= '0;
+      flit_taken_q <= 1'b0;
       lanes_done_q <= 1'b0;
       done_given_q <= 1'b0;
       emit_seq_done <= 1'b0;
     end else begin
       emit_seq_done <= 1'b0;
+      flit_taken_q  <= core_ni_spike_valid && ni_core_spike_ready;
       if (seq_lane_start) begin
         flits_q <= '0;
         lanes_done_q <= 1'b0;
         done_given_q <= 1'b0;
       end else begin
-        if (core_ni_spike_valid && ni_core_spike_ready) begin
+        if (flit_taken_q) begin
           flits_q <= flits_q + 1'b1;
         end
         if (lanes_emit_done) begin
