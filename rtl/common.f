@@ -6,3 +6,4 @@ rtl/common/chw_ram_1r1w.sv
 rtl/common/chw_async_fifo.sv
 rtl/common/chw_hs_cross.sv
 rtl/common/chw_skid_buffer.sv
+rtl/common/chw_rr_arbiter.sv

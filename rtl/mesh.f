@@ -1,4 +1,3 @@
-rtl/mesh/chw_rr_arbiter.sv
 rtl/mesh/chw_router_vc_fifo.sv
 rtl/mesh/chw_router_input.sv
 rtl/mesh/chw_router_alloc.sv

@@ -29,7 +29,7 @@ UNITS = [
       "learn_history", "learn_overlap"]),
     ("core", ["rtl/core/chw_core_seq.sv", "rtl/core/chw_mgmt_engine.sv", "rtl/core/chw_core.sv"],
      ["core", "core_*"]),
-    ("router", ["rtl/mesh/chw_router*.sv", "rtl/mesh/chw_rr_arbiter.sv"], ["router_*"]),
+    ("router", ["rtl/mesh/chw_router*.sv", "rtl/common/chw_rr_arbiter.sv"], ["router_*"]),
     ("ni", ["rtl/mesh/chw_ni.sv", "rtl/mesh/chw_ni_*.sv", "rtl/mesh/chw_tile_mgmt.sv"], ["ni_*"]),
     ("barrier", ["rtl/mesh/chw_barrier_*.sv"], ["barrier_*"]),
     # A top-level test takes minutes, so one short run, its memories loaded by backdoor, stands for all of them here

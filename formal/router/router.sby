@@ -25,7 +25,7 @@ opt -full
 [files]
 rtl/common/chw_pkg.sv
 rtl/common/chw_ram_1r1w.sv
-rtl/mesh/chw_rr_arbiter.sv
+rtl/common/chw_rr_arbiter.sv
 rtl/mesh/chw_router_vc_fifo.sv
 rtl/mesh/chw_router_input.sv
 rtl/mesh/chw_router_alloc.sv

@@ -118,20 +118,34 @@ module chw_spike_emitter
   end
 
   // Rotating priority across lanes
-  logic [LANE_W-1:0] priority_q;
+  logic [LANES-1:0] lane_grant;
+  logic [LANES-1:0] lane_passed;
   logic [LANE_W-1:0] grant_lane;
   logic grant_any;
+  logic pick;
+
+  chw_rr_arbiter #(
+      .WIDTH(LANES)
+  ) u_lane_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(lane_has),
+      .advance(pick),
+      .grant  (lane_grant),
+      .passed (lane_passed)
+  );
 
   always_comb begin
-    grant_any  = 1'b0;
-    grant_lane = priority_q;
-    for (int k = LANES - 1; k >= 0; k--) begin
-      if (lane_has[LANE_W'(priority_q+LANE_W'(k))]) begin
-        grant_any  = 1'b1;
-        grant_lane = LANE_W'(priority_q + LANE_W'(k));
-      end
+    grant_lane = '0;
+    for (int k = 0; k < LANES; k++) begin
+      grant_lane |= lane_grant[k] ? LANE_W'(k) : '0;
     end
   end
+
+  assign grant_any = (lane_has != '0);
+
+  logic unused_passed;
+  assign unused_passed = ^lane_passed;
 
   // Row buffer room, counting the read in flight
   row_entry_t buffer_q[BUFFER_DEPTH];
@@ -142,7 +156,6 @@ module chw_spike_emitter
   logic [LANE_W-1:0] fetch_lane_q;
   logic room;
   logic pick_wanted;
-  logic pick;
   logic mgmt_accept;
 
   assign room = (buffer_count_q + (COUNT_PTR_W + 1)'(fetch_valid_q)) < (COUNT_PTR_W + 1)'(BUFFER_DEPTH);
@@ -155,8 +168,7 @@ module chw_spike_emitter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q  <= '0;
-      priority_q <= '0;
+      pending_q <= '0;
     end else if (dropping) begin
       pending_q <= '0;
     end else begin
@@ -169,7 +181,6 @@ module chw_spike_emitter
       end
       if (pick) begin
         pending_q[pick_neuron] <= 1'b0;
-        priority_q <= grant_lane + 1'b1;
       end
     end
   end

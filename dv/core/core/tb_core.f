@@ -2,6 +2,7 @@
 -f rtl/macros.f
 -f rtl/core/core.f
 dv/bind/chw_skid_buffer_checker.sv
+dv/bind/chw_rr_arbiter_checker.sv
 dv/bind/chw_synapse_checker.sv
 dv/bind/chw_inbox_checker.sv
 dv/bind/chw_syn_fetch_checker.sv

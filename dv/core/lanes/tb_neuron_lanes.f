@@ -2,6 +2,7 @@
 -f rtl/macros.f
 -f rtl/core/neuron.f
 dv/bind/chw_skid_buffer_checker.sv
+dv/bind/chw_rr_arbiter_checker.sv
 dv/bind/chw_lif_lane_checker.sv
 dv/bind/chw_neuron_lanes_checker.sv
 dv/bind/chw_post_traces_checker.sv
