@@ -5,7 +5,7 @@
 module chw_mgmt_engine_checker
   import chw_pkg::*;
 #(
-    parameter int unsigned UNITS    = 11,
+    parameter int unsigned UNITS    = CORE_MGMT_UNITS,
     parameter int unsigned OFFSET_W = SYN_WORD_ADDR_W
 ) (
     input logic                            clk,

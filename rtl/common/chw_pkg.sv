@@ -12,6 +12,8 @@ package chw_pkg;
   localparam int unsigned NEURON_W = 10;
   localparam int unsigned AXONS = 4096;
   localparam int unsigned AXON_W = 12;
+  localparam int unsigned AXON_WORD_BITS = 64;
+  localparam int unsigned AXON_WORD_INDEX_W = AXON_W - $clog2(AXON_WORD_BITS);
   localparam int unsigned LANES = 8;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned LANE_NEURONS = NEURONS / LANES;
@@ -72,6 +74,14 @@ package chw_pkg;
   localparam int unsigned SYN_BIT_ADDR_W = 20;
   localparam int unsigned SYN_WORD_ADDR_W = 14;
   localparam int unsigned SYN_ROW_ADDR_W = 12;
+  localparam int unsigned ROW_BIT_W = SYN_BIT_ADDR_W - SYN_ROW_ADDR_W;
+
+  // Row buffer of the synapse engine, also the slot count of the sweep's row cache
+  localparam int unsigned ROW_SLOTS = 4;
+  localparam int unsigned ROW_SLOT_SEL_W = $clog2(ROW_SLOTS);
+  localparam int unsigned ROW_COUNT_W = $clog2(ROW_SLOTS + 1);
+  localparam int unsigned LEAD_SLOTS = 2;
+  localparam int unsigned LEAD_COUNT_W = $clog2(LEAD_SLOTS + 1);
 
   // Network ports, mask bit i is port i
   localparam int unsigned PORTS = 5;
@@ -215,6 +225,14 @@ package chw_pkg;
   localparam int unsigned REWARD_W = 8;
   localparam int unsigned LEARN_SHIFT_W = 4;
 
+  // Sweep: an entry's bit position from the start of its batch's first row, and the batches
+  // whose rows the row cache fetches ahead, the last chain stages and the field stages after them
+  localparam int unsigned SWEEP_POS_W = ROW_BIT_W + 1;
+  localparam int unsigned SWEEP_FIELD_STAGES = 3;
+  localparam int unsigned SWEEP_AHEAD_CHAIN = 3;
+  localparam int unsigned SWEEP_AHEAD = SWEEP_AHEAD_CHAIN + SWEEP_FIELD_STAGES;
+  localparam int unsigned SWEEP_BATCH_ROWS = 2;
+
   // The epoch length and reward ride on every release, 0 in the inference build
   typedef struct packed {
     logic [EPOCH_W-1:0]  learn_epoch;
@@ -240,6 +258,7 @@ package chw_pkg;
   // Synapse group descriptor, first field in the stream at the LSB
   localparam int unsigned GROUP_ENTRIES_W = 11;
   localparam int unsigned WIDTH_CODE_W = 3;
+  localparam logic [WIDTH_CODE_W-1:0] WIDTH_CODE_MAX = WIDTH_CODE_W'(WEIGHT_MAX_W - 1);
 
   typedef struct packed {
     logic [GROUP_ENTRIES_W-1:0] count;
@@ -263,6 +282,12 @@ package chw_pkg;
 
   localparam int unsigned UNPACK_WIDTH = 4;
   localparam int unsigned UNPACK_TAKEN_W = $clog2(UNPACK_WIDTH + 1);
+
+  // Unpacker window and offsets, and the bit ranges its stages read for the sweep
+  localparam int unsigned UNPACK_WINDOW_W = 128;
+  localparam int unsigned UNPACK_OFFSET_W = $clog2(UNPACK_WINDOW_W);
+  localparam int unsigned UNPACK_STAGES = 2;
+  localparam int unsigned RANGE_LENGTH_W = 8;
 
   // Accumulator words: four 16-bit slots in a 64-bit word
   localparam int unsigned ACC_WORD_SLOTS = MGMT_DATA_W / ACC_W;
@@ -424,6 +449,25 @@ package chw_pkg;
   localparam int unsigned WIN_ROUTER_COUNT_WORDS = 16;
   localparam int unsigned WIN_TILE_CTRL_WORDS = 8;
 
+  // Management units of a core: the units' own ports first, then the core registers, which the
+  // management engine serves itself
+  localparam int unsigned CORE_MGMT_UNITS = 11;
+  typedef enum logic [3:0] {
+    UNIT_SYNAPSE  = 4'd0,
+    UNIT_AXON_IN  = 4'd1,
+    UNIT_AXON_OUT = 4'd2,
+    UNIT_STATE    = 4'd3,
+    UNIT_PROFILE  = 4'd4,
+    UNIT_FIRED    = 4'd5,
+    UNIT_PAYLOAD  = 4'd6,
+    UNIT_ACC      = 4'd7,
+    UNIT_INBOX    = 4'd8,
+    UNIT_PRE      = 4'd9,
+    UNIT_POST     = 4'd10,
+    UNIT_CREG     = 4'd11,
+    UNIT_NONE     = 4'd12
+  } chw_mgmt_unit_e;
+
   // Core registers, word index inside WIN_CORE_REG
   localparam int unsigned CREG_COMMAND = 0;
   localparam int unsigned CREG_STATUS = 1;
@@ -487,6 +531,30 @@ package chw_pkg;
     logic [TRACE_W:0] sum;
     sum = {1'b0, trace_decay(trace, decay)} + (spiked ? {1'b0, bump} : '0);
     return sum[TRACE_W] ? {TRACE_W{1'b1}} : sum[TRACE_W-1:0];
+  endfunction
+
+  // Mask of a weight field from its width code, the width minus one
+  function automatic logic [WEIGHT_MAX_W-1:0] weight_field_mask(
+      input logic [WIDTH_CODE_W-1:0] width_m1);
+    return {WEIGHT_MAX_W{1'b1}} >> (WIDTH_CODE_MAX - width_m1);
+  endfunction
+
+  // Rows a sweep batch writes: its first row where an entry's field starts in it, and the next
+  // row where a field reaches past the first
+  function automatic logic [SWEEP_BATCH_ROWS-1:0] sweep_batch_need(
+      input logic [UNPACK_WIDTH-1:0] lane_valid,
+      input logic [UNPACK_WIDTH-1:0][SWEEP_POS_W-1:0] pos,
+      input logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] width_m1);
+    logic [SWEEP_BATCH_ROWS-1:0] need;
+    need = '0;
+    for (int k = 0; k < UNPACK_WIDTH; k++) begin
+      if (lane_valid[k]) begin
+        need[0] = need[0] || !pos[k][SWEEP_POS_W-1];
+        need[1] = need[1] || (({1'b0, pos[k]} + (SWEEP_POS_W + 1)'(width_m1[k])) >=
+                              (SWEEP_POS_W + 1)'(SYN_ROW_W));
+      end
+    end
+    return need;
   endfunction
 
   // Unicast route helpers

@@ -41,20 +41,8 @@ module chw_core
     output logic          core_leaf_release_ready
 );
 
-  localparam int unsigned UNITS = 11;
+  localparam int unsigned UNITS = CORE_MGMT_UNITS;
   localparam int unsigned OFFSET_W = SYN_WORD_ADDR_W;
-
-  localparam int unsigned U_SYNAPSE = 0;
-  localparam int unsigned U_AXON_IN = 1;
-  localparam int unsigned U_AXON_OUT = 2;
-  localparam int unsigned U_STATE = 3;
-  localparam int unsigned U_PROFILE = 4;
-  localparam int unsigned U_FIRED = 5;
-  localparam int unsigned U_PAYLOAD = 6;
-  localparam int unsigned U_ACC = 7;
-  localparam int unsigned U_INBOX = 8;
-  localparam int unsigned U_PRE = 9;
-  localparam int unsigned U_POST = 10;
 
   // Sequencer to the datapath
   logic seq_syn_start;
@@ -78,9 +66,9 @@ module chw_core
   logic [UNPACK_WIDTH-1:0] syn_acc_valid;
   chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event;
   logic [UNPACK_WIDTH-1:0] steer_acc_valid;
-  logic [2:0] acc_syn_taken;
-  logic [2:0] steer_syn_taken;
-  logic [2:0] discard_count;
+  logic [UNPACK_TAKEN_W-1:0] acc_syn_taken;
+  logic [UNPACK_TAKEN_W-1:0] steer_syn_taken;
+  logic [UNPACK_TAKEN_W-1:0] discard_count;
 
   // Lanes, accumulators and emitter
   logic lanes_acc_read_valid;
@@ -115,7 +103,7 @@ module chw_core
   logic seq_mgmt_active;
   logic [STEP_W-1:0] seq_mgmt_step;
   logic seq_mgmt_enabled;
-  logic [1:0] seq_mgmt_phase;
+  logic [CORE_PHASE_W-1:0] seq_mgmt_phase;
   logic seq_mgmt_done;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count;
@@ -131,8 +119,8 @@ module chw_core
   logic learn_mgmt_init_busy;
   chw_learn_config_t mgmt_learn_config;
   logic inbox_learn_word_valid;
-  logic [AXON_W-7:0] inbox_learn_word_index;
-  logic [63:0] inbox_learn_word_bits;
+  logic [AXON_WORD_INDEX_W-1:0] inbox_learn_word_index;
+  logic [AXON_WORD_BITS-1:0] inbox_learn_word_bits;
   logic learn_inbox_stall;
   logic learn_syn_sweep;
   logic learn_syn_hold;
@@ -145,18 +133,18 @@ module chw_core
   logic [UNPACK_WIDTH-1:0] syn_learn_valid;
   logic [UNPACK_WIDTH-1:0][NEURON_W-1:0] syn_learn_target;
   logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] syn_learn_field;
-  logic [UNPACK_WIDTH-1:0][2:0] syn_learn_width_m1;
+  logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] syn_learn_width_m1;
   logic [UNPACK_WIDTH-1:0] syn_learn_signed;
   logic [UNPACK_WIDTH-1:0][PAYLOAD_W-1:0] syn_learn_tag;
-  logic [UNPACK_WIDTH-1:0][6:0] syn_learn_offset;
-  logic [UNPACK_WIDTH-1:0][2:0] syn_learn_delay_w;
+  logic [UNPACK_WIDTH-1:0][UNPACK_OFFSET_W-1:0] syn_learn_offset;
+  logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] syn_learn_delay_w;
   logic [SYN_BIT_ADDR_W-1:0] syn_learn_origin;
-  logic [7:0] syn_learn_length;
+  logic [RANGE_LENGTH_W-1:0] syn_learn_length;
   logic [SYN_BIT_ADDR_W-1:0] syn_learn_plan_origin;
-  logic [7:0] syn_learn_plan_length;
-  logic [1:0] syn_learn_stage_valid;
-  logic [1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin;
-  logic [1:0][7:0] syn_learn_stage_length;
+  logic [RANGE_LENGTH_W-1:0] syn_learn_plan_length;
+  logic [UNPACK_STAGES-1:0] syn_learn_stage_valid;
+  logic [UNPACK_STAGES-1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin;
+  logic [UNPACK_STAGES-1:0][RANGE_LENGTH_W-1:0] syn_learn_stage_length;
   logic learn_syn_plan_hold;
   logic syn_learn_idle;
   logic cache_rows_req;
@@ -165,10 +153,10 @@ module chw_core
   logic [SYN_ROW_W-1:0] cache_rows_wdata;
   logic rows_cache_grant;
   logic [SYN_ROW_W-1:0] rows_cache_rdata;
-  logic [3:0] cache_rows_slot_valid;
-  logic [3:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row;
-  logic [3:0][SYN_ROW_W-1:0] cache_rows_slot_data;
-  logic [3:0] cache_rows_slot_changed;
+  logic [ROW_SLOTS-1:0] cache_rows_slot_valid;
+  logic [ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row;
+  logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] cache_rows_slot_data;
+  logic [ROW_SLOTS-1:0] cache_rows_slot_changed;
   logic [LANES-1:0] learn_lanes_post_read_valid;
   logic [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index;
   chw_trace_t [LANES-1:0] lanes_learn_post_read_data;
@@ -279,27 +267,27 @@ module chw_core
       .syn_acc_valid          (syn_acc_valid),
       .syn_acc_event          (syn_acc_event),
       .acc_syn_taken          (steer_syn_taken),
-      .mgmt_synapse_valid     (mgmt_unit_valid[U_SYNAPSE]),
+      .mgmt_synapse_valid     (mgmt_unit_valid[UNIT_SYNAPSE]),
       .mgmt_synapse_write     (mgmt_unit_write),
       .mgmt_synapse_addr      (mgmt_unit_addr[SYN_WORD_ADDR_W-1:0]),
       .mgmt_synapse_wdata     (mgmt_unit_wdata),
-      .synapse_mgmt_ready     (unit_mgmt_ready[U_SYNAPSE]),
-      .synapse_mgmt_rvalid    (unit_mgmt_rvalid[U_SYNAPSE]),
-      .synapse_mgmt_rdata     (unit_mgmt_rdata[U_SYNAPSE]),
-      .mgmt_axon_in_valid     (mgmt_unit_valid[U_AXON_IN]),
+      .synapse_mgmt_ready     (unit_mgmt_ready[UNIT_SYNAPSE]),
+      .synapse_mgmt_rvalid    (unit_mgmt_rvalid[UNIT_SYNAPSE]),
+      .synapse_mgmt_rdata     (unit_mgmt_rdata[UNIT_SYNAPSE]),
+      .mgmt_axon_in_valid     (mgmt_unit_valid[UNIT_AXON_IN]),
       .mgmt_axon_in_write     (mgmt_unit_write),
       .mgmt_axon_in_addr      (mgmt_unit_addr[AXON_W-1:0]),
       .mgmt_axon_in_wdata     (mgmt_unit_wdata),
-      .axon_in_mgmt_ready     (unit_mgmt_ready[U_AXON_IN]),
-      .axon_in_mgmt_rvalid    (unit_mgmt_rvalid[U_AXON_IN]),
-      .axon_in_mgmt_rdata     (unit_mgmt_rdata[U_AXON_IN]),
-      .mgmt_inbox_valid       (mgmt_unit_valid[U_INBOX]),
+      .axon_in_mgmt_ready     (unit_mgmt_ready[UNIT_AXON_IN]),
+      .axon_in_mgmt_rvalid    (unit_mgmt_rvalid[UNIT_AXON_IN]),
+      .axon_in_mgmt_rdata     (unit_mgmt_rdata[UNIT_AXON_IN]),
+      .mgmt_inbox_valid       (mgmt_unit_valid[UNIT_INBOX]),
       .mgmt_inbox_write       (mgmt_unit_write),
       .mgmt_inbox_addr        (mgmt_unit_addr[AXON_W:0]),
       .mgmt_inbox_wdata       (mgmt_unit_wdata),
-      .inbox_mgmt_ready       (unit_mgmt_ready[U_INBOX]),
-      .inbox_mgmt_rvalid      (unit_mgmt_rvalid[U_INBOX]),
-      .inbox_mgmt_rdata       (unit_mgmt_rdata[U_INBOX]),
+      .inbox_mgmt_ready       (unit_mgmt_ready[UNIT_INBOX]),
+      .inbox_mgmt_rvalid      (unit_mgmt_rvalid[UNIT_INBOX]),
+      .inbox_mgmt_rdata       (unit_mgmt_rdata[UNIT_INBOX]),
       .mgmt_inbox_clear       (mgmt_inbox_clear),
       .inbox_learn_word_valid (inbox_learn_word_valid),
       .inbox_learn_word_index (inbox_learn_word_index),
@@ -348,7 +336,7 @@ module chw_core
   always_comb begin
     discard_count = '0;
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
-      discard_count = discard_count + 3'(syn_acc_valid[k]);
+      discard_count = discard_count + UNPACK_TAKEN_W'(syn_acc_valid[k]);
     end
   end
 
@@ -370,13 +358,13 @@ module chw_core
       .lanes_acc_read_slot (lanes_acc_read_slot),
       .acc_lanes_read_valid(acc_lanes_read_valid),
       .acc_lanes_read_value(acc_lanes_read_value),
-      .mgmt_acc_valid      (mgmt_unit_valid[U_ACC]),
+      .mgmt_acc_valid      (mgmt_unit_valid[UNIT_ACC]),
       .mgmt_acc_write      (mgmt_unit_write),
       .mgmt_acc_addr       (mgmt_unit_addr[$clog2(WIN_ACC_WORDS)-1:0]),
       .mgmt_acc_wdata      (mgmt_unit_wdata),
-      .acc_mgmt_ready      (unit_mgmt_ready[U_ACC]),
-      .acc_mgmt_rvalid     (unit_mgmt_rvalid[U_ACC]),
-      .acc_mgmt_rdata      (unit_mgmt_rdata[U_ACC]),
+      .acc_mgmt_ready      (unit_mgmt_ready[UNIT_ACC]),
+      .acc_mgmt_rvalid     (unit_mgmt_rvalid[UNIT_ACC]),
+      .acc_mgmt_rdata      (unit_mgmt_rdata[UNIT_ACC]),
       .mgmt_acc_init       (mgmt_acc_init),
       .acc_mgmt_init_busy  (acc_mgmt_init_busy)
   );
@@ -403,34 +391,34 @@ module chw_core
       .emit_lanes_payload_read_row(emit_lanes_payload_read_row),
       .lanes_emit_payload_row     (lanes_emit_payload_row),
       .emit_lanes_busy            (emit_lanes_busy),
-      .mgmt_state_valid           (mgmt_unit_valid[U_STATE]),
+      .mgmt_state_valid           (mgmt_unit_valid[UNIT_STATE]),
       .mgmt_state_write           (mgmt_unit_write),
       .mgmt_state_addr            (mgmt_unit_addr[$clog2(WIN_STATE_WORDS)-1:0]),
       .mgmt_state_wdata           (mgmt_unit_wdata),
-      .state_mgmt_ready           (unit_mgmt_ready[U_STATE]),
-      .state_mgmt_rvalid          (unit_mgmt_rvalid[U_STATE]),
-      .state_mgmt_rdata           (unit_mgmt_rdata[U_STATE]),
-      .mgmt_profile_valid         (mgmt_unit_valid[U_PROFILE]),
+      .state_mgmt_ready           (unit_mgmt_ready[UNIT_STATE]),
+      .state_mgmt_rvalid          (unit_mgmt_rvalid[UNIT_STATE]),
+      .state_mgmt_rdata           (unit_mgmt_rdata[UNIT_STATE]),
+      .mgmt_profile_valid         (mgmt_unit_valid[UNIT_PROFILE]),
       .mgmt_profile_write         (mgmt_unit_write),
       .mgmt_profile_addr          (mgmt_unit_addr[$clog2(WIN_PROFILE_WORDS)-1:0]),
       .mgmt_profile_wdata         (mgmt_unit_wdata),
-      .profile_mgmt_ready         (unit_mgmt_ready[U_PROFILE]),
-      .profile_mgmt_rvalid        (unit_mgmt_rvalid[U_PROFILE]),
-      .profile_mgmt_rdata         (unit_mgmt_rdata[U_PROFILE]),
-      .mgmt_fired_valid           (mgmt_unit_valid[U_FIRED]),
+      .profile_mgmt_ready         (unit_mgmt_ready[UNIT_PROFILE]),
+      .profile_mgmt_rvalid        (unit_mgmt_rvalid[UNIT_PROFILE]),
+      .profile_mgmt_rdata         (unit_mgmt_rdata[UNIT_PROFILE]),
+      .mgmt_fired_valid           (mgmt_unit_valid[UNIT_FIRED]),
       .mgmt_fired_write           (mgmt_unit_write),
       .mgmt_fired_addr            (mgmt_unit_addr[$clog2(WIN_FIRED_WORDS)-1:0]),
       .mgmt_fired_wdata           (mgmt_unit_wdata),
-      .fired_mgmt_ready           (unit_mgmt_ready[U_FIRED]),
-      .fired_mgmt_rvalid          (unit_mgmt_rvalid[U_FIRED]),
-      .fired_mgmt_rdata           (unit_mgmt_rdata[U_FIRED]),
-      .mgmt_payload_valid         (mgmt_unit_valid[U_PAYLOAD]),
+      .fired_mgmt_ready           (unit_mgmt_ready[UNIT_FIRED]),
+      .fired_mgmt_rvalid          (unit_mgmt_rvalid[UNIT_FIRED]),
+      .fired_mgmt_rdata           (unit_mgmt_rdata[UNIT_FIRED]),
+      .mgmt_payload_valid         (mgmt_unit_valid[UNIT_PAYLOAD]),
       .mgmt_payload_write         (mgmt_unit_write),
       .mgmt_payload_addr          (mgmt_unit_addr[$clog2(WIN_FIRED_PAYLOAD_WORDS)-1:0]),
       .mgmt_payload_wdata         (mgmt_unit_wdata),
-      .payload_mgmt_ready         (unit_mgmt_ready[U_PAYLOAD]),
-      .payload_mgmt_rvalid        (unit_mgmt_rvalid[U_PAYLOAD]),
-      .payload_mgmt_rdata         (unit_mgmt_rdata[U_PAYLOAD]),
+      .payload_mgmt_ready         (unit_mgmt_ready[UNIT_PAYLOAD]),
+      .payload_mgmt_rvalid        (unit_mgmt_rvalid[UNIT_PAYLOAD]),
+      .payload_mgmt_rdata         (unit_mgmt_rdata[UNIT_PAYLOAD]),
       .mgmt_lanes_init            (mgmt_lanes_init),
       .lanes_mgmt_init_busy       (lanes_mgmt_init_busy),
       .seq_lanes_epoch_pos        (seq_learn_epoch_pos),
@@ -442,13 +430,13 @@ module chw_core
       .learn_lanes_close_start    (learn_lanes_close_start),
       .mgmt_learn_config          (mgmt_learn_config),
       .lanes_learn_close_done     (lanes_learn_close_done),
-      .mgmt_post_valid            (mgmt_unit_valid[U_POST]),
+      .mgmt_post_valid            (mgmt_unit_valid[UNIT_POST]),
       .mgmt_post_write            (mgmt_unit_write),
       .mgmt_post_addr             (mgmt_unit_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
       .mgmt_post_wdata            (mgmt_unit_wdata),
-      .post_mgmt_ready            (unit_mgmt_ready[U_POST]),
-      .post_mgmt_rvalid           (unit_mgmt_rvalid[U_POST]),
-      .post_mgmt_rdata            (unit_mgmt_rdata[U_POST])
+      .post_mgmt_ready            (unit_mgmt_ready[UNIT_POST]),
+      .post_mgmt_rvalid           (unit_mgmt_rvalid[UNIT_POST]),
+      .post_mgmt_rdata            (unit_mgmt_rdata[UNIT_POST])
   );
 
   // Spike emitter
@@ -471,13 +459,13 @@ module chw_core
       .core_ni_spike              (core_ni_spike),
       .ni_core_spike_ready        (ni_core_spike_ready),
       .ni_core_mesh_in_reset      (mesh_in_reset_q),
-      .mgmt_axon_out_valid        (mgmt_unit_valid[U_AXON_OUT]),
+      .mgmt_axon_out_valid        (mgmt_unit_valid[UNIT_AXON_OUT]),
       .mgmt_axon_out_write        (mgmt_unit_write),
       .mgmt_axon_out_addr         (mgmt_unit_addr[$clog2(WIN_AXON_OUT_WORDS)-1:0]),
       .mgmt_axon_out_wdata        (mgmt_unit_wdata),
-      .axon_out_mgmt_ready        (unit_mgmt_ready[U_AXON_OUT]),
-      .axon_out_mgmt_rvalid       (unit_mgmt_rvalid[U_AXON_OUT]),
-      .axon_out_mgmt_rdata        (unit_mgmt_rdata[U_AXON_OUT])
+      .axon_out_mgmt_ready        (unit_mgmt_ready[UNIT_AXON_OUT]),
+      .axon_out_mgmt_rvalid       (unit_mgmt_rvalid[UNIT_AXON_OUT]),
+      .axon_out_mgmt_rdata        (unit_mgmt_rdata[UNIT_AXON_OUT])
   );
 
   // Management engine
@@ -628,15 +616,14 @@ module chw_core
                                syn_learn_stage_valid, syn_learn_stage_origin,
                                syn_learn_stage_length, syn_learn_idle,
                                rows_cache_grant, rows_cache_rdata, lanes_learn_post_read_data,
-                               lanes_learn_close_done, mgmt_pre_valid, pre_mgmt_ready,
-                               pre_mgmt_rvalid, pre_mgmt_rdata};
+                               lanes_learn_close_done, mgmt_pre_valid};
   end
 
   // Pre trace window
-  assign mgmt_pre_valid = mgmt_unit_valid[U_PRE];
-  assign unit_mgmt_ready[U_PRE] = pre_mgmt_ready;
-  assign unit_mgmt_rvalid[U_PRE] = pre_mgmt_rvalid;
-  assign unit_mgmt_rdata[U_PRE] = pre_mgmt_rdata;
+  assign mgmt_pre_valid = mgmt_unit_valid[UNIT_PRE];
+  assign unit_mgmt_ready[UNIT_PRE] = pre_mgmt_ready;
+  assign unit_mgmt_rvalid[UNIT_PRE] = pre_mgmt_rvalid;
+  assign unit_mgmt_rdata[UNIT_PRE] = pre_mgmt_rdata;
 
   // The lanes take the accumulator values on a fixed two-cycle schedule and need no valid
   logic unused_read_valid;

@@ -2,14 +2,12 @@
 // A flit to an axon that is already valid in its buffer is a collision, and we keep the larger
 // payload by a read-compare-write that holds the network interface for one cycle. Integrate walks
 // the previous step's bitmap a word at a time, clears each word as it is loaded and hands the set
-// axons to the synapse fetch in ascending order, once the buffer holds the flits the sequencer asks for.
+// axons to the synapse fetch in ascending order, once the buffer holds the flits the sequencer
+// asks for.
 
 module chw_inbox
   import chw_pkg::*;
-#(
-    localparam int unsigned WORD_BITS  = 64,
-    localparam int unsigned WORD_SEL_W = 6
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -45,14 +43,17 @@ module chw_inbox
     input  logic                   mgmt_inbox_clear,
 
     // Walked words for the pre trace histories, learning build only
-    output logic                  inbox_learn_word_valid,
-    output logic [WORD_SEL_W-1:0] inbox_learn_word_index,
-    output logic [ WORD_BITS-1:0] inbox_learn_word_bits,
-    input  logic                  learn_inbox_stall = 1'b0
+    output logic                         inbox_learn_word_valid,
+    output logic [AXON_WORD_INDEX_W-1:0] inbox_learn_word_index,
+    output logic [   AXON_WORD_BITS-1:0] inbox_learn_word_bits,
+    input  logic                         learn_inbox_stall
 );
 
   localparam int unsigned BUFFERS = 2;
+  localparam int unsigned WORD_BITS = AXON_WORD_BITS;
   localparam int unsigned WORDS = AXONS / WORD_BITS;
+  localparam int unsigned WORD_INDEX_W = AXON_WORD_INDEX_W;
+  localparam int unsigned BIT_SEL_W = $clog2(WORD_BITS);
 
   // Bitmaps and counters
   logic [BUFFERS-1:0][WORDS-1:0][WORD_BITS-1:0] valid_q;
@@ -70,8 +71,8 @@ module chw_inbox
   logic walk_wait_q;
   logic walking_q;
   logic walk_parity_q;
-  logic [WORD_SEL_W-1:0] walk_next_word_q;
-  logic [WORD_SEL_W-1:0] walk_word_q;
+  logic [WORD_INDEX_W-1:0] walk_next_word_q;
+  logic [WORD_INDEX_W-1:0] walk_word_q;
   logic walk_loaded_all_q;
   logic [WORD_BITS-1:0] walk_bits_q;
   logic out_valid_q;
@@ -116,8 +117,8 @@ module chw_inbox
   assign mgmt_take = mgmt_inbox_valid && inbox_mgmt_ready;
 
   assign arrive_parity = ni_core_spike.parity;
-  assign arrive_bit = valid_q[arrive_parity][ni_core_spike.axon[AXON_W-1-:WORD_SEL_W]]
-      [ni_core_spike.axon[WORD_SEL_W-1:0]];
+  assign arrive_bit = valid_q[arrive_parity][ni_core_spike.axon[AXON_W-1-:WORD_INDEX_W]]
+      [ni_core_spike.axon[BIT_SEL_W-1:0]];
 
   // The walked buffer takes no flit from the moment it holds the needed count until its walk is
   // over, so an extra flit can never slip behind the walk. The other parity goes on meanwhile.
@@ -132,7 +133,7 @@ module chw_inbox
   logic walk_start;
   logic issue_ok;
   logic issue;
-  logic [WORD_SEL_W-1:0] issue_bit;
+  logic [BIT_SEL_W-1:0] issue_bit;
   logic [WORD_BITS-1:0] walk_bits_after;
   logic walk_load;
   logic walk_finish;
@@ -144,7 +145,7 @@ module chw_inbox
     issue_bit = '0;
     for (int i = WORD_BITS - 1; i >= 0; i--) begin
       if (walk_bits_q[i]) begin
-        issue_bit = WORD_SEL_W'(i);
+        issue_bit = BIT_SEL_W'(i);
       end
     end
   end
@@ -221,12 +222,12 @@ module chw_inbox
         valid_q[walk_parity_q][walk_next_word_q] <= '0;
       end
       if (arrive_take) begin
-        valid_q[arrive_parity][ni_core_spike.axon[AXON_W-1-:WORD_SEL_W]]
-            [ni_core_spike.axon[WORD_SEL_W-1:0]] <= 1'b1;
+        valid_q[arrive_parity][ni_core_spike.axon[AXON_W-1-:WORD_INDEX_W]]
+            [ni_core_spike.axon[BIT_SEL_W-1:0]] <= 1'b1;
       end
       if (mgmt_take && mgmt_inbox_write) begin
-        valid_q[mgmt_inbox_addr[AXON_W]][mgmt_inbox_addr[AXON_W-1-:WORD_SEL_W]]
-            [mgmt_inbox_addr[WORD_SEL_W-1:0]] <= mgmt_inbox_wdata[PAYLOAD_W];
+        valid_q[mgmt_inbox_addr[AXON_W]][mgmt_inbox_addr[AXON_W-1-:WORD_INDEX_W]]
+            [mgmt_inbox_addr[BIT_SEL_W-1:0]] <= mgmt_inbox_wdata[PAYLOAD_W];
       end
     end
   end
@@ -328,8 +329,8 @@ module chw_inbox
         if (walk_load) begin
           walk_bits_q <= valid_q[walk_parity_q][walk_next_word_q];
           walk_word_q <= walk_next_word_q;
-          walk_next_word_q <= walk_next_word_q + WORD_SEL_W'(1);
-          walk_loaded_all_q <= (walk_next_word_q == WORD_SEL_W'(WORDS - 1));
+          walk_next_word_q <= walk_next_word_q + WORD_INDEX_W'(1);
+          walk_loaded_all_q <= (walk_next_word_q == WORD_INDEX_W'(WORDS - 1));
         end
       end
     end
@@ -369,8 +370,8 @@ module chw_inbox
       mgmt_read_q <= mgmt_take && !mgmt_inbox_write;
       if (mgmt_take) begin
         mgmt_buffer_q <= mgmt_inbox_addr[AXON_W];
-        mgmt_valid_bit_q <= valid_q[mgmt_inbox_addr[AXON_W]][mgmt_inbox_addr[AXON_W-1-:WORD_SEL_W]]
-            [mgmt_inbox_addr[WORD_SEL_W-1:0]];
+        mgmt_valid_bit_q <= valid_q[mgmt_inbox_addr[AXON_W]]
+            [mgmt_inbox_addr[AXON_W-1-:WORD_INDEX_W]][mgmt_inbox_addr[BIT_SEL_W-1:0]];
       end
     end
   end

@@ -1,16 +1,17 @@
-// Row cache of the sweep: four synapse rows, row r in slot r mod 4, that take the new weight fields
-// and go back to the SRAM when their slot is wanted or at the end of the sweep. A batch of entries
-// spans at most two rows, which must both sit in the cache before it merges. We use free port cycles
-// to evict and fill the rows of the six batches behind it. The slots are shown to the row buffer,
-// which takes a cached row in place of the SRAM's and copies every change into a buffered row.
+// Row cache of the sweep: four synapse rows, row r in slot r mod 4, that take the new weight
+// fields and go back to the SRAM when their slot is wanted or at the end of the sweep. A batch of
+// entries spans at most two rows, which must both sit in the cache before it merges. We use free
+// port cycles to evict and fill the rows of the six batches behind it. The slots are shown to the
+// row buffer, which takes a cached row in place of the SRAM's and copies every change into a
+// buffered row.
 
 module chw_learn_cache
   import chw_pkg::*;
 #(
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
-    localparam int unsigned CACHE_SLOTS = 4,
-    localparam int unsigned POS_W = 9,
-    localparam int unsigned AHEAD = 6
+    localparam int unsigned CACHE_SLOTS = ROW_SLOTS,
+    localparam int unsigned POS_W = SWEEP_POS_W,
+    localparam int unsigned AHEAD = SWEEP_AHEAD
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,16 +22,16 @@ module chw_learn_cache
     output logic cache_clean,
 
     // Batch to merge and the rows of the batches behind it
-    input  logic                                          sweep_cache_valid,
-    input  logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
-    input  logic [       ENTRIES-1:0]                     sweep_cache_change,
-    input  logic [       ENTRIES-1:0][         POS_W-1:0] sweep_cache_pos,
-    input  logic [       ENTRIES-1:0][               2:0] sweep_cache_width_m1,
-    input  logic [       ENTRIES-1:0][       TRACE_W-1:0] sweep_cache_field,
-    input  logic [         AHEAD-1:0]                     sweep_cache_ahead_valid,
-    input  logic [         AHEAD-1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    input  logic [         AHEAD-1:0][               1:0] sweep_cache_ahead_need,
-    output logic                                          cache_sweep_merge,
+    input  logic                                            sweep_cache_valid,
+    input  logic [SYN_ROW_ADDR_W-1:0]                       sweep_cache_row,
+    input  logic [       ENTRIES-1:0]                       sweep_cache_change,
+    input  logic [       ENTRIES-1:0][           POS_W-1:0] sweep_cache_pos,
+    input  logic [       ENTRIES-1:0][    WIDTH_CODE_W-1:0] sweep_cache_width_m1,
+    input  logic [       ENTRIES-1:0][    WEIGHT_MAX_W-1:0] sweep_cache_field,
+    input  logic [         AHEAD-1:0]                       sweep_cache_ahead_valid,
+    input  logic [         AHEAD-1:0][  SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    input  logic [         AHEAD-1:0][SWEEP_BATCH_ROWS-1:0] sweep_cache_ahead_need,
+    output logic                                            cache_sweep_merge,
 
     // Synapse SRAM port
     output logic                      cache_rows_req,
@@ -64,19 +65,10 @@ module chw_learn_cache
   logic [CACHE_SLOT_W-1:0] fill_slot_q;
 
   // Rows the merging batch changes
-  logic [1:0] need;
+  logic [SWEEP_BATCH_ROWS-1:0] need;
   logic [SYN_ROW_ADDR_W-1:0] row_hi;
 
-  always_comb begin
-    need = '0;
-    for (int k = 0; k < ENTRIES; k++) begin
-      if (sweep_cache_change[k]) begin
-        need[0] = need[0] || !sweep_cache_pos[k][POS_W-1];
-        need[1] = need[1] || (({1'b0, sweep_cache_pos[k]} + (POS_W + 1)'(sweep_cache_width_m1[k])) >=
-                              (POS_W + 1)'(SYN_ROW_W));
-      end
-    end
-  end
+  assign need   = sweep_batch_need(sweep_cache_change, sweep_cache_pos, sweep_cache_width_m1);
 
   assign row_hi = sweep_cache_row + SYN_ROW_ADDR_W'(1);
 
@@ -212,15 +204,15 @@ module chw_learn_cache
     if (pick) begin
       for (int i = 0; i < CANDIDATES; i++) begin
         pick_write = pick_write | (cand_first[i] && cand_write[i]);
-        pick_slot = pick_slot | (cand_slot[i] & {CACHE_SLOT_W{cand_first[i]}});
-        pick_row = pick_row | (cand_access_row[i] & {SYN_ROW_ADDR_W{cand_first[i]}});
+        pick_slot  = pick_slot | (cand_slot[i] & {CACHE_SLOT_W{cand_first[i]}});
+        pick_row   = pick_row | (cand_access_row[i] & {SYN_ROW_ADDR_W{cand_first[i]}});
       end
     end else if (flush_go != '0) begin
       pick = 1'b1;
       pick_write = 1'b1;
       for (int s = 0; s < CACHE_SLOTS; s++) begin
         pick_slot = pick_slot | (CACHE_SLOT_W'(s) & {CACHE_SLOT_W{flush_first[s]}});
-        pick_row = pick_row | (row_q[s] & {SYN_ROW_ADDR_W{flush_first[s]}});
+        pick_row  = pick_row | (row_q[s] & {SYN_ROW_ADDR_W{flush_first[s]}});
       end
     end
   end
@@ -259,10 +251,10 @@ module chw_learn_cache
   // sweep's row off the merge and so off the pipe's enable.
   assign slot_lo = sweep_cache_row[CACHE_SLOT_W-1:0];
   assign slot_hi = slot_lo + CACHE_SLOT_W'(1);
-  assign ready_lo = !need[0] ||
-      (valid_q[slot_lo] && (row_q[slot_lo] == sweep_cache_row) && !(req_q && (req_slot_q == slot_lo)));
-  assign ready_hi = !need[1] ||
-      (valid_q[slot_hi] && (row_below_q[slot_hi] == sweep_cache_row) && !(req_q && (req_slot_q == slot_hi)));
+  assign ready_lo = !need[0] || (valid_q[slot_lo] && (row_q[slot_lo] == sweep_cache_row) &&
+      !(req_q && (req_slot_q == slot_lo)));
+  assign ready_hi = !need[1] || (valid_q[slot_hi] && (row_below_q[slot_hi] == sweep_cache_row) &&
+      !(req_q && (req_slot_q == slot_hi)));
   assign cache_sweep_merge = sweep_cache_valid && ready_lo && ready_hi;
 
   // Each field is at most eight bits, so it touches two bytes of the row pair
@@ -272,7 +264,7 @@ module chw_learn_cache
       logic [15:0] mask;
       logic [15:0] bits;
       logic [BYTE_W-1:0] first;
-      mask  = 16'(8'hFF >> (3'd7 - sweep_cache_width_m1[k])) << sweep_cache_pos[k][2:0];
+      mask  = 16'(weight_field_mask(sweep_cache_width_m1[k])) << sweep_cache_pos[k][2:0];
       bits  = 16'(sweep_cache_field[k]) << sweep_cache_pos[k][2:0];
       first = BYTE_W'(sweep_cache_pos[k][POS_W-1:3]);
       for (int j = 0; j < BYTES; j++) begin

@@ -11,8 +11,8 @@ module chw_learn_pre
     localparam int unsigned RING_W        = $clog2(RING),
     localparam int unsigned LIST_TAG_W    = PAYLOAD_W,
     localparam int unsigned ENTRIES       = UNPACK_WIDTH,
-    localparam int unsigned INBOX_WORD_W  = 64,
-    localparam int unsigned INBOX_INDEX_W = AXON_W - $clog2(INBOX_WORD_W)
+    localparam int unsigned INBOX_WORD_W  = AXON_WORD_BITS,
+    localparam int unsigned INBOX_INDEX_W = AXON_WORD_INDEX_W
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,18 +1,18 @@
-// Entry pipeline of the end-of-epoch sweep: takes up to four entries a cycle from the unpacker, reads
-// the post trace of each target from its lane bank, rebuilds both traces over the epoch in eight
-// stages and forms LTP, LTD and the new weight field, which the row cache writes back. Two batches
-// share the banks' read ports, and a batch that waits for its rows in the cache holds the whole
-// pipe, so entries leave in the order they came. We also hold the unpacker's next plan when the
-// bits it may read meet a batch not yet merged.
+// Entry pipeline of the end-of-epoch sweep: takes up to four entries a cycle from the unpacker,
+// reads the post trace of each target from its lane bank, rebuilds both traces over the epoch in
+// eight stages and forms LTP, LTD and the new weight field, which the row cache writes back. Two
+// batches share the banks' read ports, and a batch that waits for its rows in the cache holds the
+// whole pipe, so entries leave in the order they came. We also hold the unpacker's next plan when
+// the bits it may read meet a batch not yet merged.
 
 module chw_learn_sweep
   import chw_pkg::*;
 #(
     localparam int unsigned ENTRIES = UNPACK_WIDTH,
     localparam int unsigned LIST_TAG_W = PAYLOAD_W,
-    localparam int unsigned POS_W = 9,
+    localparam int unsigned POS_W = SWEEP_POS_W,
     localparam int unsigned SUM_W = 11,
-    localparam int unsigned AHEAD = 6
+    localparam int unsigned AHEAD = SWEEP_AHEAD
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,24 +26,24 @@ module chw_learn_sweep
     input logic [      TRACE_W-1:0] learn_bump,
 
     // Raw entries from the unpacker
-    input  logic [       ENTRIES-1:0]                   unpack_learn_valid,
-    input  logic [       ENTRIES-1:0][    NEURON_W-1:0] unpack_learn_target,
-    input  logic [       ENTRIES-1:0][WEIGHT_MAX_W-1:0] unpack_learn_field,
-    input  logic [       ENTRIES-1:0][             2:0] unpack_learn_width_m1,
-    input  logic [       ENTRIES-1:0]                   unpack_learn_signed,
-    input  logic [       ENTRIES-1:0][  LIST_TAG_W-1:0] unpack_learn_tag,
-    input  logic [       ENTRIES-1:0][             6:0] unpack_learn_offset,
-    input  logic [       ENTRIES-1:0][             2:0] unpack_learn_delay_w,
-    input  logic [SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
-    input  logic [               7:0]                   unpack_learn_length,
-    output logic                                        learn_unpack_advance,
+    input  logic [       ENTRIES-1:0]                      unpack_learn_valid,
+    input  logic [       ENTRIES-1:0][       NEURON_W-1:0] unpack_learn_target,
+    input  logic [       ENTRIES-1:0][   WEIGHT_MAX_W-1:0] unpack_learn_field,
+    input  logic [       ENTRIES-1:0][   WIDTH_CODE_W-1:0] unpack_learn_width_m1,
+    input  logic [       ENTRIES-1:0]                      unpack_learn_signed,
+    input  logic [       ENTRIES-1:0][     LIST_TAG_W-1:0] unpack_learn_tag,
+    input  logic [       ENTRIES-1:0][UNPACK_OFFSET_W-1:0] unpack_learn_offset,
+    input  logic [       ENTRIES-1:0][   WIDTH_CODE_W-1:0] unpack_learn_delay_w,
+    input  logic [SYN_BIT_ADDR_W-1:0]                      unpack_learn_origin,
+    input  logic [RANGE_LENGTH_W-1:0]                      unpack_learn_length,
+    output logic                                           learn_unpack_advance,
 
     // Bits the unpacker's plans of the next cycle may read, and those its first two stages read
     input  logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
-    input  logic [               7:0]                     unpack_learn_plan_length,
-    input  logic [               1:0]                     unpack_learn_stage_valid,
-    input  logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
-    input  logic [               1:0][               7:0] unpack_learn_stage_length,
+    input  logic [RANGE_LENGTH_W-1:0]                     unpack_learn_plan_length,
+    input  logic [ UNPACK_STAGES-1:0]                     unpack_learn_stage_valid,
+    input  logic [ UNPACK_STAGES-1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
+    input  logic [ UNPACK_STAGES-1:0][RANGE_LENGTH_W-1:0] unpack_learn_stage_length,
     output logic                                          learn_unpack_hold,
 
     // Post trace reads
@@ -59,17 +59,17 @@ module chw_learn_sweep
     output logic                                        sweep_read_idle,
 
     // Row cache: the batch to write, and the rows of the six batches behind it
-    output logic                                          sweep_cache_valid,
-    output logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
-    output logic [       ENTRIES-1:0]                     sweep_cache_change,
-    output logic [       ENTRIES-1:0][         POS_W-1:0] sweep_cache_pos,
-    output logic [       ENTRIES-1:0][               2:0] sweep_cache_width_m1,
-    output logic [       ENTRIES-1:0][       TRACE_W-1:0] sweep_cache_field,
-    output logic [         AHEAD-1:0]                     sweep_cache_ahead_valid,
-    output logic [         AHEAD-1:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    output logic [         AHEAD-1:0][               1:0] sweep_cache_ahead_need,
-    input  logic                                          cache_sweep_merge,
-    output logic                                          sweep_idle
+    output logic                                            sweep_cache_valid,
+    output logic [SYN_ROW_ADDR_W-1:0]                       sweep_cache_row,
+    output logic [       ENTRIES-1:0]                       sweep_cache_change,
+    output logic [       ENTRIES-1:0][           POS_W-1:0] sweep_cache_pos,
+    output logic [       ENTRIES-1:0][    WIDTH_CODE_W-1:0] sweep_cache_width_m1,
+    output logic [       ENTRIES-1:0][    WEIGHT_MAX_W-1:0] sweep_cache_field,
+    output logic [         AHEAD-1:0]                       sweep_cache_ahead_valid,
+    output logic [         AHEAD-1:0][  SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    output logic [         AHEAD-1:0][SWEEP_BATCH_ROWS-1:0] sweep_cache_ahead_need,
+    input  logic                                            cache_sweep_merge,
+    output logic                                            sweep_idle
 );
 
   localparam int unsigned CHAIN = EPOCH_MAX;
@@ -90,19 +90,25 @@ module chw_learn_sweep
     logic [TRACE_W-1:0]      ltp_add;
     logic [TRACE_W-1:0]      ltd_add;
     logic [WEIGHT_MAX_W-1:0] field;
-    logic [2:0]              width_m1;
+    logic [WIDTH_CODE_W-1:0] width_m1;
     logic                    is_signed;
     logic [POS_W-1:0]        pos;
   } chain_lane_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic [SYN_BIT_ADDR_W-1:0] origin;
-    logic [7:0]                length;
-    logic [1:0]                need;
+    logic                        valid;
+    logic [SYN_BIT_ADDR_W-1:0]   origin;
+    logic [RANGE_LENGTH_W-1:0]   length;
+    logic [SWEEP_BATCH_ROWS-1:0] need;
   } batch_t;
 
-  localparam int unsigned PENDING = CHAIN + 9;
+  // Stages that hold a batch, beside the chain and the field stages: the unpacker's output, the
+  // read and decode stages, and the write stage
+  localparam int unsigned INPUT_STAGES = 1;
+  localparam int unsigned READ_STAGES = 2;
+  localparam int unsigned WRITE_STAGES = 1;
+  localparam int unsigned PENDING = UNPACK_STAGES + INPUT_STAGES + READ_STAGES + CHAIN +
+      SWEEP_FIELD_STAGES + WRITE_STAGES;
 
   // Pipe enable: everything from the decode stage on moves unless the cache holds the last stage
   logic flow;
@@ -114,7 +120,7 @@ module chw_learn_sweep
   typedef struct packed {
     logic [NEURON_W-1:0]     target;
     logic [WEIGHT_MAX_W-1:0] field;
-    logic [2:0]              width_m1;
+    logic [WIDTH_CODE_W-1:0] width_m1;
     logic                    is_signed;
     logic [LIST_TAG_W-1:0]   tag;
     logic [POS_W-1:0]        pos;
@@ -131,7 +137,7 @@ module chw_learn_sweep
 
   logic r_valid_q;
   logic [SYN_BIT_ADDR_W-1:0] r_origin_q;
-  logic [7:0] r_length_q;
+  logic [RANGE_LENGTH_W-1:0] r_length_q;
   logic [ENTRIES-1:0] r_lane_q;
   entry_t [ENTRIES-1:0] r_entry_q;
   logic [ENTRIES-1:0] r_issued_q;
@@ -142,31 +148,20 @@ module chw_learn_sweep
   logic covered;
   logic move;
 
+  // Each entry's weight field is placed from the start of the batch's first row
+  logic [ENTRIES-1:0][POS_W-1:0] in_pos;
+
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
+      in_pos[k] = POS_W'(unpack_learn_origin[ROW_BIT_W-1:0]) + POS_W'(unpack_learn_offset[k]) +
+          POS_W'(NEURON_W) + POS_W'(unpack_learn_delay_w[k]);
       in_entry[k] = '{
           target: unpack_learn_target[k],
           field: unpack_learn_field[k],
           width_m1: unpack_learn_width_m1[k],
           is_signed: unpack_learn_signed[k],
           tag: unpack_learn_tag[k],
-          pos:
-          POS_W
-          '(
-          unpack_learn_origin[7:0]
-          ) +
-          POS_W
-          '(
-          unpack_learn_offset[k]
-          ) +
-          POS_W
-          '(
-          NEURON_W
-          ) +
-          POS_W
-          '(
-          unpack_learn_delay_w[k]
-          )
+          pos: in_pos[k]
       };
       in_data[k] = in_late_q[k] ? lanes_learn_post_read_data[in_entry[k].target[BANK_W-1:0]] :
           in_hold_q[k];
@@ -287,18 +282,18 @@ module chw_learn_sweep
   // Decode stage
   logic d_valid_q;
   logic [SYN_BIT_ADDR_W-1:0] d_origin_q;
-  logic [7:0] d_length_q;
+  logic [RANGE_LENGTH_W-1:0] d_length_q;
   logic [ENTRIES-1:0] d_lane_valid_q;
   logic [ENTRIES-1:0] d_late_q;
   logic [ENTRIES-1:0][BANK_W-1:0] d_bank_q;
   chw_trace_t [ENTRIES-1:0] d_post_q;
   chw_trace_t [ENTRIES-1:0] d_pre_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] d_field_q;
-  logic [ENTRIES-1:0][2:0] d_width_m1_q;
+  logic [ENTRIES-1:0][WIDTH_CODE_W-1:0] d_width_m1_q;
   logic [ENTRIES-1:0] d_signed_q;
   logic [ENTRIES-1:0][POS_W-1:0] d_pos_q;
   chw_trace_t [ENTRIES-1:0] d_post;
-  logic [1:0] d_need;
+  logic [SWEEP_BATCH_ROWS-1:0] d_need;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,16 +332,12 @@ module chw_learn_sweep
   end
 
   always_comb begin
-    d_need = '0;
     for (int k = 0; k < ENTRIES; k++) begin
       d_post[k] = d_late_q[k] ? lanes_learn_post_read_data[d_bank_q[k]] : d_post_q[k];
-      if (d_lane_valid_q[k]) begin
-        d_need[0] = d_need[0] || !d_pos_q[k][POS_W-1];
-        d_need[1] = d_need[1] || (({1'b0, d_pos_q[k]} + (POS_W + 1)'(d_width_m1_q[k])) >=
-                                  (POS_W + 1)'(SYN_ROW_W));
-      end
     end
   end
+
+  assign d_need = sweep_batch_need(d_lane_valid_q, d_pos_q, d_width_m1_q);
 
   // Trace chain
   // Stage k rebuilds P(k) and Q(k), adds P(k) to LTP when the target fired in step k and the
@@ -357,10 +348,10 @@ module chw_learn_sweep
   chain_lane_t [CHAIN-1:0][ENTRIES-1:0] chain_q;
   logic [CHAIN-1:0] chain_valid_q;
   logic [CHAIN-1:0][SYN_BIT_ADDR_W-1:0] chain_origin_q;
-  logic [CHAIN-1:0][7:0] chain_length_q;
-  logic [CHAIN-1:0][1:0] chain_need_q;
+  logic [CHAIN-1:0][RANGE_LENGTH_W-1:0] chain_length_q;
+  logic [CHAIN-1:0][SWEEP_BATCH_ROWS-1:0] chain_need_q;
 
-  assign epoch_mask = TRACE_W'((9'h1 << seq_learn_epoch_len) - 9'h1);
+  assign epoch_mask = TRACE_W'(((TRACE_W + 1)'(1) << seq_learn_epoch_len) - (TRACE_W + 1)'(1));
   assign chain_batch_in = '{
           valid: d_valid_q,
           origin: d_origin_q,
@@ -426,13 +417,13 @@ module chw_learn_sweep
   // the last terms are added here.
   logic m0_valid_q;
   logic [SYN_BIT_ADDR_W-1:0] m0_origin_q;
-  logic [7:0] m0_length_q;
-  logic [1:0] m0_need_q;
+  logic [RANGE_LENGTH_W-1:0] m0_length_q;
+  logic [SWEEP_BATCH_ROWS-1:0] m0_need_q;
   logic [ENTRIES-1:0] m0_lane_valid_q;
   logic [ENTRIES-1:0][DIFF_W-1:0] m0_difference_q;
   logic [ENTRIES-1:0][REWARD_W-1:0] m0_reward_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m0_field_q;
-  logic [ENTRIES-1:0][2:0] m0_width_m1_q;
+  logic [ENTRIES-1:0][WIDTH_CODE_W-1:0] m0_width_m1_q;
   logic [ENTRIES-1:0] m0_signed_q;
   logic [ENTRIES-1:0][POS_W-1:0] m0_pos_q;
   logic [ENTRIES-1:0][SUM_W-1:0] last_ltp;
@@ -475,12 +466,12 @@ module chw_learn_sweep
   // Scaled difference
   logic m1_valid_q;
   logic [SYN_BIT_ADDR_W-1:0] m1_origin_q;
-  logic [7:0] m1_length_q;
-  logic [1:0] m1_need_q;
+  logic [RANGE_LENGTH_W-1:0] m1_length_q;
+  logic [SWEEP_BATCH_ROWS-1:0] m1_need_q;
   logic [ENTRIES-1:0] m1_lane_valid_q;
   logic [ENTRIES-1:0][PRODUCT_W-1:0] m1_product_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m1_field_q;
-  logic [ENTRIES-1:0][2:0] m1_width_m1_q;
+  logic [ENTRIES-1:0][WIDTH_CODE_W-1:0] m1_width_m1_q;
   logic [ENTRIES-1:0] m1_signed_q;
   logic [ENTRIES-1:0][POS_W-1:0] m1_pos_q;
   logic [ENTRIES-1:0][LEARN_SHIFT_W-1:0] m1_shift_q;
@@ -526,12 +517,12 @@ module chw_learn_sweep
   // New field: the product shifted toward zero, added and clamped to the field
   logic m2_valid_q;
   logic [SYN_BIT_ADDR_W-1:0] m2_origin_q;
-  logic [7:0] m2_length_q;
-  logic [1:0] m2_need_q;
+  logic [RANGE_LENGTH_W-1:0] m2_length_q;
+  logic [SWEEP_BATCH_ROWS-1:0] m2_need_q;
   logic [ENTRIES-1:0] m2_lane_valid_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_old_field_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_field_q;
-  logic [ENTRIES-1:0][2:0] m2_width_m1_q;
+  logic [ENTRIES-1:0][WIDTH_CODE_W-1:0] m2_width_m1_q;
   logic [ENTRIES-1:0][POS_W-1:0] m2_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -555,7 +546,7 @@ module chw_learn_sweep
         logic signed [VALUE_W-1:0] high;
         logic [WEIGHT_MAX_W-1:0] width_mask;
         logic [WEIGHT_MAX_W-1:0] field_new;
-        width_mask = 8'hFF >> (3'd7 - m1_width_m1_q[k]);
+        width_mask = weight_field_mask(m1_width_m1_q[k]);
         delta = $signed(m1_product_q[k]) >>> m1_shift_q[k];
         // A step beyond +-512 clamps any field as the whole step would, so the add and the
         // compares below are only VALUE_W bits wide.
@@ -567,8 +558,8 @@ module chw_learn_sweep
           step = CLAMP_W'(delta);
         end
         if (m1_signed_q[k]) begin
-          value = VALUE_W
-              '($signed(m1_field_q[k] << (3'd7 - m1_width_m1_q[k])) >>> (3'd7 - m1_width_m1_q[k]));
+          value = VALUE_W'($signed(m1_field_q[k] << (WIDTH_CODE_MAX - m1_width_m1_q[k])) >>>
+                           (WIDTH_CODE_MAX - m1_width_m1_q[k]));
           high = VALUE_W'(width_mask >> 1);
           low = -high - VALUE_W'(1);
         end else begin
@@ -595,7 +586,7 @@ module chw_learn_sweep
   // Write stage, held until the cache has the rows
   logic w_valid_q;
   logic [SYN_BIT_ADDR_W-1:0] w_origin_q;
-  logic [7:0] w_length_q;
+  logic [RANGE_LENGTH_W-1:0] w_length_q;
 
   assign flow = !(w_valid_q && !cache_sweep_merge);
 
@@ -656,7 +647,7 @@ module chw_learn_sweep
   // 20-bit difference below the length tells.
   logic [PENDING-1:0] pending_valid;
   logic [PENDING*SYN_BIT_ADDR_W-1:0] pending_origin;
-  logic [PENDING*8-1:0] pending_length;
+  logic [PENDING*RANGE_LENGTH_W-1:0] pending_length;
   logic plan_meets_pending;
 
   always_comb begin
@@ -700,9 +691,10 @@ module chw_learn_sweep
       after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
       after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
       if (pending_valid[i] &&
-          ((after_pending < SYN_BIT_ADDR_W'(pending_length[i*8+:8])) ||
-           ((after_plan[SYN_BIT_ADDR_W-1:8] == '0) &&
-            (after_plan[7:0] < unpack_learn_plan_length)))) begin
+          ((after_pending <
+            SYN_BIT_ADDR_W'(pending_length[i*RANGE_LENGTH_W+:RANGE_LENGTH_W])) ||
+           ((after_plan[SYN_BIT_ADDR_W-1:RANGE_LENGTH_W] == '0) &&
+            (after_plan[RANGE_LENGTH_W-1:0] < unpack_learn_plan_length)))) begin
         plan_meets_pending = 1'b1;
       end
     end

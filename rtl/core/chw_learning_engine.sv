@@ -1,15 +1,14 @@
-// Learning engine of the learning build. It keeps the pre traces, marks the history of every axon
-// integrate walks, and runs the end-of-epoch sweep when the sequencer asks: the synapse engine parses
-// every list in its sweep mode, the entry pipeline forms each synapse's new weight field, and the row
-// cache writes the rows back in place. After the last row we start the lanes' close pass and report
-// done when it ends.
+// Learning engine of the learning build. It keeps the pre traces, marks the history of every
+// axon integrate walks, and runs the end-of-epoch sweep when the sequencer asks: the synapse
+// engine parses every list in its sweep mode, the entry pipeline forms each synapse's new weight
+// field, and the row cache writes the rows back in place. After the last row we start the lanes'
+// close pass and report done when it ends.
 
 module chw_learning_engine
   import chw_pkg::*;
 #(
     localparam int unsigned ENTRIES    = UNPACK_WIDTH,
-    localparam int unsigned LIST_TAG_W = PAYLOAD_W,
-    localparam int unsigned ROW_SLOTS  = 4
+    localparam int unsigned LIST_TAG_W = PAYLOAD_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,37 +23,37 @@ module chw_learning_engine
     input  chw_learn_config_t                   mgmt_learn_config,
 
     // Inbox words of the integrate walk
-    input  logic              inbox_learn_word_valid,
-    input  logic [AXON_W-7:0] inbox_learn_word_index,
-    input  logic [      63:0] inbox_learn_word_bits,
-    output logic              learn_inbox_stall,
+    input  logic                         inbox_learn_word_valid,
+    input  logic [AXON_WORD_INDEX_W-1:0] inbox_learn_word_index,
+    input  logic [   AXON_WORD_BITS-1:0] inbox_learn_word_bits,
+    output logic                         learn_inbox_stall,
 
     // Synapse engine in sweep mode
-    output logic                                          learn_syn_sweep,
-    output logic                                          learn_syn_hold,
-    output logic                                          learn_syn_sweep_start,
-    output logic                                          learn_fetch_valid,
-    output logic [        AXON_W-1:0]                     learn_fetch_axon,
-    output logic [    LIST_TAG_W-1:0]                     learn_fetch_tag,
-    input  logic                                          fetch_learn_ready,
-    output logic                                          learn_syn_advance,
-    input  logic [       ENTRIES-1:0]                     syn_learn_valid,
-    input  logic [       ENTRIES-1:0][      NEURON_W-1:0] syn_learn_target,
-    input  logic [       ENTRIES-1:0][  WEIGHT_MAX_W-1:0] syn_learn_field,
-    input  logic [       ENTRIES-1:0][               2:0] syn_learn_width_m1,
-    input  logic [       ENTRIES-1:0]                     syn_learn_signed,
-    input  logic [       ENTRIES-1:0][    LIST_TAG_W-1:0] syn_learn_tag,
-    input  logic [       ENTRIES-1:0][               6:0] syn_learn_offset,
-    input  logic [       ENTRIES-1:0][               2:0] syn_learn_delay_w,
-    input  logic [SYN_BIT_ADDR_W-1:0]                     syn_learn_origin,
-    input  logic [               7:0]                     syn_learn_length,
-    input  logic [SYN_BIT_ADDR_W-1:0]                     syn_learn_plan_origin,
-    input  logic [               7:0]                     syn_learn_plan_length,
-    input  logic [               1:0]                     syn_learn_stage_valid,
-    input  logic [               1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin,
-    input  logic [               1:0][               7:0] syn_learn_stage_length,
-    output logic                                          learn_syn_plan_hold,
-    input  logic                                          syn_learn_idle,
+    output logic                                           learn_syn_sweep,
+    output logic                                           learn_syn_hold,
+    output logic                                           learn_syn_sweep_start,
+    output logic                                           learn_fetch_valid,
+    output logic [        AXON_W-1:0]                      learn_fetch_axon,
+    output logic [    LIST_TAG_W-1:0]                      learn_fetch_tag,
+    input  logic                                           fetch_learn_ready,
+    output logic                                           learn_syn_advance,
+    input  logic [       ENTRIES-1:0]                      syn_learn_valid,
+    input  logic [       ENTRIES-1:0][       NEURON_W-1:0] syn_learn_target,
+    input  logic [       ENTRIES-1:0][   WEIGHT_MAX_W-1:0] syn_learn_field,
+    input  logic [       ENTRIES-1:0][   WIDTH_CODE_W-1:0] syn_learn_width_m1,
+    input  logic [       ENTRIES-1:0]                      syn_learn_signed,
+    input  logic [       ENTRIES-1:0][     LIST_TAG_W-1:0] syn_learn_tag,
+    input  logic [       ENTRIES-1:0][UNPACK_OFFSET_W-1:0] syn_learn_offset,
+    input  logic [       ENTRIES-1:0][   WIDTH_CODE_W-1:0] syn_learn_delay_w,
+    input  logic [SYN_BIT_ADDR_W-1:0]                      syn_learn_origin,
+    input  logic [RANGE_LENGTH_W-1:0]                      syn_learn_length,
+    input  logic [SYN_BIT_ADDR_W-1:0]                      syn_learn_plan_origin,
+    input  logic [RANGE_LENGTH_W-1:0]                      syn_learn_plan_length,
+    input  logic [ UNPACK_STAGES-1:0]                      syn_learn_stage_valid,
+    input  logic [ UNPACK_STAGES-1:0][ SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin,
+    input  logic [ UNPACK_STAGES-1:0][ RANGE_LENGTH_W-1:0] syn_learn_stage_length,
+    output logic                                           learn_syn_plan_hold,
+    input  logic                                           syn_learn_idle,
 
     // Synapse SRAM port and the cached rows
     output logic                                          cache_rows_req,
@@ -145,12 +144,12 @@ module chw_learning_engine
   logic cache_valid;
   logic [SYN_ROW_ADDR_W-1:0] cache_row;
   logic [ENTRIES-1:0] cache_change;
-  logic [ENTRIES-1:0][8:0] cache_pos;
-  logic [ENTRIES-1:0][2:0] cache_width_m1;
-  logic [ENTRIES-1:0][TRACE_W-1:0] cache_field;
-  logic [5:0] ahead_valid;
-  logic [5:0][SYN_ROW_ADDR_W-1:0] ahead_row;
-  logic [5:0][1:0] ahead_need;
+  logic [ENTRIES-1:0][SWEEP_POS_W-1:0] cache_pos;
+  logic [ENTRIES-1:0][WIDTH_CODE_W-1:0] cache_width_m1;
+  logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] cache_field;
+  logic [SWEEP_AHEAD-1:0] ahead_valid;
+  logic [SWEEP_AHEAD-1:0][SYN_ROW_ADDR_W-1:0] ahead_row;
+  logic [SWEEP_AHEAD-1:0][SWEEP_BATCH_ROWS-1:0] ahead_need;
   logic cache_merge;
   logic sweep_idle;
 

@@ -10,7 +10,7 @@ module chw_mgmt_engine
   import chw_pkg::*;
 #(
     parameter bit LEARNING = 1'b0,
-    localparam int unsigned UNITS = 11,
+    localparam int unsigned UNITS = CORE_MGMT_UNITS,
     localparam int unsigned OFFSET_W = SYN_WORD_ADDR_W
 ) (
     input logic clk,
@@ -25,7 +25,7 @@ module chw_mgmt_engine
     input  logic          ni_core_rsp_ready,
     input  logic          ni_core_mesh_in_reset,
 
-    // Unit mini-ports, indexed by mgmt_unit_e
+    // Unit mini-ports, indexed by chw_mgmt_unit_e
     output logic [      UNITS-1:0]                  mgmt_unit_valid,
     output logic                                    mgmt_unit_write,
     output logic [   OFFSET_W-1:0]                  mgmt_unit_addr,
@@ -56,22 +56,6 @@ module chw_mgmt_engine
     output chw_learn_config_t mgmt_learn_config
 );
 
-  typedef enum logic [3:0] {
-    UNIT_SYNAPSE  = 4'd0,
-    UNIT_AXON_IN  = 4'd1,
-    UNIT_AXON_OUT = 4'd2,
-    UNIT_STATE    = 4'd3,
-    UNIT_PROFILE  = 4'd4,
-    UNIT_FIRED    = 4'd5,
-    UNIT_PAYLOAD  = 4'd6,
-    UNIT_ACC      = 4'd7,
-    UNIT_INBOX    = 4'd8,
-    UNIT_PRE      = 4'd9,
-    UNIT_POST     = 4'd10,
-    UNIT_CREG     = 4'd11,
-    UNIT_NONE     = 4'd12
-  } mgmt_unit_e;
-
   typedef enum logic [2:0] {
     MGMT_IDLE      = 3'd0,
     MGMT_DECIDE    = 3'd1,
@@ -96,7 +80,7 @@ module chw_mgmt_engine
     return (addr >= base) && ({1'b0, addr} < ({1'b0, base} + words));
   endfunction
 
-  function automatic mgmt_unit_e decode_unit(input logic [MGMT_ADDR_W-1:0] addr);
+  function automatic chw_mgmt_unit_e decode_unit(input logic [MGMT_ADDR_W-1:0] addr);
     if (in_window(addr, WIN_SYNAPSE, WINDOW_W'(WIN_SYNAPSE_WORDS))) return UNIT_SYNAPSE;
     if (in_window(addr, WIN_AXON_IN, WINDOW_W'(WIN_AXON_IN_WORDS))) return UNIT_AXON_IN;
     if (in_window(addr, WIN_AXON_OUT, WINDOW_W'(WIN_AXON_OUT_WORDS))) return UNIT_AXON_OUT;
@@ -114,7 +98,7 @@ module chw_mgmt_engine
   endfunction
 
   // Offsets are taken from the low address bits, so only the low bits of each base matter
-  function automatic logic [OFFSET_W-1:0] unit_base(input mgmt_unit_e unit);
+  function automatic logic [OFFSET_W-1:0] unit_base(input chw_mgmt_unit_e unit);
     case (unit)
       UNIT_SYNAPSE: return OFFSET_W'(WIN_SYNAPSE);
       UNIT_AXON_IN: return OFFSET_W'(WIN_AXON_IN);
@@ -152,7 +136,7 @@ module chw_mgmt_engine
 
   mgmt_state_e state_q;
   held_req_t req_q;
-  mgmt_unit_e unit_q;
+  chw_mgmt_unit_e unit_q;
   logic [OFFSET_W-1:0] offset_q;
   logic error_q;
   logic rmw_q;
@@ -162,7 +146,7 @@ module chw_mgmt_engine
   logic drop_q;
 
   logic req_take;
-  mgmt_unit_e req_unit;
+  chw_mgmt_unit_e req_unit;
   logic [OFFSET_W-1:0] req_offset;
   logic req_error;
   logic req_creg_defined;
@@ -199,7 +183,8 @@ module chw_mgmt_engine
   assign init_requested = (offset_q[CREG_W-1:0] == CREG_W'(CREG_COMMAND)) && req_q.strobe[0] &&
       req_q.data[0];
   assign config_requested = LEARNING && is_write &&
-      (offset_q[CREG_W-1:0] == CREG_W'(CREG_LEARN_CONFIG)) && (req_q.strobe[CONFIG_STRB_W-1:0] != '0);
+      (offset_q[CREG_W-1:0] == CREG_W'(CREG_LEARN_CONFIG)) &&
+      (req_q.strobe[CONFIG_STRB_W-1:0] != '0);
 
   // Core registers
   logic [MGMT_DATA_W-1:0] creg_data;
@@ -242,7 +227,7 @@ module chw_mgmt_engine
     unit_ready  = 1'b0;
     unit_rvalid = 1'b0;
     for (int u = 0; u < UNITS; u++) begin
-      if (unit_q == mgmt_unit_e'(u)) begin
+      if (unit_q == chw_mgmt_unit_e'(u)) begin
         unit_rdata  = unit_mgmt_rdata[u];
         unit_ready  = unit_mgmt_ready[u];
         unit_rvalid = unit_mgmt_rvalid[u];
@@ -356,8 +341,14 @@ module chw_mgmt_engine
   end
 
   // Request fields
-  always_ff @(posedge clk) begin
-    if (req_take) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= '0;
+      unit_q <= UNIT_NONE;
+      offset_q <= '0;
+      error_q <= 1'b0;
+      rmw_q <= 1'b0;
+    end else if (req_take) begin
       req_q <= '{
           generation: ni_core_req.generation,
           tag: ni_core_req.tag,
@@ -370,6 +361,9 @@ module chw_mgmt_engine
       error_q <= req_error;
       rmw_q <= (ni_core_req.op == MGMT_WRITE) && (ni_core_req.strobe != STROBE_ALL);
     end
+  end
+
+  always_ff @(posedge clk) begin
     if ((state_q == MGMT_WAIT) && unit_rvalid && rmw_q && !merge_q) begin
       merged_q <= (unit_rdata & ~strobe_mask) | (req_q.data & strobe_mask);
     end
@@ -422,7 +416,7 @@ module chw_mgmt_engine
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
-      mgmt_unit_valid[u] = issue && (unit_q == mgmt_unit_e'(u));
+      mgmt_unit_valid[u] = issue && (unit_q == chw_mgmt_unit_e'(u));
     end
   end
 

@@ -6,11 +6,8 @@
 module chw_syn_extract
   import chw_pkg::*;
 #(
-    parameter  bit          LEARNING   = 1'b0,
-    localparam int unsigned ROW_SLOTS  = 4,
-    localparam int unsigned SLOT_SEL_W = $clog2(ROW_SLOTS),
-    localparam int unsigned ROW_BIT_W  = SYN_BIT_ADDR_W - SYN_ROW_ADDR_W,
-    localparam int unsigned OFFSET_W   = 7
+    parameter  bit          LEARNING = 1'b0,
+    localparam int unsigned OFFSET_W = UNPACK_OFFSET_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,24 +16,24 @@ module chw_syn_extract
     input logic unpack_extract_advance,
 
     // Plan stage
-    input logic                                     unpack_extract_valid,
-    input logic [  SLOT_SEL_W-1:0]                  unpack_extract_slot,
-    input logic [   ROW_BIT_W-1:0]                  unpack_extract_bit,
-    input logic                                     unpack_extract_desc,
-    input logic [     ROW_BIT_W:0]                  unpack_extract_desc_bit,
-    input logic [UNPACK_WIDTH-1:0]                  unpack_extract_lane_valid,
-    input logic [UNPACK_WIDTH-1:0][   OFFSET_W-1:0] unpack_extract_offset,
-    input logic [UNPACK_WIDTH-1:0][            2:0] unpack_extract_width_m1,
-    input logic [UNPACK_WIDTH-1:0][            2:0] unpack_extract_delay_w,
-    input logic [UNPACK_WIDTH-1:0]                  unpack_extract_signed,
-    input logic [UNPACK_WIDTH-1:0][      EXP_W-1:0] unpack_extract_exponent,
-    input logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] unpack_extract_base,
-    input logic [UNPACK_WIDTH-1:0][  PAYLOAD_W-1:0] unpack_extract_payload,
+    input logic                                        unpack_extract_valid,
+    input logic [ROW_SLOT_SEL_W-1:0]                   unpack_extract_slot,
+    input logic [     ROW_BIT_W-1:0]                   unpack_extract_bit,
+    input logic                                        unpack_extract_desc,
+    input logic [       ROW_BIT_W:0]                   unpack_extract_desc_bit,
+    input logic [  UNPACK_WIDTH-1:0]                   unpack_extract_lane_valid,
+    input logic [  UNPACK_WIDTH-1:0][    OFFSET_W-1:0] unpack_extract_offset,
+    input logic [  UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] unpack_extract_width_m1,
+    input logic [  UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] unpack_extract_delay_w,
+    input logic [  UNPACK_WIDTH-1:0]                   unpack_extract_signed,
+    input logic [  UNPACK_WIDTH-1:0][       EXP_W-1:0] unpack_extract_exponent,
+    input logic [  UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_extract_base,
+    input logic [  UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_extract_payload,
 
     // Row buffer
-    input logic                                rows_unpack_lead_copy,
-    input logic [          1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
-    input logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
+    input logic                                 rows_unpack_lead_copy,
+    input logic [LEAD_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
+    input logic [ ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
 
     // Window stage
     output logic            extract_unpack_desc_valid,
@@ -49,36 +46,36 @@ module chw_syn_extract
     output logic [UNPACK_WIDTH-1:0][    NEURON_W-1:0] unpack_weight_target,
     output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_delay,
     output logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_weight_field,
-    output logic [UNPACK_WIDTH-1:0][             2:0] unpack_weight_width_m1,
+    output logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] unpack_weight_width_m1,
     output logic [UNPACK_WIDTH-1:0]                   unpack_weight_signed,
     output logic [UNPACK_WIDTH-1:0][       EXP_W-1:0] unpack_weight_exponent,
     output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_base,
     output logic [UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_weight_payload,
 
     // Entry positions for the sweep, learning build only
-    output logic [UNPACK_WIDTH-1:0][OFFSET_W-1:0] unpack_learn_offset,
-    output logic [UNPACK_WIDTH-1:0][         2:0] unpack_learn_delay_w
+    output logic [UNPACK_WIDTH-1:0][    OFFSET_W-1:0] unpack_learn_offset,
+    output logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] unpack_learn_delay_w
 );
 
-  localparam int unsigned WINDOW_W = 128;
+  localparam int unsigned WINDOW_W = UNPACK_WINDOW_W;
 
   typedef struct packed {
-    logic                   valid;
-    logic [OFFSET_W-1:0]    offset;
-    logic [2:0]             weight_w_m1;
-    logic [2:0]             delay_w;
-    logic                   is_signed;
-    logic [EXP_W-1:0]       exponent;
-    logic [DELAY_MAX_W-1:0] base_delay;
-    logic [PAYLOAD_W-1:0]   payload;
+    logic                    valid;
+    logic [OFFSET_W-1:0]     offset;
+    logic [WIDTH_CODE_W-1:0] weight_w_m1;
+    logic [WIDTH_CODE_W-1:0] delay_w;
+    logic                    is_signed;
+    logic [EXP_W-1:0]        exponent;
+    logic [DELAY_MAX_W-1:0]  base_delay;
+    logic [PAYLOAD_W-1:0]    payload;
   } lane_t;
 
   // Window stage
-  logic [ SLOT_SEL_W-1:0] next_slot;
+  logic [ROW_SLOT_SEL_W-1:0] next_slot;
   logic [2*SYN_ROW_W-1:0] row_pair;
   logic [   WINDOW_W-1:0] window;
 
-  assign next_slot = unpack_extract_slot + SLOT_SEL_W'(1);
+  assign next_slot = unpack_extract_slot + ROW_SLOT_SEL_W'(1);
   // A plan from the lead slots reads them in the cycle their rows are copied into the buffer
   assign row_pair = rows_unpack_lead_copy ? {rows_unpack_lead_data[1], rows_unpack_lead_data[0]} :
       {rows_unpack_data[next_slot], rows_unpack_data[unpack_extract_slot]};
@@ -138,15 +135,14 @@ module chw_syn_extract
   always_comb begin
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
       logic [ENTRY_MAX_W-NEURON_W-1:0] upper;
-      logic [2:0] delay_w;
-      logic [2:0] weight_w_m1;
+      logic [WIDTH_CODE_W-1:0] delay_w;
+      logic [WIDTH_CODE_W-1:0] weight_w_m1;
       delay_w = window_lane_q[k].delay_w;
       weight_w_m1 = window_lane_q[k].weight_w_m1;
       entry_bits[k] = ENTRY_MAX_W'(window_q >> window_lane_q[k].offset);
       upper = entry_bits[k][ENTRY_MAX_W-1:NEURON_W];
       entry_delay[k] = DELAY_MAX_W'(upper) & ~({DELAY_MAX_W{1'b1}} << delay_w);
-      entry_weight[k] = WEIGHT_MAX_W'(upper >> delay_w) &
-          ({WEIGHT_MAX_W{1'b1}} >> (3'd7 - weight_w_m1));
+      entry_weight[k] = WEIGHT_MAX_W'(upper >> delay_w) & weight_field_mask(weight_w_m1);
     end
   end
 

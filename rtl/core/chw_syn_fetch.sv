@@ -1,8 +1,8 @@
-// Axon fetch: reads the input axon table for each walked spike and queues its list for the unpacker.
-// It runs ahead of the unpacker by up to LIST_DEPTH lists. The head pointer is one-hot, so the head
-// list reaches the unpacker through a single AND-OR level. An invalid axon or a list of no groups is
-// dropped here, which consumes the spike. Management shares the table port and wins it once it has
-// waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle.
+// Axon fetch: reads the input axon table for each walked spike and queues its list for the
+// unpacker. It runs ahead of the unpacker by up to LIST_DEPTH lists. The head pointer is one-hot,
+// so the head list reaches the unpacker through a single AND-OR level. An invalid axon or a list of
+// no groups is dropped here, which consumes the spike. Management shares the table port and wins it
+// once it has waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle.
 
 module chw_syn_fetch
   import chw_pkg::*;

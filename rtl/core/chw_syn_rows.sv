@@ -7,8 +7,7 @@
 module chw_syn_rows
   import chw_pkg::*;
 #(
-    parameter  int unsigned MGMT_WAIT_MAX = 8,
-    localparam int unsigned ROW_SLOTS     = 4
+    parameter int unsigned MGMT_WAIT_MAX = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,12 +25,12 @@ module chw_syn_rows
     input  logic                                     unpack_rows_lead_valid,
     input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
-    output logic [               2:0]                rows_unpack_count,
-    output logic [               2:0]                rows_unpack_landed,
+    output logic [   ROW_COUNT_W-1:0]                rows_unpack_count,
+    output logic [   ROW_COUNT_W-1:0]                rows_unpack_landed,
     output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_lead_row,
-    output logic [               1:0]                rows_unpack_lead_count,
+    output logic [  LEAD_COUNT_W-1:0]                rows_unpack_lead_count,
     output logic                                     rows_unpack_lead_copy,
-    output logic [               1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
+    output logic [    LEAD_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
     output logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
 
     // Management window WIN_SYNAPSE
@@ -44,21 +43,21 @@ module chw_syn_rows
     output logic [    MGMT_DATA_W-1:0] synapse_mgmt_rdata,
 
     // Sweep row cache, learning build only
-    input  logic                                          syn_rows_sweep = 1'b0,
-    input  logic                                          cache_rows_req = 1'b0,
-    input  logic                                          cache_rows_write = 1'b0,
-    input  logic [SYN_ROW_ADDR_W-1:0]                     cache_rows_addr = '0,
-    input  logic [     SYN_ROW_W-1:0]                     cache_rows_wdata = '0,
+    input  logic                                          syn_rows_sweep,
+    input  logic                                          cache_rows_req,
+    input  logic                                          cache_rows_write,
+    input  logic [SYN_ROW_ADDR_W-1:0]                     cache_rows_addr,
+    input  logic [     SYN_ROW_W-1:0]                     cache_rows_wdata,
     output logic                                          rows_cache_grant,
     output logic [     SYN_ROW_W-1:0]                     rows_cache_rdata,
-    input  logic [     ROW_SLOTS-1:0]                     cache_rows_slot_valid = '0,
-    input  logic [     ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row = '0,
-    input  logic [     ROW_SLOTS-1:0][     SYN_ROW_W-1:0] cache_rows_slot_data = '0,
-    input  logic [     ROW_SLOTS-1:0]                     cache_rows_slot_changed = '0
+    input  logic [     ROW_SLOTS-1:0]                     cache_rows_slot_valid,
+    input  logic [     ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row,
+    input  logic [     ROW_SLOTS-1:0][     SYN_ROW_W-1:0] cache_rows_slot_data,
+    input  logic [     ROW_SLOTS-1:0]                     cache_rows_slot_changed
 );
 
-  localparam int unsigned SLOT_SEL_W = 2;
-  localparam int unsigned WORD_SEL_W = 2;
+  localparam int unsigned SLOT_SEL_W = ROW_SLOT_SEL_W;
+  localparam int unsigned WORD_SEL_W = $clog2(SYN_ROW_W / SYN_WORD_W);
   localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX + 1);
 
   // SRAM port
@@ -70,7 +69,7 @@ module chw_syn_rows
 
   // Buffer state, count includes a read issued last cycle whose row lands now
   logic [SYN_ROW_ADDR_W-1:0] head_q;
-  logic [2:0] count_q;
+  logic [ROW_COUNT_W-1:0] count_q;
   logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] slot_q;
   logic land_q;
   logic [SLOT_SEL_W-1:0] land_slot_q;
@@ -95,10 +94,8 @@ module chw_syn_rows
   logic jump_landing;
 
   // Lead slots, count includes a read issued last cycle whose row lands now
-  localparam int unsigned LEAD_SLOTS = 2;
-
   logic [SYN_ROW_ADDR_W-1:0] lead_row_q;
-  logic [1:0] lead_count_q;
+  logic [LEAD_COUNT_W-1:0] lead_count_q;
   logic [LEAD_SLOTS-1:0][SYN_ROW_W-1:0] lead_data_q;
   logic land_lead_q;
   logic land_lead_index_q;
@@ -115,7 +112,7 @@ module chw_syn_rows
   logic lead_head_hit;
   logic lead_take;
 
-  assign prefetch_wants = syn_rows_active && (count_q < 3'(ROW_SLOTS));
+  assign prefetch_wants = syn_rows_active && (count_q < ROW_COUNT_W'(ROW_SLOTS));
   // No port takes a transfer until the first cycle after reset
   logic live_q;
 
@@ -159,7 +156,7 @@ module chw_syn_rows
 
   // A plan moves less than half a row, so three buffered rows last the next two plans, and the
   // lead reads go first then. A short list is often done before the buffer is full.
-  assign lead_first = lead_wants && (count_q >= 3'(ROW_SLOTS - 1));
+  assign lead_first = lead_wants && (count_q >= ROW_COUNT_W'(ROW_SLOTS - 1));
 
   // A restart onto the lead row takes the lead slots, and a lead read in that cycle lands in the
   // buffer as its next row. The port is decided from the lead's match with the head of the queue,
@@ -171,7 +168,7 @@ module chw_syn_rows
   assign lead_head_hit = lead_on && (lead_count_q != '0) && lead_match && unpack_rows_fresh;
   assign lead_take = unpack_rows_jump && lead_hit;
   assign lead_wants = lead_on && unpack_rows_lead_valid && !lead_near &&
-      (!lead_match || (lead_count_q < 2'(LEAD_SLOTS))) &&
+      (!lead_match || (lead_count_q < LEAD_COUNT_W'(LEAD_SLOTS))) &&
       (lead_match || !unpack_rows_jump_wanted);
   assign lead_read = lead_wants && !mgmt_take && !cache_take && !jump_read && !prefetch;
 
@@ -230,15 +227,15 @@ module chw_syn_rows
       count_q <= '0;
     end else if (lead_take) begin
       head_q  <= unpack_rows_head;
-      count_q <= 3'(lead_count_q) + 3'(lead_read);
+      count_q <= ROW_COUNT_W'(lead_count_q) + ROW_COUNT_W'(lead_read);
     end else if (unpack_rows_jump) begin
       head_q  <= unpack_rows_head;
-      count_q <= 3'(jump_landing);
+      count_q <= ROW_COUNT_W'(jump_landing);
     end else if (unpack_rows_move) begin
       head_q  <= unpack_rows_head;
-      count_q <= count_q - 3'(unpack_rows_head - head_q) + 3'(prefetch);
+      count_q <= count_q - ROW_COUNT_W'(unpack_rows_head - head_q) + ROW_COUNT_W'(prefetch);
     end else begin
-      count_q <= count_q + 3'(prefetch);
+      count_q <= count_q + ROW_COUNT_W'(prefetch);
     end
   end
 
@@ -275,9 +272,9 @@ module chw_syn_rows
       lead_count_q <= '0;
     end else if (!lead_match) begin
       lead_row_q   <= unpack_rows_lead_row;
-      lead_count_q <= 2'(lead_read);
+      lead_count_q <= LEAD_COUNT_W'(lead_read);
     end else begin
-      lead_count_q <= lead_count_q + 2'(lead_read);
+      lead_count_q <= lead_count_q + LEAD_COUNT_W'(lead_read);
     end
   end
 
@@ -332,7 +329,7 @@ module chw_syn_rows
 
   always_ff @(posedge clk) begin
     if (lead_take) begin
-      copy_rows_q <= {lead_count_q == 2'd2, 1'b1};
+      copy_rows_q <= {lead_count_q == LEAD_COUNT_W'(LEAD_SLOTS), 1'b1};
     end
   end
 
@@ -370,7 +367,7 @@ module chw_syn_rows
   always_comb begin
     rows_unpack_landed = count_q;
     if (land_q && !land_lead_q && (count_q != '0)) begin
-      rows_unpack_landed = count_q - 3'd1;
+      rows_unpack_landed = count_q - ROW_COUNT_W'(1);
     end
     if (rmw_q || copy_q || (cache_rows_slot_changed != '0)) begin
       rows_unpack_landed = '0;

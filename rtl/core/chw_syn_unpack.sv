@@ -12,8 +12,7 @@
 module chw_syn_unpack
   import chw_pkg::*;
 #(
-    parameter  bit          LEARNING  = 1'b0,
-    localparam int unsigned ROW_SLOTS = 4
+    parameter bit LEARNING = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,12 +37,12 @@ module chw_syn_unpack
     output logic                                     unpack_rows_lead_valid,
     output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
-    input  logic [               2:0]                rows_unpack_count,
-    input  logic [               2:0]                rows_unpack_landed,
+    input  logic [   ROW_COUNT_W-1:0]                rows_unpack_count,
+    input  logic [   ROW_COUNT_W-1:0]                rows_unpack_landed,
     input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_lead_row,
-    input  logic [               1:0]                rows_unpack_lead_count,
+    input  logic [  LEAD_COUNT_W-1:0]                rows_unpack_lead_count,
     input  logic                                     rows_unpack_lead_copy,
-    input  logic [               1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
+    input  logic [    LEAD_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_lead_data,
     input  logic [     ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data,
 
     // Extracted entries
@@ -51,7 +50,7 @@ module chw_syn_unpack
     output logic [UNPACK_WIDTH-1:0][    NEURON_W-1:0] unpack_weight_target,
     output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_delay,
     output logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_weight_field,
-    output logic [UNPACK_WIDTH-1:0][             2:0] unpack_weight_width_m1,
+    output logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] unpack_weight_width_m1,
     output logic [UNPACK_WIDTH-1:0]                   unpack_weight_signed,
     output logic [UNPACK_WIDTH-1:0][       EXP_W-1:0] unpack_weight_exponent,
     output logic [UNPACK_WIDTH-1:0][ DELAY_MAX_W-1:0] unpack_weight_base,
@@ -60,36 +59,37 @@ module chw_syn_unpack
 
     // Entry positions and read ranges for the sweep, learning build only. The hold applies to the
     // next cycle's plans.
-    output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_origin,
-    output logic [               7:0]                     unpack_learn_length,
-    output logic [  UNPACK_WIDTH-1:0][               6:0] unpack_learn_offset,
-    output logic [  UNPACK_WIDTH-1:0][               2:0] unpack_learn_delay_w,
-    output logic [SYN_BIT_ADDR_W-1:0]                     unpack_learn_plan_origin,
-    output logic [               7:0]                     unpack_learn_plan_length,
-    output logic [               1:0]                     unpack_learn_stage_valid,
-    output logic [               1:0][SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
-    output logic [               1:0][               7:0] unpack_learn_stage_length,
-    input  logic                                          syn_unpack_sweep = 1'b0,
-    input  logic                                          learn_unpack_hold = 1'b0
+    output logic [SYN_BIT_ADDR_W-1:0]                      unpack_learn_origin,
+    output logic [RANGE_LENGTH_W-1:0]                      unpack_learn_length,
+    output logic [  UNPACK_WIDTH-1:0][UNPACK_OFFSET_W-1:0] unpack_learn_offset,
+    output logic [  UNPACK_WIDTH-1:0][   WIDTH_CODE_W-1:0] unpack_learn_delay_w,
+    output logic [SYN_BIT_ADDR_W-1:0]                      unpack_learn_plan_origin,
+    output logic [RANGE_LENGTH_W-1:0]                      unpack_learn_plan_length,
+    output logic [ UNPACK_STAGES-1:0]                      unpack_learn_stage_valid,
+    output logic [ UNPACK_STAGES-1:0][ SYN_BIT_ADDR_W-1:0] unpack_learn_stage_origin,
+    output logic [ UNPACK_STAGES-1:0][ RANGE_LENGTH_W-1:0] unpack_learn_stage_length,
+    input  logic                                           syn_unpack_sweep,
+    input  logic                                           learn_unpack_hold
 );
 
-  localparam int unsigned WINDOW_W = 128;
-  localparam int unsigned OFFSET_W = 7;
+  localparam int unsigned WINDOW_W = UNPACK_WINDOW_W;
+  localparam int unsigned OFFSET_W = UNPACK_OFFSET_W;
   localparam int unsigned ENTRY_LEN_W = 5;
-  localparam int unsigned COUNT_FIELD_W = 11;
-  localparam int unsigned ROW_BIT_W = SYN_BIT_ADDR_W - SYN_ROW_ADDR_W;
-  localparam int unsigned SLOT_SEL_W = $clog2(ROW_SLOTS);
+  localparam int unsigned COUNT_FIELD_W = GROUP_ENTRIES_W;
+  localparam int unsigned SLOT_SEL_W = ROW_SLOT_SEL_W;
   localparam int unsigned ROW_NEAR_W = SLOT_SEL_W + 1;
   localparam int unsigned LANE_SEL_W = $clog2(UNPACK_WIDTH + 1);
   localparam int unsigned OFFSETS = 2 ** LANE_SEL_W;
 
+  localparam logic [WIDTH_CODE_W-1:0] DELAY_CODE_MAX = WIDTH_CODE_W'(DELAY_MAX_W);
+
   // Per-entry format carried down the pipeline
   typedef struct packed {
-    logic [2:0]             weight_w_m1;
-    logic [2:0]             delay_w;
-    logic                   is_signed;
-    logic [EXP_W-1:0]       exponent;
-    logic [DELAY_MAX_W-1:0] base_delay;
+    logic [WIDTH_CODE_W-1:0] weight_w_m1;
+    logic [WIDTH_CODE_W-1:0] delay_w;
+    logic                    is_signed;
+    logic [EXP_W-1:0]        exponent;
+    logic [DELAY_MAX_W-1:0]  base_delay;
   } format_t;
 
   typedef struct packed {
@@ -106,14 +106,14 @@ module chw_syn_unpack
   function automatic format_t format_of(input logic [FORMAT_W-1:0] fields);
     format_t format;
     format = format_t'(fields);
-    if (format.delay_w > 3'd4) begin
-      format.delay_w = 3'd4;
+    if (format.delay_w > DELAY_CODE_MAX) begin
+      format.delay_w = DELAY_CODE_MAX;
     end
     return format;
   endfunction
 
-  function automatic logic [ENTRY_LEN_W-1:0] entry_length(input logic [2:0] delay_w,
-                                                          input logic [2:0] weight_w_m1);
+  function automatic logic [ENTRY_LEN_W-1:0] entry_length(
+      input logic [WIDTH_CODE_W-1:0] delay_w, input logic [WIDTH_CODE_W-1:0] weight_w_m1);
     return ENTRY_LEN_W'(NEURON_W) + ENTRY_LEN_W'(delay_w) + ENTRY_LEN_W'(weight_w_m1) +
         ENTRY_LEN_W'(1);
   endfunction
@@ -121,7 +121,7 @@ module chw_syn_unpack
   // Offset of entry k of a group from the group's first entry, for every delay width code and
   // weight width. The plan looks the offsets up in this table, which keeps the entry length and
   // its multiples out of the plan stage's adds.
-  localparam int unsigned FORMAT_CODES = 64;
+  localparam int unsigned FORMAT_CODES = 2 ** (2 * WIDTH_CODE_W);
 
   typedef logic [OFFSETS-1:0][OFFSET_W-1:0] offsets_t;
   typedef offsets_t [FORMAT_CODES-1:0] offset_table_t;
@@ -129,11 +129,11 @@ module chw_syn_unpack
   function automatic offset_table_t offset_table();
     offset_table_t offsets;
     for (int code = 0; code < FORMAT_CODES; code++) begin
-      logic [2:0] weight_w_m1;
-      logic [2:0] delay_w;
+      logic [WIDTH_CODE_W-1:0] weight_w_m1;
+      logic [WIDTH_CODE_W-1:0] delay_w;
       logic [OFFSET_W-1:0] length;
-      weight_w_m1 = 3'(code >> 3);
-      delay_w = (3'(code) > 3'd4) ? 3'd4 : 3'(code);
+      weight_w_m1 = WIDTH_CODE_W'(code >> WIDTH_CODE_W);
+      delay_w = (WIDTH_CODE_W'(code) > DELAY_CODE_MAX) ? DELAY_CODE_MAX : WIDTH_CODE_W'(code);
       length = OFFSET_W'(entry_length(delay_w, weight_w_m1));
       for (int k = 0; k < OFFSETS; k++) begin
         offsets[code][k] = OFFSET_W'(k) * length;
@@ -144,8 +144,8 @@ module chw_syn_unpack
 
   localparam offset_table_t OFFSET_TABLE = offset_table();
 
-  function automatic offsets_t offsets_of(input logic [2:0] weight_w_m1,
-                                          input logic [2:0] delay_code);
+  function automatic offsets_t offsets_of(input logic [WIDTH_CODE_W-1:0] weight_w_m1,
+                                          input logic [WIDTH_CODE_W-1:0] delay_code);
     return OFFSET_TABLE[{weight_w_m1, delay_code}];
   endfunction
 
@@ -160,7 +160,7 @@ module chw_syn_unpack
   } group_plan_t;
 
   function automatic group_plan_t group_plan_of(
-      input logic [2:0] weight_w_m1, input logic [2:0] delay_code,
+      input logic [WIDTH_CODE_W-1:0] weight_w_m1, input logic [WIDTH_CODE_W-1:0] delay_code,
       input logic [COUNT_FIELD_W-1:0] left, input logic [GROUP_COUNT_W-1:0] groups_left);
     group_plan_t group;
     group.offsets = offsets_of(weight_w_m1, delay_code);
@@ -394,7 +394,7 @@ module chw_syn_unpack
   // A window in the lead slots is resident too, because the restart copies them into the buffer
   // in time for the window stage
   assign lead_resident = (origin_row == rows_unpack_lead_row) &&
-      (rows_unpack_lead_count > (need_next_row ? 2'd1 : 2'd0));
+      (rows_unpack_lead_count > LEAD_COUNT_W'(need_next_row));
   assign resident = origin_buffered ?
       (!need_next_row || ((ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(1) <
                           (ROW_NEAR_W + 1)'(rows_unpack_count))) : lead_resident;
@@ -537,8 +537,8 @@ module chw_syn_unpack
   // Window and extract stages
   logic [UNPACK_WIDTH-1:0] plan_lane_valid;
   logic [UNPACK_WIDTH-1:0][OFFSET_W-1:0] plan_lane_offset;
-  logic [UNPACK_WIDTH-1:0][2:0] plan_lane_width_m1;
-  logic [UNPACK_WIDTH-1:0][2:0] plan_lane_delay_w;
+  logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] plan_lane_width_m1;
+  logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] plan_lane_delay_w;
   logic [UNPACK_WIDTH-1:0] plan_lane_signed;
   logic [UNPACK_WIDTH-1:0][EXP_W-1:0] plan_lane_exponent;
   logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] plan_lane_base;
@@ -609,19 +609,20 @@ module chw_syn_unpack
     localparam int unsigned PLAN_MAX_W = UNPACK_WIDTH * ENTRY_MAX_W + GROUP_DESC_W;
     localparam int unsigned PLAN_REACH = 2 * PLAN_MAX_W;
 
-    if (PLAN_REACH > 255) begin : g_reach_check
-      $error("chw_syn_unpack: the reach of two plans must fit the 8-bit range length");
+    if (PLAN_REACH >= 2 ** RANGE_LENGTH_W) begin : g_reach_check
+      $error("chw_syn_unpack: the reach of two plans must fit the range length");
     end
 
-    logic [7:0] plan_length;
+    logic [RANGE_LENGTH_W-1:0] plan_length;
     logic [SYN_BIT_ADDR_W-1:0] plan_origin_q;
-    logic [7:0] plan_length_q;
+    logic [RANGE_LENGTH_W-1:0] plan_length_q;
     logic [SYN_BIT_ADDR_W-1:0] window_origin_q;
-    logic [7:0] window_length_q;
+    logic [RANGE_LENGTH_W-1:0] window_length_q;
     logic plan_entries;
 
     // The length comes from the plan's offsets, which keeps a 20-bit subtract off the plan path
-    assign plan_length = 8'(plan_desc_offset) + (plan_desc ? 8'(GROUP_DESC_W) : 8'd0);
+    assign plan_length = RANGE_LENGTH_W'(plan_desc_offset) +
+        (plan_desc ? RANGE_LENGTH_W'(GROUP_DESC_W) : '0);
 
     always_ff @(posedge clk) begin
       if (syn_unpack_advance) begin
@@ -637,7 +638,7 @@ module chw_syn_unpack
     assign plan_entries = plan_lane_valid != '0;
 
     assign unpack_learn_plan_origin = origin;
-    assign unpack_learn_plan_length = 8'(PLAN_REACH);
+    assign unpack_learn_plan_length = RANGE_LENGTH_W'(PLAN_REACH);
     assign unpack_learn_stage_valid = {window_entries, plan_entries};
     assign unpack_learn_stage_origin = {window_origin_q, plan_origin_q};
     assign unpack_learn_stage_length = {window_length_q, plan_length_q};
@@ -651,9 +652,9 @@ module chw_syn_unpack
     logic fresh_hold_q;
 
     assign head_distance = fetch_unpack_start - cursor_q;
-    assign head_follows = (head_distance[SYN_BIT_ADDR_W-1:8] == '0) &&
-        (head_distance[7:0] >= 8'(group_q.step)) &&
-        (head_distance[7:0] <= 8'(PLAN_REACH - PLAN_MAX_W));
+    assign head_follows = (head_distance[SYN_BIT_ADDR_W-1:RANGE_LENGTH_W] == '0) &&
+        (head_distance[RANGE_LENGTH_W-1:0] >= RANGE_LENGTH_W'(group_q.step)) &&
+        (head_distance[RANGE_LENGTH_W-1:0] <= RANGE_LENGTH_W'(PLAN_REACH - PLAN_MAX_W));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -31,7 +31,6 @@ module chw_syn_weight
   localparam int unsigned SCALE_SHIFT = 8;
   localparam int unsigned SCALE_SHIFT_W = $clog2(SCALE_SHIFT + 1);
   localparam int unsigned QUOTIENT_W = ACC_W + 2;
-  localparam logic [WIDTH_CODE_W-1:0] WIDTH_CODE_MAX = WIDTH_CODE_W'(WEIGHT_MAX_W - 1);
 
   // Field value
   // The unpacker clears the bits above the field, so a negative field only needs them set.
@@ -41,7 +40,7 @@ module chw_syn_weight
   logic signed [FIELD_W-1:0] field_value;
   logic signed [PRODUCT_W-1:0] product;
 
-  assign field_mask = {WEIGHT_MAX_W{1'b1}} >> (WIDTH_CODE_MAX - unpack_weight_width_m1);
+  assign field_mask = weight_field_mask(unpack_weight_width_m1);
   assign field_negative = unpack_weight_signed && unpack_weight_field[unpack_weight_width_m1];
   assign field_bits = field_negative ? (unpack_weight_field | ~field_mask) : unpack_weight_field;
   assign field_value = $signed({field_negative, field_bits});

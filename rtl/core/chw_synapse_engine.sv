@@ -31,9 +31,9 @@ module chw_synapse_engine
     output logic [COUNT_W-1:0] syn_seq_stalls,
 
     // Accumulators
-    output logic           [UNPACK_WIDTH-1:0] syn_acc_valid,
-    output chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
-    input  logic           [             2:0] acc_syn_taken,
+    output logic           [  UNPACK_WIDTH-1:0] syn_acc_valid,
+    output chw_syn_event_t [  UNPACK_WIDTH-1:0] syn_acc_event,
+    input  logic           [UNPACK_TAKEN_W-1:0] acc_syn_taken,
 
     // Management window WIN_SYNAPSE
     input  logic                       mgmt_synapse_valid,
@@ -65,49 +65,48 @@ module chw_synapse_engine
 
     // Learning engine: walked inbox words, and the sweep mode, in which the learning engine walks
     // the axons and takes the unpacker's raw entries in place of the contribution stages
-    output logic                                          inbox_learn_word_valid,
-    output logic [        AXON_W-7:0]                     inbox_learn_word_index,
-    output logic [              63:0]                     inbox_learn_word_bits,
-    input  logic                                          learn_inbox_stall = 1'b0,
-    input  logic                                          learn_syn_sweep = 1'b0,
-    input  logic                                          learn_syn_hold = 1'b0,
-    input  logic                                          learn_syn_sweep_start = 1'b0,
-    input  logic                                          learn_fetch_valid = 1'b0,
-    input  logic [        AXON_W-1:0]                     learn_fetch_axon = '0,
-    input  logic [     PAYLOAD_W-1:0]                     learn_fetch_tag = '0,
-    output logic                                          fetch_learn_ready,
-    input  logic                                          learn_syn_advance = 1'b0,
-    output logic [  UNPACK_WIDTH-1:0]                     syn_learn_valid,
-    output logic [  UNPACK_WIDTH-1:0][      NEURON_W-1:0] syn_learn_target,
-    output logic [  UNPACK_WIDTH-1:0][  WEIGHT_MAX_W-1:0] syn_learn_field,
-    output logic [  UNPACK_WIDTH-1:0][               2:0] syn_learn_width_m1,
-    output logic [  UNPACK_WIDTH-1:0]                     syn_learn_signed,
-    output logic [  UNPACK_WIDTH-1:0][     PAYLOAD_W-1:0] syn_learn_tag,
-    output logic [  UNPACK_WIDTH-1:0][               6:0] syn_learn_offset,
-    output logic [  UNPACK_WIDTH-1:0][               2:0] syn_learn_delay_w,
-    output logic [SYN_BIT_ADDR_W-1:0]                     syn_learn_origin,
-    output logic [               7:0]                     syn_learn_length,
-    output logic [SYN_BIT_ADDR_W-1:0]                     syn_learn_plan_origin,
-    output logic [               7:0]                     syn_learn_plan_length,
-    output logic [               1:0]                     syn_learn_stage_valid,
-    output logic [               1:0][SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin,
-    output logic [               1:0][               7:0] syn_learn_stage_length,
-    input  logic                                          learn_syn_plan_hold = 1'b0,
-    output logic                                          syn_learn_idle,
-    input  logic                                          cache_rows_req = 1'b0,
-    input  logic                                          cache_rows_write = 1'b0,
-    input  logic [SYN_ROW_ADDR_W-1:0]                     cache_rows_addr = '0,
-    input  logic [     SYN_ROW_W-1:0]                     cache_rows_wdata = '0,
-    output logic                                          rows_cache_grant,
-    output logic [     SYN_ROW_W-1:0]                     rows_cache_rdata,
-    input  logic [               3:0]                     cache_rows_slot_valid = '0,
-    input  logic [               3:0][SYN_ROW_ADDR_W-1:0] cache_rows_slot_row = '0,
-    input  logic [               3:0][     SYN_ROW_W-1:0] cache_rows_slot_data = '0,
-    input  logic [               3:0]                     cache_rows_slot_changed = '0
+    output logic                                              inbox_learn_word_valid,
+    output logic [AXON_WORD_INDEX_W-1:0]                      inbox_learn_word_index,
+    output logic [   AXON_WORD_BITS-1:0]                      inbox_learn_word_bits,
+    input  logic                                              learn_inbox_stall,
+    input  logic                                              learn_syn_sweep,
+    input  logic                                              learn_syn_hold,
+    input  logic                                              learn_syn_sweep_start,
+    input  logic                                              learn_fetch_valid,
+    input  logic [           AXON_W-1:0]                      learn_fetch_axon,
+    input  logic [        PAYLOAD_W-1:0]                      learn_fetch_tag,
+    output logic                                              fetch_learn_ready,
+    input  logic                                              learn_syn_advance,
+    output logic [     UNPACK_WIDTH-1:0]                      syn_learn_valid,
+    output logic [     UNPACK_WIDTH-1:0][       NEURON_W-1:0] syn_learn_target,
+    output logic [     UNPACK_WIDTH-1:0][   WEIGHT_MAX_W-1:0] syn_learn_field,
+    output logic [     UNPACK_WIDTH-1:0][   WIDTH_CODE_W-1:0] syn_learn_width_m1,
+    output logic [     UNPACK_WIDTH-1:0]                      syn_learn_signed,
+    output logic [     UNPACK_WIDTH-1:0][      PAYLOAD_W-1:0] syn_learn_tag,
+    output logic [     UNPACK_WIDTH-1:0][UNPACK_OFFSET_W-1:0] syn_learn_offset,
+    output logic [     UNPACK_WIDTH-1:0][   WIDTH_CODE_W-1:0] syn_learn_delay_w,
+    output logic [   SYN_BIT_ADDR_W-1:0]                      syn_learn_origin,
+    output logic [   RANGE_LENGTH_W-1:0]                      syn_learn_length,
+    output logic [   SYN_BIT_ADDR_W-1:0]                      syn_learn_plan_origin,
+    output logic [   RANGE_LENGTH_W-1:0]                      syn_learn_plan_length,
+    output logic [    UNPACK_STAGES-1:0]                      syn_learn_stage_valid,
+    output logic [    UNPACK_STAGES-1:0][ SYN_BIT_ADDR_W-1:0] syn_learn_stage_origin,
+    output logic [    UNPACK_STAGES-1:0][ RANGE_LENGTH_W-1:0] syn_learn_stage_length,
+    input  logic                                              learn_syn_plan_hold,
+    output logic                                              syn_learn_idle,
+    input  logic                                              cache_rows_req,
+    input  logic                                              cache_rows_write,
+    input  logic [   SYN_ROW_ADDR_W-1:0]                      cache_rows_addr,
+    input  logic [        SYN_ROW_W-1:0]                      cache_rows_wdata,
+    output logic                                              rows_cache_grant,
+    output logic [        SYN_ROW_W-1:0]                      rows_cache_rdata,
+    input  logic [        ROW_SLOTS-1:0]                      cache_rows_slot_valid,
+    input  logic [        ROW_SLOTS-1:0][ SYN_ROW_ADDR_W-1:0] cache_rows_slot_row,
+    input  logic [        ROW_SLOTS-1:0][      SYN_ROW_W-1:0] cache_rows_slot_data,
+    input  logic [        ROW_SLOTS-1:0]                      cache_rows_slot_changed
 );
 
-  localparam int unsigned ROW_SLOTS = 4;
-  localparam int unsigned TAKEN_W = 3;
+  localparam int unsigned TAKEN_W = UNPACK_TAKEN_W;
 
   // Phase state
   logic active_q;
@@ -162,12 +161,12 @@ module chw_synapse_engine
   logic unpack_rows_lead_valid;
   logic [SYN_ROW_ADDR_W-1:0] unpack_rows_lead_row;
   logic [SYN_ROW_ADDR_W-1:0] rows_unpack_head;
-  logic [2:0] rows_unpack_count;
-  logic [2:0] rows_unpack_landed;
+  logic [ROW_COUNT_W-1:0] rows_unpack_count;
+  logic [ROW_COUNT_W-1:0] rows_unpack_landed;
   logic [SYN_ROW_ADDR_W-1:0] rows_unpack_lead_row;
-  logic [1:0] rows_unpack_lead_count;
+  logic [LEAD_COUNT_W-1:0] rows_unpack_lead_count;
   logic rows_unpack_lead_copy;
-  logic [1:0][SYN_ROW_W-1:0] rows_unpack_lead_data;
+  logic [LEAD_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_lead_data;
   logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] rows_unpack_data;
 
   // Unpacker to contribution stages
@@ -175,7 +174,7 @@ module chw_synapse_engine
   logic [UNPACK_WIDTH-1:0][NEURON_W-1:0] unpack_weight_target;
   logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] unpack_weight_delay;
   logic [UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_weight_field;
-  logic [UNPACK_WIDTH-1:0][2:0] unpack_weight_width_m1;
+  logic [UNPACK_WIDTH-1:0][WIDTH_CODE_W-1:0] unpack_weight_width_m1;
   logic [UNPACK_WIDTH-1:0] unpack_weight_signed;
   logic [UNPACK_WIDTH-1:0][EXP_W-1:0] unpack_weight_exponent;
   logic [UNPACK_WIDTH-1:0][DELAY_MAX_W-1:0] unpack_weight_base;
