@@ -95,8 +95,8 @@ module chw_learn_sweep
     logic [POS_W-1:0]        pos;
   } chain_lane_t;
 
+  // A batch's bit range and the rows it writes, carried from the decode stage to the write stage
   typedef struct packed {
-    logic                        valid;
     logic [SYN_BIT_ADDR_W-1:0]   origin;
     logic [RANGE_LENGTH_W-1:0]   length;
     logic [SWEEP_BATCH_ROWS-1:0] need;
@@ -347,17 +347,10 @@ module chw_learn_sweep
   batch_t chain_batch_in;
   chain_lane_t [CHAIN-1:0][ENTRIES-1:0] chain_q;
   logic [CHAIN-1:0] chain_valid_q;
-  logic [CHAIN-1:0][SYN_BIT_ADDR_W-1:0] chain_origin_q;
-  logic [CHAIN-1:0][RANGE_LENGTH_W-1:0] chain_length_q;
-  logic [CHAIN-1:0][SWEEP_BATCH_ROWS-1:0] chain_need_q;
+  batch_t [CHAIN-1:0] chain_batch_q;
 
   assign epoch_mask = TRACE_W'(((TRACE_W + 1)'(1) << seq_learn_epoch_len) - (TRACE_W + 1)'(1));
-  assign chain_batch_in = '{
-          valid: d_valid_q,
-          origin: d_origin_q,
-          length: d_length_q,
-          need: d_need
-      };
+  assign chain_batch_in = '{origin: d_origin_q, length: d_length_q, need: d_need};
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
@@ -383,16 +376,14 @@ module chw_learn_sweep
     if (!rst_n) begin
       chain_valid_q <= '0;
     end else if (flow) begin
-      chain_valid_q <= {chain_valid_q[CHAIN-2:0], chain_batch_in.valid};
+      chain_valid_q <= {chain_valid_q[CHAIN-2:0], d_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
     if (flow) begin
       for (int s = 0; s < CHAIN; s++) begin
-        chain_origin_q[s] <= (s == 0) ? chain_batch_in.origin : chain_origin_q[s-1];
-        chain_length_q[s] <= (s == 0) ? chain_batch_in.length : chain_length_q[s-1];
-        chain_need_q[s]   <= (s == 0) ? chain_batch_in.need : chain_need_q[s-1];
+        chain_batch_q[s] <= (s == 0) ? chain_batch_in : chain_batch_q[s-1];
         for (int k = 0; k < ENTRIES; k++) begin
           chain_lane_t lane;
           logic [TRACE_W-1:0] post_decayed;
@@ -416,9 +407,7 @@ module chw_learn_sweep
   // Each chain stage adds the previous stage's terms, which keeps the add off the multiply, so
   // the last terms are added here.
   logic m0_valid_q;
-  logic [SYN_BIT_ADDR_W-1:0] m0_origin_q;
-  logic [RANGE_LENGTH_W-1:0] m0_length_q;
-  logic [SWEEP_BATCH_ROWS-1:0] m0_need_q;
+  batch_t m0_batch_q;
   logic [ENTRIES-1:0] m0_lane_valid_q;
   logic [ENTRIES-1:0][DIFF_W-1:0] m0_difference_q;
   logic [ENTRIES-1:0][REWARD_W-1:0] m0_reward_q;
@@ -446,9 +435,7 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      m0_origin_q <= chain_origin_q[CHAIN-1];
-      m0_length_q <= chain_length_q[CHAIN-1];
-      m0_need_q   <= chain_need_q[CHAIN-1];
+      m0_batch_q <= chain_batch_q[CHAIN-1];
       for (int k = 0; k < ENTRIES; k++) begin
         m0_lane_valid_q[k] <= chain_q[CHAIN-1][k].valid;
         m0_difference_q[k] <= DIFF_W'(last_ltp[k]) - DIFF_W'(last_ltd[k]);
@@ -465,9 +452,7 @@ module chw_learn_sweep
 
   // Scaled difference
   logic m1_valid_q;
-  logic [SYN_BIT_ADDR_W-1:0] m1_origin_q;
-  logic [RANGE_LENGTH_W-1:0] m1_length_q;
-  logic [SWEEP_BATCH_ROWS-1:0] m1_need_q;
+  batch_t m1_batch_q;
   logic [ENTRIES-1:0] m1_lane_valid_q;
   logic [ENTRIES-1:0][PRODUCT_W-1:0] m1_product_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m1_field_q;
@@ -491,9 +476,7 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      m1_origin_q <= m0_origin_q;
-      m1_length_q <= m0_length_q;
-      m1_need_q   <= m0_need_q;
+      m1_batch_q <= m0_batch_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic toward_zero;
         toward_zero = m0_reward_q[k][REWARD_W-1] ^ m0_difference_q[k][DIFF_W-1];
@@ -516,9 +499,7 @@ module chw_learn_sweep
 
   // New field: the product shifted toward zero, added and clamped to the field
   logic m2_valid_q;
-  logic [SYN_BIT_ADDR_W-1:0] m2_origin_q;
-  logic [RANGE_LENGTH_W-1:0] m2_length_q;
-  logic [SWEEP_BATCH_ROWS-1:0] m2_need_q;
+  batch_t m2_batch_q;
   logic [ENTRIES-1:0] m2_lane_valid_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_old_field_q;
   logic [ENTRIES-1:0][WEIGHT_MAX_W-1:0] m2_field_q;
@@ -535,9 +516,7 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      m2_origin_q <= m1_origin_q;
-      m2_length_q <= m1_length_q;
-      m2_need_q   <= m1_need_q;
+      m2_batch_q <= m1_batch_q;
       for (int k = 0; k < ENTRIES; k++) begin
         logic signed [PRODUCT_W-1:0] delta;
         logic signed [CLAMP_W-1:0] step;
@@ -600,8 +579,8 @@ module chw_learn_sweep
 
   always_ff @(posedge clk) begin
     if (flow) begin
-      w_origin_q <= m2_origin_q;
-      w_length_q <= m2_length_q;
+      w_origin_q <= m2_batch_q.origin;
+      w_length_q <= m2_batch_q.length;
       for (int k = 0; k < ENTRIES; k++) begin
         sweep_cache_change[k] <= m2_lane_valid_q[k] && (m2_field_q[k] != m2_old_field_q[k]);
       end
@@ -612,31 +591,26 @@ module chw_learn_sweep
   end
 
   assign sweep_cache_valid = w_valid_q;
-  assign sweep_cache_row = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
-  assign sweep_cache_ahead_valid = {
-    chain_valid_q[CHAIN-3],
-    chain_valid_q[CHAIN-2],
-    chain_valid_q[CHAIN-1],
-    m0_valid_q,
-    m1_valid_q,
-    m2_valid_q
-  };
-  assign sweep_cache_ahead_row = {
-    chain_origin_q[CHAIN-3][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
-    chain_origin_q[CHAIN-2][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
-    chain_origin_q[CHAIN-1][SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
-    m0_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
-    m1_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W],
-    m2_origin_q[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W]
-  };
-  assign sweep_cache_ahead_need = {
-    chain_need_q[CHAIN-3],
-    chain_need_q[CHAIN-2],
-    chain_need_q[CHAIN-1],
-    m0_need_q,
-    m1_need_q,
-    m2_need_q
-  };
+  assign sweep_cache_row   = w_origin_q[SYN_BIT_ADDR_W-1:SYN_BIT_ADDR_W-SYN_ROW_ADDR_W];
+
+  // Batches behind the write stage, nearest first: the field stages, then the last chain stages
+  logic   [AHEAD-1:0] ahead_valid;
+  batch_t [AHEAD-1:0] ahead_batch;
+
+  always_comb begin
+    ahead_valid[SWEEP_FIELD_STAGES-1:0] = {m0_valid_q, m1_valid_q, m2_valid_q};
+    ahead_batch[SWEEP_FIELD_STAGES-1:0] = {m0_batch_q, m1_batch_q, m2_batch_q};
+    for (int j = 0; j < SWEEP_AHEAD_CHAIN; j++) begin
+      ahead_valid[SWEEP_FIELD_STAGES+j] = chain_valid_q[CHAIN-1-j];
+      ahead_batch[SWEEP_FIELD_STAGES+j] = chain_batch_q[CHAIN-1-j];
+    end
+    for (int b = 0; b < AHEAD; b++) begin
+      sweep_cache_ahead_row[b]  = ahead_batch[b].origin[SYN_BIT_ADDR_W-1-:SYN_ROW_ADDR_W];
+      sweep_cache_ahead_need[b] = ahead_batch[b].need;
+    end
+  end
+
+  assign sweep_cache_ahead_valid = ahead_valid;
 
   // Read hazard
   // The unpacker's next plan waits while the bits it may read meet those of a batch not yet merged,
@@ -648,7 +622,16 @@ module chw_learn_sweep
   logic [PENDING-1:0] pending_valid;
   logic [PENDING*SYN_BIT_ADDR_W-1:0] pending_origin;
   logic [PENDING*RANGE_LENGTH_W-1:0] pending_length;
+  logic [CHAIN-1:0][SYN_BIT_ADDR_W-1:0] chain_origin;
+  logic [CHAIN-1:0][RANGE_LENGTH_W-1:0] chain_length;
   logic plan_meets_pending;
+
+  always_comb begin
+    for (int s = 0; s < CHAIN; s++) begin
+      chain_origin[s] = chain_batch_q[s].origin;
+      chain_length[s] = chain_batch_q[s].length;
+    end
+  end
 
   always_comb begin
     pending_valid = {
@@ -667,10 +650,10 @@ module chw_learn_sweep
       unpack_learn_origin,
       r_origin_q,
       d_origin_q,
-      chain_origin_q,
-      m0_origin_q,
-      m1_origin_q,
-      m2_origin_q,
+      chain_origin,
+      m0_batch_q.origin,
+      m1_batch_q.origin,
+      m2_batch_q.origin,
       w_origin_q
     };
     pending_length = {
@@ -678,10 +661,10 @@ module chw_learn_sweep
       unpack_learn_length,
       r_length_q,
       d_length_q,
-      chain_length_q,
-      m0_length_q,
-      m1_length_q,
-      m2_length_q,
+      chain_length,
+      m0_batch_q.length,
+      m1_batch_q.length,
+      m2_batch_q.length,
       w_length_q
     };
     plan_meets_pending = 1'b0;
