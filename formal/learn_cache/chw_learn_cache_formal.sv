@@ -4,21 +4,21 @@
 module chw_learn_cache_formal
   import chw_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          sweep_cache_start,
-    input logic                                          sweep_cache_flush,
-    input logic                                          sweep_cache_valid,
-    input logic [SYN_ROW_ADDR_W-1:0]                     sweep_cache_row,
-    input logic [  UNPACK_WIDTH-1:0]                     sweep_cache_change,
-    input logic [  UNPACK_WIDTH-1:0][               8:0] sweep_cache_pos,
-    input logic [  UNPACK_WIDTH-1:0][               2:0] sweep_cache_width_m1,
-    input logic [  UNPACK_WIDTH-1:0][       TRACE_W-1:0] sweep_cache_field,
-    input logic [               5:0]                     sweep_cache_ahead_valid,
-    input logic [               5:0][SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
-    input logic [               5:0][               1:0] sweep_cache_ahead_need,
-    input logic                                          rows_cache_grant,
-    input logic [     SYN_ROW_W-1:0]                     rows_cache_rdata
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            sweep_cache_start,
+    input logic                                            sweep_cache_flush,
+    input logic                                            sweep_cache_valid,
+    input logic [SYN_ROW_ADDR_W-1:0]                       sweep_cache_row,
+    input logic [  UNPACK_WIDTH-1:0]                       sweep_cache_change,
+    input logic [  UNPACK_WIDTH-1:0][     SWEEP_POS_W-1:0] sweep_cache_pos,
+    input logic [  UNPACK_WIDTH-1:0][    WIDTH_CODE_W-1:0] sweep_cache_width_m1,
+    input logic [  UNPACK_WIDTH-1:0][    WEIGHT_MAX_W-1:0] sweep_cache_field,
+    input logic [   SWEEP_AHEAD-1:0]                       sweep_cache_ahead_valid,
+    input logic [   SWEEP_AHEAD-1:0][  SYN_ROW_ADDR_W-1:0] sweep_cache_ahead_row,
+    input logic [   SWEEP_AHEAD-1:0][SWEEP_BATCH_ROWS-1:0] sweep_cache_ahead_need,
+    input logic                                            rows_cache_grant,
+    input logic [     SYN_ROW_W-1:0]                       rows_cache_rdata
 );
 
   logic cache_clean;
@@ -27,10 +27,10 @@ module chw_learn_cache_formal
   logic cache_rows_write;
   logic [SYN_ROW_ADDR_W-1:0] cache_rows_addr;
   logic [SYN_ROW_W-1:0] cache_rows_wdata;
-  logic [3:0] slot_valid;
-  logic [3:0][SYN_ROW_ADDR_W-1:0] slot_row;
-  logic [3:0][SYN_ROW_W-1:0] slot_data;
-  logic [3:0] slot_changed;
+  logic [ROW_SLOTS-1:0] slot_valid;
+  logic [ROW_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] slot_row;
+  logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] slot_data;
+  logic [ROW_SLOTS-1:0] slot_changed;
 
   chw_learn_cache dut (
       .clk                    (clk),
@@ -75,12 +75,12 @@ module chw_learn_cache_formal
 
   // Properties, each also a concurrent assertion of the cache's checker
   logic [SYN_ROW_ADDR_W-1:0] row_hi;
-  logic [1:0] slot_lo;
-  logic [1:0] slot_hi;
+  logic [ROW_SLOT_SEL_W-1:0] slot_lo;
+  logic [ROW_SLOT_SEL_W-1:0] slot_hi;
 
   assign row_hi  = sweep_cache_row + SYN_ROW_ADDR_W'(1);
-  assign slot_lo = sweep_cache_row[1:0];
-  assign slot_hi = row_hi[1:0];
+  assign slot_lo = sweep_cache_row[ROW_SLOT_SEL_W-1:0];
+  assign slot_hi = row_hi[ROW_SLOT_SEL_W-1:0];
 
 `ifndef PRESENT_ONLY
   always_ff @(posedge clk) begin
@@ -97,10 +97,11 @@ module chw_learn_cache_formal
     end
   end
 
-  for (genvar s = 0; s < 4; s++) begin : g_slot
+  for (genvar s = 0; s < ROW_SLOTS; s++) begin : g_slot
     always_ff @(posedge clk) begin
       if (!start_q && rst_n) begin
-        a_slot_of_row : assert (!slot_valid[s] || (slot_row[s][1:0] == 2'(s)));
+        a_slot_of_row :
+        assert (!slot_valid[s] || (slot_row[s][ROW_SLOT_SEL_W-1:0] == ROW_SLOT_SEL_W'(s)));
         a_row_below :
         assert (!(slot_valid[s] || dut.filling_q[s]) || (dut.row_below_q[s] == slot_row[s] - SYN_ROW_ADDR_W'(1)));
         a_changed_valid : assert (!slot_changed[s] || slot_valid[s]);
@@ -111,7 +112,7 @@ module chw_learn_cache_formal
 `else
   // The candidates' registered match is a word-level invariant that is one step inductive, so
   // its own task proves it by induction, where the bit-level engine of the main task took minutes.
-  for (genvar i = 0; i < 14; i++) begin : g_candidate
+  for (genvar i = 0; i < 2 + 2 * SWEEP_AHEAD; i++) begin : g_candidate
     always_ff @(posedge clk) begin
       if (!start_q && rst_n) begin
         a_cand_present :
