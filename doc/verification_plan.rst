@@ -1025,6 +1025,23 @@ small arrays into gates.
        an array reset then sets ``abort``.
      - Interrupt, resets
      - exists
+   * - ``top_header_network``
+     - A small 2x2 network built in C from the register header alone: every
+       tile and global address, every field of the profiles, neuron states,
+       input axon entries, descriptors, output targets, multicast entries and
+       input beats, and the enables and init command. Only the synapse entry,
+       for which the header has no macro, is packed as the specification
+       gives it, and the testbench clears the memories through the backdoor
+       first. After a one-step run and a two-step run, each ended by
+       ``run_done`` alone, 176 words read through the header's addresses
+       (fired bitmaps, fired payloads, neuron states, accumulators, core
+       status and counters, router counters and tile control) must match the
+       model, and 14 and then 22 of them must match values worked out by hand
+       from the LIF update, the delay slots and the weight decode. The fired
+       counter must equal the bits of the fired bitmap, and the output
+       stream is checked by the model.
+     - Interface, register header
+     - exists
    * - ``top_saturation_refractory``
      - Current at both rails in the step in which the refractory period
        expires, voltage at both rails in the next, accumulators at both rails,

@@ -20,6 +20,11 @@ top_out_stream_mesh_reset_SEED := 55
 top_irq_host_reset_ARGS        := +scenario=irq_host_reset +ratio=2_3
 top_irq_host_reset_SEED        := 56
 
+# A small network whose every address and field comes from the register header
+HOST_PORT_TOP_TESTS += top_header_network
+top_header_network_ARGS := +scenario=header_network +ratio=2_3
+top_header_network_SEED := 57
+
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(HOST_PORT_TOP_TESTS)
 $(foreach test,$(HOST_PORT_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))

@@ -6,6 +6,8 @@ dv/bind/chw_ram_1r1w_backdoor.sv
 dv/bind/chw_core_backdoor.sv
 dv/refmodel/chw_model.c
 dv/refmodel/chw_gen.c
+dv/host/chw_regs_dpi.c
+dv/top/chw_header_net.c
 dv/top/chw_router_monitor.sv
 +incdir+dv/top
 +define+CHW_PORT_CHECKS_FROM_POWER_ON

@@ -1254,6 +1254,7 @@ module tb_top;
   `include "tests_recovery.svh"
   `include "tests_cover.svh"
   `include "tests_host_port.svh"
+  `include "tests_header.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
