@@ -1042,6 +1042,28 @@ small arrays into gates.
        stream is checked by the model.
      - Interface, register header
      - exists
+   * - ``top_host_reset_array_reset``
+     - A host reset and then an array reset, once with the array stopped and
+       once in a step held open at the host, each followed by a two-step run.
+       The first end-of-step word after the array reset is that of step 1 and
+       counts its spikes (150 in both cases), since no word is sent for step 0.
+       The abort cause follows the second array reset alone.
+     - Resets, output stream
+     - exists
+   * - ``top_host_reset_window``
+     - A one-step run held open at the host, whose marker is sent when the
+       cores are done. The host reset falls 0 and 1 host cycles after the
+       marker was taken, and then at every cycle from 40 cycles before the
+       point where ``irq`` showed ``run_done`` in a first run to 3 cycles past
+       it. Then the same for a 600-cycle watchdog, timed from the run's write,
+       whose held step closes after every reset. A cause seen on ``irq``
+       before the reset must not be set after it, and one not seen may be set
+       once. ``run_done`` must be set after the two resets next to the marker
+       and after every reset of the watchdog rounds. Once cleared, no cause may come again, and
+       ``REG_STATUS``, ``REG_STEP`` and ``REG_STEPS_LEFT`` must show the run
+       over. Each sweep must have rounds on both sides of ``irq``.
+     - Interrupt, resets
+     - exists
    * - ``top_saturation_refractory``
      - Current at both rails in the step in which the refractory period
        expires, voltage at both rails in the next, accumulators at both rails,

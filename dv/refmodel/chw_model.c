@@ -926,6 +926,9 @@ void model_array_reset(void) {
   model.input_head = 0;
   model.input_count = 0;
   model.eos_started = 0;
+  /* The step restarts at 0, for which no end-of-step word is sent, so a count-0 word that a host
+     reset left expected never comes */
+  model.host_reset_pending = 0;
   free_outputs();
   ensure_output(0);
 }

@@ -25,6 +25,14 @@ HOST_PORT_TOP_TESTS += top_header_network
 top_header_network_ARGS := +scenario=header_network +ratio=2_3
 top_header_network_SEED := 57
 
+# The first run after a host reset and an array reset, and a run's end and a watchdog swept across
+# the last cycles before a host reset
+HOST_PORT_TOP_TESTS += top_host_reset_array_reset top_host_reset_window
+top_host_reset_array_reset_ARGS := +scenario=host_reset_array_reset +ratio=2_3
+top_host_reset_array_reset_SEED := 58
+top_host_reset_window_ARGS      := +scenario=host_reset_window +ratio=2_3 +stall_percent=0
+top_host_reset_window_SEED      := 59
+
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(HOST_PORT_TOP_TESTS)
 $(foreach test,$(HOST_PORT_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))

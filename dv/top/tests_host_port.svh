@@ -752,16 +752,195 @@
     m_final_checks();
   endtask
 
+  // Host reset, then array reset, then a run
+  // After the array reset the step is 0, for which no end-of-step word is sent, so the first word
+  // of the next run counts its spikes. The reset falls once with the array stopped and once in an
+  // open step, and each time the first step after the array reset must send spikes to the host.
+  task automatic port_host_then_array_reset(input string what, input bit in_run, inout int run_number);
+    longint value;
+    if (in_run) port_open_step();
+    port_host_reset(20);
+    port_restore_host();
+    array_reset_and_reload();
+    m_reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_W-1:0] != (in_run ? IRQ_W'(1 << IRQ_ABORT) : IRQ_W'(0)))
+      report_error($sformatf("%s: causes %b after the array reset", what, value[IRQ_W-1:0]));
+    m_reg_write(REG_IRQ_STATUS, value);
+    clean_run(run_number++, 2, 1'b1);
+    if (model_output_count(1) == 0)
+      report_error($sformatf("%s: step 1 after the array reset sends no spike to the host, so the test checks little",
+                             what));
+    $display("%s: %s: step 1 after the array reset sent %0d spikes to the host", test_name, what,
+             model_output_count(1));
+  endtask
+
+  task automatic test_host_reset_array_reset();
+    int run_number = 1;
+    clean_run(0, 1, 1'b1);
+    port_host_then_array_reset("stopped", 1'b0, run_number);
+    port_host_then_array_reset("in a run", 1'b1, run_number);
+    m_final_checks();
+  endtask
+
+  // A run's end and a watchdog around a host reset
+  // A one-step run is held open at the host, and the host reset falls a swept number of host cycles
+  // after the end-of-step marker was taken (the run's end) or after the run was written (the
+  // watchdog). The offsets run from well after the cause must come past the reset to past the point
+  // where irq shows it before the reset. A cause seen on irq before the reset must not come again,
+  // one not seen may come once, and the reset must not disturb the run or the registers.
+  localparam int PORT_WINDOW_REACH = 40;
+  localparam int PORT_WATCHDOG_LIMIT = 600;
+
+  // A step with no spike beats, held open until the marker is sent
+  task automatic port_empty_step();
+    void'(model_run_start(1, 1));
+    void'(model_run_step());
+    done_steps++;
+    start_run(1);
+  endtask
+
+  task automatic port_marker_now(output longint taken);
+    input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
+    inputs_pending++;
+    wait_inputs_taken("end-of-step marker");
+    taken = host_cycles;
+  endtask
+
+  // Host reset at a host cycle, a fraction after the edge so the stream monitor has seen the edge
+  task automatic port_reset_at(input longint cycle, output bit seen);
+    seen = 1'b0;
+    while (host_cycles < cycle) begin
+      @(posedge clk_host);
+      seen |= irq;
+    end
+    #(host_period / 4.0);
+    seen |= irq;
+    port_host_reset(20);
+  endtask
+
+  // Causes after the reset: those in must, and those in may at most once; nothing comes twice
+  task automatic port_window_causes(input string what, input logic [IRQ_W-1:0] must, input logic [IRQ_W-1:0] may,
+                                    output logic [IRQ_W-1:0] seen_after);
+    longint value;
+    longint start = host_cycles;
+    do begin
+      repeat (10) @(posedge clk_host);
+      m_reg_read(REG_IRQ_STATUS, value);
+      if (host_cycles - start > 4000) break;
+    end while ((value[IRQ_W-1:0] & must) != must);
+    repeat (100) @(posedge clk_host);
+    m_reg_read(REG_IRQ_STATUS, value);
+    if ((value[IRQ_W-1:0] & must) != must || (value[IRQ_W-1:0] & ~(must | may)) != 0)
+      report_error($sformatf("%s: causes %b, %b required and %b allowed", what, value[IRQ_W-1:0], must, may));
+    seen_after = value[IRQ_W-1:0];
+    m_reg_write(REG_IRQ_STATUS, value);
+    repeat (100) @(posedge clk_host);
+    m_reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_W-1:0] != 0) report_error($sformatf("%s: causes %b came again after the clear", what, value[IRQ_W-1:0]));
+
+    // Registers once the run is over
+    m_reg_read(REG_STATUS, value);
+    if ((value & 64'h3F) != 0) report_error($sformatf("%s: REG_STATUS %h after the reset", what, value));
+    m_reg_read(REG_STEP, value);
+    if (value != longint'(model_step())) report_error($sformatf("%s: REG_STEP %0d, model %0d", what, value, model_step()));
+    m_reg_read(REG_STEPS_LEFT, value);
+    if (value != 0) report_error($sformatf("%s: REG_STEPS_LEFT %0d after the run", what, value));
+  endtask
+
+  task automatic test_host_reset_window();
+    longint value;
+    longint taken;
+    longint latency;
+    bit seen;
+    int rounds = 0;
+    int seen_rounds = 0;
+    logic [IRQ_W-1:0] after;
+    string outcomes;
+
+    clean_run(0, 1, 1'b1);
+
+    // Run's end: the host cycles from the marker to irq, then the sweep
+    port_empty_step();
+    repeat (600) @(posedge clk_host);
+    port_marker_now(taken);
+    while (!irq) begin
+      @(posedge clk_host);
+      if (host_cycles - taken > 20_000) fail("the held step never ended after its marker");
+    end
+    latency = host_cycles - taken;
+    m_wait_run_done(0);
+    $display("%s: irq %0d host cycles after the marker was taken", test_name, latency);
+    for (longint offset = 0; offset <= latency + 3; offset++) begin
+      if (offset == 2 && latency - PORT_WINDOW_REACH > 2) offset = latency - PORT_WINDOW_REACH;
+      port_empty_step();
+      repeat (600) @(posedge clk_host);
+      port_marker_now(taken);
+      port_reset_at(taken + offset, seen);
+      port_window_causes($sformatf("run's end, reset %0d host cycles after the marker%s", offset,
+                                   seen ? ", irq seen before it" : ""),
+                         (seen || offset > 1) ? IRQ_W'(0) : IRQ_W'(1 << IRQ_RUN_DONE),
+                         seen ? IRQ_W'(0) : IRQ_W'(1 << IRQ_RUN_DONE), after);
+      outcomes = {outcomes, seen ? "b" : after[IRQ_RUN_DONE] ? "a" : "-"};
+      port_restore_host();
+      rounds++;
+      seen_rounds += int'(seen);
+    end
+    $display("%s: %0d run's-end rounds, irq seen before the reset in %0d, by offset (b before, a after, - cleared): %s",
+             test_name, rounds, seen_rounds, outcomes);
+    if (seen_rounds == 0 || seen_rounds == rounds) report_error("the run's-end sweep missed the window");
+
+    // Watchdog: the host cycles from the run's write to irq, then the sweep. The held step closes
+    // once the host reset makes the host done, so run_done comes after every reset.
+    m_reg_write(REG_WATCHDOG, PORT_WATCHDOG_LIMIT);
+    port_empty_step();
+    taken = host_cycles;
+    while (!irq) begin
+      @(posedge clk_host);
+      if (host_cycles - taken > 20_000) fail("the watchdog never fired in the held step");
+    end
+    latency = host_cycles - taken;
+    m_reg_read(REG_IRQ_STATUS, value);
+    if (value[IRQ_W-1:0] != (1 << IRQ_TIMEOUT))
+      report_error($sformatf("the held step raised causes %b, expected the timeout alone", value[IRQ_W-1:0]));
+    m_reg_write(REG_IRQ_STATUS, value);
+    port_marker_now(taken);
+    m_wait_run_done(0);
+    $display("%s: the watchdog's irq %0d host cycles after the run's write", test_name, latency);
+    rounds = 0;
+    seen_rounds = 0;
+    outcomes = "";
+    for (longint offset = latency - PORT_WINDOW_REACH; offset <= latency + 3; offset++) begin
+      m_reg_write(REG_WATCHDOG, PORT_WATCHDOG_LIMIT);
+      port_empty_step();
+      port_reset_at(host_cycles + offset, seen);
+      port_window_causes($sformatf("watchdog, reset %0d host cycles after the run's write%s", offset,
+                                   seen ? ", irq seen before it" : ""), IRQ_W'(1 << IRQ_RUN_DONE),
+                         seen ? IRQ_W'(0) : IRQ_W'(1 << IRQ_TIMEOUT), after);
+      outcomes = {outcomes, seen ? "b" : after[IRQ_TIMEOUT] ? "a" : "-"};
+      port_restore_host();
+      rounds++;
+      seen_rounds += int'(seen);
+    end
+    $display("%s: %0d watchdog rounds, irq seen before the reset in %0d, by offset (b before, a after, - cleared): %s",
+             test_name, rounds, seen_rounds, outcomes);
+    if (seen_rounds == 0 || seen_rounds == rounds) report_error("the watchdog sweep missed the window");
+
+    m_check_run(1, 1'b1);
+    clean_run(2, 2, 1'b1);
+    m_final_checks();
+  endtask
+
   // Scenarios of this file
   initial begin : host_port_tests
     string names[] = '{"axi_write_rate", "axi_data_before_address", "write_buffer_mesh_reset",
-                       "write_buffer_host_reset", "out_stream_mesh_reset", "irq_host_reset"};
+                       "write_buffer_host_reset", "out_stream_mesh_reset", "irq_host_reset",
+                       "host_reset_array_reset", "host_reset_window"};
     bit mine = 1'b0;
     wait (scenario_go);
     foreach (names[i]) mine |= scenario == names[i];
     if (mine) begin
       scenario_takers++;
-      if (scenario == "out_stream_mesh_reset") begin
+      if (scenario == "out_stream_mesh_reset" || scenario == "host_reset_array_reset") begin
         void'(gen_set_knob("target_percent", 40));
         void'(gen_set_knob("host_percent", 60));
       end
@@ -772,6 +951,8 @@
         "write_buffer_mesh_reset": test_write_buffer_reset(1'b0);
         "write_buffer_host_reset": test_write_buffer_reset(1'b1);
         "out_stream_mesh_reset": test_out_stream_mesh_reset();
+        "host_reset_array_reset": test_host_reset_array_reset();
+        "host_reset_window": test_host_reset_window();
         default: test_irq_host_reset();
       endcase
       scenario_done = 1'b1;
