@@ -927,6 +927,18 @@ small arrays into gates.
        reopening. Both must answer OKAY.
      - Resets, management
      - exists
+   * - ``top_release_held_mesh_reset``
+     - On the dense network at 1:4, core (1,1) is disabled while step 2 is
+       held open at the host, so the stop that ends the run finds it
+       disabled and it walks its buffer. As soon as ``run_done`` is seen the
+       core is enabled again, a run is written, and once ``REG_STEP`` reads 3
+       and the core's status still shows the stop of step 2 the mesh is
+       reset. Well after the reset, the core's status must still show step 2
+       and its neuron state, fired bitmap and step counters must be those of
+       step 2 in the model, and a one-step run with the core enabled must
+       end. An array reset, a reload and a clean run follow.
+     - Resets, core enable
+     - exists, fails (known issue)
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie

@@ -34,6 +34,12 @@ RECOVERY_TOP_TESTS += top_array_reset_first_access
 top_array_reset_first_access_ARGS := +scenario=array_reset_first_access +ratio=1_4
 top_array_reset_first_access_SEED := 46
 
+# A new run's release reaching a core while it walks its buffer after a stop that found it disabled,
+# then a mesh reset. At 1:4 with the dense network the walk is long.
+RECOVERY_TOP_TESTS += top_release_held_mesh_reset
+top_release_held_mesh_reset_ARGS := +scenario=release_held_mesh_reset +ratio=1_4 +steps=4 $(DOUBLE_RESET_KNOBS)
+top_release_held_mesh_reset_SEED := 47
+
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later
 TESTS += $(RECOVERY_TOP_TESTS)
 $(foreach test,$(RECOVERY_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))

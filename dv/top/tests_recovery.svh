@@ -339,6 +339,111 @@
     m_final_checks();
   endtask
 
+  // Release held across a mesh reset
+  // Core (1,1) is disabled in the last step of a run, so the stop that ends the run finds it disabled
+  // and it walks the buffer of that step's spikes. It is enabled again while stopped, a new run is
+  // written, and once the root has released the run's step the mesh is reset. The documents give no
+  // step after the reset, so the core's state, fired bitmap and counters must still be those of the
+  // last step of the first run when it is read well after the walk has ended.
+  task automatic test_release_held_mesh_reset();
+    int x = 1;
+    int y = 1;
+    int phase;
+    longint value;
+    longint integrate_cycles;
+    longint data[$];
+    logic [1:0] resp[$];
+    logic [1:0] run_resp;
+    longint enable[$];
+    longint start;
+
+    clean_run(0, 1, 1'b1);
+    m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STEP_COUNT + CCNT_INTEGRATE_CYCLES), 1, data, resp);
+    integrate_cycles = data[0];
+
+    // Step 2 held open at the host while the enable is cleared, so the stop after it finds the core disabled
+    void'(model_run_start(1, 1));
+    queue_beats(next_index, 1'b0);
+    void'(model_run_step());
+    done_steps++;
+    next_index++;
+    start_run(1);
+    wait_inputs_taken("held step");
+    wait_phase(x, y, 2, 1, phase);
+    enable.push_back(0);
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+    input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
+    inputs_pending++;
+    start = mesh_cycles;
+    while (!irq) begin
+      @(posedge clk_host);
+      if (mesh_cycles - start > 200_000) fail("the run with the disabled core never ended");
+    end
+
+    // Enabled again while stopped, and a new run whose release meets the walk
+    start = mesh_cycles;
+    enable[0] = 1;
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+    model_output_unchecked(1);
+    data.delete();
+    data.push_back(1);
+    m_axi_write(GLOBAL_BASE + AXI_ADDR_W'(REG_RUN), data, 8'hFF, run_resp);
+    if (run_resp != AXI_RESP_OKAY) report_error($sformatf("REG_RUN after the stop answers %0d", run_resp));
+    do begin
+      m_reg_read(REG_STEP, value);
+      if (mesh_cycles - start > 200_000) fail("the root never released step 3");
+    end while (value != 3);
+    m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
+    $display("%s: step 3 released by mesh cycle %0d, %0d after the stop's irq, core (1,1) status %h (response %0d)",
+             test_name, mesh_cycles, mesh_cycles - start, data[0], resp[0]);
+
+    // Mesh reset, then a wait of many walks. The core had not taken the release of step 3 when its
+    // status was read, and an update takes at least 128 core cycles, so no update can end before the reset.
+    if (data[0][31:0] != 2) fail($sformatf("core (1,1) took the release of step 3 before the mesh reset (%h)", data[0]));
+    @(posedge clk_host);
+    sample_reset(1, 0);
+    $display("%s: mesh reset at mesh cycle %0d", test_name, mesh_cycles);
+    rst_mesh_n = 1'b0;
+    repeat (10) @(posedge clk_host);
+    rst_mesh_n = 1'b1;
+    repeat (int'(20 * integrate_cycles) + 2000) @(posedge clk_host);
+    m_reg_read(REG_IRQ_STATUS, value);
+    m_reg_write(REG_IRQ_STATUS, value);
+    m_reg_read(REG_STEP, value);
+    if (value != 0) report_error($sformatf("REG_STEP is %0d after the mesh reset", value));
+
+    // The core's words against the model, which has run no step since step 2
+    m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
+    m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
+    $display("%s: core (1,1) status %h after the mesh reset", test_name, data[0]);
+    if (data[0][31:0] != 2)
+      report_error($sformatf("core (1,1) is at step %0d after the mesh reset, where the last it took was the stop of step 2",
+                             data[0][31:0]));
+    m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state of (1,1) after the mesh reset");
+    m_tile_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap of (1,1) after the mesh reset");
+    m_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters of (1,1) after the mesh reset");
+
+    // A run after the mesh reset alone must end, with core (1,1) the only one enabled
+    m_reg_write(REG_INPUT_GATING, 0);
+    m_reg_write(REG_RUN, 1);
+    start = mesh_cycles;
+    while (!irq && mesh_cycles - start < 100_000) @(posedge clk_host);
+    m_reg_read(REG_IRQ_STATUS, value);
+    $display("%s: a run after the mesh reset gives causes %b by mesh cycle %0d", test_name, value[IRQ_W-1:0],
+             mesh_cycles);
+    if (value[IRQ_W-1:0] != (1 << IRQ_RUN_DONE))
+      report_error($sformatf("a run after the mesh reset gives causes %b in 100,000 mesh cycles", value[IRQ_W-1:0]));
+    m_reg_write(REG_IRQ_STATUS, value);
+    m_reg_write(REG_INPUT_GATING, 1);
+
+    // The array reset aborts that run if it hung
+    array_reset_and_reload();
+    m_reg_read(REG_IRQ_STATUS, value);
+    m_reg_write(REG_IRQ_STATUS, value);
+    clean_run(1, 2, 1'b1);
+    m_final_checks();
+  endtask
+
   // Broadcast
   // One tree from the far corner core to every core and the host, X then Y, and one from the host to
   // every core. Each receiving core's axon feeds its own neuron, so a missed copy shows in the state.
@@ -405,7 +510,7 @@
   // Scenarios of this file
   initial begin : recovery_tests
     string names[] = '{"watchdog_array_reset", "reset_stopped_core", "host_double_reset", "stop_during_run",
-                       "broadcast", "array_reset_first_access"};
+                       "broadcast", "array_reset_first_access", "release_held_mesh_reset"};
     bit mine = 1'b0;
     wait (scenario_go);
     foreach (names[i]) mine |= scenario == names[i];
@@ -425,6 +530,7 @@
           "watchdog_array_reset": test_watchdog_array_reset();
           "reset_stopped_core": test_reset_stopped_core();
           "host_double_reset": test_host_double_reset();
+          "release_held_mesh_reset": test_release_held_mesh_reset();
           default: test_stop_during_run();
         endcase
       end
