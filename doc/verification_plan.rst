@@ -927,6 +927,18 @@ small arrays into gates.
        reopening. Both must answer OKAY.
      - Resets, management
      - exists
+   * - ``top_release_held_mesh_reset``
+     - On the dense network at 1:4, core (1,1) is disabled while step 2 is
+       held open at the host, so the stop that ends the run finds it
+       disabled and it walks its buffer. As soon as ``run_done`` is seen the
+       core is enabled again, a run is written, and once ``REG_STEP`` reads 3
+       and the core's status still shows the stop of step 2 the mesh is
+       reset. Well after the reset, the core's status must still show step 2
+       and its neuron state, fired bitmap and step counters must be those of
+       step 2 in the model, and a one-step run with the core enabled must
+       end. An array reset, a reload and a clean run follow.
+     - Resets, core enable
+     - exists, fails (known issue)
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie
@@ -1023,6 +1035,45 @@ small arrays into gates.
        watchdog that expires inside a 4,000-cycle reset, on a step held open
        by a unicast spike with a wrong count, must set ``timeout`` alone, and
        an array reset then sets ``abort``.
+     - Interrupt, resets
+     - exists
+   * - ``top_header_network``
+     - A small 2x2 network built in C from the register header alone: every
+       tile and global address, every field of the profiles, neuron states,
+       input axon entries, descriptors, output targets, multicast entries and
+       input beats, and the enables and init command. Only the synapse entry,
+       for which the header has no macro, is packed as the specification
+       gives it, and the testbench clears the memories through the backdoor
+       first. After a one-step run and a two-step run, each ended by
+       ``run_done`` alone, 176 words read through the header's addresses
+       (fired bitmaps, fired payloads, neuron states, accumulators, core
+       status and counters, router counters and tile control) must match the
+       model, and 14 and then 22 of them must match values worked out by hand
+       from the LIF update, the delay slots and the weight decode. The fired
+       counter must equal the bits of the fired bitmap, and the output
+       stream is checked by the model.
+     - Interface, register header
+     - exists
+   * - ``top_host_reset_array_reset``
+     - A host reset and then an array reset, once with the array stopped and
+       once in a step held open at the host, each followed by a two-step run.
+       The first end-of-step word after the array reset is that of step 1 and
+       counts its spikes (150 in both cases), since no word is sent for step 0.
+       The abort cause follows the second array reset alone.
+     - Resets, output stream
+     - exists
+   * - ``top_host_reset_window``
+     - A one-step run held open at the host, whose marker is sent when the
+       cores are done. The host reset falls 0 and 1 host cycles after the
+       marker was taken, and then at every cycle from 40 cycles before the
+       point where ``irq`` showed ``run_done`` in a first run to 3 cycles past
+       it. Then the same for a 600-cycle watchdog, timed from the run's write,
+       whose held step closes after every reset. A cause seen on ``irq``
+       before the reset must not be set after it, and one not seen may be set
+       once. ``run_done`` must be set after the two resets next to the marker
+       and after every reset of the watchdog rounds. Once cleared, no cause may come again, and
+       ``REG_STATUS``, ``REG_STEP`` and ``REG_STEPS_LEFT`` must show the run
+       over. Each sweep must have rounds on both sides of ``irq``.
      - Interrupt, resets
      - exists
    * - ``top_saturation_refractory``
