@@ -171,13 +171,13 @@ module chw_host_axi
   // Ready outputs come from flops that are low in reset, so nothing is accepted then.
   logic live_q;
 
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  chw_reset_flag #(
+      .IN_RESET(1'b0)
+  ) u_live (
+      .clk  (clk_host),
+      .rst_n(rst_host_n),
+      .flag (live_q)
+  );
 
   // Generation bit
   // It must survive the host reset, so it is reset by the mesh reset only and toggles in the

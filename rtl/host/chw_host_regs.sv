@@ -119,13 +119,13 @@ module chw_host_regs
   logic [COUNT_W-1:0] error_offer_total_q;
   logic error_offer_ready;
 
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
-      mesh_alive_q <= 1'b0;
-    end else begin
-      mesh_alive_q <= 1'b1;
-    end
-  end
+  chw_reset_flag #(
+      .IN_RESET(1'b0)
+  ) u_mesh_alive (
+      .clk  (clk_mesh),
+      .rst_n(rst_mesh_n),
+      .flag (mesh_alive_q)
+  );
 
   chw_reset_sync u_errors_reset (
       .clk        (clk_mesh),

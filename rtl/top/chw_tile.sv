@@ -97,14 +97,12 @@ module chw_tile
       .rst_n_sync (core_rst_n)
   );
 
-  // Reset state for the array-reset handshake, from a flop so the reset net stays a reset
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      tile_core_in_reset <= 1'b1;
-    end else begin
-      tile_core_in_reset <= 1'b0;
-    end
-  end
+  // Reset state for the array-reset handshake
+  chw_reset_flag u_core_in_reset (
+      .clk  (clk_core),
+      .rst_n(core_rst_n),
+      .flag (tile_core_in_reset)
+  );
 
   // Router ports: L to the network interface, the others to the links
   logic      [PORTS-1:0]           router_in_valid;

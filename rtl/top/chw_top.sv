@@ -110,16 +110,14 @@ module chw_top
 
   assign core_rst_n = rst_core_n & ~{CORES{array_reset_request}};
 
-  // Reset state for the array-reset handshake, from a flop so the reset net stays a reset
+  // Reset state for the array-reset handshake
   logic mesh_in_reset_q;
 
-  always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
-    if (!mesh_rst_n) begin
-      mesh_in_reset_q <= 1'b1;
-    end else begin
-      mesh_in_reset_q <= 1'b0;
-    end
-  end
+  chw_reset_flag u_mesh_in_reset (
+      .clk  (clk_mesh),
+      .rst_n(mesh_rst_n),
+      .flag (mesh_in_reset_q)
+  );
 
   assign array_host_all_in_reset = mesh_in_reset_q && (&mesh_core_in_reset);
   assign array_host_all_running  = !mesh_in_reset_q && !(|mesh_core_in_reset);
