@@ -454,6 +454,17 @@ package chw_pkg;
   localparam int unsigned TCTL_DROP_REQUESTS = 2;
   localparam int unsigned TCTL_STATUS = 3;
 
+  // Strobed write: bytes with their strobe set come from the new value
+  function automatic logic [MGMT_DATA_W-1:0] merge_bytes(input logic [MGMT_DATA_W-1:0] old_value,
+                                                         input logic [MGMT_DATA_W-1:0] new_value,
+                                                         input logic [MGMT_STRB_W-1:0] strobe);
+    logic [MGMT_DATA_W-1:0] merged;
+    for (int i = 0; i < MGMT_STRB_W; i++) begin
+      merged[8*i+:8] = strobe[i] ? new_value[8*i+:8] : old_value[8*i+:8];
+    end
+    return merged;
+  endfunction
+
   // Signed saturation of a wide value to a narrower width
   function automatic logic signed [STATE_W-1:0] sat_state(input logic signed [STATE_W+1:0] value);
     if (value > $signed({{3{1'b0}}, {(STATE_W - 1) {1'b1}}})) begin

@@ -226,16 +226,9 @@ module chw_mgmt_engine
   end
 
   // Byte merge of a partial write
-  logic [MGMT_DATA_W-1:0] strobe_mask;
   logic [MGMT_DATA_W-1:0] unit_rdata;
   logic unit_ready;
   logic unit_rvalid;
-
-  always_comb begin
-    for (int k = 0; k < MGMT_STRB_W; k++) begin
-      strobe_mask[8*k+:8] = {8{req_q.strobe[k]}};
-    end
-  end
 
   always_comb begin
     unit_rdata  = '0;
@@ -371,7 +364,7 @@ module chw_mgmt_engine
       rmw_q <= (ni_core_req.op == MGMT_WRITE) && (ni_core_req.strobe != STROBE_ALL);
     end
     if ((state_q == MGMT_WAIT) && unit_rvalid && rmw_q && !merge_q) begin
-      merged_q <= (unit_rdata & ~strobe_mask) | (req_q.data & strobe_mask);
+      merged_q <= merge_bytes(unit_rdata, req_q.data, req_q.strobe);
     end
   end
 
@@ -444,8 +437,7 @@ module chw_mgmt_engine
         mgmt_learn_config <= '0;
       end else if ((state_q == MGMT_CREG_HOLD) && respond) begin
         mgmt_learn_config <=
-            ((CONFIG_W'(req_q.data) & strobe_mask[CONFIG_W-1:0]) |
-             (mgmt_learn_config & ~strobe_mask[CONFIG_W-1:0]));
+            merge_bytes(MGMT_DATA_W'(mgmt_learn_config), req_q.data, req_q.strobe) [CONFIG_W-1:0];
       end
     end
   end else begin : g_inference

@@ -97,16 +97,6 @@ module chw_host_regs
 
   localparam int unsigned STATUS_W = $bits(status_t);
 
-  function automatic logic [AXI_DATA_W-1:0] merge_bytes(input logic [AXI_DATA_W-1:0] old_value,
-                                                        input logic [AXI_DATA_W-1:0] new_value,
-                                                        input logic [AXI_STRB_W-1:0] strobe);
-    logic [AXI_DATA_W-1:0] merged;
-    for (int i = 0; i < AXI_STRB_W; i++) begin
-      merged[8*i+:8] = strobe[i] ? new_value[8*i+:8] : old_value[8*i+:8];
-    end
-    return merged;
-  endfunction
-
   // Mesh side: liveness and the drop total
   // The total restarts with a reset of either side, so after a host reset the host's count
   // starts from zero and takes every drop from then on. The drops of a cycle are registered

@@ -261,14 +261,8 @@ module chw_tile_mgmt
       ((agent_req_q.op == MGMT_READ) || !agent_full_row);
   assign table_read_row = agent_req_q.addr[MCAST_ROW_ADDR_W-1:0];
 
-  always_comb begin
-    merged_row = ROW_W'(table_read_data);
-    for (int b = 0; b < ROW_BYTES; b++) begin
-      if (agent_req_q.strobe[b]) begin
-        merged_row[8*b+:8] = agent_req_q.data[8*b+:8];
-      end
-    end
-  end
+  assign merged_row =
+      merge_bytes(MGMT_DATA_W'(table_read_data), agent_req_q.data, agent_req_q.strobe) [ROW_W-1:0];
 
   always_comb begin
     table_write_en   = 1'b0;
