@@ -105,6 +105,11 @@ package chw_pkg;
   // Router drops of one tile in one cycle, one at most per input
   localparam int unsigned TILE_ERROR_W = $clog2(PORTS + 1);
 
+  // Router drops of a number of tiles in one cycle
+  function automatic int unsigned array_error_w(input int unsigned tiles);
+    return $clog2(tiles * PORTS + 1);
+  endfunction
+
   // Multicast table: 1,024 groups in 128 rows of eight entries
   localparam int unsigned GROUP_W = 10;
   localparam int unsigned GROUPS = 1024;
@@ -153,6 +158,7 @@ package chw_pkg;
     MGMT_WRITE = 2'd1
   } chw_mgmt_op_e;
 
+  // Code 3 is reserved by the response format and never sent
   typedef enum logic [1:0] {
     MGMT_OK        = 2'd0,
     MGMT_ERR_ADDR  = 2'd1,
@@ -346,9 +352,12 @@ package chw_pkg;
     logic [PAYLOAD_W-1:0] payload;
   } chw_out_spike_beat_t;
 
+  // End-of-step beat: the delivered count takes the bits left beside the step
+  localparam int unsigned EOS_COUNT_W = 30;
+
   typedef struct packed {
     chw_beat_kind_e     kind;
-    logic [29:0]        count;
+    logic [EOS_COUNT_W-1:0] count;
     logic [STEP_W-1:0]  step;
   } chw_out_eos_beat_t;
 
@@ -357,16 +366,23 @@ package chw_pkg;
   localparam int unsigned AXI_DATA_W = 64;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_OFFSET_W = $clog2(AXI_STRB_W);
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  // Host cycles that the synchronized view of the mesh reset lags behind the pin
+  localparam int unsigned HOST_HOLD_CYCLES = 3;
+  localparam int unsigned HOST_HOLD_W = $clog2(HOST_HOLD_CYCLES + 1);
 
   // Address map: global registers, then one 1 MiB window per tile
   localparam logic [AXI_ADDR_W-1:0] GLOBAL_BASE = 32'h0000_0000;
   localparam logic [AXI_ADDR_W-1:0] GLOBAL_SIZE = 32'h0000_1000;
   localparam logic [AXI_ADDR_W-1:0] TILE_BASE = 32'h1000_0000;
   localparam int unsigned TILE_WINDOW_W = 20;
+  localparam int unsigned TILE_REGION_LSB = TILE_WINDOW_W + TILE_INDEX_W;
+  localparam int unsigned REG_INDEX_W = $clog2(GLOBAL_SIZE / AXI_STRB_W);
 
   // Global registers, byte offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -389,6 +405,10 @@ package chw_pkg;
   localparam int unsigned IRQ_TIMEOUT = 2;
   localparam int unsigned IRQ_ABORT = 3;
   localparam int unsigned IRQ_W = 4;
+
+  // REG_ID fields
+  localparam int unsigned REG_ID_DIM_W = 8;
+  localparam int unsigned REG_ID_LEARNING = 2 * REG_ID_DIM_W;
 
   // Tile window, word offsets (byte offset divided by 8)
   localparam logic [MGMT_ADDR_W-1:0] WIN_SYNAPSE = 17'h00000;

@@ -8,9 +8,7 @@ module chw_host_axi
   import chw_pkg::*;
 #(
     parameter int unsigned MESH_X = 2,
-    parameter int unsigned MESH_Y = 2,
-    parameter int unsigned QUEUE_DEPTH = 8,
-    localparam int unsigned REG_INDEX_W = 9
+    parameter int unsigned MESH_Y = 2
 ) (
     input logic clk_host,
     input logic rst_host_n,
@@ -86,13 +84,18 @@ module chw_host_axi
     output logic          host_ni_rsp_ready
 );
 
+  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
-  localparam logic [1:0] HELD_WAIT = 2'd3;
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [1:0] BURST_RESERVED = 2'b11;
   localparam logic [2:0] SIZE_MAX = 3'd3;
+
+  // The queue pointers wrap at a power of two
+  if (QUEUE_DEPTH < 2 || (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) != 0) begin : g_queue_check
+    $error("chw_host_axi: QUEUE_DEPTH must be a power of two of at least 2");
+  end
 
   typedef enum logic [1:0] {
     BEAT_ERROR,
@@ -160,7 +163,7 @@ module chw_host_axi
       return BEAT_ERROR;
     end else if (addr < GLOBAL_SIZE) begin
       return BEAT_REGISTER;
-    end else if ((addr[AXI_ADDR_W-1-:4] == TILE_BASE[AXI_ADDR_W-1-:4]) &&
+    end else if ((addr[AXI_ADDR_W-1:TILE_REGION_LSB] == TILE_BASE[AXI_ADDR_W-1:TILE_REGION_LSB]) &&
                  (32'(tile_x) < MESH_X) && (32'(tile_y) < MESH_Y)) begin
       return BEAT_TILE;
     end
@@ -409,7 +412,7 @@ module chw_host_axi
           generation: generation_q,
           tag: tag_free,
           op: MGMT_READ,
-          addr: read_burst_q.addr[3+:MGMT_ADDR_W],
+          addr: read_burst_q.addr[AXI_OFFSET_W+:MGMT_ADDR_W],
           strobe: '0,
           data: '0
       };
@@ -424,7 +427,7 @@ module chw_host_axi
           generation: generation_q,
           tag: tag_free,
           op: MGMT_WRITE,
-          addr: write_burst_q.addr[3+:MGMT_ADDR_W],
+          addr: write_burst_q.addr[AXI_OFFSET_W+:MGMT_ADDR_W],
           strobe: write_beat_strobe,
           data: write_beat_data
       };
@@ -510,8 +513,8 @@ module chw_host_axi
   logic read_register_ready;
   logic write_register_ready;
 
-  assign axi_regs_read_index   = read_burst_q.addr[3+:REG_INDEX_W];
-  assign axi_regs_write_index  = write_burst_q.addr[3+:REG_INDEX_W];
+  assign axi_regs_read_index   = read_burst_q.addr[AXI_OFFSET_W+:REG_INDEX_W];
+  assign axi_regs_write_index  = write_burst_q.addr[AXI_OFFSET_W+:REG_INDEX_W];
   assign axi_regs_write_data   = write_beat_data;
   assign axi_regs_write_strobe = write_beat_strobe;
 
@@ -544,10 +547,10 @@ module chw_host_axi
 
   // Beat age
   // A tile beat that finds the mesh down waits while it restarts. The view of the reset pin lags
-  // by up to three cycles, so a beat is refused only once it has waited that long and the pin
+  // by up to HOST_HOLD_CYCLES, so a beat is refused only once it has waited that long and the pin
   // still holds the mesh, which keeps a beat that came just after the release from being refused.
-  logic [1:0] read_wait_q;
-  logic [1:0] write_wait_q;
+  logic [HOST_HOLD_W-1:0] read_wait_q;
+  logic [HOST_HOLD_W-1:0] write_wait_q;
   logic read_wait_done;
   logic write_wait_done;
 
@@ -571,8 +574,8 @@ module chw_host_axi
     end
   end
 
-  assign read_wait_done  = (read_wait_q == HELD_WAIT);
-  assign write_wait_done = (write_wait_q == HELD_WAIT);
+  assign read_wait_done  = (read_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
+  assign write_wait_done = (write_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
 
   // Beat issue
   // A tile beat while the mesh is held in reset is refused with SLVERR without taking a tag.

@@ -9,9 +9,7 @@ module chw_host_if
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
     parameter bit LEARNING = 1'b0,
-    parameter int unsigned ERROR_INC_W = 9,
-    localparam int unsigned ROOT_CMD_W = 2,
-    localparam int unsigned EVENT_COUNT_W = 8
+    parameter int unsigned ERROR_INC_W = array_error_w(MESH_X * MESH_Y)
 ) (
     // Host clock domain
     input logic clk_host,
@@ -88,7 +86,9 @@ module chw_host_if
     // Host barrier leaf, host side
     output chw_leaf_rec_t host_leaf_record,
     input  logic          leaf_host_release_valid,
-    // The host always takes part, so the enable bit of a release is not used.
+    // Only the kind, step and delivered count of a release are used. The host always takes
+    // part, so the enable bit is not needed, and the host keeps no learning state, so the epoch
+    // length and the reward are not needed either.
     /* verilator lint_off UNUSEDSIGNAL */
     input  chw_release_t  leaf_host_release,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -107,18 +107,18 @@ module chw_host_if
     input logic rst_mesh_n,
 
     // Barrier root run control
-    output logic                     host_root_cmd_valid,
-    output logic [   ROOT_CMD_W-1:0] host_root_cmd_kind,
-    output logic [       STEP_W-1:0] host_root_cmd_value,
-    input  logic                     root_host_cmd_ready,
-    input  logic                     root_host_status_valid,
-    input  logic                     root_host_status_running,
-    input  logic [       STEP_W-1:0] root_host_status_steps_left,
-    input  logic [       STEP_W-1:0] root_host_status_step,
-    input  logic [EVENT_COUNT_W-1:0] root_host_status_runs,
-    input  logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
-    output logic                     host_root_status_ready,
-    input  logic                     root_host_timeout,
+    output logic                          host_root_cmd_valid,
+    output logic [   ROOT_CMD_KIND_W-1:0] host_root_cmd_kind,
+    output logic [            STEP_W-1:0] host_root_cmd_value,
+    input  logic                          root_host_cmd_ready,
+    input  logic                          root_host_status_valid,
+    input  logic                          root_host_status_running,
+    input  logic [            STEP_W-1:0] root_host_status_steps_left,
+    input  logic [            STEP_W-1:0] root_host_status_step,
+    input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
+    input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    output logic                          host_root_status_ready,
+    input  logic                          root_host_timeout,
 
     // Router drops across the array in this mesh cycle
     input logic [ERROR_INC_W-1:0] mesh_host_errors
@@ -127,8 +127,6 @@ module chw_host_if
   // We count the beats of a burst from AWLEN, so WLAST is not needed
   logic unused_wlast;
   assign unused_wlast = s_axi_wlast;
-
-  localparam int unsigned REG_INDEX_W = 9;
 
   // Mesh reset in the host clock, for the generation bit only
   logic generation_rst_n;

@@ -9,10 +9,7 @@ module chw_host_regs
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
     parameter bit LEARNING = 1'b0,
-    parameter int unsigned ERROR_INC_W = 9,
-    localparam int unsigned REG_INDEX_W = 9,
-    localparam int unsigned ROOT_CMD_W = 2,
-    localparam int unsigned EVENT_COUNT_W = 8
+    parameter int unsigned ERROR_INC_W = array_error_w(MESH_X * MESH_Y)
 ) (
     input logic clk_host,
     input logic rst_host_n,
@@ -54,39 +51,37 @@ module chw_host_regs
     input logic rst_mesh_n,
 
     // Run commands toward the barrier root
-    output logic                  host_root_cmd_valid,
-    output logic [ROOT_CMD_W-1:0] host_root_cmd_kind,
-    output logic [    STEP_W-1:0] host_root_cmd_value,
-    input  logic                  root_host_cmd_ready,
+    output logic                       host_root_cmd_valid,
+    output logic [ROOT_CMD_KIND_W-1:0] host_root_cmd_kind,
+    output logic [         STEP_W-1:0] host_root_cmd_value,
+    input  logic                       root_host_cmd_ready,
 
     // Run status from the barrier root
-    input  logic                     root_host_status_valid,
-    input  logic                     root_host_status_running,
-    input  logic [       STEP_W-1:0] root_host_status_step,
-    input  logic [       STEP_W-1:0] root_host_status_steps_left,
-    input  logic [EVENT_COUNT_W-1:0] root_host_status_runs,
-    input  logic [EVENT_COUNT_W-1:0] root_host_status_timeouts,
-    output logic                     host_root_status_ready,
-    input  logic                     root_host_timeout,
+    input  logic                          root_host_status_valid,
+    input  logic                          root_host_status_running,
+    input  logic [            STEP_W-1:0] root_host_status_step,
+    input  logic [            STEP_W-1:0] root_host_status_steps_left,
+    input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
+    input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    output logic                          host_root_status_ready,
+    input  logic                          root_host_timeout,
 
     // Flits dropped by the routers of the array in this mesh cycle
     input logic [ERROR_INC_W-1:0] mesh_host_errors
 );
 
-  localparam logic [ROOT_CMD_W-1:0] CMD_RUN = 2'd0;
-  localparam logic [ROOT_CMD_W-1:0] CMD_STOP = 2'd1;
-  localparam logic [ROOT_CMD_W-1:0] CMD_WATCHDOG = 2'd2;
-  localparam logic [ROOT_CMD_W-1:0] CMD_LEARN = 2'd3;
-  localparam int unsigned CMD_W = ROOT_CMD_W + STEP_W;
-  localparam int unsigned SETTLE_CYCLES = 3;
-  localparam int unsigned SETTLE_W = 2;
+  localparam int unsigned CMD_W = ROOT_CMD_KIND_W + STEP_W;
+
+  if (ERROR_INC_W < array_error_w(MESH_X * MESH_Y)) begin : g_error_inc_check
+    $error("chw_host_regs: ERROR_INC_W cannot hold the drops of %0d tiles", MESH_X * MESH_Y);
+  end
 
   typedef struct packed {
     logic                     running;
     logic [STEP_W-1:0]        step;
     logic [STEP_W-1:0]        steps_left;
-    logic [EVENT_COUNT_W-1:0] runs;
-    logic [EVENT_COUNT_W-1:0] timeouts;
+    logic [ROOT_EVENT_COUNT_W-1:0] runs;
+    logic [ROOT_EVENT_COUNT_W-1:0] timeouts;
   } status_t;
 
   typedef enum logic [1:0] {
@@ -99,8 +94,9 @@ module chw_host_regs
 
   // Mesh side: liveness and the drop total
   // The total restarts with a reset of either side, so after a host reset the host's count
-  // starts from zero and takes every drop from then on. The drops of a cycle are registered
-  // before they are added, because the input comes late in the cycle.
+  // starts from zero and takes every drop from then on. The drops already leave a flop in the
+  // mesh, and errors_added_q is one more pipeline stage on their way to the adder. Removing it
+  // would move the edge at which REG_ERROR_COUNT counts a drop one mesh cycle earlier.
   logic mesh_alive_q;
   logic errors_rst_n;
   logic [ERROR_INC_W-1:0] errors_added_q;
@@ -159,7 +155,7 @@ module chw_host_regs
   logic all_running_sync;
   logic cmd_valid;
   logic cmd_ready;
-  logic [ROOT_CMD_W-1:0] cmd_kind;
+  logic [ROOT_CMD_KIND_W-1:0] cmd_kind;
   logic [STEP_W-1:0] cmd_value;
   logic status_valid;
   status_t status_in;
@@ -238,7 +234,7 @@ module chw_host_regs
   // Settling after the host reset
   // The synchronized mesh state is stale for the first cycles after the host reset, so tile
   // accesses and run commands wait this long rather than see a mesh reset that is not there.
-  logic [SETTLE_W-1:0] settle_q;
+  logic [HOST_HOLD_W-1:0] settle_q;
   logic settled;
   logic mesh_up;
 
@@ -250,7 +246,7 @@ module chw_host_regs
     end
   end
 
-  assign settled = (settle_q == SETTLE_W'(SETTLE_CYCLES));
+  assign settled = (settle_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
   assign mesh_up = settled && mesh_alive_sync;
   assign regs_host_settled = settled;
   assign regs_host_mesh_up = mesh_up;
@@ -281,7 +277,7 @@ module chw_host_regs
     write_irq_enable = 1'b0;
     write_defined = 1'b1;
     case ({
-      axi_regs_write_index, 3'b000
+      axi_regs_write_index, AXI_OFFSET_W'(0)
     })
       REG_ID, REG_STATUS, REG_STEP, REG_ERROR_COUNT, REG_STEPS_LEFT: write_defined = 1'b1;
       REG_RUN:                                                       write_run = 1'b1;
@@ -301,16 +297,16 @@ module chw_host_regs
   logic status_running_q;
   logic [STEP_W-1:0] status_step_q;
   logic [STEP_W-1:0] status_steps_left_q;
-  logic [EVENT_COUNT_W-1:0] runs_seen_q;
-  logic [EVENT_COUNT_W-1:0] runs_at_start_q;
-  logic [EVENT_COUNT_W-1:0] timeouts_seen_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] runs_seen_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] runs_at_start_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] timeouts_seen_q;
   logic run_pending_q;
   logic running;
   logic status_take;
   logic array_busy;
   logic run_refused;
   logic run_hold;
-  logic [1:0] run_wait_q;
+  logic [HOST_HOLD_W-1:0] run_wait_q;
   logic run_wait_done;
   logic [STEP_W-1:0] run_value;
   logic run_start;
@@ -321,9 +317,8 @@ module chw_host_regs
 
   assign run_value = merge_bytes('0, write_data, write_strobe) [STEP_W-1:0];
   // A REG_RUN write is held while the mesh restarts, as a tile access is, and refused only if
-  // the mesh is still held in reset after the write has waited 3 cycles. The view of the reset
-  // pin lags by that much, so a write just after the pin has risen is never refused.
-  localparam logic [1:0] RUN_WAIT = 2'd3;
+  // the mesh is still held in reset after the write has waited HOST_HOLD_CYCLES. The view of
+  // the reset pin lags by that much, so a write just after the pin has risen is never refused.
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
@@ -335,7 +330,7 @@ module chw_host_regs
     end
   end
 
-  assign run_wait_done = (run_wait_q == RUN_WAIT);
+  assign run_wait_done = (run_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
   assign run_refused = running || regs_host_mesh_held;
   assign run_hold = !settled ||
       (regs_host_mesh_held ? !run_wait_done : (!mesh_up || !status_known_q));
@@ -453,8 +448,8 @@ module chw_host_regs
     logic write_learn_reward;
 
     assign epoch_written = write_data[EPOCH_W-1:0];
-    assign write_learn_epoch = ({axi_regs_write_index, 3'b000} == REG_LEARN_EPOCH);
-    assign write_learn_reward = ({axi_regs_write_index, 3'b000} == REG_LEARN_REWARD);
+    assign write_learn_epoch = ({axi_regs_write_index, AXI_OFFSET_W'(0)} == REG_LEARN_EPOCH);
+    assign write_learn_reward = ({axi_regs_write_index, AXI_OFFSET_W'(0)} == REG_LEARN_REWARD);
 
     always_ff @(posedge clk_host or negedge rst_host_n) begin
       if (!rst_host_n) begin
@@ -534,16 +529,16 @@ module chw_host_regs
 
   always_comb begin
     if (learn_cmd_q) begin
-      cmd_kind  = CMD_LEARN;
+      cmd_kind  = ROOT_CMD_LEARN;
       cmd_value = STEP_W'({learn_reward_q, learn_epoch_q});
     end else if (run_cmd_q) begin
-      cmd_kind  = CMD_RUN;
+      cmd_kind  = ROOT_CMD_RUN;
       cmd_value = run_value_q;
     end else if (stop_cmd_q) begin
-      cmd_kind  = CMD_STOP;
+      cmd_kind  = ROOT_CMD_STOP;
       cmd_value = '0;
     end else begin
-      cmd_kind  = CMD_WATCHDOG;
+      cmd_kind  = ROOT_CMD_WATCHDOG;
       cmd_value = watchdog_q;
     end
   end
@@ -711,12 +706,12 @@ module chw_host_regs
     regs_axi_read_data = '0;
     regs_axi_read_resp = AXI_RESP_OKAY;
     case ({
-      axi_regs_read_index, 3'b000
+      axi_regs_read_index, AXI_OFFSET_W'(0)
     })
       REG_ID: begin
-        regs_axi_read_data[7:0]  = 8'(MESH_X);
-        regs_axi_read_data[15:8] = 8'(MESH_Y);
-        regs_axi_read_data[16]   = LEARNING;
+        regs_axi_read_data[0+:REG_ID_DIM_W]            = REG_ID_DIM_W'(MESH_X);
+        regs_axi_read_data[REG_ID_DIM_W+:REG_ID_DIM_W] = REG_ID_DIM_W'(MESH_Y);
+        regs_axi_read_data[REG_ID_LEARNING]            = LEARNING;
       end
       REG_RUN:          regs_axi_read_data[STEP_W-1:0] = run_value_q;
       REG_STOP:         regs_axi_read_data = '0;
@@ -729,11 +724,11 @@ module chw_host_regs
       REG_IRQ_ENABLE:   regs_axi_read_data[IRQ_W-1:0] = irq_enable_q;
       REG_ERROR_COUNT:  regs_axi_read_data[COUNT_W-1:0] = error_count_q;
       REG_LEARN_EPOCH: begin
-        regs_axi_read_data[3:0] = learn_epoch_q;
+        regs_axi_read_data[EPOCH_W-1:0] = learn_epoch_q;
         regs_axi_read_resp = LEARNING ? AXI_RESP_OKAY : AXI_RESP_DECERR;
       end
       REG_LEARN_REWARD: begin
-        regs_axi_read_data[7:0] = learn_reward_q;
+        regs_axi_read_data[REWARD_W-1:0] = learn_reward_q;
         regs_axi_read_resp = LEARNING ? AXI_RESP_OKAY : AXI_RESP_DECERR;
       end
       REG_STEPS_LEFT:   regs_axi_read_data[STEP_W-1:0] = status_steps_left_q;

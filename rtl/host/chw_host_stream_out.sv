@@ -5,9 +5,7 @@
 
 module chw_host_stream_out
   import chw_pkg::*;
-#(
-    parameter int unsigned EOS_DEPTH = 4
-) (
+(
     input logic clk_host,
     input logic rst_host_n,
 
@@ -32,8 +30,14 @@ module chw_host_stream_out
     input  logic                  m_axis_tready
 );
 
+  localparam int unsigned EOS_DEPTH = 4;
   localparam int unsigned EOS_PTR_W = $clog2(EOS_DEPTH);
-  localparam int unsigned EOS_COUNT_W = EOS_PTR_W + 1;
+  localparam int unsigned EOS_FILL_W = EOS_PTR_W + 1;
+
+  // The queue pointers wrap at a power of two
+  if (EOS_DEPTH < 2 || (EOS_DEPTH & (EOS_DEPTH - 1)) != 0) begin : g_eos_check
+    $error("chw_host_stream_out: EOS_DEPTH must be a power of two of at least 2");
+  end
 
   typedef struct packed {
     logic [STEP_W-1:0]  step;
@@ -45,7 +49,7 @@ module chw_host_stream_out
   eos_t eos_queue_q[EOS_DEPTH];
   logic [EOS_PTR_W-1:0] eos_head_q;
   logic [EOS_PTR_W-1:0] eos_tail_q;
-  logic [EOS_COUNT_W-1:0] eos_count_q;
+  logic [EOS_FILL_W-1:0] eos_count_q;
   eos_t eos_head;
   logic [STEP_W-1:0] eos_head_step;
   logic eos_pending;
@@ -55,7 +59,7 @@ module chw_host_stream_out
   logic stopped_q;
   logic closes_step;
 
-  assign host_leaf_release_ready = (eos_count_q != EOS_COUNT_W'(EOS_DEPTH));
+  assign host_leaf_release_ready = (eos_count_q != EOS_FILL_W'(EOS_DEPTH));
   assign release_take = leaf_host_release_valid && host_leaf_release_ready;
   assign eos_pending = (eos_count_q != '0);
   assign eos_head = eos_queue_q[eos_head_q];
@@ -172,7 +176,7 @@ module chw_host_stream_out
 
   // Word due
   // eos_due_q holds eos_pending && (spikes_q >= eos_head.count) as a flop, because the spike send
-  // ends the spike buffer's pop in the same cycle, and a 32-bit compare of a queue read in front
+  // drives the spike buffer's pop in the same cycle, and a 32-bit compare of a queue read in front
   // of it misses the host clock. The compares for each next state are made from registers and
   // the release, and send_spike and send_eos only pick one.
   logic [COUNT_W-1:0] eos_next_count;
@@ -187,7 +191,7 @@ module chw_host_stream_out
   assign due_after_spike = ((spikes_q + 1'b1) >= eos_head.count);
   assign due_released = (spikes_q >= release_delivered);
   assign due_released_after_spike = ((spikes_q + 1'b1) >= release_delivered);
-  assign due_after_pop = (eos_count_q > EOS_COUNT_W'(1)) ? (eos_next_count == '0) :
+  assign due_after_pop = (eos_count_q > EOS_FILL_W'(1)) ? (eos_next_count == '0) :
       (eos_push && (release_delivered == '0));
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
@@ -209,7 +213,7 @@ module chw_host_stream_out
   chw_out_eos_beat_t   eos_beat;
 
   assign spike_beat = '{kind: BEAT_SPIKE, spare: '0, axon: spike.axon, payload: spike.payload};
-  assign eos_beat   = '{kind: BEAT_END_OF_STEP, count: eos_head.count[29:0], step: eos_head_step};
+  assign eos_beat   = '{kind: BEAT_END_OF_STEP, count: eos_head.count[EOS_COUNT_W-1:0], step: eos_head_step};
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin

@@ -10,7 +10,7 @@ module chw_mesh
     parameter int unsigned MESH_Y = 2,
     parameter bit LEARNING = 1'b0,
     localparam int unsigned CORES = MESH_X * MESH_Y,
-    localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1)
+    localparam int unsigned ERROR_INC_W = array_error_w(CORES)
 ) (
     // Mesh clock domain, reset already synchronized
     input logic clk_mesh,

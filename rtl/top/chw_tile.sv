@@ -14,9 +14,9 @@ module chw_tile
     parameter bit LEARNING = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
-    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
+    parameter int unsigned SUM_W = BARRIER_SUM_W,
     localparam int unsigned LINKS = PORTS - 1,
-    localparam int unsigned ERROR_INC_W = 3
+    localparam int unsigned ERROR_INC_W = TILE_ERROR_W
 ) (
     // Mesh clock domain
     input logic clk_mesh,

@@ -76,7 +76,7 @@ module chw_top
   output logic irq
 );
 
-  localparam int unsigned ERROR_INC_W = $clog2(CORES * PORTS + 1);
+  localparam int unsigned ERROR_INC_W = array_error_w(CORES);
 
   // Resets
   // The array reset from the host registers is a flop in the host clock, so it can join the
