@@ -372,6 +372,16 @@ package chw_pkg;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
+  // AXI burst being split into beats
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            left;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [7:0]            len;
+  } chw_axi_burst_t;
+
   // Host cycles that the synchronized view of the mesh reset lags behind the pin
   localparam int unsigned HOST_HOLD_CYCLES = 3;
   localparam int unsigned HOST_HOLD_W = $clog2(HOST_HOLD_CYCLES + 1);

@@ -84,18 +84,9 @@ module chw_host_axi
     output logic          host_ni_rsp_ready
 );
 
-  localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
-  localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [1:0] BURST_RESERVED = 2'b11;
   localparam logic [2:0] SIZE_MAX = 3'd3;
-
-  // The queue pointers wrap at a power of two
-  if (QUEUE_DEPTH < 2 || (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) != 0) begin : g_queue_check
-    $error("chw_host_axi: QUEUE_DEPTH must be a power of two of at least 2");
-  end
 
   typedef enum logic [1:0] {
     BEAT_ERROR,
@@ -103,15 +94,6 @@ module chw_host_axi
     BEAT_TILE,
     BEAT_UNMAPPED
   } beat_kind_e;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            left;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-    logic [7:0]            len;
-  } burst_t;
 
   typedef struct packed {
     logic                  to_tile;
@@ -129,24 +111,6 @@ module chw_host_axi
     logic [AXI_ID_W-1:0] id;
     logic                last;
   } write_entry_t;
-
-  // Address of the beat after this one, as AXI defines it
-  function automatic logic [AXI_ADDR_W-1:0] next_address(
-      input logic [AXI_ADDR_W-1:0] addr, input logic [2:0] size, input logic [1:0] burst,
-      input logic [7:0] len);
-    logic [AXI_ADDR_W-1:0] bytes;
-    logic [AXI_ADDR_W-1:0] aligned;
-    logic [AXI_ADDR_W-1:0] wrap_mask;
-    bytes = AXI_ADDR_W'(1) << size;
-    aligned = addr & ~(bytes - 1'b1);
-    wrap_mask = ((AXI_ADDR_W'(len) + 1'b1) << size) - 1'b1;
-    if (burst == BURST_FIXED) begin
-      return addr;
-    end else if (burst == BURST_WRAP) begin
-      return (addr & ~wrap_mask) | ((aligned + bytes) & wrap_mask);
-    end
-    return aligned + bytes;
-  endfunction
 
   function automatic beat_kind_e beat_kind(input logic [AXI_ADDR_W-1:0] addr,
                                            input logic [2:0] size, input logic [1:0] burst,
@@ -204,74 +168,15 @@ module chw_host_axi
     end
   end
 
-  // Burst state
-  burst_t read_burst_q;
-  burst_t write_burst_q;
+  // Burst state, from the channels below
+  chw_axi_burst_t read_burst_q;
+  chw_axi_burst_t write_burst_q;
   logic read_active_q;
   logic write_active_q;
   logic read_issue;
   logic write_issue;
   beat_kind_e read_kind;
   beat_kind_e write_kind;
-
-  assign s_axi_arready = live_q && !read_active_q;
-  assign s_axi_awready = live_q && !write_active_q;
-
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      read_active_q <= 1'b0;
-    end else if (s_axi_arvalid && s_axi_arready) begin
-      read_active_q <= 1'b1;
-    end else if (read_issue && (read_burst_q.left == '0)) begin
-      read_active_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_host) begin
-    if (s_axi_arvalid && s_axi_arready) begin
-      read_burst_q <= '{
-          id: s_axi_arid,
-          addr: s_axi_araddr,
-          left: s_axi_arlen,
-          size: s_axi_arsize,
-          burst: s_axi_arburst,
-          len: s_axi_arlen
-      };
-    end else if (read_issue) begin
-      read_burst_q.addr <= next_address(
-          read_burst_q.addr, read_burst_q.size, read_burst_q.burst, read_burst_q.len
-      );
-      read_burst_q.left <= read_burst_q.left - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      write_active_q <= 1'b0;
-    end else if (s_axi_awvalid && s_axi_awready) begin
-      write_active_q <= 1'b1;
-    end else if (write_issue && (write_burst_q.left == '0)) begin
-      write_active_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_host) begin
-    if (s_axi_awvalid && s_axi_awready) begin
-      write_burst_q <= '{
-          id: s_axi_awid,
-          addr: s_axi_awaddr,
-          left: s_axi_awlen,
-          size: s_axi_awsize,
-          burst: s_axi_awburst,
-          len: s_axi_awlen
-      };
-    end else if (write_issue) begin
-      write_burst_q.addr <= next_address(
-          write_burst_q.addr, write_burst_q.size, write_burst_q.burst, write_burst_q.len
-      );
-      write_burst_q.left <= write_burst_q.left - 1'b1;
-    end
-  end
 
   // Write data register
   // Write beats pass a two-entry buffer, so WREADY comes from flops and not from the grant of the
@@ -549,33 +454,8 @@ module chw_host_axi
   // A tile beat that finds the mesh down waits while it restarts. The view of the reset pin lags
   // by up to HOST_HOLD_CYCLES, so a beat is refused only once it has waited that long and the pin
   // still holds the mesh, which keeps a beat that came just after the release from being refused.
-  logic [HOST_HOLD_W-1:0] read_wait_q;
-  logic [HOST_HOLD_W-1:0] write_wait_q;
   logic read_wait_done;
   logic write_wait_done;
-
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      read_wait_q <= '0;
-    end else if ((s_axi_arvalid && s_axi_arready) || read_issue) begin
-      read_wait_q <= '0;
-    end else if (read_active_q && !read_wait_done) begin
-      read_wait_q <= read_wait_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      write_wait_q <= '0;
-    end else if ((s_axi_awvalid && s_axi_awready) || write_issue) begin
-      write_wait_q <= '0;
-    end else if (write_active_q && !write_wait_done) begin
-      write_wait_q <= write_wait_q + 1'b1;
-    end
-  end
-
-  assign read_wait_done  = (read_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
-  assign write_wait_done = (write_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
 
   // Beat issue
   // A tile beat while the mesh is held in reset is refused with SLVERR without taking a tag.
@@ -609,51 +489,48 @@ module chw_host_axi
   assign write_issue = write_active_q && write_beat_valid && write_queue_room &&
       (write_grant || write_immediate);
 
-  // Read queue
-  read_entry_t read_queue_q[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] read_head_q;
-  logic [QUEUE_PTR_W-1:0] read_tail_q;
-  logic [QUEUE_COUNT_W-1:0] read_count_q;
+  // Read channel
+  read_entry_t read_entry;
   read_entry_t read_head;
+  logic read_head_valid;
   logic read_head_ready;
   logic read_pop;
 
-  assign read_queue_room = (read_count_q != QUEUE_COUNT_W'(QUEUE_DEPTH));
-  assign read_head = read_queue_q[read_head_q];
-  assign read_head_ready = (read_count_q != '0) &&
-      (!read_head.to_tile || tag_done_q[read_head.tag]);
+  assign read_entry = '{
+      to_tile: read_grant,
+      tag: tag_free,
+      resp: read_now_resp,
+      data: read_now_data,
+      id: read_burst_q.id,
+      last: (read_burst_q.left == '0)
+  };
+
+  chw_host_axi_channel #(
+      .ENTRY_W($bits(read_entry_t))
+  ) u_read (
+      .clk_host      (clk_host),
+      .rst_host_n    (rst_host_n),
+      .live          (live_q),
+      .addr_id       (s_axi_arid),
+      .addr_addr     (s_axi_araddr),
+      .addr_len      (s_axi_arlen),
+      .addr_size     (s_axi_arsize),
+      .addr_burst    (s_axi_arburst),
+      .addr_valid    (s_axi_arvalid),
+      .addr_ready    (s_axi_arready),
+      .burst_active  (read_active_q),
+      .burst         (read_burst_q),
+      .beat_wait_done(read_wait_done),
+      .issue         (read_issue),
+      .issue_entry   (read_entry),
+      .queue_room    (read_queue_room),
+      .head_valid    (read_head_valid),
+      .head_entry    (read_head),
+      .pop           (read_pop)
+  );
+
+  assign read_head_ready = read_head_valid && (!read_head.to_tile || tag_done_q[read_head.tag]);
   assign read_pop = read_head_ready && s_axi_rready;
-
-  always_ff @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      read_head_q  <= '0;
-      read_tail_q  <= '0;
-      read_count_q <= '0;
-    end else begin
-      if (read_issue) begin
-        read_tail_q <= read_tail_q + 1'b1;
-      end
-      if (read_pop) begin
-        read_head_q <= read_head_q + 1'b1;
-      end
-      if (read_issue != read_pop) begin
-        read_count_q <= read_issue ? read_count_q + 1'b1 : read_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_host) begin
-    if (read_issue) begin
-      read_queue_q[read_tail_q] <= '{
-          to_tile: read_grant,
-          tag: tag_free,
-          resp: read_now_resp,
-          data: read_now_data,
-          id: read_burst_q.id,
-          last: (read_burst_q.left == '0)
-      };
-    end
-  end
 
   assign s_axi_rvalid = read_head_ready;
   assign s_axi_rid = read_head.id;
@@ -661,24 +538,52 @@ module chw_host_axi
   assign s_axi_rresp = read_head.to_tile ? tag_resp_q[read_head.tag] : read_head.resp;
   assign s_axi_rdata = read_head.to_tile ? tag_data_q[read_head.tag] : read_head.data;
 
-  // Write queue
+  // Write channel
   // Beats before the last retire as soon as they are answered, and the last one carries the
   // worst response of the burst, DECERR above SLVERR above OKAY, which is also the order of
   // their codes.
-  write_entry_t write_queue_q[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] write_head_q;
-  logic [QUEUE_PTR_W-1:0] write_tail_q;
-  logic [QUEUE_COUNT_W-1:0] write_count_q;
+  write_entry_t write_entry;
   write_entry_t write_head;
+  logic write_head_valid;
   logic write_head_ready;
   logic write_pop;
   logic [1:0] write_head_resp;
   logic [1:0] burst_resp_q;
   logic [1:0] burst_resp;
 
-  assign write_queue_room = (write_count_q != QUEUE_COUNT_W'(QUEUE_DEPTH));
-  assign write_head = write_queue_q[write_head_q];
-  assign write_head_ready = (write_count_q != '0) &&
+  assign write_entry = '{
+      to_tile: write_grant,
+      tag: tag_free,
+      resp: write_now_resp,
+      id: write_burst_q.id,
+      last: (write_burst_q.left == '0)
+  };
+
+  chw_host_axi_channel #(
+      .ENTRY_W($bits(write_entry_t))
+  ) u_write (
+      .clk_host      (clk_host),
+      .rst_host_n    (rst_host_n),
+      .live          (live_q),
+      .addr_id       (s_axi_awid),
+      .addr_addr     (s_axi_awaddr),
+      .addr_len      (s_axi_awlen),
+      .addr_size     (s_axi_awsize),
+      .addr_burst    (s_axi_awburst),
+      .addr_valid    (s_axi_awvalid),
+      .addr_ready    (s_axi_awready),
+      .burst_active  (write_active_q),
+      .burst         (write_burst_q),
+      .beat_wait_done(write_wait_done),
+      .issue         (write_issue),
+      .issue_entry   (write_entry),
+      .queue_room    (write_queue_room),
+      .head_valid    (write_head_valid),
+      .head_entry    (write_head),
+      .pop           (write_pop)
+  );
+
+  assign write_head_ready = write_head_valid &&
       (!write_head.to_tile || tag_done_q[write_head.tag]);
   assign write_head_resp = write_head.to_tile ? tag_resp_q[write_head.tag] : write_head.resp;
   assign burst_resp = (write_head_resp > burst_resp_q) ? write_head_resp : burst_resp_q;
@@ -686,33 +591,9 @@ module chw_host_axi
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
-      write_head_q  <= '0;
-      write_tail_q  <= '0;
-      write_count_q <= '0;
-      burst_resp_q  <= AXI_RESP_OKAY;
-    end else begin
-      if (write_issue) begin
-        write_tail_q <= write_tail_q + 1'b1;
-      end
-      if (write_pop) begin
-        write_head_q <= write_head_q + 1'b1;
-        burst_resp_q <= write_head.last ? AXI_RESP_OKAY : burst_resp;
-      end
-      if (write_issue != write_pop) begin
-        write_count_q <= write_issue ? write_count_q + 1'b1 : write_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_host) begin
-    if (write_issue) begin
-      write_queue_q[write_tail_q] <= '{
-          to_tile: write_grant,
-          tag: tag_free,
-          resp: write_now_resp,
-          id: write_burst_q.id,
-          last: (write_burst_q.left == '0)
-      };
+      burst_resp_q <= AXI_RESP_OKAY;
+    end else if (write_pop) begin
+      burst_resp_q <= write_head.last ? AXI_RESP_OKAY : burst_resp;
     end
   end
 

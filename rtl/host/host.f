@@ -1,3 +1,4 @@
+rtl/host/chw_host_axi_channel.sv
 rtl/host/chw_host_axi.sv
 rtl/host/chw_host_regs.sv
 rtl/host/chw_host_stream_in.sv
