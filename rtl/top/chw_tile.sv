@@ -14,9 +14,9 @@ module chw_tile
     parameter bit LEARNING = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
-    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
+    parameter int unsigned SUM_W = BARRIER_SUM_W,
     localparam int unsigned LINKS = PORTS - 1,
-    localparam int unsigned ERROR_INC_W = 3
+    localparam int unsigned ERROR_INC_W = TILE_ERROR_W
 ) (
     // Mesh clock domain
     input logic clk_mesh,
@@ -97,14 +97,12 @@ module chw_tile
       .rst_n_sync (core_rst_n)
   );
 
-  // Reset state for the array-reset handshake, from a flop so the reset net stays a reset
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      tile_core_in_reset <= 1'b1;
-    end else begin
-      tile_core_in_reset <= 1'b0;
-    end
-  end
+  // Reset state for the array-reset handshake
+  chw_reset_flag u_core_in_reset (
+      .clk  (clk_core),
+      .rst_n(core_rst_n),
+      .flag (tile_core_in_reset)
+  );
 
   // Router ports: L to the network interface, the others to the links
   logic      [PORTS-1:0]           router_in_valid;
