@@ -42,6 +42,12 @@ switch -- $design {
   }
   chw_core {
     set domains [list [list clk_core $core_period clk {*}]]
+    # In the array every input of the core leaves a register of the tile on the same core clock,
+    # or crosses from the mesh clock where hold is not checked, and the array's layout checks hold
+    # at the core's pins through its abstract. The hard block therefore takes its inputs to change
+    # no earlier than 400 ps after the edge, a little less than its own clock tree's latency (about
+    # 480 to 520 ps), so that its hold repair does not pad the inputs and spend the crossings' time.
+    set input_min_delay 400
   }
   chw_tile {
     set domains [list \
