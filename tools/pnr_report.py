@@ -15,6 +15,56 @@ def read_tsv(path):
     return rows
 
 
+# Limits of the final report: the heading of its table, the count line's words and the unit
+LIMITS = (("max slew", "max slew", "transition", "ps"),
+          ("max capacitance", "max cap", "capacitance", "fF"),
+          ("max fanout", "max fanout", "fanout", ""))
+LIMIT_ROW = re.compile(r"^(\S+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \(VIOLATED\)$")
+
+
+def limit_violations(text):
+    """Count and worst pin of each limit in the final report, from its count lines and its table of
+    violators, which must agree; a missing section or a line of the table that does not parse raises."""
+    section = re.search(r"^finish report_check_types -max_slew -max_cap -max_fanout -violators\n-+\n"
+                        r"(.*?)^=+$", text, re.M | re.S)
+    if not section:
+        raise ValueError("the final report has no table of limit violators")
+    rows = {heading: [] for heading, *_ in LIMITS}
+    heading = None
+    pending = ""
+    for line in section.group(1).splitlines():
+        line = line.rstrip()
+        if line in rows:
+            heading = line
+        elif not line.strip() or line.startswith("Pin ") or set(line) == {"-"}:
+            continue
+        elif heading is None:
+            raise ValueError(f"line outside a limit's table in the final report: {line!r}")
+        # A long pin name can take a line of its own, with the figures on the next.
+        elif re.fullmatch(r"\S+", line) and not pending:
+            pending = line
+        else:
+            match = LIMIT_ROW.match(pending + line if pending else line)
+            if not match:
+                raise ValueError(f"unread line in the final report's {heading} table: {line!r}")
+            pending = ""
+            rows[heading].append((float(match[4]), match[1], float(match[3]), float(match[2])))
+    if pending:
+        raise ValueError(f"pin without figures in the final report: {pending!r}")
+
+    results = []
+    for heading, count_words, name, unit in LIMITS:
+        found = re.findall(rf"^{count_words} violation count (\d+)$", text, re.M)
+        if len(found) != 1:
+            raise ValueError(f"the final report has no single '{count_words} violation count'")
+        count = int(found[0])
+        if count != len(rows[heading]):
+            raise ValueError(f"{name} violation count {count} and the {len(rows[heading])} rows of its table "
+                             "disagree")
+        results.append((name, unit, count, min(rows[heading], key=lambda row: row[0]) if count else None))
+    return results
+
+
 def block_line(run):
     misses = []
     block = read_tsv(run / "block.tsv")
@@ -60,6 +110,16 @@ def block_line(run):
     elif drc:
         misses.append(f"router DRC {drc}")
 
+    # Transition, capacitance and fanout limits on the extracted layout
+    limit_text = []
+    for name, unit, count, worst in limit_violations((reports / "6_finish.rpt").read_text()):
+        limit_text.append(f"{name} {count}")
+        if count:
+            _, pin, value, limit = worst
+            unit = f" {unit}" if unit else ""
+            misses.append(f"{count} pins past the {name} limit, worst {pin} at {value:g}{unit} "
+                          f"against {limit:g}{unit}")
+
     # Equivalence of the routed netlist with the RTL
     equivalence = (run / "eq/result.txt").read_text().strip()
     if equivalence != "equivalent":
@@ -74,7 +134,8 @@ def block_line(run):
 
     text = (f"{top} {block['params']}, cells {cells:,}, macros {macros}, area {area:,.0f} um2, "
             f"setup / hold ps {', '.join(slack_text)}, nets {nets - unrouted:,} of {nets:,} routed, "
-            f"DRC {drc}, eqcheck {equivalence} ({eq_seconds} s{cut_text}), flow {block['flow_seconds']} s")
+            f"DRC {drc}, limit violations {' / '.join(limit_text)}, "
+            f"eqcheck {equivalence} ({eq_seconds} s{cut_text}), flow {block['flow_seconds']} s")
     return misses, text
 
 
