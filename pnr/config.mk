@@ -25,6 +25,13 @@ export SETUP_SLACK_MARGIN = 5
 export HOLD_SLACK_MARGIN  = 5
 export POST_CTS_TCL       = $(pnr_config_dir)post_cts.tcl
 
+# Slew and load repair keeps a fifth of each limit in hand, because the extracted wires after
+# routing load a net more than the estimates that the repair works on. The timing repair after the
+# global route adds buffers after the flow's last slew repair, so the hook repairs the limits again.
+export SLEW_MARGIN           = 20
+export CAP_MARGIN            = 20
+export POST_GLOBAL_ROUTE_TCL = $(pnr_config_dir)post_grt.tcl
+
 # Register files on the pin-access grid after macro placement
 export POST_MACRO_PLACE_TCL = $(pnr_config_dir)macro_pins.tcl
 

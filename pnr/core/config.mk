@@ -13,3 +13,5 @@ export PLACE_DENSITY     = 0.60
 
 # The block keeps M7 free, where the array's power stripes cross it and meet the block's M6 pins.
 export MAX_ROUTING_LAYER = M6
+
+export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))output_limits.tcl
