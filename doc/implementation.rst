@@ -43,7 +43,24 @@ by the equivalence checker, with the SRAM macros and the array's four cores
 compared at their pins. ``make pnr PNR_BUILD=learning`` takes the learning
 build's core the same way. The report prints one line a block and fails on a
 missing GDS or abstract, an unplaced instance, an unrouted net, a router
-violation, a negative slack or an equivalence check that does not pass.
+violation, a negative slack, a pin past its maximum transition, capacitance
+or fanout in the flow's final report, or an equivalence check that does not
+pass. For a limit it prints the count and the worst pin.
+
+The flow's slew and load repair keeps 20% of each limit in hand
+(``SLEW_MARGIN`` and ``CAP_MARGIN``), because the extracted wires after
+routing load a net more than the estimates that the repair works on. The
+flow's last slew repair runs before its timing repair after the global route,
+and the buffers that the timing repair adds there were left unchecked, so
+``pnr/post_grt.tcl`` repairs the limits once more after it. Where resizing
+took enough delay from a hold buffer that an end misses the hold margin, it
+repairs hold again and checks the limits of that pass's buffers. It does not
+call the hold repair otherwise, because that repair also pads ends that
+already meet the margin, which lengthens input paths. An output port has no transition limit of its own,
+so the core could leave a small driver on a long wire to its pin, which the
+array then finds past the limit at the pin through the core's abstract. The
+core's outputs therefore take the cells' 320 ps limit in its own run
+(``pnr/core/output_limits.tcl``).
 
 The hard block is the core, not the tile. The core runs on one clock and
 holds 86 SRAM macros and most of the array's cells, while the router, NI and
@@ -61,9 +78,9 @@ and a 43.2 um margin around them, and sets each router's register files in a
 row just below its core, where most of the core's pins lie
 (``pnr/top/macros.tcl``).
 
-Both cores pass and the array does not. The learning build's core keeps six
-pins past the library's maximum transition, which ``make pnr`` does not count,
-and the array has eight. Every figure comes from one run of each block on
+In these runs both cores passed and the array did not. The learning build's
+core kept six pins past the library's maximum transition and the array eight,
+which ``make pnr`` did not count then. Every figure comes from one run of each block on
 2026-12-21 on a shared, loaded machine. The cores ran on the RTL, constraints
 and layout settings of commit d8ab135, and the array on commit f839168, which
 adds the placement of its register files. Area is that of the cells and
@@ -81,6 +98,20 @@ boxes to free inputs of both designs and says so in its report line, and,
 run alone on the routed netlist of the same run, it proved the array equal
 to its RTL in 71 s. The array's run time counts the earlier check, which
 stopped after 1 s.
+
+The learning build's core was then run again on the RTL of commit e36589d,
+with the limit repair and the output limit described above
+(``make pnr PNR_BUILD=learning``, on two
+threads, 39 minutes in all, of which the flow took 1,682 s). It passes with
+no pin past a limit. The worst transition is 290.5 ps against 320 ps, the
+worst load is 5.2 fF inside its limit, and there is no router violation. The
+slacks are +83.8 ps setup and +46.5 ps hold at WC and +1,178.8 ps and
++16.0 ps at BC, and the routed netlist is equal to its RTL (522 s). In that
+run the hook after the global route still called the hold repair when hold
+was met. The repair padded 4,770 buffers onto ends that met it, and the WC
+setup slack was +83.8 ps against +344.8 ps in the earlier run, with the
+worst path an input path through 64 hold buffers. The hook now skips that repair when hold is met, and that version
+has not been run on the learning core.
 
 ``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
 netlist with the routed core in its four core cells) from X in the simulator
