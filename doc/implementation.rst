@@ -113,6 +113,23 @@ setup slack was +83.8 ps against +344.8 ps in the earlier run, with the
 worst path an input path through 64 hold buffers. The hook now skips that repair when hold is met, and that version
 has not been run on the learning core.
 
+The core and the 2x2 array were run with the final settings on the same RTL
+(``make pnr``, on two threads, 1,897 s in all). The core passes (flow 705 s)
+with no pin past a limit, a worst transition of 274.4 ps, slacks of
++233.1 ps setup and +59.2 ps hold at WC and +1,214.1 ps and +10.0 ps at BC,
+no router violation, and a routed netlist equal to its RTL (234 s). The array
+has no pin past a limit either (the least transition slack is 154.8 ps), no
+router violation, hold met at both corners (+54.0 ps at WC, +12.8 ps at BC),
+BC setup of +793.3 ps, and it is equal to its RTL with the seven removed
+register files cut (102 s). It fails WC setup by 352.4 ps at 68 ends, against
+29.7 ps in the earlier run. The failing paths run from NI registers on the
+mesh clock into the cores' input pins under the crossings' maximum delay of
+1,666 ps, where the core's abstract asks for a setup time of 1,605.7 ps at
+``ni_core_req[78]``. Inside the core that input passes 35 hold buffers before
+its register. The core has 7,975 hold buffers against 6,014 in the earlier
+run. Whether the difference comes from the settings of this section or from
+the RTL changes since that run has not been separated.
+
 ``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
 netlist with the routed core in its four core cells) from X in the simulator
 through the directed ``top_multicast`` case, compares it with the model, and
