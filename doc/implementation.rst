@@ -121,8 +121,10 @@ no router violation, and a routed netlist equal to its RTL (234 s). The array
 has no pin past a limit either (the least transition slack is 154.8 ps), no
 router violation, hold met at both corners (+54.0 ps at WC, +12.8 ps at BC),
 BC setup of +793.3 ps, and it is equal to its RTL with the seven removed
-register files cut (102 s). It fails WC setup by 352.4 ps at 68 ends, against
-29.7 ps in the earlier run. The failing paths run from NI registers on the
+register files cut (102 s). The core drives ``core_ni_spike_ready`` from a
+small inverter, and in the array each of the four pins now drives only a
+buffer beside it, about 3.3 fF, at 73 to 74 ps. The array fails WC setup by
+352.4 ps at 68 ends, against 29.7 ps in the earlier run. The failing paths run from NI registers on the
 mesh clock into the cores' input pins under the crossings' maximum delay of
 1,666 ps, where the core's abstract asks for a setup time of 1,605.7 ps at
 ``ni_core_req[78]``. Inside the core that input passes 35 hold buffers before
