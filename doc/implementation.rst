@@ -57,9 +57,9 @@ took enough delay from a hold buffer that an end misses the hold margin, it
 repairs hold again and checks the limits of that pass's buffers. It does not
 call the hold repair otherwise, because that repair also pads ends that
 already meet the margin, which lengthens input paths. An output port has no transition limit of its own,
-so the core could leave a small driver on a long wire to its pin, which the
-array then finds past the limit at the pin through the core's abstract. The
-core's outputs therefore take the cells' 320 ps limit in its own run
+so nothing in the core's run would stop a small driver on a long wire to its
+pin, which the array would find past the limit through the core's abstract.
+The core's outputs therefore take the cells' 320 ps limit in its own run
 (``pnr/core/output_limits.tcl``).
 
 The hard block is the core, not the tile. The core runs on one clock and
