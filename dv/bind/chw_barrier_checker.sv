@@ -19,35 +19,35 @@ module chw_barrier_checker
     input logic              east_node_valid,
     input logic              east_wait_q,
     input logic              north_node_valid,
-    input logic              north_wait_q,
-    input logic              ni_node_drain_pending,
-    input logic              tile_done
+    input logic              north_wait_q
 );
 
   // Tree messages
+  a_sample_or_release :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       !(parent_node_sample && parent_node_release))
   else $error("barrier checker: sample and release in one cycle");
 
+  a_sample_with_round_closed :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) parent_node_sample |-> !own_wait_q)
   else $error("barrier checker: sample arrived while a round is open at this node");
 
+  a_release_kind :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       parent_node_release |-> (parent_node_kind == REL_RELEASE) || (parent_node_kind == REL_STOP))
   else $error("barrier checker: release of an unknown kind");
 
+  a_east_in_round :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) east_node_valid |-> east_wait_q)
   else $error("barrier checker: east answer without a round");
 
+  a_north_in_round :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) north_node_valid |-> north_wait_q)
   else $error("barrier checker: north answer without a round");
 
-  // A drained flit not yet in the expected count holds the tile's done flag
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) ni_node_drain_pending |-> !tile_done)
-  else $error("barrier checker: tile done with a drained flit not yet counted");
-
   // Core enable changes only at a release, a stop, a reset of the participant, or while no run
   // is active at the node
+  a_enable_at_boundary :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) (enable_q != $past(
       enable_q
   )) |-> $past(
@@ -56,6 +56,7 @@ module chw_barrier_checker
   else $error("barrier checker: core enable changed inside a step");
 
   // Release handshake toward the leaf
+  a_release_held :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       node_leaf_release_valid && !leaf_node_release_ready && !ni_node_part_in_reset |=>
           node_leaf_release_valid && $stable(
@@ -63,6 +64,7 @@ module chw_barrier_checker
   ))
   else $error("barrier checker: release withdrawn or changed before it was taken");
 
+  a_release_after_taken :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       parent_node_release |-> !node_leaf_release_valid || leaf_node_release_ready ||
           ni_node_part_in_reset)

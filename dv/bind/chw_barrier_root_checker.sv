@@ -37,43 +37,52 @@ module chw_barrier_root_checker
     input logic                             timeout_q
 );
 
+  a_sample_or_release :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       !(root_node_sample && root_node_release))
   else $error("root checker: sample and release in one cycle");
 
+  a_tile_in_round :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       tile_root_valid |-> round_busy_q && !tile_seen_q)
   else $error("root checker: answer of tile (0,0) outside a round");
 
+  a_host_in_round :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       host_root_valid |-> round_busy_q && !host_seen_q)
   else $error("root checker: answer of the host outside a round");
 
+  a_sample_in_run :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) root_node_sample |-> $past(
       running_q
   ))
   else $error("root checker: sample while no run is active");
 
   // Each release names the step after the last one, and a stop names the last one
+  a_release_next_step :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       root_node_release && root_node_kind == REL_RELEASE |-> root_node_step == $past(
       step_q
   ) + 1'b1)
   else $error("root checker: release does not name the next step");
 
+  a_stop_last_step :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       root_node_release && root_node_kind == REL_STOP |-> root_node_step == step_q && !running_q)
   else $error("root checker: stop does not name the last step");
 
   // Step counts registered ahead are current when a release uses them
+  a_step_next :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       send_release |-> step_next == step_q + 1'b1)
   else $error("root checker: next step %0d is not step %0d plus one", step_next, step_q);
 
+  a_steps_left_current :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       step_close |-> (steps_less == steps_left_q - 1'b1) && (steps_none == (steps_left_q == '0)))
   else $error("root checker: steps left less one, or none left, is stale at a close");
 
+  a_run_start_current :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       run_start |-> (host_root_cmd_value != '0) && (command_less == host_root_cmd_value - 1'b1))
   else $error("root checker: run started from a stale command value");
@@ -102,10 +111,12 @@ module chw_barrier_root_checker
     end
   end
 
+  a_watchdog_count :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       watchdog_count == reference_count_q)
   else $error("root checker: watchdog count %0d, expected %0d", watchdog_count, reference_count_q);
 
+  a_watchdog_timeout :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) timeout_q == reference_timeout_q)
   else
     $error(
@@ -116,6 +127,7 @@ module chw_barrier_root_checker
     );
 
   // Status handshake
+  a_status_held :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       root_host_status_valid && !host_root_status_ready |=> root_host_status_valid &&
           $stable(

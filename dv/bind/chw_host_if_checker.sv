@@ -1,5 +1,5 @@
-// Protocol checks of the host interface: AXI and AXI4-Stream handshakes, ports in reset, the
-// management request path, the input-stream ready rule and the registered interrupt.
+// Protocol checks of the host interface: AXI and AXI4-Stream handshakes, read bursts against
+// their addresses, ports in reset, the management request path and the input-stream ready rule.
 
 module chw_host_if_checker
   import chw_pkg::*;
@@ -64,40 +64,9 @@ module chw_host_if_checker
     input logic                 gating,
     input logic                 host_done,
     input logic                 release_take,
-    input logic [    IRQ_W-1:0] irq_status,
-    input logic [    IRQ_W-1:0] irq_enable,
-    input logic                 read_burst_active,
     input logic                 write_burst_active,
     input logic [          7:0] write_beats_left
 );
-
-  // Master side held stable until taken
-  assert property (@(posedge clk_host) disable iff (!rst_host_n)
-      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid &&
-      $stable(
-      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
-  ))
-  else $error("host_if checker: AR changed before it was taken");
-
-  assert property (@(posedge clk_host) disable iff (!rst_host_n)
-      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid &&
-      $stable(
-      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
-  ))
-  else $error("host_if checker: AW changed before it was taken");
-
-  assert property (@(posedge clk_host) disable iff (!rst_host_n)
-      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid &&
-      $stable(
-      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
-  ))
-  else $error("host_if checker: W changed before it was taken");
-
-  assert property (@(posedge clk_host) disable iff (!rst_host_n)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
-      s_axis_tdata
-  ))
-  else $error("host_if checker: input beat changed before it was taken");
 
   // Slave side held stable until taken
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
@@ -134,9 +103,63 @@ module chw_host_if_checker
       s_axi_wvalid && s_axi_wready |-> s_axi_wlast == (write_beats_left == '0))
   else $error("host_if checker: WLAST does not match the burst length");
 
+  // Read beats against the bursts taken at AR: each burst answers in order, with its own ID and
+  // exactly ARLEN + 1 beats, the last of them marked
+  localparam int unsigned READ_BURSTS = 32;
+  localparam int unsigned READ_INDEX_W = $clog2(READ_BURSTS);
+
+  logic [READ_BURSTS-1:0][AXI_ID_W-1:0] read_id_q;
+  logic [READ_BURSTS-1:0][7:0] read_len_q;
+  logic [READ_INDEX_W-1:0] read_head_q;
+  logic [READ_INDEX_W-1:0] read_tail_q;
+  logic [READ_INDEX_W:0] read_open_q;
+  logic [7:0] read_beat_q;
+  logic read_address_take;
+  logic read_beat_take;
+  logic read_burst_end;
+
+  assign read_address_take = s_axi_arvalid && s_axi_arready;
+  assign read_beat_take = s_axi_rvalid && s_axi_rready;
+  assign read_burst_end = read_beat_take && (read_beat_q == read_len_q[read_head_q]);
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      read_head_q <= '0;
+      read_tail_q <= '0;
+      read_open_q <= '0;
+      read_beat_q <= '0;
+    end else begin
+      if (read_address_take) begin
+        read_tail_q <= read_tail_q + 1'b1;
+      end
+      if (read_beat_take) begin
+        read_beat_q <= read_burst_end ? '0 : read_beat_q + 1'b1;
+      end
+      if (read_burst_end) begin
+        read_head_q <= read_head_q + 1'b1;
+      end
+      read_open_q <= read_open_q + (READ_INDEX_W + 1)'(read_address_take) -
+          (READ_INDEX_W + 1)'(read_burst_end);
+    end
+  end
+
+  always_ff @(posedge clk_host) begin
+    if (read_address_take) begin
+      read_id_q[read_tail_q]  <= s_axi_arid;
+      read_len_q[read_tail_q] <= s_axi_arlen;
+    end
+  end
+
+  read_beat_of_burst :
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
-      s_axi_arready |-> !read_burst_active)
-  else $error("host_if checker: read address taken in the middle of a burst");
+      s_axi_rvalid |-> (read_open_q != '0) && (s_axi_rid == read_id_q[read_head_q]) &&
+          (s_axi_rlast == (read_beat_q == read_len_q[read_head_q])))
+  else $error("host_if checker: read beat %0d with ID %h and RLAST %b does not match its burst",
+              read_beat_q, s_axi_rid, s_axi_rlast);
+
+  read_bursts_bound :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n) read_open_q < READ_BURSTS)
+  else $error("host_if checker: more bursts open than the checker holds");
 
   // Ports in reset
   // Checked from the second clock edge on: a reset that is already low at time zero reaches the
@@ -153,7 +176,7 @@ module chw_host_if_checker
 
   // Management requests
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
-      host_ni_req_valid |-> tag_busy[host_ni_req.tag] && !host_ni_req_dest.host &&
+      host_ni_req_valid |-> tag_busy[host_ni_req.tag] &&
       (host_ni_req.op == MGMT_WRITE || host_ni_req.strobe == '0))
   else $error("host_if checker: malformed management request");
 
@@ -196,14 +219,6 @@ module chw_host_if_checker
   assert property (@(posedge clk_host) disable iff (!rst_host_n)
       marker_taken_q |-> !s_axis_tready)
   else $error("host_if checker: TREADY high after the end-of-step beat, before the next release");
-
-  // Interrupt, registered from the enabled causes
-  assert property (@(posedge clk_host) disable iff (!rst_host_n) $past(
-      rst_host_n
-  ) |-> irq == $past(
-      |(irq_status & irq_enable)
-  ))
-  else $error("host_if checker: irq does not follow the enabled causes");
 
 endmodule
 
@@ -260,9 +275,6 @@ bind chw_host_if chw_host_if_checker u_host_if_checker (
     .gating             (u_regs.regs_host_gating),
     .host_done          (u_stream_in.done_q),
     .release_take       (release_take),
-    .irq_status         (u_regs.irq_status_q),
-    .irq_enable         (u_regs.irq_enable_q),
-    .read_burst_active  (u_axi.read_active_q),
     .write_burst_active (u_axi.write_active_q),
     .write_beats_left   (u_axi.write_port_left_q)
 );

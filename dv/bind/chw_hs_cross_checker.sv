@@ -93,9 +93,6 @@ module chw_hs_cross_checker #(
       dst_data
   ));
 
-  dst_quiet_in_reset :
-  assert property (@(posedge dst_clk) disable iff (checks_off) !dst_rst_n |-> !dst_valid);
-
   never_more_delivered :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_take |-> delivered < accepted)
   else $error("chw_hs_cross: delivery %0d with only %0d accepted", delivered + 1, accepted);

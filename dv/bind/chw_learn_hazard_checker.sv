@@ -4,7 +4,7 @@
 module chw_learn_hazard_checker
   import chw_pkg::*;
 #(
-    localparam int unsigned PENDING = EPOCH_MAX + 9
+    parameter int unsigned PENDING = 1
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -69,7 +69,9 @@ module chw_learn_hazard_checker
 
 endmodule
 
-bind chw_learning_engine chw_learn_hazard_checker u_chw_learn_hazard_checker (
+bind chw_learning_engine chw_learn_hazard_checker #(
+    .PENDING($bits(u_sweep.pending_valid))
+) u_chw_learn_hazard_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .learn_syn_sweep       (learn_syn_sweep),

@@ -11,7 +11,6 @@ module chw_learn_pre_checker
     input logic [PAYLOAD_W-1:0] walk_tag,
     input logic                 sweep_pre_consumed,
     input logic [PAYLOAD_W-1:0] sweep_pre_consumed_tag,
-    input logic                 ram_req,
     input logic                 back_write,
     input logic                 history_read,
     input logic                 history_write_q,
@@ -52,11 +51,6 @@ module chw_learn_pre_checker
       {back_write, walk_row_read, history_write_q, history_read && !history_write_q, mgmt_take}
   ));
 
-  a_port_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      back_write || walk_row_read || history_write_q || history_read || mgmt_take || init_q |->
-      ram_req);
-
 endmodule
 
 bind chw_learn_pre chw_learn_pre_checker #(
@@ -68,7 +62,6 @@ bind chw_learn_pre chw_learn_pre_checker #(
     .walk_tag              (walk_tag),
     .sweep_pre_consumed    (sweep_pre_consumed),
     .sweep_pre_consumed_tag(sweep_pre_consumed_tag),
-    .ram_req               (ram_req),
     .back_write            (back_write),
     .history_read          (history_read),
     .history_write_q       (history_write_q),

@@ -10,10 +10,8 @@ module chw_lif_lane_checker
     input chw_neuron_state_t lane_lanes_state,
     input logic lane_lanes_fire,
     input logic [PAYLOAD_W-1:0] lane_lanes_payload,
-    input logic valid_s6,
-    input logic fire_s6,
-    input logic refractory_s6,
-    input logic [REFRACT_W-1:0] refractory_next_s6
+    input chw_neuron_state_t lanes_lane_state,
+    input chw_profile_t [PROFILES-1:0] lanes_lane_profiles
 );
 
   localparam int unsigned LATENCY = 6;
@@ -28,14 +26,33 @@ module chw_lif_lane_checker
   ))
   else $error("lane result without a state");
 
+  // Refractory count from the state and profile that entered the lane
+  logic [LATENCY-1:0][REFRACT_W-1:0] refractory_in_q;
+  logic [LATENCY-1:0][REFRACT_W-1:0] period_in_q;
+  logic [REFRACT_W-1:0] refractory_in;
+  logic [REFRACT_W-1:0] period_in;
+
+  always_ff @(posedge clk) begin
+    refractory_in_q <= {refractory_in_q[LATENCY-2:0], lanes_lane_state.refractory};
+    period_in_q <= {
+      period_in_q[LATENCY-2:0], lanes_lane_profiles[lanes_lane_state.profile].lo.refractory_period
+    };
+  end
+
+  assign refractory_in = refractory_in_q[LATENCY-1];
+  assign period_in = period_in_q[LATENCY-1];
+
   a_refractory_no_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) (valid_s6 && refractory_s6) |-> !fire_s6)
-  else $error("a refractory neuron fired");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_lanes_valid && (refractory_in != '0) |->
+        !lane_lanes_fire && (lane_lanes_state.refractory == refractory_in - 1'b1))
+  else $error("a refractory neuron fired or its count did not step down");
 
   a_refractory_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_s6 && !refractory_s6 && !fire_s6) |-> (refractory_next_s6 == '0))
-  else $error("refractory counter loaded without a spike");
+    lane_lanes_valid && (refractory_in == '0) |->
+        (lane_lanes_state.refractory == (lane_lanes_fire ? period_in : '0)))
+  else $error("refractory count %0d after a neuron out of refractory", lane_lanes_state.refractory);
 
   a_payload_range :
   assert property (@(posedge clk) disable iff (!rst_n)

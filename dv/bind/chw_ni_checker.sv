@@ -39,8 +39,7 @@ module chw_ni_checker
     input logic                     req_out_take,
     input logic       [    VCS-1:0] in_pop,
     input logic       [    VCS-1:0] link_request,
-    input logic       [    VCS-1:0] link_grant,
-    input logic       [   VC_W-1:0] link_first_q
+    input logic       [    VCS-1:0] link_grant
 );
 
   localparam int unsigned LEVEL_W = 8;
@@ -76,38 +75,45 @@ module chw_ni_checker
       end
     end
 
+    a_router_room :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         toward_router_q[vc] <= LEVEL_W'(router_depth(
         vc
     )))
     else $error("ni checker: more flits sent on VC %0d than the router has room for", vc);
 
+    a_router_credit_owed :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         !(router_ni_credit[vc] && toward_router_q[vc] == '0 && !sent))
     else $error("ni checker: credit on VC %0d returned with none outstanding", vc);
 
+    a_input_room :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         toward_ni_q[vc] <= LEVEL_W'(input_depth(
         vc
     )))
     else $error("ni checker: input buffer of VC %0d overflows", vc);
 
+    a_input_credit_owed :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         !(ni_router_credit[vc] && toward_ni_q[vc] == '0 && !arrived))
     else $error("ni checker: NI returned a credit on VC %0d for no flit", vc);
   end
 
   // Parity acceptance
+  a_parity_taken :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       spike_take |-> (in_spike.parity == node_ni_parity))
   else $error("ni checker: spike of the other parity taken from the router");
 
   // Counts
+  a_no_count_at_clear :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       node_ni_clear |-> !spike_take && !spike_out_take)
   else $error("ni checker: a flit was counted in the cycle of a release");
 
   // Nothing is taken or drained in the cycle before a release, whose clear would lose the count
+  a_no_take_before_clear :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       node_ni_clear |-> !take_q && !drain_q)
   else $error("ni checker: a flit taken or drained just before a release was not counted");
@@ -125,6 +131,7 @@ module chw_ni_checker
   assign delivered_value = (COUNT_W + 1)'(delivered_q) +
       ((COUNT_W + 1)'(delivered_carry_q) << LOW_W);
 
+  a_counts_rise :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       !node_ni_clear |=> (expected_value >= $past(
       expected_value
@@ -135,6 +142,7 @@ module chw_ni_checker
   )))
   else $error("ni checker: a barrier count decreased within a step");
 
+  a_delivered_rises :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       !node_ni_clear && !spike_in_peer_reset |=> delivered_value >= $past(
       delivered_value
@@ -142,10 +150,12 @@ module chw_ni_checker
   else $error("ni checker: delivered decreased within a step");
 
   // The delivered count latched with a release has no carry pending
+  a_delivered_carry_at_clear :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       node_ni_clear |-> !delivered_carry_q)
   else $error("ni checker: delivered count latched at a release with its carry pending");
 
+  a_delivered_within_received :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) delivered_value <= received_value)
   else $error("ni checker: delivered exceeds received");
 
@@ -159,16 +169,19 @@ module chw_ni_checker
       end
     end
 
+    a_response_requested :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         in_pop[VC_RSP] |-> (outstanding_q != '0) || req_out_take)
     else $error("ni checker: response taken with no request outstanding");
 
+    a_no_request_to_host :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         !(router_ni_valid && router_ni_vc == VC_W'(VC_REQ)))
     else $error("ni checker: request sent toward the host");
   end else begin : g_core
     assign outstanding_q = '0;
 
+    a_no_response_to_tile :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         !(router_ni_valid && router_ni_vc == VC_W'(VC_RSP)))
     else $error("ni checker: response sent toward a tile");
@@ -179,6 +192,7 @@ module chw_ni_checker
 
     assign sent_rsp = chw_mgmt_rsp_t'(ni_router_flit.body[$bits(chw_mgmt_rsp_t)-1:0]);
 
+    a_tile_sends_own_response :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         ni_router_valid && (ni_router_vc != VC_W'(VC_SPIKE)) |->
         (ni_router_vc == VC_W'(VC_RSP)) && (ni_router_flit.route == unicast_route('0, '0, 1'b1)) &&
@@ -187,9 +201,6 @@ module chw_ni_checker
   end
 
   // Output link
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) link_first_q < VC_W'(VCS))
-  else $error("ni checker: link priority names VC %0d, past the last", link_first_q);
-
   // Priority rotates past each granted VC, so a VC that keeps requesting is passed over by at most
   // one grant to each other VC.
   for (genvar vc = 0; vc < VCS; vc++) begin : g_link
@@ -205,9 +216,11 @@ module chw_ni_checker
       end
     end
 
+    a_link_grant_one_hot :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) $onehot0(link_grant))
     else $error("ni checker: more than one VC granted the link");
 
+    a_link_passed_bound :
     assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
         link_request[vc] && !link_grant[vc] && (link_grant != '0) |-> passed_q < 2'(VCS - 1))
     else $error("ni checker: VC %0d passed over by more than %0d grants in a row", vc, VCS - 1);

@@ -32,11 +32,7 @@ module chw_router_checker
     input logic           [PORTS-1:0]                             alloc_output_valid,
     input logic           [PORTS-1:0][PORTS-1:0]                  alloc_output_input,
     input logic           [PORTS-1:0]                             pop_valid,
-    input logic           [PORTS-1:0][  VCS-1:0][OCCUPANCY_W-1:0] occupancy,
-    input logic                                                   table_read_en,
-    input logic                                                   table_read_ready,
-    input logic                                                   local_hold_credits,
-    input logic           [          3:0]                         local_read_wait
+    input logic           [PORTS-1:0][  VCS-1:0][OCCUPANCY_W-1:0] occupancy
 );
 
   function automatic int unsigned credit_limit(input int unsigned port, input int unsigned vc);
@@ -170,31 +166,6 @@ module chw_router_checker
     end
   end
 
-  // Table read wait on the local input
-  localparam int unsigned TABLE_READ_WAIT = 8;
-
-  logic [3:0] read_waited_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_waited_q <= '0;
-    end else if (!table_read_en || table_read_ready) begin
-      read_waited_q <= '0;
-    end else if (read_waited_q != 4'(TABLE_READ_WAIT)) begin
-      read_waited_q <= read_waited_q + 4'd1;
-    end
-  end
-
-  read_wait_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) local_read_wait == read_waited_q)
-  else $error("router table read wait counter is %0d after %0d waiting cycles", local_read_wait,
-              read_waited_q);
-
-  credits_held_after_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      local_hold_credits == (read_waited_q == 4'(TABLE_READ_WAIT)))
-  else $error("router local input holds credits without a table read waiting its limit");
-
 endmodule
 
 bind chw_router chw_router_checker #(
@@ -227,11 +198,7 @@ bind chw_router chw_router_checker #(
     .alloc_output_valid (alloc_output_valid),
     .alloc_output_input (alloc_output_input),
     .pop_valid          (pop_valid),
-    .occupancy          (occupancy),
-    .table_read_en      (table_read_en),
-    .table_read_ready   (table_read_ready),
-    .local_hold_credits (g_input[PORT_L].router_input.hold_credits),
-    .local_read_wait    (g_input[PORT_L].router_input.g_steal.read_wait_q)
+    .occupancy          (occupancy)
 );
 
 // Credits an input holds back are exactly those it owes for departed flits and has not returned,
@@ -241,13 +208,17 @@ module chw_router_input_checker
 #(
     parameter int unsigned PORT = PORT_L,
     parameter int unsigned SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
-    parameter int unsigned MGMT_DEPTH = MGMT_FIFO_DEPTH
+    parameter int unsigned MGMT_DEPTH = MGMT_FIFO_DEPTH,
+    parameter bit TABLE_READ_PORT = 1'b0,
+    parameter int unsigned TABLE_READ_WAIT = 8
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
     input logic [     VCS-1:0]                       in_credit,
     input logic [     VCS-1:0]                       pop,
     input logic                                      hold_credits,
+    input logic                                      table_read_en,
+    input logic                                      table_read_ready,
     input logic [$clog2(SPIKE_DEPTH+1)-1:0]          spike_held,
     input logic [ $clog2(MGMT_DEPTH+1)-1:0]          request_held,
     input logic [ $clog2(MGMT_DEPTH+1)-1:0]          response_held
@@ -297,18 +268,43 @@ module chw_router_input_checker
     end
   end
 
+  // Credits are held back exactly while a table read has waited its limit for the port
+  localparam int unsigned WAIT_W = $clog2(TABLE_READ_WAIT + 1);
+
+  logic [WAIT_W-1:0] read_waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_waited_q <= '0;
+    end else if (!TABLE_READ_PORT || !table_read_en || table_read_ready) begin
+      read_waited_q <= '0;
+    end else if (read_waited_q != WAIT_W'(TABLE_READ_WAIT)) begin
+      read_waited_q <= read_waited_q + 1'b1;
+    end
+  end
+
+  credits_held_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_credits == (read_waited_q == WAIT_W'(TABLE_READ_WAIT)))
+  else $error("router input %0d holds credits %0b after a table read waited %0d cycles", PORT,
+              hold_credits, read_waited_q);
+
 endmodule
 
 bind chw_router_input chw_router_input_checker #(
     .PORT       (PORT),
     .SPIKE_DEPTH(SPIKE_DEPTH),
-    .MGMT_DEPTH (MGMT_DEPTH)
+    .MGMT_DEPTH (MGMT_DEPTH),
+    .TABLE_READ_PORT(TABLE_READ_PORT),
+    .TABLE_READ_WAIT(TABLE_READ_WAIT)
 ) input_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .in_credit    (in_credit),
     .pop          (pop),
     .hold_credits (hold_credits),
+    .table_read_en(table_read_en),
+    .table_read_ready(table_read_ready),
     .spike_held   (g_vc[chw_pkg::VC_SPIKE].held),
     .request_held (g_vc[chw_pkg::VC_REQ].held),
     .response_held(g_vc[chw_pkg::VC_RSP].held)

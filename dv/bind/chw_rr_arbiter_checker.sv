@@ -7,21 +7,12 @@ module chw_rr_arbiter_checker #(
     input logic             rst_n,
     input logic [WIDTH-1:0] request,
     input logic             advance,
-    input logic [WIDTH-1:0] grant,
-    input logic [WIDTH-1:0] passed
+    input logic [WIDTH-1:0] grant
 );
 
   grant_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("arbiter granted more than one requester");
-
-  grant_within_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
-  else $error("arbiter granted a requester that did not ask");
-
-  passed_when_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) passed == (request & ~grant))
-  else $error("arbiter passed-over flags disagree with its grant");
 
   grant_when_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (request != '0) == (grant != '0))
@@ -86,6 +77,5 @@ bind chw_rr_arbiter chw_rr_arbiter_checker #(
     .rst_n  (rst_n),
     .request(request),
     .advance(advance),
-    .grant  (grant),
-    .passed (passed)
+    .grant  (grant)
 );

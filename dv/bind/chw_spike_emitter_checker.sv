@@ -117,9 +117,23 @@ module chw_spike_emitter_checker
       (core_ni_spike.route.mcast || (core_ni_spike.dcount == DCOUNT_W'(1))))
   else $error("flit with a bad destination count");
 
+  // No flit of a step cut by a mesh reset is offered, from the reset until the next step starts
+  logic mesh_reset_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mesh_reset_seen_q <= 1'b0;
+    end else if (ni_core_mesh_in_reset) begin
+      mesh_reset_seen_q <= 1'b1;
+    end else if (seq_lane_start) begin
+      mesh_reset_seen_q <= 1'b0;
+    end
+  end
+
   a_flit_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ni_core_mesh_in_reset |-> !core_ni_spike_valid)
-  else $error("flit offered while the mesh side is in reset");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ni_core_mesh_in_reset || mesh_reset_seen_q |-> !core_ni_spike_valid)
+  else $error("flit of a step cut by a mesh reset offered before the next step");
 
   // Completion
   a_done_drained :

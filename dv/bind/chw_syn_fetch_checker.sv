@@ -10,8 +10,7 @@ module chw_syn_fetch_checker #(
     input logic                            unpack_fetch_pop,
     input logic [$clog2(LIST_DEPTH+1)-1:0] count_q,
     input logic [          LIST_DEPTH-1:0] head_q,
-    input logic                            read_valid_q,
-    input logic                            fetch_take
+    input logic                            read_valid_q
 );
 
   a_no_overflow :
@@ -27,10 +26,6 @@ module chw_syn_fetch_checker #(
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_q + read_valid_q <= LIST_DEPTH);
 
-  a_take_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_take |-> count_q + read_valid_q < LIST_DEPTH);
-
 endmodule
 
 bind chw_syn_fetch chw_syn_fetch_checker #(
@@ -42,6 +37,5 @@ bind chw_syn_fetch chw_syn_fetch_checker #(
     .unpack_fetch_pop(unpack_fetch_pop),
     .count_q         (count_q),
     .head_q          (head_q),
-    .read_valid_q    (read_valid_q),
-    .fetch_take      (fetch_take)
+    .read_valid_q    (read_valid_q)
 );

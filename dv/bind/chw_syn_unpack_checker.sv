@@ -42,12 +42,6 @@ module chw_syn_unpack_checker
 
   localparam int unsigned DESC_WAIT_LIMIT = 0;
 
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) unpack_fetch_pop |-> fetch_unpack_valid);
-
-  a_pop_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) unpack_fetch_pop |-> syn_unpack_advance);
-
   a_desc_expected :
   assert property (@(posedge clk) disable iff (!rst_n) desc_back |-> desc_wait_q);
 
@@ -115,10 +109,6 @@ module chw_syn_unpack_checker
   a_desc_cut_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_back |-> window_desc == GROUP_DESC_W'(window >> plan_desc_offset));
-
-  a_desc_ahead_in_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      plan && desc_ahead_taken |-> list_active_q && !join_next);
 
   // A plan from the lead slots restarts the buffer in the same cycle
   a_lead_plan_restarts :

@@ -2,7 +2,9 @@
 
 module chw_synapse_checker
   import chw_pkg::*;
-(
+#(
+    localparam int unsigned TAKEN_W = $clog2(UNPACK_WIDTH + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,7 +22,7 @@ module chw_synapse_checker
 
     input logic           [UNPACK_WIDTH-1:0] syn_acc_valid,
     input chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
-    input logic           [             2:0] acc_syn_taken,
+    input logic           [       TAKEN_W-1:0] acc_syn_taken,
 
     input logic                       mgmt_synapse_valid,
     input logic                       mgmt_synapse_write,
@@ -40,18 +42,18 @@ module chw_synapse_checker
   localparam int unsigned MGMT_WAIT_LIMIT = 16;
 
   // Event stream
-  logic [2:0] valid_count;
+  logic [TAKEN_W-1:0] valid_count;
   logic prefix_ok;
 
   always_comb begin
     valid_count = '0;
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
-      valid_count = valid_count + 3'(syn_acc_valid[k]);
+      valid_count = valid_count + TAKEN_W'(syn_acc_valid[k]);
     end
   end
 
-  assign prefix_ok = (syn_acc_valid == 4'b0000) || (syn_acc_valid == 4'b0001) ||
-      (syn_acc_valid == 4'b0011) || (syn_acc_valid == 4'b0111) || (syn_acc_valid == 4'b1111);
+  // Lanes 0 up to some lane, so one more than the flags carries into the lane above the last
+  assign prefix_ok = ((syn_acc_valid + 1'b1) & syn_acc_valid) == '0;
 
   a_valid_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) prefix_ok)
@@ -65,8 +67,8 @@ module chw_synapse_checker
   assert property (@(posedge clk) disable iff (!rst_n) (syn_acc_valid != '0) |-> active_q);
 
   // Untaken events come back first and in order
-  logic [2:0] left_q;
-  logic [2:0] taken_q;
+  logic [TAKEN_W-1:0] left_q;
+  logic [TAKEN_W-1:0] taken_q;
   chw_syn_event_t [UNPACK_WIDTH-1:0] event_q;
   logic replay_ok;
 
@@ -87,8 +89,8 @@ module chw_synapse_checker
   always_comb begin
     replay_ok = 1'b1;
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
-      if (3'(k) < left_q) begin
-        replay_ok = replay_ok && syn_acc_valid[k] && (syn_acc_event[k] == event_q[3'(k)+taken_q]);
+      if (TAKEN_W'(k) < left_q) begin
+        replay_ok = replay_ok && syn_acc_valid[k] && (syn_acc_event[k] == event_q[TAKEN_W'(k)+taken_q]);
       end
     end
   end

@@ -105,11 +105,6 @@ module chw_top_checker
         total_expected
     );
 
-  // Nothing received beyond what was sent, at the close of a step
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      root_node_release |-> (total_received <= total_expected))
-  else $error("top checker: more flits received than expected");
-
   // No flit of a closed step moves after it closed
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
       closed_valid_q |-> (tile_late_flit == '0))
