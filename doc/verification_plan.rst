@@ -287,7 +287,8 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - exists
    * - ``neuron_lanes``
      - Lanes and emitter against the testbench's LIF model: random states and
-       profiles, every reset mode, graded and binary, a core reset in mid-step
+       profiles, every reset mode, graded and binary, a core reset in mid-step,
+       and window reads made while the update runs, which wait for their ports
        (``FIGURE neuron_update_cycles``, target <= 140).
      - Neuron lanes, update target
      - exists
@@ -1141,6 +1142,8 @@ barrier                       a round with unequal sums, a round with changed su
 AXI                           each burst type, each size, partial strobes, 8 outstanding, DECERR, SLVERR
 streams                       TREADY low after marker with a beat waiting, output backpressure, step with no output spikes
 run control                   stop in mid-step, run refused, array reset during traffic
+request wait                  a state, a profile and a payload read waiting for its port during an update
+learning configuration        changed by management between phases
 ============================  =======================================================
 
 
@@ -1344,6 +1347,21 @@ points were hit. The table below gives where each group is collected.
        the three lead slot points by ``syn_bench_sparse``, and none by
        ``syn_bench``, whose lists start where the one before ends and have
        one group each.
+   * - request wait
+     - Cover properties of the neuron lanes' checker (``c_request_wait_state``,
+       ``c_request_wait_profile`` and ``c_request_wait_payload``), for a
+       management request held while the update or the emitter has its
+       port. In every step without a mesh reset or an axon table probe, the
+       neuron lane tests read a state word, a profile word and a payload word
+       while the update runs, and compare each with the model. The profile
+       and payload points count in the profile and payload groups as well,
+       because their labels hold those names. Verilator runs of
+       ``neuron_lanes`` and ``neuron_lanes_learning`` hit all three.
+   * - learning configuration
+     - A cover property of the management engine's checker
+       (``c_learning_configuration_changed``), for a management write that
+       changes the learning configuration. Verilator runs of
+       ``learn_sweep_mgmt`` and ``core_learning_off`` hit it.
 
 Mutants
 =======

@@ -2,10 +2,15 @@
 
 module chw_core_seq_checker
   import chw_pkg::*;
-(
+#(
+    parameter int unsigned STATE_W = 3,
+    parameter logic [STATE_W-1:0] IDLE = '0,
+    parameter logic [STATE_W-1:0] INTEGRATE = '0,
+    parameter logic [STATE_W-1:0] UPDATE = '0
+) (
     input logic                        clk,
     input logic                        rst_n,
-    input logic          [        2:0] state_q,
+    input logic          [STATE_W-1:0] state_q,
     input logic                        leaf_core_release_valid,
     input chw_release_t                leaf_core_release,
     input logic                        core_leaf_release_ready,
@@ -25,10 +30,6 @@ module chw_core_seq_checker
     input logic                        update_end
 );
 
-  localparam logic [2:0] IDLE = 3'd0;
-  localparam logic [2:0] INTEGRATE = 3'd2;
-  localparam logic [2:0] UPDATE = 3'd4;
-
   // verilog_format: off
   // Release crossing holds its offer
   a_release_held :
@@ -36,6 +37,10 @@ module chw_core_seq_checker
       leaf_core_release_valid && !core_leaf_release_ready |=>
       leaf_core_release_valid && $stable(leaf_core_release))
   else $error("release withdrawn or changed before it was taken");
+
+  c_release_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      leaf_core_release_valid && !core_leaf_release_ready);
 
   a_release_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,7 +111,12 @@ module chw_core_seq_checker
 
 endmodule
 
-bind chw_core_seq chw_core_seq_checker u_chw_core_seq_checker (
+bind chw_core_seq chw_core_seq_checker #(
+    .STATE_W  ($bits(seq_state_e)),
+    .IDLE     (SEQ_IDLE),
+    .INTEGRATE(SEQ_INTEGRATE),
+    .UPDATE   (SEQ_UPDATE)
+) u_chw_core_seq_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .state_q                (state_q),

@@ -123,6 +123,9 @@ module chw_mgmt_engine_checker
       $changed(mgmt_learn_config) |-> $past(mgmt_seq_hold && !seq_mgmt_active))
   else $error("learning configuration changed during a phase");
 
+  c_learning_configuration_changed :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(mgmt_learn_config));
+
   a_init_between_phases :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mgmt_acc_init || mgmt_inbox_clear) |-> mgmt_seq_hold && !seq_mgmt_active);
@@ -151,7 +154,10 @@ module chw_mgmt_engine_checker
 
 endmodule
 
-bind chw_mgmt_engine chw_mgmt_engine_checker u_chw_mgmt_engine_checker (
+bind chw_mgmt_engine chw_mgmt_engine_checker #(
+    .UNITS   (UNITS),
+    .OFFSET_W(OFFSET_W)
+) u_chw_mgmt_engine_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .ni_core_req_valid    (ni_core_req_valid),

@@ -108,6 +108,15 @@ module chw_neuron_lanes_checker
   ))
   else $error("payload request withdrawn");
 
+  c_request_wait_state :
+  cover property (@(posedge clk) disable iff (!rst_n) mgmt_state_valid && !state_mgmt_ready);
+
+  c_request_wait_profile :
+  cover property (@(posedge clk) disable iff (!rst_n) mgmt_profile_valid && !profile_mgmt_ready);
+
+  c_request_wait_payload :
+  cover property (@(posedge clk) disable iff (!rst_n) mgmt_payload_valid && !payload_mgmt_ready);
+
   a_state_answer :
   assert property (@(posedge clk) disable iff (!rst_n) (mgmt_state_valid && state_mgmt_ready) |-> ##2 state_mgmt_rvalid)
   else $error("state access not answered");

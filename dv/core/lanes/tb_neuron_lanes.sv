@@ -806,6 +806,29 @@ module tb_neuron_lanes #(
             if (rdata !== expected_word)
               fail_check($sformatf("axon table word %0d reads %h", 2 * neuron + word, rdata));
           end
+        end else if (!mesh_reset) begin
+          // Window reads made while the update runs wait for their ports. The first of the state
+          // and profile reads waits for the update, so they take turns at going first.
+          repeat (4) @(posedge clk);
+          for (int read = 0; read < 2; read++) begin
+            if ((read == 0) == (step % 2 == 0)) begin
+              neuron = $urandom_range(0, NEURONS - 1);
+              mgmt_access(PORT_STATE, 1'b0, neuron, '0, rdata);
+              if (rdata !== state_word(neuron))
+                fail_check($sformatf("state of %0d read in the update %h, expected %h", neuron,
+                                     rdata, state_word(neuron)));
+            end else begin
+              neuron = $urandom_range(0, PROFILES - 1);
+              mgmt_access(PORT_PROFILE, 1'b0, 2 * neuron + 1, '0, rdata);
+              if (rdata !== {40'h0, STATE_W'(model_profile[neuron].threshold)})
+                fail_check($sformatf("profile %0d read in the update %h", neuron, rdata));
+            end
+          end
+          neuron = $urandom_range(0, NEURONS - 1);
+          mgmt_access(PORT_PAYLOAD, 1'b0, neuron, '0, rdata);
+          if (rdata !== 64'(model_payload[neuron]))
+            fail_check($sformatf("payload of %0d read in the update %h, expected %0d", neuron, rdata,
+                                 model_payload[neuron]));
         end
       end
     join
