@@ -1142,7 +1142,7 @@ barrier                       a round with unequal sums, a round with changed su
 AXI                           each burst type, each size, partial strobes, 8 outstanding, DECERR, SLVERR
 streams                       TREADY low after marker with a beat waiting, output backpressure, step with no output spikes
 run control                   stop in mid-step, run refused, array reset during traffic
-request wait                  a state, a profile and a payload read waiting for its port during an update
+request wait                  a state, a profile and a payload read waiting for its port in an update
 learning configuration        changed by management between phases
 ============================  =======================================================
 

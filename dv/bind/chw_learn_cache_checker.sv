@@ -67,7 +67,8 @@ module chw_learn_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cache_sweep_merge |->
       (!need[0] || (valid_q[lower_slot] && row_q[lower_slot] == sweep_cache_row)) &&
-      (!need[1] || (valid_q[upper_slot] && row_q[upper_slot] == sweep_cache_row + SYN_ROW_ADDR_W'(1))));
+      (!need[1] ||
+       (valid_q[upper_slot] && row_q[upper_slot] == sweep_cache_row + SYN_ROW_ADDR_W'(1))));
 
   // The pick's registered match stands for the slots as they are. A candidate's row is unknown
   // only until the sweep's first batch, so that case is left out.
@@ -75,8 +76,8 @@ module chw_learn_cache_checker
     a_cand_present :
     assert property (@(posedge clk) disable iff (!rst_n)
         !$isunknown(cand_row_q[i]) |->
-        cand_present_q[i] ==
-            (valid_q[cand_row_q[i][SLOT_W-1:0]] && (row_q[cand_row_q[i][SLOT_W-1:0]] == cand_row_q[i])));
+        cand_present_q[i] == (valid_q[cand_row_q[i][SLOT_W-1:0]] &&
+                              (row_q[cand_row_q[i][SLOT_W-1:0]] == cand_row_q[i])));
   end
 
   a_flush_drained :

@@ -90,7 +90,8 @@ module chw_synapse_checker
     replay_ok = 1'b1;
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
       if (TAKEN_W'(k) < left_q) begin
-        replay_ok = replay_ok && syn_acc_valid[k] && (syn_acc_event[k] == event_q[TAKEN_W'(k)+taken_q]);
+        replay_ok = replay_ok && syn_acc_valid[k] &&
+            (syn_acc_event[k] == event_q[TAKEN_W'(k)+taken_q]);
       end
     end
   end

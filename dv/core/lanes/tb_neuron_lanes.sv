@@ -827,8 +827,8 @@ module tb_neuron_lanes #(
           neuron = $urandom_range(0, NEURONS - 1);
           mgmt_access(PORT_PAYLOAD, 1'b0, neuron, '0, rdata);
           if (rdata !== 64'(model_payload[neuron]))
-            fail_check($sformatf("payload of %0d read in the update %h, expected %0d", neuron, rdata,
-                                 model_payload[neuron]));
+            fail_check($sformatf("payload of %0d read in the update %h, expected %0d", neuron,
+                                 rdata, model_payload[neuron]));
         end
       end
     join
