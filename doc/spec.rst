@@ -1238,7 +1238,13 @@ On a mesh reset, the core clears its needed count and its done flag, drops its
 queued outbound flits and the management requests it holds, and abandons the
 current step at the next phase boundary. An integrate waiting for flits stops
 waiting, and an integrate under way drops the rest of its events. It then
-waits for a release. A request that the management engine is already serving
+waits for a release. A release or stop that the leaf still offers in the
+first cycle the core sees the reset was passed to the core side before the
+reset, so the core takes it from the leaf and drops it. No release of a later
+run can reach the core by that cycle, because the mesh side leaves reset only
+after the core side of its NI's crossings has answered their flush. A release
+that the core took before it saw the reset starts a step that is abandoned at
+its next phase boundary. A request that the management engine is already serving
 when the reset arrives finishes its memory access but gets no response, so a
 write may land although the host sees an error.
 
@@ -1752,8 +1758,9 @@ is lost. The multicast tables keep their contents. When the reset ends:
   abort interrupt.
 * The step counter is 0, so the next run releases step 1.
 * Every core enable is cleared, and every router and tile counter is 0.
-* Each core has dropped its outbound flits and held management requests, and
-  waits for a release. A request the core was already serving has finished its
+* Each core has dropped its outbound flits, its held management requests and
+  any release or stop of the aborted run that its leaf still held, and waits
+  for a release. A request the core was already serving has finished its
   access without a response, so a write may have landed. Its neuron state and accumulators are those of a partly
   run step, so a bit-exact restart needs an init and a reload of the state.
 * Every management transaction outstanding at the host ends with an error

@@ -340,8 +340,9 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        every accumulator word, both inbox buffers, the step counters and the
        totals are read back against the model. The accumulators must hold a
        prefix of the step's events in stream order, none of them when the reset
-       is seen within a cycle of the start. A refused release must stay offered
-       and run its step in full once the reset ends. The second test runs the
+       is seen within a cycle of the start. A release still offered in the cycle
+       the core first sees the reset must be dropped: no phase runs, and the
+       status, state, accumulators, inbox and counters stay those of step 1. The second test runs the
        learning build with learning off. Both fail on ``CCNT_SYN_EVENTS`` (see
        Known issues).
      - Core sequencer, synapse engine, accumulators
@@ -938,7 +939,7 @@ small arrays into gates.
        step 2 in the model, and a one-step run with the core enabled must
        end. An array reset, a reload and a clean run follow.
      - Resets, core enable
-     - exists, fails (known issue)
+     - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie

@@ -39,7 +39,14 @@ module chw_core_seq_checker
 
   a_release_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_leaf_release_ready |-> (state_q == IDLE) && !ni_core_mesh_in_reset);
+      core_leaf_release_ready |-> (state_q == IDLE) && !ni_core_mesh_in_reset ||
+      ni_core_mesh_in_reset && !$past(ni_core_mesh_in_reset));
+
+  // A release offered as the mesh reset is first seen is dropped, and none is taken in the reset
+  a_no_start_in_mesh_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == IDLE) && ni_core_mesh_in_reset |=> state_q == IDLE)
+  else $error("release taken while the mesh side is in reset");
 
   // Phases start only while management is not holding them
   a_start_not_held :

@@ -95,11 +95,21 @@ module chw_core_seq
 
   // Release intake
   logic release_take;
+  logic release_drop;
   logic release_is_release;
   logic release_is_stop;
+  logic mesh_reset_seen_q;
 
-  assign core_leaf_release_ready = (state_q == SEQ_IDLE) && !ni_core_mesh_in_reset;
-  assign release_take = leaf_core_release_valid && core_leaf_release_ready;
+  // A release or stop still offered in the first cycle that the core sees a mesh reset was caught
+  // by the crossing before that reset, so we drop it rather than run a step of the aborted run
+  // afterwards. The drop is limited to that cycle because the core side of the spike and management
+  // crossings must answer the flush before the mesh side leaves reset, so no release of a later run
+  // can reach the core by then, while one held until the reset ends could.
+  assign release_drop = ni_core_mesh_in_reset && !mesh_reset_seen_q;
+  assign core_leaf_release_ready = ((state_q == SEQ_IDLE) && !ni_core_mesh_in_reset) ||
+      release_drop;
+  assign release_take = leaf_core_release_valid && core_leaf_release_ready &&
+      !ni_core_mesh_in_reset;
   assign release_is_release = leaf_core_release.kind == REL_RELEASE;
   assign release_is_stop = leaf_core_release.kind == REL_STOP;
 
@@ -176,6 +186,7 @@ module chw_core_seq
   // A mesh reset abandons the step at the next phase boundary, so the flag lives until idle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mesh_reset_seen_q <= 1'b0;
       abort_q <= 1'b0;
       discard_q <= 1'b0;
       report_q <= 1'b0;
@@ -184,6 +195,8 @@ module chw_core_seq
       lanes_done_seen_q <= 1'b0;
       emit_done_seen_q <= 1'b0;
     end else begin
+      mesh_reset_seen_q <= ni_core_mesh_in_reset;
+
       if (state_q == SEQ_IDLE) begin
         abort_q <= 1'b0;
       end else if (ni_core_mesh_in_reset) begin

@@ -1476,33 +1476,45 @@ module tb_core;
     ni_core_mesh_in_reset <= 1'b1;
     repeat (30) @(posedge clk);
 
-    // A release refused in the reset stays offered, as the crossing holds it, and is taken once
-    // the core no longer sees the reset. That step then runs in full.
+    // A release still offered when the core first sees the reset was held by the crossing from
+    // before it, so the core takes it off the crossing in that cycle and drops it. No phase runs,
+    // and the core keeps the state, counters and buffers that step 1 left.
     if (offset < 0) begin
-      syn_starts = syn_start_total - syn_starts_before;
-      if (taken || (syn_starts != 0)) fail($sformatf("%s: release taken in the reset", when));
+      if (!taken) fail($sformatf("%s: release not taken off the crossing", when));
       if (reset_rises != rises_before + 1) fail($sformatf("%s: the core never saw the reset", when));
       if ((reset_seen_state != 3'd0) || !reset_seen_release_valid) begin
         fail($sformatf("%s: reset first seen in state %0d, release offered %0d", when,
                        reset_seen_state, reset_seen_release_valid));
       end
       ni_core_mesh_in_reset <= 1'b0;
-      do @(posedge clk); while (!core_leaf_release_ready);
-      leaf_core_release_valid <= 1'b0;
-      for (int k = 0; k < CORE_COUNTERS; k++) model_count[k] = 0;
-      model_integrate(2);
-      model_update(2);
-      for (int k = 0; k < CORE_COUNTERS; k++) model_total[k] += model_count[k];
-      wait_done(2);
-      repeat (4) @(posedge clk);
-      check_flits(2);
-      check_counters(2, 1);
-      check_status(2, 1, 1);
+      repeat (200) @(posedge clk);
+      syn_starts = syn_start_total - syn_starts_before;
+      if ((syn_starts != 0) || (lane_start_total != lane_starts_before)) begin
+        fail($sformatf("%s: %0d integrate and %0d update starts from a dropped release", when,
+                       syn_starts, lane_start_total - lane_starts_before));
+      end
+      if (dut.u_seq.seq_mgmt_active) fail($sformatf("%s: a phase runs after the reset", when));
+      if (flit_log.size() != 0) fail($sformatf("%s: %0d flits", when, flit_log.size()));
+      if (core_leaf_record.done) fail($sformatf("%s: record done", when));
+      check_status(1, 1, 0);
       check_states(when);
       check_fired(when, 1);
       check_accumulators(when);
       check_inbox(when);
-      $display("%s: release refused in the reset and step 2 run after it", when);
+      for (int k = 0; k < CORE_COUNTERS; k++) begin
+        if (k == CCNT_STALLS) continue;
+        mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_TOTAL_COUNT + k), data);
+        if (data != 64'(model_total[k])) begin
+          fail($sformatf("%s: total %0d is %0d, expected %0d", when, k, data, model_total[k]));
+        end
+        if ((k == CCNT_INTEGRATE_CYCLES) || (k == CCNT_UPDATE_CYCLES)) continue;
+        mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + k), data);
+        if (data != 64'(model_count[k])) begin
+          fail($sformatf("%s: step counter %0d is %0d, expected %0d", when, k, data,
+                         model_count[k]));
+        end
+      end
+      $display("%s: release offered as the reset was first seen dropped, no phase run", when);
       hold_none = 1'b0;
       return;
     end
