@@ -412,6 +412,13 @@ Bits    Field         Meaning
 35      ``done``      the core has reported done for ``step``
 ======  ============  ====================================================================
 
+A core that a release or stop finds disabled reads phase 1 while it walks its
+buffer, because it takes no release and serves no between-phases request until
+the walk ends. A stop leaves ``done`` as the last release left it, so after a
+stop that finds the core disabled the status reads phase 1 with ``done`` set
+until the walk ends, and phase 0 after it. The walk reads the synapse memory as
+integrate would, so it lasts about as long as an integrate of the same flits.
+
 ``CREG_LEARN_CONFIG``:
 
 ======  ===============  ==============================================================

@@ -934,10 +934,12 @@ small arrays into gates.
        disabled and it walks its buffer. As soon as ``run_done`` is seen the
        core is enabled again, a run is written, and once ``REG_STEP`` reads 3
        and the core's status still shows the stop of step 2 the mesh is
-       reset. Well after the reset, the core's status must still show step 2
-       and its neuron state, fired bitmap and step counters must be those of
-       step 2 in the model, and a one-step run with the core enabled must
-       end. An array reset, a reload and a clean run follow.
+       reset. Before the reset the status must read phase 1 with done set
+       for step 2 and the enable clear, as the core is still in its walk.
+       After the reset the status must reach phase 0 with step 2 and done
+       clear, and the core's neuron state, fired bitmap and step counters
+       must be those of step 2 in the model. A one-step run with the core
+       enabled must then end. An array reset, a reload and a clean run follow.
      - Resets, core enable
      - exists
    * - ``top_stop_during_run``

@@ -356,6 +356,8 @@
     logic [1:0] run_resp;
     longint enable[$];
     longint start;
+    longint stop_seen;
+    longint walk_end;
 
     clean_run(0, 1, 1'b1);
     m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STEP_COUNT + CCNT_INTEGRATE_CYCLES), 1, data, resp);
@@ -382,6 +384,7 @@
 
     // Enabled again while stopped, and a new run whose release meets the walk
     start = mesh_cycles;
+    stop_seen = mesh_cycles;
     enable[0] = 1;
     m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
     model_output_unchecked(1);
@@ -400,6 +403,11 @@
     // Mesh reset, then a wait of many walks. The core had not taken the release of step 3 when its
     // status was read, and an update takes at least 128 core cycles, so no update can end before the reset.
     if (data[0][31:0] != 2) fail($sformatf("core (1,1) took the release of step 3 before the mesh reset (%h)", data[0]));
+
+    // The discard walk after the stop reads as integrate, with done kept for step 2 and the enable of the stop
+    if (data[0] != {28'd0, 1'b1, CORE_PHASE_INTEGRATE, 1'b0, 32'd2})
+      report_error($sformatf("core (1,1) status %h in its walk after the stop, expected %h", data[0],
+                             {28'd0, 1'b1, CORE_PHASE_INTEGRATE, 1'b0, 32'd2}));
     @(posedge clk_host);
     sample_reset(1, 0);
     $display("%s: mesh reset at mesh cycle %0d", test_name, mesh_cycles);
@@ -419,6 +427,19 @@
     if (data[0][31:0] != 2)
       report_error($sformatf("core (1,1) is at step %0d after the mesh reset, where the last it took was the stop of step 2",
                              data[0][31:0]));
+
+    // Once the walk ends the core waits for a release, still at the stop of step 2 and with done
+    // cleared by the mesh reset
+    while (data[0][34:33] != CORE_PHASE_WAIT) begin
+      if (mesh_cycles - stop_seen > 200_000) fail("core (1,1) never ended its walk after the mesh reset");
+      m_axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
+    end
+    walk_end = mesh_cycles;
+    $display("%s: core (1,1) waits for a release by mesh cycle %0d, %0d after the stop's irq, status %h", test_name,
+             walk_end, walk_end - stop_seen, data[0]);
+    if (data[0] != {28'd0, 1'b0, CORE_PHASE_WAIT, 1'b0, 32'd2})
+      report_error($sformatf("core (1,1) status %h once its walk has ended, expected %h", data[0],
+                             {28'd0, 1'b0, CORE_PHASE_WAIT, 1'b0, 32'd2}));
     m_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state of (1,1) after the mesh reset");
     m_tile_check(x, y, WIN_FIRED, WIN_FIRED_WORDS, "fired bitmap of (1,1) after the mesh reset");
     m_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters of (1,1) after the mesh reset");
