@@ -102,9 +102,9 @@ module chw_core_seq
 
   // A release or stop still offered in the first cycle that the core sees a mesh reset was caught
   // by the crossing before that reset, so we drop it rather than run a step of the aborted run
-  // afterwards. The drop is limited to that cycle because the core side of the spike and management
-  // crossings must answer the flush before the mesh side leaves reset, so no release of a later run
-  // can reach the core by then, while one held until the reset ends could.
+  // afterwards. We drop only in that cycle. The mesh side leaves reset only after the NI's core side
+  // has answered its flush, so no release of a later run can be offered yet, but one can be later in
+  // the flag, as after a core reset the mesh side reopens first.
   assign release_drop = ni_core_mesh_in_reset && !mesh_reset_seen_q;
   assign core_leaf_release_ready = ((state_q == SEQ_IDLE) && !ni_core_mesh_in_reset) ||
       release_drop;
