@@ -341,8 +341,9 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        every accumulator word, both inbox buffers, the step counters and the
        totals are read back against the model. The accumulators must hold a
        prefix of the step's events in stream order, none of them when the reset
-       is seen within a cycle of the start. A refused release must stay offered
-       and run its step in full once the reset ends. The second test runs the
+       is seen within a cycle of the start. A release still offered in the cycle
+       the core first sees the reset must be dropped: no phase runs, and the
+       status, state, accumulators, inbox and counters stay those of step 1. The second test runs the
        learning build with learning off. Both fail on ``CCNT_SYN_EVENTS`` (see
        Known issues).
      - Core sequencer, synapse engine, accumulators
@@ -934,12 +935,14 @@ small arrays into gates.
        disabled and it walks its buffer. As soon as ``run_done`` is seen the
        core is enabled again, a run is written, and once ``REG_STEP`` reads 3
        and the core's status still shows the stop of step 2 the mesh is
-       reset. Well after the reset, the core's status must still show step 2
-       and its neuron state, fired bitmap and step counters must be those of
-       step 2 in the model, and a one-step run with the core enabled must
-       end. An array reset, a reload and a clean run follow.
+       reset. Before the reset the status must read phase 1 with done set
+       for step 2 and the enable clear, as the core is still in its walk.
+       After the reset the status must reach phase 0 with step 2 and done
+       clear, and the core's neuron state, fired bitmap and step counters
+       must be those of step 2 in the model. A one-step run with the core
+       enabled must then end. An array reset, a reload and a clean run follow.
      - Resets, core enable
-     - exists, fails (known issue)
+     - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie
