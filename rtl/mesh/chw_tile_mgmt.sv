@@ -230,6 +230,7 @@ module chw_tile_mgmt
   logic agent_in_mcast;
   logic agent_in_count;
   logic agent_in_ctrl;
+  logic agent_op_known;
   logic agent_refused_q;
   logic agent_full_row;
   logic [MGMT_ADDR_W-1:0] agent_offset;
@@ -249,6 +250,7 @@ module chw_tile_mgmt
   assign agent_in_count = (agent_req_q.addr >= WIN_ROUTER_COUNT) && (agent_req_q.addr < COUNT_END);
   assign agent_in_ctrl  = (agent_req_q.addr >= WIN_TILE_CTRL) && (agent_req_q.addr < CTRL_END);
   assign agent_full_row = &agent_req_q.strobe[ROW_BYTES-1:0];
+  assign agent_op_known = (agent_req_q.op == MGMT_READ) || (agent_req_q.op == MGMT_WRITE);
 
   always_comb begin
     agent_offset = '0;
@@ -258,7 +260,7 @@ module chw_tile_mgmt
   end
 
   assign table_read_en = (agent_state_q == AGENT_SERVE) && !agent_refused_q && agent_in_mcast &&
-      ((agent_req_q.op == MGMT_READ) || !agent_full_row);
+      ((agent_req_q.op == MGMT_READ) || ((agent_req_q.op == MGMT_WRITE) && !agent_full_row));
   assign table_read_row = agent_req_q.addr[MCAST_ROW_ADDR_W-1:0];
 
   always_comb begin
@@ -329,6 +331,8 @@ module chw_tile_mgmt
       agent_rsp_load = 1'b1;
       if (agent_refused_q) begin
         agent_rsp_next.status = MGMT_ERR_CORE;
+      end else if (!agent_op_known) begin
+        agent_rsp_next.status = MGMT_ERR_ADDR;
       end else if (agent_in_mcast) begin
         agent_rsp_next.status = MGMT_OK;
       end else if (agent_in_count) begin

@@ -1268,8 +1268,9 @@ module tb_ni;
                     MGMT_ERR_ADDR);
       wait_requests_done();
     end
+    // The node applies the written enable only at a stop or release, and none comes in this test
     queue_request(MGMT_READ, WIN_TILE_CTRL + MGMT_ADDR_W'(TCTL_CORE_ENABLE), '0, '0, EXPECT_AGENT,
-                  64'h3, MGMT_OK);
+                  64'({core_enable, 1'b1}), MGMT_OK);
     for (int row = 3; row < 5; row++) begin
       queue_request(MGMT_READ, WIN_MCAST + MGMT_ADDR_W'(row), '0, '0, EXPECT_AGENT,
                     64'(table_model[row]), MGMT_OK);
