@@ -342,8 +342,8 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        prefix of the step's events in stream order, none of them when the reset
        is seen within a cycle of the start. A refused release must stay offered
        and run its step in full once the reset ends. The second test runs the
-       learning build with learning off. Both fail on ``CCNT_SYN_EVENTS`` (see
-       Known issues).
+       learning build with learning off. ``CCNT_SYN_EVENTS`` must count only
+       the events that reached the accumulators before the abort.
      - Core sequencer, synapse engine, accumulators
      - exists
    * - ``host_if``, ``host_if_slow_mesh``

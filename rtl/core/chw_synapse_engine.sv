@@ -19,10 +19,7 @@ module chw_synapse_engine
 
     // Sequencer
     input  logic               seq_syn_start,
-    // Only the slot base and the parity are taken from the step number
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ STEP_W-1:0] seq_syn_step,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [COUNT_W-1:0] seq_syn_needed,
     output logic               syn_seq_done,
     output logic [COUNT_W-1:0] syn_seq_spikes,
@@ -34,6 +31,7 @@ module chw_synapse_engine
     output logic           [UNPACK_WIDTH-1:0] syn_acc_valid,
     output chw_syn_event_t [UNPACK_WIDTH-1:0] syn_acc_event,
     input  logic           [             2:0] acc_syn_taken,
+    input  logic           [UNPACK_TAKEN_W-1:0] acc_syn_applied,
 
     // Management window WIN_SYNAPSE
     input  logic                       mgmt_synapse_valid,
@@ -108,6 +106,10 @@ module chw_synapse_engine
 
   localparam int unsigned ROW_SLOTS = 4;
   localparam int unsigned TAKEN_W = 3;
+
+  // Only the slot base and the parity are taken from the step number
+  logic unused_step;
+  assign unused_step = ^seq_syn_step[STEP_W-1:SLOT_W];
 
   // Phase state
   logic active_q;
@@ -468,7 +470,8 @@ module chw_synapse_engine
   // Event and stall counts of the running integrate
   // The take of each cycle is registered before it is added, which keeps the accumulators' take
   // decision apart from the 32-bit adds. The last take is counted in the cycle after it, which is
-  // before the done goes out.
+  // before the done goes out. Events are counted from the accumulators' own take, not from the
+  // queue's, because the queue's also holds the events that a discarded walk drops.
   logic [TAKEN_W-1:0] taken_q;
   logic stalled_q;
 
@@ -484,7 +487,7 @@ module chw_synapse_engine
       syn_seq_events <= '0;
       syn_seq_stalls <= '0;
     end else begin
-      taken_q <= acc_syn_taken;
+      taken_q <= acc_syn_applied;
       stalled_q <= out_stalled;
       syn_seq_events <= syn_seq_events + COUNT_W'(taken_q);
       syn_seq_stalls <= syn_seq_stalls + COUNT_W'(stalled_q);

@@ -130,6 +130,7 @@ module tb_learn_sweep;
       .syn_acc_valid          (syn_acc_valid),
       .syn_acc_event          (syn_acc_event),
       .acc_syn_taken          (acc_syn_taken),
+      .acc_syn_applied        (acc_syn_taken),
       .mgmt_synapse_valid     (mgmt_synapse_valid),
       .mgmt_synapse_write     (mgmt_synapse_write),
       .mgmt_synapse_addr      (mgmt_synapse_addr),
