@@ -6,8 +6,8 @@ module chw_ni_checker
     parameter bit HOST_ROLE = 1'b0,
     parameter int unsigned ROUTER_SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
     parameter int unsigned ROUTER_MGMT_DEPTH = MGMT_FIFO_DEPTH,
-    parameter int unsigned INPUT_SPIKE_DEPTH = 4,
-    parameter int unsigned INPUT_MGMT_DEPTH = 2
+    parameter int unsigned INPUT_SPIKE_DEPTH = NI_INPUT_SPIKE_DEPTH,
+    parameter int unsigned INPUT_MGMT_DEPTH = NI_INPUT_MGMT_DEPTH
 ) (
     input logic                     clk_mesh,
     input logic                     rst_mesh_n,

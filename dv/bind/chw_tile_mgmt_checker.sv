@@ -3,7 +3,7 @@
 module chw_tile_mgmt_checker
   import chw_pkg::*;
 #(
-    parameter int unsigned ROUTER_COUNTERS = 5
+    parameter int unsigned ROUTER_COUNTERS = RCNT_COUNTERS
 ) (
     input logic clk_mesh,
     input logic rst_mesh_n,

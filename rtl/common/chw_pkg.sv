@@ -102,6 +102,10 @@ package chw_pkg;
   localparam int unsigned NI_SPIKE_FIFO_DEPTH = 16;
   localparam int unsigned NI_MGMT_FIFO_DEPTH = 4;
 
+  // Network interface input buffers, which the router's local credits count
+  localparam int unsigned NI_INPUT_SPIKE_DEPTH = 4;
+  localparam int unsigned NI_INPUT_MGMT_DEPTH = 2;
+
   // Router drops of one tile in one cycle, one at most per input
   localparam int unsigned TILE_ERROR_W = $clog2(PORTS + 1);
 
@@ -447,6 +451,7 @@ package chw_pkg;
   localparam int unsigned RCNT_FLITS_IN = 3;
   localparam int unsigned RCNT_FLITS_OUT = 4;
   localparam int unsigned ROUTER_ERROR_COUNTERS = 3;
+  localparam int unsigned RCNT_COUNTERS = RCNT_FLITS_OUT + 1;
 
   // Tile control, word index inside WIN_TILE_CTRL
   localparam int unsigned TCTL_CORE_ENABLE = 0;

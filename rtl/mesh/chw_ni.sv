@@ -10,9 +10,9 @@ module chw_ni
     parameter bit HOST_ROLE = 1'b0,
     parameter int unsigned ROUTER_SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
     parameter int unsigned ROUTER_MGMT_DEPTH = MGMT_FIFO_DEPTH,
-    parameter int unsigned INPUT_SPIKE_DEPTH = 4,
-    parameter int unsigned INPUT_MGMT_DEPTH = 2,
-    parameter int unsigned ROUTER_COUNTERS = 5
+    parameter int unsigned INPUT_SPIKE_DEPTH = NI_INPUT_SPIKE_DEPTH,
+    parameter int unsigned INPUT_MGMT_DEPTH = NI_INPUT_MGMT_DEPTH,
+    parameter int unsigned ROUTER_COUNTERS = RCNT_COUNTERS
 ) (
     // Mesh clock domain
     input logic clk_mesh,

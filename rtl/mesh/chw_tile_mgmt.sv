@@ -8,7 +8,7 @@
 module chw_tile_mgmt
   import chw_pkg::*;
 #(
-    parameter int unsigned ROUTER_COUNTERS = 5
+    parameter int unsigned ROUTER_COUNTERS = RCNT_COUNTERS
 ) (
     input logic clk_mesh,
     input logic rst_mesh_n,
@@ -149,8 +149,10 @@ module chw_tile_mgmt
 
   // Tracking of requests held by the core
   assign track_push = req_to_core;
-  assign drain_issue = drain_q && !track_empty && !agent_rsp_valid_q && (agent_state_q == AGENT_IDLE);
-  assign mgmt_ni_core_rsp_ready = !ni_mgmt_core_in_reset && !drain_q && pick_core_rsp && ni_mgmt_rsp_ready;
+  assign drain_issue = drain_q && !track_empty && !agent_rsp_valid_q &&
+      (agent_state_q == AGENT_IDLE);
+  assign mgmt_ni_core_rsp_ready = !ni_mgmt_core_in_reset && !drain_q && pick_core_rsp &&
+      ni_mgmt_rsp_ready;
   assign track_pop = (ni_mgmt_core_rsp_valid && mgmt_ni_core_rsp_ready) || drain_issue;
 
   always_ff @(posedge clk_mesh) begin
@@ -278,7 +280,8 @@ module chw_tile_mgmt
     if ((agent_state_q == AGENT_SERVE) && !agent_refused_q && agent_in_mcast &&
         (agent_req_q.op == MGMT_WRITE) && agent_full_row) begin
       table_write_en = 1'b1;
-    end else if ((agent_state_q == AGENT_TABLE) && table_read_valid && (agent_req_q.op == MGMT_WRITE)) begin
+    end else if ((agent_state_q == AGENT_TABLE) && table_read_valid &&
+                 (agent_req_q.op == MGMT_WRITE)) begin
       table_write_en   = 1'b1;
       table_write_data = chw_mcast_row_t'(merged_row);
     end
@@ -289,19 +292,18 @@ module chw_tile_mgmt
     ctrl_read_data = '0;
     case (agent_offset)
       MGMT_ADDR_W'(TCTL_CORE_ENABLE):
-      ctrl_read_data = {62'd0, node_mgmt_core_enable, core_enable_q};
+      ctrl_read_data = MGMT_DATA_W'({node_mgmt_core_enable, core_enable_q});
       MGMT_ADDR_W'(TCTL_DROP_SPIKES): ctrl_read_data = MGMT_DATA_W'(drop_spikes_now);
       MGMT_ADDR_W'(TCTL_DROP_REQUESTS): ctrl_read_data = MGMT_DATA_W'(drop_requests_now);
       MGMT_ADDR_W'(TCTL_STATUS): begin
-        ctrl_read_data = {30'd0, node_mgmt_running, ni_mgmt_core_in_reset, node_mgmt_step};
+        ctrl_read_data = MGMT_DATA_W'({node_mgmt_running, ni_mgmt_core_in_reset, node_mgmt_step});
       end
       default: ctrl_read_data = '0;
     endcase
   end
 
   // Router counter read
-  // Each counter is matched on its full address, so an offset past the last counter reads 0
-  // rather than an element outside the array.
+  // Each counter is matched on its full address, so the read never indexes past the array.
   always_comb begin
     count_read_data = '0;
     for (int i = 0; i < ROUTER_COUNTERS; i++) begin

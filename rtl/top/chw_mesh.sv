@@ -71,8 +71,15 @@ module chw_mesh
   localparam int unsigned LINK_S = int'(PORT_S) - 1;
   localparam int unsigned LINK_W = int'(PORT_W) - 1;
   localparam int unsigned SUM_W = BARRIER_SUM_W;
-  localparam int unsigned HOST_SPIKE_DEPTH = 4;
-  localparam int unsigned HOST_MGMT_DEPTH = 2;
+  localparam int unsigned HOST_SPIKE_DEPTH = NI_INPUT_SPIKE_DEPTH;
+  localparam int unsigned HOST_MGMT_DEPTH = NI_INPUT_MGMT_DEPTH;
+
+  // One tile netlist serves every place, so every tile takes the host's buffer depths as its west
+  // credits, and they must equal the depths of a router input that a west link faces elsewhere.
+  if (HOST_SPIKE_DEPTH != SPIKE_FIFO_DEPTH || HOST_MGMT_DEPTH != MGMT_FIFO_DEPTH)
+  begin : g_west_depth_check
+    $error("chw_mesh: the host's input buffers must be as deep as a router's input FIFOs");
+  end
 
   // Links, index port - 1
   logic              [ CORES-1:0][       LINKS-1:0]           link_in_valid;
