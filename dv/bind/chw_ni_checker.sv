@@ -39,8 +39,7 @@ module chw_ni_checker
     input logic                     req_out_take,
     input logic       [    VCS-1:0] in_pop,
     input logic       [    VCS-1:0] link_request,
-    input logic       [    VCS-1:0] link_grant,
-    input logic       [   VC_W-1:0] link_first_q
+    input logic       [    VCS-1:0] link_grant
 );
 
   localparam int unsigned LEVEL_W = 8;
@@ -187,9 +186,6 @@ module chw_ni_checker
   end
 
   // Output link
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) link_first_q < VC_W'(VCS))
-  else $error("ni checker: link priority names VC %0d, past the last", link_first_q);
-
   // Priority rotates past each granted VC, so a VC that keeps requesting is passed over by at most
   // one grant to each other VC.
   for (genvar vc = 0; vc < VCS; vc++) begin : g_link
@@ -221,4 +217,14 @@ bind chw_ni chw_ni_checker #(
     .ROUTER_MGMT_DEPTH(ROUTER_MGMT_DEPTH),
     .INPUT_SPIKE_DEPTH(INPUT_SPIKE_DEPTH),
     .INPUT_MGMT_DEPTH(INPUT_MGMT_DEPTH)
-) u_ni_checker (.*);
+) u_ni_checker (
+    .*,
+    .expected_q       (count_q[COUNT_EXPECTED]),
+    .drained_q        (count_q[COUNT_DRAINED]),
+    .received_q       (count_q[COUNT_RECEIVED]),
+    .delivered_q      (count_q[COUNT_DELIVERED]),
+    .expected_carry_q (count_carry_q[COUNT_EXPECTED]),
+    .drained_carry_q  (count_carry_q[COUNT_DRAINED]),
+    .received_carry_q (count_carry_q[COUNT_RECEIVED]),
+    .delivered_carry_q(count_carry_q[COUNT_DELIVERED])
+);
