@@ -138,58 +138,31 @@ module chw_mesh
       localparam bit TREE_EAST = HAS_E;
       localparam bit TREE_NORTH = (x == 0) && HAS_N;
 
-      // Inbound links from the neighbours
-      if (HAS_N) begin : g_north
-        assign link_in_valid[TILE][LINK_N]   = link_out_valid[NORTH][LINK_S];
-        assign link_in_vc[TILE][LINK_N]      = link_out_vc[NORTH][LINK_S];
-        assign link_in_flit[TILE][LINK_N]    = link_out_flit[NORTH][LINK_S];
-        assign link_out_credit[TILE][LINK_N] = link_in_credit[NORTH][LINK_S];
-      end else begin : g_north_edge
-        assign link_in_valid[TILE][LINK_N]   = 1'b0;
-        assign link_in_vc[TILE][LINK_N]      = '0;
-        assign link_in_flit[TILE][LINK_N]    = '0;
-        assign link_out_credit[TILE][LINK_N] = '0;
-      end
+      // Links to the neighbours, the host on the west of tile (0,0) and nothing at the edges
+      for (genvar link = 0; link < LINKS; link++) begin : g_link
+        localparam bit PRESENT = (link == LINK_N) ? HAS_N : (link == LINK_E) ? HAS_E
+            : (link == LINK_S) ? HAS_S : HAS_W;
+        localparam int unsigned NEIGHBOUR = (link == LINK_N) ? NORTH : (link == LINK_E) ? EAST
+            : (link == LINK_S) ? SOUTH : WEST;
+        localparam int unsigned FACING = (link == LINK_N) ? LINK_S : (link == LINK_E) ? LINK_W
+            : (link == LINK_S) ? LINK_N : LINK_E;
 
-      if (HAS_E) begin : g_east
-        assign link_in_valid[TILE][LINK_E]   = link_out_valid[EAST][LINK_W];
-        assign link_in_vc[TILE][LINK_E]      = link_out_vc[EAST][LINK_W];
-        assign link_in_flit[TILE][LINK_E]    = link_out_flit[EAST][LINK_W];
-        assign link_out_credit[TILE][LINK_E] = link_in_credit[EAST][LINK_W];
-      end else begin : g_east_edge
-        assign link_in_valid[TILE][LINK_E]   = 1'b0;
-        assign link_in_vc[TILE][LINK_E]      = '0;
-        assign link_in_flit[TILE][LINK_E]    = '0;
-        assign link_out_credit[TILE][LINK_E] = '0;
-      end
-
-      if (HAS_S) begin : g_south
-        assign link_in_valid[TILE][LINK_S]   = link_out_valid[SOUTH][LINK_N];
-        assign link_in_vc[TILE][LINK_S]      = link_out_vc[SOUTH][LINK_N];
-        assign link_in_flit[TILE][LINK_S]    = link_out_flit[SOUTH][LINK_N];
-        assign link_out_credit[TILE][LINK_S] = link_in_credit[SOUTH][LINK_N];
-      end else begin : g_south_edge
-        assign link_in_valid[TILE][LINK_S]   = 1'b0;
-        assign link_in_vc[TILE][LINK_S]      = '0;
-        assign link_in_flit[TILE][LINK_S]    = '0;
-        assign link_out_credit[TILE][LINK_S] = '0;
-      end
-
-      if (HAS_W) begin : g_west
-        assign link_in_valid[TILE][LINK_W]   = link_out_valid[WEST][LINK_E];
-        assign link_in_vc[TILE][LINK_W]      = link_out_vc[WEST][LINK_E];
-        assign link_in_flit[TILE][LINK_W]    = link_out_flit[WEST][LINK_E];
-        assign link_out_credit[TILE][LINK_W] = link_in_credit[WEST][LINK_E];
-      end else if (y == 0) begin : g_west_host
-        assign link_in_valid[TILE][LINK_W]   = host_router_valid;
-        assign link_in_vc[TILE][LINK_W]      = host_router_vc;
-        assign link_in_flit[TILE][LINK_W]    = host_router_flit;
-        assign link_out_credit[TILE][LINK_W] = host_router_credit;
-      end else begin : g_west_edge
-        assign link_in_valid[TILE][LINK_W]   = 1'b0;
-        assign link_in_vc[TILE][LINK_W]      = '0;
-        assign link_in_flit[TILE][LINK_W]    = '0;
-        assign link_out_credit[TILE][LINK_W] = '0;
+        if (PRESENT) begin : g_neighbour
+          assign link_in_valid[TILE][link]   = link_out_valid[NEIGHBOUR][FACING];
+          assign link_in_vc[TILE][link]      = link_out_vc[NEIGHBOUR][FACING];
+          assign link_in_flit[TILE][link]    = link_out_flit[NEIGHBOUR][FACING];
+          assign link_out_credit[TILE][link] = link_in_credit[NEIGHBOUR][FACING];
+        end else if ((link == LINK_W) && (TILE == 0)) begin : g_host
+          assign link_in_valid[TILE][link]   = host_router_valid;
+          assign link_in_vc[TILE][link]      = host_router_vc;
+          assign link_in_flit[TILE][link]    = host_router_flit;
+          assign link_out_credit[TILE][link] = host_router_credit;
+        end else begin : g_edge
+          assign link_in_valid[TILE][link]   = 1'b0;
+          assign link_in_vc[TILE][link]      = '0;
+          assign link_in_flit[TILE][link]    = '0;
+          assign link_out_credit[TILE][link] = '0;
+        end
       end
 
       // Parent in the barrier tree
