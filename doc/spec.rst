@@ -1599,6 +1599,10 @@ a core.
        router counters
      - router input and counter flops
      - agent response register, NI table write register
+   * - Router and tile
+     - ``router_drops``
+     - the router's registered counter increments, summed
+     - the tile's drop register
    * - Router and router
      - links, credits
      - output link registers, credit registers

@@ -135,8 +135,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - One router against an independent routing model: per-flit delivery
        sets, every illegal-mask kind, unprogrammed groups, off-mesh unicasts,
        trees including L and the host port, random backpressure, table reads
-       and writes under traffic, a reset in mid-traffic. The second runs at
-       full-width coordinates.
+       and writes under traffic, a reset in mid-traffic. Every counter is
+       checked against the model, and the router's per-cycle drops, summed,
+       against the model's error counters. The second runs at full-width
+       coordinates.
      - Router
      - exists
    * - ``router_table_read_bound``
@@ -184,9 +186,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - Requests with the reserved operation codes 2 and 3 to a multicast row
        (a partial and a full strobe), a router counter and two tile control
        words. Each must be answered ``MGMT_ERR_ADDR``, and the core enable
-       must still read as written afterwards.
+       must still read as written afterwards, with the node's bit as the
+       testbench's node model gives it.
      - Management
-     - exists, fails (known issue)
+     - exists
    * - ``ni_rate_1_1``
      - Both spike sources offer every cycle and both sinks always take, at
        1:1 with the host side at the mesh rate. Spikes taken from and

@@ -14,8 +14,7 @@ module chw_router_formal
     input logic table_write_row,
     input chw_mcast_row_t table_write_data,
     input logic table_read_en,
-    input logic table_read_row,
-    input logic [RCNT_FLITS_OUT:0] count_clear
+    input logic table_read_row
 );
 
   localparam int unsigned DEPTH = 2;
@@ -34,9 +33,8 @@ module chw_router_formal
   logic table_read_ready;
   logic table_read_valid;
   chw_mcast_row_t table_read_data;
-  logic [RCNT_FLITS_OUT:0][COUNT_W-1:0] router_count;
-  logic router_error_pulse;
-  logic router_error;
+  logic [RCNT_COUNTERS-1:0][COUNT_W-1:0] router_count;
+  logic [TILE_ERROR_W-1:0] router_drops;
 
   chw_router #(
       .MESH_X             (2),
@@ -71,10 +69,8 @@ module chw_router_formal
       .table_read_ready  (table_read_ready),
       .table_read_valid  (table_read_valid),
       .table_read_data   (table_read_data),
-      .count_clear       (count_clear),
       .router_count      (router_count),
-      .router_error_pulse(router_error_pulse),
-      .router_error      (router_error)
+      .router_drops      (router_drops)
   );
 
   // Coordinates stay put after reset
@@ -234,7 +230,7 @@ module chw_router_formal
     if (rst_n) begin
       multicast_to_two_outputs : cover ($countones(out_valid) >= 2 && out_vc[0] == out_vc[1]
           && out_flit[0] == out_flit[1] && out_flit[0].route.mcast);
-      dropped_flit_counted : cover (router_error_pulse);
+      dropped_flit_counted : cover (router_drops != '0);
       output_credits_exhausted : cover (dut.credit_count[PORT_E][VC_SPIKE] == '0);
       table_read_answered : cover (table_read_valid);
     end

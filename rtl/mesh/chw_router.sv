@@ -20,7 +20,7 @@ module chw_router
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
     localparam int unsigned ROW_W = $clog2(TABLE_ROWS),
-    localparam int unsigned ROUTER_COUNTERS = RCNT_FLITS_OUT + 1
+    localparam int unsigned ROUTER_COUNTERS = RCNT_COUNTERS
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -49,11 +49,9 @@ module chw_router
     output logic                       table_read_valid,
     output chw_mcast_row_t             table_read_data,
 
-    // Counters, indexed by RCNT_*
-    input  logic [ROUTER_COUNTERS-1:0]              count_clear,
+    // Counters, indexed by RCNT_*, and the drops the error counters take in this cycle
     output logic [ROUTER_COUNTERS-1:0][COUNT_W-1:0] router_count,
-    output logic                                    router_error_pulse,
-    output logic                                    router_error
+    output logic [   TILE_ERROR_W-1:0]              router_drops
 );
 
   localparam int unsigned MAX_CREDITS = (LOCAL_SPIKE_CREDITS > MESH_SPIKE_CREDITS)
@@ -61,7 +59,7 @@ module chw_router
       : ((MESH_SPIKE_CREDITS > WEST_SPIKE_CREDITS) ? MESH_SPIKE_CREDITS : WEST_SPIKE_CREDITS);
   localparam int unsigned CREDIT_W = $clog2(MAX_CREDITS + 1);
   localparam int unsigned OCCUPANCY_W = $clog2(SPIKE_DEPTH + 1) + 1;
-  localparam int unsigned INCREMENT_W = $clog2(PORTS + 1);
+  localparam int unsigned INCREMENT_W = TILE_ERROR_W;
 
   // Elaboration checks
   if (MESH_X < 2 || MESH_X > MESH_MAX || MESH_Y < 2 || MESH_Y > MESH_MAX) begin : g_mesh_check
@@ -305,8 +303,6 @@ module chw_router
   logic [ROUTER_COUNTERS-1:0][          INCREMENT_W-1:0] increment;
   logic [ROUTER_COUNTERS-1:0][          INCREMENT_W-1:0] increment_q;
   logic [ROUTER_COUNTERS-1:0][              COUNT_W-1:0] router_count_q;
-  logic                                                  router_error_pulse_q;
-  logic                                                  router_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,29 +330,31 @@ module chw_router
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       increment_q <= '0;
-      router_error_pulse_q <= 1'b0;
-      router_error_q <= 1'b0;
     end else begin
       increment_q <= increment;
-      router_error_pulse_q <= (pop_error != '0);
-      router_error_q <= (router_count_q[ROUTER_ERROR_COUNTERS-1:0] != '0);
     end
   end
 
-  // A clear only picks the sum's alternative, so the clear input never feeds the adder's carry chain
   for (genvar counter = 0; counter < ROUTER_COUNTERS; counter++) begin : g_counter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         router_count_q[counter] <= '0;
-      end else if (count_clear[counter] || (increment_q[counter] != '0)) begin
-        router_count_q[counter] <= count_clear[counter] ? COUNT_W'(increment_q[counter])
-            : router_count_q[counter] + COUNT_W'(increment_q[counter]);
+      end else if (increment_q[counter] != '0) begin
+        router_count_q[counter] <= router_count_q[counter] + COUNT_W'(increment_q[counter]);
       end
     end
   end
 
   assign router_count = router_count_q;
-  assign router_error_pulse = router_error_pulse_q;
-  assign router_error = router_error_q;
+
+  // Drops of this cycle
+  // One flit at most leaves each input a cycle, and a dropped flit takes one error kind, so the
+  // error increments of a cycle sum to at most PORTS.
+  always_comb begin
+    router_drops = '0;
+    for (int kind = 0; kind < ROUTER_ERROR_COUNTERS; kind++) begin
+      router_drops = router_drops + increment_q[kind];
+    end
+  end
 
 endmodule

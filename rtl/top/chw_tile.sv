@@ -14,9 +14,9 @@ module chw_tile
     parameter bit LEARNING = 1'b0,
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
-    parameter int unsigned SUM_W = 4 * (COUNT_W / 4 + TILE_INDEX_W + 1),
+    parameter int unsigned SUM_W = BARRIER_SUM_W,
     localparam int unsigned LINKS = PORTS - 1,
-    localparam int unsigned ERROR_INC_W = 3
+    localparam int unsigned ERROR_INC_W = TILE_ERROR_W
 ) (
     // Mesh clock domain
     input logic clk_mesh,
@@ -83,10 +83,10 @@ module chw_tile
 );
 
   // The router's credits toward the interface count its mesh-side input buffers, not the
-  // 16-deep crossing behind them, so the two depths below must match on both modules.
-  localparam int unsigned ROUTER_COUNTERS = RCNT_FLITS_OUT + 1;
-  localparam int unsigned NI_SPIKE_DEPTH = 4;
-  localparam int unsigned NI_MGMT_DEPTH = 2;
+  // crossing behind them, so both modules take the buffers' depths.
+  localparam int unsigned ROUTER_COUNTERS = RCNT_COUNTERS;
+  localparam int unsigned NI_SPIKE_DEPTH = NI_INPUT_SPIKE_DEPTH;
+  localparam int unsigned NI_MGMT_DEPTH = NI_INPUT_MGMT_DEPTH;
 
   // Core reset
   logic core_rst_n;
@@ -145,8 +145,7 @@ module chw_tile
   logic           [MCAST_ROW_ADDR_W-1:0]              table_read_row;
   chw_mcast_row_t                                     table_read_data;
   logic           [ ROUTER_COUNTERS-1:0][COUNT_W-1:0] router_count;
-  logic                                               router_error_pulse;
-  logic                                               router_error;
+  logic           [    TILE_ERROR_W-1:0]              router_drops;
   logic                                               table_read_ready;
   logic                                               table_read_valid;
 
@@ -178,32 +177,22 @@ module chw_tile
       .table_read_ready  (table_read_ready),
       .table_read_valid  (table_read_valid),
       .table_read_data   (table_read_data),
-      .count_clear       ('0),
       .router_count      (router_count),
-      .router_error_pulse(router_error_pulse),
-      .router_error      (router_error)
+      .router_drops      (router_drops)
   );
 
   // Drop count of this cycle
-  // The three error counters only grow, by at most one flit per input a cycle, so the change of
-  // the low bits of their sum is the number of drops since the previous cycle.
-  logic [ERROR_INC_W:0] error_sum;
-  logic [ERROR_INC_W:0] error_sum_q;
-
-  always_comb begin
-    error_sum = '0;
-    for (int counter = 0; counter < ROUTER_ERROR_COUNTERS; counter++) begin
-      error_sum = error_sum + router_count[counter][ERROR_INC_W:0];
-    end
-  end
+  // The router's drops are registered twice, so a drop reaches the array's total one cycle after
+  // the router's counters have taken it.
+  logic [ERROR_INC_W-1:0] router_drops_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      error_sum_q      <= '0;
+      router_drops_q   <= '0;
       tile_mesh_errors <= '0;
     end else begin
-      error_sum_q      <= error_sum;
-      tile_mesh_errors <= ERROR_INC_W'(error_sum - error_sum_q);
+      router_drops_q   <= router_drops;
+      tile_mesh_errors <= router_drops_q;
     end
   end
 
@@ -307,8 +296,7 @@ module chw_tile
 
   // Host ports of the interface are unused in the core role
   logic unused_tile;
-  assign unused_tile = ^{ni_host_req_ready, ni_host_rsp_valid, ni_host_rsp, ni_host_draining,
-                         router_error_pulse, router_error};
+  assign unused_tile = ^{ni_host_req_ready, ni_host_rsp_valid, ni_host_rsp, ni_host_draining};
 
   // Barrier node
   logic          leaf_node_record_valid;

@@ -39,10 +39,8 @@ module tb_router
   logic                                               table_read_ready;
   logic                                               table_read_valid;
   chw_mcast_row_t                                     table_read_data;
-  logic           [ ROUTER_COUNTERS-1:0]              count_clear;
   logic           [ ROUTER_COUNTERS-1:0][COUNT_W-1:0] router_count;
-  logic                                               router_error_pulse;
-  logic                                               router_error;
+  logic           [    TILE_ERROR_W-1:0]              router_drops;
 
   always #1 clk = ~clk;
 
@@ -70,10 +68,8 @@ module tb_router
       .table_read_ready  (table_read_ready),
       .table_read_valid  (table_read_valid),
       .table_read_data   (table_read_data),
-      .count_clear       (count_clear),
       .router_count      (router_count),
-      .router_error_pulse(router_error_pulse),
-      .router_error      (router_error)
+      .router_drops      (router_drops)
   );
 
   // Model state
@@ -92,7 +88,19 @@ module tb_router
   int case_hits[CASES];
   int sole_hits[CASES];
   longint unsigned expected_count[ROUTER_COUNTERS];
-  longint unsigned error_pulses;
+  longint unsigned drop_cycles;
+  longint unsigned drops_total;
+
+  // Every cycle's drops, summed for the counter checks and cleared by the router's reset like its
+  // counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_total = 0;
+    end else begin
+      drops_total += router_drops;
+      if (router_drops != '0) drop_cycles++;
+    end
+  end
 
   // Source and sink state
   int source_credits[PORTS][VCS];
@@ -282,7 +290,6 @@ module tb_router
     end
 
     // Flits leaving the router
-    if (router_error_pulse) error_pulses++;
     for (int port = 0; port < PORTS; port++) begin
       if (out_valid[port]) begin
         id = out_flit[port].body[31:0];
@@ -492,9 +499,11 @@ module tb_router
              ));
       end
     end
-    if ((expected_count[RCNT_ILLEGAL_MASK] + expected_count[RCNT_UNPROGRAMMED] + expected_count[RCNT_OFF_MESH] != 0)
-        != router_error) begin
-      fail($sformatf("%s: error level does not match the error counters", phase));
+    if (expected_count[RCNT_ILLEGAL_MASK] + expected_count[RCNT_UNPROGRAMMED]
+        + expected_count[RCNT_OFF_MESH] != drops_total) begin
+      fail($sformatf("%s: %0d drops reported, the error counters expected %0d", phase, drops_total,
+                     expected_count[RCNT_ILLEGAL_MASK] + expected_count[RCNT_UNPROGRAMMED]
+                     + expected_count[RCNT_OFF_MESH]));
     end
   endtask
 
@@ -511,7 +520,6 @@ module tb_router
     out_credit <= '0;
     table_write_en <= 1'b0;
     table_read_en <= 1'b0;
-    count_clear <= '0;
     pending.delete();
     for (int port = 0; port < PORTS; port++) begin
       for (int v = 0; v < VCS; v++) begin
@@ -579,7 +587,7 @@ module tb_router
     void'($urandom(seed));
     serial = 0;
     cycle = 0;
-    error_pulses = 0;
+    drop_cycles = 0;
     reads_checked = 0;
     read_waits = 0;
     latency_probe_serial = -1;
@@ -666,14 +674,6 @@ module tb_router
       drain("table writes");
       check_counters($sformatf("all traffic at (%0d,%0d)", positions[index][0], positions[index][1]
                      ));
-
-      // Clear loads the pending increment, so an idle clear gives zero
-      count_clear <= '1;
-      @(posedge clk);
-      count_clear <= '0;
-      run_cycles(3);
-      for (int counter = 0; counter < ROUTER_COUNTERS; counter++) expected_count[counter] = 0;
-      check_counters("after clear");
     end
 
     for (int i = 0; i < CASES; i++) begin
@@ -689,7 +689,7 @@ module tb_router
     end
     if (reads_checked < 100) fail($sformatf("only %0d table reads were checked", reads_checked));
     if (read_waits == 0) fail("no table read ever waited behind a held local flit");
-    if (error_pulses == 0) fail("the error pulse never rose");
+    if (drop_cycles == 0) fail("the router never reported a drop");
     for (int i = 0; i < CASES; i++) begin
       if (case_hits[i] == 0) continue;
       cover_case = i;

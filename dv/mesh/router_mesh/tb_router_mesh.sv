@@ -44,8 +44,7 @@ module tb_router_mesh;
   for (genvar x = 0; x < MESH_X; x++) begin : g_x
     for (genvar y = 0; y < MESH_Y; y++) begin : g_y
       localparam bit ORIGIN = (x == 0) && (y == 0);
-      logic           router_error_pulse;
-      logic           router_error;
+      logic           [TILE_ERROR_W-1:0] router_drops;
       logic           table_read_ready;
       logic           table_read_valid;
       chw_mcast_row_t table_read_data;
@@ -130,10 +129,8 @@ module tb_router_mesh;
           .table_read_ready  (table_read_ready),
           .table_read_valid  (table_read_valid),
           .table_read_data   (table_read_data),
-          .count_clear       ('0),
           .router_count      (router_count[x][y]),
-          .router_error_pulse(router_error_pulse),
-          .router_error      (router_error)
+          .router_drops      (router_drops)
       );
     end
   end
