@@ -1,9 +1,8 @@
-// Five-port, three-VC mesh router with credit flow control and multicast by table.
-// A flit enters an input FIFO (multicast flits after a table lookup stage), the separable allocator
-// grants outputs from registered masks and credits, and the granted flit and the switch setting are
-// registered. The flit crosses the switch and the link in the next cycle, so a unicast hop takes two
-// cycles and a multicast hop three.
-// Coordinates are inputs so that one netlist serves every tile.
+// Five-port, three-VC mesh router with credit flow control and multicast by table. A flit enters an
+// input FIFO (multicast flits after a table lookup stage), the separable allocator grants outputs
+// from registered masks and credits, and the granted flit and the switch setting are registered.
+// The flit crosses the switch and the link in the next cycle, so a unicast hop takes two cycles and
+// a multicast hop three. Coordinates are inputs so that one netlist serves every tile.
 
 module chw_router
   import chw_pkg::*;
@@ -68,8 +67,8 @@ module chw_router
   if (MESH_X * MESH_Y + 1 > (1 << DCOUNT_W) - 1) begin : g_dcount_check
     $error("chw_router: DCOUNT_W cannot count %0d destinations", MESH_X * MESH_Y + 1);
   end
-  if (MGMT_DEPTH > SPIKE_DEPTH || MESH_MGMT_CREDITS > MAX_CREDITS || LOCAL_MGMT_CREDITS > MAX_CREDITS
-      || WEST_MGMT_CREDITS > MAX_CREDITS) begin : g_depth_check
+  if (MGMT_DEPTH > SPIKE_DEPTH || MESH_MGMT_CREDITS > MAX_CREDITS ||
+      LOCAL_MGMT_CREDITS > MAX_CREDITS || WEST_MGMT_CREDITS > MAX_CREDITS) begin : g_depth_check
     $error("chw_router: management depths must not exceed spike depths");
   end
 
@@ -164,8 +163,9 @@ module chw_router
   // Dequeues, occupancy and head errors are also watched by the bound checker
   logic unused_observed;
 
-  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, head_request, head_drop,
-      port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N], port_read_data[PORT_W:PORT_N]};
+  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, head_request,
+      head_drop, port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N],
+      port_read_data[PORT_W:PORT_N]};
 
   assign table_read_ready = port_read_ready[PORT_L];
   assign table_read_valid = port_read_valid[PORT_L];
@@ -194,7 +194,8 @@ module chw_router
 
       assign credit_taken[port][vc] = (input_on_vc != '0);
       assign credit_available[port][vc] = credit_available_q[port][vc];
-      assign credit_count[port][vc] = credit_count_q[port][vc] - CREDIT_W'(credit_taken_q[port][vc]);
+      assign credit_count[port][vc] = credit_count_q[port][vc] -
+          CREDIT_W'(credit_taken_q[port][vc]);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -208,13 +209,14 @@ module chw_router
         if (!rst_n) begin
           credit_count_q[port][vc] <= credit_init(port, vc);
         end else if (credit_taken_q[port][vc] != out_credit[port][vc]) begin
-          credit_count_q[port][vc] <= credit_taken_q[port][vc] ? credit_count_q[port][vc] - CREDIT_W'(1)
-              : credit_count_q[port][vc] + CREDIT_W'(1);
+          credit_count_q[port][vc] <= credit_taken_q[port][vc]
+              ? credit_count_q[port][vc] - CREDIT_W'(1) : credit_count_q[port][vc] + CREDIT_W'(1);
         end
       end
 
       // The allocators start from this flag, so it is a flop of its own and not a compare of the
-      // count. Both of its next values are ready before the late credit_taken, which only picks one.
+      // count. Both of its next values are ready before the late credit_taken, which only picks
+      // one.
       assign available_if_taken = out_credit[port][vc] ? (credit_count[port][vc] != '0)
           : (credit_count[port][vc] > CREDIT_W'(1));
       assign available_if_idle = out_credit[port][vc] || (credit_count[port][vc] != '0);

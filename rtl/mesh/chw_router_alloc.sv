@@ -1,10 +1,11 @@
 // Separable input-first switch allocator. Every input first picks one VC whose head flit can use at
 // least one of its requested outputs (or is a dropped flit), then every output picks one of the
-// inputs asking for it. Both stages use rotating priority on registered masks and credits, and their
-// one-hot AND-OR selections add about two gates each to the path from the heads' registers to the
-// pops. A head leaves (input_done) when no output it asks for lacks a credit or went to another
-// input, as the output arbiters' passed-over flags tell. Each VC's request and eligibility are formed
-// for both values of its FIFO's popped flag, which then picks one just ahead of the VC arbiter.
+// inputs asking for it. Both stages use rotating priority on registered masks and credits, and
+// their one-hot AND-OR selections add about two gates each to the path from the heads' registers to
+// the pops. A head leaves (input_done) when no output it asks for lacks a credit or went to another
+// input, as the output arbiters' passed-over flags tell. Each VC's request and eligibility are
+// formed for both values of its FIFO's popped flag, which then picks one just ahead of the VC
+// arbiter.
 
 module chw_router_alloc
   import chw_pkg::*;

@@ -1,8 +1,9 @@
-// One router input: multicast lookup stage, unicast route, and the per-VC FIFOs with their credit return.
-// A multicast flit reads this input's copy of the group table as it arrives and enters its FIFO one
-// cycle later with the mask beside it, while a unicast flit enters at once with its computed port.
-// Dropped flits still pass through the FIFO, flagged, so the slot and its credit come back by the
-// ordinary dequeue path. On the local input the table read port can be lent to management for one cycle.
+// One router input: multicast lookup stage, unicast route, and the per-VC FIFOs with their credit
+// return. A multicast flit reads this input's copy of the group table as it arrives and enters its
+// FIFO one cycle later with the mask beside it, while a unicast flit enters at once with its
+// computed port. Dropped flits still pass through the FIFO, flagged, so the slot and its credit
+// come back by the ordinary dequeue path. On the local input the table read port can be lent to
+// management for one cycle.
 
 module chw_router_input
   import chw_pkg::*;
@@ -84,9 +85,8 @@ module chw_router_input
   } head_tag_t;
 
   // Local input only: a held flit delayed by a management table read
-  logic                 skid_valid_q;
-  logic      [VC_W-1:0] skid_vc_q;
-  chw_flit_t            skid_flit_q;
+  logic                 skid_valid;
+  logic      [VC_W-1:0] skid_vc;
   logic                 steal_grant;
   logic                 hold_credits;
 
@@ -97,9 +97,13 @@ module chw_router_input
   if (TABLE_READ_PORT) begin : g_steal
     localparam int unsigned WAIT_W = $clog2(TABLE_READ_WAIT + 1);
     logic [WAIT_W-1:0] read_wait_q;
+    logic              skid_valid_q;
+    logic [  VC_W-1:0] skid_vc_q;
+    chw_flit_t         skid_flit_q;
 
-    // The read has priority when no flit is held. A flit on the link in that cycle waits in the skid
-    // register, and the input stays one cycle behind its link until the link has an idle cycle.
+    // The read has priority when no flit is held. A flit on the link in that cycle waits in the
+    // skid register, and the input stays one cycle behind its link until the link has an idle
+    // cycle.
     assign table_read_ready = !skid_valid_q;
     assign steal_grant = table_read_en && !skid_valid_q;
 
@@ -136,16 +140,17 @@ module chw_router_input
     assign arrive_valid = skid_valid_q || (in_valid && !steal_grant);
     assign arrive_vc = skid_valid_q ? skid_vc_q : in_vc;
     assign arrive_flit = skid_valid_q ? skid_flit_q : in_flit;
+    assign skid_valid = skid_valid_q;
+    assign skid_vc = skid_vc_q;
   end else begin : g_no_steal
     logic unused_read_port;
 
-    assign unused_read_port = ^{table_read_en, table_read_row, skid_vc_q, skid_flit_q};
+    assign unused_read_port = ^{table_read_en, table_read_row};
     assign table_read_ready = 1'b0;
     assign steal_grant = 1'b0;
     assign hold_credits = 1'b0;
-    assign skid_valid_q = 1'b0;
-    assign skid_vc_q = '0;
-    assign skid_flit_q = '0;
+    assign skid_valid = 1'b0;
+    assign skid_vc = '0;
     assign arrive_valid = in_valid;
     assign arrive_vc = in_vc;
     assign arrive_flit = in_flit;
@@ -217,7 +222,8 @@ module chw_router_input
   logic                             steal_q;
 
   assign table_ram_read_en  = steal_grant || (arrive_valid && arrive_flit.route.mcast);
-  assign table_ram_read_row = steal_grant ? table_read_row : arrive_flit.route.id[MCAST_ENTRY_W+:ROW_W];
+  assign table_ram_read_row = steal_grant ? table_read_row
+      : arrive_flit.route.id[MCAST_ENTRY_W+:ROW_W];
 
   chw_ram_1r1w #(
       .DEPTH(TABLE_ROWS),
@@ -238,7 +244,8 @@ module chw_router_input
       forward_hit_q <= 1'b0;
       steal_q       <= 1'b0;
     end else begin
-      forward_hit_q <= table_ram_read_en && table_write_en && (table_write_row == table_ram_read_row);
+      forward_hit_q <= table_ram_read_en && table_write_en &&
+          (table_write_row == table_ram_read_row);
       steal_q <= steal_grant;
     end
   end
@@ -301,8 +308,8 @@ module chw_router_input
   assign pop = alloc_done;
   assign pop_valid = (pop != '0);
 
-  // Only a dropped head has error flags, and it leaves whenever its VC is granted, so the flags of a
-  // pop are taken from the VC grant rather than from the late pop.
+  // Only a dropped head has error flags, and it leaves whenever its VC is granted, so the flags of
+  // a pop are taken from the VC grant rather than from the late pop.
   always_comb begin
     pop_error = '0;
     for (int vc = 0; vc < VCS; vc++) begin
@@ -405,7 +412,7 @@ module chw_router_input
 
     assign occupancy[vc] = OCCUPANCY_W'(fifo_count)
         + OCCUPANCY_W'(lookup_valid_q && (lookup_vc_q == VC_W'(vc)))
-        + OCCUPANCY_W'(skid_valid_q && (skid_vc_q == VC_W'(vc)));
+        + OCCUPANCY_W'(skid_valid && (skid_vc == VC_W'(vc)));
   end
 
 endmodule

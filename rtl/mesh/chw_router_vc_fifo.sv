@@ -1,8 +1,8 @@
-// Input FIFO of one virtual channel, taking up to two flits a cycle (the older from the lookup stage).
-// The top TAG_W bits of the head come from registers of their own (head_tag), for the allocators.
-// They hold the tags of the head and of the entry behind it as they stood before the last cycle's
-// pop, and a popped flag picks one, so the late pop from the allocators drives no tag multiplexer.
-// The allocators also take both tags and the flag, to pick between their results late.
+// Input FIFO of one virtual channel, taking up to two flits a cycle (the older from the lookup
+// stage). The top TAG_W bits of the head come from registers of their own (head_tag), for the
+// allocators. They hold the tags of the head and of the entry behind it as they stood before the
+// last cycle's pop, and a popped flag picks one, so the late pop from the allocators drives no tag
+// multiplexer. The allocators also take both tags and the flag, to pick between their results late.
 
 module chw_router_vc_fifo #(
     parameter int unsigned DEPTH = 4,
