@@ -1081,8 +1081,8 @@ test that contains the unit.
 * Mesh-side counts never decrease within a step, no flit is taken or drained
   in the cycle before a release (whose clear would lose its count), and a
   node never counts its tile as done while a drained flit is not yet counted.
-* Every index is in its array's range: a router counter read names one of
-  the five counters.
+* Every index is in its array's range: the NI's link priority names one of
+  the three VCs, and a router counter read names one of the five counters.
 * The synapse stream is never reordered, and an untaken event is offered again
   first.
 * A group descriptor that the unpacker cuts ahead from the row buffer equals

@@ -39,7 +39,8 @@ module chw_ni_checker
     input logic                     req_out_take,
     input logic       [    VCS-1:0] in_pop,
     input logic       [    VCS-1:0] link_request,
-    input logic       [    VCS-1:0] link_grant
+    input logic       [    VCS-1:0] link_grant,
+    input logic       [   VC_W-1:0] link_first_q
 );
 
   localparam int unsigned LEVEL_W = 8;
@@ -186,6 +187,9 @@ module chw_ni_checker
   end
 
   // Output link
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) link_first_q < VC_W'(VCS))
+  else $error("ni checker: link priority names VC %0d, past the last", link_first_q);
+
   // Priority rotates past each granted VC, so a VC that keeps requesting is passed over by at most
   // one grant to each other VC.
   for (genvar vc = 0; vc < VCS; vc++) begin : g_link

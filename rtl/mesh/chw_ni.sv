@@ -574,29 +574,52 @@ module chw_ni
   logic [MGMT_CREDIT_W-1:0] rsp_credit_q;
   logic [VCS-1:0] link_request;
   logic [VCS-1:0] link_grant;
-  logic [VCS-1:0] link_passed;
+  logic [VC_W-1:0] link_first_q;
 
   assign link_request[VC_SPIKE] = spike_out_valid && (spike_credit_q != '0);
   assign link_request[VC_REQ]   = req_out_valid && (req_credit_q != '0);
   assign link_request[VC_RSP]   = rsp_out_valid && (rsp_credit_q != '0);
 
-  chw_rr_arbiter #(
-      .WIDTH(VCS)
-  ) u_link_arbiter (
-      .clk    (clk_mesh),
-      .rst_n  (rst_mesh_n),
-      .request(link_request),
-      .advance(1'b1),
-      .grant  (link_grant),
-      .passed (link_passed)
-  );
+  // The pointer names the VC that goes first. It is decoded with an explicit default, so a value
+  // past the last VC, which the update below never forms, still gives a defined order.
+  logic [VCS-1:0] link_first;
 
-  logic unused_link_passed;
-  assign unused_link_passed = ^link_passed;
+  always_comb begin
+    case (link_first_q)
+      VC_W'(VC_REQ): link_first = VCS'(1) << VC_REQ;
+      VC_W'(VC_RSP): link_first = VCS'(1) << VC_RSP;
+      default: link_first = VCS'(1) << VC_SPIKE;
+    endcase
+  end
+
+  function automatic int unsigned vc_after(input int unsigned first, input int unsigned offset);
+    return (first + offset < VCS) ? first + offset : first + offset - VCS;
+  endfunction
+
+  always_comb begin
+    link_grant = '0;
+    for (int offset = VCS - 1; offset >= 0; offset--) begin
+      for (int first = 0; first < VCS; first++) begin
+        if (link_first[first] && link_request[vc_after(first, offset)]) begin
+          link_grant = '0;
+          link_grant[vc_after(first, offset)] = 1'b1;
+        end
+      end
+    end
+  end
 
   assign spike_out_take = link_grant[VC_SPIKE];
   assign req_out_take   = link_grant[VC_REQ];
   assign rsp_out_take   = link_grant[VC_RSP];
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      link_first_q <= '0;
+    end else if (link_grant != '0) begin
+      link_first_q <= link_grant[VC_SPIKE] ? VC_W'(VC_REQ) : link_grant[VC_REQ] ? VC_W'(VC_RSP) :
+          VC_W'(VC_SPIKE);
+    end
+  end
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin

@@ -1,8 +1,6 @@
 -f rtl/common.f
-rtl/mesh/chw_rr_arbiter.sv
 -f rtl/mesh/ni_barrier.f
 dv/bind/chw_ni_checker.sv
-dv/bind/chw_rr_arbiter_checker.sv
 dv/bind/chw_tile_mgmt_checker.sv
 dv/bind/chw_barrier_checker.sv
 dv/bind/chw_barrier_root_checker.sv
