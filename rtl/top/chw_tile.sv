@@ -182,8 +182,8 @@ module chw_tile
   );
 
   // Drop count of this cycle
-  // The router's drops are registered twice, so a drop reaches the array's total one cycle after
-  // the router's counters have taken it.
+  // The router's drops are registered twice, so a drop leaves the tile one cycle after the
+  // router's counters have taken it.
   logic [ERROR_INC_W-1:0] router_drops_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
