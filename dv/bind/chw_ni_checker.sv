@@ -221,14 +221,4 @@ bind chw_ni chw_ni_checker #(
     .ROUTER_MGMT_DEPTH(ROUTER_MGMT_DEPTH),
     .INPUT_SPIKE_DEPTH(INPUT_SPIKE_DEPTH),
     .INPUT_MGMT_DEPTH(INPUT_MGMT_DEPTH)
-) u_ni_checker (
-    .*,
-    .expected_q       (count_q[COUNT_EXPECTED]),
-    .drained_q        (count_q[COUNT_DRAINED]),
-    .received_q       (count_q[COUNT_RECEIVED]),
-    .delivered_q      (count_q[COUNT_DELIVERED]),
-    .expected_carry_q (count_carry_q[COUNT_EXPECTED]),
-    .drained_carry_q  (count_carry_q[COUNT_DRAINED]),
-    .received_carry_q (count_carry_q[COUNT_RECEIVED]),
-    .delivered_carry_q(count_carry_q[COUNT_DELIVERED])
-);
+) u_ni_checker (.*);

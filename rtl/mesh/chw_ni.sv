@@ -235,17 +235,18 @@ module chw_ni
   localparam int unsigned LOW_W = COUNT_W / 2;
   localparam int unsigned HIGH_W = COUNT_W - LOW_W;
 
-  // Counts, in the order of the indices below
-  localparam int unsigned COUNTS = 4;
-  localparam int unsigned COUNT_EXPECTED = 0;
-  localparam int unsigned COUNT_DRAINED = 1;
-  localparam int unsigned COUNT_RECEIVED = 2;
-  localparam int unsigned COUNT_DELIVERED = 3;
-
-  logic [COUNTS-1:0][COUNT_W-1:0] count_q;
-  logic [COUNTS-1:0] count_carry_q;
-  logic [COUNTS-1:0][DCOUNT_W-1:0] count_add;
-  logic [COUNTS-1:0] count_clear;
+  logic [COUNT_W-1:0] expected_q;
+  logic [COUNT_W-1:0] drained_q;
+  logic [COUNT_W-1:0] received_q;
+  logic [COUNT_W-1:0] delivered_q;
+  logic expected_carry_q;
+  logic drained_carry_q;
+  logic received_carry_q;
+  logic delivered_carry_q;
+  logic [LOW_W:0] expected_low;
+  logic [LOW_W:0] drained_low;
+  logic [LOW_W:0] received_low;
+  logic [LOW_W:0] delivered_low;
   logic take_q;
   logic deliver_q;
   logic drain_q;
@@ -269,44 +270,59 @@ module chw_ni
     end
   end
 
-  assign count_add[COUNT_EXPECTED] = drain_q ? drain_count_q : '0;
-  assign count_add[COUNT_DRAINED] = DCOUNT_W'(drain_q);
-  assign count_add[COUNT_RECEIVED] = DCOUNT_W'(take_q);
-  assign count_add[COUNT_DELIVERED] = DCOUNT_W'(deliver_q);
+  // Low halves with their carries
+  assign expected_low  = {1'b0, expected_q[LOW_W-1:0]} + (LOW_W + 1)'(drain_q ? drain_count_q : '0);
+  assign drained_low   = {1'b0, drained_q[LOW_W-1:0]} + (LOW_W + 1)'(drain_q);
+  assign received_low  = {1'b0, received_q[LOW_W-1:0]} + (LOW_W + 1)'(take_q);
+  assign delivered_low = {1'b0, delivered_q[LOW_W-1:0]} + (LOW_W + 1)'(deliver_q);
 
-  // Delivered also restarts while the crossing toward the core is in reset
-  assign count_clear[COUNT_EXPECTED] = node_ni_clear;
-  assign count_clear[COUNT_DRAINED] = node_ni_clear;
-  assign count_clear[COUNT_RECEIVED] = node_ni_clear;
-  assign count_clear[COUNT_DELIVERED] = node_ni_clear || spike_in_peer_reset;
-
-  for (genvar count = 0; count < COUNTS; count++) begin : g_count
-    logic [LOW_W:0] low;
-
-    assign low = {1'b0, count_q[count][LOW_W-1:0]} + (LOW_W + 1)'(count_add[count]);
-
-    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-      if (!rst_mesh_n) begin
-        count_q[count]       <= '0;
-        count_carry_q[count] <= 1'b0;
-      end else if (count_clear[count]) begin
-        count_q[count]       <= '0;
-        count_carry_q[count] <= 1'b0;
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      expected_q        <= '0;
+      drained_q         <= '0;
+      received_q        <= '0;
+      delivered_q       <= '0;
+      expected_carry_q  <= 1'b0;
+      drained_carry_q   <= 1'b0;
+      received_carry_q  <= 1'b0;
+      delivered_carry_q <= 1'b0;
+    end else if (node_ni_clear) begin
+      expected_q        <= '0;
+      drained_q         <= '0;
+      received_q        <= '0;
+      delivered_q       <= '0;
+      expected_carry_q  <= 1'b0;
+      drained_carry_q   <= 1'b0;
+      received_carry_q  <= 1'b0;
+      delivered_carry_q <= 1'b0;
+    end else begin
+      expected_q <= {
+        expected_q[COUNT_W-1:LOW_W] + HIGH_W'(expected_carry_q), expected_low[LOW_W-1:0]
+      };
+      drained_q <= {drained_q[COUNT_W-1:LOW_W] + HIGH_W'(drained_carry_q), drained_low[LOW_W-1:0]};
+      received_q <= {
+        received_q[COUNT_W-1:LOW_W] + HIGH_W'(received_carry_q), received_low[LOW_W-1:0]
+      };
+      expected_carry_q <= expected_low[LOW_W];
+      drained_carry_q <= drained_low[LOW_W];
+      received_carry_q <= received_low[LOW_W];
+      if (spike_in_peer_reset) begin
+        delivered_q       <= '0;
+        delivered_carry_q <= 1'b0;
       end else begin
-        count_q[count] <= {
-          count_q[count][COUNT_W-1:LOW_W] + HIGH_W'(count_carry_q[count]), low[LOW_W-1:0]
+        delivered_q <= {
+          delivered_q[COUNT_W-1:LOW_W] + HIGH_W'(delivered_carry_q), delivered_low[LOW_W-1:0]
         };
-        count_carry_q[count] <= low[LOW_W];
+        delivered_carry_q <= delivered_low[LOW_W];
       end
     end
   end
 
-  assign ni_node_expected = count_q[COUNT_EXPECTED];
-  assign ni_node_drained = count_q[COUNT_DRAINED];
-  assign ni_node_received = count_q[COUNT_RECEIVED];
-  assign ni_node_delivered = count_q[COUNT_DELIVERED];
-  assign ni_node_drain_pending = drain_q || count_carry_q[COUNT_EXPECTED] ||
-      count_carry_q[COUNT_DRAINED];
+  assign ni_node_expected = expected_q;
+  assign ni_node_drained = drained_q;
+  assign ni_node_received = received_q;
+  assign ni_node_delivered = delivered_q;
+  assign ni_node_drain_pending = drain_q || expected_carry_q || drained_carry_q;
 
   // Management paths by role
   logic      req_out_valid;
