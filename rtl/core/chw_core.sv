@@ -279,7 +279,7 @@ module chw_core
       .syn_acc_valid          (syn_acc_valid),
       .syn_acc_event          (syn_acc_event),
       .acc_syn_taken          (steer_syn_taken),
-      .acc_syn_applied        (acc_syn_taken),
+      .acc_syn_applied        (seq_syn_discard ? '0 : acc_syn_taken),
       .mgmt_synapse_valid     (mgmt_unit_valid[U_SYNAPSE]),
       .mgmt_synapse_write     (mgmt_unit_write),
       .mgmt_synapse_addr      (mgmt_unit_addr[SYN_WORD_ADDR_W-1:0]),
