@@ -10,9 +10,9 @@ module chw_ni
     parameter bit HOST_ROLE = 1'b0,
     parameter int unsigned ROUTER_SPIKE_DEPTH = SPIKE_FIFO_DEPTH,
     parameter int unsigned ROUTER_MGMT_DEPTH = MGMT_FIFO_DEPTH,
-    parameter int unsigned INPUT_SPIKE_DEPTH = 4,
-    parameter int unsigned INPUT_MGMT_DEPTH = 2,
-    parameter int unsigned ROUTER_COUNTERS = 5
+    parameter int unsigned INPUT_SPIKE_DEPTH = NI_INPUT_SPIKE_DEPTH,
+    parameter int unsigned INPUT_MGMT_DEPTH = NI_INPUT_MGMT_DEPTH,
+    parameter int unsigned ROUTER_COUNTERS = RCNT_COUNTERS
 ) (
     // Mesh clock domain
     input logic clk_mesh,
@@ -577,8 +577,8 @@ module chw_ni
 
     // Core and tile ports are unused in this role
     logic unused_core;
-    assign unused_core = ^{tile_x, tile_y, node_ni_step, node_ni_running, table_read_ready, table_read_valid,
-                           table_read_data, router_mgmt_count,
+    assign unused_core = ^{tile_x, tile_y, node_ni_step, node_ni_running, table_read_ready,
+                           table_read_valid, table_read_data, router_mgmt_count,
                            core_ni_req_ready, core_ni_rsp_valid, core_ni_rsp, host_req_dest.spare,
                            host_req_dest.host};
   end

@@ -1,9 +1,8 @@
-// Five-port, three-VC mesh router with credit flow control and multicast by table.
-// A flit enters an input FIFO (multicast flits after a table lookup stage), the separable allocator
-// grants outputs from registered masks and credits, and the granted flit and the switch setting are
-// registered. The flit crosses the switch and the link in the next cycle, so a unicast hop takes two
-// cycles and a multicast hop three.
-// Coordinates are inputs so that one netlist serves every tile.
+// Five-port, three-VC mesh router with credit flow control and multicast by table. A flit enters an
+// input FIFO (multicast flits after a table lookup stage), the separable allocator grants outputs
+// from registered masks and credits, and the granted flit and the switch setting are registered.
+// The flit crosses the switch and the link in the next cycle, so a unicast hop takes two cycles and
+// a multicast hop three. Coordinates are inputs so that one netlist serves every tile.
 
 module chw_router
   import chw_pkg::*;
@@ -20,7 +19,7 @@ module chw_router
     parameter int unsigned WEST_SPIKE_CREDITS = SPIKE_FIFO_DEPTH,
     parameter int unsigned WEST_MGMT_CREDITS = MGMT_FIFO_DEPTH,
     localparam int unsigned ROW_W = $clog2(TABLE_ROWS),
-    localparam int unsigned ROUTER_COUNTERS = RCNT_FLITS_OUT + 1
+    localparam int unsigned ROUTER_COUNTERS = RCNT_COUNTERS
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -49,11 +48,9 @@ module chw_router
     output logic                       table_read_valid,
     output chw_mcast_row_t             table_read_data,
 
-    // Counters, indexed by RCNT_*
-    input  logic [ROUTER_COUNTERS-1:0]              count_clear,
+    // Counters, indexed by RCNT_*, and the drops the error counters take in this cycle
     output logic [ROUTER_COUNTERS-1:0][COUNT_W-1:0] router_count,
-    output logic                                    router_error_pulse,
-    output logic                                    router_error
+    output logic [   TILE_ERROR_W-1:0]              router_drops
 );
 
   localparam int unsigned MAX_CREDITS = (LOCAL_SPIKE_CREDITS > MESH_SPIKE_CREDITS)
@@ -61,7 +58,7 @@ module chw_router
       : ((MESH_SPIKE_CREDITS > WEST_SPIKE_CREDITS) ? MESH_SPIKE_CREDITS : WEST_SPIKE_CREDITS);
   localparam int unsigned CREDIT_W = $clog2(MAX_CREDITS + 1);
   localparam int unsigned OCCUPANCY_W = $clog2(SPIKE_DEPTH + 1) + 1;
-  localparam int unsigned INCREMENT_W = $clog2(PORTS + 1);
+  localparam int unsigned INCREMENT_W = TILE_ERROR_W;
 
   // Elaboration checks
   if (MESH_X < 2 || MESH_X > MESH_MAX || MESH_Y < 2 || MESH_Y > MESH_MAX) begin : g_mesh_check
@@ -70,8 +67,8 @@ module chw_router
   if (MESH_X * MESH_Y + 1 > (1 << DCOUNT_W) - 1) begin : g_dcount_check
     $error("chw_router: DCOUNT_W cannot count %0d destinations", MESH_X * MESH_Y + 1);
   end
-  if (MGMT_DEPTH > SPIKE_DEPTH || MESH_MGMT_CREDITS > MAX_CREDITS || LOCAL_MGMT_CREDITS > MAX_CREDITS
-      || WEST_MGMT_CREDITS > MAX_CREDITS) begin : g_depth_check
+  if (MGMT_DEPTH > SPIKE_DEPTH || MESH_MGMT_CREDITS > MAX_CREDITS ||
+      LOCAL_MGMT_CREDITS > MAX_CREDITS || WEST_MGMT_CREDITS > MAX_CREDITS) begin : g_depth_check
     $error("chw_router: management depths must not exceed spike depths");
   end
 
@@ -166,8 +163,9 @@ module chw_router
   // Dequeues, occupancy and head errors are also watched by the bound checker
   logic unused_observed;
 
-  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, head_request, head_drop,
-      port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N], port_read_data[PORT_W:PORT_N]};
+  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, head_request,
+      head_drop, port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N],
+      port_read_data[PORT_W:PORT_N]};
 
   assign table_read_ready = port_read_ready[PORT_L];
   assign table_read_valid = port_read_valid[PORT_L];
@@ -196,7 +194,8 @@ module chw_router
 
       assign credit_taken[port][vc] = (input_on_vc != '0);
       assign credit_available[port][vc] = credit_available_q[port][vc];
-      assign credit_count[port][vc] = credit_count_q[port][vc] - CREDIT_W'(credit_taken_q[port][vc]);
+      assign credit_count[port][vc] = credit_count_q[port][vc] -
+          CREDIT_W'(credit_taken_q[port][vc]);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -210,13 +209,14 @@ module chw_router
         if (!rst_n) begin
           credit_count_q[port][vc] <= credit_init(port, vc);
         end else if (credit_taken_q[port][vc] != out_credit[port][vc]) begin
-          credit_count_q[port][vc] <= credit_taken_q[port][vc] ? credit_count_q[port][vc] - CREDIT_W'(1)
-              : credit_count_q[port][vc] + CREDIT_W'(1);
+          credit_count_q[port][vc] <= credit_taken_q[port][vc]
+              ? credit_count_q[port][vc] - CREDIT_W'(1) : credit_count_q[port][vc] + CREDIT_W'(1);
         end
       end
 
       // The allocators start from this flag, so it is a flop of its own and not a compare of the
-      // count. Both of its next values are ready before the late credit_taken, which only picks one.
+      // count. Both of its next values are ready before the late credit_taken, which only picks
+      // one.
       assign available_if_taken = out_credit[port][vc] ? (credit_count[port][vc] != '0)
           : (credit_count[port][vc] > CREDIT_W'(1));
       assign available_if_idle = out_credit[port][vc] || (credit_count[port][vc] != '0);
@@ -305,8 +305,6 @@ module chw_router
   logic [ROUTER_COUNTERS-1:0][          INCREMENT_W-1:0] increment;
   logic [ROUTER_COUNTERS-1:0][          INCREMENT_W-1:0] increment_q;
   logic [ROUTER_COUNTERS-1:0][              COUNT_W-1:0] router_count_q;
-  logic                                                  router_error_pulse_q;
-  logic                                                  router_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,29 +332,31 @@ module chw_router
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       increment_q <= '0;
-      router_error_pulse_q <= 1'b0;
-      router_error_q <= 1'b0;
     end else begin
       increment_q <= increment;
-      router_error_pulse_q <= (pop_error != '0);
-      router_error_q <= (router_count_q[ROUTER_ERROR_COUNTERS-1:0] != '0);
     end
   end
 
-  // A clear only picks the sum's alternative, so the clear input never feeds the adder's carry chain
   for (genvar counter = 0; counter < ROUTER_COUNTERS; counter++) begin : g_counter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         router_count_q[counter] <= '0;
-      end else if (count_clear[counter] || (increment_q[counter] != '0)) begin
-        router_count_q[counter] <= count_clear[counter] ? COUNT_W'(increment_q[counter])
-            : router_count_q[counter] + COUNT_W'(increment_q[counter]);
+      end else if (increment_q[counter] != '0) begin
+        router_count_q[counter] <= router_count_q[counter] + COUNT_W'(increment_q[counter]);
       end
     end
   end
 
   assign router_count = router_count_q;
-  assign router_error_pulse = router_error_pulse_q;
-  assign router_error = router_error_q;
+
+  // Drops of this cycle
+  // One flit at most leaves each input a cycle, and a dropped flit takes one error kind, so the
+  // error increments of a cycle sum to at most PORTS.
+  always_comb begin
+    router_drops = '0;
+    for (int kind = 0; kind < ROUTER_ERROR_COUNTERS; kind++) begin
+      router_drops = router_drops + increment_q[kind];
+    end
+  end
 
 endmodule
