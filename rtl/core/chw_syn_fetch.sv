@@ -41,7 +41,6 @@ module chw_syn_fetch
   localparam int unsigned LIST_INDEX_W = $clog2(LIST_DEPTH);
   localparam logic [LIST_DEPTH-1:0] HEAD_FIRST = LIST_DEPTH'(1);
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX + 1);
 
   typedef struct packed {
     logic [SYN_BIT_ADDR_W-1:0] start;
@@ -66,7 +65,7 @@ module chw_syn_fetch
   logic read_valid_q;
   logic [PAYLOAD_W-1:0] read_payload_q;
   logic mgmt_read_q;
-  logic [WAIT_W-1:0] mgmt_wait_q;
+  logic mgmt_wait_expired;
 
   logic room;
   logic fetch_wants;
@@ -88,7 +87,7 @@ module chw_syn_fetch
     end
   end
 
-  assign axon_in_mgmt_ready = live_q && (!fetch_wants || (mgmt_wait_q >= WAIT_W'(MGMT_WAIT_MAX)));
+  assign axon_in_mgmt_ready = live_q && (!fetch_wants || mgmt_wait_expired);
   assign mgmt_take = mgmt_axon_in_valid && axon_in_mgmt_ready;
   assign fetch_inbox_ready = room && !mgmt_take;
   assign fetch_take = inbox_fetch_valid && fetch_inbox_ready;
@@ -115,18 +114,22 @@ module chw_syn_fetch
       read_valid_q <= 1'b0;
       mgmt_read_q <= 1'b0;
       axon_in_mgmt_rvalid <= 1'b0;
-      mgmt_wait_q <= '0;
     end else begin
       read_valid_q <= fetch_take;
       mgmt_read_q <= mgmt_take && !mgmt_axon_in_write;
       axon_in_mgmt_rvalid <= mgmt_take;
-      if (mgmt_take || !mgmt_axon_in_valid) begin
-        mgmt_wait_q <= '0;
-      end else if (mgmt_wait_q < WAIT_W'(MGMT_WAIT_MAX)) begin
-        mgmt_wait_q <= mgmt_wait_q + WAIT_W'(1);
-      end
     end
   end
+
+  chw_mgmt_wait #(
+      .WAIT_MAX(MGMT_WAIT_MAX)
+  ) u_mgmt_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mgmt_valid  (mgmt_axon_in_valid),
+      .mgmt_take   (mgmt_take),
+      .wait_expired(mgmt_wait_expired)
+  );
 
   always_ff @(posedge clk) begin
     if (fetch_take) begin

@@ -59,7 +59,6 @@ module chw_syn_rows
 
   localparam int unsigned SLOT_SEL_W = 2;
   localparam int unsigned WORD_SEL_W = 2;
-  localparam int unsigned WAIT_W = $clog2(MGMT_WAIT_MAX + 1);
 
   // SRAM port
   logic sram_req;
@@ -82,7 +81,7 @@ module chw_syn_rows
   logic mgmt_read_q;
   logic [WORD_SEL_W-1:0] mgmt_word_q;
   logic [MGMT_DATA_W-1:0] mgmt_wdata_q;
-  logic [WAIT_W-1:0] mgmt_wait_q;
+  logic mgmt_wait_expired;
   logic [SYN_ROW_W-1:0] merged_row;
   logic [SYN_ROW_ADDR_W-1:0] mgmt_row_q;
   logic [SLOT_SEL_W:0] mgmt_row_offset;
@@ -128,7 +127,7 @@ module chw_syn_rows
   end
 
   assign synapse_mgmt_ready = live_q && !rmw_q && !syn_rows_sweep &&
-      (!prefetch_wants || (mgmt_wait_q >= WAIT_W'(MGMT_WAIT_MAX)));
+      (!prefetch_wants || mgmt_wait_expired);
   assign mgmt_take = mgmt_synapse_valid && synapse_mgmt_ready;
 
   // The sweep's row cache goes ahead of the unpacker's reads, which wait for it
@@ -385,18 +384,22 @@ module chw_syn_rows
       rmw_q <= 1'b0;
       mgmt_read_q <= 1'b0;
       synapse_mgmt_rvalid <= 1'b0;
-      mgmt_wait_q <= '0;
     end else begin
       rmw_q <= mgmt_take && mgmt_synapse_write;
       mgmt_read_q <= mgmt_take && !mgmt_synapse_write;
       synapse_mgmt_rvalid <= (mgmt_take && !mgmt_synapse_write) || rmw_q;
-      if (mgmt_take || !mgmt_synapse_valid) begin
-        mgmt_wait_q <= '0;
-      end else if (mgmt_wait_q < WAIT_W'(MGMT_WAIT_MAX)) begin
-        mgmt_wait_q <= mgmt_wait_q + WAIT_W'(1);
-      end
     end
   end
+
+  chw_mgmt_wait #(
+      .WAIT_MAX(MGMT_WAIT_MAX)
+  ) u_mgmt_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mgmt_valid  (mgmt_synapse_valid),
+      .mgmt_take   (mgmt_take),
+      .wait_expired(mgmt_wait_expired)
+  );
 
   always_ff @(posedge clk) begin
     if (mgmt_take) begin
