@@ -19,8 +19,6 @@ connect -unset global_clk
 connect -unset dut.u_src_to_dst_sync.global_clk
 connect -unset dut.u_dst_to_src_sync.global_clk
 connect -unset dut.u_src_to_dst_sync.late
-connect -unset dut.u_settled_sync.global_clk
-connect -unset dut.u_settled_sync.late
 connect -unset dut.u_dst_to_src_sync.late
 cd ..
 prep -top chw_hs_cross_formal

@@ -91,13 +91,10 @@ module chw_hs_cross #(
       .out_sync(src_dst_req_s2)
   );
 
-  chw_sync2 #(
-      .WIDTH(1)
-  ) u_settled_sync (
-      .clk     (dst_clk),
-      .rst_n   (dst_rst_n),
-      .in_async(1'b1),
-      .out_sync(dst_settled)
+  chw_reset_sync u_settled_sync (
+      .clk        (dst_clk),
+      .rst_n_async(dst_rst_n),
+      .rst_n_sync (dst_settled)
   );
 
   assign dst_src_live = dst_settled;
