@@ -33,8 +33,8 @@ learning_PARAMS := LEARNING=1
 
 # The clock gate wrapper has its own list, because no unit uses it yet.
 common_FILES  := rtl/common.f rtl/clock_gate.f rtl/macros.f
-common_TOPS   := chw_sync2 chw_reset_sync chw_mgmt_wait chw_clock_gate chw_ram_sp chw_ram_1r1w chw_async_fifo \
-	chw_hs_cross chw_skid_buffer
+common_TOPS   := chw_sync2 chw_reset_sync chw_mgmt_wait chw_sweep_count chw_clock_gate \
+	chw_ram_sp chw_ram_1r1w chw_async_fifo chw_hs_cross chw_skid_buffer
 common_PARAMS :=
 
 neuron_FILES  := rtl/common.f rtl/macros.f rtl/core/neuron.f

@@ -122,26 +122,21 @@ module chw_dendrite_acc
   end
 
   // Init sweep
-  logic init_busy_q;
-  logic [WORD_ADDR_W-1:0] init_addr_q;
+  logic init_busy;
+  logic [WORD_ADDR_W-1:0] init_addr;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_busy_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (mgmt_acc_init && !init_busy_q) begin
-      init_busy_q <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == '1) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
+  chw_sweep_count #(
+      .COUNT(2 ** WORD_ADDR_W)
+  ) u_init_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep_start(mgmt_acc_init && !init_busy),
+      .sweep_busy (init_busy),
+      .sweep_index(init_addr)
+  );
 
-  assign acc_mgmt_init_busy = init_busy_q;
-  assign acc_seq_idle = banks_idle && !init_busy_q;
+  assign acc_mgmt_init_busy = init_busy;
+  assign acc_seq_idle = banks_idle && !init_busy;
 
   // Management decode: word 4n + k is slots 4k..4k+3 of neuron n
   logic [LANE_W-1:0] mgmt_bank;
@@ -152,7 +147,7 @@ module chw_dendrite_acc
   assign mgmt_word = {
     mgmt_acc_addr[ACC_MGMT_ADDR_W-1:ACC_SLOT_SEL_W+LANE_W], mgmt_acc_addr[ACC_SLOT_SEL_W-1:0]
   };
-  assign acc_mgmt_ready = !integrating_q && !seq_syn_start && !init_busy_q &&
+  assign acc_mgmt_ready = !integrating_q && !seq_syn_start && !init_busy &&
       !lanes_acc_read_valid && banks_idle;
   assign mgmt_accept = mgmt_acc_valid && acc_mgmt_ready;
 
@@ -166,9 +161,9 @@ module chw_dendrite_acc
     logic word_write;
     logic [WORD_ADDR_W-1:0] word_addr;
 
-    assign word_valid = init_busy_q || (mgmt_accept && (mgmt_bank == LANE_W'(b)));
-    assign word_write = init_busy_q || mgmt_acc_write;
-    assign word_addr  = init_busy_q ? init_addr_q : mgmt_word;
+    assign word_valid = init_busy || (mgmt_accept && (mgmt_bank == LANE_W'(b)));
+    assign word_write = init_busy || mgmt_acc_write;
+    assign word_addr  = init_busy ? init_addr : mgmt_word;
 
     chw_acc_bank #(
         .FIFO_DEPTH(FIFO_DEPTH)
@@ -192,7 +187,7 @@ module chw_dendrite_acc
         .word_bank_valid(word_valid),
         .word_bank_write(word_write),
         .word_bank_addr(word_addr),
-        .word_bank_wdata(init_busy_q ? '0 : mgmt_acc_wdata),
+        .word_bank_wdata(init_busy ? '0 : mgmt_acc_wdata),
         .bank_word_rvalid(bank_word_rvalid[b]),
         .bank_word_rdata(bank_word_rdata[b]),
         .bank_idle(bank_idle[b])
@@ -213,7 +208,7 @@ module chw_dendrite_acc
       init_answer_q  <= 1'b0;
       init_answer_s2 <= 1'b0;
     end else begin
-      init_answer_q  <= init_busy_q;
+      init_answer_q  <= init_busy;
       init_answer_s2 <= init_answer_q;
     end
   end

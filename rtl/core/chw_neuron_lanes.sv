@@ -263,25 +263,20 @@ module chw_neuron_lanes
   assign lanes_emit_done  = done_q;
 
   // Init sweep of the payload rows
-  logic init_busy_q;
-  logic [LANE_NEURON_W-1:0] init_row_q;
+  logic init_busy;
+  logic [LANE_NEURON_W-1:0] init_row;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_busy_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (mgmt_lanes_init && !init_busy_q) begin
-      init_busy_q <= 1'b1;
-      init_row_q  <= '0;
-    end else if (init_busy_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == '1) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
+  chw_sweep_count #(
+      .COUNT(LANE_NEURONS)
+  ) u_init_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sweep_start(mgmt_lanes_init && !init_busy),
+      .sweep_busy (init_busy),
+      .sweep_index(init_row)
+  );
 
-  assign lanes_mgmt_init_busy = init_busy_q;
+  assign lanes_mgmt_init_busy = init_busy;
 
   // Management of state and profiles, only outside update
   logic state_pending_q;
@@ -354,7 +349,7 @@ module chw_neuron_lanes
   logic fired_accept;
   logic outputs_quiet;
 
-  assign outputs_quiet = !update_busy_q && !seq_lane_start && !emit_lanes_busy && !init_busy_q;
+  assign outputs_quiet = !update_busy_q && !seq_lane_start && !emit_lanes_busy && !init_busy;
   assign fired_mgmt_ready = outputs_quiet;
   assign fired_accept = mgmt_fired_valid && fired_mgmt_ready;
 
@@ -365,7 +360,7 @@ module chw_neuron_lanes
       fired_mgmt_rdata <= '0;
     end else begin
       fired_mgmt_rvalid <= fired_accept;
-      if (mgmt_lanes_init && !init_busy_q) begin
+      if (mgmt_lanes_init && !init_busy) begin
         fired_q <= '0;
       end else if (row_valid) begin
         for (int i = 0; i < LANES; i++) begin
@@ -423,9 +418,9 @@ module chw_neuron_lanes
     payload_write_data = ROW_W'(lane_payload);
     if (row_valid) begin
       payload_write_en = 1'b1;
-    end else if (init_busy_q) begin
+    end else if (init_busy) begin
       payload_write_en   = 1'b1;
-      payload_write_addr = init_row_q;
+      payload_write_addr = init_row;
       payload_write_data = '0;
     end else if (payload_pending_q && payload_write_q) begin
       payload_write_en   = 1'b1;
@@ -486,8 +481,8 @@ module chw_neuron_lanes
         .lanes_post_write_en        (row_valid),
         .lanes_post_write_row       (index_pipe_q[LATENCY]),
         .lanes_post_fired           (lane_fire),
-        .lanes_post_init_en         (init_busy_q),
-        .lanes_post_init_row        (init_row_q),
+        .lanes_post_init_en         (init_busy),
+        .lanes_post_init_row        (init_row),
         .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
         .learn_lanes_post_read_index(learn_lanes_post_read_index),
         .lanes_learn_post_read_data (lanes_learn_post_read_data),
