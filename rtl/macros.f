@@ -1,3 +1,4 @@
+rtl/common/chw_sram_model.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_256x128.sv

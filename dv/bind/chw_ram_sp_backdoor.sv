@@ -54,35 +54,35 @@ module chw_ram_sp_backdoor #(
       for (genvar s = 0; s < SLICES; s++) begin : g_slice_copy
         if (KIND == KIND_256X256) begin : g_kind
           function automatic logic [MACRO_WIDTH-1:0] read_row(input int unsigned row);
-            return g_macros.g_bank[b].g_slice[s].g_256x256.u_macro.mem[row];
+            return g_macros.g_bank[b].g_slice[s].g_256x256.u_macro.u_model.mem[row];
           endfunction
 
           function automatic void write_row(input int unsigned row, input logic [MACRO_WIDTH-1:0] value);
-            g_macros.g_bank[b].g_slice[s].g_256x256.u_macro.mem[row] = value;
+            g_macros.g_bank[b].g_slice[s].g_256x256.u_macro.u_model.mem[row] = value;
           endfunction
         end else if (KIND == KIND_256X64) begin : g_kind
           function automatic logic [MACRO_WIDTH-1:0] read_row(input int unsigned row);
-            return g_macros.g_bank[b].g_slice[s].g_256x64.u_macro.mem[row];
+            return g_macros.g_bank[b].g_slice[s].g_256x64.u_macro.u_model.mem[row];
           endfunction
 
           function automatic void write_row(input int unsigned row, input logic [MACRO_WIDTH-1:0] value);
-            g_macros.g_bank[b].g_slice[s].g_256x64.u_macro.mem[row] = value;
+            g_macros.g_bank[b].g_slice[s].g_256x64.u_macro.u_model.mem[row] = value;
           endfunction
         end else if (KIND == KIND_256X128) begin : g_kind
           function automatic logic [MACRO_WIDTH-1:0] read_row(input int unsigned row);
-            return g_macros.g_bank[b].g_slice[s].g_256x128.u_macro.mem[row];
+            return g_macros.g_bank[b].g_slice[s].g_256x128.u_macro.u_model.mem[row];
           endfunction
 
           function automatic void write_row(input int unsigned row, input logic [MACRO_WIDTH-1:0] value);
-            g_macros.g_bank[b].g_slice[s].g_256x128.u_macro.mem[row] = value;
+            g_macros.g_bank[b].g_slice[s].g_256x128.u_macro.u_model.mem[row] = value;
           endfunction
         end else begin : g_kind
           function automatic logic [MACRO_WIDTH-1:0] read_row(input int unsigned row);
-            return g_macros.g_bank[b].g_slice[s].g_2048x39.u_macro.mem[row];
+            return g_macros.g_bank[b].g_slice[s].g_2048x39.u_macro.u_model.mem[row];
           endfunction
 
           function automatic void write_row(input int unsigned row, input logic [MACRO_WIDTH-1:0] value);
-            g_macros.g_bank[b].g_slice[s].g_2048x39.u_macro.mem[row] = value;
+            g_macros.g_bank[b].g_slice[s].g_2048x39.u_macro.u_model.mem[row] = value;
           endfunction
         end
 

@@ -12,6 +12,7 @@ coverage_off -file "*/verilated_std.sv"
 // Simulation models of the ASAP7 memory macros, which synthesis keeps as black boxes and
 // replaces with the macros themselves
 coverage_off -file "rtl/macros/*"
+coverage_off -file "rtl/common/chw_sram_model.sv"
 
 // The clock gate wrapper is not instantiated in the design yet (its only use is the per-core
 // clock gating listed as later work), so no test reaches it.

@@ -38,7 +38,8 @@ UNITS = [
 ]
 
 # The package holds no logic, and the macro and clock gate models are replaced in synthesis.
-EXCLUDED = ["rtl/common/chw_pkg.sv", "rtl/macros/*", "rtl/common/chw_clock_gate.sv"]
+EXCLUDED = ["rtl/common/chw_pkg.sv", "rtl/macros/*", "rtl/common/chw_sram_model.sv",
+            "rtl/common/chw_clock_gate.sv"]
 
 OPERATORS = ["eq_swap", "rel_swap", "logic_swap", "negate", "off_by_one", "const_swap", "sub_swap",
              "drop_term", "stuck_enable"]

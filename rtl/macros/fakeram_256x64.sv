@@ -1,5 +1,4 @@
 // Behavioural model of the ASAP7 fakeram_256x64 single-port macro, for simulation and lint only.
-// The read data changes only on a read (ce_in high, we_in low) and holds through writes and idle cycles.
 
 module fakeram_256x64 (
     input  logic        clk,
@@ -10,15 +9,16 @@ module fakeram_256x64 (
     output logic [63:0] rd_out
 );
 
-  logic [63:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  chw_sram_model #(
+      .DEPTH(256),
+      .WIDTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
