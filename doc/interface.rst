@@ -137,7 +137,10 @@ Offset    Register                Access  Reset      Contents
 
 The reset column is the value after ``rst_host_n``. ``REG_STATUS``,
 ``REG_STEP`` and ``REG_STEPS_LEFT`` mirror the barrier root and follow the
-mesh reset, and they are valid a few host cycles after the host reset ends.
+mesh reset. After a host reset they are valid from 32 host cycles plus 16 mesh
+cycles after ``rst_host_n`` rises. Before that they may show the reset values
+or the root's last report from before the reset, which the crossing still held
+(a run that ended in the reset can read as running).
 
 REG_ID
 ------

@@ -1,5 +1,10 @@
 // Host port at the top level: AXI write rates and order, resets with the write buffer full, output and interrupts
 
+  // REG_STATUS, REG_STEP and REG_STEPS_LEFT are valid this long after a host reset ends (interface
+  // document, Global registers)
+  localparam int STATUS_VALID_HOST_CYCLES = 32;
+  localparam int STATUS_VALID_MESH_CYCLES = 16;
+
   // Write channel monitor
   // The slave holds s_axi_wready low until the write's address is taken and again from a burst's last
   // beat until the next address is taken, so while port_watch is set every cycle with wready high must
@@ -684,7 +689,8 @@
     repeat (length / 4) @(posedge clk_host);
     if (irq) fail("the gated-off run ended before the host reset");
     port_host_reset(int'(3 * length));
-    repeat (10) @(posedge clk_host);
+    repeat (STATUS_VALID_HOST_CYCLES) @(posedge clk_host);
+    repeat (STATUS_VALID_MESH_CYCLES) @(posedge clk_mesh);
     m_reg_read(REG_STATUS, value);
     $display("%s: runs of four steps take %0d host cycles, REG_STATUS %h after the reset", test_name, length, value);
     if (value[0]) report_error($sformatf("the run was still active after a reset of three times its length (%h)",
