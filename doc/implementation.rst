@@ -62,6 +62,15 @@ pin, which the array would find past the limit through the core's abstract.
 The core's outputs therefore take the cells' 320 ps limit in its own run
 (``pnr/core/output_limits.tcl``).
 
+The core's own run takes its inputs to change no earlier than 400 ps after
+the clock edge (``syn/chw_top.sdc``), a little less than the latency of its
+clock tree (about 480 to 520 ps). With a minimum input delay of zero, its hold
+repair padded every input path by about that latency, with 35 hold buffers on
+one request bit, and the array then missed setup on the crossings into the
+core, which must arrive within 1,666 ps. In the array every input of the core
+comes from a register of its tile, and the array's run checks hold at the
+core's pins through the abstract with both clock trees in place.
+
 The hard block is the core, not the tile. The core runs on one clock and
 holds 86 SRAM macros and most of the array's cells, while the router, NI and
 barrier node of a tile run mostly on the mesh clock and are joined to their
@@ -78,65 +87,82 @@ and a 43.2 um margin around them, and sets each router's register files in a
 row just below its core, where most of the core's pins lie
 (``pnr/top/macros.tcl``).
 
-In these runs both cores passed and the array did not. The learning build's
-core kept six pins past the library's maximum transition and the array eight,
-which ``make pnr`` did not count then. Every figure comes from one run of each block on
-2026-12-21 on a shared, loaded machine. The cores ran on the RTL, constraints
-and layout settings of commit d8ab135, and the array on commit f839168, which
-adds the placement of its register files. Area is that of the cells and
-macros, with each core counted at its full die in the array. Every net is
-routed in all three. The run time is the block's whole share of ``make pnr``:
-synthesis, the flow and the equivalence check. The core's flow took 1,470 s,
-of which the first pass reached GDS in about 11 minutes. Its second call for
-the abstract then ran every stage again, which the flow scripts no longer do.
-Hold repair added 6,014 buffers to the core, against 55,635 in the older runs
-of its earlier RTL, which did not reach GDS. ``doc/known_issues.rst`` gives the
-array's misses, which are four failing ends, the worst in tile (0,1). The
-array's equivalence check first stopped at the seven edge register files that
-synthesis removed. The check of ``make pnr`` now cuts the outputs of such
-boxes to free inputs of both designs and says so in its report line, and,
-run alone on the routed netlist of the same run, it proved the array equal
-to its RTL in 71 s. The array's run time counts the earlier check, which
-stopped after 1 s.
+Release runs
+------------
 
-The learning build's core was then run again on the RTL of commit e36589d,
-with the limit repair and the output limit described above
-(``make pnr PNR_BUILD=learning``, on two
-threads, 39 minutes in all, of which the flow took 1,682 s). It passes with
-no pin past a limit. The worst transition is 290.5 ps against 320 ps, the
-worst load is 5.2 fF inside its limit, and there is no router violation. The
-slacks are +83.8 ps setup and +46.5 ps hold at WC and +1,178.8 ps and
-+16.0 ps at BC, and the routed netlist is equal to its RTL (522 s). In that
-run the hook after the global route still called the hold repair when hold
-was met. The repair padded 4,770 buffers onto ends that met it, and the WC
-setup slack was +83.8 ps against +344.8 ps in the earlier run, with the
-worst path an input path through 64 hold buffers. The hook now skips that repair when hold is met, and that version
-has not been run on the learning core.
+The release's layout ran on a clean clone of commit ea5b699, whose RTL,
+constraints and layout settings are those of the release, on a machine that
+other runs kept loaded. The core and the array ran under ``make pnr`` with
+three threads. A full disk stopped the first call after the core had passed,
+so the array ran in a second call (``make pnr PNR_BLOCKS=top_2x2``) on the
+same core. The learning build's core ran under ``make pnr PNR_BUILD=learning``
+with three threads. Area counts the cells and the macros, with each core at
+its full die in the array. The run time is the block's whole share of its
+call: synthesis, the flow and the equivalence check.
 
-The core and the 2x2 array were run with the final settings on the same RTL
-(``make pnr``, on two threads, 1,897 s in all). The core passes (flow 705 s)
-with no pin past a limit, a worst transition of 274.4 ps, slacks of
-+233.1 ps setup and +59.2 ps hold at WC and +1,214.1 ps and +10.0 ps at BC,
-no router violation, and a routed netlist equal to its RTL (234 s). The array
-has no pin past a limit either (the least transition slack is 154.8 ps), no
-router violation, hold met at both corners (+54.0 ps at WC, +12.8 ps at BC),
-BC setup of +793.3 ps, and it is equal to its RTL with the seven removed
-register files cut (102 s). The core drives ``core_ni_spike_ready`` from a
-small inverter, and in the array each of the four pins now drives only a
-buffer beside it, about 3.3 fF, at 73 to 74 ps. The array fails WC setup by
-352.4 ps at 68 ends, against 29.7 ps in the earlier run. The failing paths run from NI registers on the
-mesh clock into the cores' input pins under the crossings' maximum delay of
-1,666 ps, where the core's abstract asks for a setup time of 1,605.7 ps at
-``ni_core_req[78]``. Inside the core that input passes 35 hold buffers before
-its register. The core has 7,975 hold buffers against 6,014 in the earlier
-run. Whether the difference comes from the settings of this section or from
-the RTL changes since that run has not been separated.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 8 12 12 10 10 10
+
+   * - Block
+     - Cells (synthesized)
+     - Area (um\ :sup:`2`)
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Pins past a limit
+     - Equivalence
+     - Run time
+   * - core
+     - 209,831 (178,338)
+     - 114,801
+     - 86
+     - +390.9 / +50.7
+     - +1,138.3 / +17.8
+     - 0
+     - equal (145 s)
+     - 26 min (flow 1,244 s)
+   * - learning build's core
+     - 357,733 (305,613)
+     - 137,119
+     - 87
+     - +346.1 / +37.4
+     - +1,072.7 / +17.2
+     - 0
+     - equal (149 s)
+     - 24 min (flow 1,250 s)
+   * - 2x2 array
+     - 194,359
+     - 1,544,668
+     - 4 cores, 13 register files
+     - **-694.9** / +54.3
+     - +367.1 / +13.4
+     - 8 (transition)
+     - equal with the 7 removed register files cut (97 s)
+     - 20 min (flow 1,091 s)
+
+Every net is routed and the router reports no violation in all three, and
+both cores pass with no pin past a limit. The
+core's hold repair added 3,541 buffers, against 7,975 in the run before the
+minimum input delay was set, and the core's WC setup slack rose from +233.1 ps
+to +390.9 ps.
+
+The array misses WC setup by 694.9 ps (total negative slack -115,742.8 ps).
+The worst path lies inside one router input of tile (0,0), from its
+``lookup_flit_q`` to a VC FIFO's ``next_tag_q``, and spends about 2,000 ps in
+a chain of 58 buffers that the repair added along a wire across the die, so
+the placement set the two ends of that router input far apart. Before the
+release, with the layout settings of that time, the array had missed by
+29.7 ps, and by 1,091.2 ps on a path of the same kind before the router's
+register files were placed in a row by their core. Eight pins are past the
+320 ps transition limit (worst 574.9 ps, at a buffer that the repair added).
+Hold meets at both corners, and BC setup by 367.1 ps.
 
 ``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
 netlist with the routed core in its four core cells) from X in the simulator
 through the directed ``top_multicast`` case, compares it with the model, and
 checks that every control output of the top is known after reset. On the
-routed array of this run it passed in 145 s (3 steps, 9 neurons fired, 6
-output spikes, 50,351 mesh cycles, with the memories loaded and read through
-the window). ``NETLIST_SMOKE_FROM=synth`` runs the unit
-netlists of ``make synth`` instead (839,817 cells), which passed in 691 s.
+release's routed array it passed in 133 s (3 steps, 9 neurons fired, 6
+output spikes, 50,348 mesh cycles, with the memories loaded and read through
+the window). ``NETLIST_SMOKE_FROM=synth`` runs the unit netlists of
+``make synth`` instead, which was not run for the release.
