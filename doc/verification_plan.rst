@@ -1669,13 +1669,14 @@ writes once for each tile, took 612 s, and the rest 444 s.
 Time budget
 -----------
 
-The last ``.ci/run``, on a fresh clone with an empty home folder, passed in
-981 s on eight cores, and its processes used 5,503 s of processor time
-(``/usr/bin/time`` around ``.ci/run``). Run again on two cores of the same
-machine (``taskset``, so that ``nproc`` gave two), it passed in 3,049 s with
-5,714 s of processor time: test 3,024 s, and beside it formal 1,084 s, elab
-70 s and mutants 1,831 s, each on one job. The table gives the eight-core
-run.
+The release's ``.ci/run``, on a fresh clone of commit 6b74fd1 with an empty
+home folder, passed in 862 s on eight cores, and its processes used 5,407 s of
+processor time (``/usr/bin/time`` around ``.ci/run``). Two layout runs of
+three threads each ran beside it. On two cores of the same machine
+(``taskset``, so that ``nproc`` gave two) the revision before the release
+passed in 3,049 s with 5,714 s of processor time: test 3,024 s, and beside it
+formal 1,084 s, elab 70 s and mutants 1,831 s, each on one job. The release
+has not been run on two cores. The table gives the release's run.
 
 .. list-table::
    :header-rows: 1
@@ -1685,21 +1686,21 @@ run.
      - Wall time
      - Where the time went
    * - ``make lint``
-     - 15 s
+     - 10 s
      - Alone, before the tests.
    * - ``make test``
-     - 961 s
-     - 318 results passing and 6 known failures. The two top-level
-       Verilator builds took 499 s and 535 s with four compile jobs each.
+     - 847 s
+     - 332 results passing and none failing. The two top-level Verilator
+       builds took 316 s and 342 s with four compile jobs each.
    * - ``make formal``
-     - 785 s
+     - 688 s
      - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to its
-       600 s limit.
+       600 s limit and is a known failure.
    * - ``make elab``
-     - 45 s
+     - 38 s
      - Beside the tests, after the proofs.
    * - ``make mutants``
-     - 905 s
+     - 773 s
      - Beside the tests on two jobs, niced.
    * - ``make coverage``
      - 5 s
