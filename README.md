@@ -23,6 +23,33 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
    == Gray-pointer asynchronous FIFOs      -hs- four-phase handshakes
 ```
 
+## Release
+
+This is version 1.0 of the inference and learning builds. Every feature below
+is built and tested, and no defect is open. `doc/known_issues.rst` lists the
+targets that the release's runs missed, the limitations and the gaps in the
+tests, each with its reason.
+
+The release was checked on clean clones of commit ea5b699 (model, synthesis,
+layout and gate-level test) and of commit 6b74fd1 (CI), whose RTL is the same,
+with:
+
+- `.ci/run` (lint, test, coverage, formal, elab and mutants): passed in 862 s
+  on eight cores. 332 test results pass, coverage is 96.4% of the lines and
+  93.3% of the branches of `rtl/` with every cover point hit, 11 of 12 proofs
+  pass (the FIFO proof with resets at any time has no answer in 600 s, a
+  listed known failure), and 31 of 32 mutants are caught with one waived.
+- `make model`: the termination protocol's model passed (5,424,231 states).
+- `make synth`: failed. The inference core misses its clock by 69.4 ps and
+  the 8x8 tile the mesh clock by 49.4 ps, and the arrays through them. Every
+  other unit meets, and every estimate of the layout meets.
+- `make pnr`: the core passes at both corners with no DRC or limit violation
+  and equal to its RTL. The 2x2 array misses WC setup by 694.9 ps and has 8
+  pins past the transition limit, and passes hold, BC setup, routing, DRC and
+  equivalence.
+- `make pnr PNR_BUILD=learning`: the learning build's core passes.
+- `make netlist-smoke` on the routed 2x2 array: passed.
+
 ## Features
 
 Every unit of both builds is in RTL and runs in the array top on 2x2 and 3x2
@@ -52,14 +79,6 @@ meshes, checked against a C reference model:
   registers, run control, interrupt, and AXI4-Stream spike input and output.
 - C register header in `sw/chw_regs.h`.
 
-## Status
-
-This revision is a pre-release of version 1.0 of both builds. Every feature
-above is built and tested, and `doc/known_issues.rst` lists what is still
-open: two defects, the 2x2 array's layout, which misses setup by 29.7 ps,
-the 2x2 array's synthesis, which misses the mesh clock by 32.6 ps, the
-proof of the asynchronous FIFO with resets at any time, which does not
-finish, and the limitations and gaps in the tests, each with its reason.
 
 ## Measured results
 
@@ -68,48 +87,27 @@ finish, and the limitations and gaps in the tests, each with its reason.
 | Synapse events per core cycle over integrate | >= 3.2 | 3.776 | `make test`, `syn_bench` |
 | Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.262 | `make test`, `top_core_figures` |
 | Neuron update, 1,024 neurons | <= 140 core cycles | 135 in both builds, and 135 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
-| Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 80 and 88 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
-| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 153 and 164 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
+| Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 83 and 90 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
+| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 154 and 164 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.505 (13,582 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
-| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps | >= 0 ps | every unit and the 8x8 array met (8x8 array +4.7 ps on the mesh clock); the 2x2 array -32.6 ps on the mesh clock | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, equal to RTL | met | core and learning build's core met; 2x2 array -29.7 ps WC setup, and equal to its RTL only with the 7 register files that synthesis removed cut to free inputs | `make pnr` |
-| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (145 s) | `make netlist-smoke` |
-| Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.2% branches | `make coverage` |
+| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps | >= 0 ps | missed: inference core -69.4 ps, 8x8 tile -49.4 ps on the mesh clock, and the arrays through them; every other unit met (learning core +92.7 ps, 2x2 array's own paths +53.0 ps) | `make synth` |
+| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met (WC setup +390.9 ps and +346.1 ps in the learning build, no violation, equal to RTL); 2x2 array -694.9 ps WC setup and 8 pins past the transition limit, all else met | `make pnr` |
+| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (133 s) | `make netlist-smoke` |
+| Line and branch coverage of `rtl/` | >= 90% | 96.4% lines, 93.3% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
-| Mutants, one-line faults drawn across the units | every one caught, at most two waived | 34 of 35 caught, 1 waived | `make mutants` |
+| Mutants, one-line faults drawn across the units | every one caught, at most two waived | 31 of 32 caught, 1 waived | `make mutants` |
 | Proofs | every one decided | 11 of 12 pass; `async_fifo/prove_any` has no answer in 600 s | `make formal` |
 
-The test figures are the simulator's, from the `make test` of `.ci/run` on
-this revision's code. Verilator measures the same tests, and its figures
-differ by a few hundredths where stalls are random (3.806 for `syn_bench`,
-0.587 for `router_mesh`, 161 and 165 for the 8x8 barrier). Each run of `make
-test` collects these lines into `build/test/figures.txt`. The synthesis
-figures come from one full run of `make synth` and the layout figures from
-the runs of `make pnr` described in `doc/implementation.rst`, on the RTL of
-this revision. `doc/known_issues.rst` gives every slack (Timing).
-
-## Layout results
-
-The hard block is the core, not the tile. The core runs on one clock and
-holds 86 SRAM macros and most of the array's cells, while the router, NI and
-barrier node of a tile run mostly on the mesh clock and are joined to their
-neighbours by the mesh links. With the core as the block, every mesh path,
-every crossing between the mesh and a core and every link between tiles is
-placed, repaired and timed in the array's own run, and only the core's ports
-are timed through its abstract. `make pnr` takes the core through the stock
-OpenROAD flow on ASAP7 to GDS and abstract, then the 2x2 array with that core
-placed four times, and checks each routed netlist against its RTL
-(`doc/implementation.rst`).
-
-| Block | Cells (synthesized) | Area (um2) | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Equivalence | Run time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| core (`make pnr`) | 209,974 (177,072) | 114,606 | 86 | +300.7 / +41.5 | +1,266.5 / +6.1 | 0 | equal (300 s) | 30 min, 3 threads |
-| learning build's core (`make pnr PNR_BUILD=learning`) | 342,585 (299,003) | 136,008 | 87 | +344.8 / +48.6 | +1,266.0 / +21.6 | 0 | equal (278 s) | 38 min, 2 threads |
-| 2x2 array (`make pnr`) | 193,286 (137,791) | 1,540,751 | 4 cores, 13 register files | -29.7 / +52.9 | +803.9 / +13.5 | 0 | equal with 7 removed register files cut to free inputs (71 s, check alone) | 12 min, 3 threads |
+The test figures are the simulator's, from the `make test` of the release's
+CI run. Verilator measures the same tests, and its figures differ where stalls
+are random (3.806 for `syn_bench`, 0.587 for `router_mesh`, 78, 86, 157 and
+160 for the barrier). Each run of `make test` collects these lines into
+`build/test/figures.txt`. `doc/known_issues.rst` gives every slack of the
+synthesis run (Timing), and `doc/implementation.rst` the layout runs.
 
 ## Running
 
@@ -130,14 +128,10 @@ placed four times, and checks each routed netlist against its RTL
 `.ci/run` installs the distribution's tools it uses when they are missing,
 then runs lint, test on every core and coverage from a fresh clone, with two
 chains beside the tests on a quarter of the cores each: the proofs then elab,
-and the mutants. Every job count comes from `nproc`. On this revision's code
-it passed in 981 s on eight cores, using 5,503 processor-seconds, and in
-3,049 s on two cores of the same machine. Every unit and top-level test runs in both the simulator and
-Verilator, except the floating-point bound check (a program of its own) and
-the top-level tests on 3x2 and 4x4 meshes, which run in the simulator alone.
-Most top-level tests load their networks through a backdoor into the RAM
-models, and the management tests, `top_axi_bursts`, `top_ratio_2_3` and
-`top_learning_2_3` go through the AXI port. The verification plan
+and the mutants. Every job count comes from `nproc`. Every unit and top-level
+test runs in both the simulator and Verilator, except the floating-point bound
+check (a program of its own) and the top-level tests on 3x2 and 4x4 meshes,
+which run in the simulator alone. The verification plan
 (`doc/verification_plan.rst`) gives the tests, the regression set and the run
 times, and `tools/README.rst` the tools behind each step.
 
@@ -150,5 +144,6 @@ times, and `tools/README.rst` the tools behind each step.
 | `formal/` | SymbiYosys proofs |
 | `doc/` | Specification, interface, crossings, implementation, design review, verification plan, known issues |
 | `syn/` | Timing constraints |
+| `pnr/` | Layout settings for the stock flow |
 | `sw/` | C register header |
 | `tools/` | Tool command lines and scripts |
