@@ -1673,10 +1673,10 @@ The release's ``.ci/run``, on a fresh clone of commit 6b74fd1 with an empty
 home folder, passed in 862 s on eight cores, and its processes used 5,407 s of
 processor time (``/usr/bin/time`` around ``.ci/run``). Two layout runs of
 three threads each ran beside it. On two cores of the same machine
-(``taskset``, so that ``nproc`` gave two) the revision before the release
-passed in 3,049 s with 5,714 s of processor time: test 3,024 s, and beside it
-formal 1,084 s, elab 70 s and mutants 1,831 s, each on one job. The release
-has not been run on two cores. The table gives the release's run.
+(``taskset``, so that ``nproc`` gave two) the same commit passed in 2,692 s
+with 4,964 s of processor time: test 2,670 s, and beside it formal 960 s,
+elab 60 s and mutants 1,425 s, each on one job. The table gives the
+eight-core run.
 
 .. list-table::
    :header-rows: 1
