@@ -6,6 +6,9 @@ set mesh_period 1666
 set core_period 2500
 set host_period 2500
 
+# Setup uncertainty in ps for each clock's jitter, in synthesis and in layout alike
+set setup_uncertainty 30
+
 # Port budgets in ps or as shares of the port's clock period
 # Logic outside the array takes at most a fifth of the period before an input and after an output.
 # At the least an input may change right at the edge, and a register outside needs no time after
@@ -96,6 +99,7 @@ foreach domain $domains {
     lappend clocks $clock
     lappend clock_ports $clock_port
     set clock_period($clock) $period
+    set_clock_uncertainty -setup $setup_uncertainty [get_clocks $clock]
   }
 }
 
