@@ -10,6 +10,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+PACKAGE = "rtl/common/chw_pkg.sv"
+
 # Units, their files and the tests that should catch a fault in them
 UNITS = [
     ("sync", ["rtl/common/chw_sync2.sv", "rtl/common/chw_reset_sync.sv"], ["fifo_*", "hs_cross_*"]),
@@ -29,17 +31,27 @@ UNITS = [
       "learn_history", "learn_overlap"]),
     ("core", ["rtl/core/chw_core_seq.sv", "rtl/core/chw_mgmt_engine.sv", "rtl/core/chw_core.sv"],
      ["core", "core_*"]),
-    ("router", ["rtl/mesh/chw_router*.sv", "rtl/common/chw_rr_arbiter.sv"], ["router_*"]),
+    ("router", ["rtl/mesh/chw_router*.sv"], ["router_*"]),
     ("ni", ["rtl/mesh/chw_ni.sv", "rtl/mesh/chw_ni_*.sv", "rtl/mesh/chw_tile_mgmt.sv"], ["ni_*"]),
     ("barrier", ["rtl/mesh/chw_barrier_*.sv"], ["barrier_*"]),
     # A top-level test takes minutes, so one short run, its memories loaded by backdoor, stands for all of them here
     ("host", ["rtl/host/*.sv"], ["host_*", "top_ratio_1_1"]),
     ("top", ["rtl/top/*.sv"], ["top_ratio_1_1"]),
+    # Shared modules, each with the tests of the units that instantiate it
+    ("reset_flag", ["rtl/common/chw_reset_flag.sv"],
+     ["host_if", "host_if_slow_mesh", "host_errors_across_reset", "top_ratio_1_1"]),
+    ("mgmt_wait", ["rtl/common/chw_mgmt_wait.sv"], ["syn_*", "core", "core_*"]),
+    ("sweep_count", ["rtl/common/chw_sweep_count.sv"], ["dendrite_acc*", "neuron_lanes*", "core", "core_*"]),
+    ("skid_buffer", ["rtl/common/chw_skid_buffer.sv"],
+     ["spike_emitter_*", "neuron_lanes", "core", "core_*", "host_if", "host_if_slow_mesh"]),
+    ("rr_arbiter", ["rtl/common/chw_rr_arbiter.sv"],
+     ["spike_emitter_*", "neuron_lanes", "core", "core_*", "router_*"]),
+    # A package row takes the tests of every unit whose RTL calls its function
+    ("package", [PACKAGE], None),
 ]
 
-# The package holds no logic, and the macro and clock gate models are replaced in synthesis.
-EXCLUDED = ["rtl/common/chw_pkg.sv", "rtl/macros/*", "rtl/common/chw_sram_model.sv",
-            "rtl/common/chw_clock_gate.sv"]
+# The macro and clock gate models are replaced in synthesis.
+EXCLUDED = ["rtl/macros/*", "rtl/common/chw_sram_model.sv", "rtl/common/chw_clock_gate.sv"]
 
 OPERATORS = ["eq_swap", "rel_swap", "logic_swap", "negate", "off_by_one", "const_swap", "sub_swap",
              "drop_term", "stuck_enable"]
@@ -271,12 +283,52 @@ def strip_comments(lines):
         yield code
 
 
+FUNCTION = re.compile(r"\bfunction\s+(?:automatic\s+|static\s+)?(?P<type>.*?)\b(?P<name>\w+)\s*\(")
+# Functions of these types give widths and counts at elaboration, which synthesis does not build
+ELABORATION_TYPE = re.compile(r"(int|integer|longint|shortint)\b")
+
+
+# A return statement: its expression may change, and it is control when it holds a logic operator
+def parse_return(code):
+    match = re.match(r"\s*return\s+", code)
+    if match is None or ";" not in code[match.end():] or SKIP_LINE.search(code) or "\t" in code:
+        return None
+    end = code.index(";", match.end())
+    logic = {t.text for t in tokenize(code[match.end():end])} & {"&&", "||", "!", "==", "!=", "<", "<=", ">", ">="}
+    return "return", [(match.end(), end)], "", "control" if logic else "data"
+
+
+# In a package only the bodies of the functions that synthesis builds are logic, return lines included
+def package_lines(lines, codes):
+    function, header = None, False
+    for number, (line, code) in enumerate(zip(lines, codes), start=1):
+        match = FUNCTION.search(code)
+        if match:
+            function = None if ELABORATION_TYPE.match(match.group("type")) else match.group("name")
+            header = True
+        elif re.search(r"\bendfunction\b", code):
+            function = None
+        elif function and not header:
+            yield number, line, code, parse_return(code) or parse_line(code)
+        if header and ";" in code:
+            header = False
+
+
 # Lines of logic, without headers, parameters and type declarations
 # A name is control logic when it holds a flag, a counter or a logic expression anywhere in the file.
 def candidate_lines(path):
     lines = Path(path).read_text().splitlines()
+    codes = list(strip_comments(lines))
+    if any(re.match(r"\s*package\b", code) for code in codes):
+        parsed_lines = [(number, line, code, parsed) for number, line, code, parsed in package_lines(lines, codes)
+                        if parsed]
+        for number, line, code, (kind, regions, lvalue, kind_class) in parsed_lines:
+            if kind in ("assign", "return") and CONSTANT.fullmatch(code[regions[-1][0]:regions[-1][1]].strip()):
+                continue
+            yield number, line, code, (kind, regions, lvalue, kind_class)
+        return
     parsed_lines, control_names, declaration = [], set(), False
-    for number, (line, code) in enumerate(zip(lines, strip_comments(lines)), start=1):
+    for number, (line, code) in enumerate(zip(lines, codes), start=1):
         declaration = declaration or re.search(r"\b(module|typedef|localparam|parameter)\b", code)
         parsed = None if declaration else parse_line(code)
         if ";" in code:
@@ -305,6 +357,55 @@ def unit_of(path):
     return None
 
 
+def unit_test_list(name, patterns, tests):
+    found = [test for test in tests if any(fnmatch.fnmatch(test, p) for p in patterns)]
+    if not found:
+        sys.exit(f"draw: FAIL: no registered test matches {' '.join(patterns)} for unit {name}")
+    return found
+
+
+# Units whose RTL calls each package function, directly or through another package function
+def package_callers(package, files):
+    names = [m.group("name") for m in FUNCTION.finditer(Path(package).read_text())]
+    bodies, function = {name: "" for name in names}, None
+    for code in strip_comments(Path(package).read_text().splitlines()):
+        match = FUNCTION.search(code)
+        if match:
+            function = match.group("name")
+        elif re.search(r"\bendfunction\b", code):
+            function = None
+        elif function:
+            bodies[function] += code + "\n"
+    callers = {name: set() for name in names}
+    for path in files:
+        if path != package:
+            text = "\n".join(strip_comments(Path(path).read_text().splitlines()))
+            for name in names:
+                if re.search(rf"\b{name}\s*\(", text):
+                    callers[name].add(unit_of(path))
+    changed = True
+    while changed:
+        changed = False
+        for name in names:
+            for other in names:
+                if other != name and re.search(rf"\b{name}\s*\(", bodies[other]) \
+                        and not callers[other] <= callers[name]:
+                    callers[name] |= callers[other]
+                    changed = True
+    return callers
+
+
+# The function whose body holds a line of the package
+def function_at(package, number):
+    function = None
+    for index, code in enumerate(strip_comments(Path(package).read_text().splitlines()), start=1):
+        match = FUNCTION.search(code)
+        if match:
+            function = match.group("name")
+        if index == number:
+            return function
+
+
 def registered_tests():
     result = subprocess.run(["make", "--no-print-directory", "-s", "--eval",
                              "mutant-draw-tests: ; @echo $(TESTS)", "mutant-draw-tests"],
@@ -312,6 +413,19 @@ def registered_tests():
     if result.returncode != 0:
         sys.exit(f"draw: FAIL: the test list could not be read from make:\n{result.stderr}")
     return result.stdout.split()
+
+
+# One row: the line with a fault picked from its operators by the seed, or None when none applies
+def draw_fault(seed, key, candidate):
+    unit, path, number, line, code, (kind, regions, lvalue, kind_class) = candidate
+    found = mutations(code, kind, regions, lvalue)
+    if not found:
+        return None
+    digest = int(hashlib.sha256(f"{seed}:{key}:{line}".encode()).hexdigest(), 16)
+    operator = sorted(found, key=OPERATORS.index)[digest % len(found)]
+    choices = found[operator]
+    new_code = choices[(digest // len(found)) % len(choices)]
+    return unit, path, number, line, new_code + line[len(code):], kind_class, operator
 
 
 def read_table(path):
@@ -330,23 +444,14 @@ def main():
     parser.add_argument("--out", required=True, help="table to write, or to add rows to with --append")
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
     parser.add_argument("--units", nargs="*", help="draw from these units only")
+    parser.add_argument("--files", nargs="*", help="draw from these RTL files only (paths or patterns)")
     args = parser.parse_args()
-    if args.count % 2:
+    if args.count % 2 and not args.files:
         sys.exit("draw: FAIL: --count must be even, so half of the rows are control")
     units = args.units or [name for name, _, _ in UNITS]
     unknown = set(units) - {name for name, _, _ in UNITS}
     if unknown:
         sys.exit(f"draw: FAIL: unknown units {' '.join(sorted(unknown))}")
-
-    # Tests of each unit, every one registered
-    tests = registered_tests()
-    unit_tests = {}
-    for name, _, patterns in UNITS:
-        if name in units:
-            found = [test for test in tests if any(fnmatch.fnmatch(test, p) for p in patterns)]
-            if not found:
-                sys.exit(f"draw: FAIL: no registered test matches {' '.join(patterns)} for unit {name}")
-            unit_tests[name] = ",".join(found)
 
     # Every RTL file belongs to a unit or is excluded
     files = sorted(str(p) for p in Path("rtl").rglob("*.sv"))
@@ -354,6 +459,23 @@ def main():
     unmapped = [f for f in files if unit_of(f) is None]
     if unmapped:
         sys.exit(f"draw: FAIL: no unit for {' '.join(unmapped)}")
+
+    callers = package_callers(PACKAGE, files)
+
+    # Named files, each matching a drawable file of the named units
+    if args.files:
+        for pattern in args.files:
+            if not any(fnmatch.fnmatch(f, pattern) and unit_of(f) in units for f in files):
+                sys.exit(f"draw: FAIL: {pattern} names no RTL file that the draw can take")
+        files = [f for f in files if any(fnmatch.fnmatch(f, pattern) for pattern in args.files)]
+        units = [name for name in units if any(unit_of(f) == name for f in files)]
+
+    # Tests of each unit, every one registered
+    tests = registered_tests()
+    unit_tests = {}
+    for name, _, patterns in UNITS:
+        if name in units and patterns is not None:
+            unit_tests[name] = unit_test_list(name, patterns, tests)
 
     # Lines already drawn stay out of a later draw
     rows, taken = [], set()
@@ -382,32 +504,62 @@ def main():
                                capture_output=True, text=True, check=True).stdout.split()
 
     # Walk the shuffled lines, skipping those no operator applies to
-    wanted = {"control": args.count // 2, "data": args.count // 2}
+    # An odd count, which only a draw of named files takes, gives control the extra row.
+    wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
     drawn = []
     for key in order:
-        unit, path, number, line, code, (kind, regions, lvalue, kind_class) = candidates[key]
+        kind_class = candidates[key][5][3]
         if wanted[kind_class] == 0:
             continue
-        found = mutations(code, kind, regions, lvalue)
-        if not found:
+        row = draw_fault(args.seed, key, candidates[key])
+        if row is None:
             continue
-        digest = int(hashlib.sha256(f"{args.seed}:{key}:{line}".encode()).hexdigest(), 16)
-        operator = sorted(found, key=OPERATORS.index)[digest % len(found)]
-        choices = found[operator]
-        new_code = choices[(digest // len(found)) % len(choices)]
-        drawn.append((unit, path, number, line, new_code + line[len(code):], kind_class, operator))
+        drawn.append(row)
         wanted[kind_class] -= 1
         if not any(wanted.values()):
             break
+
+    # A few named files may hold too few lines of one class, so the rest comes from the other.
+    if args.files and any(wanted.values()):
+        missing = sum(wanted.values())
+        print(f"draw: the files hold {wanted['control']} control and {wanted['data']} data lines too few, "
+              "which the other class makes up", file=sys.stderr)
+        drawn_keys = {f"{row[1]}:{row[2]}" for row in drawn}
+        for key in order:
+            if missing == 0:
+                break
+            row = None if key in drawn_keys else draw_fault(args.seed, key, candidates[key])
+            if row is not None:
+                drawn.append(row)
+                missing -= 1
+        wanted = {"control": 0, "data": missing}
     if any(wanted.values()):
         sys.exit(f"draw: FAIL: too few candidate lines, {wanted['control']} control and "
                  f"{wanted['data']} data rows missing")
+
+    # Tests of each row, and of a package row those of the units that call its function
+    row_tests = []
+    for unit, path, number, *_ in drawn:
+        if unit_tests.get(unit) is not None:
+            row_tests.append(unit_tests[unit])
+            continue
+        function = function_at(path, number)
+        caller_units = [name for name, _, _ in UNITS if name in callers.get(function, set())]
+        if not caller_units:
+            sys.exit(f"draw: FAIL: no unit calls {function} of {path}, so {path}:{number} has no test")
+        found = []
+        for name, _, patterns in UNITS:
+            if name in caller_units:
+                found += [test for test in unit_test_list(name, patterns, tests) if test not in found]
+        row_tests.append(found)
 
     # Table rows, numbered after any earlier draw
     first = max((int(row[0][1:]) for row in rows), default=0) + 1
     command = f"draw.py --seed {args.seed} --count {args.count}" + (" --append" if args.append else "")
     if args.units:
         command += " --units " + " ".join(args.units)
+    if args.files:
+        command += " --files " + " ".join(args.files)
     with open(args.out, "a" if args.append else "w") as out:
         if not args.append:
             out.write("# Generated by dv/mutants/draw.py. Later draws only add rows.\n")
@@ -415,7 +567,7 @@ def main():
         out.write(f"# Rows m{first:02d} to m{first + len(drawn) - 1:02d}: {command}\n")
         for index, (unit, path, number, line, new_line, kind_class, operator) in enumerate(drawn):
             out.write(f"m{first + index:02d}\t{unit}\t{path}\t{number}\t{line}\t{new_line}\t{kind_class}\t"
-                      f"{operator}\t{unit_tests[unit]}\t\n")
+                      f"{operator}\t{','.join(row_tests[index])}\t\n")
     print(f"draw: {len(drawn)} rows written to {args.out}")
 
 
