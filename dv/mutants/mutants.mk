@@ -9,6 +9,8 @@ MUTANT_TIMEOUT ?= 900
 MUTANT_BASE_TIMEOUT ?= 3600
 # Units whose own tests pass, and whose rows therefore run
 MUTANT_UNITS   ?=
+# Row ids to run alone, from those units (all of their rows when empty)
+MUTANT_ROWS    ?=
 
 # A fault that breaks elaboration is caught here, so that it is never taken for a kill.
 MUTANT_BUILD_CHECK := $(VERILATOR) --lint-only --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -16,8 +18,9 @@ MUTANT_BUILD_CHECK := $(VERILATOR) --lint-only --timing --assert -Wno-fatal -Wno
 
 MUTANT_RUN = dv/mutants/run.sh mutant --table $(MUTANT_TABLE) --sim $(MUTANT_SIM) --seconds $(TEST_SECONDS) \
 	--timeout $(MUTANT_TIMEOUT) --build-check "$(MUTANT_BUILD_CHECK)"
-MUTANT_IDS   = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" 2> /dev/null)
-MUTANT_TESTS = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --tests 1 2> /dev/null)
+MUTANT_LIST  = dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --rows "$(MUTANT_ROWS)"
+MUTANT_IDS   = $(shell $(MUTANT_LIST) 2> /dev/null)
+MUTANT_TESTS = $(shell $(MUTANT_LIST) --tests 1 2> /dev/null)
 
 .PHONY: mutants mutant-outcomes
 
@@ -25,7 +28,7 @@ MUTANT_TESTS = $(shell dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$
 mutants:
 	+@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(TEST_MAKE_JOBS) mutant-outcomes || echo "mutants: some outcomes could not be made"
 	@dv/mutants/run.sh summary --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVERS) --units "$(MUTANT_UNITS)" \
-	  --dir $(MUTANT_DIR)
+	  --rows "$(MUTANT_ROWS)" --dir $(MUTANT_DIR)
 
 mutant-outcomes: $(MUTANT_DIR)/base/outcome $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome)
 

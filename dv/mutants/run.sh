@@ -5,8 +5,8 @@ set -euo pipefail
 usage() {
   echo "usage: $0 mutant --id ID --table T --dir D --sim S --timeout SECONDS --build-check CMD [--tests 'N..']" >&2
   echo "         [--seconds FILE] [--keep 1]" >&2
-  echo "       $0 list --table T --units 'U..' [--tests 1]" >&2
-  echo "       $0 summary --table T --waivers W --units 'U..' --dir D" >&2
+  echo "       $0 list --table T --units 'U..' [--rows 'ID..'] [--tests 1]" >&2
+  echo "       $0 summary --table T --waivers W --units 'U..' [--rows 'ID..'] --dir D" >&2
   exit 2
 }
 
@@ -14,7 +14,7 @@ usage() {
 mode=$1
 shift
 
-id= table= dir= sim= timeout_s= build_check= tests= keep=0 units= waivers= seconds_table=
+id= table= dir= sim= timeout_s= build_check= tests= keep=0 units= waivers= seconds_table= selected_rows=
 while [ $# -gt 0 ]; do
   [ $# -ge 2 ] || usage
   case $1 in
@@ -29,6 +29,7 @@ while [ $# -gt 0 ]; do
     --units) units=$2 ;;
     --waivers) waivers=$2 ;;
     --seconds) seconds_table=$2 ;;
+    --rows) selected_rows=$2 ;;
     *) usage ;;
   esac
   shift 2
@@ -43,12 +44,15 @@ field() {
   rows "$table" | awk -F '\t' -v id="$1" -v column="$2" '$1 == id { print $column; exit }'
 }
 
-# Active rows of the enabled units; a row marked removed has left the set
+# Active rows of the enabled units, or of the selected ones alone; a row marked removed has left the set
 list_rows() {
   [ -f "$table" ] || { echo "mutants: FAIL: table $table is missing" >&2; exit 1; }
-  rows "$table" | awk -F '\t' -v units="$units" '
-    BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1 }
-    ($2 in on) && $10 !~ /^removed/ { print }'
+  rows "$table" | awk -F '\t' -v units="$units" -v selected="$selected_rows" '
+    BEGIN {
+      n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1
+      n = split(selected, list, " "); for (i = 1; i <= n; i++) picked[list[i]] = 1
+    }
+    ($2 in on) && $10 !~ /^removed/ && (selected == "" || ($1 in picked)) { print }'
 }
 
 list() {
@@ -240,6 +244,14 @@ summary() {
     fi
   done
 
+  # A selected row that does not run, because it is unknown, removed or outside the units, fails
+  for row_id in $selected_rows; do
+    if ! list_rows | awk -F '\t' -v id="$row_id" '$1 == id { found = 1 } END { exit !found }'; then
+      echo "mutants: FAIL: selected row $row_id is not an active row of the units $units"
+      failed=1
+    fi
+  done
+
   # Waivers: at most two, each with its reason and its row
   waiver_count=$(awk -F '\t' '!/^#/ && NF' "$waivers" | wc -l)
   if [ "$waiver_count" -gt 2 ]; then
@@ -303,6 +315,7 @@ summary() {
 
   echo
   echo "mutants: $killed killed, $waived waived, $((total - killed - waived)) not killed, of $total in units: $units"
+  [ -z "$selected_rows" ] || echo "mutants: selected rows alone: $selected_rows"
   if [ "$failed" -ne 0 ]; then
     echo "mutants: FAIL"
     return 1
