@@ -269,6 +269,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        stalls before it: the whole stream follows the new contents.
      - Management
      - exists
+   * - ``syn_mgmt_wait``
+     - Axon table reads during walks of invalid and empty axons, which want
+       the table port in every cycle. Each read must wait exactly the bound of
+       8 cycles before it takes the walk's cycle, and in every test of this
+       testbench a held read must find the port in use by the walk.
+     - Management
+     - exists
    * - ``syn_bench``
      - Full synapse memory of 8-bit weights and 4-bit delays, every axon
        spiking, random targets, into the accumulators

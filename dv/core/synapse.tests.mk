@@ -45,3 +45,10 @@ syn_bench_sparse_FILES := dv/core/synapse_bench/tb_synapse_bench.f
 syn_bench_sparse_TOP   := tb_synapse_bench
 syn_bench_sparse_ARGS  := +stride=8
 syn_bench_sparse_SEED  := 1
+
+# Axon table reads while the walk takes the port every cycle, each waiting out the bound
+TESTS += syn_mgmt_wait
+syn_mgmt_wait_FILES := dv/core/synapse/tb_synapse.f
+syn_mgmt_wait_TOP   := tb_synapse
+syn_mgmt_wait_ARGS  := +steps=4
+syn_mgmt_wait_SEED  := 1

@@ -10,6 +10,7 @@ module tb_synapse;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned INTEGRATE_TIMEOUT = 200_000;
   localparam int unsigned MGMT_WAIT_LIMIT = 16;
+  localparam int unsigned AXON_WAIT_BOUND = 8;
   localparam int unsigned RESERVED_WORD = 8000;
   localparam int unsigned RESERVED_WORDS = 384;
   localparam int unsigned RESERVED_AXON = 2000;
@@ -155,6 +156,9 @@ module tb_synapse;
   event_queue_t observed;
   int unsigned mgmt_max_wait;
   longint total_events;
+  int unsigned axon_held;
+  int unsigned axon_forced_takes;
+  int unsigned cycles_out_of_reset;
 
   // Scenario counts, read from inside the engine
   int unsigned joins;
@@ -179,6 +183,36 @@ module tb_synapse;
       $fatal(1, "FAIL %s: too many errors", test_name);
     end
   endtask
+
+  // Axon table port rule
+  // A held access must leave no free port cycle, and it may take a cycle from the walk only once
+  // it has waited the bound. The walk's demand for the port is read from the fetch.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axon_held <= 0;
+      cycles_out_of_reset <= 0;
+    end else begin
+      cycles_out_of_reset <= cycles_out_of_reset + 1;
+      if (mgmt_axon_in_valid && !axon_in_mgmt_ready) begin
+        if (!u_dut.u_fetch.fetch_wants && cycles_out_of_reset > 0) begin
+          fail("axon table access held on a free port cycle");
+        end
+        if (axon_held >= AXON_WAIT_BOUND) begin
+          fail($sformatf("axon table access held past %0d cycles", AXON_WAIT_BOUND));
+        end
+        axon_held <= axon_held + 1;
+      end else begin
+        if (mgmt_axon_in_valid && u_dut.u_fetch.fetch_wants) begin
+          axon_forced_takes++;
+          if (axon_held != AXON_WAIT_BOUND) begin
+            fail($sformatf("axon table access took the walk's cycle after %0d cycles, not %0d",
+                           axon_held, AXON_WAIT_BOUND));
+          end
+        end
+        axon_held <= 0;
+      end
+    end
+  end
 
   // Clock and watchdog
   initial begin
@@ -850,6 +884,55 @@ module tb_synapse;
     integrate(6, none, none, 1'b0, 0);
   endtask
 
+  // Axon table reads during walks of dropped lists, so the walk wants the port in every cycle and
+  // each read must wait out the bound
+  task automatic mgmt_wait_steps(int unsigned steps);
+    chw_spike_t none[$];
+    logic [63:0] data;
+    int unsigned reads;
+    int unsigned read_axon;
+    reads = 0;
+    read_axon = RESERVED_AXON;
+    model.axons[read_axon] = {$urandom, $urandom};
+    model.axon_written[read_axon] = 1'b1;
+    axon_access(1'b1, read_axon, model.axons[read_axon], data);
+
+    for (int unsigned step = 1; step <= steps; step++) begin
+      int unsigned buffer;
+      int unsigned first;
+      buffer = (step - 1) % 2;
+      first = $urandom_range(RESERVED_AXON - 400);
+      for (int unsigned axon = first; axon < first + 400; axon++) begin
+        chw_axon_entry_t entry;
+        entry = chw_axon_entry_t'({$urandom, $urandom});
+        entry.valid = 1'($urandom_range(1));
+        if (entry.valid) entry.groups = '0;
+        model.set_axon(axon, entry);
+        flit_queue.push_back(flit(buffer, axon, random_payload()));
+      end
+      load_model();
+      flit_rate = 100;
+      wait_flits_drained();
+
+      fork
+        integrate(step, none, none, 1'b0, 0);
+        begin
+          wait (integrating);
+          repeat ($urandom_range(2, 6)) @(negedge clk);
+          while (integrating) begin
+            axon_access(1'b0, read_axon, '0, data);
+            reads++;
+            if (data !== model.axons[read_axon]) begin
+              fail($sformatf("axon entry %0d read wrong", read_axon));
+            end
+          end
+        end
+      join
+    end
+    $display("%0d axon table reads, %0d took the walk's cycle", reads, axon_forced_takes);
+    if (axon_forced_takes == 0) fail("no axon table read waited out the bound");
+  endtask
+
   // A core reset in the middle of a walk with flits and management traffic in flight, then an
   // access in the first cycle after reset and more random steps
   task automatic reset_steps(int unsigned steps);
@@ -1025,6 +1108,7 @@ module tb_synapse;
     consumed_axons = 0;
     total_events = 0;
     mgmt_max_wait = 0;
+    axon_forced_takes = 0;
     integrating = 1'b0;
     flit_rate = 100;
     take_all_percent = 100;
@@ -1065,6 +1149,8 @@ module tb_synapse;
       reset_steps(steps);
     end else if (test_name == "syn_row_write") begin
       row_write_steps(steps);
+    end else if (test_name == "syn_mgmt_wait") begin
+      mgmt_wait_steps(steps);
     end else begin
       random_steps(1, steps);
     end
@@ -1076,7 +1162,8 @@ module tb_synapse;
         "scenarios: %0d joined lists, %0d buffer jumps, %0d descriptors, %0d formats changing inside a word, %0d empty groups, %0d invalid or empty axons, %0d partial takes",
         joins, jumps, descriptors, model.word_format_changes, model.empty_groups, consumed_axons,
         partial_takes);
-    if (test_name != "syn_inbox" && test_name != "syn_row_write") begin
+    if (test_name != "syn_inbox" && test_name != "syn_row_write" &&
+        test_name != "syn_mgmt_wait") begin
       if (total_events == 0) fail("no synapse events were checked");
       if (joins == 0 || jumps == 0 || descriptors == 0 || model.word_format_changes == 0 ||
           model.empty_groups == 0 || consumed_axons == 0 || partial_takes == 0) begin
