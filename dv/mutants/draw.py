@@ -522,8 +522,8 @@ def main():
     # A few named files may hold too few lines of one class, so the rest comes from the other.
     if args.files and any(wanted.values()):
         missing = sum(wanted.values())
-        print(f"draw: the files hold {wanted['control']} control and {wanted['data']} data lines too few, "
-              "which the other class makes up", file=sys.stderr)
+        print(f"draw: the named files are {wanted['control']} control and {wanted['data']} data lines short, "
+              "so the other class makes up the count", file=sys.stderr)
         drawn_keys = {f"{row[1]}:{row[2]}" for row in drawn}
         for key in order:
             if missing == 0:
