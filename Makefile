@@ -353,7 +353,9 @@ include tools/pnr.mk
 include pnr/pnr.mk
 
 # Mutants: deliberate test bugs, applied to copies (dv/mutants/README.rst)
-# CI runs the units whose own tests pass and whose mutants are all caught. The
-# units with survivors wait for a test that catches them (doc/known_issues.rst).
-MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross async_fifo top learning
+# A unit joins once its own tests pass and its rows are caught, and a unit with a
+# survivor waits (doc/known_issues.rst). A later row that survives in a unit
+# already listed fails the target.
+MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross async_fifo top learning \
+	reset_flag mgmt_wait sweep_count skid_buffer rr_arbiter
 include dv/mutants/mutants.mk
