@@ -443,6 +443,16 @@ Gaps in the tests
    * - A cover point that only one test reaches
      - The sequencer's ``c_release_waits`` is reached only by
        ``core_mesh_reset_integrate`` and is not among the plan's cover points.
+   * - The synapse memory's management wait is checked against 16 cycles
+     - The synapse testbench and its checker hold both table ports to 16
+       cycles, twice the specification's bound of 8. The input axon table's
+       wait is now checked exactly (``syn_mgmt_wait``), the synapse memory's
+       is not.
+   * - A package row's fault also reaches the testbenches
+     - The testbenches import ``chw_pkg``, and the NI, router and host
+       testbenches call ``unicast_route`` themselves, so a fault in a package
+       function that a testbench uses changes its expected values too and can
+       be hidden from it.
 
 Review findings left in the RTL
 ===============================
@@ -561,10 +571,46 @@ package functions, which the draw does not take. Row m35 follows its line, which
 batch down the sweep's chain, and m06 was moved by hand onto the read queue's
 head pointer in the new AXI channel module, which serves both channels, so
 that row now faults the write queue too. The router rows m41 to m44 were
-chosen by hand. No row lies in the shared modules added in this release
-(``chw_reset_flag``, ``chw_mgmt_wait``, ``chw_sweep_count``) or in the
-package's functions, and the emitter has one row left (m05). No row was drawn
-to replace those that left.
+chosen by hand. No row was drawn to replace those that left.
+
+Rows m46 to m56 were drawn for the shared modules, the package's functions and
+the emitter, and run alone (verification plan, Mutants). Row m54 does not
+elaborate and left the table. Two rows survive every test and are equivalent,
+and neither is waived:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Row
+     - Reason
+   * - m51 (package)
+     - The fault moves ``sat_acc``'s negative rail, which is never reached.
+       Its only caller is the synapse engine's weight stage, whose quotient is
+       at least -32,704 for any field and payload (-128 x 511 / 2). A
+       SymbiYosys k-induction proof of that bound passed on a copy of
+       ``chw_syn_weight`` with two assertions added (depth 4, run by hand, not
+       in the repository), and a bound of -32,000 failed as it should. An eqy
+       run with the partitions as they are fails on the contribution, because
+       the product register is a cut point there and takes any value. The
+       package stays out of ``MUTANT_UNITS`` until this row is settled, so CI
+       does not run m52 and m53 either.
+   * - m56 (spike_emitter)
+     - The fault sets the output axon table's read data after a write. The
+       management engine answers every write with data 0 and takes a unit's
+       read data only for a read or the read half of a read-modify-write, so
+       nothing changes at the core's ports. This was read from the RTL and not
+       proved with a tool. The emitter was already in ``MUTANT_UNITS``, so
+       ``make mutants`` fails on this row.
+
+The waiver list allows two and holds one (m09), so at most one of m51 and m56
+can be waived.
+
+The draw takes one statement a line, so statements written over several lines
+(the emitter's ``head_spike`` fields, for example) are never drawn. The
+emitter's only datapath line with an operator is its management read data. The
+offset and swap operators also apply to replication counts, where a fault can
+fail to elaborate (m54).
 
 Missed targets
 ==============

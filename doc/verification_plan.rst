@@ -1485,6 +1485,91 @@ does not produce. The proofs see it, and the checker's step checks catch the
 changed count.
 ``make mutants`` runs the row with the unit ``async_fifo``, and it is killed.
 
+Rows m46 to m56 cover the shared modules and the package's functions, which
+had no row, and the spike emitter, which had one. Each shared module and the
+package is a unit of its own, and each was drawn with seed 12 from its own file
+(``draw.py --files``): one row in each of ``chw_reset_flag``,
+``chw_mgmt_wait``, ``chw_sweep_count``, ``chw_skid_buffer`` and
+``chw_rr_arbiter``, four in ``chw_pkg`` and two in the emitter. The five
+shared modules hold control lines alone, and the emitter's one datapath line
+that an operator applies to is its management read data, so eight rows are
+control and three datapath. ``make mutants`` with ``MUTANT_ROWS`` set to the
+new rows, on two jobs, gave these results in the simulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 26 14 38
+
+   * - Row
+     - Unit
+     - Fault
+     - Operator
+     - Result
+   * - m46
+     - reset_flag
+     - the flag stays in its reset state
+     - negate
+     - caught by ``host_errors_across_reset`` (cycle watchdog), 69 s
+   * - m47
+     - mgmt_wait
+     - the wait counts by two, so it expires after 4 cycles
+     - off_by_one
+     - survived its 14 drawn tests, then caught by the axon table check of
+       ``syn_unpack`` and by ``syn_mgmt_wait`` alone, 34 s
+   * - m48
+     - sweep_count
+     - the index moves only while the sweep is not busy
+     - negate
+     - caught by ``dendrite_acc_stalls`` (cycle watchdog), 21 s
+   * - m49
+     - skid_buffer
+     - the spare entry loads on every cycle
+     - const_swap
+     - caught by ``host_if`` (skid buffer checker), 22 s
+   * - m50
+     - rr_arbiter
+     - every requester ranks ahead of itself
+     - const_swap
+     - caught by ``neuron_lanes`` (arbiter checker), 53 s
+   * - m51
+     - package
+     - ``sat_acc`` gives 0x4000 on its negative rail
+     - off_by_one
+     - survives, equivalent (Known issues, Mutants), 17 s
+   * - m52
+     - package
+     - ``trace_step`` saturates at 0 instead of 255
+     - off_by_one
+     - caught by ``learn_sweep``, 17 s
+   * - m53
+     - package
+     - ``sweep_batch_need`` never needs the first row
+     - drop_term
+     - caught by ``learn_sweep``, 17 s
+   * - m54
+     - package
+     - ``sat_acc``'s positive compare with a negative replication count
+     - sub_swap
+     - does not elaborate, removed
+   * - m55
+     - spike_emitter
+     - the done pulse is set in reset
+     - const_swap
+     - caught by ``neuron_lanes`` (emitter checker), 3 s
+   * - m56
+     - spike_emitter
+     - a write's response data is all ones
+     - const_swap
+     - survives, equivalent (Known issues, Mutants), 9 s
+
+The run took 326 s, most of it the base copy's 43 tests. The rows took 262 s
+between them, on a machine loaded to about 30 jobs on eight cores. The package
+rows name the tests of the units that call their function, so m51 and m54 name
+the synapse tests and m52 and m53 the learning tests. The table now holds 56
+rows, 14 of them removed. ``MUTANT_UNITS`` takes the five shared modules, whose
+rows are all caught, so CI runs 39 rows. The package, with m51, waits outside
+it, and m56 fails ``make mutants`` until it is caught or waived.
+
 Regression run time
 ===================
 
