@@ -567,7 +567,7 @@ reason in ``dv/mutants/waivers.tsv``. Rows m01, m18, m20, m21, m25, m28, m29,
 m30, m32, m36, m37, m39 and m40 left the table because their lines were
 rewritten after the draw. In this release m01's output register became the
 emitter's output buffer, and m28's byte merge and m40's width mask moved into
-package functions, which the draw does not take. Row m35 follows its line, which now carries the whole
+package functions, which the release's draw did not take. Row m35 follows its line, which now carries the whole
 batch down the sweep's chain, and m06 was moved by hand onto the read queue's
 head pointer in the new AXI channel module, which serves both channels, so
 that row now faults the write queue too. The router rows m41 to m44 were
@@ -590,7 +590,7 @@ and neither is waived:
        at least -32,704 for any field and payload (-128 x 511 / 2). A
        SymbiYosys k-induction proof of that bound passed on a copy of
        ``chw_syn_weight`` with two assertions added (depth 4, run by hand, not
-       in the repository), and a bound of -32,000 failed as it should. An eqy
+       in the repository), and a bounded check of -32,000 failed as it should. An eqy
        run with the partitions as they are fails on the contribution, because
        the product register is a cut point there and takes any value. The
        package stays out of ``MUTANT_UNITS`` until this row is settled, so CI
