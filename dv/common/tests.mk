@@ -81,3 +81,9 @@ $(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,1_1
 $(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,odd,1666,2517,,$(seed))))
 $(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,odd_slow_write,2517,1666,,$(seed))))
 $(foreach seed,$(COMMON_FIFO_SOAK_SEEDS),$(eval $(call common_fifo_soak_test,depth_4_odd,1666,2517,DEPTH=4,$(seed))))
+
+# Logic functions of the package, edges and a random sample
+TESTS += pkg_functions
+pkg_functions_FILES := dv/common/pkg/tb_pkg_functions.f
+pkg_functions_TOP   := tb_pkg_functions
+pkg_functions_SEED  := 1

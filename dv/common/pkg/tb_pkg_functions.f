@@ -1,0 +1,2 @@
+rtl/common/chw_pkg.sv
+dv/common/pkg/tb_pkg_functions.sv
