@@ -11,6 +11,7 @@ import tempfile
 from pathlib import Path
 
 PACKAGE = "rtl/common/chw_pkg.sv"
+PACKAGE_TEST = "pkg_functions"
 
 # Units, their files and the tests that should catch a fault in them
 UNITS = [
@@ -46,7 +47,7 @@ UNITS = [
      ["spike_emitter_*", "neuron_lanes", "core", "core_*", "host_if", "host_if_slow_mesh"]),
     ("rr_arbiter", ["rtl/common/chw_rr_arbiter.sv"],
      ["spike_emitter_*", "neuron_lanes", "core", "core_*", "router_*"]),
-    # A package row takes the tests of every unit whose RTL calls its function
+    # A package row takes the tests of every unit whose RTL calls its function, and the package's own test
     ("package", [PACKAGE], None),
 ]
 
@@ -551,7 +552,9 @@ def main():
         for name, _, patterns in UNITS:
             if name in caller_units:
                 found += [test for test in unit_test_list(name, patterns, tests) if test not in found]
-        row_tests.append(found)
+        if PACKAGE_TEST not in tests:
+            sys.exit(f"draw: FAIL: the package test {PACKAGE_TEST} is not registered")
+        row_tests.append(found + [PACKAGE_TEST])
 
     # Table rows, numbered after any earlier draw
     first = max((int(row[0][1:]) for row in rows), default=0) + 1
