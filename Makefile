@@ -357,5 +357,5 @@ include pnr/pnr.mk
 # survivor waits (doc/known_issues.rst). A later row that survives in a unit
 # already listed fails the target.
 MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross async_fifo top learning \
-	reset_flag mgmt_wait sweep_count skid_buffer rr_arbiter
+	reset_flag mgmt_wait sweep_count skid_buffer rr_arbiter package
 include dv/mutants/mutants.mk
