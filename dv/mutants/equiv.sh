@@ -1,20 +1,20 @@
 #!/usr/bin/env bash
-# Equivalence of one mutant row with the RTL by eqy, on copies of rtl/
+# Equivalence of one mutant row with the RTL by eqy, on copies of rtl/ and the equivalence harnesses
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --id ID --table T --config EQY --lists 'F..' --dir D --timeout SECONDS [--jobs N]" >&2
+  echo "usage: $0 --id ID --table T --config EQY --list F --dir D --timeout SECONDS [--jobs N]" >&2
   exit 2
 }
 
-id= table= config= lists= dir= timeout_s= jobs=1
+id= table= config= list= dir= timeout_s= jobs=1
 while [ $# -gt 0 ]; do
   [ $# -ge 2 ] || usage
   case $1 in
     --id) id=$2 ;;
     --table) table=$2 ;;
     --config) config=$2 ;;
-    --lists) lists=$2 ;;
+    --list) list=$2 ;;
     --dir) dir=$2 ;;
     --timeout) timeout_s=$2 ;;
     --jobs) jobs=$2 ;;
@@ -22,7 +22,7 @@ while [ $# -gt 0 ]; do
   esac
   shift 2
 done
-[ -n "$id" ] && [ -n "$table" ] && [ -n "$config" ] && [ -n "$lists" ] && [ -n "$dir" ] && [ -n "$timeout_s" ] \
+[ -n "$id" ] && [ -n "$table" ] && [ -n "$config" ] && [ -n "$list" ] && [ -n "$dir" ] && [ -n "$timeout_s" ] \
   || usage
 
 fail() {
@@ -46,11 +46,13 @@ status=$(field 10)
 [ -n "$file" ] || fail "no row $id in $table"
 [ -z "$status" ] || fail "row $id is not active ($status)"
 
-# Copies of the RTL, the fault in the gate copy alone
+# Copies of the RTL and the harnesses, the fault in the gate copy alone
 rm -rf "$dir"
 mkdir -p "$dir/gold" "$dir/gate"
-git ls-files -z rtl | tar --null -T - -cf - | tar -xf - -C "$dir/gold"
-git ls-files -z rtl | tar --null -T - -cf - | tar -xf - -C "$dir/gate"
+for copy in gold gate; do
+  git ls-files -z --cached --others --exclude-standard rtl dv/mutants/equiv \
+    | tar --null -T - -cf - | tar -xf - -C "$dir/$copy"
+done
 [ "$(sed -n "${line}p" "$dir/gate/$file")" = "$old" ] || fail "$file:$line no longer holds the old text"
 NEW_TEXT=$new awk -v target="$line" 'NR == target { print ENVIRON["NEW_TEXT"]; next } { print }' \
   "$dir/gate/$file" > "$dir/gate/$file.mutant"
@@ -71,11 +73,9 @@ expand() {
     esac
   done < "$list"
 }
+[ -f "$list" ] || fail "file list $list is missing"
 for copy in gold gate; do
-  for list in $lists; do
-    [ -f "$list" ] || fail "file list $list is missing"
-    expand "$list" "$copy"
-  done > "$dir/$copy.f"
+  expand "$list" "$copy" > "$dir/$copy.f"
 done
 
 # eqy, which must end with every partition proved

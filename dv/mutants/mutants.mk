@@ -43,11 +43,10 @@ $(MUTANT_DIR)/%/outcome: FORCE
 mutant-%: FORCE
 	+@$(MUTANT_RUN) --id $* --dir $(MUTANT_DIR)/$* --keep 1
 
-# A survivor's equivalence with the RTL by eqy, from dv/mutants/equiv/<id>.eqy (make mutant-equiv-m56).
-# The target passes only when eqy proves every partition.
-MUTANT_EQUIV_LISTS   ?= rtl/common.f rtl/macros.f rtl/core/core.f
+# A survivor's equivalence with the RTL by eqy, from dv/mutants/equiv/<id>.eqy and the sources in
+# <id>.f beside it (make mutant-equiv-m56). The target passes only when eqy proves every partition.
 MUTANT_EQUIV_TIMEOUT ?= 1800
 
 mutant-equiv-%: FORCE
 	@dv/mutants/equiv.sh --id $* --table $(MUTANT_TABLE) --config dv/mutants/equiv/$*.eqy \
-	  --lists "$(MUTANT_EQUIV_LISTS)" --dir $(MUTANT_DIR)/equiv/$* --timeout $(MUTANT_EQUIV_TIMEOUT) --jobs $(JOBS)
+	  --list dv/mutants/equiv/$*.f --dir $(MUTANT_DIR)/equiv/$* --timeout $(MUTANT_EQUIV_TIMEOUT) --jobs $(JOBS)
