@@ -573,10 +573,13 @@ head pointer in the new AXI channel module, which serves both channels, so
 that row now faults the write queue too. The router rows m41 to m44 were
 chosen by hand. No row was drawn to replace those that left.
 
-Rows m46 to m56 were drawn for the shared modules, the package's functions and
+Rows m46 to m57 were drawn for the shared modules, the package's functions and
 the emitter, and run alone (verification plan, Mutants). Row m54 does not
-elaborate and left the table. Two rows survive every test and are equivalent,
-and neither is waived:
+elaborate and left the table. Row m51 survived every test that its drawn row
+named, because the synapse engine's weight stage, the only caller of
+``sat_acc``, never goes below -32,704, and it is now caught by
+``pkg_functions``, which checks the package's functions on their own. One row
+survives every test, is not proved equivalent and is not waived:
 
 .. list-table::
    :header-rows: 1
@@ -584,27 +587,37 @@ and neither is waived:
 
    * - Row
      - Reason
-   * - m51 (package)
-     - The fault moves ``sat_acc``'s negative rail, which is never reached.
-       Its only caller is the synapse engine's weight stage, whose quotient is
-       at least -32,704 for any field and payload (-128 x 511 / 2). A
-       SymbiYosys k-induction proof of that bound passed on a copy of
-       ``chw_syn_weight`` with two assertions added (depth 4, run by hand, not
-       in the repository), and a bounded check of -32,000 failed as it should. An eqy
-       run with the partitions as they are fails on the contribution, because
-       the product register is a cut point there and takes any value. The
-       package stays out of ``MUTANT_UNITS`` until this row is settled, so CI
-       does not run m52 and m53 either.
    * - m56 (spike_emitter)
-     - The fault sets the output axon table's read data after a write. The
-       management engine answers every write with data 0 and takes a unit's
-       read data only for a read or the read half of a read-modify-write, so
-       nothing changes at the core's ports. This was read from the RTL and not
-       proved with a tool. The emitter was already in ``MUTANT_UNITS``, so
+     - The fault sets the output axon table's read data to all ones after a
+       write. The management engine answers every write with data 0 and takes
+       a unit's read data only for a read or the read half of a
+       read-modify-write, so we expect no change at the core's ports, but the
+       emitter's own port does change, and the specification gives no value
+       for it after a write. ``make mutant-equiv-m56`` runs eqy on
+       ``chw_mgmt_emitter_equiv``, a harness that joins the emitter and the
+       management engine as the core does, with every other unit's port
+       free and the SRAM macros as black boxes. The target fails. eqy proved
+       4,414 of the 4,417 partitions on two jobs. The partitions of the engine's
+       byte-merge register (``merged_q``) and response register (``rsp_q``)
+       were left unknown by the ``sat`` strategy at depth 10 and failed the
+       base case of the ``sby`` strategy at step 2, and the partition of the
+       emitter's pending map had no answer from the ``sat`` strategy after
+       about 28 minutes, at its first induction step, when the target's
+       limit of 1,800 s stopped the run. eqy cuts the design at every register
+       matched in both designs, so the emitter's read flag and the engine's
+       state are free inputs of the two failing partitions. In the trace of
+       ``merged_q`` the emitter answers a write, and in the next cycle the
+       engine waits in the read half of a read-modify-write of the table.
+       The engine issues that half as a read, so we expect the trace never
+       to occur in the core, but this was read from the RTL, not proved. A
+       proof needs an invariant that ties the emitter's read flag to the
+       engine's state, which the partitions cannot hold. eqy on
+       the whole core did not finish partitioning within 17 minutes and was
+       stopped. The emitter is in ``MUTANT_UNITS``, so
        ``make mutants`` fails on this row.
 
-The waiver list allows two and holds one (m09), so at most one of m51 and m56
-can be waived.
+The waiver list allows two and holds one (m09). The emitter has three caught
+rows without m56 (m05, m55 and m57).
 
 The draw takes one statement a line, so statements written over several lines
 (the emitter's ``head_spike`` fields, for example) are never drawn. The

@@ -131,6 +131,20 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        traffic, read-during-write returning old data.
      - Wrappers
      - exists
+   * - ``pkg_functions``
+     - Every logic function of the package (``merge_bytes``, ``sat_state``,
+       ``sat_acc``, ``trace_decay``, ``trace_step``, ``weight_field_mask``,
+       ``sweep_batch_need``, ``unicast_route`` and ``route_dest``) called
+       directly and checked against a model in the testbench, written from
+       the specification's rules: both rails of each saturation and the
+       values next to them, every trace and decay pair, every strobe with
+       eight random word pairs, every width code, destination and route, and
+       one entry on each lane at every position and width. The saturations,
+       the trace step and the batch rows also take 20,000 random arguments
+       each. The test runs in zero simulated time, so it has no cycle
+       watchdog, and the run's time limit stands in for one.
+     - Accumulators, neuron lanes, learning, management, router
+     - exists
    * - ``router_unit``, ``router_unit_16x16``
      - One router against an independent routing model: per-flit delivery
        sets, every illegal-mask kind, unprogrammed groups, off-mesh unicasts,
@@ -1446,8 +1460,9 @@ memories are loaded by backdoor, in place of the drawn ``top_ratio_2_3``, and
 ``make mutant-<id>`` with that test alone killed each of them. A survivor gets
 a new test, or is shown equivalent with eqy or mcy, and at most two are
 waived, each with its reason. A unit's share of the thirty joins CI in the
-landing where its own tests first pass. The drawing script, the runner and
-``make mutants`` exist.
+landing where its own tests first pass. The drawing script, the runner,
+``make mutants`` and ``make mutant-equiv-<id>``, which runs eqy on a surviving
+row, exist.
 
 Rows m41 to m44 were chosen by hand for the credit return of the router's
 local input, which no draw had reached: the registered pop stuck at 0, a pop
@@ -1485,7 +1500,7 @@ does not produce. The proofs see it, and the checker's step checks catch the
 changed count.
 ``make mutants`` runs the row with the unit ``async_fifo``, and it is killed.
 
-Rows m46 to m56 cover the shared modules and the package's functions, which
+Rows m46 to m57 cover the shared modules and the package's functions, which
 had no row, and the spike emitter, which had one. Each shared module and the
 package is a unit of its own, and each was drawn with seed 12 from its own file
 (``draw.py --files``): one row in each of ``chw_reset_flag``,
@@ -1493,8 +1508,19 @@ package is a unit of its own, and each was drawn with seed 12 from its own file
 ``chw_rr_arbiter``, four in ``chw_pkg`` and two in the emitter. The five
 shared modules hold control lines alone, and the emitter's one datapath line
 that an operator applies to is its management read data, so eight rows are
-control and three datapath. ``make mutants`` with ``MUTANT_ROWS`` set to the
-new rows, on two jobs, gave these results in the simulator:
+control and three datapath. Row m56 was not caught, so row m57 was drawn from
+the emitter alone, again with seed 12, to give the emitter three caught rows.
+
+No drawn test reached the negative rail of ``sat_acc`` (m51), because its
+only caller never goes below -32,704. We now check the package's logic
+functions on their own in ``pkg_functions`` (Unit tests), and every package
+row names that test beside the tests of the units that call its function.
+Run with a copy of the table that names that test alone,
+``make mutant-<id>`` caught m51, m52 and m53 in the simulator and in
+Verilator.
+
+``make mutants`` with ``MUTANT_ROWS`` set to rows m46 to m57, on two jobs,
+gave these results in the simulator:
 
 .. list-table::
    :header-rows: 1
@@ -1509,43 +1535,42 @@ new rows, on two jobs, gave these results in the simulator:
      - reset_flag
      - the flag stays in its reset state
      - negate
-     - caught by ``host_errors_across_reset`` (cycle watchdog), 69 s
+     - caught by ``host_errors_across_reset`` (cycle watchdog), 107 s
    * - m47
      - mgmt_wait
      - the wait counts by two, so it expires after 4 cycles
      - off_by_one
-     - survived its 14 drawn tests, then caught by the axon table check of
-       ``syn_unpack`` and by ``syn_mgmt_wait`` alone, 34 s
+     - caught by the axon table check of ``syn_unpack``, 60 s
    * - m48
      - sweep_count
      - the index moves only while the sweep is not busy
      - negate
-     - caught by ``dendrite_acc_stalls`` (cycle watchdog), 21 s
+     - caught by ``dendrite_acc_stalls`` (cycle watchdog), 40 s
    * - m49
      - skid_buffer
      - the spare entry loads on every cycle
      - const_swap
-     - caught by ``host_if`` (skid buffer checker), 22 s
+     - caught by ``host_if`` (skid buffer checker), 36 s
    * - m50
      - rr_arbiter
      - every requester ranks ahead of itself
      - const_swap
-     - caught by ``neuron_lanes`` (arbiter checker), 53 s
+     - caught by ``neuron_lanes`` (arbiter checker), 90 s
    * - m51
      - package
      - ``sat_acc`` gives 0x4000 on its negative rail
      - off_by_one
-     - survives, equivalent (Known issues, Mutants), 17 s
+     - caught by ``pkg_functions``, 35 s
    * - m52
      - package
      - ``trace_step`` saturates at 0 instead of 255
      - off_by_one
-     - caught by ``learn_sweep``, 17 s
+     - caught by ``learn_sweep``, 29 s
    * - m53
      - package
      - ``sweep_batch_need`` never needs the first row
      - drop_term
-     - caught by ``learn_sweep``, 17 s
+     - caught by ``learn_sweep``, 30 s
    * - m54
      - package
      - ``sat_acc``'s positive compare with a negative replication count
@@ -1555,20 +1580,43 @@ new rows, on two jobs, gave these results in the simulator:
      - spike_emitter
      - the done pulse is set in reset
      - const_swap
-     - caught by ``neuron_lanes`` (emitter checker), 3 s
+     - caught by ``neuron_lanes`` (emitter checker), 7 s
    * - m56
      - spike_emitter
      - a write's response data is all ones
      - const_swap
-     - survives, equivalent (Known issues, Mutants), 9 s
+     - survives its 3 tests, not proved equivalent (Known issues, Mutants),
+       14 s
+   * - m57
+     - spike_emitter
+     - a flit is counted when either valid or ready is set
+     - logic_swap
+     - caught by ``neuron_lanes`` (emitter checker), 12 s
 
-The run took 326 s, most of it the base copy's 43 tests. The rows took 262 s
-between them, on a machine loaded to about 30 jobs on eight cores. The package
-rows name the tests of the units that call their function, so m51 and m54 name
-the synapse tests and m52 and m53 the learning tests. The table now holds 56
-rows, 14 of them removed. ``MUTANT_UNITS`` takes the five shared modules, whose
-rows are all caught, so CI runs 39 rows. The package, with m51, waits outside
-it, and m56 fails ``make mutants`` until it is caught or waived.
+The run took 586 s, most of it the base copy's 44 tests (582 s). The rows took
+460 s between them, beside the base copy, on a machine loaded to about 34 jobs
+on eight cores. The package rows name the tests of the units that call their
+function and ``pkg_functions``, so m51 and m54 name the synapse tests and m52
+and m53 the learning tests. A row stops at its first failing test, so m52 and
+m53 were caught by ``learn_sweep`` before ``pkg_functions`` ran.
+
+Row m56 survives its three tests. We tried to prove it equivalent with eqy,
+where the emitter's read data reaches the management engine
+(``make mutant-equiv-m56``), and that target fails because two partitions
+are found not equivalent. The reasons are in the Known issues list, under
+Mutants.
+
+The table holds 57 rows: 52 drawn, m41 to m45 chosen by hand, and 14 removed,
+all of them drawn. Every one of the 43 active rows is in a unit of
+``MUTANT_UNITS``, which now takes the package too. Of these, 41 are caught,
+m09 is waived as equivalent, and m56 survives, so ``make mutants`` fails until
+m56 is caught, proved equivalent or waived. No row is proved equivalent with a
+tool. The emitter has three caught rows (m05, m55 and m57).
+
+A whole ``make mutants`` on two jobs, with the package in ``MUTANT_UNITS``,
+took 1,391 s on the same loaded machine. The base copy ran its 58 tests in
+955 s, and the 43 rows took 1,700 s between them. 41 rows were caught, m09
+counted as waived, and the target failed on m56.
 
 Regression run time
 ===================

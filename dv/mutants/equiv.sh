@@ -82,7 +82,7 @@ done
 cp "$config" "$dir/$id.eqy"
 rc=0
 (cd "$dir" && timeout "$timeout_s" eqy -f -j "$jobs" "$id.eqy") > "$dir/eqy.log" 2>&1 || rc=$?
-grep -E 'Failed to prove|Successfully proved designs|DONE|ERROR' "$dir/eqy.log" | tail -n 20 || true
+grep -E 'Could not prove|Failed to prove|Successfully proved designs|ERROR' "$dir/eqy.log" | tail -n 20 || true
 if [ "$rc" -eq 124 ]; then
   fail "no answer from eqy within $timeout_s s ($dir/eqy.log)"
 fi
