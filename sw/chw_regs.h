@@ -55,6 +55,7 @@
 #define CHW_STATUS_ARRAY_RESET  (1ull << 5)
 #define CHW_STATUS_DRAINING     (1ull << 6)
 #define CHW_STATUS_GATING       (1ull << 7)
+#define CHW_STATUS_INVALID      (1ull << 8) /* set until the root has answered after a host reset */
 
 /* REG_IRQ_STATUS (write 1 to clear) and REG_IRQ_ENABLE */
 #define CHW_IRQ_RUN_DONE (1ull << 0)

@@ -21,6 +21,8 @@ module chw_barrier_root_checker
     input logic                             host_root_status_ready,
     input logic              [  STEP_W-1:0] root_host_status_step,
     input logic              [  STEP_W-1:0] root_host_status_steps_left,
+    input logic                             root_host_status_answer,
+    input logic                             host_root_status_request,
     input logic                             send_release,
     input logic                             step_close,
     input logic              [  STEP_W-1:0] step_next,
@@ -134,16 +136,28 @@ module chw_barrier_root_checker
         watchdog_limit_q
     );
 
-  // Status handshake
-  a_status_held :
+  // Status record: the state of the cycle before, marked as an answer from a request until a
+  // marked record has been taken
+  a_status_present :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      root_host_status_valid && !host_root_status_ready |=> root_host_status_valid &&
-          $stable(
-      root_host_status_step
-  ) && $stable(
-      root_host_status_steps_left
-  ))
-  else $error("root checker: status changed before it was taken");
+      root_host_status_valid |-> root_host_status_step == $past(step_q) &&
+          root_host_status_steps_left == $past(steps_left_q))
+  else $error("root checker: status record is not the state of the cycle before");
+
+  a_answer_after_request :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      host_root_status_request |=> root_host_status_answer)
+  else $error("root checker: no answer marked after a status request");
+
+  a_answer_held :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      root_host_status_answer && !host_root_status_ready |=> root_host_status_answer)
+  else $error("root checker: answer mark dropped before the record was taken");
+
+  a_answer_only_after_request :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      $rose(root_host_status_answer) |-> $past(host_root_status_request))
+  else $error("root checker: answer marked with no request");
 
 endmodule
 

@@ -111,6 +111,7 @@ module tb_host_if #(
   logic root_host_status_running;
   logic [STEP_W-1:0] root_host_status_step, root_host_status_steps_left;
   logic [7:0] root_host_status_runs, root_host_status_timeouts;
+  logic root_host_status_answer = 1'b0, host_root_status_request;
   logic root_host_timeout;
   logic [ERROR_INC_W-1:0] mesh_host_errors = '0;
 
@@ -193,7 +194,9 @@ module tb_host_if #(
       .root_host_status_step(root_host_status_step),
       .root_host_status_runs(root_host_status_runs),
       .root_host_status_timeouts(root_host_status_timeouts),
+      .root_host_status_answer(root_host_status_answer),
       .host_root_status_ready(host_root_status_ready),
+      .host_root_status_request(host_root_status_request),
       .root_host_timeout(root_host_timeout),
       .mesh_host_errors(mesh_host_errors)
   );
@@ -426,15 +429,28 @@ module tb_host_if #(
     end
   end
 
-  // Status publication, a snapshot held until taken
+  // Status publication: a record of the present state in every cycle. From a cycle in which the
+  // host asks, records are marked as answers until a marked one is taken. While answer_mute is
+  // set the model hears no request, which stands for a root that is slow to answer.
+  bit answer_mute = 1'b0;
+  int unsigned requests_heard = 0;
+
   always @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       root_host_status_valid <= 1'b0;
-    end else if (root_host_status_valid && !host_root_status_ready) begin
-      root_host_status_valid <= 1'b1;
-    end else if (root_host_status_valid) begin
-      root_host_status_valid <= 1'b0;
+      root_host_status_answer <= 1'b0;
+      root_host_status_running <= 1'b0;
+      root_host_status_step <= '0;
+      root_host_status_steps_left <= '0;
+      root_host_status_runs <= '0;
+      root_host_status_timeouts <= '0;
     end else begin
+      if (host_root_status_request && !answer_mute) begin
+        root_host_status_answer <= 1'b1;
+        requests_heard++;
+      end else if (root_host_status_valid && host_root_status_ready) begin
+        root_host_status_answer <= 1'b0;
+      end
       root_host_status_valid <= 1'b1;
       root_host_status_running <= root_running;
       root_host_status_step <= root_step;
@@ -1326,13 +1342,13 @@ module tb_host_if #(
   endtask
 
   // Directed: run-done and timeout causes across a host reset. A root event after rst_host_n has
-  // fallen sets its cause once the reset is over, also during the reset and before the first
-  // status report. One more than 16 mesh plus 16 host cycles before the fall is cleared by the
-  // reset. The root is driven by hand here, so each event lands on a chosen mesh edge.
+  // fallen sets its cause once the reset is over, also during the reset and before the root's
+  // answer has landed. One more than a mesh cycle before the fall is cleared by the reset. The
+  // root is driven by hand here, so each event lands on a chosen mesh edge.
   realtime first_take_time = 0;
 
   always @(posedge clk_host) begin
-    if (rst_host_n && dut.u_regs.status_take && !dut.u_regs.status_known_q)
+    if (rst_host_n && dut.u_regs.status_land && dut.u_regs.status_invalid_q)
       first_take_time = $realtime;
   end
 
@@ -1363,7 +1379,7 @@ module tb_host_if #(
     int unsigned positions;
     axi_stall_enable = 1'b0;
     out_check_enable = 1'b0;
-    window = 16.0 * mesh_period + 16.0 * host_period;
+    window = mesh_period;
     edges_max = int'(((LEAD_CYCLES + 40) * host_period + 150.0) / mesh_period);
     edge_step = edges_max / 160 + 1;
     positions = edges_max / edge_step + 1;
@@ -1462,13 +1478,234 @@ module tb_host_if #(
       $display("INFO %s events set/clear: %0d/%0d after the fall, %0d in the reset, %0d %s",
                cause_name((index == 0) ? IRQ_RUN_DONE : IRQ_TIMEOUT), outcomes[index][2][1],
                outcomes[index][2][0], in_reset[index], ahead_of_report[index],
-               "ahead of the first report");
+               "ahead of the answer");
       if (outcomes[index][0][0] + outcomes[index][0][1] == 0)
         fail("no event came before the last cycles ahead of the reset");
       if (in_reset[index] == 0) fail("no event fell inside the host reset");
       if (ahead_of_report[index] == 0)
-        fail("no event fell between the release and the first report");
+        fail("no event fell between the release and the answer");
     end
+    axi_stall_enable = 1'b1;
+    out_check_enable = 1'b1;
+  endtask
+
+  // Status after a host reset
+  // From a host reset until the root's answer has landed, REG_STATUS.invalid reads 1 and the
+  // fields that come from the root read their reset values: running, timeout and gating, and
+  // REG_STEP and REG_STEPS_LEFT. Once the bit reads 0 they follow the root. The checks read
+  // REG_STEP and REG_STEPS_LEFT ahead of REG_STATUS, because the bit never rises again without a
+  // reset, so a later read that still shows it set covers the earlier ones.
+  localparam logic [63:0] STATUS_FROM_ROOT = 64'h89;
+
+  task automatic status_poll(input string what, input int unsigned max_reads,
+                             output int unsigned invalid_reads);
+    logic [63:0] status;
+    logic [63:0] step;
+    logic [63:0] left;
+    invalid_reads = 0;
+    for (int unsigned n = 0; n < max_reads; n++) begin
+      if (n == 0) begin
+        step = '0;
+        left = '0;
+      end else begin
+        reg_read(REG_STEP, step, AXI_RESP_OKAY);
+        reg_read(REG_STEPS_LEFT, left, AXI_RESP_OKAY);
+      end
+      reg_read(REG_STATUS, status, AXI_RESP_OKAY);
+      if (status[REG_STATUS_INVALID]) begin
+        invalid_reads++;
+        if ((status & STATUS_FROM_ROOT) != '0 || step != '0 || left != '0)
+          fail($sformatf("%s: invalid with REG_STATUS %h, REG_STEP %0d, REG_STEPS_LEFT %0d",
+                         what, status, step, left));
+      end else begin
+        reg_read(REG_STEP, step, AXI_RESP_OKAY);
+        reg_read(REG_STEPS_LEFT, left, AXI_RESP_OKAY);
+        if (status[0] != root_running || status[3] != root_timed_out ||
+            step != 64'(root_step) || left != 64'(root_steps_left))
+          fail($sformatf({"%s: valid with REG_STATUS %h, REG_STEP %0d, REG_STEPS_LEFT %0d, ",
+                          "root running %0d timeout %0d step %0d left %0d"}, what, status, step,
+                         left, root_running, root_timed_out, root_step, root_steps_left));
+        return;
+      end
+    end
+    if (max_reads > 1)
+      fail($sformatf("%s: REG_STATUS.invalid still set after %0d reads", what, max_reads));
+  endtask
+
+  // Root state driven by hand, applied on a mesh edge
+  task automatic root_set(input logic running, input logic [STEP_W-1:0] step,
+                          input logic [STEP_W-1:0] left);
+    @(posedge clk_mesh);
+    root_running <= running;
+    root_step <= step;
+    root_steps_left <= left;
+  endtask
+
+  task automatic host_reset_pulse(input int unsigned cycles);
+    @(negedge clk_host);
+    rst_host_n = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk_host);
+    rst_host_n = 1'b1;
+  endtask
+
+  // Directed: status after host resets. A record offered before the reset is never shown after
+  // it, the host asks for the status when it leaves reset and shows reset values until the
+  // answer, a second reset before the answer starts again, and a mesh held in reset keeps the
+  // host waiting until it is up.
+  task automatic run_status_after_reset();
+    int unsigned reads;
+    int unsigned early_reads = 0;
+    logic [63:0] value;
+    bit run_written;
+    axi_stall_enable = 1'b0;
+    out_check_enable = 1'b0;
+    status_poll("after the first reset", 200, reads);
+
+    // The root's state changes at the fall, so every record taken before it shows the old state
+    $display("INFO %0t %s", $time, "records from before the reset");
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      int unsigned hold;
+      hold = (attempt % 2 == 0) ? 2 : 30;
+      root_set(1'b1, 32'(100 + attempt), 32'd3);
+      wait_cycles(60);
+      reg_expect(REG_STATUS, 64'h1, 64'h1, "running before the host reset");
+      reg_expect(REG_STEP, '1, 64'(100 + attempt), "step before the host reset");
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      answer_mute = (attempt % 4 >= 2);
+      fork
+        host_reset_pulse(hold);
+        begin
+          wait (!rst_host_n);
+          repeat (1 + attempt % 4) @(posedge clk_mesh);
+          root_running <= 1'b0;
+          root_step <= 32'(200 + attempt);
+          root_steps_left <= '0;
+          root_runs <= root_runs + 1'b1;
+        end
+      join
+      fork
+        begin
+          wait_cycles(3 * attempt);
+          answer_mute = 1'b0;
+        end
+      join_none
+      status_poll($sformatf("attempt %0d, reset of %0d cycles", attempt, hold), 100, reads);
+      early_reads += reads;
+      reg_expect(REG_IRQ_STATUS, 64'hF, 64'(1 << IRQ_RUN_DONE),
+                 $sformatf("attempt %0d: run ended after the fall", attempt));
+    end
+    $display("INFO %0d reads found REG_STATUS.invalid set after the resets", early_reads);
+    if (early_reads == 0) fail("no read came ahead of the answer");
+
+    // Request on leaving reset, and reset values until the answer; a run write is held
+    $display("INFO %0t %s", $time, "answer held back");
+    reg_write(REG_INPUT_GATING, 64'h0, 8'hFF, AXI_RESP_OKAY);
+    gating_off_run = 1'b1;
+    root_set(1'b0, 32'd300, 32'd0);
+    wait_cycles(40);
+    if (host_root_status_request) fail("status request with the status valid");
+    answer_mute = 1'b1;
+    host_reset_pulse(5);
+    repeat (4) @(posedge clk_mesh);
+    if (!host_root_status_request) fail("no status request after the host reset");
+    for (int n = 0; n < 10; n++) begin
+      status_poll("answer held back", 1, reads);
+      if (reads != 1) fail("status valid with no answer");
+      wait_cycles(10);
+    end
+    run_written = 1'b0;
+    begin
+      int unsigned commands_before;
+      commands_before = commands_seen.size();
+      fork
+        begin
+          reg_write(REG_RUN, 64'd1, 8'hFF, AXI_RESP_OKAY);
+          run_written = 1'b1;
+        end
+      join_none
+      wait_cycles(100);
+      if (run_written || commands_seen.size() != commands_before)
+        fail("REG_RUN write served before the answer");
+      answer_mute = 1'b0;
+      wait (run_written);
+      for (int n = 0; n < 100 && commands_seen.size() == commands_before; n++) wait_cycles(1);
+      if (commands_seen.size() != commands_before + 1) fail("the held run was not sent");
+    end
+    wait_run_end("run written before the answer");
+    reg_expect(REG_STEP, '1, 64'd301, "step after the held run");
+    repeat (8) @(posedge clk_mesh);
+    if (host_root_status_request) fail("status request still up after the answer");
+    gating_off_run = 1'b0;
+    wait_cycles(200);
+    expected_out.delete();
+
+    // Second reset before the answer: a run end between the two falls is cleared, a watchdog
+    // that expires in the second reset sets its cause
+    $display("INFO %0t %s", $time, "second reset before the answer");
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      root_set(1'b1, 32'(400 + attempt), 32'd5);
+      wait_cycles(60);
+      reg_write(REG_IRQ_STATUS, 64'hF, 8'hFF, AXI_RESP_OKAY);
+      answer_mute = 1'b1;
+      host_reset_pulse(3);
+      wait_cycles(5 + 7 * attempt);
+      status_poll("between the resets", 1, reads);
+      if (reads != 1) fail("status valid between the resets with no answer");
+      root_set(1'b0, 32'(410 + attempt), 32'd0);
+      root_runs <= root_runs + 1'b1;
+      wait_cycles(20);
+      @(negedge clk_host);
+      rst_host_n = 1'b0;
+      wait_cycles(4);
+      @(posedge clk_mesh);
+      root_timed_out <= 1'b1;
+      root_timeouts <= root_timeouts + 1'b1;
+      root_step <= 32'(420 + attempt);
+      @(negedge clk_host);
+      rst_host_n = 1'b1;
+      if (attempt % 2 == 1) wait_cycles(30);
+      answer_mute = 1'b0;
+      status_poll($sformatf("attempt %0d after the second reset", attempt), 100, reads);
+      reg_expect(REG_IRQ_STATUS, 64'hF, 64'(1 << IRQ_TIMEOUT),
+                 $sformatf("attempt %0d: causes after the second reset", attempt));
+      root_timed_out <= 1'b0;
+    end
+
+    // Mesh in reset when the host leaves its own, and released at offsets around it
+    $display("INFO %0t %s", $time, "mesh in reset at the host's release");
+    for (int offset = 0; offset < 6; offset++) begin
+      @(negedge clk_mesh);
+      ext_mesh_rst_n = 1'b0;
+      wait_cycles(5);
+      host_reset_pulse(4);
+      if (offset < 3) begin
+        for (int n = 0; n < 5; n++) begin
+          status_poll("mesh in reset", 1, reads);
+          if (reads != 1) fail("status valid while the mesh is in reset");
+          reg_expect(REG_STATUS, 64'h110, 64'h110, "invalid and mesh reset while the mesh is held");
+        end
+        if (host_root_status_request) fail("status request reaches a root in reset");
+      end
+      repeat (offset) @(posedge clk_mesh);
+      @(negedge clk_mesh);
+      ext_mesh_rst_n = 1'b1;
+      status_poll($sformatf("mesh released %0d after the host", offset), 200, reads);
+      reg_expect(REG_STATUS, 64'h110, 64'h0, "status valid with the mesh up");
+    end
+
+    // A mesh reset with the status valid keeps it valid, with the root's state zero
+    @(negedge clk_mesh);
+    ext_mesh_rst_n = 1'b0;
+    wait_cycles(10);
+    reg_expect(REG_STATUS, 64'h110, 64'h010, "valid through a mesh reset");
+    @(negedge clk_mesh);
+    ext_mesh_rst_n = 1'b1;
+    wait_cycles(30);
+    reg_expect(REG_STATUS, 64'h110, 64'h000, "valid after a mesh reset");
+    reg_read(REG_STEP, value, AXI_RESP_OKAY);
+    if (value != 0) fail($sformatf("step %0d after a mesh reset", value));
+    $display("INFO the root model heard the status request in %0d mesh cycles", requests_heard);
     axi_stall_enable = 1'b1;
     out_check_enable = 1'b1;
   endtask
@@ -1523,10 +1760,10 @@ module tb_host_if #(
                                                  WIN_FIRED_PAYLOAD, WIN_ACC, WIN_INBOX,
                                                  WIN_PRE_TRACE, WIN_POST_TRACE, WIN_ROUTER,
                                                  WIN_MCAST, WIN_ROUTER_COUNT, WIN_TILE_CTRL};
-    string status_names[8] = '{"CHW_STATUS_RUNNING", "CHW_STATUS_STOP_PENDING",
+    string status_names[9] = '{"CHW_STATUS_RUNNING", "CHW_STATUS_STOP_PENDING",
                                "CHW_STATUS_ABORTED", "CHW_STATUS_TIMEOUT", "CHW_STATUS_MESH_RESET",
                                "CHW_STATUS_ARRAY_RESET", "CHW_STATUS_DRAINING",
-                               "CHW_STATUS_GATING"};
+                               "CHW_STATUS_GATING", "CHW_STATUS_INVALID"};
     string counter_names[8] = '{"CHW_CCNT_SPIKES_IN", "CHW_CCNT_SYN_EVENTS", "CHW_CCNT_FIRED",
                                 "CHW_CCNT_FLITS_OUT", "CHW_CCNT_STALLS", "CHW_CCNT_COLLISIONS",
                                 "CHW_CCNT_INTEGRATE_CYCLES", "CHW_CCNT_UPDATE_CYCLES"};
@@ -1552,6 +1789,7 @@ module tb_host_if #(
     header_expect("CHW_INPUT_GATING_BIT", 1);
     header_expect("CHW_ARRAY_RESET_BIT", 1);
     foreach (status_names[i]) header_expect(status_names[i], 64'(1) << i);
+    if (REG_STATUS_INVALID != 8) fail("REG_STATUS_INVALID is not bit 8");
     header_expect("CHW_IRQ_RUN_DONE", 64'(1) << IRQ_RUN_DONE);
     header_expect("CHW_IRQ_ERROR", 64'(1) << IRQ_ERROR);
     header_expect("CHW_IRQ_TIMEOUT", 64'(1) << IRQ_TIMEOUT);
@@ -1834,6 +2072,8 @@ module tb_host_if #(
   // Every global register at its reset value, with the step mirrored from the root
   task automatic expect_reset_values(input logic [63:0] step, input string what);
     logic [63:0] value;
+    int unsigned reads;
+    status_poll(what, 100, reads);
     expect_header_reg("CHW_REG_ID", 64'h0202 | (64'(LEARNING) << 16), what);
     expect_header_reg("CHW_REG_RUN", 0, what);
     expect_header_reg("CHW_REG_STOP", 0, what);
@@ -1979,10 +2219,18 @@ module tb_host_if #(
     end else if (test_name inside {"host_reg_map", "host_reg_map_learning"}) begin
       run_reg_map();
       finish_test();
+    end else if (test_name inside {"host_status_after_reset",
+                                   "host_status_after_reset_slow_mesh"}) begin
+      run_status_after_reset();
+      finish_test();
     end
 
     // Identification and plain registers
     $display("INFO %0t %s", $time, "identification and plain registers");
+    begin
+      int unsigned reads;
+      status_poll("status after reset", 100, reads);
+    end
     reg_expect(REG_ID, '1, 64'h0202 | (64'(LEARNING) << 16), "REG_ID");
     reg_expect(REG_STATUS, '1, '0, "status after reset");
     reg_expect(REG_STEP, '1, '0, "step after reset");

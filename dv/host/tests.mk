@@ -75,3 +75,17 @@ host_reg_map_learning_TOP    := tb_host_if
 host_reg_map_learning_ARGS   := +host_period=2.5 +mesh_period=1.667
 host_reg_map_learning_PARAMS := LEARNING=1
 host_reg_map_learning_SEED   := 1
+
+# Directed: status registers read from the first cycles after host resets, with records from before
+# the reset, an answer held back, a second reset before the answer and the mesh held in reset
+TESTS += host_status_after_reset
+host_status_after_reset_FILES := dv/host/tb_host_if.f
+host_status_after_reset_TOP   := tb_host_if
+host_status_after_reset_ARGS  := +host_period=2.5 +mesh_period=1.667
+host_status_after_reset_SEED  := 1
+
+TESTS += host_status_after_reset_slow_mesh
+host_status_after_reset_slow_mesh_FILES := dv/host/tb_host_if.f
+host_status_after_reset_slow_mesh_TOP   := tb_host_if
+host_status_after_reset_slow_mesh_ARGS  := +host_period=2.5 +mesh_period=6.667
+host_status_after_reset_slow_mesh_SEED  := 2

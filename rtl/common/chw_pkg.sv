@@ -439,6 +439,9 @@ package chw_pkg;
   localparam logic [11:0] REG_LEARN_REWARD = 12'h060;
   localparam logic [11:0] REG_STEPS_LEFT = 12'h068;
 
+  // REG_STATUS bit set from a host reset until the root's answer has landed
+  localparam int unsigned REG_STATUS_INVALID = 8;
+
   localparam int unsigned IRQ_RUN_DONE = 0;
   localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned IRQ_TIMEOUT = 2;

@@ -117,7 +117,9 @@ module chw_host_if
     input  logic [            STEP_W-1:0] root_host_status_step,
     input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
     input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    input  logic                          root_host_status_answer,
     output logic                          host_root_status_ready,
+    output logic                          host_root_status_request,
     input  logic                          root_host_timeout,
 
     // Router drops across the array in this mesh cycle
@@ -191,7 +193,9 @@ module chw_host_if
       .root_host_status_steps_left(root_host_status_steps_left),
       .root_host_status_runs      (root_host_status_runs),
       .root_host_status_timeouts  (root_host_status_timeouts),
+      .root_host_status_answer    (root_host_status_answer),
       .host_root_status_ready     (host_root_status_ready),
+      .host_root_status_request   (host_root_status_request),
       .root_host_timeout          (root_host_timeout),
       .mesh_host_errors           (mesh_host_errors)
   );

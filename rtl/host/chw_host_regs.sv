@@ -1,6 +1,6 @@
-// Global registers of the host interface, with run control and the interrupt. Run, stop,
-// watchdog and learning commands cross to the barrier root by a four-phase handshake, and the root's status
-// and the array's drop total come back the same way as snapshots, which we mirror and turn into
+// Global registers of the host interface, with run control and the interrupt. Run, stop, watchdog
+// and learning commands cross to the barrier root by a four-phase handshake, and the root's status
+// and the array's drop total come back the same way as records, which we mirror and turn into
 // interrupt causes. The array reset is sequenced here, and a small part runs in the mesh clock.
 
 module chw_host_regs
@@ -63,7 +63,9 @@ module chw_host_regs
     input  logic [            STEP_W-1:0] root_host_status_steps_left,
     input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
     input  logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    input  logic                          root_host_status_answer,
     output logic                          host_root_status_ready,
+    output logic                          host_root_status_request,
     input  logic                          root_host_timeout,
 
     // Flits dropped by the routers of the array in this mesh cycle
@@ -77,11 +79,14 @@ module chw_host_regs
   end
 
   typedef struct packed {
-    logic                     running;
-    logic [STEP_W-1:0]        step;
-    logic [STEP_W-1:0]        steps_left;
+    logic                          running;
+    logic [STEP_W-1:0]             step;
+    logic [STEP_W-1:0]             steps_left;
     logic [ROOT_EVENT_COUNT_W-1:0] runs;
     logic [ROOT_EVENT_COUNT_W-1:0] timeouts;
+    logic                          answer;
+    logic [ROOT_EVENT_COUNT_W-1:0] runs_at_reset;
+    logic [ROOT_EVENT_COUNT_W-1:0] timeouts_at_reset;
   } status_t;
 
   typedef enum logic [1:0] {
@@ -98,7 +103,7 @@ module chw_host_regs
   // mesh, and errors_added_q is one more pipeline stage on their way to the adder. Removing it
   // would move the edge at which REG_ERROR_COUNT counts a drop one mesh cycle earlier.
   logic mesh_alive_q;
-  logic errors_rst_n;
+  logic either_rst_n;
   logic [ERROR_INC_W-1:0] errors_added_q;
   logic [COUNT_W-1:0] mesh_errors_q;
   logic error_offer_q;
@@ -113,14 +118,14 @@ module chw_host_regs
       .flag (mesh_alive_q)
   );
 
-  chw_reset_sync u_errors_reset (
+  chw_reset_sync u_either_reset (
       .clk        (clk_mesh),
       .rst_n_async(rst_mesh_n && rst_host_n),
-      .rst_n_sync (errors_rst_n)
+      .rst_n_sync (either_rst_n)
   );
 
-  always_ff @(posedge clk_mesh or negedge errors_rst_n) begin
-    if (!errors_rst_n) begin
+  always_ff @(posedge clk_mesh or negedge either_rst_n) begin
+    if (!either_rst_n) begin
       errors_added_q <= '0;
       mesh_errors_q  <= '0;
     end else begin
@@ -131,8 +136,8 @@ module chw_host_regs
 
   // The offer is held down while the total restarts, so no total from before a host reset is
   // offered after it.
-  always_ff @(posedge clk_mesh or negedge errors_rst_n) begin
-    if (!errors_rst_n) begin
+  always_ff @(posedge clk_mesh or negedge either_rst_n) begin
+    if (!either_rst_n) begin
       error_offer_q <= 1'b0;
     end else if (error_offer_q) begin
       error_offer_q <= !error_offer_ready;
@@ -144,6 +149,62 @@ module chw_host_regs
   always_ff @(posedge clk_mesh) begin
     if (!error_offer_q) begin
       error_offer_total_q <= mesh_errors_q;
+    end
+  end
+
+  // Status request and the counts at the host reset
+  // The host asks for its status while REG_STATUS.invalid is set, which a host reset sets at once.
+  // An answer tells the host the run and watchdog counts held when that reset fell, so runs that
+  // end and watchdogs that expire after the fall still raise their causes. The counts are kept
+  // while the host is up and has its status, and taken once more when a host reset is seen. That
+  // is two or three edges after the fall, so they pass two more registers first and no change
+  // after the fall is taken in.
+  logic status_invalid_q;
+  logic status_request;
+  logic host_alive_q;
+  logic host_alive_sync;
+  logic host_alive_seen_q;
+  logic host_reset_seen;
+  logic [1:0][ROOT_EVENT_COUNT_W-1:0] runs_delayed_q;
+  logic [1:0][ROOT_EVENT_COUNT_W-1:0] timeouts_delayed_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] runs_at_reset_q;
+  logic [ROOT_EVENT_COUNT_W-1:0] timeouts_at_reset_q;
+
+  chw_reset_flag #(
+      .IN_RESET(1'b0)
+  ) u_host_alive (
+      .clk  (clk_mesh),
+      .rst_n(either_rst_n),
+      .flag (host_alive_q)
+  );
+
+  chw_sync2 #(
+      .WIDTH(2)
+  ) u_request_sync (
+      .clk     (clk_mesh),
+      .rst_n   (rst_mesh_n),
+      .in_async({status_invalid_q, host_alive_q}),
+      .out_sync({status_request, host_alive_sync})
+  );
+
+  assign host_root_status_request = status_request;
+  assign host_reset_seen = host_alive_seen_q && !host_alive_sync;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      host_alive_seen_q   <= 1'b0;
+      runs_delayed_q      <= '0;
+      timeouts_delayed_q  <= '0;
+      runs_at_reset_q     <= '0;
+      timeouts_at_reset_q <= '0;
+    end else begin
+      host_alive_seen_q  <= host_alive_sync;
+      runs_delayed_q     <= {runs_delayed_q[0], root_host_status_runs};
+      timeouts_delayed_q <= {timeouts_delayed_q[0], root_host_status_timeouts};
+      if ((host_alive_sync && !status_request) || host_reset_seen) begin
+        runs_at_reset_q     <= runs_delayed_q[1];
+        timeouts_at_reset_q <= timeouts_delayed_q[1];
+      end
     end
   end
 
@@ -198,14 +259,18 @@ module chw_host_regs
           step: root_host_status_step,
           steps_left: root_host_status_steps_left,
           runs: root_host_status_runs,
-          timeouts: root_host_status_timeouts
+          timeouts: root_host_status_timeouts,
+          answer: root_host_status_answer,
+          runs_at_reset: runs_at_reset_q,
+          timeouts_at_reset: timeouts_at_reset_q
       };
 
+  // A host reset resets the source side too, so no record taken before the reset lands after it
   chw_hs_cross #(
       .WIDTH(STATUS_W)
   ) u_status (
       .src_clk  (clk_mesh),
-      .src_rst_n(rst_mesh_n),
+      .src_rst_n(either_rst_n),
       .src_valid(root_host_status_valid),
       .src_ready(host_root_status_ready),
       .src_data (status_in),
@@ -293,7 +358,6 @@ module chw_host_regs
   end
 
   // Run state
-  logic status_known_q;
   logic status_running_q;
   logic [STEP_W-1:0] status_step_q;
   logic [STEP_W-1:0] status_steps_left_q;
@@ -303,6 +367,7 @@ module chw_host_regs
   logic run_pending_q;
   logic running;
   logic status_take;
+  logic status_land;
   logic array_busy;
   logic run_refused;
   logic run_hold;
@@ -313,6 +378,7 @@ module chw_host_regs
   logic stop_request;
 
   assign status_take = status_valid && mesh_up;
+  assign status_land = status_take && (status_snapshot.answer || !status_invalid_q);
   assign running = status_running_q || run_pending_q;
 
   assign run_value = merge_bytes('0, write_data, write_strobe) [STEP_W-1:0];
@@ -333,7 +399,7 @@ module chw_host_regs
   assign run_wait_done = (run_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
   assign run_refused = running || regs_host_mesh_held;
   assign run_hold = !settled ||
-      (regs_host_mesh_held ? !run_wait_done : (!mesh_up || !status_known_q));
+      (regs_host_mesh_held ? !run_wait_done : (!mesh_up || status_invalid_q));
   assign run_start = write_take && write_run && !run_refused && (run_value != '0);
   assign stop_request = write_take && write_stop && write_strobe[0] && write_data[0] && running;
 
@@ -352,31 +418,33 @@ module chw_host_regs
 
   // Status mirror
   // While the mesh is down the root is in reset, so its state is known to be zero. After a host
-  // reset the first snapshot only sets the counts that later snapshots are compared against.
+  // reset the mirror waits for an answer, which it compares with the counts held at the reset.
+  logic [ROOT_EVENT_COUNT_W-1:0] runs_before;
+  logic [ROOT_EVENT_COUNT_W-1:0] timeouts_before;
   logic run_done_event;
   logic timeout_event;
 
-  assign run_done_event = status_take && status_known_q && (status_snapshot.runs != runs_seen_q);
-  assign timeout_event = status_take && status_known_q &&
-      (status_snapshot.timeouts != timeouts_seen_q);
+  assign runs_before = status_invalid_q ? status_snapshot.runs_at_reset : runs_seen_q;
+  assign timeouts_before = status_invalid_q ? status_snapshot.timeouts_at_reset : timeouts_seen_q;
+  assign run_done_event = status_land && (status_snapshot.runs != runs_before);
+  assign timeout_event = status_land && (status_snapshot.timeouts != timeouts_before);
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
-      status_known_q      <= 1'b0;
+      status_invalid_q    <= 1'b1;
       status_running_q    <= 1'b0;
       status_step_q       <= '0;
       status_steps_left_q <= '0;
       runs_seen_q         <= '0;
       timeouts_seen_q     <= '0;
     end else if (settled && !mesh_up) begin
-      status_known_q      <= 1'b1;
       status_running_q    <= 1'b0;
       status_step_q       <= '0;
       status_steps_left_q <= '0;
       runs_seen_q         <= '0;
       timeouts_seen_q     <= '0;
-    end else if (status_take) begin
-      status_known_q      <= 1'b1;
+    end else if (status_land) begin
+      status_invalid_q    <= 1'b0;
       status_running_q    <= status_snapshot.running;
       status_step_q       <= status_snapshot.step;
       status_steps_left_q <= status_snapshot.steps_left;
@@ -695,11 +763,12 @@ module chw_host_regs
     status_word[0] = running;
     status_word[1] = stop_pending_q;
     status_word[2] = aborted_q;
-    status_word[3] = timeout_sync && mesh_up;
+    status_word[3] = timeout_sync && mesh_up && !status_invalid_q;
     status_word[4] = !mesh_up;
     status_word[5] = array_busy;
     status_word[6] = ni_host_draining;
     status_word[7] = gating_run_q && running;
+    status_word[REG_STATUS_INVALID] = status_invalid_q;
   end
 
   always_comb begin

@@ -40,14 +40,16 @@ module chw_barrier_root
     input  logic [         STEP_W-1:0] host_root_cmd_value,
     output logic                       root_host_cmd_ready,
 
-    // Run status toward the host, published continuously
+    // Run status toward the host, published continuously, and the host asking for it
     output logic                          root_host_status_valid,
     output logic                          root_host_status_running,
     output logic [            STEP_W-1:0] root_host_status_step,
     output logic [            STEP_W-1:0] root_host_status_steps_left,
     output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
     output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    output logic                          root_host_status_answer,
     input  logic                          host_root_status_ready,
+    input  logic                          host_root_status_request,
 
     // Watchdog expired in the current step
     output logic root_timeout
@@ -127,8 +129,8 @@ module chw_barrier_root
       command_waited_q <= 1'b0;
       command_q <= 1'b0;
     end else begin
-      command_waited_q <= host_root_cmd_valid && !command_take && !round_answered && !round_added_q &&
-          !round_paired_q;
+      command_waited_q <= host_root_cmd_valid && !command_take && !round_answered &&
+          !round_added_q && !round_paired_q;
       command_q <= command_take;
     end
   end
@@ -458,25 +460,27 @@ module chw_barrier_root
   assign root_timeout = timeout_q;
 
   // Status publication
-  // A snapshot is offered, held until taken, and refreshed in the cycle after.
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
-      root_host_status_valid <= 1'b0;
-    end else if (root_host_status_valid) begin
-      root_host_status_valid <= !host_root_status_ready;
-    end else begin
-      root_host_status_valid <= 1'b1;
-    end
-  end
+  // The record is loaded in every cycle, so the crossing never takes one older than a cycle and
+  // nothing offered before a reset of the host can wait here for it to end. From a cycle in which
+  // the host asks for its status, every record is marked as an answer until a marked one is taken.
+  logic status_taken;
+  logic status_answer;
+
+  assign status_taken  = root_host_status_valid && host_root_status_ready;
+  assign status_answer = host_root_status_request || (root_host_status_answer && !status_taken);
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
+      root_host_status_valid      <= 1'b0;
+      root_host_status_answer     <= 1'b0;
       root_host_status_running    <= 1'b0;
       root_host_status_step       <= '0;
       root_host_status_steps_left <= '0;
       root_host_status_runs       <= '0;
       root_host_status_timeouts   <= '0;
-    end else if (!root_host_status_valid) begin
+    end else begin
+      root_host_status_valid      <= 1'b1;
+      root_host_status_answer     <= status_answer;
       root_host_status_running    <= running_q;
       root_host_status_step       <= step_q;
       root_host_status_steps_left <= steps_left_q;

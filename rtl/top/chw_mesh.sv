@@ -58,7 +58,9 @@ module chw_mesh
     output logic [            STEP_W-1:0] root_host_status_steps_left,
     output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs,
     output logic [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts,
+    output logic                          root_host_status_answer,
     input  logic                          host_root_status_ready,
+    input  logic                          host_root_status_request,
     output logic                          root_host_timeout,
 
     // Router drops across the array in one mesh cycle
@@ -459,7 +461,9 @@ module chw_mesh
       .root_host_status_steps_left(root_host_status_steps_left),
       .root_host_status_runs      (root_host_status_runs),
       .root_host_status_timeouts  (root_host_status_timeouts),
+      .root_host_status_answer    (root_host_status_answer),
       .host_root_status_ready     (host_root_status_ready),
+      .host_root_status_request   (host_root_status_request),
       .root_timeout               (root_host_timeout)
   );
 

@@ -1,6 +1,6 @@
-// Cahow-SNN array top: a MESH_X by MESH_Y mesh of tiles behind an AXI4 slave and two AXI4-Stream ports.
-// Each of the host, mesh and core clock domains releases its reset through its own synchronizer, and
-// the host's array reset joins the mesh and core resets ahead of theirs.
+// Cahow-SNN array top: a MESH_X by MESH_Y mesh of tiles behind an AXI4 slave and two AXI4-Stream
+// ports. Each of the host, mesh and core clock domains releases its reset through its own
+// synchronizer, and the host's array reset joins the mesh and core resets ahead of theirs.
 
 module chw_top
   import chw_pkg::*;
@@ -152,7 +152,9 @@ module chw_top
   logic           [            STEP_W-1:0] root_host_status_steps_left;
   logic           [ROOT_EVENT_COUNT_W-1:0] root_host_status_runs;
   logic           [ROOT_EVENT_COUNT_W-1:0] root_host_status_timeouts;
+  logic                                    root_host_status_answer;
   logic                                    host_root_status_ready;
+  logic                                    host_root_status_request;
   logic                                    root_host_timeout;
   logic           [       ERROR_INC_W-1:0] mesh_host_errors;
 
@@ -235,7 +237,9 @@ module chw_top
       .root_host_status_step      (root_host_status_step),
       .root_host_status_runs      (root_host_status_runs),
       .root_host_status_timeouts  (root_host_status_timeouts),
+      .root_host_status_answer    (root_host_status_answer),
       .host_root_status_ready     (host_root_status_ready),
+      .host_root_status_request   (host_root_status_request),
       .root_host_timeout          (root_host_timeout),
       .mesh_host_errors           (mesh_host_errors)
   );
@@ -288,7 +292,9 @@ module chw_top
       .root_host_status_steps_left(root_host_status_steps_left),
       .root_host_status_runs      (root_host_status_runs),
       .root_host_status_timeouts  (root_host_status_timeouts),
+      .root_host_status_answer    (root_host_status_answer),
       .host_root_status_ready     (host_root_status_ready),
+      .host_root_status_request   (host_root_status_request),
       .root_host_timeout          (root_host_timeout),
       .mesh_host_errors           (mesh_host_errors)
   );

@@ -239,8 +239,10 @@ module tb_barrier
   logic [STEP_W-1:0] status_steps_left;
   logic [7:0] status_runs;
   logic [7:0] status_timeouts;
+  logic status_answer;
+  logic status_request = 1'b0;
   logic host_status_valid;
-  logic [STEP_W+STEP_W+17-1:0] host_status;
+  logic [STEP_W+STEP_W+18-1:0] host_status;
   logic root_timeout;
 
   chw_hs_cross #(
@@ -287,18 +289,22 @@ module tb_barrier
       .root_host_status_steps_left(status_steps_left),
       .root_host_status_runs      (status_runs),
       .root_host_status_timeouts  (status_timeouts),
+      .root_host_status_answer    (status_answer),
       .host_root_status_ready     (status_ready),
+      .host_root_status_request   (status_request),
       .root_timeout               (root_timeout)
   );
 
   chw_hs_cross #(
-      .WIDTH(STEP_W + STEP_W + 17)
+      .WIDTH(STEP_W + STEP_W + 18)
   ) u_status_cross (
       .src_clk  (clk_mesh),
       .src_rst_n(rst_mesh_n),
       .src_valid(status_valid),
       .src_ready(status_ready),
-      .src_data ({status_running, status_step, status_steps_left, status_runs, status_timeouts}),
+      .src_data ({
+        status_running, status_step, status_steps_left, status_runs, status_timeouts, status_answer
+      }),
       .dst_clk  (clk_host),
       .dst_rst_n(rst_host_n),
       .dst_valid(host_status_valid),
@@ -311,12 +317,27 @@ module tb_barrier
   logic [7:0] seen_runs = '0;
   logic [7:0] seen_timeouts = '0;
 
+  // Records marked as answers, with the step each one shows
+  int unsigned answers_seen = 0;
+  logic [STEP_W-1:0] answer_step = '0;
+
   always @(posedge clk_host) begin
     if (host_status_valid) begin
-      {seen_running, seen_step} <= host_status[STEP_W+STEP_W+16:STEP_W+16];
-      seen_runs <= host_status[15:8];
-      seen_timeouts <= host_status[7:0];
+      {seen_running, seen_step} <= host_status[STEP_W+STEP_W+17:STEP_W+17];
+      seen_runs <= host_status[16:9];
+      seen_timeouts <= host_status[8:1];
+      if (host_status[0]) begin
+        answers_seen++;
+        answer_step <= host_status[STEP_W+STEP_W+16:STEP_W+17];
+      end
     end
+  end
+
+  // Step of the last release the root sent
+  logic [STEP_W-1:0] released_step = '0;
+
+  always @(posedge clk_mesh) begin
+    if (rst_mesh_n && root_release && root_kind == REL_RELEASE) released_step <= root_step;
   end
 
   // Failure reporting
@@ -777,6 +798,34 @@ module tb_barrier
   // until a release waits in its node, then it is enabled again, reset as a release reaches its
   // node, and enabled again, over a run of ten steps. Its leaf crossing holds two releases, so
   // the third is the one that waits in the node.
+  // The status can show a step before a participant has taken its release, so a test that holds
+  // the next release waits for the participant itself
+  task automatic part_wait_step(input int unsigned p, input logic [STEP_W-1:0] step);
+    while (taken_steps[p].size() == 0 || taken_steps[p][$] < step) @(posedge clk_mesh);
+  endtask
+
+  task automatic status_answer_check(input string what, input logic [STEP_W-1:0] oldest);
+    int unsigned answers_before;
+    int unsigned guard;
+    answers_before = answers_seen;
+    @(negedge clk_mesh);
+    status_request = 1'b1;
+    @(negedge clk_mesh);
+    status_request = 1'b0;
+    guard = 0;
+    while (answers_seen == answers_before && guard < 400) begin
+      @(posedge clk_host);
+      guard++;
+    end
+    repeat (60) @(posedge clk_host);
+    if (answers_seen != answers_before + 1)
+      fail($sformatf("%s: %0d records marked as answers for one request", what,
+                     answers_seen - answers_before));
+    else if (answer_step < oldest)
+      fail($sformatf("%s: answer shows step %0d, the root had released %0d before the request",
+                     what, answer_step, oldest));
+  endtask
+
   task automatic directed_disable_boundary();
     localparam int unsigned PART = 5;
     localparam int unsigned STEPS = 10;
@@ -1016,6 +1065,7 @@ module tb_barrier
         run_steps(3);
         begin
           wait (seen_step == base + 1);
+          part_wait_step(6, base + 1);
           hold_release[6] = 1'b1;
           wait (node_step[6] == base + 2);
           repeat (300) @(posedge clk_mesh);
@@ -1054,6 +1104,7 @@ module tb_barrier
         run_steps(3);
         begin
           wait (seen_step == base + 1);
+          part_wait_step(6, base + 1);
           hold_release[6] = 1'b1;
           wait (node_step[6] == base + 2);
           repeat (30) @(posedge clk_mesh);
@@ -1080,6 +1131,22 @@ module tb_barrier
       timeouts_before = seen_timeouts;
       run_steps(3);
       if (seen_timeouts != timeouts_before) fail("watchdog fired while switched off");
+
+      // Status requests: one request of a cycle gives exactly one record marked as an answer,
+      // which shows the stopped root's step, and in a run no step older than the last release
+      // before the request
+      repeat (20) @(posedge clk_host);
+      for (int k = 0; k < 4; k++) status_answer_check("root stopped", seen_step);
+      base = seen_step;
+      fork
+        run_steps(8);
+        for (int k = 0; k < 5; k++) begin
+          wait (released_step >= base + 1 + k);
+          repeat ($urandom_range(120, 1)) @(posedge clk_mesh);
+          status_answer_check("root running", released_step);
+        end
+      join
+      $display("INFO %0d records marked as answers", answers_seen);
     end
 
     // Every release carried the fields, and the learning build carried commanded values
