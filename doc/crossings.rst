@@ -276,6 +276,47 @@ found two failures: after a source reset, a request from before it that was stil
 synchronizer was answered with the data of the next record, and after a destination reset, an
 acknowledgement from before it was taken for that of the next record.
 
+Status of the barrier root
+--------------------------
+
+The root's status reaches the host on a four-phase crossing inside ``chw_host_if``. Its source side,
+in the mesh clock, is reset by a reset of either domain, through a ``chw_reset_sync`` of
+``rst_mesh_n`` and ``rst_host_n`` together. The root loads its status record from its own state in
+every mesh cycle and never holds one back. The host asks for the status with
+``REG_STATUS.invalid``, which a host reset sets and which reaches the root through ``chw_sync2`` as
+a level. Every record the root loads while it sees the request is marked as an answer, until a
+marked one has been taken. While the bit is set, the host takes only answers, and only while it sees
+the mesh up.
+
+We do not rely on the destination's rule of acknowledging a request that it finds up after its
+reset. It needs the request's synchronizer and the destination's own reset synchronizer to count
+the same edges, and a late synchronizer bit can break that. The orders below hold for any
+synchronizer delay, because each rests on the order of events at one side:
+
+* A record that the crossing took before a host reset. The reset clears the source side at once,
+  and the destination too, so the record is gone from both sides. The source takes a record again
+  only after it has seen the destination's live flag, which rises after the host's release. Every
+  record that lands after a host reset was therefore taken from the root after the reset ended, and
+  the root loaded it at most one mesh cycle before.
+* A record waiting at the root. There is none older than one mesh cycle.
+* An answer mark left from a request before the reset, when a second host reset comes before the
+  answer. The mark stays at the root, but the record it marks is loaded when the crossing takes it,
+  so its contents are from after the reset, as above.
+* The mesh in reset or restarting when the host leaves its reset. The root is in reset, the request's
+  synchronizer reads 0 and the crossing's source is held in reset, so nothing is marked or taken. The
+  request is seen two or three mesh edges after the mesh is up, and the host takes no record before
+  it sees the mesh up itself. ``REG_STATUS.invalid`` stays set until then.
+* A mesh reset while an answer is on its way. The answer is lost with the crossing's source, but the
+  request is a level that holds until an answer lands, so the root marks records again once it is up.
+* A late synchronizer bit. It delays the request or the sight of the mesh by one cycle, which only
+  delays the answer. The copy of the root's counts that the answer carries is frozen two or three
+  mesh edges after the host reset fell and is taken through two more registers, which covers the
+  third edge (Specification, Host interface).
+
+The tests ``host_status_after_reset`` and ``host_status_after_reset_slow_mesh`` (``make test``) read
+the registers from the first cycles after host resets in each of these cases, and the root's checker
+asserts the answer marking in every test that builds the root.
+
 RAM wrappers
 ------------
 

@@ -137,10 +137,9 @@ Offset    Register                Access  Reset      Contents
 
 The reset column is the value after ``rst_host_n``. ``REG_STATUS``,
 ``REG_STEP`` and ``REG_STEPS_LEFT`` mirror the barrier root and follow the
-mesh reset. After a host reset they are valid from 32 host cycles plus 16 mesh
-cycles after ``rst_host_n`` rises. Before that they may show the reset values
-or the root's last report from before the reset, which the crossing still held
-(a run that ended in the reset can read as running).
+mesh reset. After a host reset they read their reset values until the root
+has answered the host's request for its status, as ``REG_STATUS.invalid``
+shows (see REG_STATUS).
 
 REG_ID
 ------
@@ -167,7 +166,9 @@ restarts and then starts the run, as a tile access is held and served. It
 answers SLVERR only if, after it has waited 3 host cycles, the mesh is still
 held in reset by ``rst_mesh_n`` or by an array reset that has not yet reached
 every domain (see Ports during and after reset). After a host reset, a write
-is held until the first status report from the root has arrived. A read returns the N of the last run started since the host reset.
+is held while ``REG_STATUS.invalid`` reads 1, unless the mesh is held in reset,
+in which case it is refused as above. A read returns the N of the last run
+started since the host reset.
 
 REG_STOP
 --------
@@ -191,9 +192,36 @@ Bits   Field              Meaning
 5      ``array_reset``    an array reset is in progress
 6      ``draining``       after a host reset, old responses are still outstanding
 7      ``gating``         input gating in force for the active run
+8      ``invalid``        the root's status has not yet arrived after a host reset
 =====  =================  ================================================================
 
 ``aborted`` is cleared when the next run starts.
+
+``running`` and ``timeout`` come from the barrier root, and ``gating`` shows
+the host's own gating value only while ``running`` is set. ``stop_pending``,
+``aborted``, ``mesh_reset``, ``array_reset`` and ``draining`` are the host
+interface's own state and read their values at all times, also while
+``invalid`` is set.
+
+When it leaves a host reset, the host interface asks the root for its present
+status. The rule is exact:
+
+* From the moment ``rst_host_n`` falls until the root's answer has landed,
+  ``invalid`` reads 1, ``running``, ``timeout`` and ``gating`` read 0, and
+  ``REG_STEP`` and ``REG_STEPS_LEFT`` read 0. This holds from the first cycle
+  after the reset, with no wait.
+* Once the answer has landed, ``invalid`` reads 0 until the next host reset,
+  and the three registers show the root's state, never one from before the
+  reset.
+* The root can only answer while the mesh is up, so ``invalid`` stays 1 while
+  the mesh is in reset or restarting, and a second host reset before the
+  answer starts the wait again.
+* A mesh or array reset does not set ``invalid``. While the mesh is down the
+  root is in reset, and the three registers read its reset values (0).
+
+Since ``invalid`` never returns to 1 without a host reset, ``REG_STEP`` and
+``REG_STEPS_LEFT`` read after a ``REG_STATUS`` read that shows ``invalid`` at 0
+hold the root's values.
 
 REG_STEP
 --------
@@ -243,12 +271,13 @@ the clear leaves the bit set. ``irq`` is high while
 ``REG_IRQ_STATUS & REG_IRQ_ENABLE`` is not zero.
 
 A host reset clears every cause, but the array runs on through it and its
-events are not lost. A run that ends, or a watchdog that expires, after
-``rst_host_n`` has fallen sets its cause once the reset is over, also when it
-came during the reset or before the root's first status report after it. One
-from earlier is cleared with the reset, except that one in the last 16 mesh
-cycles plus 16 host cycles before ``rst_host_n`` fell may set its cause after
-the reset instead.
+events are not lost. A run that ends, or a watchdog that expires, after the
+last fall of ``rst_host_n`` sets its cause when the root's answer lands (see
+REG_STATUS), also when it came during the reset or before the answer. One
+from earlier is cleared with the reset, except that one at the last rising
+edge of ``clk_mesh`` before ``rst_host_n`` fell may set its cause after the
+reset instead. For example, a run that ends between two host resets, with no
+answer in between, is cleared by the second.
 
 REG_ERROR_COUNT
 ---------------
@@ -632,8 +661,8 @@ Reset                Seen at the ports
 ``rst_host_n``       Every ready and valid output and ``irq`` are low. A run goes on without the host.
                      After the reset, the AXI slave may accept addresses in the first cycle. A tile
                      access is held for 3 host cycles and then until the old responses have drained
-                     (``REG_STATUS.draining``). A ``REG_RUN`` write is held until the first status
-                     report from the root.
+                     (``REG_STATUS.draining``). A ``REG_RUN`` write is held while
+                     ``REG_STATUS.invalid`` reads 1.
 ``rst_mesh_n``       Tile accesses outstanding when the host sees the reset answer SLVERR, and so do
                      tile accesses that arrive while it is held (see below). ``s_axis_tready`` is low.
                      The run is aborted, and no end-of-step word is sent for its last step. Spikes

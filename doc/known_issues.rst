@@ -182,14 +182,6 @@ Limitations
 
    * - Limitation
      - Reason
-   * - Status after a host reset may show the last report from before it
-     - The root's status reports cross to the host by a four-phase handshake,
-       and a report offered before a host reset is still taken after it, so
-       ``REG_STATUS.running`` can read 1 for a run that ended in the reset
-       until the next report arrives. In ``top_irq_host_reset`` it read 1
-       from about 18 to 26 host cycles after the reset ended. The interface
-       document gives the time after which the registers are valid, and the
-       test reads them then.
    * - Drops just before a mesh reset are lost
      - The array's drop total restarts with a mesh reset. Drops in the
        last few cycles before the reset that have not yet reached the host
@@ -276,6 +268,14 @@ Gaps in the tests
 
    * - Gap
      - Reason
+   * - No test tells whether the host reset clears the source side of the
+       status crossing
+     - With the two-flop synchronizer of the simulation models, the crossing's
+       destination also drops a record found on its way after a host reset,
+       so ``host_status_after_reset`` passes with the source side reset by the
+       mesh alone. The source reset is there for a synchronizer bit that
+       settles a cycle late (Clock-domain crossings and RAM wrappers, Status
+       of the barrier root), which no test models yet.
    * - Three top-level tests run in one simulator
      - ``top_mesh_3x2``, ``top_learning_3x2`` (3x2) and ``top_broadcast``
        (4x4) run in the simulator alone, because Verilator would need a

@@ -855,14 +855,21 @@ The root takes a command no earlier than its second cycle of valid, and never
 in the last three cycles of a round, the last of which is the one in which a
 step can close. It applies the command in the cycle after it takes it, so a
 command that arrives near a close waits and acts on the count left after that
-release. The root sends back status
-snapshots ``{running, step, steps_left, runs, timeouts}``, in which ``runs``
-counts the runs that ended and ``timeouts`` the watchdog expiries. The host
-interface raises its run-done and timeout causes when these counts change, and
-the root's timeout output is a level that holds for the current step.
+release.
+
+The root sends back its status as a record ``{running, step, steps_left, runs,
+timeouts, answer}``, in which ``runs`` counts the runs that ended and
+``timeouts`` the watchdog expiries. The record is loaded from the root's state
+in every mesh cycle, and the status crossing takes one whenever it is free, so
+a record is never older than one mesh cycle when it is taken. The host asks
+for the status with a level, ``host_root_status_request``. From a cycle in
+which the root sees it, every record is marked as an answer until a marked one
+has been taken. The host interface raises its run-done and timeout causes when
+the counts change, and the root's timeout output is a level that holds for the
+current step.
 
 The host interface refuses a ``REG_RUN`` write while a run is active, counting
-the run as active from the write until a snapshot shows it running or ended,
+the run as active from the write until a record shows it running or ended,
 so RUN while running is never sent. It sends the watchdog limit, the epoch
 length and the reward again after every host or mesh reset, and LEARN after
 every write of ``REG_LEARN_EPOCH`` or ``REG_LEARN_REWARD``. LEARN goes ahead of
@@ -1522,6 +1529,27 @@ side matches each response to its request by tag, generation and source tile.
 The run-control crossings to the root sit inside ``chw_host_if``, while the
 host's NI and leaf are separate instances at tile (0,0).
 
+The host keeps a mirror of the root's status, which it fills from the records
+of the status crossing. A host reset sets ``REG_STATUS.invalid``, and the bit
+itself is the request: it reaches the root through a two-flop synchronizer,
+and the host takes no record until one marked as an answer has landed. Two
+more things keep a record from before the reset out of the mirror. The
+crossing's source side is reset by a reset of either the mesh or the host, so
+a record it took before the reset is dropped there, and the root holds no
+record back, as it loads a new one in every cycle. The interface document
+gives the rule that software sees (Interface, REG_STATUS).
+
+The answer also tells the host which events it missed. The mesh side of the
+host interface keeps a copy of the root's run and watchdog counts while the
+host has its status, and freezes it when it sees a host reset. That is two or
+three mesh edges after the reset fell, so the copy is taken through two more
+registers. It then holds every change up to the second-last mesh edge before
+the fall and none after the fall, and it stays frozen until the host has its
+status again. Each record carries the copy, and the host compares the counts
+of the answer with it, so a run that ends or a watchdog that expires after
+the fall raises its cause when the answer lands. A second host reset before
+the answer takes a new copy.
+
 A spike beat taken from the input stream becomes a spike flit with the parity
 of the host's current step and the beat's route, axon and payload, and the
 beat's destination count is added to expected. Spike flits routed to the host
@@ -1533,7 +1561,7 @@ streamed, so spikes wait until the first release or stop arrives.
 
 The array's error count is kept in two parts. The drops of all routers are
 summed in the mesh clock into a wrapping total, which crosses to the host on a
-four-phase handshake of its own beside the status snapshots, and the host adds
+four-phase handshake of its own beside the status records, and the host adds
 each change of that total into the saturating ``REG_ERROR_COUNT``. The total restarts from zero with a reset of
 either the mesh or the host, so after a host reset the host counts from zero
 without waiting for a first report to set its base.
@@ -1631,9 +1659,10 @@ a core.
      - the parent's release register, passed through the node (see below)
      - NI count registers
    * - Barrier leaf and node, root and host interface
-     - records, releases, run control
-     - four-phase crossing registers
-     - four-phase crossing registers
+     - records, releases, run control, the status request
+     - four-phase crossing registers, the root's status record, the request's
+       synchronizer
+     - four-phase crossing registers, the root's answer mark
    * - Host interface and host NI
      - ``host_ni_spike_valid``, ``host_ni_spike``
      - input stream head register
@@ -1663,7 +1692,7 @@ a core.
      - input stream step state and beat registers, output stream register
      - host
 
-Three arcs run through a unit by design. ``make synth`` reads the timing
+Two arcs run through a unit by design. ``make synth`` reads the timing
 abstract of each unit and fails on any combinational arc from an input to an
 output that is not one of them (``syn/chw_boundaries.tsv``), and it writes
 what it found into ``build/synth/boundaries.txt``.
@@ -1684,9 +1713,6 @@ what it found into ``build/synth/boundaries.txt``.
      - ``rst_mesh_n`` to ``leaf_node_release_ready``
      - The release crossing holds its ready low while its own side is in
        reset. The reset is asynchronous and is not timed as data.
-   * - ``chw_host_if``
-     - ``rst_mesh_n`` to ``host_root_status_ready``
-     - The same rule in the status crossing from the root.
 
 The registers at the boundaries add latency in four places. A spike flit
 reaches the inbox one core cycle after the core takes it from its NI, and a
@@ -1785,10 +1811,12 @@ dropped and counted as received.
 
 When the reset ends:
 
-* The registers hold their reset values, and the run state, step counter and
-  steps left are taken from the first status snapshot the root sends. A
-  ``REG_RUN`` write is held until that snapshot has arrived. The watchdog limit
-  (0 after the reset) is sent to the root again.
+* The registers hold their reset values, and ``REG_STATUS.invalid`` is set.
+  The host asks the root for its status, and the run state, step counter and
+  steps left read 0 until the root's answer has landed, which needs the mesh
+  to be up (see Host interface). A ``REG_RUN`` write is held until then. A
+  status record taken before the reset never reaches the registers. The
+  watchdog limit (0 after the reset) is sent to the root again.
 * The generation bit has toggled. It toggles in the first cycle after each host
   reset and is reset only by a mesh reset, so it differs from that of every
   request issued before the reset.

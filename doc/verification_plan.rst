@@ -209,7 +209,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        (``FIGURE barrier_latency_4x4_r2_3`` and ``_r1_3``, target <= 128 mesh
        cycles, ``FIGURE barrier_latency_8x8_r2_3`` and ``_r1_3``, target <= 176).
        Every release and stop a participant takes carries the epoch length and
-       reward the root held when it sent it, which is 0 here.
+       reward the root held when it sent it, which is 0 here. A status request
+       of one mesh cycle, four times with the root stopped and five times in a
+       run, must give exactly one record marked as an answer, showing no step
+       older than the last release before the request.
      - Barrier, barrier target
      - exists
    * - ``barrier_learning_r1_3``
@@ -396,13 +399,31 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - Run-done and timeout events at the root, swept mesh edge by mesh edge
        from 120 host cycles before a host reset of 2 or 40 host cycles to
        150 ns after it. An event after ``rst_host_n`` falls, in the reset or
-       ahead of the first status report, must set its cause, and one more than
-       16 mesh plus 16 host cycles before the fall must not. ``irq`` follows
-       the enables written after the reset, and ``REG_STATUS`` and
-       ``REG_STEPS_LEFT`` come from the first report. The root model holds the
-       snapshot it offers until it is taken, as the barrier root does. The
-       test fails if no event fell in the reset or ahead of the first report.
-       The second runs the mesh clock at a quarter of its speed.
+       ahead of the root's answer, must set its cause, and one more than a
+       mesh cycle before the fall must not. ``irq`` follows the enables
+       written after the reset, and ``REG_STATUS`` and ``REG_STEPS_LEFT`` come
+       from the answer. The root model loads a new record in every cycle and
+       marks answers, as the barrier root does. The test fails if no event
+       fell in the reset or ahead of the answer. The second runs the mesh
+       clock at a quarter of its speed.
+     - Host interface
+     - exists
+   * - ``host_status_after_reset``, ``host_status_after_reset_slow_mesh``
+     - ``REG_STATUS``, ``REG_STEP`` and ``REG_STEPS_LEFT`` read from the first
+       cycles after host resets: each read must show ``invalid`` with the
+       root's fields at 0, or the root model's present state. Sixteen resets
+       of 2 or 30 host cycles with the root's state changed just after the
+       fall, half with the answer held back, must never show the state from
+       before and must raise the run-done cause. With the answer held back,
+       the request must be up, the registers must stay at their reset values
+       and a ``REG_RUN`` write must be held until the answer, then start the
+       run. A second host reset before the answer clears a run end between
+       the two falls and sets the cause of a watchdog in the second reset.
+       With the mesh held in reset over the host's release, ``invalid`` and
+       ``mesh_reset`` stay set and no request reaches the root until the mesh
+       is released at six offsets. A mesh reset with the status valid leaves
+       ``invalid`` clear. The second runs the mesh clock at a quarter of its
+       speed.
      - Host interface
      - exists
    * - ``host_reg_map``, ``host_reg_map_learning``
