@@ -154,11 +154,10 @@ module chw_host_regs
 
   // Status request and the counts at the host reset
   // The host asks for its status while REG_STATUS.invalid is set, which a host reset sets at once.
-  // An answer tells the host the run and watchdog counts held when that reset fell, so runs that
-  // end and watchdogs that expire after the fall still raise their causes. The counts are kept
-  // while the host is up and has its status, and taken once more when a host reset is seen. That
-  // is two or three edges after the fall, so they pass two more registers first and no change
-  // after the fall is taken in.
+  // The answer carries the run and watchdog counts held when that reset fell, so events after the
+  // fall still raise their causes. We follow the counts while the host has its status and take
+  // them once more when a host reset is seen, two or three edges after the fall, so they pass two
+  // more registers first and no change after the fall gets in.
   logic status_invalid_q;
   logic status_request;
   logic host_alive_q;
