@@ -939,10 +939,10 @@ mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
 =====  =====  =========  ========================================
 Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 =====  =====  =========  ========================================
-4x4    2:3    <= 128     83
-4x4    1:3    <= 128     90
+4x4    2:3    <= 128     84
+4x4    1:3    <= 128     88
 8x8    2:3    <= 176     154
-8x8    1:3    <= 176     164
+8x8    1:3    <= 176     157
 =====  =====  =========  ========================================
 
 Verilator measures 78, 86, 157 and 160 on the same tests. The four-byte
