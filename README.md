@@ -87,8 +87,8 @@ meshes, checked against a C reference model:
 | Synapse events per core cycle over integrate | >= 3.2 | 3.776 | `make test`, `syn_bench` |
 | Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.262 | `make test`, `top_core_figures` |
 | Neuron update, 1,024 neurons | <= 140 core cycles | 135 in both builds, and 135 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
-| Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 83 and 90 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
-| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 154 and 164 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
+| Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 84 and 88 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
+| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 154 and 157 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
