@@ -264,17 +264,34 @@ their inputs are low from that reset onward, so they hold zero whichever edge th
   destination had already copied into its output register is delivered once, and any other is lost.
   ``src_ready`` stays low until the destination's live flag and a low acknowledgement have come through
   the restarted synchronizer, 2 or 3 source cycles after the release. The holding register is not reset.
+  With ``FLUSH_ON_SOURCE_RESET`` set, the copied record is dropped too (see below).
 * Destination reset. ``dst_valid`` falls at once and a held record is lost. The source's view of the
   live flag falls at once, so the source takes no record from that moment. When the destination leaves
   reset it acknowledges, without delivering, a request that is already up, because that record may have
   been delivered before the reset. The source takes records again 2 or 3 source cycles after the
   destination's live flag rises, which is 2 destination cycles after its release.
 
+With the parameter ``FLUSH_ON_SOURCE_RESET`` set, a source reset also empties the destination's
+output register. The barrier leaf sets it on its release crossing, so that no release of a run
+aborted by a mesh reset reaches the participant (specification, Reset of the mesh). The source's
+live flag, low in the source's reset and for 2 source cycles after it, rides beside the request in
+the same synchronizer, and the source's reset clears that synchronizer at once. At the first
+destination edge after the assertion the output register drops its record, unless ``dst_ready``
+takes it at that edge, and the destination takes no request until the live flag has come through
+again, 2 or 3 destination cycles after the source's flag rises. No synchronizer delay lies before
+the drop, so it comes ahead of anything the destination can learn of the reset by other crossings.
+The drop samples a flag that falls asynchronously, as the capture samples the request, so a reset
+inside the setup window of that edge can leave the output register undecided for part of the
+cycle, as it can leave the first flop of a synchronizer.
+
 The proof ``formal/hs_cross`` shows these rules between two free clocks with resets of either side at
 any time (see the Formal proofs document). Before both synchronizers were cleared by either reset, it
 found two failures: after a source reset, a request from before it that was still in the destination's
 synchronizer was answered with the data of the next record, and after a destination reset, an
 acknowledgement from before it was taken for that of the next record.
+Its tasks ``prove_flush`` and ``cover_flush`` take a crossing with ``FLUSH_ON_SOURCE_RESET`` set and
+show that a record held when the source's reset is asserted is never delivered after the next
+destination edge.
 
 RAM wrappers
 ------------

@@ -10,8 +10,8 @@ KNOWN_FAILURES    ?= dv/known_failures.txt
 # Each proof is a task of formal/<name>/<name>.sby, written <name>/<task>
 FORMAL_PROOFS ?= router/prove router/cover async_fifo/prove_start async_fifo/prove_running async_fifo/prove_restart \
 	async_fifo/prove_any async_fifo/cover async_fifo/cover_running learn_cache/prove learn_cache/prove_present \
-	hs_cross/prove \
-	hs_cross/cover
+	hs_cross/prove hs_cross/prove_flush \
+	hs_cross/cover hs_cross/cover_flush
 
 formal_name    = formal_$(subst /,_,$(1))
 formal_results = $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(call formal_name,$(proof))/result)

@@ -31,12 +31,13 @@ module chw_core_seq_checker
 );
 
   // verilog_format: off
-  // Release crossing holds its offer
+  // Release crossing holds its offer. A mesh reset can withdraw it, which the crossing's own
+  // checker allows only then, but never change it into another one.
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       leaf_core_release_valid && !core_leaf_release_ready |=>
-      leaf_core_release_valid && $stable(leaf_core_release))
-  else $error("release withdrawn or changed before it was taken");
+      !leaf_core_release_valid || $stable(leaf_core_release))
+  else $error("release changed before it was taken");
 
   c_release_waits :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -44,10 +45,9 @@ module chw_core_seq_checker
 
   a_release_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_leaf_release_ready |-> (state_q == IDLE) && !ni_core_mesh_in_reset ||
-      ni_core_mesh_in_reset && !$past(ni_core_mesh_in_reset));
+      core_leaf_release_ready |-> (state_q == IDLE) && !ni_core_mesh_in_reset);
 
-  // A release offered as the mesh reset is first seen is dropped, and none is taken in the reset
+  // No release is taken while the mesh side is in reset
   a_no_start_in_mesh_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == IDLE) && ni_core_mesh_in_reset |=> state_q == IDLE)

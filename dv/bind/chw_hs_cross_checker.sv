@@ -1,7 +1,8 @@
 // Assertions for chw_hs_cross, bound into every instance.
 
 module chw_hs_cross_checker #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter bit FLUSH_ON_SOURCE_RESET = 1'b0
 ) (
     input logic             src_clk,
     input logic             src_rst_n,
@@ -18,6 +19,7 @@ module chw_hs_cross_checker #(
     input logic             dst_src_ack_q,
     input logic             src_dst_req_s2,
     input logic             dst_settled,
+    input logic             dst_source_live,
     input logic             dst_capture
 );
 
@@ -42,18 +44,19 @@ module chw_hs_cross_checker #(
   assign src_accept = src_valid && src_ready;
   assign dst_take   = dst_valid && dst_ready;
 
-  // Counts since time zero, never reset, for simulation only
+  // Counts from the first reset of both sides on, never reset, for simulation only. A start from
+  // random values can show a transfer before that reset.
   int unsigned accepted = 0;
   int unsigned delivered = 0;
 
   always @(posedge src_clk) begin
-    if (src_rst_n && src_accept) begin
+    if (src_rst_n && src_accept && !checks_off) begin
       accepted <= accepted + 1;
     end
   end
 
   always @(posedge dst_clk) begin
-    if (dst_rst_n && dst_take) begin
+    if (dst_rst_n && dst_take && !checks_off) begin
       delivered <= delivered + 1;
     end
   end
@@ -88,10 +91,16 @@ module chw_hs_cross_checker #(
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_src_ack_q && src_dst_req_s2 |=> dst_src_ack_q);
 
   // Destination output
+  // A held record stays until it is taken, unless the source's reset flushes it
   dst_valid_holds :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_valid && !dst_ready |=> dst_valid && $stable(
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off)
+      dst_valid && !dst_ready && dst_source_live |=> dst_valid && $stable(
       dst_data
   ));
+
+  dst_flush_only_when_asked :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off)
+      !FLUSH_ON_SOURCE_RESET |-> dst_source_live);
 
   never_more_delivered :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off) dst_take |-> delivered < accepted)
@@ -123,6 +132,33 @@ module chw_hs_cross_checker #(
     if (dst_rst_n && dst_capture) captured_tag <= held_tag;
   end
 
+  // Flush on a source reset
+  // We number the source's resets. A record is delivered only if the destination has seen no
+  // source reset, by its live flag, since the reset count at which it was captured.
+  int unsigned source_resets = 0;
+  int unsigned capture_source_resets = 0;
+  int unsigned seen_source_resets = 0;
+
+  always @(negedge src_rst_n) source_resets <= source_resets + 1;
+
+  always @(posedge dst_clk) begin
+    if (dst_rst_n && dst_capture) capture_source_resets <= source_resets;
+    if (dst_rst_n && !dst_source_live) seen_source_resets <= source_resets;
+  end
+
+  no_delivery_after_source_reset :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off)
+      FLUSH_ON_SOURCE_RESET && dst_take |-> capture_source_resets >= seen_source_resets)
+  else
+    $error(
+        "chw_hs_cross: record captured before source reset %0d delivered after it",
+        seen_source_resets
+    );
+
+  c_flushed :
+  cover property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off)
+      FLUSH_ON_SOURCE_RESET && dst_valid && !dst_source_live);
+
   captured_before_ack :
   assert property (@(posedge src_clk) disable iff (!src_rst_n || checks_off)
       src_dst_req_q && dst_src_ack_s2 && !reset_since_accept |-> captured_tag == held_tag)
@@ -131,22 +167,24 @@ module chw_hs_cross_checker #(
 endmodule
 
 bind chw_hs_cross chw_hs_cross_checker #(
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .FLUSH_ON_SOURCE_RESET(FLUSH_ON_SOURCE_RESET)
 ) u_chw_hs_cross_checker (
-    .src_clk       (src_clk),
-    .src_rst_n     (src_rst_n),
-    .src_valid     (src_valid),
-    .src_ready     (src_ready),
-    .src_dst_req_q (src_dst_req_q),
-    .src_dst_data_q(src_dst_data_q),
-    .dst_src_ack_s2(dst_src_ack_s2),
-    .dst_clk       (dst_clk),
-    .dst_rst_n     (dst_rst_n),
-    .dst_valid     (dst_valid),
-    .dst_ready     (dst_ready),
-    .dst_data      (dst_data),
-    .dst_src_ack_q (dst_src_ack_q),
-    .src_dst_req_s2(src_dst_req_s2),
-    .dst_settled   (dst_settled),
-    .dst_capture   (dst_capture)
+    .src_clk        (src_clk),
+    .src_rst_n      (src_rst_n),
+    .src_valid      (src_valid),
+    .src_ready      (src_ready),
+    .src_dst_req_q  (src_dst_req_q),
+    .src_dst_data_q (src_dst_data_q),
+    .dst_src_ack_s2 (dst_src_ack_s2),
+    .dst_clk        (dst_clk),
+    .dst_rst_n      (dst_rst_n),
+    .dst_valid      (dst_valid),
+    .dst_ready      (dst_ready),
+    .dst_data       (dst_data),
+    .dst_src_ack_q  (dst_src_ack_q),
+    .src_dst_req_s2 (src_dst_req_s2),
+    .dst_settled    (dst_settled),
+    .dst_source_live(dst_source_live),
+    .dst_capture    (dst_capture)
 );

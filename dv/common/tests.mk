@@ -53,6 +53,22 @@ hs_cross_dst_reset_ratio_1_4_TOP   := tb_hs_cross
 hs_cross_dst_reset_ratio_1_4_ARGS  := $(COMMON_CORE_1_4) $(COMMON_MESH) +core_sends=1 +scenario=dst_reset_after_delivery
 hs_cross_dst_reset_ratio_1_4_SEED  := 1
 
+# The release crossing's flush: a record held at the destination is dropped at a source reset,
+# with the mesh sending to the core as the barrier leaf's releases do
+TESTS += hs_cross_flush_ratio_1_4
+hs_cross_flush_ratio_1_4_FILES  := dv/common/hs_cross/tb_hs_cross.f
+hs_cross_flush_ratio_1_4_TOP    := tb_hs_cross
+hs_cross_flush_ratio_1_4_PARAMS := FLUSH_ON_SOURCE_RESET=1
+hs_cross_flush_ratio_1_4_ARGS   := $(COMMON_CORE_1_4) $(COMMON_MESH) +core_sends=0
+hs_cross_flush_ratio_1_4_SEED   := 2
+
+TESTS += hs_cross_flush_ratio_1_1
+hs_cross_flush_ratio_1_1_FILES  := dv/common/hs_cross/tb_hs_cross.f
+hs_cross_flush_ratio_1_1_TOP    := tb_hs_cross
+hs_cross_flush_ratio_1_1_PARAMS := FLUSH_ON_SOURCE_RESET=1
+hs_cross_flush_ratio_1_1_ARGS   := $(COMMON_CORE_1_1) $(COMMON_MESH) +core_sends=0
+hs_cross_flush_ratio_1_1_SEED   := 3
+
 # RAM wrappers, every macro mapping in one run
 TESTS += ram_wrappers
 ram_wrappers_FILES := dv/common/ram/tb_ram.f

@@ -127,3 +127,23 @@ barrier_learning_r1_3_TOP    := tb_barrier
 barrier_learning_r1_3_ARGS   := +mesh_period=$(NI_MESH_PERIOD) +core_period=5.0 +figure=barrier_latency_4x4_learning_r1_3
 barrier_learning_r1_3_PARAMS := LEARNING=1
 barrier_learning_r1_3_SEED   := 7
+
+# Release held by a core's leaf across a mesh reset, with the reset, the core's flag and the end of
+# its busy phase in every order, cycle by cycle, and the next run's release after it
+TESTS += leaf_release_reset_r1_4
+leaf_release_reset_r1_4_FILES := dv/mesh/barrier/tb_leaf_release.f
+leaf_release_reset_r1_4_TOP   := tb_leaf_release
+leaf_release_reset_r1_4_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664
+leaf_release_reset_r1_4_SEED  := 1
+
+TESTS += leaf_release_reset_r2_3
+leaf_release_reset_r2_3_FILES := dv/mesh/barrier/tb_leaf_release.f
+leaf_release_reset_r2_3_TOP   := tb_leaf_release
+leaf_release_reset_r2_3_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=2.5
+leaf_release_reset_r2_3_SEED  := 2
+
+TESTS += leaf_release_reset_r1_1
+leaf_release_reset_r1_1_FILES := dv/mesh/barrier/tb_leaf_release.f
+leaf_release_reset_r1_1_TOP   := tb_leaf_release
+leaf_release_reset_r1_1_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=1.671
+leaf_release_reset_r1_1_SEED  := 3

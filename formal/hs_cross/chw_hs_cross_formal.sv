@@ -1,6 +1,8 @@
 // Proof harness: the four-phase crossing between two free clocks, with resets of either side and one marked record
 
-module chw_hs_cross_formal (
+module chw_hs_cross_formal #(
+    parameter bit FLUSH = 1'b0
+) (
     input logic src_clk,
     input logic dst_clk,
     input logic src_reset_n,
@@ -49,7 +51,8 @@ module chw_hs_cross_formal (
 
   // Crossing under proof
   chw_hs_cross #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .FLUSH_ON_SOURCE_RESET(FLUSH)
   ) dut (
       .src_clk  (src_clk),
       .src_rst_n(src_rst_n),
@@ -130,10 +133,34 @@ module chw_hs_cross_formal (
     end
   end
 
+  // Flush on a source reset: once a destination edge has passed after the source's reset was
+  // asserted with the mark held, the mark is never delivered
+  logic mark_source_reset_q = 1'b0;
+  logic mark_flushed_q = 1'b0;
+
+  always_ff @(posedge global_clk) begin
+    if (mark_captured_q && !mark_delivered_q && !src_rst_n) begin
+      mark_source_reset_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (mark_source_reset_q) begin
+      mark_flushed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (FLUSH && dst_rst_n && dst_take && dst_data[0]) begin
+      flushed_not_delivered : assert (!mark_flushed_q);
+    end
+  end
+
   // Reachability of the interesting cases, so the proof is not vacuous
   always_ff @(posedge dst_clk) begin
     marked_delivered : cover (dst_rst_n && dst_take && dst_data[0]);
     marked_after_reset : cover (dst_rst_n && dst_take && dst_data[0] && mark_reset_q);
+    marked_held_at_source_reset : cover (dst_rst_n && mark_flushed_q && !mark_delivered_q);
   end
 
 endmodule

@@ -1,19 +1,22 @@
 [tasks]
-prove
-cover
+prove: proof
+cover: reach
+prove_flush: proof flush
+cover_flush: reach flush
 
 [options]
 multiclock on
-prove: mode prove
-cover: mode cover
-cover: depth 24
+proof: mode prove
+reach: mode cover
+reach: depth 24
 
 [engines]
-prove: abc pdr
-cover: smtbmc bitwuzla
+proof: abc pdr
+reach: smtbmc bitwuzla
 
 [script]
-read_slang --top chw_hs_cross_formal chw_reset_sync.sv chw_sync2_late.sv chw_hs_cross.sv chw_hs_cross_formal.sv
+~flush: read_slang --top chw_hs_cross_formal chw_reset_sync.sv chw_sync2_late.sv chw_hs_cross.sv chw_hs_cross_formal.sv
+flush: read_slang --top chw_hs_cross_formal -G FLUSH=1 chw_reset_sync.sv chw_sync2_late.sv chw_hs_cross.sv chw_hs_cross_formal.sv
 cd chw_hs_cross_formal
 connect -unset global_clk
 connect -unset dut.u_src_to_dst_sync.global_clk

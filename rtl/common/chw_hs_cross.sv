@@ -1,12 +1,14 @@
-// Four-phase bundled-data crossing for low-rate records. The source registers the data with the request
-// and holds both until the acknowledgement returns, and the destination captures the held data once the
-// synchronized request is up. A destination leaving reset acknowledges, without delivering, any request
-// it finds already up, because that request may have been delivered before its reset. A reset of either
-// side also clears both synchronizers at once, so no request or acknowledgement from before it can still
-// arrive and be taken for one of a later record.
+// Four-phase bundled-data crossing for low-rate records. The source registers the data with the
+// request and holds both until the acknowledgement returns, and the destination captures the held
+// data once the synchronized request is up. A destination leaving reset acknowledges, without
+// delivering, any request it finds already up, because that request may have been delivered before
+// its reset. A reset of either side also clears both synchronizers at once, so no request or
+// acknowledgement from before it can still arrive and be taken for one of a later record. With
+// FLUSH_ON_SOURCE_RESET the destination also drops a held record when the source is reset.
 
 module chw_hs_cross #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter bit FLUSH_ON_SOURCE_RESET = 1'b0
 ) (
     input  logic             src_clk,
     input  logic             src_rst_n,
@@ -28,14 +30,15 @@ module chw_hs_cross #(
 
   // Source side
   // The live bit rides in the same synchronizer as the acknowledgement and reads low while that
-  // synchronizer restarts from reset, so the source never trusts a reset value of the acknowledgement.
+  // synchronizer restarts from reset, so the source never trusts a reset value of the
+  // acknowledgement.
   logic dst_src_ack_s2;
   logic dst_src_live_s2;
   logic src_accept;
   logic src_ack_rst_n;
 
-  // The other side's reset is taken without synchronizing its release, because the synchronized bits
-  // are low from that reset onward, so these flops hold zero whenever the release lands.
+  // The other side's reset is taken without synchronizing its release, because the synchronized
+  // bits are low from that reset onward, so these flops hold zero whenever the release lands.
   assign src_ack_rst_n = src_rst_n && dst_rst_n;
 
   chw_sync2 #(
@@ -47,8 +50,8 @@ module chw_hs_cross #(
       .out_sync({dst_src_ack_s2, dst_src_live_s2})
   );
 
-  // The synchronizer is cleared by either reset, so src_ready also takes the source's reset directly
-  // rather than rely on that clear having been seen.
+  // The synchronizer is cleared by either reset, so src_ready also takes the source's reset
+  // directly rather than rely on that clear having been seen.
   assign src_ready  = src_rst_n && dst_src_live_s2 && !src_dst_req_q && !dst_src_ack_s2;
   assign src_accept = src_valid && src_ready;
 
@@ -62,15 +65,31 @@ module chw_hs_cross #(
     end
   end
 
-  // Held data is not reset, so a request caught just before a source reset still carries a whole record
+  // Held data is not reset, so a request caught just before a source reset still carries a whole
+  // record
   always_ff @(posedge src_clk) begin
     if (src_accept) begin
       src_dst_data_q <= src_data;
     end
   end
 
+  // Source live flag
+  logic src_dst_live;
+
+  if (FLUSH_ON_SOURCE_RESET) begin : g_source_live
+    chw_reset_sync u_source_live_sync (
+        .clk        (src_clk),
+        .rst_n_async(src_rst_n),
+        .rst_n_sync (src_dst_live)
+    );
+  end else begin : g_source_always_live
+    assign src_dst_live = 1'b1;
+  end
+
   // Destination side
   logic src_dst_req_s2;
+  logic src_dst_live_s2;
+  logic dst_source_live;
   logic dst_settled;
   logic dst_req_rst_n;
   logic dst_discard_q;
@@ -83,12 +102,12 @@ module chw_hs_cross #(
   assign dst_req_rst_n = dst_rst_n && src_rst_n;
 
   chw_sync2 #(
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_src_to_dst_sync (
       .clk     (dst_clk),
       .rst_n   (dst_req_rst_n),
-      .in_async(src_dst_req_q),
-      .out_sync(src_dst_req_s2)
+      .in_async({src_dst_req_q, src_dst_live}),
+      .out_sync({src_dst_req_s2, src_dst_live_s2})
   );
 
   chw_reset_sync u_settled_sync (
@@ -97,10 +116,14 @@ module chw_hs_cross #(
       .rst_n_sync (dst_settled)
   );
 
+  // The source's live flag reads low from the first destination edge after a source reset, because
+  // the source's reset clears this synchronizer. A held record is then dropped, and no request is
+  // taken until the flag is seen again, so the record is never delivered after that edge.
+  assign dst_source_live = !FLUSH_ON_SOURCE_RESET || src_dst_live_s2;
   assign dst_src_live = dst_settled;
-  assign dst_request  = dst_settled && src_dst_req_s2 && !dst_src_ack_q;
-  assign dst_answer   = dst_request && (dst_discard_q || !dst_valid_q || dst_ready);
-  assign dst_capture  = dst_answer && !dst_discard_q;
+  assign dst_request = dst_settled && dst_source_live && src_dst_req_s2 && !dst_src_ack_q;
+  assign dst_answer = dst_request && (dst_discard_q || !dst_valid_q || dst_ready);
+  assign dst_capture = dst_answer && !dst_discard_q;
 
   always_ff @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
@@ -120,7 +143,7 @@ module chw_hs_cross #(
 
       if (dst_capture) begin
         dst_valid_q <= 1'b1;
-      end else if (dst_ready) begin
+      end else if (dst_ready || !dst_source_live) begin
         dst_valid_q <= 1'b0;
       end
     end

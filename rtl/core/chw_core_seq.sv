@@ -94,22 +94,16 @@ module chw_core_seq
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] total_count_q;
 
   // Release intake
+  // A release or stop still held by the leaf when the mesh side is reset is dropped there at the
+  // first core edge of that reset, before the flag below can rise. While we see the flag we take
+  // nothing, because a release that waits in the leaf then belongs to the next run. That happens
+  // after a core reset, when the leaf reopens before the interface's crossings.
   logic release_take;
-  logic release_drop;
   logic release_is_release;
   logic release_is_stop;
-  logic mesh_reset_seen_q;
 
-  // A release or stop still offered in the first cycle that the core sees a mesh reset was caught
-  // by the crossing before that reset, so we drop it rather than run a step of the aborted run
-  // afterwards. We drop only in that cycle. The mesh side leaves reset only after the NI's core side
-  // has answered its flush, so no release of a later run can be offered yet, but one can be later in
-  // the flag, as after a core reset the mesh side reopens first.
-  assign release_drop = ni_core_mesh_in_reset && !mesh_reset_seen_q;
-  assign core_leaf_release_ready = ((state_q == SEQ_IDLE) && !ni_core_mesh_in_reset) ||
-      release_drop;
-  assign release_take = leaf_core_release_valid && core_leaf_release_ready &&
-      !ni_core_mesh_in_reset;
+  assign core_leaf_release_ready = (state_q == SEQ_IDLE) && !ni_core_mesh_in_reset;
+  assign release_take = leaf_core_release_valid && core_leaf_release_ready;
   assign release_is_release = leaf_core_release.kind == REL_RELEASE;
   assign release_is_stop = leaf_core_release.kind == REL_STOP;
 
@@ -139,8 +133,8 @@ module chw_core_seq
     end else begin
       case (state_q)
         SEQ_IDLE: begin
-          if (release_take && (release_is_release || (release_is_stop && !leaf_core_release.enabled)))
-          begin
+          if (release_take &&
+              (release_is_release || (release_is_stop && !leaf_core_release.enabled))) begin
             state_q <= SEQ_INTEGRATE_START;
           end
         end
@@ -151,7 +145,8 @@ module chw_core_seq
         end
         SEQ_INTEGRATE: begin
           if (integrate_end) begin
-            state_q <= (discard_q || abort_q || ni_core_mesh_in_reset) ? SEQ_IDLE : SEQ_UPDATE_START;
+            state_q <= (discard_q || abort_q || ni_core_mesh_in_reset) ? SEQ_IDLE :
+                SEQ_UPDATE_START;
           end
         end
         SEQ_UPDATE_START: begin
@@ -186,7 +181,6 @@ module chw_core_seq
   // A mesh reset abandons the step at the next phase boundary, so the flag lives until idle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mesh_reset_seen_q <= 1'b0;
       abort_q <= 1'b0;
       discard_q <= 1'b0;
       report_q <= 1'b0;
@@ -195,8 +189,6 @@ module chw_core_seq
       lanes_done_seen_q <= 1'b0;
       emit_done_seen_q <= 1'b0;
     end else begin
-      mesh_reset_seen_q <= ni_core_mesh_in_reset;
-
       if (state_q == SEQ_IDLE) begin
         abort_q <= 1'b0;
       end else if (ni_core_mesh_in_reset) begin

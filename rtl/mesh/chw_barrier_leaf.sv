@@ -1,7 +1,8 @@
 // Barrier leaf of one participant (a core or the host), spanning its clock and the mesh clock.
 // The participant's record {step, done, sent} is published without pause across one four-phase
 // crossing: a snapshot is offered, and the next is taken in the cycle after the crossing accepts.
-// Releases come back from the barrier node across a second crossing.
+// Releases come back from the barrier node across a second crossing, which drops a release it
+// still holds when the mesh side is reset.
 
 module chw_barrier_leaf
   import chw_pkg::*;
@@ -67,7 +68,8 @@ module chw_barrier_leaf
 
   // Release
   chw_hs_cross #(
-      .WIDTH(RELEASE_W)
+      .WIDTH(RELEASE_W),
+      .FLUSH_ON_SOURCE_RESET(1'b1)
   ) u_release (
       .src_clk  (clk_mesh),
       .src_rst_n(rst_mesh_n),

@@ -3,6 +3,9 @@
 
 module tb_hs_cross;
 
+  // With the flush, a record held at the destination is dropped at a source reset
+  parameter bit FLUSH_ON_SOURCE_RESET = 1'b0;
+
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned CHECK_W = 33;
   localparam int unsigned WIDTH = SEQ_W + CHECK_W;
@@ -63,7 +66,8 @@ module tb_hs_cross;
   logic [WIDTH-1:0] dst_data;
 
   chw_hs_cross #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .FLUSH_ON_SOURCE_RESET(FLUSH_ON_SOURCE_RESET)
   ) u_dut (
       .src_clk  (src_clk),
       .src_rst_n(src_rst_n),
@@ -90,6 +94,8 @@ module tb_hs_cross;
   bit delivered[int unsigned];
   realtime reset_times[$];
   realtime dst_reset_times[$];
+  realtime src_reset_times[$];
+  realtime flushed_before = -1.0;
   int unsigned next_seq = 1;
   int unsigned last_delivered = 0;
   int unsigned accepted_count = 0;
@@ -121,14 +127,21 @@ module tb_hs_cross;
   end
 
   // Destination
+  // With the flush, a record accepted before a source reset is not delivered after the first
+  // destination edge that follows that reset.
   always @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
       dst_ready <= 1'b1;
     end else begin
-      if (dst_valid && dst_ready) begin
+      if (checks_on && dst_valid && dst_ready) begin
         check_delivery(dst_data);
       end
       dst_ready <= ($urandom_range(99) < dst_rate);
+    end
+    foreach (src_reset_times[i]) begin
+      if (src_reset_times[i] < $realtime && src_reset_times[i] > flushed_before) begin
+        flushed_before = src_reset_times[i];
+      end
     end
   end
 
@@ -143,6 +156,10 @@ module tb_hs_cross;
     end
     if (seq <= last_delivered) begin
       fail($sformatf("record %0d delivered after record %0d", seq, last_delivered));
+    end
+    if (FLUSH_ON_SOURCE_RESET && (accept_time[seq] < flushed_before)) begin
+      fail($sformatf("record %0d accepted before the source reset at %0t came out after it", seq,
+                     flushed_before));
     end
     foreach (dst_reset_times[i]) begin
       if (accept_time[seq] < dst_reset_times[i]) begin
@@ -213,8 +230,10 @@ module tb_hs_cross;
     realtime period = source_side ? src_period : dst_period;
     #(real'($urandom_range(999)) / 1000.0 * period);
     reset_times.push_back($realtime);
-    if (source_side) src_reset_request_n = 1'b0;
-    else begin
+    if (source_side) begin
+      src_reset_times.push_back($realtime);
+      src_reset_request_n = 1'b0;
+    end else begin
       dst_reset_times.push_back($realtime);
       dst_reset_request_n = 1'b0;
     end
