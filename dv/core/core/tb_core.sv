@@ -1476,16 +1476,19 @@ module tb_core;
     ni_core_mesh_in_reset <= 1'b1;
     repeat (30) @(posedge clk);
 
-    // A release still offered when the core first sees the reset was held by the crossing from
-    // before it, so the core takes it off the crossing in that cycle and drops it. No phase runs,
-    // and the core keeps the state, counters and buffers that step 1 left.
+    // A release offered while the core sees the reset is not taken. The leaf drops a release it
+    // holds when the mesh side is reset, before the core can see the flag, so here it stands for
+    // one that the leaf did not drop, and we withdraw it before the flag falls. No phase runs, and
+    // the core keeps the state, counters and buffers that step 1 left.
     if (offset < 0) begin
-      if (!taken) fail($sformatf("%s: release not taken off the crossing", when));
+      if (taken) fail($sformatf("%s: release taken while the core sees the reset", when));
       if (reset_rises != rises_before + 1) fail($sformatf("%s: the core never saw the reset", when));
       if ((reset_seen_state != 3'd0) || !reset_seen_release_valid) begin
         fail($sformatf("%s: reset first seen in state %0d, release offered %0d", when,
                        reset_seen_state, reset_seen_release_valid));
       end
+      leaf_core_release_valid <= 1'b0;
+      @(posedge clk);
       ni_core_mesh_in_reset <= 1'b0;
       repeat (200) @(posedge clk);
       syn_starts = syn_start_total - syn_starts_before;
@@ -1514,7 +1517,7 @@ module tb_core;
                          model_count[k]));
         end
       end
-      $display("%s: release offered as the reset was first seen dropped, no phase run", when);
+      $display("%s: release offered as the reset was first seen not taken, no phase run", when);
       hold_none = 1'b0;
       return;
     end
