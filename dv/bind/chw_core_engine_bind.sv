@@ -6,6 +6,7 @@ bind chw_core chw_synapse_checker u_chw_synapse_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .mesh_abandon       (u_seq.abort_q),
+    .spike_flush        (u_spike_in.flush),
     .ni_core_spike_valid(u_synapse.ni_core_spike_valid),
     .ni_core_spike      (u_synapse.ni_core_spike),
     .core_ni_spike_ready(u_synapse.core_ni_spike_ready),

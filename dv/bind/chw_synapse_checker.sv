@@ -11,6 +11,9 @@ module chw_synapse_checker
     // The sequencer's abandon of the step after a mesh reset
     input logic mesh_abandon,
 
+    // The core's input buffer, which empties while the core sees a mesh reset
+    input logic spike_flush,
+
     input logic       ni_core_spike_valid,
     input chw_spike_t ni_core_spike,
     input logic       core_ni_spike_ready,
@@ -113,12 +116,11 @@ module chw_synapse_checker
       seq_syn_needed
   ));
 
-  // Inbound spikes are held until taken
+  // Inbound spikes are held until taken, unless the core's input buffer is flushed
   a_spike_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ni_core_spike_valid && !core_ni_spike_ready |=> ni_core_spike_valid && $stable(
-      ni_core_spike
-  ));
+      ni_core_spike_valid && !core_ni_spike_ready && !spike_flush |=>
+      ni_core_spike_valid && $stable(ni_core_spike));
 
   // Management ports: requests held, one response per access, bounded wait
   int unsigned synapse_wait_q;

@@ -4,6 +4,7 @@ bind chw_synapse_engine chw_synapse_checker u_chw_synapse_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .mesh_abandon       (1'b0),
+    .spike_flush        (1'b0),
     .ni_core_spike_valid(ni_core_spike_valid),
     .ni_core_spike      (ni_core_spike),
     .core_ni_spike_ready(core_ni_spike_ready),

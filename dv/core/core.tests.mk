@@ -43,3 +43,11 @@ core_mesh_reset_integrate_learning_TOP    := tb_core
 core_mesh_reset_integrate_learning_PARAMS := LEARNING=1
 core_mesh_reset_integrate_learning_ARGS   := +case=mesh_reset_integrate +stall=30
 core_mesh_reset_integrate_learning_SEED   := 7
+
+# Mesh reset seen with two spike flits in the core's input buffer, stalled behind the walk of their
+# parity: they never reach the inbox, and the run after an init matches the model
+TESTS += core_mesh_reset_buffer
+core_mesh_reset_buffer_FILES := dv/core/core/tb_core.f
+core_mesh_reset_buffer_TOP   := tb_core
+core_mesh_reset_buffer_ARGS  := +case=mesh_reset_buffer +stall=30
+core_mesh_reset_buffer_SEED  := 8

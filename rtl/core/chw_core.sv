@@ -185,15 +185,15 @@ module chw_core
   end
 
   // Inbound spikes pass a two-entry buffer, so the ready toward the interface is a flop and not
-  // the inbox's collision, management and walk decision on the arriving flit's parity. Flits in
-  // the buffer count as taken by the inbox, and a mesh reset leaves them there like those the inbox
-  // already holds, which the init after that reset clears.
+  // the inbox's collision, management and walk decision on the arriving flit's parity. We flush
+  // it while the mesh side is in reset, as its crossing is, so no flit from before the reset can
+  // reach the inbox after it.
   chw_skid_buffer #(
       .WIDTH($bits(chw_spike_t))
   ) u_spike_in (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
+      .flush    (mesh_in_reset_q),
       .in_valid (ni_core_spike_valid),
       .in_data  (ni_core_spike),
       .in_ready (core_ni_spike_ready),

@@ -1600,6 +1600,90 @@ module tb_core;
     hold_none = 1'b0;
   endtask
 
+  // Spike flits that the core took from its interface and that the inbox had not taken when the
+  // mesh reset is seen are dropped with the input buffer. We stall them behind the walk of their
+  // own parity, see the reset, and then expect an inbox that holds none of them, and after an init
+  // a run equal to the model.
+  task automatic mesh_reset_buffered_flits();
+    string when;
+    int unsigned delivered;
+    bit buffered;
+    logic [63:0] data;
+    int unsigned lane_starts_before;
+
+    when = "mesh reset with flits in the core's input buffer";
+    init_command();
+    hold_none = 1'b1;
+    run_step(1, 1, 0, 0);
+    delivered = step_inputs.size();
+    while (spikes_taken != spikes_pushed) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Release of step 2, whose walk refuses flits of its parity, then three such flits, of which
+    // the buffer takes two
+    flit_log.delete();
+    lane_starts_before = lane_start_total;
+    send_release(REL_RELEASE, 2, delivered, 1);
+    while (!dut.u_synapse.u_inbox.walking_q) @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      chw_spike_t spike;
+      spike.parity = 1'b1;
+      spike.axon = AXON_W'(4000 + k);
+      spike.payload = 9'd256;
+      spike_queue.push_back(spike);
+    end
+    spikes_pushed += 3;
+    spikes_allowed = spikes_pushed;
+    buffered = 1'b0;
+    for (int c = 0; c < 40; c++) begin
+      @(posedge clk);
+      if (dut.u_spike_in.head_valid_q && dut.u_spike_in.spare_valid_q &&
+          dut.u_synapse.u_inbox.walking_q) begin
+        buffered = 1'b1;
+        break;
+      end
+    end
+    if (!buffered) fail($sformatf("%s: the buffer never held two flits during the walk", when));
+
+    // The reset, seen while the flits wait
+    ni_core_mesh_in_reset <= 1'b1;
+    repeat (30) @(posedge clk);
+    ni_core_mesh_in_reset <= 1'b0;
+    spikes_pushed = spikes_taken;
+    spikes_allowed = spikes_taken;
+    while (dut.u_seq.state_q != 3'd0 || !dut.acc_seq_idle) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (lane_start_total != lane_starts_before) fail($sformatf("%s: update started", when));
+    if (dut.u_seq.seq_mgmt_active) fail($sformatf("%s: a phase runs after the reset", when));
+
+    // The walk empties its buffer and the flits never reach the inbox
+    model_walk(2);
+    check_inbox(when);
+    for (int k = 0; k < 3; k++) begin
+      mgmt_read(WIN_INBOX + MGMT_ADDR_W'(4096 + 4000 + k), data);
+      if (data[PAYLOAD_W]) fail($sformatf("%s: axon %0d reached the inbox", when, 4000 + k));
+    end
+
+    // The counters of the aborted step are not modelled, so we take the totals from the core
+    for (int k = 0; k < CORE_COUNTERS; k++) begin
+      mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_TOTAL_COUNT + k), data);
+      model_total[k] = int'(data);
+    end
+
+    // A clean run after an init, equal to the model
+    init_command();
+    hold_none = 1'b0;
+    delivered = 0;
+    for (int unsigned s = 1; s <= 4; s++) begin
+      run_step(s, 1, delivered, 0);
+      delivered = step_inputs.size();
+    end
+    check_states(when);
+    check_fired(when, 1);
+    check_accumulators(when);
+    $display("%s: inbox and the run after the init checked", when);
+  endtask
+
   // Main sequence
   initial begin
     int unsigned delivered;
@@ -1657,6 +1741,13 @@ module tb_core;
         mesh_reset_near_integrate(offset, 0);
       end
       mesh_reset_near_integrate(int'(latency) + 8, 0);
+      if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    if (case_name == "mesh_reset_buffer") begin
+      mesh_reset_buffered_flits();
       if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
       $display("PASS %s", test_name);
       $finish;
