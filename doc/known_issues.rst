@@ -15,9 +15,9 @@ None is open. The last defects found, each fixed with the test that found it:
   had found it disabled stayed in the release crossing through a mesh reset.
   The core took it after the reset, ran a step of the aborted run and hung
   the next run, which only an array reset recovered
-  (``top_release_held_mesh_reset``). A core now drops a release or stop
-  still offered in the first cycle that it sees a mesh reset
-  (specification, Core sequencer and Reset of the mesh).
+  (``top_release_held_mesh_reset``). The barrier leaf now drops a release or
+  stop that it still holds at the first core edge of a mesh reset, and the
+  core takes none while it sees the reset (specification, Reset of the mesh).
 * When a mesh reset cut an integrate short, ``CCNT_SYN_EVENTS`` and its total
   counted every event of the walk, also the dropped ones. The synapse
   engine's event count now takes the accumulators' own take, which is zero
@@ -204,12 +204,6 @@ Limitations
        crossings and RAM wrappers, Reset of one side). At 1:1 a reset side
        runs again 23 to 25 cycles after the release, 7 more than with the
        one-bit identifier the handshake had before (``fifo_out_ratio_1_1``).
-   * - Flits in the core's input buffer outlive a mesh reset
-     - By reasoning, not tested: up to two spike flits that the core took from
-       its NI before a mesh reset, and that the inbox had not yet taken, enter
-       the inbox after the reset, as flits the inbox already held stay there.
-       The init that a bit-exact restart needs clears them
-       (specification, Reset of the mesh).
    * - Three arcs run through a unit
      - The barrier node passes the parent's release to its NI's count clear
        as a wire, and the barrier leaf and the host interface's status
@@ -412,15 +406,12 @@ Gaps in the tests
      - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
        2x2 array in gates, because the netlist runs 60 to 140 mesh cycles a
        second and a two-step random network needs about 770,000.
-   * - The release drop at a mesh reset rests on an argument
-     - A core drops a release still offered in the first cycle that it sees a
-       mesh reset, because the mesh side leaves its reset only after the
-       core side has answered the crossing's flush, so no release of a later
-       run can be offered by then. That order was read from the flush
-       handshake and the barrier node, not proved, and no test offers a new
-       run's release right at the end of a mesh reset.
-       ``top_release_held_mesh_reset`` also relies on the core's buffer walk
-       still running about 123 mesh cycles after the stop.
+   * - The release drop at a mesh reset is tested at the leaf, not the array
+     - ``leaf_release_reset_*`` drives the core's reset flag itself, cycle by
+       cycle, and the proof ``hs_cross/prove_flush`` covers the crossing
+       alone. At the top level ``top_release_held_mesh_reset`` meets one order
+       only, and relies on the core's buffer walk still running about 123 mesh
+       cycles after the stop.
    * - A cause raised in the last host cycle before a host reset
      - ``top_host_reset_window`` ends runs and watchdogs at every cycle of the
        window before a host reset and checks that each cause is raised at most
@@ -440,9 +431,10 @@ Gaps in the tests
        core, so the emitter's drop of a flit in a mesh reset is checked by
        ``a_flit_quiet_in_reset`` only in the top-level tests
        (``top_reset_mesh_phases``).
-   * - A cover point that only one test reaches
+   * - A cover point that only the reset tests reach
      - The sequencer's ``c_release_waits`` is reached only by
-       ``core_mesh_reset_integrate`` and is not among the plan's cover points.
+       ``core_mesh_reset_integrate`` and ``leaf_release_reset_*``, and is not
+       among the plan's cover points.
 
 Review findings left in the RTL
 ===============================
@@ -504,9 +496,8 @@ reason. None changes what the block does at its ports.
        ``chw_host_axi``
      - They are the two ends of one bus, as they are without interfaces.
    * - Lines over 100 columns
-     - 45 lines in 17 files, most in ``chw_hs_cross`` (9), ``chw_async_fifo``
-       (8), ``chw_core_seq`` and ``chw_ram_1r1w`` (4 each), found after the
-       RTL was frozen.
+     - 30 lines in 15 files, most in ``chw_async_fifo`` (8) and
+       ``chw_ram_1r1w`` (4), found after the RTL was frozen.
    * - Checks removed rather than rewritten
      - Checks that only restated their RTL line were rewritten as end-to-end
        properties where one fitted, and removed otherwise. The arbiter

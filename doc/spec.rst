@@ -1239,18 +1239,17 @@ A disabled core runs no phase and counts nothing in the step (see
 `Core enable`_). A release or stop of a reserved kind is taken and ignored.
 
 On a mesh reset, the core clears its needed count and its done flag, drops its
-queued outbound flits and the management requests it holds, and abandons the
-current step at the next phase boundary. An integrate waiting for flits stops
-waiting, and an integrate under way drops the rest of its events. It then
-waits for a release. A release or stop that the leaf still offers in the
-first cycle the core sees the reset was passed to the core side before the
-reset, so the core takes it from the leaf and drops it. No release of a later
-run can reach the core by that cycle, because the mesh side leaves reset only
-after the core side of its NI's crossings has answered their flush. A release
-that the core took before it saw the reset starts a step that is abandoned at
-its next phase boundary. A request that the management engine is already serving
-when the reset arrives finishes its memory access but gets no response, so a
-write may land although the host sees an error.
+queued outbound flits, the spike flits in its input buffer and the management
+requests it holds, and abandons the current step at the next phase boundary.
+An integrate waiting for flits stops waiting, and an integrate under way drops
+the rest of its events. It then waits for a release, and takes none while it
+sees the mesh side in reset. A release or stop of the aborted run that the
+leaf still holds never reaches the core, because the leaf drops it (see `Reset
+of the mesh`_). A release that the core took before it saw the reset starts a
+step that is abandoned at its next phase boundary. A request that the
+management engine is already serving when the reset arrives finishes its
+memory access but gets no response, so a write may land although the host
+sees an error.
 
 Management engine
 -----------------
@@ -1766,13 +1765,70 @@ is lost. The multicast tables keep their contents. When the reset ends:
   abort interrupt.
 * The step counter is 0, so the next run releases step 1.
 * Every core enable is cleared, and every router and tile counter is 0.
-* Each core has dropped its outbound flits, its held management requests and
-  any release or stop of the aborted run that its leaf still held, and waits
-  for a release. A request the core was already serving has finished its
-  access without a response, so a write may have landed. Its neuron state and accumulators are those of a partly
+* Each core has dropped its outbound flits, the spike flits in its input
+  buffer, its held management requests and any release or stop of the aborted
+  run that its leaf still held, and waits for a release. A request the core
+  was already serving has finished its access without a response, so a write
+  may have landed. Its neuron state and accumulators are those of a partly
   run step, so a bit-exact restart needs an init and a reload of the state.
 * Every management transaction outstanding at the host ends with an error
   response (SLVERR) made by the host interface.
+
+The core learns of a mesh reset through its NI's crossings, which show the
+mesh side in reset two or three core cycles after the assertion, and one core
+cycle later at the core's boundary register. Two things cannot wait for that
+flag, because they would then depend on which of two synchronizers changes
+first: the release that the leaf holds for the core, and the spike flits
+between the NI and the inbox.
+
+A release or stop reaches the core side of the leaf through a four-phase
+crossing, whose output register holds it until the core takes it. The mesh
+reset clears the crossing's synchronizer toward the core at once, and with it
+the copy of the mesh side's live flag that rides beside the request. At the
+first core edge after the assertion the register drops what it holds, and the
+crossing takes no new release until the live flag has come through again,
+which needs the mesh side out of reset. The rule is therefore:
+
+* A release or stop that the leaf holds when the mesh reset is asserted
+  reaches the core only if the core takes it at the first core edge after the
+  assertion or earlier. Otherwise it is dropped at that edge.
+* The core takes no release in a cycle in which it sees the mesh side in
+  reset, and never drops one itself.
+
+Every order of the events is then safe, whatever the delay of each
+synchronizer:
+
+* The core takes the release at or before that first edge. No signal of the
+  reset had reached it, so this is the same as a release taken just before the
+  reset: the step starts, and the core abandons it at the next phase boundary
+  once it sees the flag. The reset then finds a partly run step, as it would
+  have a cycle later.
+* The core does not take it by that edge, because it is busy or already sees
+  its flag. The release is gone from that edge on. The flag can rise before,
+  at or after the edge, and fall at any time later, and the core finds no
+  release when it next looks.
+* A release of the next run can reach the core only once the mesh side has
+  left reset and its live flag has crossed again, and the crossing takes it on
+  to the core after the drop. If the core still sees its flag then, which
+  happens when a core reset came just before, because the leaf reopens before
+  the NI's crossings, the release waits and is taken when the flag falls.
+
+The drop is made by the crossing's own synchronizer, which the reset clears at
+once, so no synchronizer delay comes before it. A later flag or a slower
+reopening only moves events that follow it. For example, take a core at 1:4
+that is still walking its buffer after a stop that found it disabled when the
+release of step 3 arrives. The release waits in the leaf. A mesh reset in that
+time drops it at the core's next edge. The core sees the flag a few edges
+later, ends its walk and waits for the first release after the reset.
+
+The spike flits that the core has taken from its NI pass a two-entry buffer
+before the inbox. The buffer is emptied in every cycle in which the core sees
+the mesh side in reset, so the flits it holds are lost like those still in the
+crossing. No flit arrives in those cycles, because the crossing's read side is
+stopped, so the flush costs no throughput. Without it, a flit held there, for
+example behind a walk of its parity, would enter the inbox after the reset, and
+a clean restart would rest on the init coming later. Flits that the inbox took
+before the core saw the flag stay in the inbox until the init.
 
 Reset of the host
 ~~~~~~~~~~~~~~~~~

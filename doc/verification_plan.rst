@@ -126,6 +126,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        and later records arrive.
      - Barrier handshakes, resets
      - exists
+   * - ``hs_cross_flush_ratio_1_4``, ``_1_1``
+     - The same crossing with ``FLUSH_ON_SOURCE_RESET``, the mesh side sending
+       as in the barrier leaf's releases. Beside the rules above, no record
+       accepted before a source reset comes out after the first destination
+       edge that follows that reset.
+     - Barrier handshakes, resets
+     - exists
    * - ``ram_wrappers``
      - Every macro mapping of the RAM wrappers against a plain array, random
        traffic, read-during-write returning old data.
@@ -247,6 +254,21 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        case 17.
      - Core enable
      - exists
+   * - ``leaf_release_reset_r1_4``, ``_r2_3``, ``_r1_1``
+     - A barrier leaf and a core sequencer, with the core's reset flag and its
+       datapath played by the testbench. A release of the run that a mesh
+       reset aborts waits in the leaf while the sequencer is busy with a
+       disabled step, or idle with the flag already up as after a core reset,
+       or with the flag falling just before the reset and rising for it. The
+       reset is asserted at four phases of a core cycle, the sequencer becomes
+       ready from two edges before to five edges after, and the flag rises at
+       the assertion or 0 to 4 core edges after it, 280 cases a run. The
+       release must never be taken once the sequencer has seen the flag, a
+       step taken before must not reach update or done, and the next run's
+       release, sent after the reset, must run to done. A release of the next
+       run that arrives while the flag is up must wait for it and then run.
+     - Core sequencer, barrier, resets
+     - exists
    * - ``syn_unpack``, ``syn_unpack_seed2``
      - Synapse fetch and unpack against an independent list model: every
        format, random layouts, invalid and empty axons, random accumulator
@@ -345,12 +367,21 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        totals are read back against the model. The accumulators must hold a
        prefix of the step's events in stream order, none of them when the reset
        is seen within a cycle of the start. A release still offered in the cycle
-       the core first sees the reset must be dropped: no phase runs, and the
+       the core first sees the reset must not be taken while the core sees it,
+       and the testbench, as the leaf would, withdraws it: no phase runs, and the
        status, state, accumulators, inbox and counters stay those of step 1.
        The second test runs the learning build with learning off.
        ``CCNT_SYN_EVENTS`` must count only the events that reached the
        accumulators before the abort.
      - Core sequencer, synapse engine, accumulators
+     - exists
+   * - ``core_mesh_reset_buffer``
+     - Two spike flits of the parity that integrate walks, taken by the core's
+       input buffer while the walk refuses them, when the core sees a mesh
+       reset. Neither may reach the inbox: both buffers are read back against
+       the model once the walk has ended. After an init, four steps are run and
+       the neuron state, fired state and accumulators must equal the model.
+     - Core, resets
      - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
