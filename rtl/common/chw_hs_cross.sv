@@ -116,9 +116,9 @@ module chw_hs_cross #(
       .rst_n_sync (dst_settled)
   );
 
-  // The source's live flag reads low from the first destination edge after a source reset, because
-  // the source's reset clears this synchronizer. A held record is then dropped, and no request is
-  // taken until the flag is seen again, so the record is never delivered after that edge.
+  // The source's reset clears this synchronizer, so the source's live flag reads low from that
+  // reset on. A held record is dropped at the next destination edge, and no request is taken until
+  // the flag is seen again.
   assign dst_source_live = !FLUSH_ON_SOURCE_RESET || src_dst_live_s2;
   assign dst_src_live = dst_settled;
   assign dst_request = dst_settled && dst_source_live && src_dst_req_s2 && !dst_src_ack_q;

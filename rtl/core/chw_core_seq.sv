@@ -94,10 +94,10 @@ module chw_core_seq
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] total_count_q;
 
   // Release intake
-  // A release or stop still held by the leaf when the mesh side is reset is dropped there at the
-  // first core edge of that reset, before the flag below can rise. While we see the flag we take
-  // nothing, because a release that waits in the leaf then belongs to the next run. That happens
-  // after a core reset, when the leaf reopens before the interface's crossings.
+  // A release or stop that the leaf still holds when the mesh side is reset is dropped there at
+  // the first core edge after the reset is asserted, before the flag below can rise. While we see
+  // the flag we take nothing, and a release that waits in the leaf then belongs to the next run.
+  // That happens after a core reset, when the leaf reopens before the interface's crossings.
   logic release_take;
   logic release_is_release;
   logic release_is_stop;
