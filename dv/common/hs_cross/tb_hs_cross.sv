@@ -158,8 +158,11 @@ module tb_hs_cross;
       fail($sformatf("record %0d delivered after record %0d", seq, last_delivered));
     end
     if (FLUSH_ON_SOURCE_RESET && (accept_time[seq] < flushed_before)) begin
-      fail($sformatf("record %0d accepted before the source reset at %0t came out after it", seq,
-                     flushed_before));
+      fail($sformatf(
+           "record %0d accepted before the source reset at %0t came out after it",
+           seq,
+           flushed_before
+           ));
     end
     foreach (dst_reset_times[i]) begin
       if (accept_time[seq] < dst_reset_times[i]) begin
