@@ -126,6 +126,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        and later records arrive.
      - Barrier handshakes, resets
      - exists
+   * - ``hs_cross_flush_ratio_1_4``, ``_1_1``
+     - The same crossing with ``FLUSH_ON_SOURCE_RESET``, the mesh side sending
+       as in the barrier leaf's releases. Beside the rules above, no record
+       accepted before a source reset comes out after the first destination
+       edge that follows that reset.
+     - Barrier handshakes, resets
+     - exists
    * - ``ram_wrappers``
      - Every macro mapping of the RAM wrappers against a plain array, random
        traffic, read-during-write returning old data.
@@ -223,7 +230,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        (``FIGURE barrier_latency_4x4_r2_3`` and ``_r1_3``, target <= 128 mesh
        cycles, ``FIGURE barrier_latency_8x8_r2_3`` and ``_r1_3``, target <= 176).
        Every release and stop a participant takes carries the epoch length and
-       reward the root held when it sent it, which is 0 here.
+       reward the root held when it sent it, which is 0 here. A status request
+       of one mesh cycle, four times with the root stopped and five times in a
+       run, must give exactly one record marked as an answer, showing no step
+       older than the last release before the request.
      - Barrier, barrier target
      - exists
    * - ``barrier_learning_r1_3``
@@ -260,6 +270,21 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - Core enable cleared at 1:4 while the core is still in its step. Review
        case 17.
      - Core enable
+     - exists
+   * - ``leaf_release_reset_r1_4``, ``_r2_3``, ``_r1_1``
+     - A barrier leaf and a core sequencer, with the core's reset flag and its
+       datapath played by the testbench. A release of the run that a mesh
+       reset aborts waits in the leaf while the sequencer is busy with a
+       disabled step, or idle with the flag already up as after a core reset,
+       or with the flag falling just before the reset and rising for it. The
+       reset is asserted at four phases of a core cycle, the sequencer becomes
+       ready from two edges before to five edges after, and the flag rises at
+       the assertion or 0 to 4 core edges after it, 280 cases a run. The
+       release must never be taken once the sequencer has seen the flag, a
+       step taken before must not reach update or done, and the next run's
+       release, sent after the reset, must run to done. A release of the next
+       run that arrives while the flag is up must wait for it and then run.
+     - Core sequencer, barrier, resets
      - exists
    * - ``syn_unpack``, ``syn_unpack_seed2``
      - Synapse fetch and unpack against an independent list model: every
@@ -366,12 +391,21 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        totals are read back against the model. The accumulators must hold a
        prefix of the step's events in stream order, none of them when the reset
        is seen within a cycle of the start. A release still offered in the cycle
-       the core first sees the reset must be dropped: no phase runs, and the
+       the core first sees the reset must not be taken while the core sees it,
+       and the testbench, as the leaf would, withdraws it: no phase runs, and the
        status, state, accumulators, inbox and counters stay those of step 1.
        The second test runs the learning build with learning off.
        ``CCNT_SYN_EVENTS`` must count only the events that reached the
        accumulators before the abort.
      - Core sequencer, synapse engine, accumulators
+     - exists
+   * - ``core_mesh_reset_buffer``
+     - Two spike flits of the parity that integrate walks, taken by the core's
+       input buffer while the walk refuses them, when the core sees a mesh
+       reset. Neither may reach the inbox: both buffers are read back against
+       the model once the walk has ended. After an init, four steps are run and
+       the neuron state, fired state and accumulators must equal the model.
+     - Core, resets
      - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
@@ -417,13 +451,31 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - Run-done and timeout events at the root, swept mesh edge by mesh edge
        from 120 host cycles before a host reset of 2 or 40 host cycles to
        150 ns after it. An event after ``rst_host_n`` falls, in the reset or
-       ahead of the first status report, must set its cause, and one more than
-       16 mesh plus 16 host cycles before the fall must not. ``irq`` follows
-       the enables written after the reset, and ``REG_STATUS`` and
-       ``REG_STEPS_LEFT`` come from the first report. The root model holds the
-       snapshot it offers until it is taken, as the barrier root does. The
-       test fails if no event fell in the reset or ahead of the first report.
-       The second runs the mesh clock at a quarter of its speed.
+       ahead of the root's answer, must set its cause, and one more than a
+       mesh cycle before the fall must not. ``irq`` follows the enables
+       written after the reset, and ``REG_STATUS`` and ``REG_STEPS_LEFT`` come
+       from the answer. The root model loads a new record in every cycle and
+       marks answers, as the barrier root does. The test fails if no event
+       fell in the reset or ahead of the answer. The second runs the mesh
+       clock at a quarter of its speed.
+     - Host interface
+     - exists
+   * - ``host_status_after_reset``, ``host_status_after_reset_slow_mesh``
+     - ``REG_STATUS``, ``REG_STEP`` and ``REG_STEPS_LEFT`` read from the first
+       cycles after host resets: each read must show ``invalid`` with the
+       root's fields at 0, or the root model's present state. Sixteen resets
+       of 2 or 30 host cycles with the root's state changed just after the
+       fall, half with the answer held back, must never show the state from
+       before and must raise the run-done cause. With the answer held back,
+       the request must be up, the registers must stay at their reset values
+       and a ``REG_RUN`` write must be held until the answer, then start the
+       run. A second host reset before the answer clears a run end between
+       the two falls and sets the cause of a watchdog in the second reset.
+       With the mesh held in reset over the host's release, ``invalid`` and
+       ``mesh_reset`` stay set and no request reaches the root until the mesh
+       is released at six offsets. A mesh reset with the status valid leaves
+       ``invalid`` clear. The second runs the mesh clock at a quarter of its
+       speed.
      - Host interface
      - exists
    * - ``host_reg_map``, ``host_reg_map_learning``
