@@ -1650,7 +1650,11 @@ The run took 586 s, most of it the base copy's 44 tests (582 s). The rows took
 on eight cores. The package rows name the tests of the units that call their
 function and ``pkg_functions``, so m51 and m54 name the synapse tests and m52
 and m53 the learning tests. A row stops at its first failing test, so m52 and
-m53 were caught by ``learn_sweep`` before ``pkg_functions`` ran.
+m53 were caught by ``learn_sweep`` before ``pkg_functions`` ran. A later
+constant in the package moved the lines of m51 to m53 down by three, and the
+rows follow them. Run again after that change, with ``MUTANT_ROWS`` set to
+m51, m52, m53, m55, m56 and m57, every row had the same outcome and test as
+above, in 72 s.
 
 Row m56 survives its three tests. We tried to prove it equivalent with eqy,
 where the emitter's read data reaches the management engine
