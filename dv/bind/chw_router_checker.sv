@@ -103,7 +103,8 @@ module chw_router_checker
 
     pop_when_served :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pop_valid[port] |-> (head_request[port][alloc_input_vc[port]] & ~alloc_input_outputs[port]) == '0)
+        pop_valid[port]
+        |-> (head_request[port][alloc_input_vc[port]] & ~alloc_input_outputs[port]) == '0)
     else $error("router input %0d dequeued a flit with outputs still to serve", port);
 
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
@@ -212,16 +213,23 @@ module chw_router_input_checker
     parameter bit TABLE_READ_PORT = 1'b0,
     parameter int unsigned TABLE_READ_WAIT = 8
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [     VCS-1:0]                       in_credit,
-    input logic [     VCS-1:0]                       pop,
-    input logic                                      hold_credits,
-    input logic                                      table_read_en,
-    input logic                                      table_read_ready,
-    input logic [$clog2(SPIKE_DEPTH+1)-1:0]          spike_held,
-    input logic [ $clog2(MGMT_DEPTH+1)-1:0]          request_held,
-    input logic [ $clog2(MGMT_DEPTH+1)-1:0]          response_held
+    input logic                                                                  clk,
+    input logic                                                                  rst_n,
+    input logic           [                  VCS-1:0]                            in_credit,
+    input logic           [                  VCS-1:0]                            pop,
+    input logic                                                                  hold_credits,
+    input logic                                                                  table_read_en,
+    input logic                                                                  table_read_ready,
+    input logic           [$clog2(SPIKE_DEPTH+1)-1:0]                            spike_held,
+    input logic           [ $clog2(MGMT_DEPTH+1)-1:0]                            request_held,
+    input logic           [ $clog2(MGMT_DEPTH+1)-1:0]                            response_held,
+    input logic           [                  VCS-1:0]                            head_valid,
+    input logic           [                  VCS-1:0]                            eligible_q,
+    input chw_port_mask_t [                  VCS-1:0]                            residual_q,
+    input logic           [                  VCS-1:0]                            drop_q,
+    input logic           [                  VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error,
+    input chw_port_mask_t [                  VCS-1:0]                            head_mask,
+    input chw_port_mask_t [                  VCS-1:0]                            credit_idle
 );
 
   logic [VCS-1:0][31:0] held;
@@ -243,7 +251,8 @@ module chw_router_input_checker
 
     held_credits_owed :
     assert property (@(posedge clk) disable iff (!rst_n) owed_q == held[vc] + 32'(in_credit[vc]))
-    else $error("router input %0d VC %0d holds %0d credits but owes %0d", PORT, vc, held[vc], owed_q);
+    else
+      $error("router input %0d VC %0d holds %0d credits but owes %0d", PORT, vc, held[vc], owed_q);
 
     // A credit returns in the cycle after a dequeue, and a held one in the cycle after the hold
     // ends, unless the local input is holding its credits back.
@@ -266,6 +275,33 @@ module chw_router_input_checker
       assert property (@(posedge clk) disable iff (!rst_n) held[vc] == '0)
       else $error("router input %0d VC %0d holds credits back", PORT, vc);
     end
+  end
+
+  // Registered requests
+  // The eligibility registered in the last cycle must agree with the head it now stands for, the
+  // residual mask and drop flag, and the idle credit flags that the last cycle gave.
+  chw_port_mask_t [VCS-1:0] credit_idle_q;
+
+  always_ff @(posedge clk) begin
+    credit_idle_q <= credit_idle;
+  end
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_request
+    eligible_matches_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eligible_q[vc] == (head_valid[vc]
+        && (drop_q[vc] || ((residual_q[vc] & credit_idle_q[vc]) != '0))))
+    else $error("router input %0d VC %0d eligibility disagrees with its head", PORT, vc);
+
+    drop_matches_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[vc] |-> drop_q[vc] == (head_error[vc] != '0))
+    else $error("router input %0d VC %0d drop flag disagrees with its head", PORT, vc);
+
+    residual_within_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[vc] |-> (residual_q[vc] & ~head_mask[vc]) == '0)
+    else $error("router input %0d VC %0d requests an output outside its head's mask", PORT, vc);
   end
 
   // Credits are held back exactly while a table read has waited its limit for the port
@@ -307,5 +343,12 @@ bind chw_router_input chw_router_input_checker #(
     .table_read_ready(table_read_ready),
     .spike_held   (g_vc[chw_pkg::VC_SPIKE].held),
     .request_held (g_vc[chw_pkg::VC_REQ].held),
-    .response_held(g_vc[chw_pkg::VC_RSP].held)
+    .response_held(g_vc[chw_pkg::VC_RSP].held),
+    .head_valid   (head_valid),
+    .eligible_q   (eligible_q),
+    .residual_q   (residual_q),
+    .drop_q       (drop_q),
+    .head_error   (head_error),
+    .head_mask    ({g_vc[2].head_tagged.mask, g_vc[1].head_tagged.mask, g_vc[0].head_tagged.mask}),
+    .credit_idle  (credit_idle)
 );

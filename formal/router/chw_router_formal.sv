@@ -225,6 +225,25 @@ module chw_router_formal
     end
   end
 
+  // A valid head's registered drop flag is its own, and its residual mask lies within its mask
+  for (genvar port = 0; port < PORTS; port++) begin : g_request
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      logic [TAG_W-1:0] head_tag;
+
+      assign head_tag = dut.g_input[port].router_input.g_vc[vc].fifo.head_tag;
+
+      always_ff @(posedge clk) begin
+        if (rst_n && dut.g_input[port].router_input.g_vc[vc].fifo.head_valid) begin
+          drop_matches_head :
+          assert (dut.g_input[port].router_input.drop_q[vc]
+              == (head_tag[TAG_W-1-:ROUTER_ERROR_COUNTERS] != '0));
+          residual_within_mask :
+          assert ((dut.g_input[port].router_input.residual_q[vc] & ~head_tag[PORTS-1:0]) == '0);
+        end
+      end
+    end
+  end
+
   // Reachability of the interesting cases, so the proof is not vacuous
   always_ff @(posedge clk) begin
     if (rst_n) begin

@@ -95,11 +95,8 @@ module chw_router
   chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request;
   logic [PORTS-1:0][VCS-1:0] head_drop;
   logic [PORTS-1:0][VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error;
-  chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request_held;
-  chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request_popped;
-  logic [PORTS-1:0][VCS-1:0] head_drop_held;
-  logic [PORTS-1:0][VCS-1:0] head_drop_popped;
-  logic [PORTS-1:0][VCS-1:0] head_popped;
+  logic [PORTS-1:0][VCS-1:0] head_eligible;
+  chw_port_mask_t [VCS-1:0] credit_idle;
   logic [PORTS-1:0] pop_valid;
   logic [PORTS-1:0][ROUTER_ERROR_COUNTERS-1:0] pop_error;
   logic [PORTS-1:0][VCS-1:0][OCCUPANCY_W-1:0] occupancy;
@@ -125,46 +122,43 @@ module chw_router
         .TABLE_ROWS     (TABLE_ROWS),
         .TABLE_READ_PORT(port == int'(PORT_L))
     ) router_input (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .my_x               (my_x),
-        .my_y               (my_y),
-        .in_valid           (in_valid[port]),
-        .in_vc              (in_vc[port]),
-        .in_flit            (in_flit[port]),
-        .in_credit          (in_credit[port]),
-        .table_write_en     (table_write_en),
-        .table_write_row    (table_write_row),
-        .table_write_data   (table_write_data),
-        .table_read_en      (table_read_en && (port == int'(PORT_L))),
-        .table_read_row     (table_read_row),
-        .table_read_ready   (port_read_ready[port]),
-        .table_read_valid   (port_read_valid[port]),
-        .table_read_data    (port_read_data[port]),
-        .head_valid         (head_valid[port]),
-        .head_flit          (head_flit[port]),
-        .head_request       (head_request[port]),
-        .head_drop          (head_drop[port]),
-        .head_error         (head_error[port]),
-        .head_request_held  (head_request_held[port]),
-        .head_request_popped(head_request_popped[port]),
-        .head_drop_held     (head_drop_held[port]),
-        .head_drop_popped   (head_drop_popped[port]),
-        .head_popped        (head_popped[port]),
-        .alloc_grant        (alloc_input_grant[port]),
-        .alloc_done         (alloc_input_done[port]),
-        .alloc_outputs      (alloc_input_outputs[port]),
-        .pop_valid          (pop_valid[port]),
-        .pop_error          (pop_error[port]),
-        .occupancy          (occupancy[port])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .my_x            (my_x),
+        .my_y            (my_y),
+        .in_valid        (in_valid[port]),
+        .in_vc           (in_vc[port]),
+        .in_flit         (in_flit[port]),
+        .in_credit       (in_credit[port]),
+        .table_write_en  (table_write_en),
+        .table_write_row (table_write_row),
+        .table_write_data(table_write_data),
+        .table_read_en   (table_read_en && (port == int'(PORT_L))),
+        .table_read_row  (table_read_row),
+        .table_read_ready(port_read_ready[port]),
+        .table_read_valid(port_read_valid[port]),
+        .table_read_data (port_read_data[port]),
+        .head_valid      (head_valid[port]),
+        .head_eligible   (head_eligible[port]),
+        .head_flit       (head_flit[port]),
+        .head_request    (head_request[port]),
+        .head_drop       (head_drop[port]),
+        .head_error      (head_error[port]),
+        .credit_idle     (credit_idle),
+        .alloc_grant     (alloc_input_grant[port]),
+        .alloc_done      (alloc_input_done[port]),
+        .alloc_outputs   (alloc_input_outputs[port]),
+        .pop_valid       (pop_valid[port]),
+        .pop_error       (pop_error[port]),
+        .occupancy       (occupancy[port])
     );
   end
 
   // Dequeues, occupancy and head errors are also watched by the bound checker
   logic unused_observed;
 
-  assign unused_observed = ^{alloc_input_valid, pop_valid, occupancy, head_error, head_request,
-      head_drop, port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N],
+  assign unused_observed = ^{alloc_input_valid, alloc_input_vc, pop_valid, occupancy, head_error,
+      port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N],
       port_read_data[PORT_W:PORT_N]};
 
   assign table_read_ready = port_read_ready[PORT_L];
@@ -216,10 +210,12 @@ module chw_router
 
       // The allocators start from this flag, so it is a flop of its own and not a compare of the
       // count. Both of its next values are ready before the late credit_taken, which only picks
-      // one.
+      // one. The inputs register their eligibility from the idle value, because the sends of
+      // this cycle come too late for it.
       assign available_if_taken = out_credit[port][vc] ? (credit_count[port][vc] != '0)
           : (credit_count[port][vc] > CREDIT_W'(1));
       assign available_if_idle = out_credit[port][vc] || (credit_count[port][vc] != '0);
+      assign credit_idle[vc][port] = available_if_idle;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -234,42 +230,41 @@ module chw_router
 
   // Allocation
   chw_router_alloc router_alloc (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .head_valid         (head_valid),
-      .head_request_held  (head_request_held),
-      .head_request_popped(head_request_popped),
-      .head_drop_held     (head_drop_held),
-      .head_drop_popped   (head_drop_popped),
-      .head_popped        (head_popped),
-      .credit_available   (credit_available),
-      .input_valid        (alloc_input_valid),
-      .input_grant        (alloc_input_grant),
-      .input_done         (alloc_input_done),
-      .input_vc           (alloc_input_vc),
-      .input_outputs      (alloc_input_outputs),
-      .output_valid       (alloc_output_valid),
-      .output_input       (alloc_output_input)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .head_eligible   (head_eligible),
+      .head_request    (head_request),
+      .head_drop       (head_drop),
+      .credit_available(credit_available),
+      .input_valid     (alloc_input_valid),
+      .input_grant     (alloc_input_grant),
+      .input_done      (alloc_input_done),
+      .input_vc        (alloc_input_vc),
+      .input_outputs   (alloc_input_outputs),
+      .output_valid    (alloc_output_valid),
+      .output_input    (alloc_output_input)
   );
 
   // Switch and output registers
-  // The switch sits after the registers. Each input registers the flit it sends and each output the
-  // input it takes, so the late one-hot grants drive single flops and not a hundred-odd multiplexer
-  // cells each. The flit still crosses the link in the cycle after its grant.
-  chw_flit_t [PORTS-1:0]            selected_flit;
-  chw_flit_t [PORTS-1:0]            sent_flit_q;
-  logic      [PORTS-1:0][VC_W-1:0]  sent_vc_q;
+  // The switch sits after the registers. Each input registers the head flit of every VC and the VC
+  // it was granted, and each output the input it takes, so the late grants drive single flops and
+  // neither the flit multiplexers nor their enables. The flit still crosses the link in the cycle
+  // after its grant.
+  chw_flit_t [PORTS-1:0][  VCS-1:0] sent_flit_q;
+  logic      [PORTS-1:0][  VCS-1:0] sent_vc_q;
   logic      [PORTS-1:0][PORTS-1:0] switch_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_select
-    assign selected_flit[port] = head_flit[port][alloc_input_vc[port]];
-
-    // Loaded whenever a VC is granted, which is earlier in the cycle than the outputs won
-    always_ff @(posedge clk) begin
-      if (alloc_input_grant[port] != '0) begin
-        sent_flit_q[port] <= selected_flit[port];
-        sent_vc_q[port]   <= alloc_input_vc[port];
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      always_ff @(posedge clk) begin
+        if (head_valid[port][vc]) begin
+          sent_flit_q[port][vc] <= head_flit[port][vc];
+        end
       end
+    end
+
+    always_ff @(posedge clk) begin
+      sent_vc_q[port] <= alloc_input_grant[port];
     end
   end
 
@@ -284,13 +279,17 @@ module chw_router
       end
     end
 
-    // The registered grant is one-hot or empty, so the switch is an OR of its terms
+    // The registered grants are one-hot or empty, so the switch is an OR of their terms
     always_comb begin
       out_flit[port] = '0;
       out_vc[port]   = '0;
       for (int source = 0; source < PORTS; source++) begin
-        out_flit[port] = out_flit[port] | (switch_q[port][source] ? sent_flit_q[source] : '0);
-        out_vc[port]   = out_vc[port] | (switch_q[port][source] ? sent_vc_q[source] : '0);
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (switch_q[port][source] && sent_vc_q[source][vc]) begin
+            out_flit[port] = out_flit[port] | sent_flit_q[source][vc];
+            out_vc[port]   = out_vc[port] | VC_W'(vc);
+          end
+        end
       end
     end
   end

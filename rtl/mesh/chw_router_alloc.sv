@@ -1,11 +1,9 @@
-// Separable input-first switch allocator. Every input first picks one VC whose head flit can use at
-// least one of its requested outputs (or is a dropped flit), then every output picks one of the
-// inputs asking for it. Both stages use rotating priority on registered masks and credits, and
-// their one-hot AND-OR selections add about two gates each to the path from the heads' registers to
-// the pops. A head leaves (input_done) when no output it asks for lacks a credit or went to another
-// input, as the output arbiters' passed-over flags tell. Each VC's request and eligibility are
-// formed for both values of its FIFO's popped flag, which then picks one just ahead of the VC
-// arbiter.
+// Separable input-first switch allocator. Every input first picks one eligible VC, whose head flit
+// had a credit for at least one of its requested outputs or is a dropped flit, then every output
+// picks one of the inputs asking for it. Both stages use rotating priority. The VC arbiters take
+// the inputs' eligibility flags, registered a cycle ahead, so no logic sits ahead of them. A head
+// leaves (input_done) when no output it asks for lacks a credit or went to another input, as the
+// output arbiters' passed-over flags tell.
 
 module chw_router_alloc
   import chw_pkg::*;
@@ -13,13 +11,10 @@ module chw_router_alloc
     input logic clk,
     input logic rst_n,
 
-    // Heads of the input FIFOs, for a pop in the last cycle and for none
-    input logic           [PORTS-1:0][VCS-1:0] head_valid,
-    input chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request_held,
-    input chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request_popped,
-    input logic           [PORTS-1:0][VCS-1:0] head_drop_held,
-    input logic           [PORTS-1:0][VCS-1:0] head_drop_popped,
-    input logic           [PORTS-1:0][VCS-1:0] head_popped,
+    // Heads of the input FIFOs, with their registered eligibility
+    input logic           [PORTS-1:0][VCS-1:0] head_eligible,
+    input chw_port_mask_t [PORTS-1:0][VCS-1:0] head_request,
+    input logic           [PORTS-1:0][VCS-1:0] head_drop,
 
     // Output credits, per output per VC
     input logic [PORTS-1:0][VCS-1:0] credit_available,
@@ -46,15 +41,8 @@ module chw_router_alloc
   end
 
   // Input stage
-  chw_port_mask_t [PORTS-1:0][VCS-1:0] request_held;
-  chw_port_mask_t [PORTS-1:0][VCS-1:0] request_popped;
-  logic           [PORTS-1:0][VCS-1:0] eligible_held;
-  logic           [PORTS-1:0][VCS-1:0] eligible_popped;
-  logic           [PORTS-1:0][VCS-1:0] credited_held;
-  logic           [PORTS-1:0][VCS-1:0] credited_popped;
+  // The requests masked by credit and the credited flags are formed beside the VC arbiters.
   chw_port_mask_t [PORTS-1:0][VCS-1:0] vc_request;
-  logic           [PORTS-1:0][VCS-1:0] head_drop;
-  logic           [PORTS-1:0][VCS-1:0] vc_eligible;
   logic           [PORTS-1:0][VCS-1:0] vc_credited;
   logic           [PORTS-1:0][VCS-1:0] vc_grant;
   logic           [PORTS-1:0][VCS-1:0] vc_passed;
@@ -63,23 +51,8 @@ module chw_router_alloc
 
   for (genvar port = 0; port < PORTS; port++) begin : g_input
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
-      assign request_held[port][vc] = head_request_held[port][vc] & credit_mask[vc];
-      assign request_popped[port][vc] = head_request_popped[port][vc] & credit_mask[vc];
-      assign eligible_held[port][vc] = head_drop_held[port][vc] || (request_held[port][vc] != '0);
-      assign eligible_popped[port][vc] = head_drop_popped[port][vc]
-          || (request_popped[port][vc] != '0);
-      assign credited_held[port][vc] = ((head_request_held[port][vc] & ~credit_mask[vc]) == '0);
-      assign credited_popped[port][vc] = ((head_request_popped[port][vc] & ~credit_mask[vc]) == '0);
-
-      // Late pick by the popped flag
-      assign vc_request[port][vc] = head_popped[port][vc] ? request_popped[port][vc]
-          : request_held[port][vc];
-      assign head_drop[port][vc] = head_popped[port][vc] ? head_drop_popped[port][vc]
-          : head_drop_held[port][vc];
-      assign vc_eligible[port][vc] = head_valid[port][vc]
-          && (head_popped[port][vc] ? eligible_popped[port][vc] : eligible_held[port][vc]);
-      assign vc_credited[port][vc] = head_popped[port][vc] ? credited_popped[port][vc]
-          : credited_held[port][vc];
+      assign vc_request[port][vc]  = head_request[port][vc] & credit_mask[vc];
+      assign vc_credited[port][vc] = ((head_request[port][vc] & ~credit_mask[vc]) == '0);
     end
 
     chw_rr_arbiter #(
@@ -87,7 +60,7 @@ module chw_router_alloc
     ) vc_arbiter (
         .clk    (clk),
         .rst_n  (rst_n),
-        .request(vc_eligible[port]),
+        .request(head_eligible[port]),
         .advance(input_valid[port]),
         .grant  (vc_grant[port]),
         .passed (vc_passed[port])

@@ -2,7 +2,9 @@
 // return. A multicast flit reads this input's copy of the group table as it arrives and enters its
 // FIFO one cycle later with the mask beside it, while a unicast flit enters at once with its
 // computed port. Dropped flits still pass through the FIFO, flagged, so the slot and its credit
-// come back by the ordinary dequeue path. On the local input the table read port can be lent to
+// come back by the ordinary dequeue path. Each VC registers what its head of the next cycle asks
+// of the allocator (the outputs still to serve, the drop flag and the eligibility), with this
+// cycle's pop as the last select. On the local input the table read port can be lent to
 // management for one cycle.
 
 module chw_router_input
@@ -43,17 +45,14 @@ module chw_router_input
 
     // Head of each VC to the allocator
     output logic           [VCS-1:0]                            head_valid,
+    output logic           [VCS-1:0]                            head_eligible,
     output chw_flit_t      [VCS-1:0]                            head_flit,
     output chw_port_mask_t [VCS-1:0]                            head_request,
     output logic           [VCS-1:0]                            head_drop,
     output logic           [VCS-1:0][ROUTER_ERROR_COUNTERS-1:0] head_error,
 
-    // Head requests for both values of the FIFO's popped flag, which the allocator picks late
-    output chw_port_mask_t [VCS-1:0] head_request_held,
-    output chw_port_mask_t [VCS-1:0] head_request_popped,
-    output logic           [VCS-1:0] head_drop_held,
-    output logic           [VCS-1:0] head_drop_popped,
-    output logic           [VCS-1:0] head_popped,
+    // Output credit flags of the next cycle for no send in this cycle, per VC
+    input chw_port_mask_t [VCS-1:0] credit_idle,
 
     // Allocation result for this input
     input logic           [ VCS-1:0] alloc_grant,
@@ -300,9 +299,42 @@ module chw_router_input
     lookup_result.mask = (lookup_entry.valid && !lookup_illegal) ? lookup_entry.mask : '0;
   end
 
-  // Per-VC FIFOs and residual masks
-  logic           [                  VCS-1:0] pop;
-  chw_port_mask_t [                  VCS-1:0] sent_q;
+  // Eligibility of arriving entries in the next cycle
+  // A dropped entry is eligible whatever its mask. The unicast case picks the credit of its port
+  // by the same compares as the route, so the link reaches the eligibility flags through a few
+  // gates beyond them.
+  chw_port_mask_t arrive_credit;
+  logic           route_credit;
+  logic           direct_eligible;
+  logic           lookup_eligible;
+
+  assign arrive_credit = credit_idle[arrive_vc];
+
+  always_comb begin
+    if (arrive_dest.x > my_x) begin
+      route_credit = arrive_credit[PORT_E];
+    end else if (arrive_dest.x < my_x) begin
+      route_credit = arrive_credit[PORT_W];
+    end else if (arrive_dest.y > my_y) begin
+      route_credit = arrive_credit[PORT_N];
+    end else if (arrive_dest.y < my_y) begin
+      route_credit = arrive_credit[PORT_S];
+    end else if (arrive_dest.host) begin
+      route_credit = arrive_credit[PORT_W];
+    end else begin
+      route_credit = arrive_credit[PORT_L];
+    end
+  end
+
+  assign direct_eligible = arrive_off_mesh || route_credit;
+  assign lookup_eligible = !lookup_entry.valid || lookup_illegal
+      || ((lookup_entry.mask & credit_idle[lookup_vc_q]) != '0);
+
+  // Per-VC FIFOs and registered requests
+  logic           [VCS-1:0] pop;
+  chw_port_mask_t [VCS-1:0] residual_q;
+  logic           [VCS-1:0] drop_q;
+  logic           [VCS-1:0] eligible_q;
 
   // A VC pops once its head has every requested output, or is dropped, as the allocator tells
   assign pop = alloc_done;
@@ -322,9 +354,14 @@ module chw_router_input
     logic [$clog2(DEPTH+1)-1:0] fifo_count;
     logic [ENTRY_W-1:0] fifo_head;
     logic [HEAD_TAG_W-1:0] fifo_tag;
-    head_tag_t fifo_tag_held;
-    head_tag_t fifo_tag_popped;
+    logic next_stored;
+    head_tag_t next_tag;
     entry_t head_tagged;
+    logic push_first;
+    logic push_second;
+
+    assign push_first  = lookup_valid_q && (lookup_vc_q == VC_W'(vc));
+    assign push_second = arrive_valid && !arrive_flit.route.mcast && (arrive_vc == VC_W'(vc));
 
     chw_router_vc_fifo #(
         .DEPTH(DEPTH),
@@ -333,42 +370,83 @@ module chw_router_input
     ) fifo (
         .clk             (clk),
         .rst_n           (rst_n),
-        .push_first      (lookup_valid_q && (lookup_vc_q == VC_W'(vc))),
+        .push_first      (push_first),
         .push_first_data (lookup_result),
-        .push_second     (arrive_valid && !arrive_flit.route.mcast && (arrive_vc == VC_W'(vc))),
+        .push_second     (push_second),
         .push_second_data(direct_entry),
         .pop             (pop[vc]),
         .head_valid      (head_valid[vc]),
         .head_data       (fifo_head),
         .head_tag        (fifo_tag),
-        .head_tag_held   (fifo_tag_held),
-        .head_tag_popped (fifo_tag_popped),
-        .head_popped     (head_popped[vc]),
+        .next_stored     (next_stored),
+        .next_tag        (next_tag),
         .count           (fifo_count)
     );
 
-    // The mask and error flags come from the FIFO's head tag register, the flit through its mux
+    // The error flags come from the FIFO's head tag register, the flit through its mux
     logic unused_head;
+    logic unused_mask;
 
     assign head_tagged = entry_t'({fifo_tag, fifo_head[FLIT_W-1:0]});
     assign unused_head = ^fifo_head[ENTRY_W-1:FLIT_W];
+    assign unused_mask = ^head_tagged.mask;
     assign head_flit[vc] = head_tagged.flit;
-    assign head_request[vc] = head_tagged.mask & ~sent_q[vc];
     assign head_error[vc] = head_tagged.error;
-    assign head_drop[vc] = (head_tagged.error != '0);
 
-    assign head_request_held[vc] = fifo_tag_held.mask & ~sent_q[vc];
-    assign head_request_popped[vc] = fifo_tag_popped.mask & ~sent_q[vc];
-    assign head_drop_held[vc] = (fifo_tag_held.error != '0);
-    assign head_drop_popped[vc] = (fifo_tag_popped.error != '0);
+    // Requests of the next cycle
+    // The head of the next cycle is the kept head, the stored entry behind a popped one, or an
+    // arriving entry. A kept head still needs the outputs it has not won. An arriving entry takes
+    // only the last two selects, so the link's path stays as short as into the FIFO.
+    chw_port_mask_t pushed_mask;
+    logic           pushed_drop;
+    logic           take_pushed;
+    chw_port_mask_t kept_request;
+
+    assign pushed_mask  = push_first ? lookup_result.mask : direct_entry.mask;
+    assign pushed_drop  = push_first ? (lookup_result.error != '0) : arrive_off_mesh;
+    assign take_pushed  = pop[vc] ? !next_stored : !head_valid[vc];
+    assign kept_request = residual_q[vc] & ~(alloc_outputs & {PORTS{alloc_grant[vc]}});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        sent_q[vc] <= '0;
-      end else if (alloc_grant[vc]) begin
-        sent_q[vc] <= pop[vc] ? '0 : (sent_q[vc] | alloc_outputs);
+        residual_q[vc] <= '0;
+        drop_q[vc]     <= 1'b0;
+      end else if (take_pushed) begin
+        residual_q[vc] <= pushed_mask;
+        drop_q[vc]     <= pushed_drop;
+      end else begin
+        residual_q[vc] <= pop[vc] ? next_tag.mask : kept_request;
+        drop_q[vc]     <= pop[vc] ? (next_tag.error != '0) : drop_q[vc];
       end
     end
+
+    assign head_request[vc] = residual_q[vc];
+    assign head_drop[vc] = drop_q[vc];
+
+    // Eligibility of the next cycle
+    // Each case takes the idle credit flags, and an arriving entry again comes last. A send in
+    // this cycle is seen a cycle late, so a head can be picked once on a credit that is already
+    // gone. The allocator masks the requests with the exact flags, and such a head then wins
+    // nothing and does not move the VC priority.
+    logic kept_eligible;
+    logic stored_eligible;
+    logic pushed_eligible;
+
+    assign kept_eligible   = drop_q[vc] || ((kept_request & credit_idle[vc]) != '0);
+    assign stored_eligible = (next_tag.error != '0) || ((next_tag.mask & credit_idle[vc]) != '0);
+    assign pushed_eligible = push_first ? lookup_eligible : (push_second && direct_eligible);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eligible_q[vc] <= 1'b0;
+      end else if (take_pushed) begin
+        eligible_q[vc] <= pushed_eligible;
+      end else begin
+        eligible_q[vc] <= pop[vc] ? stored_eligible : kept_eligible;
+      end
+    end
+
+    assign head_eligible[vc] = eligible_q[vc];
 
     // Credit return one cycle after the dequeue, or later while credits are held back
     localparam int unsigned HELD_W = $clog2(DEPTH + 1);

@@ -2,7 +2,8 @@
 // stage). The top TAG_W bits of the head come from registers of their own (head_tag), for the
 // allocators. They hold the tags of the head and of the entry behind it as they stood before the
 // last cycle's pop, and a popped flag picks one, so the late pop from the allocators drives no tag
-// multiplexer. The allocators also take both tags and the flag, to pick between their results late.
+// multiplexer. The input also takes the tag of the entry behind the head, which a pop makes the
+// head, to register its requests a cycle ahead.
 
 module chw_router_vc_fifo #(
     parameter int unsigned DEPTH = 4,
@@ -19,9 +20,8 @@ module chw_router_vc_fifo #(
     output logic                       head_valid,
     output logic [          WIDTH-1:0] head_data,
     output logic [          TAG_W-1:0] head_tag,
-    output logic [          TAG_W-1:0] head_tag_held,
-    output logic [          TAG_W-1:0] head_tag_popped,
-    output logic                       head_popped,
+    output logic                       next_stored,
+    output logic [          TAG_W-1:0] next_tag,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -44,17 +44,23 @@ module chw_router_vc_fifo #(
   logic any_push;
   logic [WIDTH-1:0] single_data;
   logic [POINTER_W-1:0] second_pointer;
+  logic [WRAP_W-1:0] occupied;
 
   assign both_push = push_first && push_second;
   assign any_push = push_first || push_second;
   assign single_data = push_first ? push_first_data : push_second_data;
   assign second_pointer = write_pointer_q[POINTER_W-1:0] + POINTER_W'(1);
+  assign occupied = write_pointer_q - read_pointer_q;
 
+  // The free slots at the write pointer are written in every cycle, pushed or not, so the wide
+  // write enables mostly come from the pointers and not from the link's valid and VC. Only a push
+  // moves the pointer. The slot of the last cycle's pop is written only by a push, because a
+  // sender may use its credit in the cycle it returns.
   always_ff @(posedge clk) begin
-    if (any_push) begin
+    if ((occupied != WRAP_W'(DEPTH)) || any_push) begin
       storage_q[write_pointer_q[POINTER_W-1:0]] <= single_data;
     end
-    if (both_push) begin
+    if ((occupied < WRAP_W'(DEPTH - 1)) || both_push) begin
       storage_q[second_pointer] <= push_second_data;
     end
   end
@@ -112,9 +118,9 @@ module chw_router_vc_fifo #(
   assign stored_next_tag = storage_q[head_pointer[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W];
   assign head_tag = popped_q ? next_tag_q : tag_q;
 
-  assign head_tag_held = tag_q;
-  assign head_tag_popped = next_tag_q;
-  assign head_popped = popped_q;
+  // Entry after the head, which a pop makes the head
+  assign next_stored = (stored > COUNT_W'(1));
+  assign next_tag = stored_next_tag;
 
   always_ff @(posedge clk) begin
     if (stored != '0) begin
