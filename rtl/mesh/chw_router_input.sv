@@ -304,11 +304,19 @@ module chw_router_input
   // by the same compares as the route, so the link reaches the eligibility flags through a few
   // gates beyond them.
   chw_port_mask_t arrive_credit;
+  chw_port_mask_t lookup_credit;
   logic           route_credit;
   logic           direct_eligible;
   logic           lookup_eligible;
 
-  assign arrive_credit = credit_idle[arrive_vc];
+  always_comb begin
+    arrive_credit = '0;
+    lookup_credit = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      arrive_credit = arrive_credit | (credit_idle[vc] & {PORTS{arrive_vc == VC_W'(vc)}});
+      lookup_credit = lookup_credit | (credit_idle[vc] & {PORTS{lookup_vc_q == VC_W'(vc)}});
+    end
+  end
 
   always_comb begin
     if (arrive_dest.x > my_x) begin
@@ -328,7 +336,7 @@ module chw_router_input
 
   assign direct_eligible = arrive_off_mesh || route_credit;
   assign lookup_eligible = !lookup_entry.valid || lookup_illegal
-      || ((lookup_entry.mask & credit_idle[lookup_vc_q]) != '0);
+      || ((lookup_entry.mask & lookup_credit) != '0);
 
   // Per-VC FIFOs and registered requests
   logic           [VCS-1:0] pop;
