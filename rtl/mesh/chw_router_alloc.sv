@@ -41,7 +41,7 @@ module chw_router_alloc
   end
 
   // Input stage
-  // The requests masked by credit and the credited flags are formed beside the VC arbiters.
+  // Requests masked by the exact credits, beside the VC arbiters
   chw_port_mask_t [PORTS-1:0][VCS-1:0] vc_request;
   logic           [PORTS-1:0][VCS-1:0] vc_credited;
   logic           [PORTS-1:0][VCS-1:0] vc_grant;
