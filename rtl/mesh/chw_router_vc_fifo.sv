@@ -44,23 +44,21 @@ module chw_router_vc_fifo #(
   logic any_push;
   logic [WIDTH-1:0] single_data;
   logic [POINTER_W-1:0] second_pointer;
-  logic [WRAP_W-1:0] occupied;
 
   assign both_push = push_first && push_second;
   assign any_push = push_first || push_second;
   assign single_data = push_first ? push_first_data : push_second_data;
   assign second_pointer = write_pointer_q[POINTER_W-1:0] + POINTER_W'(1);
-  assign occupied = write_pointer_q - read_pointer_q;
 
   // The free slots at the write pointer are written in every cycle, pushed or not, so the wide
-  // write enables mostly come from the pointers and not from the link's valid and VC. Only a push
-  // moves the pointer. The slot of the last cycle's pop is written only by a push, because a
-  // sender may use its credit in the cycle it returns.
+  // load enables come from the pointers alone and not from the link or the lookup stage. Only a
+  // push moves the pointer. The slot of the last cycle's pop counts as free, because its flit has
+  // left for the switch and the read pointer passes it at the same edge.
   always_ff @(posedge clk) begin
-    if ((occupied != WRAP_W'(DEPTH)) || any_push) begin
+    if (stored != COUNT_W'(DEPTH)) begin
       storage_q[write_pointer_q[POINTER_W-1:0]] <= single_data;
     end
-    if ((occupied < WRAP_W'(DEPTH - 1)) || both_push) begin
+    if (stored < COUNT_W'(DEPTH - 1)) begin
       storage_q[second_pointer] <= push_second_data;
     end
   end
