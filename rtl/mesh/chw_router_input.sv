@@ -403,28 +403,27 @@ module chw_router_input
 
     // Requests of the next cycle
     // The head of the next cycle is the kept head, the stored entry behind a popped one, or an
-    // arriving entry. A kept head still needs the outputs it has not won. An arriving entry takes
-    // only the last two selects, so the link's path stays as short as into the FIFO.
+    // arriving entry. A kept head still needs the outputs it has not won. The late pop is the last
+    // select, and an arriving entry passes only one more, so the link's path stays as short as
+    // into the FIFO.
     chw_port_mask_t pushed_mask;
     logic           pushed_drop;
-    logic           take_pushed;
     chw_port_mask_t kept_request;
 
     assign pushed_mask  = push_first ? lookup_result.mask : direct_entry.mask;
     assign pushed_drop  = push_first ? (lookup_result.error != '0) : arrive_off_mesh;
-    assign take_pushed  = pop[vc] ? !next_stored : !head_valid[vc];
     assign kept_request = residual_q[vc] & ~(alloc_outputs & {PORTS{alloc_grant[vc]}});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         residual_q[vc] <= '0;
         drop_q[vc]     <= 1'b0;
-      end else if (take_pushed) begin
-        residual_q[vc] <= pushed_mask;
-        drop_q[vc]     <= pushed_drop;
+      end else if (pop[vc]) begin
+        residual_q[vc] <= next_stored ? next_tag.mask : pushed_mask;
+        drop_q[vc]     <= next_stored ? (next_tag.error != '0) : pushed_drop;
       end else begin
-        residual_q[vc] <= pop[vc] ? next_tag.mask : kept_request;
-        drop_q[vc]     <= pop[vc] ? (next_tag.error != '0) : drop_q[vc];
+        residual_q[vc] <= head_valid[vc] ? kept_request : pushed_mask;
+        drop_q[vc]     <= head_valid[vc] ? drop_q[vc] : pushed_drop;
       end
     end
 
@@ -432,10 +431,10 @@ module chw_router_input
     assign head_drop[vc] = drop_q[vc];
 
     // Eligibility of the next cycle
-    // Each case takes the idle credit flags, and an arriving entry again comes last. A send in
-    // this cycle is seen a cycle late, so a head can be picked once on a credit that is already
-    // gone. The allocator masks the requests with the exact flags, and such a head then wins
-    // nothing and does not move the VC priority.
+    // Each case takes the idle credit flags, and the pop again picks last. A send in this cycle is
+    // seen a cycle late, so a head can be picked once on a credit that is already gone. The
+    // allocator masks the requests with the exact flags, and such a head then wins nothing and
+    // does not move the VC priority.
     logic kept_eligible;
     logic stored_eligible;
     logic pushed_eligible;
@@ -447,10 +446,10 @@ module chw_router_input
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         eligible_q[vc] <= 1'b0;
-      end else if (take_pushed) begin
-        eligible_q[vc] <= pushed_eligible;
+      end else if (pop[vc]) begin
+        eligible_q[vc] <= next_stored ? stored_eligible : pushed_eligible;
       end else begin
-        eligible_q[vc] <= pop[vc] ? stored_eligible : kept_eligible;
+        eligible_q[vc] <= head_valid[vc] ? kept_eligible : pushed_eligible;
       end
     end
 
