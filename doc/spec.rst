@@ -501,28 +501,40 @@ as it arrives, and the mask is stored beside the flit, so a multicast hop takes
 three cycles at zero load.
 
 Switch allocation is separable and input-first, with a rotating-priority
-arbiter at each stage. Each input picks one VC among those whose head flit has
-a credit for at least one of its requested outputs, and each output then picks
-one input among those requesting it. A multicast flit keeps a residual mask.
-Each granted output is cleared from it, one input can drive several outputs in
-the same cycle, and the flit leaves its FIFO when the residual mask is empty.
-A credit returns one cycle after a dequeue, except that the local input holds
-its credits back while a table read has waited too long (see `Tile management
-agent`_).
+arbiter at each stage. Each input picks one VC among its eligible ones, and
+each output then picks one input among those requesting it. A VC is eligible
+when its head flit is dropped, or had a credit for at least one of its
+requested outputs without counting the sends granted in the previous cycle.
+Such a send is counted one cycle late, so an input can pick a VC whose only
+credited outputs have just lost their last credit. The output stage sees the
+exact credits, so that input then wins no output, dequeues nothing and keeps
+its VC priority for the next cycle. This can cost an input one cycle after
+such a send, and only when another of its VCs was eligible. A multicast flit
+keeps a residual mask. Each granted output is cleared from it, one input can
+drive several outputs in the same cycle, and the flit leaves its FIFO when the
+residual mask is empty. A credit returns one cycle after a dequeue, except
+that the local input holds its credits back while a table read has waited too
+long (see `Tile management agent`_).
 
 Allocation has the first cycle of a hop to itself, so its path is kept short.
-It starts only from flops: each FIFO's head valid flag, the head's mask and
-error flags, the outputs the head has already sent, and a credit flag per
-output and VC. Each arbiter keeps its rotating priority as a registered mask,
-from which the order of every pair of requesters is decoded ahead of the
-requests, so a grant is about two gates deep and no adder lies on the path. A
-head leaves its FIFO when none of its requested outputs lacks a credit or went
-to another input, which is read from the output arbiters' passed-over flags.
-The late pops and grants then reach only a few flops:
+It starts only from flops: each VC's eligibility, residual mask and drop flag,
+and a credit flag per output and VC. Each arbiter keeps its rotating priority
+as a registered mask, from which the order of every pair of requesters is
+decoded ahead of the requests, so a grant is about two gates deep and no adder
+lies on the path. A head leaves its FIFO when none of its requested outputs
+lacks a credit or went to another input, which is read from the output
+arbiters' passed-over flags. The late pops and grants then reach only a few
+flops:
 
-* Each input registers the flit it sends and each output registers the input
-  it takes. The switch is after these registers, so a grant drives one flop
-  rather than the data multiplexers of a whole flit.
+* Each input registers its eligibility, residual mask and drop flag for the
+  next cycle. Their next values are formed for the kept head, for the stored
+  entry behind a popped head and for an arriving entry, and the pop picks one
+  at the end of the cycle. An arriving unicast flit's eligibility comes from
+  the same compares as its route, so the link gains only a few gates.
+* Each input registers the head flit of every VC and the VC it was granted,
+  and each output registers the input it takes. The switch is after these
+  registers, so a grant drives a few flops rather than the data multiplexers
+  and load enables of a whole flit.
 * The FIFO's read pointer takes a pop one cycle late, from a registered popped
   flag, and while the flag is set the head is the entry after the pointer. The
   tags of the entry at the pointer and of the one after it are kept in
@@ -531,6 +543,11 @@ The late pops and grants then reach only a few flops:
   valid flag.
 * An output's credit count takes a send one cycle late, from the registered
   grant, so a grant only picks the next credit flag.
+* The FIFO writes the free slots at its write pointer in every cycle, pushed or
+  not, so their wide load enables come from the pointers and not from the link
+  or the lookup stage. The slot of the previous cycle's pop counts as free,
+  because its flit is already registered for the switch and the read pointer
+  passes it at the same edge.
 * The count of credits that the local input holds back takes the last cycle's
   dequeue and return from flops.
 
