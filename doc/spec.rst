@@ -562,7 +562,7 @@ sinks in the mesh clock by ``make test``, test ``router_mesh``:
 ==========================================  =========  =======================================
 Figure                                      Target     Measured
 ==========================================  =========  =======================================
-accepted throughput, flits/node/cycle       >= 0.4     0.587 (Verilator), 0.583 (simulator)
+accepted throughput, flits/node/cycle       >= 0.4     0.580 (Verilator), 0.583 (simulator)
 zero-load unicast hop, cycles               2          2.00
 zero-load multicast hop, cycles             3          3.00
 ==========================================  =========  =======================================
