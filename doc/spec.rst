@@ -1281,6 +1281,8 @@ Management engine
 The management engine is the core side of management. It takes a request only
 when it has room to queue the response, and answers every request it takes with
 exactly one response. It serves one request at a time, in arrival order.
+Every unit behind the engine answers a read with the word and a write with
+zero data, and the engine's own answer to a write also carries zero data.
 
 Writes are whole 64-bit words inside the core: a write with a partial strobe is
 a read-modify-write of the word, and a synapse word write is a read-modify-write

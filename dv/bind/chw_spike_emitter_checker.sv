@@ -25,6 +25,7 @@ module chw_spike_emitter_checker
     input logic [MGMT_DATA_W-1:0] mgmt_axon_out_wdata,
     input logic axon_out_mgmt_ready,
     input logic axon_out_mgmt_rvalid,
+    input logic [MGMT_DATA_W-1:0] axon_out_mgmt_rdata,
     input logic [NEURONS-1:0] pending_q,
     input logic pick,
     input logic [NEURON_W-1:0] pick_neuron,
@@ -197,6 +198,11 @@ module chw_spike_emitter_checker
       mgmt_axon_out_valid && axon_out_mgmt_ready, 2
   ))
   else $error("axon table response without an access");
+
+  a_mgmt_write_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (axon_out_mgmt_rvalid && $past(mgmt_axon_out_write, 2)) |-> (axon_out_mgmt_rdata == '0))
+  else $error("axon table write answered with data %h", axon_out_mgmt_rdata);
 
 endmodule
 
