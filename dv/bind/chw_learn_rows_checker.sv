@@ -12,6 +12,8 @@ module chw_learn_rows_checker
     input logic                                          rst_n,
     input logic [       COUNT_W-1:0]                     count_q,
     input logic [SYN_ROW_ADDR_W-1:0]                     head_q,
+    input logic                                          fill_q,
+    input logic [        SLOT_W-1:0]                     fill_slot_q,
     input logic                                          land_q,
     input logic [        SLOT_W-1:0]                     land_slot_q,
     input logic [     ROW_SLOTS-1:0][     SYN_ROW_W-1:0] slot_q,
@@ -22,7 +24,7 @@ module chw_learn_rows_checker
 );
 
   // A row held by both the cache and the buffer reads the same in both, except in the cycle its
-  // change is copied and the cycle a row lands. The rows are compared with ===, because a word the
+  // change is copied and while a row of its slot is in the SRAM's port stage or lands. The rows are compared with ===, because a word the
   // test never wrote is unknown in both copies.
   for (genvar s = 0; s < ROW_SLOTS; s++) begin : g_slot
     logic buffered;
@@ -36,7 +38,8 @@ module chw_learn_rows_checker
     a_coherent :
     assert property (@(posedge clk) disable iff (!rst_n)
         cache_rows_slot_valid[s] && buffered && !cache_rows_slot_changed[s] &&
-        !(land_q && (land_slot_q == SLOT_W'(s))) |-> slot_q[s] === cache_rows_slot_data[s]);
+        !(fill_q && (fill_slot_q == SLOT_W'(s))) && !(land_q && (land_slot_q == SLOT_W'(s))) |->
+        slot_q[s] === cache_rows_slot_data[s]);
 
     a_change_copied :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -54,6 +57,8 @@ bind chw_syn_rows chw_learn_rows_checker #(
     .rst_n                  (rst_n),
     .count_q                (count_q),
     .head_q                 (head_q),
+    .fill_q                 (fill_q),
+    .fill_slot_q            (fill_slot_q),
     .land_q                 (land_q),
     .land_slot_q            (land_slot_q),
     .slot_q                 (slot_q),

@@ -61,6 +61,8 @@ module chw_learn_cache
   logic [CACHE_SLOTS-1:0][SYN_ROW_ADDR_W-1:0] row_below_q;
   logic [CACHE_SLOTS-1:0][SYN_ROW_W-1:0] data_q;
   logic [CACHE_SLOTS-1:0] changed_q;
+  logic fill_wait_q;
+  logic [CACHE_SLOT_W-1:0] fill_wait_slot_q;
   logic fill_q;
   logic [CACHE_SLOT_W-1:0] fill_slot_q;
 
@@ -285,16 +287,19 @@ module chw_learn_cache
       dirty_q <= '0;
       filling_q <= '0;
       changed_q <= '0;
+      fill_wait_q <= 1'b0;
       fill_q <= 1'b0;
     end else if (sweep_cache_start) begin
       valid_q <= '0;
       dirty_q <= '0;
       filling_q <= '0;
       changed_q <= '0;
+      fill_wait_q <= 1'b0;
       fill_q <= 1'b0;
     end else begin
       changed_q <= '0;
-      fill_q <= take && !req_write_q;
+      fill_wait_q <= take && !req_write_q;
+      fill_q <= fill_wait_q;
       if (fill_q) begin
         valid_q[fill_slot_q]   <= 1'b1;
         filling_q[fill_slot_q] <= 1'b0;
@@ -317,11 +322,15 @@ module chw_learn_cache
     end
   end
 
+  // A granted read reaches the SRAM a cycle later, so its row lands two cycles after the grant
   always_ff @(posedge clk) begin
     if (take && !req_write_q) begin
-      fill_slot_q <= req_slot_q;
+      fill_wait_slot_q <= req_slot_q;
       row_q[req_slot_q] <= req_row_q;
       row_below_q[req_slot_q] <= req_row_q - SYN_ROW_ADDR_W'(1);
+    end
+    if (fill_wait_q) begin
+      fill_slot_q <= fill_wait_slot_q;
     end
     if (fill_q) begin
       data_q[fill_slot_q] <= rows_cache_rdata;
@@ -336,7 +345,7 @@ module chw_learn_cache
     end
   end
 
-  assign cache_clean = (dirty_q == '0) && (filling_q == '0) && !fill_q && !req_q;
+  assign cache_clean = (dirty_q == '0) && (filling_q == '0) && !fill_wait_q && !fill_q && !req_q;
   assign cache_rows_slot_valid = valid_q;
   assign cache_rows_slot_row = row_q;
   assign cache_rows_slot_data = data_q;

@@ -3,6 +3,8 @@
 // and prefetches the next row whenever a slot is free. The unpacker moves the head as its cursor
 // advances, or restarts the buffer at another row when a list starts outside it. A management word
 // write is a read-modify-write of its row, and the new row is also written into a buffered copy.
+// Every SRAM access is registered before it reaches the macros, so a row lands two cycles after its
+// read is issued, and the counts given to the unpacker leave out the row still in the port stage.
 
 module chw_syn_rows
   import chw_pkg::*;
@@ -26,6 +28,7 @@ module chw_syn_rows
     input  logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
     output logic [   ROW_COUNT_W-1:0]                rows_unpack_count,
+    output logic [   ROW_COUNT_W-1:0]                rows_unpack_ready,
     output logic [   ROW_COUNT_W-1:0]                rows_unpack_landed,
     output logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_lead_row,
     output logic [  LEAD_COUNT_W-1:0]                rows_unpack_lead_count,
@@ -59,24 +62,37 @@ module chw_syn_rows
   localparam int unsigned SLOT_SEL_W = ROW_SLOT_SEL_W;
   localparam int unsigned WORD_SEL_W = $clog2(SYN_ROW_W / SYN_WORD_W);
 
-  // SRAM port
+  // SRAM port, with the access of the cycle before at the macros
   logic sram_req;
   logic sram_write;
   logic [SYN_ROW_ADDR_W-1:0] sram_addr;
   logic [SYN_ROW_W-1:0] sram_write_data;
   logic [SYN_ROW_W-1:0] sram_read_data;
+  logic sram_req_q;
+  logic sram_write_q;
+  logic [SYN_ROW_ADDR_W-1:0] sram_addr_q;
+  logic [SYN_ROW_W-1:0] sram_write_data_q;
 
-  // Buffer state, count includes a read issued last cycle whose row lands now
+  // Buffer state, count includes the reads of the last two cycles, whose rows have not landed
   logic [SYN_ROW_ADDR_W-1:0] head_q;
   logic [ROW_COUNT_W-1:0] count_q;
   logic [ROW_SLOTS-1:0][SYN_ROW_W-1:0] slot_q;
+  logic fill;
+  logic fill_q;
+  logic [SLOT_SEL_W-1:0] fill_slot_q;
+  logic [SYN_ROW_ADDR_W-1:0] fill_row_q;
+  logic fill_lead_q;
+  logic fill_lead_index_q;
   logic land_q;
   logic [SLOT_SEL_W-1:0] land_slot_q;
   logic [SYN_ROW_ADDR_W-1:0] land_row_q;
 
   // Management read-modify-write
   logic mgmt_take;
+  logic rmw_wait_q;
   logic rmw_q;
+  logic rmw_busy;
+  logic mgmt_read_wait_q;
   logic mgmt_read_q;
   logic [WORD_SEL_W-1:0] mgmt_word_q;
   logic [MGMT_DATA_W-1:0] mgmt_wdata_q;
@@ -92,12 +108,13 @@ module chw_syn_rows
   logic jump_read;
   logic jump_landing;
 
-  // Lead slots, count includes a read issued last cycle whose row lands now
+  // Lead slots, count includes the reads of the last two cycles
   logic [SYN_ROW_ADDR_W-1:0] lead_row_q;
   logic [LEAD_COUNT_W-1:0] lead_count_q;
   logic [LEAD_SLOTS-1:0][SYN_ROW_W-1:0] lead_data_q;
   logic land_lead_q;
   logic land_lead_index_q;
+  logic [LEAD_COUNT_W-1:0] lead_ready;
   logic copy_q;
   logic [LEAD_SLOTS-1:0] copy_rows_q;
   logic lead_on;
@@ -123,23 +140,26 @@ module chw_syn_rows
     end
   end
 
-  assign synapse_mgmt_ready = live_q && !rmw_q && !syn_rows_sweep &&
+  // The port stays idle in the cycle between the read and the write of a read-modify-write, so
+  // no later read can pass the write on its way to the macros.
+  assign rmw_busy = rmw_wait_q || rmw_q;
+  assign synapse_mgmt_ready = live_q && !rmw_busy && !mgmt_read_wait_q && !syn_rows_sweep &&
       (!prefetch_wants || mgmt_wait_expired);
   assign mgmt_take = mgmt_synapse_valid && synapse_mgmt_ready;
 
   // The sweep's row cache goes ahead of the unpacker's reads, which wait for it
   logic cache_take;
 
-  assign cache_take = cache_rows_req && !mgmt_take && !rmw_q;
+  assign cache_take = cache_rows_req && !mgmt_take && !rmw_busy;
   assign rows_cache_grant = cache_take;
   assign rows_cache_rdata = sram_read_data;
 
   // A list outside the buffer has its first row read in the cycle the unpacker asks for it,
   // before the pipeline is known to move. The row lands only if the jump is taken.
   assign jump_read = syn_rows_active && unpack_rows_jump_wanted && !lead_head_hit && !mgmt_take &&
-      !rmw_q && !cache_take;
+      !rmw_busy && !cache_take;
   assign jump_landing = jump_read && unpack_rows_jump && !lead_hit;
-  assign prefetch = prefetch_wants && !mgmt_take && !rmw_q && !cache_take &&
+  assign prefetch = prefetch_wants && !mgmt_take && !rmw_busy && !cache_take &&
       !unpack_rows_jump_wanted && !lead_first;
   assign prefetch_row = head_q + SYN_ROW_ADDR_W'(count_q);
 
@@ -147,7 +167,7 @@ module chw_syn_rows
   // the buffer leaves free. A list that starts less than four rows past the head needs no lead,
   // because the buffer moves onto it. A management write empties them, and the sweep does not
   // use them.
-  assign lead_on = syn_rows_active && !syn_rows_sweep && !syn_rows_restart && !rmw_q;
+  assign lead_on = syn_rows_active && !syn_rows_sweep && !syn_rows_restart && !rmw_busy;
   assign lead_match = lead_row_q == unpack_rows_lead_row;
   assign lead_near = (unpack_rows_lead_row - head_q) < SYN_ROW_ADDR_W'(ROW_SLOTS);
   assign lead_read_row = lead_match ? lead_row_q + SYN_ROW_ADDR_W'(lead_count_q) :
@@ -204,15 +224,35 @@ module chw_syn_rows
     end
   end
 
+  // Port stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sram_req_q   <= 1'b0;
+      sram_write_q <= 1'b0;
+    end else begin
+      sram_req_q   <= sram_req;
+      sram_write_q <= sram_req && sram_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sram_req) begin
+      sram_addr_q <= sram_addr;
+    end
+    if (sram_req && sram_write) begin
+      sram_write_data_q <= sram_write_data;
+    end
+  end
+
   chw_ram_sp #(
       .DEPTH(SYN_ROWS),
       .WIDTH(SYN_ROW_W)
   ) u_synapse_sram (
       .clk       (clk),
-      .req_en    (sram_req),
-      .write_en  (sram_write),
-      .addr      (sram_addr),
-      .write_data(sram_write_data),
+      .req_en    (sram_req_q),
+      .write_en  (sram_write_q),
+      .addr      (sram_addr_q),
+      .write_data(sram_write_data_q),
       .read_data (sram_read_data)
   );
 
@@ -238,28 +278,46 @@ module chw_syn_rows
     end
   end
 
-  // Row landing
+  // Row landing, one cycle in the port stage and one in the macros
+  // A buffer row in the port stage when the buffer jumps or restarts is no longer counted, so it
+  // is dropped rather than landed, where it could overwrite a lead row copied in that cycle. A
+  // lead row in the port stage when the lead is taken lands in the buffer instead.
+  logic fill_dropped;
+
+  assign fill = prefetch || jump_landing || lead_read;
+  assign fill_dropped = !fill_lead_q && (unpack_rows_jump || syn_rows_restart);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fill_q <= 1'b0;
       land_q <= 1'b0;
     end else begin
-      land_q <= prefetch || jump_landing || lead_read;
+      fill_q <= fill;
+      land_q <= fill_q && !fill_dropped;
     end
   end
 
   always_ff @(posedge clk) begin
     if (jump_landing) begin
-      land_slot_q <= unpack_rows_head[SLOT_SEL_W-1:0];
-      land_row_q  <= unpack_rows_head;
+      fill_slot_q <= unpack_rows_head[SLOT_SEL_W-1:0];
+      fill_row_q  <= unpack_rows_head;
     end else if (prefetch) begin
-      land_slot_q <= prefetch_row[SLOT_SEL_W-1:0];
-      land_row_q  <= prefetch_row;
+      fill_slot_q <= prefetch_row[SLOT_SEL_W-1:0];
+      fill_row_q  <= prefetch_row;
     end else if (lead_read) begin
-      land_slot_q <= lead_read_row[SLOT_SEL_W-1:0];
-      land_row_q  <= lead_read_row;
+      fill_slot_q <= lead_read_row[SLOT_SEL_W-1:0];
+      fill_row_q  <= lead_read_row;
     end
-    land_lead_q <= lead_read && !lead_take;
-    land_lead_index_q <= lead_match && (lead_count_q != '0);
+    if (fill) begin
+      fill_lead_q <= lead_read && !lead_take;
+      fill_lead_index_q <= lead_match && (lead_count_q != '0);
+    end
+    if (fill_q) begin
+      land_slot_q <= fill_slot_q;
+      land_row_q <= fill_row_q;
+      land_lead_q <= fill_lead_q && !lead_take;
+      land_lead_index_q <= fill_lead_index_q;
+    end
   end
 
   // Lead slots
@@ -279,11 +337,25 @@ module chw_syn_rows
 
   // A row the sweep has changed and not yet written comes from its cache, and each change is
   // copied into the buffered row, which the cache keeps in the slot of the same number.
+  // A cached row that the cache writes back while our read is at the macros is still taken from
+  // the cache, because the SRAM gives the row from before the write. Its slot keeps the data
+  // until the row lands, since a fill of that slot lands two cycles after it is granted.
+  logic fill_cached;
+  logic land_cached_q;
   logic land_cached;
   logic [ROW_SLOTS-1:0] cache_row_buffered;
 
-  assign land_cached = cache_rows_slot_valid[land_slot_q] &&
-      (cache_rows_slot_row[land_slot_q] == land_row_q);
+  assign fill_cached = cache_rows_slot_valid[fill_slot_q] &&
+      (cache_rows_slot_row[fill_slot_q] == fill_row_q);
+
+  always_ff @(posedge clk) begin
+    if (fill_q) begin
+      land_cached_q <= fill_cached;
+    end
+  end
+
+  assign land_cached = land_cached_q || (cache_rows_slot_valid[land_slot_q] &&
+      (cache_rows_slot_row[land_slot_q] == land_row_q));
 
   always_comb begin
     for (int s = 0; s < ROW_SLOTS; s++) begin
@@ -294,7 +366,7 @@ module chw_syn_rows
 
   // A row written by management is copied into its buffered slot, so a later list in this
   // stream reads the new data. The copy needs no landing check, because the port was busy
-  // with the management read in the cycle before.
+  // with the management read or idle in the two cycles before.
   // The row is buffered when its offset from the head is below the count. The offset is taken on
   // the low bits only, and the high bits must be equal, or one more than the head's when the low
   // bits wrap, which keeps a 12-bit subtract off the slot enables.
@@ -357,16 +429,35 @@ module chw_syn_rows
   assign rows_unpack_head = head_q;
   assign rows_unpack_count = count_q;
   assign rows_unpack_lead_row = lead_row_q;
-  assign rows_unpack_lead_count = lead_on ? lead_count_q : '0;
+  // Lead rows in their slots by the next cycle
+  always_comb begin
+    lead_ready = '0;
+    if (lead_count_q > LEAD_COUNT_W'(fill_q && fill_lead_q)) begin
+      lead_ready = lead_count_q - LEAD_COUNT_W'(fill_q && fill_lead_q);
+    end
+  end
+
+  assign rows_unpack_lead_count = lead_on ? lead_ready : '0;
   assign rows_unpack_lead_copy = copy_q;
   assign rows_unpack_lead_data = lead_data_q;
 
-  // Rows in their slots now, for the unpacker's descriptor look-ahead. A slot that changes in this
-  // cycle counts as not landed.
+  // Rows in their slots by the next cycle, for the window stage, and rows in their slots now, for
+  // the unpacker's descriptor look-ahead. The row in the port stage is the last one counted, and
+  // the landing row the one before it. A slot that changes in this cycle counts as not landed.
+  logic fill_pending;
+  logic land_pending;
+
+  assign fill_pending = fill_q && !fill_lead_q;
+  assign land_pending = land_q && !land_lead_q;
+
   always_comb begin
-    rows_unpack_landed = count_q;
-    if (land_q && !land_lead_q && (count_q != '0)) begin
-      rows_unpack_landed = count_q - ROW_COUNT_W'(1);
+    rows_unpack_ready = '0;
+    if (count_q > ROW_COUNT_W'(fill_pending)) begin
+      rows_unpack_ready = count_q - ROW_COUNT_W'(fill_pending);
+    end
+    rows_unpack_landed = '0;
+    if (rows_unpack_ready > ROW_COUNT_W'(land_pending)) begin
+      rows_unpack_landed = rows_unpack_ready - ROW_COUNT_W'(land_pending);
     end
     if (rmw_q || copy_q || (cache_rows_slot_changed != '0)) begin
       rows_unpack_landed = '0;
@@ -378,13 +469,17 @@ module chw_syn_rows
   // Management
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rmw_wait_q <= 1'b0;
       rmw_q <= 1'b0;
+      mgmt_read_wait_q <= 1'b0;
       mgmt_read_q <= 1'b0;
       synapse_mgmt_rvalid <= 1'b0;
     end else begin
-      rmw_q <= mgmt_take && mgmt_synapse_write;
-      mgmt_read_q <= mgmt_take && !mgmt_synapse_write;
-      synapse_mgmt_rvalid <= (mgmt_take && !mgmt_synapse_write) || rmw_q;
+      rmw_wait_q <= mgmt_take && mgmt_synapse_write;
+      rmw_q <= rmw_wait_q;
+      mgmt_read_wait_q <= mgmt_take && !mgmt_synapse_write;
+      mgmt_read_q <= mgmt_read_wait_q;
+      synapse_mgmt_rvalid <= mgmt_read_wait_q || rmw_q;
     end
   end
 

@@ -38,6 +38,7 @@ module chw_syn_unpack
     output logic [SYN_ROW_ADDR_W-1:0]                unpack_rows_lead_row,
     input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_head,
     input  logic [   ROW_COUNT_W-1:0]                rows_unpack_count,
+    input  logic [   ROW_COUNT_W-1:0]                rows_unpack_ready,
     input  logic [   ROW_COUNT_W-1:0]                rows_unpack_landed,
     input  logic [SYN_ROW_ADDR_W-1:0]                rows_unpack_lead_row,
     input  logic [  LEAD_COUNT_W-1:0]                rows_unpack_lead_count,
@@ -395,9 +396,11 @@ module chw_syn_unpack
   // in time for the window stage
   assign lead_resident = (origin_row == rows_unpack_lead_row) &&
       (rows_unpack_lead_count > LEAD_COUNT_W'(need_next_row));
+  // The window stage reads the rows in the next cycle, so they must have left the SRAM's port
+  // stage, while a row that is still on its way counts as buffered and wants no jump.
   assign resident = origin_buffered ?
-      (!need_next_row || ((ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(1) <
-                          (ROW_NEAR_W + 1)'(rows_unpack_count))) : lead_resident;
+      ((ROW_NEAR_W + 1)'(row_offset) + (ROW_NEAR_W + 1)'(need_next_row) <
+       (ROW_NEAR_W + 1)'(rows_unpack_ready)) : lead_resident;
   assign plan = syn_unpack_advance && have_first && resident && !plan_hold;
 
   // Descriptor look-ahead

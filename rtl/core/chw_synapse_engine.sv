@@ -164,6 +164,7 @@ module chw_synapse_engine
   logic [SYN_ROW_ADDR_W-1:0] unpack_rows_lead_row;
   logic [SYN_ROW_ADDR_W-1:0] rows_unpack_head;
   logic [ROW_COUNT_W-1:0] rows_unpack_count;
+  logic [ROW_COUNT_W-1:0] rows_unpack_ready;
   logic [ROW_COUNT_W-1:0] rows_unpack_landed;
   logic [SYN_ROW_ADDR_W-1:0] rows_unpack_lead_row;
   logic [LEAD_COUNT_W-1:0] rows_unpack_lead_count;
@@ -256,6 +257,7 @@ module chw_synapse_engine
       .unpack_rows_lead_row   (unpack_rows_lead_row),
       .rows_unpack_head       (rows_unpack_head),
       .rows_unpack_count      (rows_unpack_count),
+      .rows_unpack_ready      (rows_unpack_ready),
       .rows_unpack_landed     (rows_unpack_landed),
       .rows_unpack_lead_row   (rows_unpack_lead_row),
       .rows_unpack_lead_count (rows_unpack_lead_count),
@@ -303,6 +305,7 @@ module chw_synapse_engine
       .unpack_rows_lead_row     (unpack_rows_lead_row),
       .rows_unpack_head         (rows_unpack_head),
       .rows_unpack_count        (rows_unpack_count),
+      .rows_unpack_ready        (rows_unpack_ready),
       .rows_unpack_landed       (rows_unpack_landed),
       .rows_unpack_lead_row     (rows_unpack_lead_row),
       .rows_unpack_lead_count   (rows_unpack_lead_count),
