@@ -122,12 +122,12 @@ module chw_dendrite_acc_checker
   else $error("lane read during integrate");
 
   a_lane_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) lanes_acc_read_valid |-> ##2 acc_lanes_read_valid)
-  else $error("lane read not answered two cycles later");
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_acc_read_valid |-> ##3 acc_lanes_read_valid)
+  else $error("lane read not answered three cycles later");
 
   a_lane_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) acc_lanes_read_valid |-> $past(
-      lanes_acc_read_valid, 2
+      lanes_acc_read_valid, 3
   ))
   else $error("lane value without a read");
 
@@ -150,12 +150,12 @@ module chw_dendrite_acc_checker
   else $error("management request withdrawn before it was accepted");
 
   a_mgmt_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_acc_valid && acc_mgmt_ready) |-> ##2 acc_mgmt_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_acc_valid && acc_mgmt_ready) |-> ##3 acc_mgmt_rvalid)
   else $error("management access not answered");
 
   a_mgmt_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) acc_mgmt_rvalid |-> $past(
-      mgmt_acc_valid && acc_mgmt_ready, 2
+      mgmt_acc_valid && acc_mgmt_ready, 3
   ))
   else $error("management response without an access");
 
@@ -166,15 +166,15 @@ endmodule
 module chw_acc_bank_checker (
     input logic clk,
     input logic rst_n,
-    input logic op_valid_s1,
-    input logic forward_s2_s1,
-    input logic forward_s3_s1,
-    input logic forward_any_s1
+    input logic op_valid_s2,
+    input logic forward_s3_s2,
+    input logic forward_s4_s2,
+    input logic forward_any_s2
 );
 
   a_forward_any :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid_s1 |-> forward_any_s1 == (forward_s2_s1 || forward_s3_s1))
+      op_valid_s2 |-> forward_any_s2 == (forward_s3_s2 || forward_s4_s2))
   else $error("accumulator bank forward flags disagree");
 
 endmodule
@@ -182,8 +182,8 @@ endmodule
 bind chw_acc_bank chw_acc_bank_checker u_bank_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .op_valid_s1   (op_valid_s1),
-    .forward_s2_s1 (forward_s2_s1),
-    .forward_s3_s1 (forward_s3_s1),
-    .forward_any_s1(forward_any_s1)
+    .op_valid_s2   (op_valid_s2),
+    .forward_s3_s2 (forward_s3_s2),
+    .forward_s4_s2 (forward_s4_s2),
+    .forward_any_s2(forward_any_s2)
 );

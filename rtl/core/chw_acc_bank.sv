@@ -1,6 +1,7 @@
 // One dendritic accumulator bank: 128 neurons by 16 slots, four slots per 64-bit word.
-// Events wait in a FIFO that takes up to two entries a cycle, and a three-stage pipeline
-// reads the word, adds with 16-bit saturation and writes it back at one event per cycle.
+// Events wait in a FIFO that takes up to two entries a cycle, and a four-stage pipeline
+// picks the operation, reads the word, adds with 16-bit saturation and writes it back at one
+// event per cycle.
 // Results still in flight are forwarded to a younger read of the same word, so back to back
 // events to one neuron need no stall. Lane read-and-clear, management and the init sweep
 // use the same pipeline, and the owner only issues them while the FIFO is empty.
@@ -135,58 +136,29 @@ module chw_acc_bank
     end
   end
 
-  logic ram_read_en;
-  logic [WORD_W-1:0] ram_read_data;
-  logic ram_write_en;
-  logic [WORD_ADDR_W-1:0] ram_write_addr;
-  logic [WORD_W-1:0] ram_write_data;
-
-  assign ram_read_en = op_valid_s0 && (op_kind_s0 != OP_WRITE);
-
-  chw_ram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH(WORD_W)
-  ) u_ram (
-      .clk(clk),
-      .read_en(ram_read_en),
-      .read_addr(op_addr_s0),
-      .read_data(ram_read_data),
-      .write_en(ram_write_en),
-      .write_addr(ram_write_addr),
-      .write_data(ram_write_data)
-  );
-
-  // Stage 1 registers
+  // Stage 1: the read at the RAM
+  // The read is registered in a copy of its own, so the RAM's pins see flops and the address
+  // compares below load other flops.
   logic op_valid_s1;
   op_kind_e op_kind_s1;
   logic [WORD_ADDR_W-1:0] op_addr_s1;
   logic [ACC_SLOT_SEL_W-1:0] op_lane_s1;
   logic signed [ACC_W-1:0] op_value_s1;
   logic [WORD_W-1:0] op_wdata_s1;
-  logic forward_s2_s1;
-  logic forward_s3_s1;
-  logic forward_any_s1;
-  logic forward_s2_s0;
-  logic forward_s3_s0;
-
-  // Stage 2 holds the word written this cycle, stage 3 the word written last cycle
-  logic write_valid_s2;
-  logic [WORD_ADDR_W-1:0] write_addr_s2;
-  logic [WORD_W-1:0] write_data_s2;
-  logic [WORD_W-1:0] write_data_s3;
+  logic ram_read_en_s1;
+  logic [WORD_ADDR_W-1:0] ram_read_addr_s1;
+  logic [WORD_W-1:0] ram_read_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_s1 <= 1'b0;
+      ram_read_en_s1 <= 1'b0;
     end else begin
       op_valid_s1 <= op_valid_s0;
+      ram_read_en_s1 <= op_valid_s0 && (op_kind_s0 != OP_WRITE);
     end
   end
 
-  assign forward_s2_s0 = op_valid_s1 && (op_kind_s1 != OP_READ) && (op_addr_s1 == op_addr_s0);
-  assign forward_s3_s0 = write_valid_s2 && (write_addr_s2 == op_addr_s0);
-
-  // The RAM data's slot select has a flag of its own, so the word's select does not load it
   always_ff @(posedge clk) begin
     if (op_valid_s0) begin
       op_kind_s1 <= op_kind_s0;
@@ -194,34 +166,95 @@ module chw_acc_bank
       op_lane_s1 <= op_lane_s0;
       op_value_s1 <= op_value_s0;
       op_wdata_s1 <= word_bank_wdata;
-      forward_s2_s1 <= forward_s2_s0;
-      forward_s3_s1 <= forward_s3_s0;
-      forward_any_s1 <= forward_s2_s0 || forward_s3_s0;
+    end
+    if (op_valid_s0 && (op_kind_s0 != OP_WRITE)) begin
+      ram_read_addr_s1 <= op_addr_s0;
     end
   end
 
-  // Stage 1: forward, then modify
+  logic ram_write_en;
+  logic [WORD_ADDR_W-1:0] ram_write_addr;
+  logic [WORD_W-1:0] ram_write_data;
+
+  chw_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk(clk),
+      .read_en(ram_read_en_s1),
+      .read_addr(ram_read_addr_s1),
+      .read_data(ram_read_data),
+      .write_en(ram_write_en),
+      .write_addr(ram_write_addr),
+      .write_data(ram_write_data)
+  );
+
+  // Stage 2 registers
+  logic op_valid_s2;
+  op_kind_e op_kind_s2;
+  logic [WORD_ADDR_W-1:0] op_addr_s2;
+  logic [ACC_SLOT_SEL_W-1:0] op_lane_s2;
+  logic signed [ACC_W-1:0] op_value_s2;
+  logic [WORD_W-1:0] op_wdata_s2;
+  logic forward_s3_s2;
+  logic forward_s4_s2;
+  logic forward_any_s2;
+  logic forward_s3_s1;
+  logic forward_s4_s1;
+
+  // Stage 3 holds the word written this cycle, stage 4 the word written last cycle
+  logic write_valid_s3;
+  logic [WORD_ADDR_W-1:0] write_addr_s3;
+  logic [WORD_W-1:0] write_data_s3;
+  logic [WORD_W-1:0] write_data_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s2 <= 1'b0;
+    end else begin
+      op_valid_s2 <= op_valid_s1;
+    end
+  end
+
+  assign forward_s3_s1 = op_valid_s2 && (op_kind_s2 != OP_READ) && (op_addr_s2 == op_addr_s1);
+  assign forward_s4_s1 = write_valid_s3 && (write_addr_s3 == op_addr_s1);
+
+  // The RAM data's slot select has a flag of its own, so the word's select does not load it
+  always_ff @(posedge clk) begin
+    if (op_valid_s1) begin
+      op_kind_s2 <= op_kind_s1;
+      op_addr_s2 <= op_addr_s1;
+      op_lane_s2 <= op_lane_s1;
+      op_value_s2 <= op_value_s1;
+      op_wdata_s2 <= op_wdata_s1;
+      forward_s3_s2 <= forward_s3_s1;
+      forward_s4_s2 <= forward_s4_s1;
+      forward_any_s2 <= forward_s3_s1 || forward_s4_s1;
+    end
+  end
+
+  // Stage 2: forward, then modify
   // The RAM returns old data for a word written in the cycle of the read, so both the
   // write under way now and the one of the previous cycle are forwarded. The address
-  // matches are taken in stage 0 against the writes that will be in stages 2 and 3, which
+  // matches are taken in stage 1 against the writes that will be in stages 3 and 4, which
   // keeps the compares off the add.
-  logic [WORD_W-1:0] word_base_s1;
-  logic signed [ACC_W-1:0] slot_forward_s1;
-  logic signed [ACC_W-1:0] slot_read_s1;
-  logic signed [ACC_W-1:0] slot_old_s1;
-  logic signed [ACC_W-1:0] slot_sum_s1;
-  logic slot_overflow_s1;
-  logic signed [ACC_W-1:0] slot_new_s1;
-  logic [ACC_WORD_SLOTS-1:0] lane_hit_s1;
-  logic [WORD_W-1:0] word_new_s1;
+  logic [WORD_W-1:0] word_base_s2;
+  logic signed [ACC_W-1:0] slot_forward_s2;
+  logic signed [ACC_W-1:0] slot_read_s2;
+  logic signed [ACC_W-1:0] slot_old_s2;
+  logic signed [ACC_W-1:0] slot_sum_s2;
+  logic slot_overflow_s2;
+  logic signed [ACC_W-1:0] slot_new_s2;
+  logic [ACC_WORD_SLOTS-1:0] lane_hit_s2;
+  logic [WORD_W-1:0] word_new_s2;
 
   always_comb begin
-    if (forward_s2_s1) begin
-      word_base_s1 = write_data_s2;
-    end else if (forward_s3_s1) begin
-      word_base_s1 = write_data_s3;
+    if (forward_s3_s2) begin
+      word_base_s2 = write_data_s3;
+    end else if (forward_s4_s2) begin
+      word_base_s2 = write_data_s4;
     end else begin
-      word_base_s1 = ram_read_data;
+      word_base_s2 = ram_read_data;
     end
   end
 
@@ -229,85 +262,85 @@ module chw_acc_bank
   // The lane picks a 16-bit slot out of each source before the forward select, so the
   // flags drive one slot rather than the word, and the RAM data meets only one 2:1 mux.
   always_comb begin
-    if (forward_s2_s1) begin
-      slot_forward_s1 = write_data_s2[ACC_W*op_lane_s1+:ACC_W];
+    if (forward_s3_s2) begin
+      slot_forward_s2 = write_data_s3[ACC_W*op_lane_s2+:ACC_W];
     end else begin
-      slot_forward_s1 = write_data_s3[ACC_W*op_lane_s1+:ACC_W];
+      slot_forward_s2 = write_data_s4[ACC_W*op_lane_s2+:ACC_W];
     end
   end
 
-  assign slot_read_s1 = ram_read_data[ACC_W*op_lane_s1+:ACC_W];
-  assign slot_old_s1 = forward_any_s1 ? slot_forward_s1 : slot_read_s1;
+  assign slot_read_s2 = ram_read_data[ACC_W*op_lane_s2+:ACC_W];
+  assign slot_old_s2 = forward_any_s2 ? slot_forward_s2 : slot_read_s2;
 
   // Saturating add
   // Overflow is taken from the operands' signs and the sum's sign, which matches sat_acc
   // and lets the saturated value be chosen before the carry settles.
-  assign slot_sum_s1 = slot_old_s1 + op_value_s1;
-  assign slot_overflow_s1 = (slot_old_s1[ACC_W-1] == op_value_s1[ACC_W-1])
-      && (slot_sum_s1[ACC_W-1] != op_value_s1[ACC_W-1]);
+  assign slot_sum_s2 = slot_old_s2 + op_value_s2;
+  assign slot_overflow_s2 = (slot_old_s2[ACC_W-1] == op_value_s2[ACC_W-1])
+      && (slot_sum_s2[ACC_W-1] != op_value_s2[ACC_W-1]);
 
   always_comb begin
-    slot_new_s1 = slot_sum_s1;
-    if (slot_overflow_s1) begin
-      slot_new_s1 = {op_value_s1[ACC_W-1], {(ACC_W - 1) {!op_value_s1[ACC_W-1]}}};
+    slot_new_s2 = slot_sum_s2;
+    if (slot_overflow_s2) begin
+      slot_new_s2 = {op_value_s2[ACC_W-1], {(ACC_W - 1) {!op_value_s2[ACC_W-1]}}};
     end
-    if (op_kind_s1 == OP_CLEAR) begin
-      slot_new_s1 = '0;
+    if (op_kind_s2 == OP_CLEAR) begin
+      slot_new_s2 = '0;
     end
   end
 
   // Insert into the word
   always_comb begin
     for (int lane = 0; lane < ACC_WORD_SLOTS; lane++) begin
-      lane_hit_s1[lane] = (op_lane_s1 == ACC_SLOT_SEL_W'(lane)) && (op_kind_s1 != OP_WRITE);
+      lane_hit_s2[lane] = (op_lane_s2 == ACC_SLOT_SEL_W'(lane)) && (op_kind_s2 != OP_WRITE);
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < ACC_WORD_SLOTS; lane++) begin
-      if (lane_hit_s1[lane]) begin
-        word_new_s1[ACC_W*lane+:ACC_W] = slot_new_s1;
-      end else if (op_kind_s1 == OP_WRITE) begin
-        word_new_s1[ACC_W*lane+:ACC_W] = op_wdata_s1[ACC_W*lane+:ACC_W];
+      if (lane_hit_s2[lane]) begin
+        word_new_s2[ACC_W*lane+:ACC_W] = slot_new_s2;
+      end else if (op_kind_s2 == OP_WRITE) begin
+        word_new_s2[ACC_W*lane+:ACC_W] = op_wdata_s2[ACC_W*lane+:ACC_W];
       end else begin
-        word_new_s1[ACC_W*lane+:ACC_W] = word_base_s1[ACC_W*lane+:ACC_W];
+        word_new_s2[ACC_W*lane+:ACC_W] = word_base_s2[ACC_W*lane+:ACC_W];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_valid_s2   <= 1'b0;
+      write_valid_s3   <= 1'b0;
       bank_lane_valid  <= 1'b0;
       bank_word_rvalid <= 1'b0;
     end else begin
-      write_valid_s2   <= op_valid_s1 && (op_kind_s1 != OP_READ);
-      bank_lane_valid  <= op_valid_s1 && (op_kind_s1 == OP_CLEAR);
-      bank_word_rvalid <= op_valid_s1 && ((op_kind_s1 == OP_READ) || (op_kind_s1 == OP_WRITE));
+      write_valid_s3   <= op_valid_s2 && (op_kind_s2 != OP_READ);
+      bank_lane_valid  <= op_valid_s2 && (op_kind_s2 == OP_CLEAR);
+      bank_word_rvalid <= op_valid_s2 && ((op_kind_s2 == OP_READ) || (op_kind_s2 == OP_WRITE));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_valid_s1 && (op_kind_s1 != OP_READ)) begin
-      write_addr_s2 <= op_addr_s1;
-      write_data_s2 <= word_new_s1;
+    if (op_valid_s2 && (op_kind_s2 != OP_READ)) begin
+      write_addr_s3 <= op_addr_s2;
+      write_data_s3 <= word_new_s2;
     end
-    if (write_valid_s2) begin
-      write_data_s3 <= write_data_s2;
+    if (write_valid_s3) begin
+      write_data_s4 <= write_data_s3;
     end
-    if (op_valid_s1 && (op_kind_s1 == OP_CLEAR)) begin
-      bank_lane_value <= slot_old_s1;
+    if (op_valid_s2 && (op_kind_s2 == OP_CLEAR)) begin
+      bank_lane_value <= slot_old_s2;
     end
-    if (op_valid_s1 && (op_kind_s1 == OP_READ)) begin
-      bank_word_rdata <= word_base_s1;
+    if (op_valid_s2 && (op_kind_s2 == OP_READ)) begin
+      bank_word_rdata <= word_base_s2;
     end
   end
 
-  // Stage 2: write back
-  assign ram_write_en = write_valid_s2;
-  assign ram_write_addr = write_addr_s2;
-  assign ram_write_data = write_data_s2;
+  // Stage 3: write back
+  assign ram_write_en = write_valid_s3;
+  assign ram_write_addr = write_addr_s3;
+  assign ram_write_data = write_data_s3;
 
-  assign bank_idle = (fifo_count_q == '0) && !op_valid_s1 && !write_valid_s2;
+  assign bank_idle = (fifo_count_q == '0) && !op_valid_s1 && !op_valid_s2 && !write_valid_s3;
 
 endmodule

@@ -200,16 +200,20 @@ module chw_dendrite_acc
   // The init sweep also answers through the banks, so its pulses are masked here.
   logic init_answer_q;
   logic init_answer_s2;
+  logic init_answer_s3;
   logic [LANE_W-1:0] mgmt_bank_q;
   logic [LANE_W-1:0] mgmt_bank_s2;
+  logic [LANE_W-1:0] mgmt_bank_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_answer_q  <= 1'b0;
       init_answer_s2 <= 1'b0;
+      init_answer_s3 <= 1'b0;
     end else begin
       init_answer_q  <= init_busy;
       init_answer_s2 <= init_answer_q;
+      init_answer_s3 <= init_answer_s2;
     end
   end
 
@@ -218,9 +222,10 @@ module chw_dendrite_acc
       mgmt_bank_q <= mgmt_bank;
     end
     mgmt_bank_s2 <= mgmt_bank_q;
+    mgmt_bank_s3 <= mgmt_bank_s2;
   end
 
-  assign acc_mgmt_rvalid = (|bank_word_rvalid) && !init_answer_s2;
-  assign acc_mgmt_rdata  = bank_word_rdata[mgmt_bank_s2];
+  assign acc_mgmt_rvalid = (|bank_word_rvalid) && !init_answer_s3;
+  assign acc_mgmt_rdata  = bank_word_rdata[mgmt_bank_s3];
 
 endmodule

@@ -669,16 +669,20 @@ module tb_neuron_lanes #(
                 model_target[neuron][3], model_target[neuron][2]}, rdata);
   endtask
 
-  // Accumulator stand-in: values two cycles after the read, slot cleared behind
+  // Accumulator stand-in: values three cycles after the read, slot cleared behind
   logic acc_stage1_valid;
+  logic acc_stage2_valid;
   logic [LANES-1:0][ACC_W-1:0] acc_stage1_value;
+  logic [LANES-1:0][ACC_W-1:0] acc_stage2_value;
   int expected_slot;
   int acc_reads[LANE_NEURONS];
 
   always @(posedge clk) begin
     acc_stage1_valid <= lanes_acc_read_valid;
-    acc_lanes_read_valid <= acc_stage1_valid;
-    acc_lanes_read_value <= acc_stage1_value;
+    acc_stage2_valid <= acc_stage1_valid;
+    acc_lanes_read_valid <= acc_stage2_valid;
+    acc_stage2_value <= acc_stage1_value;
+    acc_lanes_read_value <= acc_stage2_value;
     if (rst_n && lanes_acc_read_valid) begin
       if (int'(lanes_acc_read_slot) != expected_slot) begin
         fail_check($sformatf(
