@@ -118,12 +118,12 @@ module chw_neuron_lanes_checker
   cover property (@(posedge clk) disable iff (!rst_n) mgmt_payload_valid && !payload_mgmt_ready);
 
   a_state_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_state_valid && state_mgmt_ready) |-> ##2 state_mgmt_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_state_valid && state_mgmt_ready) |-> ##3 state_mgmt_rvalid)
   else $error("state access not answered");
 
   a_state_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) state_mgmt_rvalid |-> $past(
-      mgmt_state_valid && state_mgmt_ready, 2
+      mgmt_state_valid && state_mgmt_ready, 3
   ))
   else $error("state response without an access");
 
@@ -150,12 +150,12 @@ module chw_neuron_lanes_checker
 
   a_payload_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (mgmt_payload_valid && payload_mgmt_ready) |-> ##2 payload_mgmt_rvalid)
+    (mgmt_payload_valid && payload_mgmt_ready) |-> ##3 payload_mgmt_rvalid)
   else $error("payload access not answered");
 
   a_payload_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) payload_mgmt_rvalid |-> $past(
-      mgmt_payload_valid && payload_mgmt_ready, 2
+      mgmt_payload_valid && payload_mgmt_ready, 3
   ))
   else $error("payload response without an access");
 

@@ -1,7 +1,8 @@
 // Neuron update: eight LIF lanes sweep the 1,024 neurons in lockstep, lane i taking neuron
 // 8j + i in the cycle of index j. Each lane has its own state bank, reads and clears the
-// current slot in its accumulator bank, and writes the new state back seven cycles after the
-// read, along with its fired bit and payload. The lanes never stall: the fired bitmap and the
+// current slot in its accumulator bank, and has the new state eight cycles after the issue,
+// along with its fired bit and payload. Every port of the state and payload memories is
+// registered in front of the macros. The lanes never stall: the fired bitmap and the
 // payload memory hold every spike of the step for the emitter. The learning build adds the
 // post traces beside the lanes.
 
@@ -100,7 +101,7 @@ module chw_neuron_lanes
     output logic [                 MGMT_DATA_W-1:0] post_mgmt_rdata
 );
 
-  localparam int unsigned LATENCY = 7;
+  localparam int unsigned LATENCY = 8;
   localparam int unsigned ROW_W = LANES * PAYLOAD_W;
   localparam int unsigned STATE_WORD_W = $bits(chw_neuron_state_t);
   localparam int unsigned FIRED_WORD_W = MGMT_DATA_W;
@@ -181,32 +182,74 @@ module chw_neuron_lanes
 
   assign state_lane = mgmt_state_addr[LANE_W-1:0];
   assign state_index = mgmt_state_addr[$clog2(WIN_STATE_WORDS)-1:LANE_W];
+  // State read stage, one copy of the address for each pair of lanes
+  localparam int unsigned STATE_COPIES = LANES / 2;
+
+  logic [STATE_COPIES-1:0] state_read_en_q;
+  logic [STATE_COPIES-1:0][LANE_NEURON_W-1:0] state_read_addr_q;
+
   assign state_read_en = issue_valid || (state_accept && !mgmt_state_write);
   assign state_read_addr = issue_valid ? issue_index : state_index;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_read_en_q <= '0;
+    end else begin
+      state_read_en_q <= {STATE_COPIES{state_read_en}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < STATE_COPIES; c++) begin
+      if (state_read_en) begin
+        state_read_addr_q[c] <= state_read_addr;
+      end
+    end
+  end
+
   for (genvar i = 0; i < LANES; i++) begin : g_lane
+    logic state_write_en_q;
+    logic [LANE_NEURON_W-1:0] state_write_addr_q;
+    logic [STATE_WORD_W-1:0] state_write_data_q;
+
     assign state_write_en[i] = lane_valid[i] ||
         (state_accept && mgmt_state_write && (state_lane == LANE_W'(i)));
     assign state_write_addr[i] = lane_valid[i] ? index_pipe_q[LATENCY] : state_index;
     assign state_write_data[i] = lane_valid[i] ? lane_state[i] : mgmt_state_wdata;
+
+    // State write stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_write_en_q <= 1'b0;
+      end else begin
+        state_write_en_q <= state_write_en[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (state_write_en[i]) begin
+        state_write_addr_q <= state_write_addr[i];
+        state_write_data_q <= state_write_data[i];
+      end
+    end
 
     chw_ram_1r1w #(
         .DEPTH(LANE_NEURONS),
         .WIDTH(STATE_WORD_W)
     ) u_state (
         .clk(clk),
-        .read_en(state_read_en),
-        .read_addr(state_read_addr),
+        .read_en(state_read_en_q[i/2]),
+        .read_addr(state_read_addr_q[i/2]),
         .read_data(state_read_data[i]),
-        .write_en(state_write_en[i]),
-        .write_addr(state_write_addr[i]),
-        .write_data(state_write_data[i])
+        .write_en(state_write_en_q),
+        .write_addr(state_write_addr_q),
+        .write_data(state_write_data_q)
     );
 
     chw_lif_lane u_lane (
         .clk(clk),
         .rst_n(rst_n),
-        .lanes_lane_valid(valid_pipe_q[1]),
+        .lanes_lane_valid(valid_pipe_q[2]),
         .lanes_lane_state(chw_neuron_state_t'(state_read_data[i])),
         .lanes_lane_profiles(profile_q),
         .acc_lane_value(acc_lanes_read_value[i]),
@@ -280,20 +323,23 @@ module chw_neuron_lanes
 
   // Management of state and profiles, only outside update
   logic state_pending_q;
+  logic state_landing_q;
   logic [LANE_W-1:0] state_lane_q;
   logic state_read_q;
 
   assign state_mgmt_ready = !update_busy_q && !seq_lane_start && !state_pending_q &&
-      !state_mgmt_rvalid;
+      !state_landing_q && !state_mgmt_rvalid;
   assign state_accept = mgmt_state_valid && state_mgmt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_pending_q   <= 1'b0;
+      state_landing_q   <= 1'b0;
       state_mgmt_rvalid <= 1'b0;
     end else begin
       state_pending_q   <= state_accept;
-      state_mgmt_rvalid <= state_pending_q;
+      state_landing_q   <= state_pending_q;
+      state_mgmt_rvalid <= state_landing_q;
     end
   end
 
@@ -302,7 +348,7 @@ module chw_neuron_lanes
       state_lane_q <= state_lane;
       state_read_q <= !mgmt_state_write;
     end
-    if (state_pending_q) begin
+    if (state_landing_q) begin
       state_mgmt_rdata <= state_read_q ? MGMT_DATA_W'(state_read_data[state_lane_q]) : '0;
     end
   end
@@ -378,7 +424,7 @@ module chw_neuron_lanes
 
   // Payload memory, one row of eight 9-bit payloads per update cycle
   // A management write is a read-modify-write of its row, so the port takes one access
-  // at a time.
+  // at a time. Reads and writes reach the macros a cycle after they are chosen.
   logic [ROW_W-1:0] payload_read_data;
   logic payload_read_en;
   logic [LANE_NEURON_W-1:0] payload_read_addr;
@@ -387,8 +433,15 @@ module chw_neuron_lanes
   logic [ROW_W-1:0] payload_write_data;
   logic [ROW_W-1:0] payload_row_new;
 
+  logic payload_read_en_q;
+  logic [LANE_NEURON_W-1:0] payload_read_addr_q;
+  logic payload_write_en_q;
+  logic [LANE_NEURON_W-1:0] payload_write_addr_q;
+  logic [ROW_W-1:0] payload_write_data_q;
+
   logic payload_accept;
   logic payload_pending_q;
+  logic payload_landing_q;
   logic payload_write_q;
   logic [LANE_W-1:0] payload_lane_q;
   logic [LANE_NEURON_W-1:0] payload_row_q;
@@ -398,7 +451,8 @@ module chw_neuron_lanes
   logic unused_bits;
   assign unused_bits = ^{mgmt_payload_wdata[MGMT_DATA_W-1:PAYLOAD_W], seq_lane_step[STEP_W-1:SLOT_W]};
 
-  assign payload_mgmt_ready = outputs_quiet && !payload_pending_q && !payload_mgmt_rvalid;
+  assign payload_mgmt_ready = outputs_quiet && !payload_pending_q && !payload_landing_q &&
+      !payload_mgmt_rvalid;
   assign payload_accept = mgmt_payload_valid && payload_mgmt_ready;
 
   assign payload_read_en = emit_lanes_payload_read_en || payload_accept;
@@ -422,10 +476,30 @@ module chw_neuron_lanes
       payload_write_en   = 1'b1;
       payload_write_addr = init_row;
       payload_write_data = '0;
-    end else if (payload_pending_q && payload_write_q) begin
+    end else if (payload_landing_q && payload_write_q) begin
       payload_write_en   = 1'b1;
       payload_write_addr = payload_row_q;
       payload_write_data = payload_row_new;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_read_en_q  <= 1'b0;
+      payload_write_en_q <= 1'b0;
+    end else begin
+      payload_read_en_q  <= payload_read_en;
+      payload_write_en_q <= payload_write_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (payload_read_en) begin
+      payload_read_addr_q <= payload_read_addr;
+    end
+    if (payload_write_en) begin
+      payload_write_addr_q <= payload_write_addr;
+      payload_write_data_q <= payload_write_data;
     end
   end
 
@@ -434,12 +508,12 @@ module chw_neuron_lanes
       .WIDTH(ROW_W)
   ) u_payload (
       .clk(clk),
-      .read_en(payload_read_en),
-      .read_addr(payload_read_addr),
+      .read_en(payload_read_en_q),
+      .read_addr(payload_read_addr_q),
       .read_data(payload_read_data),
-      .write_en(payload_write_en),
-      .write_addr(payload_write_addr),
-      .write_data(payload_write_data)
+      .write_en(payload_write_en_q),
+      .write_addr(payload_write_addr_q),
+      .write_data(payload_write_data_q)
   );
 
   assign lanes_emit_payload_row = payload_row_t'(payload_read_data);
@@ -447,10 +521,12 @@ module chw_neuron_lanes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_pending_q   <= 1'b0;
+      payload_landing_q   <= 1'b0;
       payload_mgmt_rvalid <= 1'b0;
     end else begin
       payload_pending_q   <= payload_accept;
-      payload_mgmt_rvalid <= payload_pending_q;
+      payload_landing_q   <= payload_pending_q;
+      payload_mgmt_rvalid <= payload_landing_q;
     end
   end
 
@@ -461,7 +537,7 @@ module chw_neuron_lanes
       payload_row_q   <= mgmt_payload_addr[$clog2(WIN_FIRED_PAYLOAD_WORDS)-1:LANE_W];
       payload_wdata_q <= mgmt_payload_wdata[PAYLOAD_W-1:0];
     end
-    if (payload_pending_q) begin
+    if (payload_landing_q) begin
       payload_mgmt_rdata <= payload_write_q ? '0 :
           MGMT_DATA_W'(payload_read_data[PAYLOAD_W*payload_lane_q+:PAYLOAD_W]);
     end
