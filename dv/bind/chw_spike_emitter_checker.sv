@@ -189,12 +189,12 @@ module chw_spike_emitter_checker
 
   a_mgmt_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (mgmt_axon_out_valid && axon_out_mgmt_ready) |-> ##2 axon_out_mgmt_rvalid)
+    (mgmt_axon_out_valid && axon_out_mgmt_ready) |-> ##3 axon_out_mgmt_rvalid)
   else $error("axon table access not answered");
 
   a_mgmt_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) axon_out_mgmt_rvalid |-> $past(
-      mgmt_axon_out_valid && axon_out_mgmt_ready, 2
+      mgmt_axon_out_valid && axon_out_mgmt_ready, 3
   ))
   else $error("axon table response without an access");
 

@@ -1,7 +1,7 @@
 // Spike emitter: turns every fired neuron of the step into one flit per target.
 // Fired rows from the lanes set bits in a pending map. Each cycle the lowest pending neuron of
 // every lane is a candidate and a rotating-priority arbiter picks one lane, whose neuron then
-// has its target row and payload read. Rows wait in a small buffer and leave one flit a cycle
+// has its target row and payload read, through registered ports, two cycles later. Rows wait in a small buffer and leave one flit a cycle
 // through a two-entry output buffer that holds under backpressure.
 
 module chw_spike_emitter
@@ -147,18 +147,21 @@ module chw_spike_emitter
   logic unused_passed;
   assign unused_passed = ^lane_passed;
 
-  // Row buffer room, counting the read in flight
+  // Row buffer room, counting the reads in flight
   row_entry_t buffer_q[BUFFER_DEPTH];
   logic [COUNT_PTR_W-1:0] buffer_write_ptr_q;
   logic [COUNT_PTR_W-1:0] buffer_read_ptr_q;
   logic [COUNT_PTR_W:0] buffer_count_q;
+  logic fetch_wait_q;
   logic fetch_valid_q;
+  logic [LANE_W-1:0] fetch_wait_lane_q;
   logic [LANE_W-1:0] fetch_lane_q;
   logic room;
   logic pick_wanted;
   logic mgmt_accept;
 
-  assign room = (buffer_count_q + (COUNT_PTR_W + 1)'(fetch_valid_q)) < (COUNT_PTR_W + 1)'(BUFFER_DEPTH);
+  assign room = (buffer_count_q + (COUNT_PTR_W + 1)'(fetch_wait_q) +
+                 (COUNT_PTR_W + 1)'(fetch_valid_q)) < (COUNT_PTR_W + 1)'(BUFFER_DEPTH);
   assign pick_wanted = grant_any && room && !dropping;
   assign pick = pick_wanted && !mgmt_accept;
 
@@ -198,18 +201,43 @@ module chw_spike_emitter
   assign table_addr  = mgmt_accept ? mgmt_neuron : pick_neuron;
 
   for (genvar h = 0; h < 2; h++) begin : g_half
+    logic table_req_q;
+    logic table_write_q;
+    logic [NEURON_W-1:0] table_addr_q;
+    logic [HALF_W-1:0] table_write_data_q;
+
     assign table_req[h]   = pick || (mgmt_accept && (mgmt_half == 1'(h)));
     assign table_write[h] = mgmt_accept && mgmt_axon_out_write;
+
+    // Table port stage, one copy for each half
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_req_q   <= 1'b0;
+        table_write_q <= 1'b0;
+      end else begin
+        table_req_q   <= table_req[h];
+        table_write_q <= table_req[h] && table_write[h];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (table_req[h]) begin
+        table_addr_q <= table_addr;
+      end
+      if (table_req[h] && table_write[h]) begin
+        table_write_data_q <= HALF_W'(mgmt_axon_out_wdata);
+      end
+    end
 
     chw_ram_sp #(
         .DEPTH(NEURONS),
         .WIDTH(HALF_W)
     ) u_table (
         .clk(clk),
-        .req_en(table_req[h]),
-        .write_en(table_write[h]),
-        .addr(table_addr),
-        .write_data(mgmt_axon_out_wdata),
+        .req_en(table_req_q),
+        .write_en(table_write_q),
+        .addr(table_addr_q),
+        .write_data(table_write_data_q),
         .read_data(table_read_data[h])
     );
   end
@@ -234,15 +262,20 @@ module chw_spike_emitter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_wait_q  <= 1'b0;
       fetch_valid_q <= 1'b0;
     end else begin
-      fetch_valid_q <= pick;
+      fetch_wait_q  <= pick;
+      fetch_valid_q <= fetch_wait_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      fetch_lane_q <= grant_lane;
+      fetch_wait_lane_q <= grant_lane;
+    end
+    if (fetch_wait_q) begin
+      fetch_lane_q <= fetch_wait_lane_q;
     end
   end
 
@@ -346,7 +379,8 @@ module chw_spike_emitter
   logic flit_taken_q;
   logic drained;
 
-  assign drained = !(|pending_q) && !fetch_valid_q && (buffer_count_q == '0) && !out_valid;
+  assign drained = !(|pending_q) && !fetch_wait_q && !fetch_valid_q && (buffer_count_q == '0) &&
+      !out_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,15 +412,16 @@ module chw_spike_emitter
   end
 
   assign emit_seq_flits  = flits_q;
-  assign emit_lanes_busy = (|pending_q) || fetch_valid_q || (buffer_count_q != '0);
+  assign emit_lanes_busy = (|pending_q) || fetch_wait_q || fetch_valid_q || (buffer_count_q != '0);
 
   // Management on free cycles, forced after MGMT_WAIT_MAX - 1 cycles of waiting
   logic [WAIT_W-1:0] mgmt_wait_q;
   logic mgmt_pending_q;
+  logic mgmt_landing_q;
   logic mgmt_read_q;
   logic mgmt_half_q;
 
-  assign axon_out_mgmt_ready = !mgmt_pending_q &&
+  assign axon_out_mgmt_ready = !mgmt_pending_q && !mgmt_landing_q &&
       (!pick_wanted || (mgmt_wait_q == WAIT_W'(MGMT_WAIT_MAX - 1)));
   assign mgmt_accept = mgmt_axon_out_valid && axon_out_mgmt_ready;
 
@@ -394,10 +429,12 @@ module chw_spike_emitter
     if (!rst_n) begin
       mgmt_wait_q <= '0;
       mgmt_pending_q <= 1'b0;
+      mgmt_landing_q <= 1'b0;
       axon_out_mgmt_rvalid <= 1'b0;
     end else begin
       mgmt_pending_q <= mgmt_accept;
-      axon_out_mgmt_rvalid <= mgmt_pending_q;
+      mgmt_landing_q <= mgmt_pending_q;
+      axon_out_mgmt_rvalid <= mgmt_landing_q;
       if (mgmt_accept || !mgmt_axon_out_valid) begin
         mgmt_wait_q <= '0;
       end else if (mgmt_wait_q != WAIT_W'(MGMT_WAIT_MAX - 1)) begin
@@ -411,7 +448,7 @@ module chw_spike_emitter
       mgmt_read_q <= !mgmt_axon_out_write;
       mgmt_half_q <= mgmt_half;
     end
-    if (mgmt_pending_q) begin
+    if (mgmt_landing_q) begin
       axon_out_mgmt_rdata <= mgmt_read_q ? table_read_data[mgmt_half_q] : '0;
     end
   end
