@@ -2,7 +2,8 @@
 // unpacker. It runs ahead of the unpacker by up to LIST_DEPTH lists. The head pointer is one-hot,
 // so the head list reaches the unpacker through a single AND-OR level. An invalid axon or a list of
 // no groups is dropped here, which consumes the spike. Management shares the table port and wins it
-// once it has waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle.
+// once it has waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle. The port is
+// registered in front of the table, so an entry comes two cycles after its spike is taken.
 
 module chw_syn_fetch
   import chw_pkg::*;
@@ -61,9 +62,17 @@ module chw_syn_fetch
   logic [LIST_INDEX_W-1:0] tail_q;
   logic [LIST_COUNT_W-1:0] count_q;
 
-  // Read stage
+  // Port and read stages
+  logic table_req_q;
+  logic table_write_q;
+  logic [AXON_W-1:0] table_addr_q;
+  logic [SYN_WORD_W-1:0] table_write_data_q;
+  logic read_wait_q;
   logic read_valid_q;
+  logic [PAYLOAD_W-1:0] read_wait_payload_q;
   logic [PAYLOAD_W-1:0] read_payload_q;
+  logic mgmt_wait_q;
+  logic mgmt_read_wait_q;
   logic mgmt_read_q;
   logic mgmt_wait_expired;
 
@@ -73,8 +82,9 @@ module chw_syn_fetch
   logic fetch_take;
   logic push;
 
-  // Room counts the read in flight, so a taken spike always finds a slot
-  assign room = (LIST_COUNT_W'(count_q) + LIST_COUNT_W'(read_valid_q)) < LIST_COUNT_W'(LIST_DEPTH);
+  // Room counts the reads in flight, so a taken spike always finds a slot
+  assign room = (LIST_COUNT_W'(count_q) + LIST_COUNT_W'(read_wait_q) + LIST_COUNT_W'(read_valid_q)) <
+      LIST_COUNT_W'(LIST_DEPTH);
   assign fetch_wants = inbox_fetch_valid && room;
   // No port takes a transfer until the first cycle after reset
   logic live_q;
@@ -96,28 +106,53 @@ module chw_syn_fetch
   assign table_write = mgmt_take && mgmt_axon_in_write;
   assign table_addr = mgmt_take ? mgmt_axon_in_addr : inbox_fetch_axon;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_req_q   <= 1'b0;
+      table_write_q <= 1'b0;
+    end else begin
+      table_req_q   <= table_req;
+      table_write_q <= table_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_req) begin
+      table_addr_q <= table_addr;
+    end
+    if (table_write) begin
+      table_write_data_q <= SYN_WORD_W'(mgmt_axon_in_wdata);
+    end
+  end
+
   chw_ram_sp #(
       .DEPTH(AXONS),
       .WIDTH(SYN_WORD_W)
   ) u_axon_table (
       .clk       (clk),
-      .req_en    (table_req),
-      .write_en  (table_write),
-      .addr      (table_addr),
-      .write_data(mgmt_axon_in_wdata),
+      .req_en    (table_req_q),
+      .write_en  (table_write_q),
+      .addr      (table_addr_q),
+      .write_data(table_write_data_q),
       .read_data (table_read_data)
   );
 
-  // Read stage
+  // Read stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_wait_q <= 1'b0;
       read_valid_q <= 1'b0;
+      mgmt_wait_q <= 1'b0;
+      mgmt_read_wait_q <= 1'b0;
       mgmt_read_q <= 1'b0;
       axon_in_mgmt_rvalid <= 1'b0;
     end else begin
-      read_valid_q <= fetch_take;
-      mgmt_read_q <= mgmt_take && !mgmt_axon_in_write;
-      axon_in_mgmt_rvalid <= mgmt_take;
+      read_wait_q <= fetch_take;
+      read_valid_q <= read_wait_q;
+      mgmt_wait_q <= mgmt_take;
+      mgmt_read_wait_q <= mgmt_take && !mgmt_axon_in_write;
+      mgmt_read_q <= mgmt_read_wait_q;
+      axon_in_mgmt_rvalid <= mgmt_wait_q;
     end
   end
 
@@ -133,7 +168,10 @@ module chw_syn_fetch
 
   always_ff @(posedge clk) begin
     if (fetch_take) begin
-      read_payload_q <= inbox_fetch_payload;
+      read_wait_payload_q <= inbox_fetch_payload;
+    end
+    if (read_wait_q) begin
+      read_payload_q <= read_wait_payload_q;
     end
   end
 
@@ -183,6 +221,6 @@ module chw_syn_fetch
   assign fetch_unpack_groups = head_list.groups;
   assign fetch_unpack_desc = head_list.desc;
   assign fetch_unpack_payload = head_list.payload;
-  assign fetch_syn_idle = !read_valid_q && (count_q == '0);
+  assign fetch_syn_idle = !read_wait_q && !read_valid_q && (count_q == '0);
 
 endmodule
