@@ -1,9 +1,9 @@
 // Inbox: two spike buffers selected by flit parity, each a valid bitmap in flops and a payload RAM.
 // A flit to an axon that is already valid in its buffer is a collision, and we keep the larger
-// payload by a read-compare-write that holds the network interface for one cycle. Integrate walks
+// payload by a read-compare-write that holds the network interface for two cycles. Integrate walks
 // the previous step's bitmap a word at a time, clears each word as it is loaded and hands the set
 // axons to the synapse fetch in ascending order, once the buffer holds the flits the sequencer
-// asks for.
+// asks for. The payload RAMs take every access from registers, a cycle after it is chosen.
 
 module chw_inbox
   import chw_pkg::*;
@@ -66,6 +66,10 @@ module chw_inbox
   logic [BUFFERS-1:0][AXON_W-1:0] ram_addr;
   logic [BUFFERS-1:0][PAYLOAD_W-1:0] ram_write_data;
   logic [BUFFERS-1:0][PAYLOAD_W-1:0] ram_read_data;
+  logic [BUFFERS-1:0] ram_req_q;
+  logic [BUFFERS-1:0] ram_write_q;
+  logic [BUFFERS-1:0][AXON_W-1:0] ram_addr_q;
+  logic [BUFFERS-1:0][PAYLOAD_W-1:0] ram_write_data_q;
 
   // Walk state
   logic walk_wait_q;
@@ -75,10 +79,9 @@ module chw_inbox
   logic [WORD_INDEX_W-1:0] walk_word_q;
   logic walk_loaded_all_q;
   logic [WORD_BITS-1:0] walk_bits_q;
-  logic out_valid_q;
-  logic [AXON_W-1:0] out_axon_q;
 
   // Collision read-compare-write
+  logic collide_wait_q;
   logic collide_q;
   logic collide_parity_q;
   logic [AXON_W-1:0] collide_axon_q;
@@ -86,6 +89,8 @@ module chw_inbox
 
   // Management
   logic mgmt_take;
+  logic mgmt_wait_q;
+  logic mgmt_read_wait_q;
   logic mgmt_read_q;
   logic mgmt_buffer_q;
   logic mgmt_valid_bit_q;
@@ -112,8 +117,8 @@ module chw_inbox
     end
   end
 
-  assign inbox_mgmt_ready = live_q && !syn_inbox_phase && !inbox_syn_busy && !collide_q &&
-      !mgmt_inbox_clear;
+  assign inbox_mgmt_ready = live_q && !syn_inbox_phase && !inbox_syn_busy && !collide_wait_q &&
+      !collide_q && !mgmt_wait_q && !mgmt_inbox_clear;
   assign mgmt_take = mgmt_inbox_valid && inbox_mgmt_ready;
 
   assign arrive_parity = ni_core_spike.parity;
@@ -124,7 +129,8 @@ module chw_inbox
   // over, so an extra flit can never slip behind the walk. The other parity goes on meanwhile.
   assign needed_zero = seq_syn_needed == '0;
   assign walk_ready = walk_wait_q && (reached_q[walk_parity_q] || needed_zero);
-  assign core_ni_spike_ready = live_q && !collide_q && !mgmt_take && !mgmt_inbox_clear &&
+  assign core_ni_spike_ready = live_q && !collide_wait_q && !collide_q && !mgmt_take &&
+      !mgmt_inbox_clear &&
       !((walking_q || walk_ready) && (arrive_parity == walk_parity_q));
   assign arrive_take = ni_core_spike_valid && core_ni_spike_ready;
   assign arrive_collides = arrive_take && arrive_bit;
@@ -138,8 +144,30 @@ module chw_inbox
   logic walk_load;
   logic walk_finish;
 
-  assign walk_start = walk_ready && !collide_q;
-  assign issue_ok   = !out_valid_q || fetch_inbox_ready;
+  // Walk output queue
+  // A walked payload lands two cycles after its read, so the output is a queue of three that
+  // also counts the two reads in flight, which keeps one issue a cycle under a ready fetch.
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
+
+  logic issue_wait_q;
+  logic issue_land_q;
+  logic [AXON_W-1:0] issue_wait_axon_q;
+  logic [AXON_W-1:0] issue_land_axon_q;
+  logic [OUT_DEPTH-1:0][AXON_W-1:0] out_axon_q;
+  logic [OUT_DEPTH-1:0][PAYLOAD_W-1:0] out_payload_q;
+  logic [OUT_INDEX_W-1:0] out_head_q;
+  logic [OUT_INDEX_W-1:0] out_tail_q;
+  logic [OUT_COUNT_W-1:0] out_count_q;
+  logic out_pop;
+  logic [OUT_COUNT_W-1:0] out_in_flight;
+
+  assign out_pop = (out_count_q != '0) && fetch_inbox_ready;
+  assign out_in_flight = out_count_q + OUT_COUNT_W'(issue_wait_q) + OUT_COUNT_W'(issue_land_q);
+
+  assign walk_start = walk_ready && !collide_wait_q && !collide_q;
+  assign issue_ok   = (out_in_flight < OUT_COUNT_W'(OUT_DEPTH)) || out_pop;
 
   always_comb begin
     issue_bit = '0;
@@ -167,7 +195,8 @@ module chw_inbox
   assign walk_load = walking_q && (walk_bits_after == '0) && !walk_loaded_all_q &&
       !learn_inbox_stall;
   assign walk_finish = walking_q && walk_loaded_all_q && (walk_bits_q == '0) &&
-      (!out_valid_q || fetch_inbox_ready);
+      !issue_wait_q && !issue_land_q &&
+      ((out_count_q == '0) || ((out_count_q == OUT_COUNT_W'(1)) && fetch_inbox_ready));
 
   // Payload RAM requests
   always_comb begin
@@ -197,16 +226,38 @@ module chw_inbox
     end
   end
 
+  // Port stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_req_q   <= '0;
+      ram_write_q <= '0;
+    end else begin
+      ram_req_q   <= ram_req;
+      ram_write_q <= ram_req & ram_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (ram_req[b]) begin
+        ram_addr_q[b] <= ram_addr[b];
+      end
+      if (ram_req[b] && ram_write[b]) begin
+        ram_write_data_q[b] <= ram_write_data[b];
+      end
+    end
+  end
+
   for (genvar b = 0; b < BUFFERS; b++) begin : g_payload
     chw_ram_sp #(
         .DEPTH(AXONS),
         .WIDTH(PAYLOAD_W)
     ) u_payload_ram (
         .clk       (clk),
-        .req_en    (ram_req[b]),
-        .write_en  (ram_write[b]),
-        .addr      (ram_addr[b]),
-        .write_data(ram_write_data[b]),
+        .req_en    (ram_req_q[b]),
+        .write_en  (ram_write_q[b]),
+        .addr      (ram_addr_q[b]),
+        .write_data(ram_write_data_q[b]),
         .read_data (ram_read_data[b])
     );
   end
@@ -252,8 +303,8 @@ module chw_inbox
       if (arrive_take) begin
         accepted_q[arrive_parity] <= accepted_q[arrive_parity] + COUNT_W'(1);
       end
-      // A collision is counted from the collision stage, a cycle later, because the buffer's
-      // valid bit settles late. No walk starts while that stage is full.
+      // A collision is counted from the collision stage, two cycles later, because the buffer's
+      // valid bit settles late. No walk starts while a collision is under way.
       if (collide_q) begin
         collisions_q[collide_parity_q] <= collisions_q[collide_parity_q] + COUNT_W'(1);
       end
@@ -283,12 +334,14 @@ module chw_inbox
     end
   end
 
-  // Collision stage
+  // Collision stages, the read at the RAM and then the compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      collide_wait_q <= 1'b0;
       collide_q <= 1'b0;
     end else begin
-      collide_q <= arrive_collides;
+      collide_wait_q <= arrive_collides;
+      collide_q <= collide_wait_q;
     end
   end
 
@@ -336,22 +389,43 @@ module chw_inbox
     end
   end
 
-  // Walk output, the payload comes straight from the RAM and holds until the next read
+  // Walk output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_axon_q  <= '0;
-    end else if (issue_ok) begin
-      out_valid_q <= issue;
-      if (issue) begin
-        out_axon_q <= {walk_word_q, issue_bit};
+      issue_wait_q <= 1'b0;
+      issue_land_q <= 1'b0;
+      out_head_q   <= '0;
+      out_tail_q   <= '0;
+      out_count_q  <= '0;
+    end else begin
+      issue_wait_q <= issue;
+      issue_land_q <= issue_wait_q;
+      if (issue_land_q) begin
+        out_tail_q <= (out_tail_q == OUT_INDEX_W'(OUT_DEPTH - 1)) ? '0 : out_tail_q + 1'b1;
       end
+      if (out_pop) begin
+        out_head_q <= (out_head_q == OUT_INDEX_W'(OUT_DEPTH - 1)) ? '0 : out_head_q + 1'b1;
+      end
+      out_count_q <= out_count_q + OUT_COUNT_W'(issue_land_q) - OUT_COUNT_W'(out_pop);
     end
   end
 
-  assign inbox_fetch_valid = out_valid_q;
-  assign inbox_fetch_axon = out_axon_q;
-  assign inbox_fetch_payload = ram_read_data[walk_parity_q];
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      issue_wait_axon_q <= {walk_word_q, issue_bit};
+    end
+    if (issue_wait_q) begin
+      issue_land_axon_q <= issue_wait_axon_q;
+    end
+    if (issue_land_q) begin
+      out_axon_q[out_tail_q] <= issue_land_axon_q;
+      out_payload_q[out_tail_q] <= ram_read_data[walk_parity_q];
+    end
+  end
+
+  assign inbox_fetch_valid = out_count_q != '0;
+  assign inbox_fetch_axon = out_axon_q[out_head_q];
+  assign inbox_fetch_payload = out_payload_q[out_head_q];
   assign inbox_syn_busy = walk_wait_q || walking_q;
   assign inbox_syn_walk_done = walk_finish;
   assign inbox_learn_word_valid = walk_load;
@@ -362,12 +436,16 @@ module chw_inbox
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inbox_mgmt_rvalid <= 1'b0;
+      mgmt_wait_q <= 1'b0;
+      mgmt_read_wait_q <= 1'b0;
       mgmt_read_q <= 1'b0;
       mgmt_buffer_q <= 1'b0;
       mgmt_valid_bit_q <= 1'b0;
     end else begin
-      inbox_mgmt_rvalid <= mgmt_take;
-      mgmt_read_q <= mgmt_take && !mgmt_inbox_write;
+      mgmt_wait_q <= mgmt_take;
+      mgmt_read_wait_q <= mgmt_take && !mgmt_inbox_write;
+      inbox_mgmt_rvalid <= mgmt_wait_q;
+      mgmt_read_q <= mgmt_read_wait_q;
       if (mgmt_take) begin
         mgmt_buffer_q <= mgmt_inbox_addr[AXON_W];
         mgmt_valid_bit_q <= valid_q[mgmt_inbox_addr[AXON_W]]
