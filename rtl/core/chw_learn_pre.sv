@@ -2,7 +2,8 @@
 // a mod 16 of row a div 16. During integrate we take each 64-axon inbox word the walk loads and set
 // history[epoch_pos] of its set axons, a read-modify-write of each row that has one. During the
 // sweep we walk every axon for the synapse fetch, keep the old words of the last RING axons for the
-// entry pipeline, and write each row back as {history 0, start T(E-1)} from a trace chain.
+// entry pipeline, and write each row back as {history 0, start T(E-1)} from a trace chain. Every
+// access is registered before the RAM, so read data comes two cycles after the access is chosen.
 
 module chw_learn_pre
   import chw_pkg::*;
@@ -80,15 +81,40 @@ module chw_learn_pre
   assign ram_write_bits = ROW_W'(ram_write_data);
   assign ram_read_data  = trace_row_t'(ram_read_bits);
 
+  // Port stage
+  logic ram_req_q;
+  logic ram_write_q;
+  logic [ROW_ADDR_W-1:0] ram_addr_q;
+  logic [ROW_W-1:0] ram_write_bits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_req_q   <= 1'b0;
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_req_q   <= ram_req;
+      ram_write_q <= ram_req && ram_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_req) begin
+      ram_addr_q <= ram_addr;
+    end
+    if (ram_req && ram_write) begin
+      ram_write_bits_q <= ram_write_bits;
+    end
+  end
+
   chw_ram_sp #(
       .DEPTH(ROWS),
       .WIDTH(ROW_W)
   ) u_pre_ram (
       .clk       (clk),
-      .req_en    (ram_req),
-      .write_en  (ram_write),
-      .addr      (ram_addr),
-      .write_data(ram_write_bits),
+      .req_en    (ram_req_q),
+      .write_en  (ram_write_q),
+      .addr      (ram_addr_q),
+      .write_data(ram_write_bits_q),
       .read_data (ram_read_bits)
   );
 
@@ -113,7 +139,8 @@ module chw_learn_pre
 
   // History walk
   // One inbox word waits while the one before it is served, and the inbox holds its walk while
-  // both are taken. Each row with a set axon costs a read and a write.
+  // both are taken. Each row with a set axon costs a read and a write. A second row can be read
+  // while the first is at the RAM, so the reads and writes of two rows go in pairs.
   logic word_valid_q;
   logic [INBOX_INDEX_W-1:0] word_index_q;
   logic [INBOX_WORD_W-1:0] word_bits_q;
@@ -123,7 +150,10 @@ module chw_learn_pre
   logic [SUBROWS-1:0] subrow_left;
   logic [SUBROW_W-1:0] subrow;
   logic history_read;
+  logic history_wait_q;
   logic history_write_q;
+  logic [ROW_ADDR_W-1:0] history_wait_row_q;
+  logic [ROW_WORDS-1:0] history_wait_mask_q;
   logic [ROW_ADDR_W-1:0] history_row_q;
   logic [ROW_WORDS-1:0] history_mask_q;
   logic word_finish;
@@ -146,15 +176,17 @@ module chw_learn_pre
 
   assign word_in = inbox_learn_word_valid && (inbox_learn_word_bits != '0);
   assign learn_inbox_stall = next_valid_q;
-  assign pre_walk_busy = word_valid_q || next_valid_q;
+  assign pre_walk_busy = word_valid_q || next_valid_q || history_wait_q || history_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_q <= 1'b0;
       next_valid_q <= 1'b0;
+      history_wait_q <= 1'b0;
       history_write_q <= 1'b0;
     end else begin
-      history_write_q <= history_read;
+      history_wait_q <= history_read;
+      history_write_q <= history_wait_q;
       if (word_finish) begin
         word_valid_q <= next_valid_q || word_in;
         next_valid_q <= next_valid_q && word_in;
@@ -183,8 +215,12 @@ module chw_learn_pre
       next_bits_q  <= inbox_learn_word_bits;
     end
     if (history_read) begin
-      history_row_q  <= {word_index_q, subrow};
-      history_mask_q <= word_bits_q[ROW_WORDS*subrow+:ROW_WORDS];
+      history_wait_row_q  <= {word_index_q, subrow};
+      history_wait_mask_q <= word_bits_q[ROW_WORDS*subrow+:ROW_WORDS];
+    end
+    if (history_wait_q) begin
+      history_row_q  <= history_wait_row_q;
+      history_mask_q <= history_wait_mask_q;
     end
   end
 
@@ -206,6 +242,7 @@ module chw_learn_pre
   logic sweeping_q;
   logic [AXON_W:0] walk_axon_q;
   logic walk_row_valid_q;
+  logic walk_row_wait_q;
   logic walk_row_read_q;
   trace_row_t walk_row_q;
   logic walk_next_valid_q;
@@ -238,6 +275,7 @@ module chw_learn_pre
       sweeping_q <= 1'b0;
       walk_axon_q <= '0;
       walk_row_valid_q <= 1'b0;
+      walk_row_wait_q <= 1'b0;
       walk_row_read_q <= 1'b0;
       walk_next_valid_q <= 1'b0;
       walk_read_row_q <= '0;
@@ -245,7 +283,8 @@ module chw_learn_pre
       out_axon_q <= '0;
       consumed_q <= '0;
     end else begin
-      walk_row_read_q <= walk_row_read;
+      walk_row_wait_q <= walk_row_read;
+      walk_row_read_q <= walk_row_wait_q;
       if (sweep_pre_start) begin
         sweeping_q <= 1'b1;
         walk_axon_q <= '0;
@@ -376,26 +415,32 @@ module chw_learn_pre
 
   // Management, served between phases only
   logic mgmt_take;
+  logic mgmt_read_wait_q;
   logic mgmt_read_q;
+  logic mgmt_merge_wait_q;
   logic mgmt_merge_q;
   logic [WORD_SEL_W-1:0] mgmt_word_q;
   logic [ROW_ADDR_W-1:0] mgmt_row_q;
   logic [TRACE_WORD_W-1:0] mgmt_wdata_q;
   trace_row_t mgmt_row;
 
-  assign pre_mgmt_ready = !init_q && !sweeping_q && !pre_walk_busy && !history_write_q &&
-      !mgmt_read_q && !mgmt_merge_q;
+  assign pre_mgmt_ready = !init_q && !sweeping_q && !pre_walk_busy && !mgmt_read_wait_q &&
+      !mgmt_read_q && !mgmt_merge_wait_q && !mgmt_merge_q;
   assign mgmt_take = mgmt_pre_valid && pre_mgmt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mgmt_read_wait_q <= 1'b0;
       mgmt_read_q <= 1'b0;
+      mgmt_merge_wait_q <= 1'b0;
       mgmt_merge_q <= 1'b0;
       pre_mgmt_rvalid <= 1'b0;
     end else begin
-      mgmt_read_q <= mgmt_take && !mgmt_pre_write;
-      mgmt_merge_q <= mgmt_take && mgmt_pre_write;
-      pre_mgmt_rvalid <= (mgmt_take && !mgmt_pre_write) || mgmt_merge_q;
+      mgmt_read_wait_q <= mgmt_take && !mgmt_pre_write;
+      mgmt_read_q <= mgmt_read_wait_q;
+      mgmt_merge_wait_q <= mgmt_take && mgmt_pre_write;
+      mgmt_merge_q <= mgmt_merge_wait_q;
+      pre_mgmt_rvalid <= mgmt_read_wait_q || mgmt_merge_q;
     end
   end
 
@@ -418,7 +463,7 @@ module chw_learn_pre
   // The sweep's write-back comes first, because its chain cannot wait. The walk and management
   // never meet a sweep, and management waits for the history walk.
   assign walk_row_read = sweeping_q && !walk_read_row_q[ROW_ADDR_W] && !walk_next_valid_q &&
-      !walk_row_read_q && !back_write;
+      !walk_row_wait_q && !walk_row_read_q && !back_write;
 
   always_comb begin
     ram_req = 1'b0;
