@@ -127,6 +127,7 @@ module chw_syn_rows
   logic lead_hit;
   logic lead_head_hit;
   logic lead_take;
+  logic tail_read;
 
   assign prefetch_wants = syn_rows_active && (count_q < ROW_COUNT_W'(ROW_SLOTS));
   // No port takes a transfer until the first cycle after reset
@@ -191,6 +192,11 @@ module chw_syn_rows
       (lead_match || !unpack_rows_jump_wanted);
   assign lead_read = lead_wants && !mgmt_take && !cache_take && !jump_read && !prefetch;
 
+  // A restart onto a full lead finds the port free, so it reads the row after the lead rows,
+  // which lands in the buffer as its third row.
+  assign tail_read = lead_take && (lead_count_q == LEAD_COUNT_W'(LEAD_SLOTS)) && !mgmt_take &&
+      !rmw_busy && !cache_take && !jump_read;
+
   always_comb begin
     merged_row = sram_read_data;
     merged_row[mgmt_word_q*SYN_WORD_W+:SYN_WORD_W] = mgmt_wdata_q;
@@ -221,6 +227,9 @@ module chw_syn_rows
     end else if (lead_read) begin
       sram_req  = 1'b1;
       sram_addr = lead_read_row;
+    end else if (tail_read) begin
+      sram_req  = 1'b1;
+      sram_addr = lead_row_q + SYN_ROW_ADDR_W'(LEAD_SLOTS);
     end
   end
 
@@ -266,7 +275,7 @@ module chw_syn_rows
       count_q <= '0;
     end else if (lead_take) begin
       head_q  <= unpack_rows_head;
-      count_q <= ROW_COUNT_W'(lead_count_q) + ROW_COUNT_W'(lead_read);
+      count_q <= ROW_COUNT_W'(lead_count_q) + ROW_COUNT_W'(lead_read) + ROW_COUNT_W'(tail_read);
     end else if (unpack_rows_jump) begin
       head_q  <= unpack_rows_head;
       count_q <= ROW_COUNT_W'(jump_landing);
@@ -284,7 +293,7 @@ module chw_syn_rows
   // lead row in the port stage when the lead is taken lands in the buffer instead.
   logic fill_dropped;
 
-  assign fill = prefetch || jump_landing || lead_read;
+  assign fill = prefetch || jump_landing || lead_read || tail_read;
   assign fill_dropped = !fill_lead_q && (unpack_rows_jump || syn_rows_restart);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,6 +316,9 @@ module chw_syn_rows
     end else if (lead_read) begin
       fill_slot_q <= lead_read_row[SLOT_SEL_W-1:0];
       fill_row_q  <= lead_read_row;
+    end else if (tail_read) begin
+      fill_slot_q <= SLOT_SEL_W'(lead_row_q) + SLOT_SEL_W'(LEAD_SLOTS);
+      fill_row_q  <= lead_row_q + SYN_ROW_ADDR_W'(LEAD_SLOTS);
     end
     if (fill) begin
       fill_lead_q <= lead_read && !lead_take;
@@ -438,8 +450,8 @@ module chw_syn_rows
   end
 
   assign rows_unpack_lead_count = lead_on ? lead_ready : '0;
-  assign rows_unpack_lead_copy = copy_q;
-  assign rows_unpack_lead_data = lead_data_q;
+  assign rows_unpack_lead_copy  = copy_q;
+  assign rows_unpack_lead_data  = lead_data_q;
 
   // Rows in their slots by the next cycle, for the window stage, and rows in their slots now, for
   // the unpacker's descriptor look-ahead. The row in the port stage is the last one counted, and
