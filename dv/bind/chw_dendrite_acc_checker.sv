@@ -122,7 +122,8 @@ module chw_dendrite_acc_checker
   else $error("lane read during integrate");
 
   a_lane_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) lanes_acc_read_valid |-> ##3 acc_lanes_read_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lanes_acc_read_valid |-> ##3 acc_lanes_read_valid)
   else $error("lane read not answered three cycles later");
 
   a_lane_spurious :
@@ -150,7 +151,8 @@ module chw_dendrite_acc_checker
   else $error("management request withdrawn before it was accepted");
 
   a_mgmt_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_acc_valid && acc_mgmt_ready) |-> ##3 acc_mgmt_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mgmt_acc_valid && acc_mgmt_ready) |-> ##3 acc_mgmt_rvalid)
   else $error("management access not answered");
 
   a_mgmt_spurious :

@@ -24,8 +24,8 @@ module chw_learn_rows_checker
 );
 
   // A row held by both the cache and the buffer reads the same in both, except in the cycle its
-  // change is copied and while a row of its slot is in the SRAM's port stage or lands. The rows are compared with ===, because a word the
-  // test never wrote is unknown in both copies.
+  // change is copied and while a row of its slot is in the SRAM's port stage or lands. The rows
+  // are compared with ===, because a word the test never wrote is unknown in both copies.
   for (genvar s = 0; s < ROW_SLOTS; s++) begin : g_slot
     logic buffered;
 

@@ -118,7 +118,8 @@ module chw_neuron_lanes_checker
   cover property (@(posedge clk) disable iff (!rst_n) mgmt_payload_valid && !payload_mgmt_ready);
 
   a_state_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) (mgmt_state_valid && state_mgmt_ready) |-> ##3 state_mgmt_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mgmt_state_valid && state_mgmt_ready) |-> ##3 state_mgmt_rvalid)
   else $error("state access not answered");
 
   a_state_spurious :

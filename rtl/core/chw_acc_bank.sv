@@ -161,9 +161,9 @@ module chw_acc_bank
 
   always_ff @(posedge clk) begin
     if (op_valid_s0) begin
-      op_kind_s1 <= op_kind_s0;
-      op_addr_s1 <= op_addr_s0;
-      op_lane_s1 <= op_lane_s0;
+      op_kind_s1  <= op_kind_s0;
+      op_addr_s1  <= op_addr_s0;
+      op_lane_s1  <= op_lane_s0;
       op_value_s1 <= op_value_s0;
       op_wdata_s1 <= word_bank_wdata;
     end

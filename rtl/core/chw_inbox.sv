@@ -167,7 +167,7 @@ module chw_inbox
   assign out_in_flight = out_count_q + OUT_COUNT_W'(issue_wait_q) + OUT_COUNT_W'(issue_land_q);
 
   assign walk_start = walk_ready && !collide_wait_q && !collide_q;
-  assign issue_ok   = (out_in_flight < OUT_COUNT_W'(OUT_DEPTH)) || out_pop;
+  assign issue_ok = (out_in_flight < OUT_COUNT_W'(OUT_DEPTH)) || out_pop;
 
   always_comb begin
     issue_bit = '0;

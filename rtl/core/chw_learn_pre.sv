@@ -185,7 +185,7 @@ module chw_learn_pre
       history_wait_q <= 1'b0;
       history_write_q <= 1'b0;
     end else begin
-      history_wait_q <= history_read;
+      history_wait_q  <= history_read;
       history_write_q <= history_wait_q;
       if (word_finish) begin
         word_valid_q <= next_valid_q || word_in;

@@ -180,7 +180,7 @@ module chw_neuron_lanes
   logic [LANE_W-1:0] state_lane;
   logic [LANE_NEURON_W-1:0] state_index;
 
-  assign state_lane = mgmt_state_addr[LANE_W-1:0];
+  assign state_lane  = mgmt_state_addr[LANE_W-1:0];
   assign state_index = mgmt_state_addr[$clog2(WIN_STATE_WORDS)-1:LANE_W];
   // State read stage, one copy of the address for each pair of lanes
   localparam int unsigned STATE_COPIES = LANES / 2;
@@ -188,7 +188,7 @@ module chw_neuron_lanes
   logic [STATE_COPIES-1:0] state_read_en_q;
   logic [STATE_COPIES-1:0][LANE_NEURON_W-1:0] state_read_addr_q;
 
-  assign state_read_en = issue_valid || (state_accept && !mgmt_state_write);
+  assign state_read_en   = issue_valid || (state_accept && !mgmt_state_write);
   assign state_read_addr = issue_valid ? issue_index : state_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -449,7 +449,9 @@ module chw_neuron_lanes
 
   // Upper bits of a payload word and of the step are not kept
   logic unused_bits;
-  assign unused_bits = ^{mgmt_payload_wdata[MGMT_DATA_W-1:PAYLOAD_W], seq_lane_step[STEP_W-1:SLOT_W]};
+  assign unused_bits = ^{
+    mgmt_payload_wdata[MGMT_DATA_W-1:PAYLOAD_W], seq_lane_step[STEP_W-1:SLOT_W]
+  };
 
   assign payload_mgmt_ready = outputs_quiet && !payload_pending_q && !payload_landing_q &&
       !payload_mgmt_rvalid;

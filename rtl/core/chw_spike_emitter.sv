@@ -1,8 +1,9 @@
 // Spike emitter: turns every fired neuron of the step into one flit per target.
 // Fired rows from the lanes set bits in a pending map. Each cycle the lowest pending neuron of
 // every lane is a candidate and a rotating-priority arbiter picks one lane, whose neuron then
-// has its target row and payload read, through registered ports, two cycles later. Rows wait in a small buffer and leave one flit a cycle
-// through a two-entry output buffer that holds under backpressure.
+// has its target row and payload read, through registered ports, two cycles later. Rows wait in
+// a small buffer and leave one flit a cycle through a two-entry output buffer that holds under
+// backpressure.
 
 module chw_spike_emitter
   import chw_pkg::*;

@@ -83,8 +83,8 @@ module chw_syn_fetch
   logic push;
 
   // Room counts the reads in flight, so a taken spike always finds a slot
-  assign room = (LIST_COUNT_W'(count_q) + LIST_COUNT_W'(read_wait_q) + LIST_COUNT_W'(read_valid_q)) <
-      LIST_COUNT_W'(LIST_DEPTH);
+  assign room = (LIST_COUNT_W'(count_q) + LIST_COUNT_W'(read_wait_q) +
+                 LIST_COUNT_W'(read_valid_q)) < LIST_COUNT_W'(LIST_DEPTH);
   assign fetch_wants = inbox_fetch_valid && room;
   // No port takes a transfer until the first cycle after reset
   logic live_q;
