@@ -504,7 +504,7 @@ reason. None changes what the block does at its ports.
        ``chw_host_axi``
      - They are the two ends of one bus, as they are without interfaces.
    * - Lines over 100 columns
-     - 45 lines in 17 files, most in ``chw_hs_cross`` (9), ``chw_async_fifo``
+     - 41 lines in 15 files, most in ``chw_hs_cross`` (9), ``chw_async_fifo``
        (8), ``chw_core_seq`` and ``chw_ram_1r1w`` (4 each), found after the
        RTL was frozen.
    * - Checks removed rather than rewritten
@@ -515,6 +515,18 @@ reason. None changes what the block does at its ports.
        and the tile agent checker no longer checks its tracking queue, which
        cannot fill because its depth is the host's tag count. Each rewritten
        check was shown to fire on a one-line fault in a copy of the RTL.
+   * - The lanes' state read address is written as four copies, one for
+       each pair of lanes, and synthesis merges them into one register
+     - The copies have the same input and enable. The merged register loads
+       the eight state macros' read address pins, which still meet the core
+       clock by more than 1.7 ns, so the copies were left as they are rather
+       than kept apart with a synthesis attribute.
+   * - The inbox's walk output queue has three entries behind a two-bit
+       index
+     - Synthesis warns that a read of the queue could pass its end, which
+       the pointers, wrapping at 2, never do. A fourth entry would silence
+       the warning and change nothing else. It was found in the last
+       synthesis run of the memory port work and left.
    * - ``MGMT_ERR_ABORT`` is never sent
      - The specification reserves the code (Formats, Management response),
        and the package says so.

@@ -1028,8 +1028,8 @@ delivery (the flits arrive at one per cycle before integrate starts).
 =================================================  =========  ======================================
 Figure                                             Target     Measured, events per core cycle
 =================================================  =========  ======================================
-synapse events over the integrate phase            >= 3.2     3.806 (Verilator), 3.776 (simulator)
-synapse events from release to release             none       2.867 (Verilator), 2.850 (simulator)
+synapse events over the integrate phase            >= 3.2     3.806 (Verilator), 3.775 (simulator)
+synapse events from release to release             none       2.867 (Verilator), 2.849 (simulator)
 =================================================  =========  ======================================
 
 Sparse spiking makes most lists start away from the one before, and there the
@@ -1044,8 +1044,8 @@ it is the same in either simulator.
 =================================================  =========  ======================================
 Figure                                             Target     Measured, events per core cycle
 =================================================  =========  ======================================
-integrate phase, every eighth axon spiking         none       2.865 (Verilator), 2.987 (simulator)
-integrate phase at the top, core (1,1)             >= 3.2     3.262 (Verilator), 3.262 (simulator)
+integrate phase, every eighth axon spiking         none       2.791 (Verilator), 2.958 (simulator)
+integrate phase at the top, core (1,1)             >= 3.2     3.209 (Verilator), 3.209 (simulator)
 =================================================  =========  ======================================
 
 Dendritic accumulators
@@ -1069,7 +1069,7 @@ Neuron lanes
 Eight lanes update the 1,024 neurons, lane i taking the neurons with
 ``n mod 8 = i`` one per cycle from its own 128 x 64-bit state bank. The sixteen
 profiles are shared by the lanes. Update of all 1,024 neurons takes at most 140
-core cycles from the start of the phase to its end. It takes 135 in both
+core cycles from the start of the phase to its end. It takes 136 in both
 simulators and in both builds, measured by ``make test``, tests
 ``neuron_lanes`` and ``neuron_lanes_learning``.
 
@@ -1177,6 +1177,58 @@ without a pick, so the bound counts picks rather than cycles.
 
 When the NI's mesh side is in reset, the emitter drops the flits it still has
 for the step (they are never counted as sent).
+
+Memory ports
+------------
+
+Every SRAM and register-file macro of the core takes its address, enable and
+write data from flops. A unit chooses an access in one cycle, holds it in a
+port register in the next while the macro reads or writes, and has the read
+data in the cycle after that, two cycles after the choice. The macros' pins
+then see no logic but the wrapper's bank decode. We pay the cycle because
+synthesis does not buffer nets, and a select that fanned out to the sixteen
+synapse macros through a small gate set the core's slack.
+
+Each unit allows for the port register as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Memory
+     - Effect of the port register
+   * - Synapse memory
+     - A row lands two cycles after its read. The row buffer counts a row from
+       its read, so the unpacker never asks for it again, but plans only on
+       rows that have left the port register, so a restart outside the
+       buffer, or onto a lead row still being read, plans two cycles after
+       that row's read. A restart onto two lead rows reads the row after them
+       in the same cycle. A management word write leaves the port idle for one cycle
+       between its read and its write, so no later read can pass the write.
+   * - Input axon table
+     - The list queue counts both reads in flight.
+   * - Output axon table
+     - The emitter's row buffer counts both reads in flight.
+   * - Accumulators
+     - Each bank runs four stages: pick, read, add and write back. A read
+       still forwards the two writes ahead of it, and a lane has its slot
+       value three cycles after its read.
+   * - Neuron state
+     - A lane starts a neuron two cycles after the issue, when its state
+       word arrives, takes the slot value a cycle later, and has the new
+       state eight cycles after the issue.
+   * - Inbox payloads
+     - A collision holds the NI for two cycles. The walk hands out its
+       payloads from a queue of three entries that also counts the two reads
+       in flight.
+   * - Fired payloads
+     - The emitter has a neuron's payload together with its targets, two
+       cycles after the pick.
+   * - Pre traces
+     - The history walk reads a second row while the first is at the macro,
+       so two rows still take four port cycles.
+   * - Post traces
+     - Not a macro. A bank of 128 x 16 bits is built from flops.
 
 Core sequencer
 --------------
@@ -1500,12 +1552,11 @@ and with no synapse at all by test ``learn_sweep_empty``:
 =============================================  ==========  ===========================================
 Figure                                         Target      Measured
 =============================================  ==========  ===========================================
-entries per core cycle over a full sweep       >= 1.0      3.498 (Verilator), 3.505 (simulator)
-sweep of a full synapse memory, core cycles    none        13,582 (simulator)
-sweep with no synapse, core cycles             none        4,365 (both)
+entries per core cycle over a full sweep       >= 1.0      3.258 (Verilator), 3.263 (simulator)
+sweep of a full synapse memory, core cycles    none        14,587 (simulator)
+sweep with no synapse, core cycles             none        4,493 (both)
 =============================================  ==========  ===========================================
 
-In the simulator's full run B = 11,900, C = 1,431 and W = 0.
 
 Host interface
 ==============
