@@ -190,18 +190,18 @@ module chw_spike_emitter_checker
 
   a_mgmt_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (mgmt_axon_out_valid && axon_out_mgmt_ready) |-> ##2 axon_out_mgmt_rvalid)
+    (mgmt_axon_out_valid && axon_out_mgmt_ready) |-> ##3 axon_out_mgmt_rvalid)
   else $error("axon table access not answered");
 
   a_mgmt_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) axon_out_mgmt_rvalid |-> $past(
-      mgmt_axon_out_valid && axon_out_mgmt_ready, 2
+      mgmt_axon_out_valid && axon_out_mgmt_ready, 3
   ))
   else $error("axon table response without an access");
 
   a_mgmt_write_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (axon_out_mgmt_rvalid && $past(mgmt_axon_out_write, 2)) |-> (axon_out_mgmt_rdata == '0))
+    (axon_out_mgmt_rvalid && $past(mgmt_axon_out_write, 3)) |-> (axon_out_mgmt_rdata == '0))
   else $error("axon table write answered with data %h", axon_out_mgmt_rdata);
 
 endmodule
