@@ -1,9 +1,9 @@
-// Dual-clock FIFO with Gray-coded pointers and a flush handshake that keeps both sides consistent across a
-// reset of either one. A side in reset raises a flush request, the other side stops, clears its own pointer
-// and acknowledges, and the sides run again when neither sees a request or an acknowledgement, so after any
-// reset both restart empty. The request counts three steps that the acknowledgement echoes, and a side
-// drops it on the echo of the last step, one step more than the answers to an earlier attempt that can
-// still reach it.
+// Dual-clock FIFO with Gray-coded pointers and a flush handshake that keeps both sides consistent
+// across a reset of either one. A side in reset raises a flush request, the other side stops,
+// clears its own pointer and acknowledges, and the sides run again when neither sees a request or
+// an acknowledgement, so after any reset both restart empty. The request counts three steps that
+// the acknowledgement echoes, and a side drops it on the echo of the last step, one step more than
+// the answers to an earlier attempt that can still reach it.
 
 module chw_async_fifo #(
     parameter int unsigned WIDTH = 8,
@@ -102,9 +102,10 @@ module chw_async_fifo #(
   assign wr_in_reset = wr_stopped;
 
   // At most two answers of the read side to words sent before our reset can still be seen after it,
-  // in order and ahead of any answer to a later word. Each step needs a different answer that echoes
-  // it, so the third step is matched only by an answer to a word sent since the reset. The reset
-  // value of the synchronizer reads as neither request nor acknowledgement, which only makes us wait.
+  // in order and ahead of any answer to a later word. Each step needs a different answer that
+  // echoes it, so the third step is matched only by an answer to a word sent since the reset. The
+  // reset value of the synchronizer reads as neither request nor acknowledgement, which only makes
+  // us wait.
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
       wr_rd_flush_q <= '{req: 1'b1, id: FIRST_STEP, ack: 1'b0, ack_id: FIRST_STEP};
@@ -129,8 +130,9 @@ module chw_async_fifo #(
     end
   end
 
-  // Pointers follow the handshake rather than the local reset. An asynchronous clear would change several
-  // Gray bits at once under the read side's synchronizer while the read side may still be running.
+  // Pointers follow the handshake rather than the local reset. An asynchronous clear would change
+  // several Gray bits at once under the read side's synchronizer while the read side may still be
+  // running.
   always_ff @(posedge wr_clk) begin
     if (wr_pointer_clear) begin
       wr_pointer_q <= '0;

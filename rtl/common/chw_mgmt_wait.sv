@@ -1,4 +1,5 @@
-// Management wait: counts the cycles a management request has waited for a shared port, up to WAIT_MAX.
+// Management wait: counts the cycles a management request has waited for a shared port, up to
+// WAIT_MAX.
 
 module chw_mgmt_wait #(
     parameter int unsigned WAIT_MAX = 8

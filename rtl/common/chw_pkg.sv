@@ -566,7 +566,8 @@ package chw_pkg;
     return value[ACC_W-1:0];
   endfunction
 
-  // One step of a trace: decay by (256 - decay) / 256, truncated, then bump on a spike, saturating at 255
+  // One step of a trace: decay by (256 - decay) / 256, truncated, then bump on a spike, saturating
+  // at 255
   function automatic logic [TRACE_W-1:0] trace_decay(input logic [TRACE_W-1:0] trace,
                                                      input logic [TRACE_W-1:0] decay);
     logic [2*TRACE_W-1:0] product;
@@ -576,7 +577,8 @@ package chw_pkg;
 
   function automatic logic [TRACE_W-1:0] trace_step(input logic [TRACE_W-1:0] trace,
                                                     input logic [TRACE_W-1:0] decay,
-                                                    input logic [TRACE_W-1:0] bump, input logic spiked);
+                                                    input logic [TRACE_W-1:0] bump,
+                                                    input logic spiked);
     logic [TRACE_W:0] sum;
     sum = {1'b0, trace_decay(trace, decay)} + (spiked ? {1'b0, bump} : '0);
     return sum[TRACE_W] ? {TRACE_W{1'b1}} : sum[TRACE_W-1:0];
@@ -607,7 +609,8 @@ package chw_pkg;
   endfunction
 
   // Unicast route helpers
-  function automatic chw_route_t unicast_route(input logic [COORD_W-1:0] x, input logic [COORD_W-1:0] y,
+  function automatic chw_route_t unicast_route(input logic [COORD_W-1:0] x,
+                                               input logic [COORD_W-1:0] y,
                                                input logic host);
     chw_dest_t dest;
     dest = '{spare: 1'b0, host: host, y: y, x: x};

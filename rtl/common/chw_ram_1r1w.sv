@@ -1,7 +1,8 @@
-// One-read, one-write RAM on a single clock, built from flops up to 4,096 bits and from fakeregfile_128x64
-// macros above that. Narrow words are packed several to a 64-bit macro row and written through the macro's
-// bit mask, using the fewest lanes that reach the smallest macro count (a 2,048 x 16 bank is four words a
-// row in four macros). Registered bank and lane selects steer the read data, which holds until the next read.
+// One-read, one-write RAM on a single clock, built from flops up to 4,096 bits and from
+// fakeregfile_128x64 macros above that. Narrow words are packed several to a 64-bit macro row and
+// written through the macro's bit mask, using the fewest lanes that reach the smallest macro count
+// (a 2,048 x 16 bank is four words a row in four macros). Registered bank and lane selects steer
+// the read data, which holds until the next read.
 
 module chw_ram_1r1w #(
     parameter int unsigned DEPTH = 128,

@@ -1,6 +1,6 @@
-// Single-port RAM, built from flops up to 4,096 bits and from ASAP7 macros above that.
-// The macro is picked at elaboration as the one whose tiling of DEPTH x WIDTH takes the least area (fewer
-// macros on a tie), then tiled in width slices and depth banks. Only the addressed bank is enabled, and a
+// Single-port RAM, built from flops up to 4,096 bits and from ASAP7 macros above that. The macro is
+// picked at elaboration as the one whose tiling of DEPTH x WIDTH takes the least area (fewer macros
+// on a tie), then tiled in width slices and depth banks. Only the addressed bank is enabled, and a
 // registered bank select steers the read data, which holds until the next read.
 
 module chw_ram_sp #(

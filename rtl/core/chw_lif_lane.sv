@@ -1,8 +1,8 @@
-// One current-based LIF lane, taking a neuron a cycle and returning its next state six cycles later.
-// The two decay products are built from three partial products each and kept at full width,
-// then truncated toward zero, so the 24 x 13 multiply spans two stages at the core clock.
-// The order of refractory hold, integration, saturation, fire and reset is fixed: current
-// always decays and integrates, voltage is held while refractory.
+// One current-based LIF lane, taking a neuron a cycle and returning its next state six cycles
+// later. The two decay products are built from three partial products each and kept at full width,
+// then truncated toward zero, so the 24 x 13 multiply spans two stages at the core clock. The order
+// of refractory hold, integration, saturation, fire and reset is fixed: current always decays and
+// integrates, voltage is held while refractory.
 
 module chw_lif_lane
   import chw_pkg::*;

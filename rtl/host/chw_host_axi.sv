@@ -122,7 +122,8 @@ module chw_host_axi
     tile_y = addr[TILE_WINDOW_W+COORD_W+:COORD_W];
 
     // AXI allows WRAP bursts of 2, 4, 8 and 16 beats only
-    bad_wrap = (burst == BURST_WRAP) && !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
+    bad_wrap = (burst == BURST_WRAP) &&
+        !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
     if ((burst == BURST_RESERVED) || (size > SIZE_MAX) || bad_wrap) begin
       return BEAT_ERROR;
     end else if (addr < GLOBAL_SIZE) begin

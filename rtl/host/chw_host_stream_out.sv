@@ -213,7 +213,11 @@ module chw_host_stream_out
   chw_out_eos_beat_t   eos_beat;
 
   assign spike_beat = '{kind: BEAT_SPIKE, spare: '0, axon: spike.axon, payload: spike.payload};
-  assign eos_beat   = '{kind: BEAT_END_OF_STEP, count: eos_head.count[EOS_COUNT_W-1:0], step: eos_head_step};
+  assign eos_beat   = '{
+          kind: BEAT_END_OF_STEP,
+          count: eos_head.count[EOS_COUNT_W-1:0],
+          step: eos_head_step
+      };
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin

@@ -1,5 +1,6 @@
-// Behavioural model of the ASAP7 fakeregfile_128x64 register file (one read and one write port), for simulation and lint only.
-// A read of the row being written in the same cycle returns the old contents, and the read data holds while ren_in is low.
+// Behavioural model of the ASAP7 fakeregfile_128x64 register file (one read and one write port),
+// for simulation and lint only. A read of the row being written in the same cycle returns the old
+// contents, and the read data holds while ren_in is low.
 
 module fakeregfile_128x64 (
     input  logic        rclk,

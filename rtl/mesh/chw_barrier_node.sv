@@ -127,9 +127,10 @@ module chw_barrier_node
   // counts as done while disabled never has a second release queued behind the first. A drained
   // flit that the NI has not yet counted does too, so the expected count latched with a done
   // flag is final even for a participant that has just gone into reset.
-  assign tile_done = !release_valid_q && !ni_node_drain_pending && (ni_node_part_in_reset || !enable_q ||
-      (record_valid_q && (record_q.step == step_q) && record_q.done &&
-       (ni_node_drained == record_q.sent)));
+  assign tile_done = !release_valid_q && !ni_node_drain_pending &&
+      (ni_node_part_in_reset || !enable_q ||
+       (record_valid_q && (record_q.step == step_q) && record_q.done &&
+        (ni_node_drained == record_q.sent)));
 
   // Step, parity and core enable
   assign enable_next = ni_node_enable && !ni_node_part_in_reset;
