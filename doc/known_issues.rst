@@ -581,46 +581,16 @@ the emitter, and run alone (verification plan, Mutants). Row m54 does not
 elaborate and left the table. Row m51 survived every test that its drawn row
 named, because the synapse engine's weight stage, the only caller of
 ``sat_acc``, never goes below -32,704, and it is now caught by
-``pkg_functions``, which checks the package's functions on their own. One row
-survives every test, is not proved equivalent and is not waived:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Row
-     - Reason
-   * - m56 (spike_emitter)
-     - The fault sets the output axon table's read data to all ones after a
-       write. The management engine answers every write with data 0 and takes
-       a unit's read data only for a read or the read half of a
-       read-modify-write, so we expect no change at the core's ports, but the
-       emitter's own port does change, and the specification gives no value
-       for it after a write. ``make mutant-equiv-m56`` runs eqy on
-       ``chw_mgmt_emitter_equiv``, a harness that joins the emitter and the
-       management engine as the core does, with every other unit's port
-       free and the SRAM macros as black boxes. The target fails. eqy proved
-       4,414 of the 4,417 partitions on two jobs. The partitions of the engine's
-       byte-merge register (``merged_q``) and response register (``rsp_q``)
-       were left unknown by the ``sat`` strategy at depth 10 and failed the
-       base case of the ``sby`` strategy at step 2, and the partition of the
-       emitter's pending map had no answer from the ``sat`` strategy after
-       about 28 minutes, at its first induction step, when the target's
-       limit of 1,800 s stopped the run. eqy cuts the design at every register
-       matched in both designs, so the emitter's read flag and the engine's
-       state are free inputs of the two failing partitions. In the trace of
-       ``merged_q`` the emitter answers a write, and in the next cycle the
-       engine waits in the read half of a read-modify-write of the table.
-       The engine issues that half as a read, so we expect the trace never
-       to occur in the core, but this was read from the RTL, not proved. A
-       proof needs an invariant that ties the emitter's read flag to the
-       engine's state, which the partitions cannot hold. eqy on
-       the whole core did not finish partitioning within 17 minutes and was
-       stopped. The emitter is in ``MUTANT_UNITS``, so
-       ``make mutants`` fails on this row.
-
-The waiver list allows two and holds one (m09). The emitter has three caught
-rows without m56 (m05, m55 and m57).
+``pkg_functions``, which checks the package's functions on their own. Row
+m56 sets the output axon table's answer data to all ones after a management
+write. The management engine answers every write with data 0, so the fault
+does not reach the core's ports. The specification now states that every unit
+answers a write with zero data (Management engine), and the emitter's checker
+holds its port to that rule (``a_mgmt_write_answer``), which catches m56 in
+``neuron_lanes``. The rule is checked at the emitter's port alone. An eqy run
+that tried to prove m56 equivalent at the engine's ports before that check
+existed did not decide it and is not kept. The waiver list allows two and
+holds one (m09).
 
 The draw takes one statement a line, so statements written over several lines
 (the emitter's ``head_spike`` fields, for example) are never drawn. The

@@ -1560,8 +1560,8 @@ package is a unit of its own, and each was drawn with seed 12 from its own file
 ``chw_rr_arbiter``, four in ``chw_pkg`` and two in the emitter. The five
 shared modules hold control lines alone, and the emitter's one datapath line
 that an operator applies to is its management read data, so eight rows are
-control and three datapath. Row m56 was not caught, so row m57 was drawn from
-the emitter alone, again with seed 12, to give the emitter three caught rows.
+control and three datapath. Row m56 was not caught by its tests at first, so
+row m57 was drawn from the emitter alone, again with seed 12.
 
 No drawn test reached the negative rail of ``sat_acc`` (m51), because its
 only caller never goes below -32,704. We now check the package's logic
@@ -1637,8 +1637,8 @@ gave these results in the simulator:
      - spike_emitter
      - a write's response data is all ones
      - const_swap
-     - survives its 3 tests, not proved equivalent (Known issues, Mutants),
-       14 s
+     - caught by ``neuron_lanes`` (the emitter checker's
+       ``a_mgmt_write_answer``), 2 s
    * - m57
      - spike_emitter
      - a flit is counted when either valid or ready is set
@@ -1656,23 +1656,24 @@ rows follow them. Run again after that change, with ``MUTANT_ROWS`` set to
 m51, m52, m53, m55, m56 and m57, every row had the same outcome and test as
 above, in 72 s.
 
-Row m56 survives its three tests. We tried to prove it equivalent with eqy,
-where the emitter's read data reaches the management engine
-(``make mutant-equiv-m56``), and that target fails because two partitions
-are found not equivalent. The reasons are in the Known issues list, under
-Mutants.
+Row m56 first survived its three tests, because the management engine
+answers every write with data 0 whatever the emitter returns. The
+specification now states that every unit answers a write with zero data
+(Management engine), and the emitter's checker holds its port to that rule, so
+``neuron_lanes`` catches m56. Rows m55 to m57 were run again on the RTL with
+the registered memory ports, and each was caught by ``neuron_lanes``.
 
 The table holds 57 rows: 52 drawn, m41 to m45 chosen by hand, and 14 removed,
 all of them drawn. Every one of the 43 active rows is in a unit of
-``MUTANT_UNITS``, which now takes the package too. Of these, 41 are caught,
-m09 is waived as equivalent, and m56 survives, so ``make mutants`` fails until
-m56 is caught, proved equivalent or waived. No row is proved equivalent with a
-tool. The emitter has three caught rows (m05, m55 and m57).
+``MUTANT_UNITS``, which now takes the package too. Of these, 42 are caught and
+m09 is waived as equivalent. The emitter has four caught rows (m05, m55, m56
+and m57).
 
 A whole ``make mutants`` on two jobs, with the package in ``MUTANT_UNITS``,
 took 1,391 s on the same loaded machine. The base copy ran its 58 tests in
 955 s, and the 43 rows took 1,700 s between them. 41 rows were caught, m09
-counted as waived, and the target failed on m56.
+counted as waived, and the target failed on m56, which was then caught as
+above.
 
 Regression run time
 ===================

@@ -42,11 +42,3 @@ $(MUTANT_DIR)/%/outcome: FORCE
 # One row by hand, keeping its copy for a closer look (make mutant-m07)
 mutant-%: FORCE
 	+@$(MUTANT_RUN) --id $* --dir $(MUTANT_DIR)/$* --keep 1
-
-# A survivor's equivalence with the RTL by eqy, from dv/mutants/equiv/<id>.eqy and the sources in
-# <id>.f beside it (make mutant-equiv-m56). The target passes only when eqy proves every partition.
-MUTANT_EQUIV_TIMEOUT ?= 1800
-
-mutant-equiv-%: FORCE
-	@dv/mutants/equiv.sh --id $* --table $(MUTANT_TABLE) --config dv/mutants/equiv/$*.eqy \
-	  --list dv/mutants/equiv/$*.f --dir $(MUTANT_DIR)/equiv/$* --timeout $(MUTANT_EQUIV_TIMEOUT) --jobs $(JOBS)
