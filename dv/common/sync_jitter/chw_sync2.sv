@@ -1,0 +1,79 @@
+// Synchronizer model for simulation: each change of a bit takes 2 or 3 destination edges
+
+module chw_sync2 #(
+    parameter int unsigned WIDTH = 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] in_async,
+    output logic [WIDTH-1:0] out_sync
+);
+
+  import chw_sync_jitter_pkg::*;
+
+  string path;
+  longint unsigned state;
+  longint unsigned draws = 0;
+  int forced = -1;
+  int forced_version = -1;
+  bit watching = 1'b0;
+
+  // Changes seen by the first flop that a random draw holds for one more edge
+  logic [WIDTH-1:0] meta_q;
+  logic [WIDTH-1:0] sync_q;
+  logic [WIDTH-1:0] held_q;
+  logic [WIDTH-1:0] held_value_q;
+
+  // Counts for the model's own testbench
+  longint unsigned changes = 0;
+  longint unsigned held_changes = 0;
+
+  initial begin
+    if (WIDTH > 64) $fatal(1, "%m: the synchronizer model draws at most 64 bits an edge");
+    path  = $sformatf("%m");
+    state = start_state(path);
+    register(path);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [WIDTH-1:0] current;
+    logic [WIDTH-1:0] changed;
+    logic [WIDTH-1:0] extras;
+    if (!rst_n) begin
+      meta_q <= '0;
+      sync_q <= '0;
+      held_q <= '0;
+      held_value_q <= '0;
+    end else begin
+      if (forced_version != version()) begin
+        forced = forced_extra(path);
+        watching = watched(path);
+        forced_version = version();
+      end
+      if (watching && meta_q != in_async) input_changes[path]++;
+
+      // A change held from the last edge goes out now, and a new change behind a held one is held
+      // too, so the two keep their order
+      current = (held_q & held_value_q) | (~held_q & sync_q);
+      changed = meta_q ^ current;
+      if (changed != 0) begin
+        if (forced >= 0) extras = {WIDTH{forced[0]}};
+        else extras = WIDTH'(draw_bits(state, draws));
+        draws++;
+        extras = (extras | held_q) & changed;
+        changes += $countones(changed);
+        held_changes += $countones(extras);
+      end else begin
+        extras = '0;
+      end
+
+      meta_q <= in_async;
+      sync_q <= current ^ (changed & ~extras);
+      held_q <= changed & extras;
+      held_value_q <= meta_q;
+    end
+  end
+
+  assign out_sync = sync_q;
+
+endmodule

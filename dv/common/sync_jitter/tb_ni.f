@@ -1,0 +1,8 @@
+// dv/mesh/ni/tb_ni.f with the synchronizer model (common.f swapped)
+-f dv/common/sync_jitter/common.f
+-f rtl/mesh/ni_barrier.f
+dv/bind/chw_ni_checker.sv
+dv/bind/chw_tile_mgmt_checker.sv
+dv/bind/chw_barrier_checker.sv
+dv/bind/chw_barrier_root_checker.sv
+dv/mesh/ni/tb_ni.sv
