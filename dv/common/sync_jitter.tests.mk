@@ -13,20 +13,27 @@ sync_jitter_model_TOP   := tb_sync_jitter
 sync_jitter_model_ARGS  := +sync_jitter_force=u_forced_fast:0,u_forced_slow:1
 sync_jitter_model_SEED  := 1
 
-# $(call sync_jitter_copy,test,jitter seed,file list)
+# The same with one delay for the bits that change together
+TESTS += sync_jitter_model_words
+sync_jitter_model_words_FILES := $(SYNC_JITTER_DIR)/tb_sync_jitter.f
+sync_jitter_model_words_TOP   := tb_sync_jitter
+sync_jitter_model_words_ARGS  := $(sync_jitter_model_ARGS) +sync_jitter_words
+sync_jitter_model_words_SEED  := 2
+
+# $(call sync_jitter_copy,test,jitter seed,file list,further plusargs)
 define sync_jitter_copy
 TESTS += jitter_$(1)_s$(2)
 jitter_$(1)_s$(2)_FILES = $(3)
 jitter_$(1)_s$(2)_TOP = $$($(1)_TOP)
 jitter_$(1)_s$(2)_PARAMS = $$($(1)_PARAMS)
 jitter_$(1)_s$(2)_SEED = $$($(1)_SEED)
-jitter_$(1)_s$(2)_ARGS = $$($(1)_ARGS) +sync_jitter_seed=$(2)
+jitter_$(1)_s$(2)_ARGS = $$($(1)_ARGS) +sync_jitter_seed=$(2) $(4)
 jitter_$(1)_s$(2)_TIMEOUT = $$($(1)_TIMEOUT)
 endef
 
-# $(call sync_jitter_copies,tests,file list)
+# $(call sync_jitter_copies,tests,file list,further plusargs)
 sync_jitter_copies = $(foreach test,$(1),$(foreach seed,$(SYNC_JITTER_SEEDS),\
-	$(eval $(call sync_jitter_copy,$(test),$(seed),$(2)))))
+	$(eval $(call sync_jitter_copy,$(test),$(seed),$(2),$(3)))))
 
 # Four-phase crossing and asynchronous FIFO, every ratio and the reset cases
 SYNC_JITTER_HS_TESTS := hs_cross_ratio_1_4 hs_cross_ratio_1_3 hs_cross_ratio_2_3 hs_cross_ratio_1_1 \

@@ -35,6 +35,14 @@ module chw_sync2 #(
     register(path);
   end
 
+  // Unknown bits count as changed, so an unknown input clears once it is known, as in the flops
+  function automatic logic [WIDTH-1:0] differs(input logic [WIDTH-1:0] left,
+                                               input logic [WIDTH-1:0] right);
+    logic [WIDTH-1:0] result;
+    for (int unsigned i = 0; i < WIDTH; i++) result[i] = left[i] !== right[i];
+    return result;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     logic [WIDTH-1:0] current;
     logic [WIDTH-1:0] changed;
@@ -55,11 +63,15 @@ module chw_sync2 #(
       // A change held from the last edge goes out now, and a new change behind a held one is held
       // too, so the two keep their order
       current = (held_q & held_value_q) | (~held_q & sync_q);
-      changed = meta_q ^ current;
+      changed = differs(meta_q, current);
       if (changed != 0) begin
         if (forced >= 0) extras = {WIDTH{forced[0]}};
+        else if (whole_words) extras = {WIDTH{draw_bits(state, draws) > 64'h7fffffffffffffff}};
         else extras = WIDTH'(draw_bits(state, draws));
         draws++;
+
+        // With whole words, bits that change together stay together, also behind a held bit
+        if (whole_words && (held_q & changed) != 0) extras = '1;
         extras = (extras | held_q) & changed;
         changes += $countones(changed);
         held_changes += $countones(extras);
@@ -68,7 +80,7 @@ module chw_sync2 #(
       end
 
       meta_q <= in_async;
-      sync_q <= current ^ (changed & ~extras);
+      sync_q <= (current & ~(changed & ~extras)) | (meta_q & changed & ~extras);
       held_q <= changed & extras;
       held_value_q <= meta_q;
     end

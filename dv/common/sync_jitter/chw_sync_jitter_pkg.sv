@@ -6,6 +6,7 @@ package chw_sync_jitter_pkg;
   bit loaded = 1'b0;
   int unsigned seed = 1;
   bit listing = 1'b0;
+  bit whole_words = 1'b0;
 
   // Forced extra delays, the last matching pattern wins
   string force_patterns[$];
@@ -59,6 +60,7 @@ package chw_sync_jitter_pkg;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
     end
     listing = $test$plusargs("sync_jitter_list");
+    whole_words = $test$plusargs("sync_jitter_words");
 
     // A list of items separated by commas
     if ($value$plusargs("sync_jitter_force=%s", text)) begin
@@ -70,7 +72,8 @@ package chw_sync_jitter_pkg;
         end
       end
     end
-    $display("sync_jitter: seed %0d, %0d forced patterns", seed, force_patterns.size());
+    $display("sync_jitter: seed %0d, %0d forced patterns, %s", seed, force_patterns.size(),
+             whole_words ? "one delay for the bits that change together" : "a delay for each bit");
     foreach (force_patterns[i])
     $display("sync_jitter: force '%s' to %0d", force_patterns[i], force_extras[i]);
   endfunction

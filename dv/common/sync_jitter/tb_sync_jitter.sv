@@ -283,6 +283,7 @@ module chw_sync_jitter_check #(
   logic [WIDTH-1:0] sampled = '0;
   logic [WIDTH-1:0] shown = '0;
   longint edges = 0;
+  longint delay_of_sample[longint];
 
   function automatic void fail(string message);
     errors++;
@@ -311,6 +312,11 @@ module chw_sync_jitter_check #(
             if (delay == 2) on_time++;
             else if (delay == 3) late++;
             else fail($sformatf("bit %0d change read %0d edges after its sample", b, delay));
+            if (chw_sync_jitter_pkg::whole_words && delay_of_sample.exists(
+                    head.edge_index
+                ) && delay_of_sample[head.edge_index] != delay)
+              fail($sformatf("bit %0d left the bits it changed with", b));
+            delay_of_sample[head.edge_index] = delay;
             if (expect_extra >= 0 && delay != expect_extra + 2)
               fail($sformatf("bit %0d forced to %0d extra, took %0d", b, expect_extra, delay - 2));
           end
