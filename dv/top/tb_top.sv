@@ -1255,6 +1255,9 @@ module tb_top;
   `include "tests_cover.svh"
   `include "tests_host_port.svh"
   `include "tests_header.svh"
+`ifdef CHW_SYNC_JITTER
+  `include "tests_jitter.svh"
+`endif
 
   task automatic run_scenario();
     scenario_go = 1'b1;
