@@ -3,13 +3,56 @@ Known issues
 ============
 
 Each line is a defect, a missed target, a limitation, a gap in the tests or
-a failing test, with its reason. Every feature of the requirements is built,
-and this release has no open defect and no known data corruption or hang.
+a failing test, with its reason. Every feature of the requirements is built.
+The jitter tests have found the open defects below.
 
 Defects
 =======
 
-None is open. The last defects found, each fixed with the test that found it:
+The synchronizer model of the jitter tests (Verification plan, Synchronizer
+jitter) found these. Each shows only when a synchronizer takes a third edge,
+which silicon can do and the RTL's own synchronizer never does in simulation.
+They are written as the tests saw them, and none has been traced in the RTL
+yet.
+
+* A four-phase crossing whose destination is reset can deliver a record a
+  second time after the reset, or deliver after the reset a record that was
+  accepted before it. A request that is up when the destination leaves reset
+  must be acknowledged without a delivery, and no record may be delivered
+  twice (Clock-domain crossings and RAM wrappers, Four-phase handshake
+  crossing). Every ``jitter_hs_cross_*`` test shows it in both simulators,
+  for example ``jitter_hs_cross_dst_reset_ratio_1_4_s1``, where record 78 is
+  captured again 11 ns after a one-cycle destination reset. The barrier tests
+  show it as the release of a step from before a participant's reset
+  reaching the participant after it. At the top level a leaf's record is
+  delivered twice at a mesh reset (``jitter_top_mesh_reset_mgmt``) and the
+  host leaf's after the power-on reset
+  (``jitter_top_array_reset_first_access``, and in Verilator
+  ``jitter_top_ratio_sweep_s1``), and the host's error-count record at a host
+  reset (``jitter_top_host_reset_mid_step_s2``).
+* ``REG_ERROR_COUNT`` read 2^32 - 1 after a host reset, which must clear it
+  (Interface, REG_ERROR_COUNT), in ``jitter_host_if_s2`` and the three host
+  tests that share its first part, in Verilator only. The count crosses from
+  the mesh in a four-phase crossing, whose record
+  ``jitter_top_host_reset_mid_step_s2`` sees delivered twice at a host reset,
+  so this may be the defect above.
+* In ``jitter_ni_reopen_hold_s1`` (both simulators) and ``_s2`` (Verilator),
+  management requests held by the tile agent while the core's crossing
+  reopened were never all answered, and the simulator's run saw a response
+  for a tag that had no request outstanding.
+* The read side of the asynchronous FIFO dropped ``rd_valid`` with the entry
+  not taken and ``rd_in_reset`` low (``rd_valid_holds``, in
+  ``jitter_fifo_in_ratio_2_3_s1`` in the simulator and ``_s2`` in
+  Verilator). The read side must hold an entry until it is taken unless a
+  reset stops it.
+* The FIFO checker's ``words_sent`` assertion rejects a mix of old and new
+  flush bits in the synchronizer flops, which the crossing is specified to
+  take (Clock-domain crossings and RAM wrappers, Reset of one side). This is
+  a testbench defect. With a draw for each bit the model makes such mixes at
+  the power-on flush, so the inbound and double-reset FIFO copies stop there,
+  and the top-level copies draw once for the bits that change together.
+
+The last defects fixed, each with the test that found it:
 
 * A release that reached a core while it walked its buffer after a stop that
   had found it disabled stayed in the release crossing through a mesh reset.
@@ -336,7 +379,9 @@ Gaps in the tests
        row of the other side's flush word are quiet. With that wait taken
        out of the write side, on a copy outside the repository, the FIFO
        tests in the simulator and ``async_fifo/prove_restart`` still pass,
-       because simulation never shows a mixed sample. The bounded search
+       because simulation never shows a mixed sample. The synchronizer model
+       of the jitter tests does show them, but the FIFO checker stops those
+       runs at the power-on flush (Defects). The bounded search
        ``async_fifo/bmc_any``, which ``make formal`` does not run, fails
        ``running_words_settled`` at step 60.
    * - The FIFO's restart bound after several resets is argued, not proved
@@ -612,3 +657,34 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
+   * - ``jitter_hs_cross_ratio_*`` and ``jitter_hs_cross_dst_reset_ratio_1_4``,
+       at both seeds
+     - A record is delivered again after a destination reset (Defects).
+   * - ``jitter_barrier_4x4_r2_3`` and ``jitter_barrier_4x4_r1_3`` at both
+       seeds, ``jitter_barrier_disable_boundary_r1_4_s2``
+     - A participant gets the release of a step from before its reset, the
+       same defect of the four-phase crossing.
+   * - ``jitter_fifo_in_ratio_1_4``, ``jitter_fifo_in_ratio_1_3``,
+       ``jitter_fifo_double_wr_reset_ratio_1_4`` and
+       ``jitter_fifo_double_rd_reset_ratio_1_4``, at both seeds
+     - The FIFO checker's ``words_sent`` rejects a mixed flush word at the
+       power-on flush, a testbench defect (Defects).
+   * - ``jitter_fifo_in_ratio_2_3`` at both seeds
+     - The read side drops ``rd_valid`` with the entry not taken (Defects),
+       seed 1 in the simulator and seed 2 in Verilator.
+   * - ``jitter_ni_reopen_hold`` at both seeds
+     - Requests held while the core's crossing reopened are never all
+       answered (Defects), seed 2 in Verilator only.
+   * - ``jitter_top_mesh_reset_mgmt`` and
+       ``jitter_top_array_reset_first_access`` at both seeds,
+       ``jitter_top_host_reset_mid_step_s2`` and
+       ``jitter_top_ratio_sweep_s1``
+     - A leaf's record, or the host's error-count record, is delivered again
+       at a reset, the same defect of the four-phase crossing. The last two
+       fail in one simulator each, the host reset test in the simulator and
+       the ratio sweep in Verilator.
+   * - ``jitter_host_if_s2``, ``jitter_host_run_restart_s2``,
+       ``jitter_host_errors_across_reset_s2`` and
+       ``jitter_host_irq_across_reset_s2``
+     - ``REG_ERROR_COUNT`` reads 2^32 - 1 after a host reset (Defects), in
+       Verilator only.

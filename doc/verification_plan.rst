@@ -1117,6 +1117,196 @@ small arrays into gates.
      - exists, outside CI
 
 
+Synchronizer jitter
+===================
+
+A two-flop synchronizer in silicon passes a change on the second or the third
+destination edge, depending on where the change falls against the clock and
+on how fast the first flop settles. ``chw_sync2`` in simulation always takes
+two, so the tests never see one crossing's change overtake another's. The
+jitter builds close that gap. They read copies of the file lists under
+``dv/common/sync_jitter``, which list the RTL with
+``dv/common/sync_jitter/chw_sync2.sv`` in place of ``rtl/common/chw_sync2.sv``.
+The product and its own file lists do not change.
+
+The model has the ports, parameter and flop names of ``chw_sync2``, so the
+checkers bound to the crossings still find them. Each change that its first
+flop takes is held for one more edge when a draw says so. A change behind a
+held one is held too, so the changes of a bit keep their order, none is lost,
+and each value shows for at least one edge. Every change therefore reaches the
+output on the second or third edge after it, and a reset clears the flops at
+once, as in the RTL. The draws come from a seed mixed with the instance's path,
+so two instances differ, and the same seed gives the same draws in both
+simulators.
+
+.. list-table:: Plusargs of the synchronizer model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Plusarg
+     - Effect
+   * - ``+sync_jitter_seed=N``
+     - Seed of the draws. Without it the model takes the test's ``+seed``.
+   * - ``+sync_jitter_force=PATTERN:E,...``
+     - Every instance whose path contains ``PATTERN`` takes ``E`` (0 or 1)
+       extra edges for every change. Where several patterns match, the last
+       one wins.
+   * - ``+sync_jitter_words``
+     - One draw for all the bits of an instance that change at the same
+       edge, so a word that changes in several bits is never seen mixed.
+       Without it each bit has its own draw.
+   * - ``+sync_jitter_list``
+     - Prints the path of every instance at time 0, for choosing a pattern.
+
+A testbench can also set a force while it runs, find the one instance a
+pattern names, and count the changes that a watched instance's first flop
+takes (``set_force``, ``find`` and ``watch`` with ``changes_of`` in
+``chw_sync_jitter_pkg``). A force that names no instance would test nothing,
+so the top-level test fails when one of its patterns does not name exactly
+one synchronizer.
+
+Jitter tests
+------------
+
+Each jitter test is a copy of a test of the suite, run in both simulators at
+two seeds of the model, with ``_s1`` and ``_s2`` ending its name. The copies
+are made in ``dv/common/sync_jitter.tests.mk`` and ``dv/top/jitter.tests.mk``
+and keep the original's own seed, knobs and time-out, so they differ from it
+only in the synchronizer. The unit copies draw for each bit. The top-level
+copies draw once for the bits that change together, because with a draw for
+each bit the FIFO checker stops every run at the power-on flush (see Known
+issues, Failing tests).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tests
+     - Why they are in the set
+   * - ``sync_jitter_model``, ``sync_jitter_model_words``
+     - The model against its rule on five instances at clocks of 1.4 to
+       3.1 ns: every change read 2 or 3 edges after the first flop took it,
+       in order and none lost, the forced instances at exactly 2 and 3, both
+       delays drawn often on the others, outputs cleared in a reset, a force
+       set while running, the lookups and the change count. The second runs
+       with ``+sync_jitter_words`` and also requires the bits that change
+       together to come out together.
+   * - ``jitter_hs_cross_ratio_*``, ``jitter_hs_cross_dst_reset_ratio_1_4``
+     - The four-phase crossing at every ratio and through the resets of
+       either side.
+   * - ``jitter_fifo_out_ratio_*``, ``jitter_fifo_in_ratio_*``,
+       ``jitter_fifo_double_*_reset_ratio_*``
+     - The asynchronous FIFO both ways at every ratio, and its flush
+       handshake under two resets in a row.
+   * - ``jitter_ni_ratio_*``, ``jitter_ni_reset_delivered``,
+       ``jitter_ni_disable_mid_step``, ``jitter_ni_host_reset_twice``,
+       ``jitter_ni_contention``, ``jitter_ni_reopen_hold``
+     - The network interface, whose four FIFOs and core-live flag cross in
+       each direction, at every ratio and through every domain reset.
+   * - ``jitter_barrier_4x4_r2_3``, ``jitter_barrier_4x4_r1_3``,
+       ``jitter_barrier_disable_boundary_r1_4``,
+       ``jitter_barrier_disable_mid_step_r1_4``
+     - The barrier leaves, whose record and release crossings race the
+       flits' FIFOs, with the disable and reset cases of the termination
+       model.
+   * - ``jitter_host_if``, ``jitter_host_if_slow_mesh``,
+       ``jitter_host_run_restart``, ``jitter_host_errors_across_reset``,
+       ``jitter_host_irq_across_reset``,
+       ``jitter_host_irq_across_reset_slow_mesh``
+     - The host interface, whose status, command and error crossings and
+       draining flag cross from the mesh, at both mesh clocks and through
+       host and mesh resets.
+   * - ``jitter_top_core_reset_integrate``
+     - A core reset in integrate, at 1:3.
+   * - ``jitter_top_mesh_reset_mgmt``
+     - A mesh reset with management traffic, at 2:3.
+   * - ``jitter_top_host_reset_mid_step``
+     - A host reset in a step, at 1:3.
+   * - ``jitter_top_array_reset_first_access``
+     - Four array resets and a core access right after each, at 1:4.
+   * - ``jitter_top_ratio_sweep``
+     - One network at 1:4, 1:1 and 1:2 with equal rasters. With the tests
+       above, every ratio from 1:4 to 1:1 runs.
+   * - ``jitter_top_stop_during_run``
+     - A stop in a run, at 1:3.
+   * - ``jitter_top_release_held_slow_release``,
+       ``jitter_top_release_held_slow_flag``
+     - Core (1,1) walks its buffer after a stop that found it disabled, so
+       the release of the next run waits in its leaf, and the mesh is reset.
+       The core's release synchronizer and the four FIFO synchronizers whose
+       flush state is its mesh-reset flag are forced to opposite delays, one
+       way round in each test. The reset falls 0 to 14 mesh cycles after the
+       release's request reaches the core's first flop, in 8 points 2 mesh
+       cycles apart at 1:4. After each reset the core must still show the
+       stop of step 2, with its neuron state, fired bitmap and step counters
+       those of step 2 in the model, so it ran no step of the aborted run and
+       emitted nothing, and a run of the core alone must end. An array
+       reset, an init and a clean run checked by the model follow each
+       point. Every other request synchronizer of a four-phase crossing is
+       forced to no extra edge, because with one the record crossings of the
+       leaves deliver a record twice at the mesh reset and the checkers end
+       the run before the sweep (Known issues).
+
+The set leaves out the 8x8 barrier tests and the learning builds, which would
+each need a build of their own, the FIFO soaks, and the router, which has no
+synchronizer. The top-level copies share one Verilator build of the
+top-level testbench with the model.
+
+Both release tests pass all 8 points in both simulators, so the core ran no
+step of the aborted run in either order. The sweep is argued to cover resets
+that find the release still in the crossing, which the reset clears, and
+resets that find it already offered to the core, from the crossing's latency
+of three or four destination cycles at 1:4. The tests do not observe which
+case each point hit. The failures of the other jitter tests are listed in
+Known issues, Defects.
+
+Run time
+--------
+
+The table gives the processor time of each part of the set, in both
+simulators, from ``/usr/bin/time`` around ``make`` with three jobs on a
+machine that other work kept loaded to about 30 jobs on eight cores. A test
+that fails ends early, so the failing copies will take longer once they
+pass. Their originals took 0 to 14 s a run (``dv/test_seconds.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part
+     - Processor time
+     - Elapsed
+   * - Unit copies and the model's tests, 74 tests, with their six
+       Verilator builds (``make test``)
+     - 318 s
+     - 353 s
+   * - Verilator build of the top-level testbench with the model
+     - 642 s
+     - 1,036 s on two compile jobs
+   * - Top-level copies in the simulator, 14 runs
+     - 392 s
+     - 888 s
+   * - Top-level copies in Verilator, 14 runs
+     - about 180 s
+     - 364 s, summed over the runs
+   * - Whole set
+     - about 1,530 s
+     -
+
+The Verilator runs' figure is the sum of the processor time that Verilator
+reports at the end of each passing run (173 s, of which the two release
+tests took 71 s and 72 s), and the elapsed seconds of the five failing runs,
+1 s or 2 s each. The top-level Verilator build is the largest part of the
+set, and the two release tests the next. In the simulator they took 668 s
+each elapsed under that load.
+
+CI must stay within half an hour on eight cores and two hours on two, and the
+release's ``.ci/run`` took 862 s and 2,692 s, so the set was given about
+2,500 processor-seconds. It takes about 1,530 s as measured, and about
+100 s more once the failing top-level copies run to their end, going by
+their originals' times.
+
+
 Invariants
 ==========
 
