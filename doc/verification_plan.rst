@@ -1242,7 +1242,9 @@ issues, Failing tests).
        those of step 2 in the model, so it ran no step of the aborted run and
        emitted nothing, and a run of the core alone must end. An array
        reset, an init and a clean run checked by the model follow each
-       point. Every other request synchronizer of a four-phase crossing is
+       point. Each point also notes whether the release had passed the
+       core's synchronizer when the reset fell, and the sweep must see it
+       both still in the synchronizer and through it. Every other request synchronizer of a four-phase crossing is
        forced to no extra edge, because with one the record crossings of the
        leaves deliver a record twice at the mesh reset and the checkers end
        the run before the sweep (Known issues).
@@ -1253,12 +1255,12 @@ synchronizer. The top-level copies share one Verilator build of the
 top-level testbench with the model.
 
 Both release tests pass all 8 points in both simulators, so the core ran no
-step of the aborted run in either order. The sweep is argued to cover resets
-that find the release still in the crossing, which the reset clears, and
-resets that find it already offered to the core, from the crossing's latency
-of three or four destination cycles at 1:4. The tests do not observe which
-case each point hit. The failures of the other jitter tests are listed in
-Known issues, Defects.
+step of the aborted run in either order. With the release's synchronizer
+slow, the release was still in it at the resets 0 to 6 mesh cycles after its
+arrival and through it from 8 cycles on. With the flag's synchronizers slow,
+it was through from 4 cycles on. The tests do not see whether the leaf had
+already offered the release to the core. The failures of the other jitter
+tests are listed in Known issues, Defects.
 
 Run time
 --------

@@ -17,6 +17,7 @@
   int jitter_points = 8;
   int jitter_offset_step = 2;
   int jitter_failed_points = 0;
+  int jitter_points_through = 0;
 
   // Every pattern must name exactly one instance, or the forces would miss their aim
   function automatic string jitter_force(input string pattern, input int extra);
@@ -50,6 +51,8 @@
     longint released = 0;
     longint reset_at = 0;
     longint unsigned changes;
+    longint unsigned outputs;
+    bit through;
     string where = $sformatf("point %0d, reset %0d mesh cycles after the release", point, offset);
 
     // A clean step, then the held one
@@ -84,6 +87,7 @@
     m_tile_write(x, y, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
     model_output_unchecked(1);
     changes = chw_sync_jitter_pkg::changes_of(release_path);
+    outputs = chw_sync_jitter_pkg::outputs_of(release_path);
     data.delete();
     data.push_back(1);
     fork
@@ -104,13 +108,15 @@
         #0.1;
         sample_reset(1, 0);
         reset_at = mesh_cycles;
+        through = chw_sync_jitter_pkg::outputs_of(release_path) != outputs;
         rst_mesh_n = 1'b0;
       end
     join
     repeat (10) @(posedge clk_host);
     rst_mesh_n = 1'b1;
-    $display("%s: %s, release at mesh cycle %0d, reset at %0d", test_name, where, released,
-             reset_at);
+    $display("%s: %s, release at mesh cycle %0d, reset at %0d, %s the synchronizer", test_name,
+             where, released, reset_at, through ? "through" : "still in");
+    jitter_points_through += through;
 
     // No step of the aborted run once the walk has ended
     repeat (int'(20 * integrate_cycles) + 2000) @(posedge clk_host);
@@ -181,6 +187,11 @@
     clean_run(run, 2, 1'b1);
     m_final_checks();
     $display("%s: %0d of %0d points failed", test_name, jitter_failed_points, jitter_points);
+
+    // The sweep must find the release both still in the synchronizer and through it
+    if (jitter_points_through == 0 || jitter_points_through == jitter_points)
+      report_error($sformatf("the release was through the synchronizer at %0d of %0d resets",
+                             jitter_points_through, jitter_points));
   endtask
 
   initial begin : jitter_tests

@@ -47,6 +47,7 @@ module chw_sync2 #(
     logic [WIDTH-1:0] current;
     logic [WIDTH-1:0] changed;
     logic [WIDTH-1:0] extras;
+    logic [WIDTH-1:0] passed;
     if (!rst_n) begin
       meta_q <= '0;
       sync_q <= '0;
@@ -79,8 +80,10 @@ module chw_sync2 #(
         extras = '0;
       end
 
+      passed = (current & ~(changed & ~extras)) | (meta_q & changed & ~extras);
+      if (watching && passed !== sync_q) output_changes[path]++;
       meta_q <= in_async;
-      sync_q <= (current & ~(changed & ~extras)) | (meta_q & changed & ~extras);
+      sync_q <= passed;
       held_q <= changed & extras;
       held_value_q <= meta_q;
     end

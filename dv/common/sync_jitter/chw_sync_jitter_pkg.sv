@@ -17,6 +17,7 @@ package chw_sync_jitter_pkg;
   string paths[$];
   string watch_patterns[$];
   longint unsigned input_changes[string];
+  longint unsigned output_changes[string];
 
   function automatic bit contains(input string text, input string pattern);
     if (pattern.len() == 0) return 1'b1;
@@ -53,6 +54,7 @@ package chw_sync_jitter_pkg;
 
   function automatic void load();
     string text;
+    string mode;
     int start;
     if (loaded) return;
     loaded = 1'b1;
@@ -72,10 +74,11 @@ package chw_sync_jitter_pkg;
         end
       end
     end
-    $display("sync_jitter: seed %0d, %0d forced patterns, %s", seed, force_patterns.size(),
-             whole_words ? "one delay for the bits that change together" : "a delay for each bit");
-    foreach (force_patterns[i])
-    $display("sync_jitter: force '%s' to %0d", force_patterns[i], force_extras[i]);
+    mode = whole_words ? "one delay for the bits that change together" : "a delay for each bit";
+    $display("sync_jitter: seed %0d, %0d forced patterns, %s", seed, force_patterns.size(), mode);
+    foreach (force_patterns[i]) begin
+      $display("sync_jitter: force '%s' to %0d", force_patterns[i], force_extras[i]);
+    end
   endfunction
 
   // Forces set by a test while it runs
@@ -137,6 +140,10 @@ package chw_sync_jitter_pkg;
 
   function automatic longint unsigned changes_of(input string path);
     return input_changes.exists(path) ? input_changes[path] : 0;
+  endfunction
+
+  function automatic longint unsigned outputs_of(input string path);
+    return output_changes.exists(path) ? output_changes[path] : 0;
   endfunction
 
   // Extra delay forced on an instance, or -1

@@ -231,6 +231,13 @@ module tb_sync_jitter;
     set_expect(0, 1);
     drive(0, 200);
     repeat (5) @(posedge clk[0]);
+    if (chw_sync_jitter_pkg::outputs_of("tb_sync_jitter.u_random_a") != 200)
+      fail($sformatf(
+           "the watched instance passed on %0d of 200 changes",
+           chw_sync_jitter_pkg::outputs_of(
+               "tb_sync_jitter.u_random_a"
+           )
+           ));
     if (chw_sync_jitter_pkg::changes_of("tb_sync_jitter.u_random_a") != 200)
       fail($sformatf(
            "the watched instance counted %0d of 200 changes",
