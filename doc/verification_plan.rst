@@ -1289,22 +1289,23 @@ pass. Their originals took 0 to 14 s a run (``dv/test_seconds.txt``).
      - 392 s
      - 888 s
    * - Top-level copies in Verilator, 14 runs
-     - about 180 s
-     - 364 s, summed over the runs
+     - about 200 s
+     - 330 s, summed over the runs
    * - Whole set
-     - about 1,530 s
+     - about 1,550 s
      -
 
 The Verilator runs' figure is the sum of the processor time that Verilator
-reports at the end of each passing run (173 s, of which the two release
-tests took 71 s and 72 s), and the elapsed seconds of the five failing runs,
-1 s or 2 s each. The top-level Verilator build is the largest part of the
-set, and the two release tests the next. In the simulator they took 668 s
-each elapsed under that load.
+reports at the end of each passing run (192 s, of which the two release
+tests took 80 s and 79 s), and the elapsed seconds of the five failing runs,
+0 s to 4 s each. The top-level Verilator build is the largest part of the
+set, and the two release tests the next. The simulator's 392 s were measured
+with each release test taking 668 s elapsed under that load. In a later run
+on a lighter load they took 123 s and 409 s.
 
 CI must stay within half an hour on eight cores and two hours on two, and the
 release's ``.ci/run`` took 862 s and 2,692 s, so the set was given about
-2,500 processor-seconds. It takes about 1,530 s as measured, and about
+2,500 processor-seconds. It takes about 1,550 s as measured, and about
 100 s more once the failing top-level copies run to their end, going by
 their originals' times.
 
