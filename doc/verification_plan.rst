@@ -1160,10 +1160,10 @@ simulators.
 
 A testbench can also set a force while it runs, find the one instance a
 pattern names, and count the changes that a watched instance's first flop
-takes (``set_force``, ``find`` and ``watch`` with ``changes_of`` in
-``chw_sync_jitter_pkg``). A force that names no instance would test nothing,
-so the top-level test fails when one of its patterns does not name exactly
-one synchronizer.
+takes and that it passes on (``set_force``, ``find``, and ``watch`` with
+``changes_of`` and ``outputs_of``, in ``chw_sync_jitter_pkg``). A force that
+names no instance would test nothing, so the release tests below fail when
+one of their patterns does not name exactly one synchronizer.
 
 Jitter tests
 ------------
@@ -1174,8 +1174,8 @@ are made in ``dv/common/sync_jitter.tests.mk`` and ``dv/top/jitter.tests.mk``
 and keep the original's own seed, knobs and time-out, so they differ from it
 only in the synchronizer. The unit copies draw for each bit. The top-level
 copies draw once for the bits that change together, because with a draw for
-each bit the FIFO checker stops every run at the power-on flush (see Known
-issues, Failing tests).
+each bit the FIFO checker stops every run at the power-on flush (Known
+issues, Defects).
 
 .. list-table::
    :header-rows: 1
