@@ -15,3 +15,6 @@ export PLACE_DENSITY     = 0.60
 export MAX_ROUTING_LAYER = M6
 
 export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))output_limits.tcl
+
+# Every pin on the south edge, which faces the router and NI of the tile that places the core
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:*
