@@ -27,8 +27,10 @@ if {![catch {get_name $design} name]} {
 # Domains of each top
 # A domain is {clock period clock_port port_patterns}. A port goes to the first domain with a pattern
 # that fits its name, and the last domain takes every other port. Reset inputs that reach only a
-# reset synchronizer are listed in async_resets.
+# reset synchronizer are listed in async_resets, and a tile's ports toward its neighbours in
+# neighbour_ports.
 set async_resets {}
+set neighbour_ports {}
 switch -- $design {
   chw_router {
     set domains [list [list clk_mesh $mesh_period clk {*}]]
@@ -57,6 +59,11 @@ switch -- $design {
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
         [list clk_mesh $mesh_period clk_mesh {*}]]
     set async_resets {rst_core_n}
+    # Every link and barrier wire of a tile runs from a register of one tile to a register of its
+    # neighbour, or of the host's logic at tile (0,0). The hardened tile must close wherever it is
+    # placed, so each end takes half the mesh period at these pins, and the array's layout times
+    # each such path whole through the tile's abstract.
+    set neighbour_ports {link_* parent_node_* node_parent_* node_child_* east_node_* north_node_*}
   }
   chw_ni {
     # The host-role ports face the participant side, which is a core in the core role
@@ -124,6 +131,25 @@ foreach domain $domains {
     if {[llength $ports] > 0} {
       set_${direction}_delay -max [expr {[set ${direction}_max_share] * $period}] -clock $clock $ports
       set_${direction}_delay -min [set ${direction}_min_delay] -clock $clock $ports
+    }
+  }
+}
+
+# Ports between neighbour tiles
+if {[llength $neighbour_ports] > 0} {
+  foreach direction {input output} {
+    set ports {}
+    foreach port [all_${direction}s] {
+      set name [get_full_name $port]
+      foreach pattern $neighbour_ports {
+        if {[string match $pattern $name]} {
+          lappend ports $port
+          break
+        }
+      }
+    }
+    if {[llength $ports] > 0} {
+      set_${direction}_delay -max [expr {0.5 * $mesh_period}] -clock clk_mesh $ports
     }
   }
 }
