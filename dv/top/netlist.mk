@@ -21,13 +21,13 @@ NETLIST_SMOKE_ARGS    := +test=$(NETLIST_SMOKE_TEST) +seed=$(NETLIST_SMOKE_SEED)
 NETLIST_SMOKE_TIMEOUT ?= 14400
 
 # The routed array of make pnr is the default (NETLIST_SMOKE_FROM=routed): the array's routed
-# netlist, with the routed core for its four core cells. NETLIST_SMOKE_FROM=synth takes the unit
-# netlists of make synth instead.
+# netlist, with the routed tile for its four tile cells and the routed core for the core cell of the
+# tile. NETLIST_SMOKE_FROM=synth takes the unit netlists of make synth instead.
 NETLIST_SMOKE_FROM ?= routed
 
 ifeq ($(NETLIST_SMOKE_FROM),routed)
 netlist_smoke_netlists  = $(PNR_DIR)/top_2x2/results/asap7/top_2x2/base/6_final.v \
-	$(PNR_DIR)/core/results/asap7/core/base/6_final.v
+	$(PNR_DIR)/tile/results/asap7/tile/base/6_final.v $(PNR_DIR)/core/results/asap7/core/base/6_final.v
 netlist_smoke_stamp    := $(NETLIST_SMOKE_DIR)/routed.done
 
 # The layout takes long and is make pnr's, so a missing netlist stops the test.
