@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One line for each run folder of tools/pnr.sh, read from the flow's reports; fails on any miss."""
+"""One line for each block folder of make pnr, read from the flow's reports; fails on any miss."""
 
 import json
 import re
@@ -124,10 +124,6 @@ def block_line(run):
     equivalence = (run / "eq/result.txt").read_text().strip()
     if equivalence != "equivalent":
         misses.append(f"eqcheck {equivalence}")
-    # Boxes of the reference that the routed netlist lacks had their outputs cut to free inputs
-    cut_list = run / "eq/cut_boxes.tsv"
-    cut_boxes = {line.split("\t")[0] for line in cut_list.read_text().splitlines()} if cut_list.is_file() else set()
-    cut_text = f", {len(cut_boxes)} boxes gone from the routed netlist cut to free inputs" if cut_boxes else ""
     eq_time = run / "eq/eq_time.txt"
     # The timer puts a line of its own before the figures when the check exits with other than 0.
     eq_seconds = eq_time.read_text().splitlines()[-1].split()[0].split(".")[0] if eq_time.is_file() else "-"
@@ -135,7 +131,7 @@ def block_line(run):
     text = (f"{top} {block['params']}, cells {cells:,}, macros {macros}, area {area:,.0f} um2, "
             f"setup / hold ps {', '.join(slack_text)}, nets {nets - unrouted:,} of {nets:,} routed, "
             f"DRC {drc}, limit violations {' / '.join(limit_text)}, "
-            f"eqcheck {equivalence} ({eq_seconds} s{cut_text}), flow {block['flow_seconds']} s")
+            f"eqcheck {equivalence} ({eq_seconds} s), flow {block['flow_seconds']} s")
     return misses, text
 
 
