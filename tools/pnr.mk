@@ -54,13 +54,13 @@ PNR_RUN = for view in $(call pnr_hard,$(1),TOP.lef TOP_WC.lib TOP_BC.lib 6_final
 
 # $(call PNR_EQ,block): the routed netlist against the RTL of the block, with the SRAM macros and the
 # hard blocks compared at their pins. The checker refuses inputs in its working folder and paths
-# through links, so the inputs sit one folder below the real run folder. The synthesis stages serve
-# as hints only where they define every module they use, so the hints are a copy of them with the
-# reference's black-box modules. An x, an undriven net or a case without a full match in the
+# through links, so the inputs sit one folder below the real run folder. The synthesis stages are
+# given as hints, which the checker leaves out where they name a module they do not define. An x,
+# an undriven net or a case without a full match in the
 # reference lets the netlist take any value there, which the check must know. With several clocks
 # the pulse guard cannot judge the crossings, so it is off and they are unchecked.
 pnr_eq = $(call pnr_out,$(1))/eq
-PNR_EQ = rm -rf $(pnr_eq) && mkdir -p $(pnr_eq)/in/stages; \
+PNR_EQ = rm -rf $(pnr_eq) && mkdir -p $(pnr_eq)/in; \
 	if ! grep -q '^flow_status.0$$' $(call pnr_out,$(1))/block.tsv || [ ! -s $(call pnr_results,$(1))/6_final.v ]; then \
 	  echo "eqcheck not run: the flow left no routed netlist" > $(pnr_eq)/result.txt; exit 0; fi; \
 	libs="$(pnr_cell_libs) $$(for macro in $(call pnr_macros,$(1)); do echo $(pnr_nldm)/$$macro.lib; done)"; \
@@ -71,12 +71,6 @@ PNR_EQ = rm -rf $(pnr_eq) && mkdir -p $(pnr_eq)/in/stages; \
 	  echo "eqcheck not run: the reference failed (eq/reference.log)" > $(pnr_eq)/result.txt; exit 0; fi; \
 	cp $(call pnr_results,$(1))/6_final.v $(pnr_eq)/in/routed.v; \
 	touch $(pnr_eq)/in/reference.v.boxes; \
-	for stage in $(call pnr_synth,$(1))/stages/*; do \
-	  case $$stage in \
-	    *.v) cat $$stage $(pnr_eq)/in/reference.v.boxes > $(pnr_eq)/in/stages/$$(basename $$stage) ;; \
-	    *) cp $$stage $(pnr_eq)/in/stages/ ;; \
-	  esac; \
-	done; \
 	golden_x=free; \
 	if grep -q -E '^(x|undriven|full_case|parallel_case) ' $(pnr_eq)/in/reference.findings; then golden_x=dont_care; fi; \
 	{ echo "input_paths:"; \
@@ -90,7 +84,7 @@ PNR_EQ = rm -rf $(pnr_eq) && mkdir -p $(pnr_eq)/in/stages; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$(subst $(space),$(comma) ,$(foreach clock,$(pnr_$(1)_CLOCKS),'$(clock)'))]"; \
 	  $(if $(word 2,$(pnr_$(1)_CLOCKS)),echo "control_rule: off";) \
-	  echo "hints: ['in/stages']"; \
+	  echo "hints: ['$(call pnr_synth,$(1))/stages']"; \
 	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "report_json: 'report.json'"; \
