@@ -59,7 +59,10 @@ switch -- $design {
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
         [list clk_mesh $mesh_period clk_mesh {*}]]
     set async_resets {rst_core_n}
-    # Ports toward the neighbour tiles, with budgets of their own below
+    # Every link and barrier wire of a tile runs from a register of one tile to a register of its
+    # neighbour, or of the host's logic at tile (0,0), and the array's layout times each such path
+    # whole. The hardened tile must close wherever it is placed, so these ports get budgets that
+    # two tiles share (neighbour_share below).
     set neighbour_ports {link_* parent_node_* node_parent_* node_child_* east_node_* north_node_*}
   }
   chw_ni {
@@ -108,52 +111,43 @@ foreach domain $domains {
 }
 
 # Tile ports toward the neighbours
-# A link or barrier wire starts at a register of one tile and ends at a register of its neighbour,
-# both behind trees like this tile's own, so a budget from the clock edge at the port would charge
-# the tile its own tree latency once more. We give each such port a budget of its own data path
-# instead (-ignore_clock_latency), as a share of the mesh period. The router sits in the tile's
-# south-west corner, so the north and east links (the first two slices of each link bus) cross the
-# tile inside it and take 68% of the period there, while the south and west links leave it at once
-# and take 29%. A link has one end of each kind, which leaves 3% for the uncertainty and the channel
-# between the tiles. A barrier output leaves a register and takes 20%, a barrier input passes the
-# node's logic (a release clears the NI's counts) and takes 45%, and the rest is for the wire that
-# the array runs between the tiles along a row or down column 0. Hold at these ports depends on the
-# neighbour's tree, so the tile's run does not check it, and the array's layout times every link
-# and barrier wire whole, setup and hold, with both tiles' trees in place.
+# These ports are timed against a virtual copy of the mesh clock, which layout gives the latency of
+# the tile's own tree, because the neighbour's registers sit behind the same tree. The router sits
+# in the tile's south-west corner, so the north and east links (the first two slices of each link
+# bus) cross the tile before they leave it, and the south and west links leave it at once. A link
+# leaves through one of each kind, so outside logic takes 30% of the period at a north or east
+# port and 70% at a south or west port, and the two tiles' shares of one link add up to the period.
+# A barrier wire runs between the tiles along a row or down column 0, for which the array keeps 30%
+# of the period. The tile takes 20% at a barrier output, which leaves a register, and 50% at a
+# barrier input, which passes the node's logic (a release clears the NI's counts).
 proc neighbour_share {name direction widths} {
   if {[regexp {^(link_[a-z_]+)\[([0-9]+)\]$} $name -> port bit]} {
     set link [expr {$bit / ([dict get $widths $port] / 4)}]
-    return [lindex {0.68 0.68 0.29 0.29} $link]
+    return [lindex {0.3 0.3 0.7 0.7} $link]
   }
-  return [expr {$direction eq "output" ? 0.2 : 0.45}]
+  return [expr {$direction eq "output" ? 0.8 : 0.5}]
 }
 if {[llength $neighbour_ports] > 0} {
+  create_clock -name clk_mesh_neighbour -period $mesh_period
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_mesh_neighbour]
   set widths {}
   foreach port [concat [all_inputs] [all_outputs]] {
     if {[regexp {^(link_[a-z_]+)\[[0-9]+\]$} [get_full_name $port] -> bus]} {
       dict incr widths $bus
     }
   }
-  set neighbour_reason "tile port toward a neighbour tile, budgeted on its own data path"
   foreach direction {input output} {
-    array unset budget_ports
     foreach port [all_${direction}s] {
       set name [get_full_name $port]
       foreach pattern $neighbour_ports {
         if {[string match $pattern $name]} {
-          lappend budget_ports([neighbour_share $name $direction $widths]) $port
-          set assigned_port($name) clk_mesh
+          set share [neighbour_share $name $direction $widths]
+          set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh_neighbour $port
+          set_${direction}_delay -min 0 -clock clk_mesh_neighbour $port
+          set assigned_port($name) clk_mesh_neighbour
           break
         }
       }
-    }
-    set from_to [expr {$direction eq "input" ? "-from" : "-to"}]
-    foreach share [array names budget_ports] {
-      set ports $budget_ports($share)
-      set_${direction}_delay 0 -clock clk_mesh $ports
-      set_max_delay [expr {$share * $mesh_period}] -ignore_clock_latency -comment $neighbour_reason \
-          $from_to $ports
-      set_false_path -hold -comment $neighbour_reason $from_to $ports
     }
   }
 }
@@ -188,7 +182,11 @@ foreach domain $domains {
 # OpenROAD drops a set_max_delay between clocks of asynchronous groups, and the limits below must hold.
 set group_options {}
 foreach clock $clocks {
-  lappend group_options -group [get_clocks $clock]
+  if {$clock eq "clk_mesh" && [llength $neighbour_ports] > 0} {
+    lappend group_options -group [get_clocks {clk_mesh clk_mesh_neighbour}]
+  } else {
+    lappend group_options -group [get_clocks $clock]
+  }
 }
 if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -allow_paths {*}$group_options

@@ -1,6 +1,8 @@
 # Power grid of the tile
 # The cells' rails and the M5 and M6 stripes run beside the core, which keeps M7 free, and M7
-# stripes over the whole tile meet the core's M6 pins. The array's M8 stripes meet the tile's M7.
+# stripes over the whole tile meet the core's M6 pins. The M7 stripes alone are the tile's supply
+# pins, which the array's M8 stripes meet. With every shape of the grid as a pin, the tile's LEF
+# carried 23,000 via arrays, and the array's grid step grew past 4 GB on them and was killed.
 # The register files take their M4 rails to the M5 stripes.
 
 add_global_connection -net VDD -pin_pattern {^VDD$} -power
@@ -10,7 +12,7 @@ global_connect
 set_voltage_domain -name CORE -power VDD -ground VSS
 
 # Standard cells and stripes
-define_pdn_grid -name tile -voltage_domains CORE
+define_pdn_grid -name tile -voltage_domains CORE -pins M7
 add_pdn_stripe -grid tile -layer M1 -width 0.018 -pitch 0.54 -offset 0 -followpins
 add_pdn_stripe -grid tile -layer M2 -width 0.018 -pitch 0.54 -offset 0 -followpins
 add_pdn_stripe -grid tile -layer M5 -width 0.12 -spacing 0.072 -pitch 5.4 -offset 0.3

@@ -25,7 +25,3 @@ add_pdn_connect -grid array -layers {M7 M8}
 # Tiles
 define_pdn_grid -name tiles -voltage_domains CORE -macro -cells chw_tile -halo {2 2 2 2}
 add_pdn_connect -grid tiles -layers {M7 M8}
-
-# SRAM macros
-define_pdn_grid -name srams -voltage_domains CORE -macro -default -halo {2 2 2 2}
-add_pdn_connect -grid srams -layers {M4 M5}
