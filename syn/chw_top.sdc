@@ -127,6 +127,11 @@ proc neighbour_share {name direction widths} {
   }
   return [expr {$direction eq "output" ? 0.8 : 0.5}]
 }
+# Hold at these ports depends on the neighbour's tree at the same corner, which one latency of the
+# virtual clock for both corners cannot give, and the hold repair padded every port path by about
+# the tree's spread between the corners (200 ps). The tile's run leaves hold at these ports out,
+# and the array's layout checks it on every link and barrier wire with both tiles' trees in place.
+set neighbour_hold_reason "hold at a tile port toward a neighbour, checked in the array's layout"
 if {[llength $neighbour_ports] > 0} {
   create_clock -name clk_mesh_neighbour -period $mesh_period
   set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_mesh_neighbour]
@@ -144,6 +149,8 @@ if {[llength $neighbour_ports] > 0} {
           set share [neighbour_share $name $direction $widths]
           set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh_neighbour $port
           set_${direction}_delay -min 0 -clock clk_mesh_neighbour $port
+          set_false_path -hold -comment $neighbour_hold_reason \
+              [expr {$direction eq "input" ? "-from" : "-to"}] $port
           set assigned_port($name) clk_mesh_neighbour
           break
         }
