@@ -27,8 +27,10 @@ if {![catch {get_name $design} name]} {
 # Domains of each top
 # A domain is {clock period clock_port port_patterns}. A port goes to the first domain with a pattern
 # that fits its name, and the last domain takes every other port. Reset inputs that reach only a
-# reset synchronizer are listed in async_resets.
+# reset synchronizer are listed in async_resets, and a tile's ports toward its neighbours in
+# neighbour_ports.
 set async_resets {}
+set neighbour_ports {}
 switch -- $design {
   chw_router {
     set domains [list [list clk_mesh $mesh_period clk {*}]]
@@ -57,6 +59,11 @@ switch -- $design {
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
         [list clk_mesh $mesh_period clk_mesh {*}]]
     set async_resets {rst_core_n}
+    # Every link and barrier wire of a tile runs from a register of one tile to a register of its
+    # neighbour, or of the host's logic at tile (0,0), and the array's layout times each such path
+    # whole. The hardened tile must close wherever it is placed, so these ports get budgets that
+    # two tiles share (neighbour_share below).
+    set neighbour_ports {link_* parent_node_* node_parent_* node_child_* east_node_* north_node_*}
   }
   chw_ni {
     # The host-role ports face the participant side, which is a core in the core role
@@ -103,6 +110,55 @@ foreach domain $domains {
   }
 }
 
+# Tile ports toward the neighbours
+# These ports are timed against a virtual copy of the mesh clock, which layout gives the latency of
+# the tile's own tree, because the neighbour's registers sit behind the same tree. The router sits
+# in the tile's south-west corner, so the north and east links (the first two slices of each link
+# bus) cross the tile before they leave it, and the south and west links leave it at once. A link
+# leaves through one of each kind, so outside logic takes 30% of the period at a north or east
+# port and 70% at a south or west port, and the two tiles' shares of one link add up to the period.
+# A barrier wire runs between the tiles along a row or down column 0, for which the array keeps 30%
+# of the period. The tile takes 20% at a barrier output, which leaves a register, and 50% at a
+# barrier input, which passes the node's logic (a release clears the NI's counts).
+proc neighbour_share {name direction widths} {
+  if {[regexp {^(link_[a-z_]+)\[([0-9]+)\]$} $name -> port bit]} {
+    set link [expr {$bit / ([dict get $widths $port] / 4)}]
+    return [lindex {0.3 0.3 0.7 0.7} $link]
+  }
+  return [expr {$direction eq "output" ? 0.8 : 0.5}]
+}
+# Hold at these ports depends on the neighbour's tree at the same corner, which one latency of the
+# virtual clock for both corners cannot give, and the hold repair padded every port path by about
+# the tree's spread between the corners (200 ps). The tile's run leaves hold at these ports out,
+# and the array's layout checks it on every link and barrier wire with both tiles' trees in place.
+set neighbour_hold_reason "hold at a tile port toward a neighbour, checked in the array's layout"
+if {[llength $neighbour_ports] > 0} {
+  create_clock -name clk_mesh_neighbour -period $mesh_period
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_mesh_neighbour]
+  set widths {}
+  foreach port [concat [all_inputs] [all_outputs]] {
+    if {[regexp {^(link_[a-z_]+)\[[0-9]+\]$} [get_full_name $port] -> bus]} {
+      dict incr widths $bus
+    }
+  }
+  foreach direction {input output} {
+    foreach port [all_${direction}s] {
+      set name [get_full_name $port]
+      foreach pattern $neighbour_ports {
+        if {[string match $pattern $name]} {
+          set share [neighbour_share $name $direction $widths]
+          set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh_neighbour $port
+          set_${direction}_delay -min 0 -clock clk_mesh_neighbour $port
+          set_false_path -hold -comment $neighbour_hold_reason \
+              [expr {$direction eq "input" ? "-from" : "-to"}] $port
+          set assigned_port($name) clk_mesh_neighbour
+          break
+        }
+      }
+    }
+  }
+}
+
 # Port delays
 foreach domain $domains {
   lassign $domain clock period clock_port patterns
@@ -133,7 +189,11 @@ foreach domain $domains {
 # OpenROAD drops a set_max_delay between clocks of asynchronous groups, and the limits below must hold.
 set group_options {}
 foreach clock $clocks {
-  lappend group_options -group [get_clocks $clock]
+  if {$clock eq "clk_mesh" && [llength $neighbour_ports] > 0} {
+    lappend group_options -group [get_clocks {clk_mesh clk_mesh_neighbour}]
+  } else {
+    lappend group_options -group [get_clocks $clock]
+  }
 }
 if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -allow_paths {*}$group_options
