@@ -33,19 +33,145 @@ Unit boundaries).
 Layout
 ======
 
-``make pnr`` takes the core as one hard block, and then the 2x2 array as one
-layout with that core placed four times, each under the stock OpenROAD flow
-on the ASAP7 platform (``pnr/config.mk``, and ``pnr/core/config.mk`` and
-``pnr/top/config.mk`` for the two blocks) with ``syn/chw_top.sdc``, at the slow
-(WC) and fast (BC) corners, through to GDS and the block's abstract (LEF and a
-Liberty model at each corner). Each routed netlist is checked against its RTL
-by the equivalence checker, with the SRAM macros and the array's four cores
-compared at their pins. ``make pnr PNR_BUILD=learning`` takes the learning
-build's core the same way. The report prints one line a block and fails on a
-missing GDS or abstract, an unplaced instance, an unrouted net, a router
-violation, a negative slack, a pin past its maximum transition, capacitance
-or fanout in the flow's final report, or an equivalence check that does not
-pass. For a limit it prints the count and the worst pin.
+``make pnr`` lays out three hard blocks in order, each under the stock
+OpenROAD flow on the ASAP7 platform with ``syn/chw_top.sdc``, at the slow
+(WC) and fast (BC) corners, through to GDS and the block's abstract (LEF and
+a Liberty model at each corner):
+
+============  ===============================================================
+Block         Contents
+============  ===============================================================
+``core``      ``chw_core`` with its 86 SRAM macros
+``tile``      ``chw_tile``: the router with its five register files, the NI
+              with the tile agent, the barrier node and leaf, and the
+              hardened core as a macro
+``top_2x2``   ``chw_top`` at 2x2: four hardened tiles, and the host
+              interface, the host's NI, node and leaf and the barrier root
+              in gates around them
+============  ===============================================================
+
+The settings are the flow's own variables and hooks: ``pnr/config.mk`` for
+all blocks, and ``pnr/<block>/config.mk`` with the block's floorplan hooks.
+Each routed netlist is checked against its RTL by the equivalence checker,
+with the SRAM macros and the hardened block inside compared at their pins.
+The report prints one line a block and fails on a missing GDS or abstract, an
+unplaced instance, an unrouted net, a router violation, a negative slack, a
+pin past its maximum transition, capacitance or fanout in the flow's final
+report, or an equivalence check that does not pass. ``make pnr
+PNR_BUILD=learning`` takes the learning build's core the same way.
+
+Hierarchy
+---------
+
+The tile is hardened with the core inside it as a macro, rather than flat.
+The core runs on one clock and holds 86 SRAM macros and about 208,000 of the
+tile's 250,000 cells, so as a macro it closes once in its own run of about
+ten minutes, and the tile's run places only some 41,000 cells around it. Its
+pins all face the tile's router and NI, which a flat tile would have to find
+again on every run. The array is then built from four copies of one tile
+netlist, since each tile takes its coordinates and tree position from
+straps.
+
+Core
+----
+
+The core's die is 615.1 um square at 30% utilization, since its SRAM macros
+(86,887 um\ :sup:`2`) take most of the area. Every pin is on its south edge
+(``PLACE_PINS_ARGS``), which faces the tile's strip. It routes on M2 to M6
+and leaves M7 to the tile, whose M7 stripes cross the core and meet its M6
+power pins. An output port has no transition limit of its own, so the core's
+outputs take the cells' 320 ps limit in its own run
+(``pnr/core/output_limits.tcl``).
+
+The core's own run takes its inputs to change no earlier than 400 ps after
+the clock edge (``syn/chw_top.sdc``), a little less than the latency of its
+clock tree (about 480 to 520 ps). With a minimum input delay of zero, its
+hold repair padded every input path by about that latency. In the tile every
+input of the core comes from a register of the NI or the leaf, and the
+tile's run checks hold at the core's pins through its abstract with both
+clock trees in place.
+
+Tile
+----
+
+The tile is 663.1 by 671.8 um. The core sits in its north-east corner, with
+a strip of 51.8 um below it and a column of 43.2 um to its west, each on the
+2.16 um grid of the rows, the sites and the M4 and M5 tracks, so the core's
+pins land on the tile's tracks and the tile's pins on the array's
+(``pnr/tile/config.mk``, ``pnr/tile/macros.tcl``). The five register files
+of the router stand in one row at the foot of the strip, east of the column,
+and the router, NI, tile agent and barrier node are placed in the strip and
+the column, with the router in the south-west corner where they meet. Each
+link's pins share one stretch of the edge that faces its neighbour
+(``pnr/tile/pins.tcl``):
+
+=========  ================  ==================================
+Link       Edge              Stretch
+=========  ================  ==================================
+North      top               over the column, 2.2 to 45.4 um
+East       right             along the strip, 2.2 to 54.0 um
+South      bottom            under the column, 2.2 to 45.4 um
+West       left              along the strip, 2.2 to 54.0 um
+=========  ================  ==================================
+
+The barrier tree's pins and the rest (clocks, resets, straps, error count)
+lie on the south edge between 135 and 395 um. The north and east links cross
+the tile between the router and their edge, and the south and west links
+leave it at once. The tile's power grid runs the cells' rails and the M5 and
+M6 stripes beside the core and M7 stripes over the whole tile, which meet the
+core's M6 pins (``pnr/tile/pdn.tcl``).
+
+The tile must close wherever it is placed, so its ports toward the
+neighbours have budgets that two tiles share (``syn/chw_top.sdc``, the
+tile's case). They are timed against a virtual copy of the mesh clock, which
+layout gives the latency of the tile's own tree (a hook of the layout tool,
+``tools/README.rst``), since the neighbour's registers sit behind the same
+tree. The share of the mesh period that logic outside the tile takes at
+each port is:
+
+==================================  ==============
+Ports                               Outside share
+==================================  ==============
+North and east links, both ways     30%
+South and west links, both ways     70%
+Barrier outputs                     80%
+Barrier inputs                      50%
+==================================  ==============
+
+A link has a north or east end in one tile and a south or west end in the
+other, so the two tiles' shares of a link add up to the period. A barrier
+wire keeps 30% of the period for the wire that the array runs along a row or
+down column 0. Every such path is timed whole in the array's run, through the
+tile's abstract, with both tiles' trees in place.
+
+The virtual clock has one latency for both corners, with the earliest
+arrival of the tree (at BC) as its early value and the latest (at WC) as its
+late value, and the tile's tree is about 200 ps slower at WC than at BC. The
+tile's run therefore checks setup at every port against a neighbour whose
+clock comes about 200 ps earlier or later than its own, whichever is worse.
+For hold the same spread made the repair pad every port path by about
+200 ps: in one run it added over 15,800 hold buffers, and the global route
+then failed on congestion. Hold at these ports is therefore left out of the
+tile's run, with its reason in the constraints, and the array's run checks
+it on every link and barrier wire. A mode for each corner would take the
+spread out, and the flow has one mode.
+
+Array
+-----
+
+The array places the four tiles in a 2x2 grid by their row and column in
+the mesh, with a 21.6 um channel between them, a 64.8 um margin to the west
+for the host interface, the host's NI, node and leaf and the barrier root,
+a 43.2 um margin to the south where the barrier tree of row 0 runs, and
+10.8 um at the north and east edges (``pnr/top/config.mk``,
+``pnr/top/macros.tcl``). Every router sits in its own tile by its core, and
+every link crosses only the channel between two neighbours. The tiles keep
+M7 for their own stripes, so the array's M8 stripes run over the whole die
+and meet the tiles' M7 pins, and its cells take M1, M2, M5, M6 and M7 in the
+margins and channels (``pnr/top/pdn.tcl``).
+
+Repair
+------
 
 The flow's slew and load repair keeps 20% of each limit in hand
 (``SLEW_MARGIN`` and ``CAP_MARGIN``), because the extracted wires after
@@ -56,113 +182,90 @@ and the buffers that the timing repair adds there were left unchecked, so
 took enough delay from a hold buffer that an end misses the hold margin, it
 repairs hold again and checks the limits of that pass's buffers. It does not
 call the hold repair otherwise, because that repair also pads ends that
-already meet the margin, which lengthens input paths. An output port has no transition limit of its own,
-so nothing in the core's run would stop a small driver on a long wire to its
-pin, which the array would find past the limit through the core's abstract.
-The core's outputs therefore take the cells' 320 ps limit in its own run
-(``pnr/core/output_limits.tcl``).
+already meet the margin, which lengthens input paths. ``pnr/post_cts.tcl``
+repairs hold after the clock tree without the flow's cap on hold buffers.
 
-The core's own run takes its inputs to change no earlier than 400 ps after
-the clock edge (``syn/chw_top.sdc``), a little less than the latency of its
-clock tree (about 480 to 520 ps). With a minimum input delay of zero, its hold
-repair padded every input path by about that latency, with 35 hold buffers on
-one request bit, and the array then missed setup on the crossings into the
-core, which must arrive within 1,666 ps. In the array every input of the core
-comes from a register of its tile, and the array's run checks hold at the
-core's pins through the abstract with both clock trees in place.
+Runs
+----
 
-The hard block is the core, not the tile. The core runs on one clock and
-holds 86 SRAM macros and most of the array's cells, while the router, NI and
-barrier node of a tile run mostly on the mesh clock and are joined to their
-neighbours by the mesh links. With the core as the block, every mesh path,
-every crossing between the mesh and a core and every link between tiles is
-placed, repaired and timed in the array's own run, and only the core's ports
-are timed through its abstract.
-
-The core's die is 614.6 um square at 30% utilization, since its SRAM macros
-(86,887 um2) take most of the area. It routes on M2 to M6 and leaves M7 to the
-array, whose M7 stripes cross the cores and meet their M6 power pins. The
-array places the cores on a 2.16 um grid with a 64.8 um channel between them
-and a 43.2 um margin around them, and sets each router's register files in a
-row just below its core, where most of the core's pins lie
-(``pnr/top/macros.tcl``).
-
-Release runs
-------------
-
-The release's layout ran on a clean clone of commit ea5b699, whose RTL,
-constraints and layout settings are those of the release, on a machine that
-other runs kept loaded. The core and the array ran under ``make pnr`` with
-three threads. A full disk stopped the first call after the core had passed,
-so the array ran in a second call (``make pnr PNR_BLOCKS=top_2x2``) on the
-same core. The learning build's core ran under ``make pnr PNR_BUILD=learning``
-with three threads. Area counts the cells and the macros, with each core at
-its full die in the array. The run time is the block's whole share of its
-call: synthesis, the flow and the equivalence check.
+The runs of this version were made on a machine that other jobs kept
+loaded, with ``PNR_CORES=4`` and ``SYNTH_THREADS=3``. The first
+``make pnr`` built the core and then stopped at the tile, whose global route
+failed on congestion after its hold repair had added over 15,800 buffers at
+the ports (1,739 s of wall-clock time). With hold at the tile's ports left to
+the array, ``make pnr PNR_BLOCKS="tile top_2x2"`` built the tile and the
+array on that core (588 s), and the array's final report stopped on the IR
+drop analysis, which its run now leaves out (``pnr/top/config.mk``). A last
+``make pnr PNR_BLOCKS=top_2x2`` built the array again on that tile (418 s).
+Area counts the cells and the macros, with the core and the tiles at their
+full dies. The run time is that of the flow alone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 10 8 12 12 10 10 10
+   :widths: 12 12 11 8 14 14 9 12 10
 
    * - Block
-     - Cells (synthesized)
+     - Cells
      - Area (um\ :sup:`2`)
      - Macros
      - WC setup / hold (ps)
      - BC setup / hold (ps)
      - Pins past a limit
      - Equivalence
-     - Run time
+     - Flow
    * - core
-     - 209,831 (178,338)
-     - 114,801
+     - 207,974
+     - 114,532
      - 86
-     - +390.9 / +50.7
-     - +1,138.3 / +17.8
+     - +512.1 / +38.7
+     - +1,367.3 / +11.9
      - 0
-     - equal (145 s)
-     - 26 min (flow 1,244 s)
-   * - learning build's core
-     - 357,733 (305,613)
-     - 137,119
-     - 87
-     - +346.1 / +37.4
-     - +1,072.7 / +17.2
+     - equal (209 s)
+     - 967 s
+   * - tile
+     - 59,058
+     - 388,001
+     - 1 core, 5 register files
+     - **-115.9** / +64.0
+     - +139.3 / +14.1
      - 0
-     - equal (149 s)
-     - 24 min (flow 1,250 s)
+     - equal (49 s)
+     - 369 s
    * - 2x2 array
-     - 194,359
-     - 1,544,668
-     - 4 cores, 13 register files
-     - **-694.9** / +54.3
-     - +367.1 / +13.4
-     - 8 (transition)
-     - equal with the 7 removed register files cut (97 s)
-     - 20 min (flow 1,091 s)
+     - 36,832
+     - 1,786,766
+     - 4 tiles
+     - **-1,152.1** / +62.2
+     - +178.2 / +27.1
+     - 0
+     - equal (37 s)
+     - 372 s
 
-Every net is routed and the router reports no violation in all three, and
-both cores pass with no pin past a limit. The
-core's hold repair added 3,541 buffers, against 7,975 in the run before the
-minimum input delay was set, and the core's WC setup slack rose from +233.1 ps
-to +390.9 ps.
+Every net is routed and the router reports no violation in all three. The
+core meets at both corners with its pins on the south edge, 121.2 ps better
+at WC setup than in the release.
 
-The array misses WC setup by 694.9 ps (total negative slack -115,742.8 ps).
-The worst path lies inside one router input of tile (0,0), from its
-``lookup_flit_q`` to a VC FIFO's ``next_tag_q``, and spends about 2,000 ps in
-a chain of 58 buffers that the repair added along a wire across the die, so
-the placement set the two ends of that router input far apart. Before the
-release, with the layout settings of that time, the array had missed by
-29.7 ps, and by 1,091.2 ps on a path of the same kind before the router's
-register files were placed in a row by their core. Eight pins are past the
-320 ps transition limit (worst 574.9 ps, at a buffer that the repair added).
-Hold meets at both corners, and BC setup by 367.1 ps.
+The tile misses WC setup by 115.9 ps on the west link's outputs (worst
+``link_out_flit[348]``), whose data path of 442 ps fits its 470 ps budget,
+but whose virtual capture clock comes 143 ps before the tile's own tree at
+WC (see Tile above). Hold meets at both corners on every path that the tile
+checks.
 
-``make netlist-smoke`` runs the routed 2x2 array of ``make pnr`` (the array's
-netlist with the routed core in its four core cells) from X in the simulator
-through the directed ``top_multicast`` case, compares it with the model, and
-checks that every control output of the top is known after reset. On the
-release's routed array it passed in 133 s (3 steps, 9 neurons fired, 6
-output spikes, 50,348 mesh cycles, with the memories loaded and read through
-the window). ``NETLIST_SMOKE_FROM=synth`` runs the unit netlists of
-``make synth`` instead, which was not run for the release.
+The array misses WC setup by 1,152.1 ps (total -3,309.9 ps, 15 ends). Four
+ends are the ``rst_mesh_n`` pins of the tiles, from the array's mesh reset
+synchronizer, which must reach every register of the four tiles in one mesh
+cycle: -1,152.1, -901.5, -612.2 and -189.8 ps from the farthest tile to the
+nearest. The tile's model asks for the reset 1,264 ps before its clock pin,
+for the reset tree inside it, and the array's tree clocks its own registers
+about 590 ps after the tiles' clock pins, to match the trees inside the
+tiles. The other ends are the north links of row 0 into the south inputs of
+row 1 (worst -79.2 ps, ``link_in_flit[307]``) and the barrier's sample from
+tile (0,0) up column 0 to tile (0,1) (-97.0 ps). Hold meets at both corners,
+BC setup by 178.2 ps, and no pin is past a limit.
+
+``make netlist-smoke`` ran the routed array of these runs (the array's
+netlist with the routed tile for its four tile cells and the routed core for
+the tile's core cell) from X in the simulator through the directed
+``top_multicast`` case, compared it with the model and checked that every
+control output of the top is known after reset. It passed in 246 s (3 steps,
+9 neurons fired, 6 output spikes, 50,348 mesh cycles).
