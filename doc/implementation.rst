@@ -64,9 +64,9 @@ Hierarchy
 ---------
 
 The tile is hardened with the core inside it as a macro, rather than flat.
-The core runs on one clock and holds 86 SRAM macros and about 208,000 of the
-tile's 250,000 cells, so as a macro it closes once in its own run of about
-ten minutes, and the tile's run places only some 41,000 cells around it. Its
+The core runs on one clock and holds 86 SRAM macros and 208,000 of the
+tile's 267,000 routed cells, so as a macro it closes once in its own run,
+and the tile's run places only some 40,000 synthesized cells around it. Its
 pins all face the tile's router and NI, which a flat tile would have to find
 again on every run. The array is then built from four copies of one tile
 netlist, since each tile takes its coordinates and tree position from
