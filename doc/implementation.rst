@@ -125,8 +125,8 @@ The tile must close wherever it is placed, so its ports toward the
 neighbours have budgets that two tiles share (``syn/chw_top.sdc``, the
 tile's case). They are timed against a virtual copy of the mesh clock, which
 layout gives the latency of the tile's own tree (a hook of the layout tool,
-``tools/README.rst``), since the neighbour's registers sit behind the same
-tree. The share of the mesh period that logic outside the tile takes at
+described in Tools, Place and route), since the neighbour's registers sit
+behind the same tree. The share of the mesh period that logic outside the tile takes at
 each port is:
 
 ==================================  ==============
