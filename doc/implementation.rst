@@ -197,6 +197,8 @@ the array, ``make pnr PNR_BLOCKS="tile top_2x2"`` built the tile and the
 array on that core (588 s), and the array's final report stopped on the IR
 drop analysis, which its run now leaves out (``pnr/top/config.mk``). A last
 ``make pnr PNR_BLOCKS=top_2x2`` built the array again on that tile (418 s).
+``make pnr PNR_BUILD=learning`` ran beside the last two with two threads
+(1,448 s).
 Area counts the cells and the macros, with the core and the tiles at their
 full dies. The run time is that of the flow alone.
 
@@ -222,6 +224,15 @@ full dies. The run time is that of the flow alone.
      - 0
      - equal (209 s)
      - 967 s
+   * - learning build's core
+     - 342,793
+     - 135,878
+     - 87
+     - +466.2 / +45.0
+     - +1,306.2 / +15.5
+     - 0
+     - equal (351 s)
+     - 1,025 s
    * - tile
      - 59,058
      - 388,001
@@ -241,9 +252,10 @@ full dies. The run time is that of the flow alone.
      - equal (37 s)
      - 372 s
 
-Every net is routed and the router reports no violation in all three. The
-core meets at both corners with its pins on the south edge, 121.2 ps better
-at WC setup than in the release.
+Every net is routed and the router reports no violation in every block.
+Both cores meet at both corners with their pins on the south edge, the
+inference core 121.2 ps and the learning core 120.1 ps better at WC setup
+than in the release.
 
 The tile misses WC setup by 115.9 ps on the west link's outputs (worst
 ``link_out_flit[348]``), whose data path of 442 ps fits its 470 ps budget,
