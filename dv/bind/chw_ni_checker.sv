@@ -39,7 +39,10 @@ module chw_ni_checker
     input logic                     req_out_take,
     input logic       [    VCS-1:0] in_pop,
     input logic       [    VCS-1:0] link_request,
-    input logic       [    VCS-1:0] link_grant
+    input logic       [    VCS-1:0] link_grant,
+    input chw_flit_t                req_out_flit,
+    input chw_flit_t                rsp_out_flit,
+    input chw_flit_t                spike_out_flit
 );
 
   localparam int unsigned LEVEL_W = 8;
@@ -199,6 +202,26 @@ module chw_ni_checker
         (sent_rsp.src_x == tile_x) && (sent_rsp.src_y == tile_y))
     else $error("ni checker: management flit of a tile that is not its response to the host");
   end
+
+  // Link flit of the granted VC
+  chw_flit_t granted_flit;
+
+  always_comb begin
+    if (link_grant[VC_REQ]) begin
+      granted_flit = req_out_flit;
+    end else if (link_grant[VC_RSP]) begin
+      granted_flit = rsp_out_flit;
+    end else begin
+      granted_flit = spike_out_flit;
+    end
+  end
+
+  a_link_flit_granted :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      (link_grant != '0) |=> ni_router_flit == $past(
+      granted_flit
+  ))
+  else $error("ni checker: link flit differs from the granted VC's flit");
 
   // Output link
   // Priority rotates past each granted VC, so a VC that keeps requesting is passed over by at most

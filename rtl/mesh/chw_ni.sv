@@ -264,10 +264,9 @@ module chw_ni
     end
   end
 
+  // Loaded every cycle to keep the grant off its enable, because only drain_q reads it
   always_ff @(posedge clk_mesh) begin
-    if (spike_out_take) begin
-      drain_count_q <= spike_out.dcount;
-    end
+    drain_count_q <= spike_out.dcount;
   end
 
   // Low halves with their carries
@@ -667,13 +666,17 @@ module chw_ni
     end
   end
 
+  chw_flit_t spike_out_flit;
+
+  assign spike_out_flit = '{route: spike_out.route, body: FLIT_BODY_W'(spike_out.spike)};
+
   always_ff @(posedge clk_mesh) begin
     if (link_grant[VC_REQ]) begin
       ni_router_flit <= req_out_flit;
     end else if (link_grant[VC_RSP]) begin
       ni_router_flit <= rsp_out_flit;
     end else if (link_grant[VC_SPIKE]) begin
-      ni_router_flit <= '{route: spike_out.route, body: FLIT_BODY_W'(spike_out.spike)};
+      ni_router_flit <= spike_out_flit;
     end
   end
 
