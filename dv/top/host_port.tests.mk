@@ -20,6 +20,13 @@ top_out_stream_mesh_reset_SEED := 55
 top_irq_host_reset_ARGS        := +scenario=irq_host_reset +ratio=2_3
 top_irq_host_reset_SEED        := 56
 
+# The status polled across a second host reset before the answer, and across the mesh in reset
+HOST_PORT_TOP_TESTS += top_irq_host_reset_double top_irq_host_reset_mesh_down
+top_irq_host_reset_double_ARGS    := +scenario=irq_host_reset +status_case=double +ratio=2_3
+top_irq_host_reset_double_SEED    := 56
+top_irq_host_reset_mesh_down_ARGS := +scenario=irq_host_reset +status_case=mesh_down +ratio=2_3
+top_irq_host_reset_mesh_down_SEED := 56
+
 # A small network whose every address and field comes from the register header
 HOST_PORT_TOP_TESTS += top_header_network
 top_header_network_ARGS := +scenario=header_network +ratio=2_3

@@ -1253,6 +1253,7 @@ module tb_top;
   `include "tests_first_cycle.svh"
   `include "tests_recovery.svh"
   `include "tests_cover.svh"
+  `include "tests_status.svh"
   `include "tests_host_port.svh"
   `include "tests_header.svh"
 

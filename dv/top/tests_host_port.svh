@@ -1,10 +1,5 @@
 // Host port at the top level: AXI write rates and order, resets with the write buffer full, output and interrupts
 
-  // REG_STATUS, REG_STEP and REG_STEPS_LEFT are valid this long after a host reset ends (interface
-  // document, Global registers)
-  localparam int STATUS_VALID_HOST_CYCLES = 32;
-  localparam int STATUS_VALID_MESH_CYCLES = 16;
-
   // Write channel monitor
   // The slave holds s_axi_wready low until the write's address is taken and again from a burst's last
   // beat until the next address is taken, so while port_watch is set every cycle with wready high must
@@ -653,24 +648,10 @@
     wait_inputs_taken("open step");
   endtask
 
-  task automatic test_irq_host_reset();
-    int run_number = 1;
-    longint value;
+  // A run of four steps with gating off, checked against the model, whose length in host cycles sets
+  // the resets below
+  task automatic port_gated_off_run(inout int run_number, output longint length);
     longint start;
-    longint length;
-
-    clean_run(0, 1, 1'b1);
-
-    // Run ending after the reset fell: the host is done at every release once it is over
-    port_open_step();
-    repeat (50) @(posedge clk_host);
-    port_host_reset(20);
-    port_expect_causes("run ended after the reset", 1 << IRQ_RUN_DONE);
-    port_restore_host();
-    m_check_run(run_number++, 1'b1);
-
-    // Run ending inside the reset: with gating off a run of four steps ends on its own, and the reset
-    // falls a quarter into it and is held for three times its length
     m_reg_write(REG_INPUT_GATING, 0);
     void'(model_run_start(4, 0));
     for (int k = 0; k < 4; k++) void'(model_run_step());
@@ -682,21 +663,72 @@
     m_wait_run_done(run_number);
     port_wait_eos("gated-off run");
     m_check_run(run_number++, 1'b1);
+    $display("%s: runs of four steps take %0d host cycles", test_name, length);
+  endtask
+
+  // The same run with a host reset falling a quarter into it and held for three times its length,
+  // so the run ends inside the reset
+  task automatic port_run_ends_in_reset(input longint length, output longint last_step);
     void'(model_run_start(4, 0));
     for (int k = 0; k < 4; k++) void'(model_run_step());
     done_steps += 4;
+    last_step = model_step();
     start_run(4);
     repeat (length / 4) @(posedge clk_host);
     if (irq) fail("the gated-off run ended before the host reset");
-    port_host_reset(int'(3 * length));
-    repeat (STATUS_VALID_HOST_CYCLES) @(posedge clk_host);
-    repeat (STATUS_VALID_MESH_CYCLES) @(posedge clk_mesh);
-    m_reg_read(REG_STATUS, value);
-    $display("%s: runs of four steps take %0d host cycles, REG_STATUS %h after the reset", test_name, length, value);
-    if (value[0]) report_error($sformatf("the run was still active after a reset of three times its length (%h)",
-                                         value));
+  endtask
+
+  task automatic test_irq_host_reset();
+    int run_number = 1;
+    longint value;
+    longint start;
+    longint length;
+    longint last_step;
+    status_expect_t wanted;
+    string status_case;
+
+    status_header();
+    if (!$value$plusargs("status_case=%s", status_case)) status_case = "runs";
+    clean_run(0, 1, 1'b1);
+    if (status_case == "double") begin
+      port_status_double(run_number);
+      return;
+    end
+    if (status_case == "mesh_down") begin
+      port_status_mesh_down(run_number);
+      return;
+    end
+
+    // Run ending after the reset fell: the host is done at every release once it is over
+    port_open_step();
+    repeat (50) @(posedge clk_host);
+    status_reset_and_poll(20, status_running("open step", model_step(), model_step()));
+    port_expect_causes("run ended after the reset", 1 << IRQ_RUN_DONE);
+    port_restore_host();
+    m_check_run(run_number++, 1'b1);
+
+    // Run ending inside the reset, so the last report before the reset shows it running
+    port_gated_off_run(run_number, length);
+    port_run_ends_in_reset(length, last_step);
+    status_reset_and_poll(int'(3 * length), status_stopped("run ended in the reset", last_step));
     port_expect_causes("run ended in the reset", 1 << IRQ_RUN_DONE);
     port_restore_host();
+    m_check_run(run_number++, 1'b1);
+
+    // Run going on through the reset: sixteen steps with gating off, the reset falling after about two
+    // and held for about eight. The last report before the reset shows at most one step past the step
+    // read just before it, so every report after it must be two past that.
+    m_reg_write(REG_INPUT_GATING, 0);
+    void'(model_run_start(16, 0));
+    for (int k = 0; k < 16; k++) void'(model_run_step());
+    done_steps += 16;
+    start_run(16);
+    repeat (length / 2) @(posedge clk_host);
+    m_reg_read(REG_STEP, value);
+    if (irq || value + 2 > model_step()) fail($sformatf("the sixteen-step run is at step %0d before the reset", value));
+    status_reset_and_poll(int'(2 * length), status_running("run going on", value + 2, model_step()));
+    port_restore_host();
+    m_wait_run_done(run_number);
     m_check_run(run_number++, 1'b1);
 
     // Earlier causes are cleared: run_done 300 host cycles before the reset
@@ -710,7 +742,7 @@
     port_wait_eos("run before the reset");
     wait_inputs_taken("run before the reset");
     repeat (300) @(posedge clk_host);
-    port_host_reset(20);
+    status_reset_and_poll(20, status_stopped("stopped array", model_step()));
     port_expect_causes("run ended 300 cycles before the reset", '0);
     port_restore_host();
     m_check_run(run_number++, 1'b1);
@@ -727,7 +759,9 @@
     if (value[IRQ_W-1:0] != (1 << IRQ_TIMEOUT))
       report_error($sformatf("the open step raised causes %b, expected the timeout alone", value[IRQ_W-1:0]));
     repeat (300) @(posedge clk_host);
-    port_host_reset(20);
+    wanted = status_running("watchdog expired before the reset", model_step(), model_step());
+    wanted.timeout_while_running = 1'b1;
+    status_reset_and_poll(20, wanted);
     port_expect_causes("watchdog expired 300 cycles before the reset", 1 << IRQ_RUN_DONE);
     port_restore_host();
     m_check_run(run_number++, 1'b1);
@@ -747,7 +781,10 @@
     wait_inputs_taken("step with a wrong count");
     repeat (50) @(posedge clk_host);
     if (irq) fail("the watchdog fired before the host reset");
-    port_host_reset(4000);
+    wanted = status_running("step held by a wrong count", model_step() + 1, model_step() + 1);
+    wanted.must_run = 1'b1;
+    wanted.timeout_while_running = 1'b1;
+    status_reset_and_poll(4000, wanted);
     port_expect_causes("watchdog expired in the reset", 1 << IRQ_TIMEOUT);
     port_restore_host();
     array_reset_and_reload();
@@ -755,6 +792,50 @@
     if (value[IRQ_W-1:0] != (1 << IRQ_ABORT))
       report_error($sformatf("causes %b after the array reset, expected the abort alone", value[IRQ_W-1:0]));
     m_reg_write(REG_IRQ_STATUS, value);
+    m_final_checks();
+  endtask
+
+  // A second host reset before the first one's answer: three times with the array stopped, the
+  // second reset 1, 3 and 6 host cycles after the first, and once after a run that ended in the first
+  task automatic port_status_double(inout int run_number);
+    int gaps[] = '{1, 3, 6};
+    longint length;
+    longint last_step;
+    foreach (gaps[i]) begin
+      status_double_reset(gaps[i], 20, status_stopped($sformatf("stopped, second reset %0d cycles later", gaps[i]),
+                                                      model_step()));
+      port_expect_causes("two host resets, array stopped", '0);
+      port_restore_host();
+    end
+
+    port_gated_off_run(run_number, length);
+    port_run_ends_in_reset(length, last_step);
+    status_double_reset(2, int'(3 * length), status_stopped("run ended in the first of two resets", last_step));
+    port_expect_causes("run ended in the first of two resets", 1 << IRQ_RUN_DONE);
+    port_restore_host();
+    m_check_run(run_number++, 1'b1);
+    clean_run(run_number, 2, 1'b1);
+    m_final_checks();
+  endtask
+
+  // The mesh in reset when the host leaves its own, once in a run and once with the array stopped.
+  // The root is reset with the mesh, so the status after it is step 0 with no run. Whether the host
+  // still shows the abort that came before its own reset is not given, so aborted is not checked.
+  task automatic port_status_mesh_down(inout int run_number);
+    status_expect_t wanted = status_stopped("mesh in reset, run aborted", 0);
+    wanted.report_mask &= ~header("CHW_STATUS_ABORTED");
+    m_reg_write(REG_INPUT_GATING, 0);
+    model_output_unchecked(1);
+    start_run(16);
+    repeat (500) @(posedge clk_host);
+    if (irq) fail("the sixteen-step run ended before the mesh reset");
+    status_mesh_down_reset(300, wanted);
+    port_restore_host();
+    wanted.what = "mesh in reset, array stopped";
+    status_mesh_down_reset(300, wanted);
+    port_restore_host();
+    array_reset_and_reload();
+    clean_run(run_number, 2, 1'b1);
     m_final_checks();
   endtask
 
