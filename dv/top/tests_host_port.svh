@@ -648,8 +648,8 @@
     wait_inputs_taken("open step");
   endtask
 
-  // A run of four steps with gating off, checked against the model, whose length in host cycles sets
-  // the resets below
+  // A run of four steps with gating off, checked against the model, whose length in host cycles
+  // sets the resets below
   task automatic port_gated_off_run(inout int run_number, output longint length);
     longint start;
     m_reg_write(REG_INPUT_GATING, 0);
@@ -715,9 +715,9 @@
     port_restore_host();
     m_check_run(run_number++, 1'b1);
 
-    // Run going on through the reset: sixteen steps with gating off, the reset falling after about two
-    // and held for about eight. The last report before the reset shows at most one step past the step
-    // read just before it, so every report after it must be two past that.
+    // Run going on through the reset: sixteen steps with gating off, the reset falling after about
+    // two and held for about eight. The last report before the reset shows at most one step past
+    // the step read just before it, so every report after it must be two past that.
     m_reg_write(REG_INPUT_GATING, 0);
     void'(model_run_start(16, 0));
     for (int k = 0; k < 16; k++) void'(model_run_step());
@@ -725,8 +725,10 @@
     start_run(16);
     repeat (length / 2) @(posedge clk_host);
     m_reg_read(REG_STEP, value);
-    if (irq || value + 2 > model_step()) fail($sformatf("the sixteen-step run is at step %0d before the reset", value));
-    status_reset_and_poll(int'(2 * length), status_running("run going on", value + 2, model_step()));
+    if (irq || value + 2 > model_step())
+      fail($sformatf("the sixteen-step run is at step %0d before the reset", value));
+    wanted = status_running("run going on", value + 2, model_step());
+    status_reset_and_poll(int'(2 * length), wanted);
     port_restore_host();
     m_wait_run_done(run_number);
     m_check_run(run_number++, 1'b1);
@@ -796,21 +798,24 @@
   endtask
 
   // A second host reset before the first one's answer: three times with the array stopped, the
-  // second reset 1, 3 and 6 host cycles after the first, and once after a run that ended in the first
+  // second 1, 3 and 6 host cycles after the first, and once after a run that ended in the first
   task automatic port_status_double(inout int run_number);
     int gaps[] = '{1, 3, 6};
+    status_expect_t wanted;
     longint length;
     longint last_step;
     foreach (gaps[i]) begin
-      status_double_reset(gaps[i], 20, status_stopped($sformatf("stopped, second reset %0d cycles later", gaps[i]),
-                                                      model_step()));
+      wanted = status_stopped($sformatf("stopped, second reset %0d cycles later", gaps[i]),
+                              model_step());
+      status_double_reset(gaps[i], 20, wanted);
       port_expect_causes("two host resets, array stopped", '0);
       port_restore_host();
     end
 
     port_gated_off_run(run_number, length);
     port_run_ends_in_reset(length, last_step);
-    status_double_reset(2, int'(3 * length), status_stopped("run ended in the first of two resets", last_step));
+    wanted = status_stopped("run ended in the first of two resets", last_step);
+    status_double_reset(2, int'(3 * length), wanted);
     port_expect_causes("run ended in the first of two resets", 1 << IRQ_RUN_DONE);
     port_restore_host();
     m_check_run(run_number++, 1'b1);

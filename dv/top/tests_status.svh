@@ -2,8 +2,8 @@
 
   import "DPI-C" function longint unsigned chw_net_status_invalid(output int found);
 
-  // The invalid bit must be clear this long after a host reset ends, the time from which the interface
-  // document gives the three registers as valid
+  // The invalid bit must be clear this long after a host reset ends, the time from which the
+  // interface document gives the three registers as valid
   localparam int STATUS_VALID_HOST_CYCLES = 32;
   localparam int STATUS_VALID_MESH_CYCLES = 16;
 
@@ -19,13 +19,15 @@
     int found;
     status_invalid_bit = longint'(chw_net_status_invalid(found));
     if (found == 0) begin
-      report_error("the register header has no CHW_STATUS_INVALID, so bit 8 of the interface document is used");
+      report_error(
+          "the register header has no CHW_STATUS_INVALID, so bit 8 is used");
       status_invalid_bit = 64'h100;
     end
     status_running_bit = header("CHW_STATUS_RUNNING");
     status_timeout_bit = header("CHW_STATUS_TIMEOUT");
     status_report_bits = header("CHW_STATUS_RUNNING") | header("CHW_STATUS_STOP_PENDING") |
-                         header("CHW_STATUS_ABORTED") | header("CHW_STATUS_TIMEOUT") | header("CHW_STATUS_DRAINING");
+                         header("CHW_STATUS_ABORTED") | header("CHW_STATUS_TIMEOUT") |
+                         header("CHW_STATUS_DRAINING");
     status_host_bits = header("CHW_STATUS_MESH_RESET") | header("CHW_STATUS_ARRAY_RESET") |
                        header("CHW_STATUS_GATING");
     status_offsets[0] = 12'(header("CHW_REG_STATUS"));
@@ -97,7 +99,8 @@
           end
           if (status_stop) begin
             if (!(s_axi_arvalid && !s_axi_arready)) s_axi_arvalid <= 1'b0;
-            if (status_pending.size() == 0 && !(s_axi_arvalid && !s_axi_arready)) status_polling = 1'b0;
+            if (status_pending.size() == 0 && !(s_axi_arvalid && !s_axi_arready))
+              status_polling = 1'b0;
           end else begin
             status_offer();
           end
@@ -186,19 +189,30 @@
     return e;
   endfunction
 
-  function automatic status_expect_t status_running(input string what, input longint lowest, input longint last);
+  function automatic status_expect_t status_running(input string what, input longint lowest,
+                                                    input longint last);
     status_expect_t e = status_stopped(what, last);
     e.lowest_step = lowest;
     e.may_run = 1'b1;
     return e;
   endfunction
 
+  // Every check shows its first errors, also past the testbench's own limit of shown errors
+  int status_check_errors;
+
+  function automatic void status_error(input string what);
+    report_error(what);
+    status_check_errors++;
+    if (errors > 20 && status_check_errors <= 3) $display("ERROR %0t: %s", $realtime, what);
+  endfunction
+
   // Checks of the reads taken between two times
-  // A REG_STEP or REG_STEPS_LEFT read counts as taken with the bit set when the next REG_STATUS read
-  // still shows it, and with the bit clear when the one before already did. One between the two
-  // must show either its reset value or a present one.
-  function automatic void status_check(input status_expect_t e, input realtime from, input realtime to,
-                                       input realtime bound, input bit must_clear);
+  // A REG_STEP or REG_STEPS_LEFT read counts as taken with the bit set when the next REG_STATUS
+  // read still shows it, and with the bit clear when the one before already did. One between the
+  // two must show either its reset value or a present one.
+  function automatic void status_check(input status_expect_t e, input realtime from,
+                                       input realtime to, input realtime bound,
+                                       input bit must_clear);
     status_read window[$];
     int kind[$];
     int last_status = -1;
@@ -210,13 +224,15 @@
     int invalid_reads = 0;
     realtime clear_time = 0;
     int errors_before = errors;
+    status_check_errors = 0;
 
     foreach (status_reads[i]) begin
-      if (status_reads[i].taken > from && status_reads[i].taken < to) window.push_back(status_reads[i]);
+      if (status_reads[i].taken > from && status_reads[i].taken < to)
+        window.push_back(status_reads[i]);
     end
     // The slave need not take an address in the few cycles before a second reset
     if (window.size() == 0) begin
-      if (must_clear) report_error($sformatf("%s: no status read after the host reset", e.what));
+      if (must_clear) status_error($sformatf("%s: no status read after the host reset", e.what));
       else $display("%s: %s: no status read was taken", test_name, e.what);
       return;
     end
@@ -236,84 +252,131 @@
       else if (kind[i] == 2 && next_status >= 0 && kind[next_status] == 0) kind[i] = 0;
     end
     if (e.opens_at_reset && (window[0].offset != status_offsets[0] || kind[0] != 0))
-      report_error($sformatf("%s: the first read after the host reset shows REG_STATUS %h without the invalid bit",
-                             e.what, window[0].value));
+      status_error($sformatf(
+                   "%s: the first read after the host reset shows REG_STATUS %h, invalid clear",
+                   e.what,
+                   window[0].value
+                   ));
 
     foreach (window[i]) begin
       longint value = window[i].value;
       string where = $sformatf("%s: read %0d, %0.1f host cycles after the reset", e.what, i,
                                (window[i].taken - from) / host_period);
       if (window[i].resp != AXI_RESP_OKAY) begin
-        report_error($sformatf("%s, answers %0d", where, window[i].resp));
+        status_error($sformatf("%s, answers %0d", where, window[i].resp));
         continue;
       end
       if (window[i].offset == status_offsets[0]) begin
         if ((value & e.host_mask) != e.host_want)
-          report_error($sformatf("%s, REG_STATUS %h, host bits %h expected", where, value, e.host_want));
+          status_error($sformatf(
+                       "%s, REG_STATUS %h, host bits %h expected", where, value, e.host_want));
         if (kind[i] == 0) begin
           invalid_reads++;
-          if (cleared) report_error($sformatf("%s, REG_STATUS %h sets the invalid bit again", where, value));
+          if (cleared)
+            status_error($sformatf("%s, REG_STATUS %h sets the invalid bit again", where, value));
           if ((value & status_report_bits) != 0)
-            report_error($sformatf("%s, REG_STATUS %h shows report bits while invalid", where, value));
+            status_error($sformatf("%s, REG_STATUS %h shows report bits while invalid", where, value
+                         ));
           if (window[i].taken > bound)
-            report_error($sformatf("%s, REG_STATUS %h still invalid %0.1f host cycles past the bound", where, value,
-                                   (window[i].taken - bound) / host_period));
+            status_error($sformatf(
+                         "%s, REG_STATUS %h still invalid %0.1f host cycles past the bound",
+                         where,
+                         value,
+                         (window[i].taken - bound) / host_period
+                         ));
         end else begin
           if (!cleared) clear_time = window[i].taken;
           cleared = 1'b1;
           if ((value & status_running_bit) != 0) begin
-            if (!e.may_run) report_error($sformatf("%s, REG_STATUS %h shows a run that has ended", where, value));
-            if (ended) report_error($sformatf("%s, REG_STATUS %h shows the run again after its end", where, value));
+            if (!e.may_run)
+              status_error($sformatf("%s, REG_STATUS %h shows a run that has ended", where, value));
+            if (ended)
+              status_error($sformatf(
+                           "%s, REG_STATUS %h shows the run again after its end", where, value));
           end else begin
-            if (e.must_run) report_error($sformatf("%s, REG_STATUS %h shows no run", where, value));
+            if (e.must_run) status_error($sformatf("%s, REG_STATUS %h shows no run", where, value));
             ended = 1'b1;
           end
           if ((value & e.report_mask) != e.report_want)
-            report_error($sformatf("%s, REG_STATUS %h, report bits %h expected under mask %h", where, value,
-                                   e.report_want, e.report_mask));
-          if (e.timeout_while_running && ((value & status_timeout_bit) != 0) != ((value & status_running_bit) != 0))
-            report_error($sformatf("%s, REG_STATUS %h, timeout expected exactly while running", where, value));
+            status_error($sformatf(
+                         "%s, REG_STATUS %h, report bits %h expected under mask %h",
+                         where,
+                         value,
+                         e.report_want,
+                         e.report_mask
+                         ));
+          if (e.timeout_while_running &&
+              ((value & status_timeout_bit) != 0) != ((value & status_running_bit) != 0))
+            status_error($sformatf(
+                         "%s, REG_STATUS %h, timeout expected exactly while running", where, value
+                         ));
         end
       end else if (window[i].offset == status_offsets[1]) begin
         if (kind[i] == 0 && value != 0) begin
-          report_error($sformatf("%s, REG_STEP %0d while invalid", where, value));
-        end else if (kind[i] == 2 && value != 0 && (value < e.lowest_step || value > e.last_step)) begin
-          report_error($sformatf("%s, REG_STEP %0d as the bit clears, %0d to %0d or 0 expected", where, value,
-                                 e.lowest_step, e.last_step));
+          status_error($sformatf("%s, REG_STEP %0d while invalid", where, value));
+        end else if (kind[i] == 2 && value != 0 &&
+                     (value < e.lowest_step || value > e.last_step)) begin
+          status_error($sformatf(
+                       "%s, REG_STEP %0d as the bit clears, %0d to %0d or 0 expected",
+                       where,
+                       value,
+                       e.lowest_step,
+                       e.last_step
+                       ));
         end else if (kind[i] == 1) begin
           if (value < e.lowest_step || value > e.last_step || (ended && value != e.last_step))
-            report_error($sformatf("%s, REG_STEP %0d, %0d to %0d expected%s", where, value, e.lowest_step,
-                                   e.last_step, ended ? " and the last once the run has ended" : ""));
-          if (value < step_seen) report_error($sformatf("%s, REG_STEP %0d after %0d", where, value, step_seen));
+            status_error($sformatf(
+                         "%s, REG_STEP %0d, %0d to %0d expected%s",
+                         where,
+                         value,
+                         e.lowest_step,
+                         e.last_step,
+                         ended ? " and the last once the run has ended" : ""
+                         ));
+          if (value < step_seen)
+            status_error($sformatf("%s, REG_STEP %0d after %0d", where, value, step_seen));
           if (left_seen >= 0 && value < e.last_step - left_seen)
-            report_error($sformatf("%s, REG_STEP %0d after REG_STEPS_LEFT %0d", where, value, left_seen));
+            status_error($sformatf(
+                         "%s, REG_STEP %0d after REG_STEPS_LEFT %0d", where, value, left_seen));
           step_seen = value;
         end
       end else begin
         if (kind[i] == 0 && value != 0) begin
-          report_error($sformatf("%s, REG_STEPS_LEFT %0d while invalid", where, value));
+          status_error($sformatf("%s, REG_STEPS_LEFT %0d while invalid", where, value));
         end else if (kind[i] == 2 && value > e.last_step - e.lowest_step) begin
-          report_error($sformatf("%s, REG_STEPS_LEFT %0d as the bit clears", where, value));
+          status_error($sformatf("%s, REG_STEPS_LEFT %0d as the bit clears", where, value));
         end else if (kind[i] == 1) begin
           if (value > e.last_step - e.lowest_step || (ended && value != 0))
-            report_error($sformatf("%s, REG_STEPS_LEFT %0d, at most %0d expected%s", where, value,
-                                   e.last_step - e.lowest_step, ended ? " and 0 once the run has ended" : ""));
+            status_error($sformatf(
+                         "%s, REG_STEPS_LEFT %0d, at most %0d expected%s",
+                         where,
+                         value,
+                         e.last_step - e.lowest_step,
+                         ended ? " and 0 once the run has ended" : ""
+                         ));
           if (left_seen >= 0 && value > left_seen)
-            report_error($sformatf("%s, REG_STEPS_LEFT %0d after %0d", where, value, left_seen));
+            status_error($sformatf("%s, REG_STEPS_LEFT %0d after %0d", where, value, left_seen));
           if (step_seen >= 0 && value > e.last_step - step_seen)
-            report_error($sformatf("%s, REG_STEPS_LEFT %0d after REG_STEP %0d", where, value, step_seen));
+            status_error($sformatf(
+                         "%s, REG_STEPS_LEFT %0d after REG_STEP %0d", where, value, step_seen));
           left_seen = value;
         end
       end
     end
 
-    if (must_clear && !cleared) report_error($sformatf("%s: the invalid bit never cleared", e.what));
+    if (must_clear && !cleared)
+      status_error($sformatf("%s: the invalid bit never cleared", e.what));
     if (e.stay_invalid && cleared)
-      report_error($sformatf("%s: the invalid bit cleared %0.1f host cycles after the reset", e.what,
-                             (clear_time - from) / host_period));
-    $display("%s: %s: %0d reads, %0d with the bit set, clear %0.1f host cycles after the reset, step %0d, left %0d%s",
-             test_name, e.what, window.size(), invalid_reads, cleared ? (clear_time - from) / host_period : -1.0,
-             step_seen, left_seen, errors != errors_before ? $sformatf(", %0d errors", errors - errors_before) : "");
+      status_error($sformatf(
+                   "%s: the invalid bit cleared %0.1f host cycles after the reset",
+                   e.what,
+                   (clear_time - from) / host_period
+                   ));
+    $display(
+        "%s: %s: %0d reads, %0d invalid, clear after %0.1f host cycles, step %0d, left %0d%s",
+        test_name, e.what, window.size(), invalid_reads,
+        cleared ? (clear_time - from) / host_period : -1.0, step_seen, left_seen,
+        errors != errors_before ? $sformatf(", %0d errors", errors - errors_before) : "");
   endfunction
 
   // A host reset with the status polled from the first cycle after it
@@ -325,7 +388,8 @@
   endtask
 
   // A second host reset a few cycles after the first, before the bit can clear
-  task automatic status_double_reset(input int gap, input int first_low_cycles, input status_expect_t e);
+  task automatic status_double_reset(input int gap, input int first_low_cycles,
+                                     input status_expect_t e);
     realtime first_rise;
     realtime second_fall;
     status_expect_t early = e;
@@ -362,5 +426,6 @@
     e.stay_invalid = 1'b0;
     e.opens_at_reset = 1'b0;
     e.what = {e.what, ", once the mesh is up"};
-    status_check(e, mesh_rise, $realtime, status_bound(mesh_rise + 4 * mesh_period + 3 * host_period), 1'b1);
+    status_check(e, mesh_rise, $realtime, status_bound(mesh_rise + 4 * mesh_period + 3 * host_period
+                 ), 1'b1);
   endtask
