@@ -1256,6 +1256,7 @@ module tb_top;
   `include "tests_status.svh"
   `include "tests_host_port.svh"
   `include "tests_header.svh"
+  `include "tests_reset_sweep.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
