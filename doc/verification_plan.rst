@@ -947,6 +947,43 @@ small arrays into gates.
        enabled must then end. An array reset, a reload and a clean run follow.
      - Resets, core enable
      - exists
+   * - ``top_release_window``
+     - The case of ``top_release_held_mesh_reset``, with core (1,1)'s own
+       walk of step 1's spikes, and the mesh reset swept over the release's
+       arrival at the core. A first round polls the core's status after the
+       run's write to find the span in which it takes the release, and the
+       reset then falls at the write, halfway to that span, and at five
+       points from 20 host cycles before the span to 20 after it. In every
+       round the core must end up waiting for
+       a release at step 1 or 2 with done clear, the enable of the last
+       release or stop it took, and the neuron state and fired bitmap of step
+       1. Its step counters must be those of step 1, or with the release
+       taken, show no spike, event, fired neuron, flit or collision. A
+       one-step run with the core enabled alone must then end, and an array
+       reset and a reload follow. A clean run and the final checks end the
+       test.
+     - Resets, core enable
+     - exists
+   * - ``top_mesh_reset_delivery_1_4``, ``top_mesh_reset_delivery_1_1``
+     - A mesh reset while the cores receive spike flits. A reference step
+       gives the mesh cycles from a run's write to ``run_done`` (946 at 1:4),
+       and the reset then falls at eight points spread evenly over them, each
+       in a one-step run whose end-of-step marker is withheld, so the step
+       is still open at the reset. After each reset, ``aborted`` and the
+       abort cause must be set, ``REG_STEP`` and ``REG_STEPS_LEFT`` read 0,
+       and every tile's control words and router drop counters read as the
+       specification leaves them after a mesh reset. Twice the reference
+       length later, and again one length after that, every core must wait
+       for a release at the aborted step or the one before, with done clear,
+       and its step counters must not have moved. The enables, the init
+       command and the state from the generator then follow, the inbox and
+       accumulators must read as cleared, and a two-step run from the start
+       of the network, with the input beats the port had not taken going
+       first, must match the model in its rasters, state, counters,
+       accumulators and inbox. The core totals count the aborted steps, so
+       an array reset precedes the final clean run and checks.
+     - Resets
+     - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie
@@ -1042,8 +1079,44 @@ small arrays into gates.
        (the latter's run ends after the reset, so ``run_done`` alone). A
        watchdog that expires inside a 4,000-cycle reset, on a step held open
        by a unicast spike with a wrong count, must set ``timeout`` alone, and
-       an array reset then sets ``abort``.
-     - Interrupt, resets
+       an array reset then sets ``abort``. A sixteen-step run with gating off
+       also goes on through a reset of about eight of its steps and is checked
+       against the model at its end. After every reset ``REG_STATUS``,
+       ``REG_STEP`` and ``REG_STEPS_LEFT`` are read in turn from the first
+       host cycle, back to back, with ``rready`` held high. The first read
+       must show ``invalid`` set, and ``invalid`` must clear by 32 host cycles
+       plus 16 mesh cycles after ``rst_host_n`` rises and never set again.
+       While it is set, the report bits (running, stop pending, aborted,
+       timeout, draining), ``REG_STEP`` and ``REG_STEPS_LEFT`` must read 0.
+       Once it is clear, each value must be one the run can show from the
+       test's own count of steps: no run after one that ended in the reset,
+       the step of a stopped array, a step at least two past the one read
+       just before the reset for the run going on, a step that never falls
+       and steps left that never rise, the two consistent with the run's last
+       step, and ``timeout`` exactly while a step whose watchdog expired is
+       still running. The host's own bits must read 0 throughout. The names
+       of the bits and registers come from the register header.
+     - Interrupt, resets, run control
+     - exists
+   * - ``top_irq_host_reset_double``
+     - The same polling across two host resets, the second falling 1, 3 and 6
+       host cycles after the first ends, with the array stopped, and 2 cycles
+       after a first reset in which a run of four steps ended. Every read
+       before the second reset must show ``invalid`` set, and after it the
+       checks of ``top_irq_host_reset`` apply.
+     - Resets, run control
+     - exists
+   * - ``top_irq_host_reset_mesh_down``
+     - The mesh is reset 20 host cycles before a host reset and held for 300
+       host cycles after it, once in a sixteen-step run and once with the
+       array stopped. ``invalid`` must stay set while the mesh is in reset,
+       and clear by 32 host cycles plus 16 mesh cycles after the host sees the
+       mesh up (4 mesh and 3 host cycles after ``rst_mesh_n`` rises). The
+       status must then show step 0, no run and no steps left. Whether the
+       host still shows ``aborted`` for an abort before its own reset is not
+       given, so that bit is not checked. An array reset, a reload and a
+       clean run follow.
+     - Resets, run control
      - exists
    * - ``top_header_network``
      - A small 2x2 network built in C from the register header alone: every
