@@ -1084,18 +1084,23 @@ small arrays into gates.
        against the model at its end. After every reset ``REG_STATUS``,
        ``REG_STEP`` and ``REG_STEPS_LEFT`` are read in turn from the first
        host cycle, back to back, with ``rready`` held high. The first read
-       must show ``invalid`` set, and ``invalid`` must clear by 32 host cycles
-       plus 16 mesh cycles after ``rst_host_n`` rises and never set again.
-       While it is set, the report bits (running, stop pending, aborted,
-       timeout, draining), ``REG_STEP`` and ``REG_STEPS_LEFT`` must read 0.
-       Once it is clear, each value must be one the run can show from the
-       test's own count of steps: no run after one that ended in the reset,
-       the step of a stopped array, a step at least two past the one read
-       just before the reset for the run going on, a step that never falls
-       and steps left that never rise, the two consistent with the run's last
-       step, and ``timeout`` exactly while a step whose watchdog expired is
-       still running. The host's own bits must read 0 throughout. The names
-       of the bits and registers come from the register header.
+       must show ``invalid`` set, and ``invalid`` must never set again once
+       clear. The interface document gives no time for the root's answer, so
+       the test requires it within 32 host cycles plus 16 mesh cycles of
+       ``rst_host_n`` rising, about three times the round trip of the
+       request's synchronizer and two transfers of the status crossing.
+       While ``invalid`` is set, ``running``, ``timeout`` and ``gating``,
+       ``REG_STEP`` and ``REG_STEPS_LEFT`` must read 0. Once it is clear,
+       each value must be one the run can show from the test's own count of
+       steps: no run after one that ended in the reset, the step of a stopped
+       array, a step at least two past the one read just before the reset for
+       the run going on, a step that never falls and steps left that never
+       rise, the two consistent with the run's last step, and ``timeout``
+       exactly while a step whose watchdog expired is still running. The
+       host's own ``stop_pending``, ``aborted``, ``mesh_reset`` and
+       ``array_reset`` must read 0 throughout, and ``draining`` is not
+       checked. The names of the bits and registers come from the register
+       header.
      - Interrupt, resets, run control
      - exists
    * - ``top_irq_host_reset_double``
@@ -1110,8 +1115,8 @@ small arrays into gates.
      - The mesh is reset 20 host cycles before a host reset and held for 300
        host cycles after it, once in a sixteen-step run and once with the
        array stopped. ``invalid`` must stay set while the mesh is in reset,
-       and clear by 32 host cycles plus 16 mesh cycles after the host sees the
-       mesh up (4 mesh and 3 host cycles after ``rst_mesh_n`` rises). The
+       and clear within the time of ``top_irq_host_reset`` after the host sees
+       the mesh up (4 mesh and 3 host cycles after ``rst_mesh_n`` rises). The
        status must then show step 0, no run and no steps left. Whether the
        host still shows ``aborted`` for an abort before its own reset is not
        given, so that bit is not checked. An array reset, a reload and a

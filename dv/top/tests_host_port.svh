@@ -828,7 +828,7 @@
   // still shows the abort that came before its own reset is not given, so aborted is not checked.
   task automatic port_status_mesh_down(inout int run_number);
     status_expect_t wanted = status_stopped("mesh in reset, run aborted", 0);
-    wanted.report_mask &= ~header("CHW_STATUS_ABORTED");
+    wanted.host_mask &= ~header("CHW_STATUS_ABORTED");
     m_reg_write(REG_INPUT_GATING, 0);
     model_output_unchecked(1);
     start_run(16);

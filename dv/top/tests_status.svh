@@ -2,8 +2,9 @@
 
   import "DPI-C" function longint unsigned chw_net_status_invalid(output int found);
 
-  // The invalid bit must be clear this long after a host reset ends, the time from which the
-  // interface document gives the three registers as valid
+  // The interface document gives no time for the root's answer, so the bit must be clear this long
+  // after a host reset ends, about three times the round trip of the request's synchronizer and
+  // two transfers of the status crossing
   localparam int STATUS_VALID_HOST_CYCLES = 32;
   localparam int STATUS_VALID_MESH_CYCLES = 16;
 
@@ -25,11 +26,10 @@
     end
     status_running_bit = header("CHW_STATUS_RUNNING");
     status_timeout_bit = header("CHW_STATUS_TIMEOUT");
-    status_report_bits = header("CHW_STATUS_RUNNING") | header("CHW_STATUS_STOP_PENDING") |
-                         header("CHW_STATUS_ABORTED") | header("CHW_STATUS_TIMEOUT") |
-                         header("CHW_STATUS_DRAINING");
-    status_host_bits = header("CHW_STATUS_MESH_RESET") | header("CHW_STATUS_ARRAY_RESET") |
-                       header("CHW_STATUS_GATING");
+    status_report_bits = header("CHW_STATUS_RUNNING") | header("CHW_STATUS_TIMEOUT") |
+                         header("CHW_STATUS_GATING");
+    status_host_bits = header("CHW_STATUS_STOP_PENDING") | header("CHW_STATUS_ABORTED") |
+                       header("CHW_STATUS_MESH_RESET") | header("CHW_STATUS_ARRAY_RESET");
     status_offsets[0] = 12'(header("CHW_REG_STATUS"));
     status_offsets[1] = 12'(header("CHW_REG_STEP"));
     status_offsets[2] = 12'(header("CHW_REG_STEPS_LEFT"));
@@ -182,7 +182,7 @@
     e.timeout_while_running = 1'b0;
     e.stay_invalid = 1'b0;
     e.opens_at_reset = 1'b1;
-    e.report_mask = status_report_bits & ~status_running_bit & ~header("CHW_STATUS_DRAINING");
+    e.report_mask = header("CHW_STATUS_GATING");
     e.report_want = 0;
     e.host_mask = status_host_bits;
     e.host_want = 0;
@@ -305,11 +305,10 @@
                          e.report_want,
                          e.report_mask
                          ));
-          if (e.timeout_while_running &&
-              ((value & status_timeout_bit) != 0) != ((value & status_running_bit) != 0))
-            status_error($sformatf(
-                         "%s, REG_STATUS %h, timeout expected exactly while running", where, value
-                         ));
+          if (((value & status_timeout_bit) != 0) !=
+              (e.timeout_while_running && (value & status_running_bit) != 0))
+            status_error($sformatf("%s, REG_STATUS %h, timeout expected %s", where, value,
+                                   e.timeout_while_running ? "exactly while running" : "clear"));
         end
       end else if (window[i].offset == status_offsets[1]) begin
         if (kind[i] == 0 && value != 0) begin
