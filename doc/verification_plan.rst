@@ -952,8 +952,9 @@ small arrays into gates.
        walk of step 1's spikes, and the mesh reset swept over the release's
        arrival at the core. A first round polls the core's status after the
        run's write to find the span in which it takes the release, and the
-       reset then falls at the write, halfway to that span, and at five
-       points from 20 host cycles before the span to 20 after it. In every
+       reset then falls at the write, halfway to that span, and at nine
+       points spread evenly from 20 host cycles before the span to 20 after
+       it. In every
        round the core must end up waiting for
        a release at step 1 or 2 with done clear, the enable of the last
        release or stop it took, and the neuron state and fired bitmap of step
@@ -966,8 +967,9 @@ small arrays into gates.
      - exists
    * - ``top_mesh_reset_delivery_1_4``, ``top_mesh_reset_delivery_1_1``
      - A mesh reset while the cores receive spike flits. A reference step
-       gives the mesh cycles from a run's write to ``run_done`` (946 at 1:4),
-       and the reset then falls at eight points spread evenly over them, each
+       gives the mesh cycles from a run's write to ``run_done`` (946 at 1:4
+       and 294 at 1:1 in the simulator), and the reset then falls at 16
+       points spread evenly over them, each
        in a one-step run whose end-of-step marker is withheld, so the step
        is still open at the reset. After each reset, ``aborted`` and the
        abort cause must be set, ``REG_STEP`` and ``REG_STEPS_LEFT`` read 0,

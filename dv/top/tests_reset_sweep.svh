@@ -183,10 +183,10 @@
   // Release held across a mesh reset, swept
   // As in test_release_held_mesh_reset, core (1,1) walks its buffer after a stop that found it
   // disabled, is enabled again, and a one-step run is written. The mesh reset falls a swept number
-  // of host cycles after that write: at the write, halfway to the release's take, and at five
-  // points over the span in which a first round saw the core take it, from 20 cycles before the
-  // last read that showed the old step to 20 cycles after the first that showed the new one. None
-  // falls late enough for the core's integrate of the empty buffer to end. The core must then wait
+  // of host cycles after that write: at the write, halfway to the release's take, and at evenly
+  // spread points (+release_points) over the span in which a first round saw the core take it,
+  // from 20 cycles before the last read that showed the old step to 20 cycles after the first that
+  // showed the new one. None falls late enough for the core's integrate of the empty buffer to end. The core must then wait
   // for a release with the neuron state and fired bitmap of the held step, and its step counters
   // must be those of the held step, or, if it took the release, show nothing counted.
   task automatic sweep_release_round(input longint offset, input bit measure,
@@ -315,13 +315,14 @@
   task automatic test_release_window();
     longint earliest;
     longint taken;
-    longint span;
     longint offsets[$];
+    int points;
 
+    if (!$value$plusargs("release_points=%d", points)) points = 5;
     sweep_release_round(0, 1'b1, earliest, taken);
-    span = taken - earliest;
-    offsets = '{0, earliest / 2, earliest - 20, earliest + span / 4, earliest + span / 2,
-                earliest + 3 * span / 4, taken + 20};
+    offsets = '{0, earliest / 2};
+    for (int i = 0; i < points; i++)
+      offsets.push_back(earliest - 20 + (taken - earliest + 40) * i / (points - 1));
     $display(
         "%s: core (1,1) took the release of step 2 %0d to %0d host cycles after the run's write",
         test_name, earliest, taken);
