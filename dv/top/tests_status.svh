@@ -80,6 +80,7 @@
             status_offer();
           end
         end else begin
+          s_axi_rready <= 1'b1;
           if (s_axi_rvalid && s_axi_rready) begin
             if (status_pending.size() == 0) begin
               report_error("status poll: read data with no read outstanding");
@@ -111,7 +112,9 @@
     end
   end
 
+  // The testbench's own read processes let go of the channel one cycle after their last read
   task automatic status_poll_begin();
+    while (ar_active || r_active) @(posedge clk_host);
     status_reads.delete();
     status_stop = 1'b0;
     status_polling = 1'b1;
