@@ -612,3 +612,11 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
+   * - ``top_mesh_reset_delivery_1_4``
+     - ``TCTL_STATUS`` bit 32 (core in reset) of tile (0,0) reads 1 when it
+       is read 19 to 23 host cycles after ``rst_mesh_n`` rises at 1:4,
+       although no core was reset. The interface document gives the bit as
+       the core's own reset (Tile control). At 1:1 it reads 0 by then. Every
+       other check of the sweep passes in both simulators: the run is
+       aborted, no core starts a step, the inbox and accumulators read as
+       cleared after the init, and the run after it matches the model.
