@@ -1108,9 +1108,11 @@ small arrays into gates.
    * - ``top_irq_host_reset_double``
      - The same polling across two host resets, the second falling 1, 3 and 6
        host cycles after the first ends, with the array stopped, and 2 cycles
-       after a first reset in which a run of four steps ended. Every read
-       before the second reset must show ``invalid`` set, and after it the
-       checks of ``top_irq_host_reset`` apply.
+       after a first reset in which a run of four steps ended. The slave took
+       its first address 3 host cycles after a reset on version 1.0, so few
+       or no reads complete before the second reset, and any that do must
+       show ``invalid`` set. After the second reset the checks of
+       ``top_irq_host_reset`` apply.
      - Resets, run control
      - exists
    * - ``top_irq_host_reset_mesh_down``
