@@ -120,16 +120,16 @@
     status_polling = 1'b1;
   endtask
 
-  // Polls until the bit has been clear for the given host cycles and the bound has passed, or
-  // until the watchdog
-  task automatic status_poll_end(input realtime bound, input int cycles_after);
+  // Polls until the bit has been clear since a time for the given host cycles and the bound has
+  // passed, or until the watchdog
+  task automatic status_poll_end(input realtime from, input realtime bound, input int cycles_after);
     longint start = host_cycles;
     longint clear_from = -1;
     int seen = 0;
     forever begin
       @(posedge clk_host);
       while (seen < status_reads.size()) begin
-        if (status_reads[seen].offset == status_offsets[0] &&
+        if (status_reads[seen].offset == status_offsets[0] && status_reads[seen].taken > from &&
             (status_reads[seen].value & status_invalid_bit) == 0 && clear_from < 0)
           clear_from = host_cycles;
         seen++;
@@ -385,7 +385,7 @@
   task automatic status_reset_and_poll(input int low_cycles, input status_expect_t e);
     status_poll_begin();
     status_host_reset(low_cycles);
-    status_poll_end(status_bound(status_rise), 60);
+    status_poll_end(status_rise, status_bound(status_rise), 60);
     status_check(e, status_rise, $realtime, status_bound(status_rise), 1'b1);
   endtask
 
@@ -401,7 +401,7 @@
     repeat (gap) @(posedge clk_host);
     second_fall = $realtime;
     status_host_reset(20);
-    status_poll_end(status_bound(status_rise), 60);
+    status_poll_end(status_rise, status_bound(status_rise), 60);
     early.what = {e.what, ", before the second reset"};
     early.stay_invalid = 1'b1;
     status_check(early, first_rise, second_fall, status_bound(first_rise), 1'b0);
@@ -421,7 +421,7 @@
     @(posedge clk_mesh);
     rst_mesh_n = 1'b1;
     mesh_rise = $realtime;
-    status_poll_end(status_bound(mesh_rise + 4 * mesh_period + 3 * host_period), 60);
+    status_poll_end(mesh_rise, status_bound(mesh_rise + 4 * mesh_period + 3 * host_period), 60);
     e.host_mask &= ~header("CHW_STATUS_MESH_RESET");
     e.stay_invalid = 1'b1;
     status_check(e, status_rise, mesh_rise, mesh_rise + 1000 * host_period, 1'b0);
