@@ -954,36 +954,34 @@ small arrays into gates.
        run's write to find the span in which it takes the release, and the
        reset then falls at the write, halfway to that span, and at nine
        points spread evenly from 20 host cycles before the span to 20 after
-       it. In every
-       round the core must end up waiting for
-       a release at step 1 or 2 with done clear, the enable of the last
-       release or stop it took, and the neuron state and fired bitmap of step
-       1. Its step counters must be those of step 1, or with the release
-       taken, show no spike, event, fired neuron, flit or collision. A
-       one-step run with the core enabled alone must then end, and an array
-       reset and a reload follow. A clean run and the final checks end the
-       test.
+       it. In every round the core must end up waiting for a release at step
+       1 or 2 with done clear, the enable of the last release or stop it
+       took, and the neuron state and fired bitmap of step 1. Its step
+       counters must be those of step 1, or with the release taken, show no
+       spike, event, fired neuron, flit or collision. A one-step run with the
+       core enabled alone must then end, and an array reset and a reload
+       follow. A clean run and the final checks end the test.
      - Resets, core enable
      - exists
    * - ``top_mesh_reset_delivery_1_4``, ``top_mesh_reset_delivery_1_1``
      - A mesh reset while the cores receive spike flits. A reference step
        gives the mesh cycles from a run's write to ``run_done`` (946 at 1:4
        and 294 at 1:1 in the simulator), and the reset then falls at 16
-       points spread evenly over them, each
-       in a one-step run whose end-of-step marker is withheld, so the step
-       is still open at the reset. After each reset, ``aborted`` and the
-       abort cause must be set, ``REG_STEP`` and ``REG_STEPS_LEFT`` read 0,
-       and every tile's control words and router drop counters read as the
-       specification leaves them after a mesh reset. Twice the reference
-       length later, and again one length after that, every core must wait
-       for a release at the aborted step or the one before, with done clear,
-       and its step counters must not have moved. The enables, the init
-       command and the state from the generator then follow, the inbox and
-       accumulators must read as cleared, and a two-step run from the start
-       of the network, with the input beats the port had not taken going
-       first, must match the model in its rasters, state, counters,
-       accumulators and inbox. The core totals count the aborted steps, so
-       an array reset precedes the final clean run and checks.
+       points spread evenly over them, each in a one-step run whose
+       end-of-step marker is withheld, so the step is still open at the
+       reset. After each reset, ``aborted`` and the abort cause must be set,
+       ``REG_STEP`` and ``REG_STEPS_LEFT`` read 0, and every tile's control
+       words and router drop counters read as the specification leaves them
+       after a mesh reset. Twice the reference length later, and again one
+       length after that, every core must wait for a release at the aborted
+       step or the one before, with done clear, and its step counters must
+       not have moved. The enables, the init command and the state from the
+       generator then follow, the inbox and accumulators must read as
+       cleared, and a two-step run from the start of the network, with the
+       input beats the port had not taken going first, must match the model
+       in its rasters, state, counters, accumulators and inbox. The core
+       totals count the aborted steps, so an array reset precedes the final
+       clean run and checks.
      - Resets
      - exists
    * - ``top_stop_during_run``
