@@ -379,17 +379,6 @@ int chw_net_is_fired_word(int word) { return word >= (int)CHW_WIN_FIRED && word 
 
 int chw_net_steps(void) { return NET_STEPS; }
 
-/* REG_STATUS's invalid bit, which older copies of the header do not define */
-uint64_t chw_net_status_invalid(int *found) {
-#ifdef CHW_STATUS_INVALID
-  *found = 1;
-  return CHW_STATUS_INVALID;
-#else
-  *found = 0;
-  return 0;
-#endif
-}
-
 #ifdef __cplusplus
 }
 #endif

@@ -1,7 +1,5 @@
 // REG_STATUS, REG_STEP and REG_STEPS_LEFT polled back to back across host resets
 
-  import "DPI-C" function longint unsigned chw_net_status_invalid(output int found);
-
   // The interface document gives no time for the root's answer, so the bit must be clear this long
   // after a host reset ends, about three times the round trip of the request's synchronizer and
   // two transfers of the status crossing
@@ -17,13 +15,7 @@
   logic [11:0] status_offsets[3];
 
   task automatic status_header();
-    int found;
-    status_invalid_bit = longint'(chw_net_status_invalid(found));
-    if (found == 0) begin
-      report_error(
-          "the register header has no CHW_STATUS_INVALID, so bit 8 is used");
-      status_invalid_bit = 64'h100;
-    end
+    status_invalid_bit = header("CHW_STATUS_INVALID");
     status_running_bit = header("CHW_STATUS_RUNNING");
     status_timeout_bit = header("CHW_STATUS_TIMEOUT");
     status_report_bits = header("CHW_STATUS_RUNNING") | header("CHW_STATUS_TIMEOUT") |
