@@ -322,6 +322,10 @@ module chw_async_fifo_checker #(
     return request_level(flush) != 0 || flush == '0;
   endfunction
 
+  function automatic logic mix_of(logic [5:0] word, logic [5:0] newer, logic [5:0] older);
+    return ((word ^ newer) & (word ^ older)) == '0;
+  endfunction
+
   bit released = 1'b0;
   bit reset_again = 1'b0;
   logic first_off;
@@ -396,10 +400,31 @@ module chw_async_fifo_checker #(
         in_order(own_meta, own) && in_order(own_sync, own_meta) && in_order(own_view, own_sync))
     else $error("chw_async_fifo: side %0d flush word seen ahead of what it sent", side);
 
+    // First flop words at the last three edges of the other side
+    logic [5:0] meta_last;
+    logic [5:0] meta_older;
+    logic [5:0] meta_oldest;
+
+    always @(posedge peer_clk or negedge peer_rst_n) begin
+      if (!peer_rst_n) begin
+        meta_last   <= '0;
+        meta_older  <= '0;
+        meta_oldest <= '0;
+      end else begin
+        meta_last   <= own_meta;
+        meta_older  <= meta_last;
+        meta_oldest <= meta_older;
+      end
+    end
+
+    // The first flop holds words that were sent, or its reset value. A bit reaches the second flop
+    // on the second or third edge, so that flop and the view may hold a mix of two words that the
+    // first flop held at consecutive edges, and nothing else.
     words_sent :
     assert property (@(posedge clk) disable iff (first_off)
-        request_level(own) != 0 && sent_or_reset(own_meta) && sent_or_reset(own_sync)
-        && sent_or_reset(own_view))
+        request_level(own) != 0 && sent_or_reset(own_meta) && sent_or_reset(meta_last)
+        && sent_or_reset(meta_older) && sent_or_reset(meta_oldest)
+        && mix_of(own_sync, meta_last, meta_older) && mix_of(own_view, meta_older, meta_oldest))
     else $error("chw_async_fifo: side %0d flush word with no request", side);
 
     steps_after_ack :
