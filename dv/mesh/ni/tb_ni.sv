@@ -508,8 +508,11 @@ module tb_ni;
     return {15'h1234, addr, 15'h0abc, addr} ^ 64'h5a5a_0000_0000_a5a5;
   endfunction
 
+  // The crossings reopen one by one after a reset, so the request crossing can offer a request while
+  // another still holds the mesh-side flag up. We take none then, as the management engine does,
+  // because the model drops what it holds while the flag is up.
   assign core_ni_req_ready = rst_core_n && (core_queue.size() < CORE_QUEUE) && (core_draw_req < 80) &&
-      !core_req_block;
+      !core_req_block && !core_mesh_in_reset;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
