@@ -25,6 +25,14 @@ comes round in about six cycles of the slower clock, so by this count a depth of
 per cycle and smaller depths throttle the stream. The tests do not measure this rate.
 ``DEPTH`` must be a power of two of at least 2, and elaboration stops otherwise. The network interface uses 16 for spikes and 4 for management.
 
+The Gray code protects a sample of the pointer against one change in flight. When the other side's
+pointer moves twice between two of our edges and its bits take different delays, one sample can hold
+the second change without the first, a value the pointer never had. For example, a write pointer that
+goes from 1 to 3 (Gray 001, 011, 010) can be seen as 000 for a cycle, and the read side then drops
+``rd_valid`` with the entry not taken. A mix can also read ahead of the pointer (000 and 011 mix to
+010, which is 3), and on the write side such a sample of the read pointer could hide a full FIFO. The
+FIFO does not filter these samples yet (Known issues, Defects).
+
 .. list-table:: chw_async_fifo ports
    :header-rows: 1
 
@@ -103,10 +111,12 @@ shows that with three steps a side drops its request only on an answer to a word
 attempt, and on a copy with two steps it finds such a stale drop (Formal proofs, Resets at any time).
 
 The request, step and acknowledgement bits can change together, and the synchronizer may then show a
-mix of old and new bits for one sample, for example neither a request nor an acknowledgement. Every
-decision of the handshake is therefore taken on two equal samples in a row: a side answers, moves to
-its next step, drops its request and runs again only when the other side's flush bits are the same as
-one cycle earlier.
+mix of old and new bits for one sample, for example neither a request nor an acknowledgement. Each bit
+of a sample is that bit of one of the last two words that the first synchronizer flop held, and the
+older word can be the flop's reset value. At the power-on flush a side can thus see the other side's
+acknowledgement one cycle before that side's own request. Every decision of the handshake is therefore
+taken on two equal samples in a row: a side answers, moves to its next step, drops its request and runs
+again only when the other side's flush bits are the same as one cycle earlier.
 
 Each side clears its own pointer only while it is stopped and sees the other side's request or
 acknowledgement, which means the other side has stopped too and ignores the pointer. We never clear the

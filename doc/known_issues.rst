@@ -12,8 +12,8 @@ Defects
 The synchronizer model of the jitter tests (Verification plan, Synchronizer
 jitter) found these. Each shows only when a synchronizer takes a third edge,
 which silicon can do and the RTL's own synchronizer never does in simulation.
-They are written as the tests saw them, and none has been traced in the RTL
-yet.
+They are written as the tests saw them, with the cause where it has been
+traced in the RTL.
 
 * A four-phase crossing whose destination is reset can deliver a record a
   second time after the reset, or deliver after the reset a record that was
@@ -36,24 +36,46 @@ yet.
   the mesh in a four-phase crossing, whose record
   ``jitter_top_host_reset_mid_step_s2`` sees delivered twice at a host reset,
   so this may be the defect above.
-* In ``jitter_ni_reopen_hold_s1`` (both simulators) and ``_s2`` (Verilator),
-  management requests held by the tile agent while the core's crossing
-  reopened were never all answered, and the simulator's run saw a response
-  for a tag that had no request outstanding.
 * The read side of the asynchronous FIFO dropped ``rd_valid`` with the entry
   not taken and ``rd_in_reset`` low (``rd_valid_holds``, in
   ``jitter_fifo_in_ratio_2_3_s1`` in the simulator and ``_s2`` in
+  Verilator, ``jitter_fifo_double_wr_reset_ratio_1_4`` at both seeds in both
+  simulators, and ``jitter_fifo_double_rd_reset_ratio_1_4`` at both seeds in
   Verilator). The read side must hold an entry until it is taken unless a
-  reset stops it.
-* The FIFO checker's ``words_sent`` assertion rejects a mix of old and new
-  flush bits in the synchronizer flops, which the crossing is specified to
-  take (Clock-domain crossings and RAM wrappers, Reset of one side). This is
-  a testbench defect. With a draw for each bit the model makes such mixes at
-  the power-on flush, so the inbound and double-reset FIFO copies stop there,
-  and the top-level copies draw once for the bits that change together.
+  reset stops it. This is a design defect. At 2:3 the write side moved its
+  pointer from 1 to 3 between two read edges, the first change took three
+  edges and the second two, and the read side saw Gray 000 for one sample,
+  which equals its own pointer (Clock-domain crossings and RAM wrappers,
+  Normal operation). The same mix can read ahead of the pointer, so a read
+  of an unwritten entry or a write into a full FIFO is possible too, though
+  no test has shown one. The fix takes each pointer only from two equal
+  samples in a row, which a late bit always breaks. It passes the FIFO and
+  network interface tests in both simulators, but the induction proofs
+  ``async_fifo/prove_start`` and ``async_fifo/prove_running`` need
+  invariants for its two new registers that are not written, so it is not
+  in the RTL.
 
 The last defects fixed, each with the test that found it:
 
+* The FIFO checker's ``words_sent`` rejected a sample of the flush word that
+  mixed the synchronizer's reset value with the first request, which the
+  crossing is specified to take (``jitter_fifo_in_ratio_1_4``,
+  ``jitter_fifo_in_ratio_1_3`` and the double-reset copies at 1:4). The
+  checker now accepts in the second flop and the view exactly the words whose
+  every bit comes from one of the last two words of the first flop, and it
+  still requires a request in the first flop's words. The double-reset
+  copies now run past the power-on flush and fail on the FIFO's pointer
+  defect above.
+* The network interface testbench's core took a management request while
+  another of its crossings still showed the mesh side in reset, and then
+  dropped it, as it drops what it holds at a mesh reset
+  (``jitter_ni_reopen_hold``). The crossings reopen one by one after a core
+  reset. The core's management engine takes no request while its copy of
+  the flag is up, and the testbench's core now does the same. The tile
+  agent pairs core responses with its tracking queue in order, so after the
+  lost request the queue kept the entry of the last tag, and the drain at
+  the next core reset answered that tag a second time. The simulator's run
+  reported it as a response with no request outstanding.
 * A release that reached a core while it walked its buffer after a stop that
   had found it disabled stayed in the release crossing through a mesh reset.
   The core took it after the reset, ran a step of the aborted run and hung
@@ -368,16 +390,18 @@ Gaps in the tests
        settling property and flush checks, did not let pdr close the order,
        underflow, overflow and mark properties (Formal proofs, Resets at any
        time).
-   * - The FIFO's wait for a settled quiet word is checked only by a bounded search
+   * - The FIFO's wait for a settled quiet word is checked by no proof
      - A side of ``chw_async_fifo`` runs again only when two samples in a
        row of the other side's flush word are quiet. With that wait taken
-       out of the write side, on a copy outside the repository, the FIFO
-       tests in the simulator and ``async_fifo/prove_restart`` still pass,
-       because simulation never shows a mixed sample. The synchronizer model
-       of the jitter tests does show them, but the FIFO checker stops those
-       runs at the power-on flush (Defects). The bounded search
-       ``async_fifo/bmc_any``, which ``make formal`` does not run, fails
-       ``running_words_settled`` at step 60.
+       out of the write side, on a copy outside the repository, the plain
+       FIFO tests in the simulator and ``async_fifo/prove_restart`` still
+       pass, because the RTL's synchronizer never shows a mixed sample. The
+       jitter tests catch it in the simulator: ``jitter_fifo_out_ratio_1_4``,
+       ``jitter_fifo_in_ratio_2_3`` and
+       ``jitter_fifo_double_wr_reset_ratio_1_1`` fail at both seeds on
+       ``running_words_settled`` or ``handshake_done_when_running``. The
+       bounded search ``async_fifo/bmc_any``, which ``make formal`` does not
+       run, fails ``running_words_settled`` at step 60.
    * - The FIFO's restart bound after several resets is argued, not proved
      - The restart bound after a reset of both sides or a second reset
        during a restart (19 own and 16 other cycles, Clock-domain crossings
@@ -696,17 +720,13 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
        seeds, ``jitter_barrier_disable_boundary_r1_4_s2``
      - A participant gets the release of a step from before its reset, the
        same defect of the four-phase crossing.
-   * - ``jitter_fifo_in_ratio_1_4``, ``jitter_fifo_in_ratio_1_3``,
+   * - ``jitter_fifo_in_ratio_2_3``,
        ``jitter_fifo_double_wr_reset_ratio_1_4`` and
        ``jitter_fifo_double_rd_reset_ratio_1_4``, at both seeds
-     - The FIFO checker's ``words_sent`` rejects a mixed flush word at the
-       power-on flush, a testbench defect (Defects).
-   * - ``jitter_fifo_in_ratio_2_3`` at both seeds
-     - The read side drops ``rd_valid`` with the entry not taken (Defects),
-       seed 1 in the simulator and seed 2 in Verilator.
-   * - ``jitter_ni_reopen_hold`` at both seeds
-     - Requests held while the core's crossing reopened are never all
-       answered (Defects), seed 2 in Verilator only.
+     - The read side drops ``rd_valid`` with the entry not taken, because a
+       sample of the write pointer mixed two changes (Defects). The first
+       fails at seed 1 in the simulator and seed 2 in Verilator, the last in
+       Verilator only.
    * - ``jitter_top_mesh_reset_mgmt`` and
        ``jitter_top_array_reset_first_access`` at both seeds,
        ``jitter_top_host_reset_mid_step_s2`` and

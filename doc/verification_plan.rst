@@ -1247,8 +1247,8 @@ are made in ``dv/common/sync_jitter.tests.mk`` and ``dv/top/jitter.tests.mk``
 and keep the original's own seed, knobs and time-out, so they differ from it
 only in the synchronizer. The unit copies draw for each bit. The top-level
 copies draw once for the bits that change together, because with a draw for
-each bit the FIFO checker stops every run at the power-on flush (Known
-issues, Defects).
+each bit a sample of a FIFO pointer can mix two changes, which the FIFO does
+not filter yet (Known issues, Defects).
 
 .. list-table::
    :header-rows: 1
