@@ -46,6 +46,23 @@ module chw_neuron_lanes_checker
   assert property (@(posedge clk) disable iff (!rst_n) seq_lane_start |-> ##[1:UPDATE_LIMIT] lanes_seq_done)
   else $error("update did not finish within %0d cycles", UPDATE_LIMIT);
 
+  // Done answers a start
+  logic update_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_open_q <= 1'b0;
+    end else if (seq_lane_start) begin
+      update_open_q <= 1'b1;
+    end else if (lanes_seq_done) begin
+      update_open_q <= 1'b0;
+    end
+  end
+
+  a_done_answers_start :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_seq_done |-> update_open_q)
+  else $error("update done without a start");
+
   a_reads_in_update :
   assert property (@(posedge clk) disable iff (!rst_n) lanes_acc_read_valid |-> (update_busy_q || seq_lane_start))
   else $error("accumulator read outside update");
