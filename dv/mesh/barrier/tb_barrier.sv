@@ -316,6 +316,7 @@ module tb_barrier
   logic [STEP_W-1:0] seen_step = '0;
   logic [7:0] seen_runs = '0;
   logic [7:0] seen_timeouts = '0;
+  logic [STEP_W-1:0] seen_steps_left = '0;
 
   // Records marked as answers, with the step each one shows
   int unsigned answers_seen = 0;
@@ -326,6 +327,7 @@ module tb_barrier
       {seen_running, seen_step} <= host_status[STEP_W+STEP_W+17:STEP_W+17];
       seen_runs <= host_status[16:9];
       seen_timeouts <= host_status[8:1];
+      seen_steps_left <= host_status[STEP_W+16:17];
       if (host_status[0]) begin
         answers_seen++;
         answer_step <= host_status[STEP_W+STEP_W+16:STEP_W+17];
@@ -953,7 +955,9 @@ module tb_barrier
     int unsigned worst;
     int unsigned measured;
     logic [7:0] timeouts_before;
+    logic [7:0] runs_before;
     logic [STEP_W-1:0] base;
+    logic [STEP_W-1:0] long_count;
 
     for (int p = 0; p < PARTS; p++) was_reset[p] = 1'b0;
     #20;
@@ -1147,6 +1151,31 @@ module tb_barrier
         end
       join
       $display("INFO %0d records marked as answers", answers_seen);
+
+      // Long runs held in their first step
+      // A count whose low half is zero borrows from its high half, so after the first release the
+      // root must show N-1 steps left, and a stop then ends the run after that step.
+      for (int k = 0; k < 2; k++) begin
+        long_count = (k == 0) ? STEP_W'(32'h0002_0000) : STEP_W'(32'h8000_0000);
+        base = seen_step;
+        runs_before = seen_runs;
+        hold_release[4] = 1'b1;
+        command(2'd0, long_count);
+        wait (seen_step == base + 1);
+        repeat (40) @(posedge clk_host);
+        if (seen_steps_left != long_count - 1)
+          fail($sformatf("run of %0d shows %0d steps left after its first release", long_count,
+                         seen_steps_left));
+        command(2'd1, 0);
+        repeat (40) @(posedge clk_host);
+        hold_release[4] = 1'b0;
+        wait (seen_runs != runs_before);
+        repeat (20) @(posedge clk_host);
+        if (seen_step != base + 1)
+          fail($sformatf("stopped long run ended at step %0d", seen_step - base));
+        if (seen_steps_left != '0)
+          fail($sformatf("%0d steps left after a stopped run", seen_steps_left));
+      end
     end
 
     // Every release carried the fields, and the learning build carried commanded values
