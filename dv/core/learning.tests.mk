@@ -39,7 +39,13 @@ learn_sweep_mgmt_SEED       := 7
 learn_sweep_mesh_reset_SEED := 8
 learn_sweep_core_reset_SEED := 9
 
+# Profile reads that wait out the update of an epoch's last step and hold the sweep's start
+TESTS += learn_sweep_hold
+learn_sweep_hold_ARGS := +mode=sweep_hold +watchdog=600000
+learn_sweep_hold_SEED := 10
+
 LEARN_CORE_TESTS := learn_stdp_pairs learn_sweep_shared_rows learn_epoch_1 learn_epoch_8 learn_decays learn_random \
-	learn_sweep_mgmt learn_sweep_mesh_reset learn_sweep_core_reset
+	learn_sweep_mgmt learn_sweep_mesh_reset learn_sweep_core_reset \
+	learn_sweep_hold
 $(foreach test,$(LEARN_CORE_TESTS),$(eval $(test)_FILES := $(LEARN_CORE_FILES)))
 $(foreach test,$(LEARN_CORE_TESTS),$(eval $(test)_TOP := $(LEARN_CORE_TOP)))

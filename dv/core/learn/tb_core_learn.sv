@@ -52,6 +52,7 @@ module tb_core_learn;
   localparam int unsigned ROW_BITS = 256;
   localparam int unsigned WATCHDOG_DEFAULT = 3_000_000;
   localparam int unsigned MODEL_UNKNOWN = 4;
+  localparam int unsigned PHASE_UPDATE = 2;
   localparam int unsigned PHASE_SWEEP = 3;
   localparam logic [23:0] THRESHOLD_FORCED = 24'h40_0000;
   localparam logic [23:0] VOLTAGE_FORCED = 24'h7F_FFFF;
@@ -876,6 +877,33 @@ module tb_core_learn;
     compare_learning("after writes during the sweep", 1'b1);
   endtask
 
+  // Profile reads wait out the update of an epoch's last step, so the first is served while the
+  // sweep is due and holds its start. The sweep must still run, and the second read waits for it.
+  task automatic test_sweep_hold();
+    logic [63:0] status;
+    logic [MGMT_ADDR_W-1:0] addrs[$];
+    int unsigned mismatches;
+    build_row_lists();
+    load_configuration(learn_config(64, 64, 160, 0), 1'b0);
+    run_random_epoch(3, 5, 1'b0);
+    addrs = {WIN_PROFILE + 17'd2, WIN_PROFILE + 17'd3};
+    for (int k = 0; k < 3; k++) begin
+      start_last_step(3, 40 + 80 * k);
+      do begin
+        read_word(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STATUS), status);
+        if (status[34:33] == 2'(PHASE_SWEEP) || (status[35] && status[31:0] == step_number)) begin
+          fail($sformatf("step %0d: the update was over before a read could wait for it",
+                         step_number));
+          return;
+        end
+      end while (status[34:33] != 2'(PHASE_UPDATE));
+      compare_words(addrs, "profile reads across the sweep's start", mismatches);
+      wait_done(step_number);
+      compare_learning($sformatf("after the sweep of step %0d", step_number), 1'b1);
+      if (k < 2) run_random_epoch(3, 5 + k, 1'b0);
+    end
+  endtask
+
   task automatic test_sweep_mesh_reset();
     bit seen;
     bit swept;
@@ -1022,6 +1050,7 @@ module tb_core_learn;
       "decays": test_decays();
       "random": test_random();
       "sweep_mgmt": test_sweep_mgmt();
+      "sweep_hold": test_sweep_hold();
       "sweep_mesh_reset": test_sweep_mesh_reset();
       "sweep_core_reset": test_sweep_core_reset();
       default: fail($sformatf("unknown mode %s", mode));
