@@ -6,13 +6,13 @@
 // register map, and the streams against the beats and spikes the models produced.
 
 module tb_host_if #(
-    parameter bit LEARNING = 1'b0
+    parameter bit LEARNING = 1'b0,
+    parameter int unsigned ERROR_INC_W = 9
 );
   import chw_pkg::*;
 
   localparam int unsigned MESH_X = 2;
   localparam int unsigned MESH_Y = 2;
-  localparam int unsigned ERROR_INC_W = 9;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam logic [MGMT_ADDR_W-1:0] ERR_ADDR_FIRST = 17'h1F000;
   localparam logic [1:0] CMD_RUN = 2'd0;
@@ -1221,6 +1221,30 @@ module tb_host_if #(
     if (dut.u_regs.error_valid && dut.u_regs.mesh_up) error_takes++;
   end
 
+  // Directed: 0x7000_0000 drops in one mesh cycle, four times, through a drop input wide enough
+  // for them. Every change of the total fits in 32 bits, and the count must stop at 2^32 - 1.
+  task automatic run_error_saturation();
+    longint unsigned total;
+    longint unsigned expected;
+    if (ERROR_INC_W < 31) begin
+      fail($sformatf("the saturation test needs a drop input of 31 bits, not %0d", ERROR_INC_W));
+      return;
+    end
+    total = 0;
+    repeat (4) @(posedge clk_mesh);
+    for (int k = 0; k < 4; k++) begin
+      @(posedge clk_mesh);
+      mesh_host_errors <= ERROR_INC_W'(32'h7000_0000);
+      @(posedge clk_mesh);
+      mesh_host_errors <= '0;
+      total += 64'h7000_0000;
+      expected = (total > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : total;
+      wait_cycles(100);
+      reg_expect(REG_ERROR_COUNT, '1, 64'(expected),
+                 $sformatf("error count after %0d large drops", k + 1));
+    end
+  endtask
+
   task automatic run_errors_across_reset();
     int unsigned total;
     int unsigned lost;
@@ -2208,6 +2232,9 @@ module tb_host_if #(
       finish_test();
     end else if (test_name == "host_errors_across_reset") begin
       run_errors_across_reset();
+      finish_test();
+    end else if (test_name == "host_error_saturation") begin
+      run_error_saturation();
       finish_test();
     end else if (test_name == "host_run_restart") begin
       run_restart_writes();

@@ -40,6 +40,14 @@ host_errors_across_reset_TOP   := tb_host_if
 host_errors_across_reset_ARGS  := +host_period=2.5 +mesh_period=1.667
 host_errors_across_reset_SEED  := 1
 
+# Directed: drops of 0x7000_0000 a report through a 31-bit drop input, until the count saturates
+TESTS += host_error_saturation
+host_error_saturation_FILES  := dv/host/tb_host_if.f
+host_error_saturation_TOP    := tb_host_if
+host_error_saturation_ARGS   := +host_period=2.5 +mesh_period=1.667
+host_error_saturation_PARAMS := ERROR_INC_W=31
+host_error_saturation_SEED   := 1
+
 # Directed: REG_RUN written while the mesh restarts after its pin and after an array reset
 TESTS += host_run_restart
 host_run_restart_FILES := dv/host/tb_host_if.f
