@@ -199,7 +199,7 @@ all: lint test coverage elab formal
 
 check-tools:
 	@for tool in $(firstword $(SIM)) $(firstword $(SYN)) $(VERILATOR) $(SLANG) $(VERILATOR_COVERAGE) $(LCOV) python3 \
-	  $(SBY) yosys yosys-abc bitwuzla; do \
+	  $(SBY) yosys yosys-abc bitwuzla eqy; do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
 	  echo "$$tool: $$(command -v $$tool)"; \
 	done

@@ -30,7 +30,11 @@ mutants:
 	@dv/mutants/run.sh summary --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVERS) --units "$(MUTANT_UNITS)" \
 	  --rows "$(MUTANT_ROWS)" --dir $(MUTANT_DIR)
 
-mutant-outcomes: $(MUTANT_DIR)/base/outcome $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome)
+# A row with an eqy config in dv/mutants/equiv/ also has its proof of equivalence run
+MUTANT_EQUIV_IDS = $(filter $(basename $(notdir $(wildcard dv/mutants/equiv/*.eqy))),$(MUTANT_IDS))
+
+mutant-outcomes: $(MUTANT_DIR)/base/outcome $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome) \
+	$(foreach id,$(MUTANT_EQUIV_IDS),$(MUTANT_DIR)/equiv/$(id)/outcome)
 
 # The unmutated copy must pass every test that the rows name
 $(MUTANT_DIR)/base/outcome: FORCE
@@ -42,3 +46,16 @@ $(MUTANT_DIR)/%/outcome: FORCE
 # One row by hand, keeping its copy for a closer look (make mutant-m07)
 mutant-%: FORCE
 	+@$(MUTANT_RUN) --id $* --dir $(MUTANT_DIR)/$* --keep 1
+
+# A survivor's equivalence with the RTL by eqy, from dv/mutants/equiv/<id>.eqy and the sources in
+# <id>.f beside it (make mutant-equiv-m67). The target passes only when eqy proves every partition.
+MUTANT_EQUIV_TIMEOUT ?= 1800
+
+MUTANT_EQUIV = dv/mutants/equiv.sh --table $(MUTANT_TABLE) --timeout $(MUTANT_EQUIV_TIMEOUT)
+
+$(MUTANT_DIR)/equiv/%/outcome: FORCE
+	+@$(MUTANT_EQUIV) --id $* --config dv/mutants/equiv/$*.eqy --list dv/mutants/equiv/$*.f --dir $(@D)
+
+mutant-equiv-%: FORCE
+	@$(MUTANT_EQUIV) --id $* --config dv/mutants/equiv/$*.eqy --list dv/mutants/equiv/$*.f \
+	  --dir $(MUTANT_DIR)/equiv/$* --jobs $(JOBS)

@@ -229,7 +229,7 @@ mutant() {
 # Verdict over the enabled units: every row killed or waived, and the baseline passing
 summary() {
   [ -n "$table" ] && [ -n "$waivers" ] && [ -n "$dir" ] || usage
-  local failed=0 killed=0 waived=0 total=0 unit_name ids row_id waiver_count reason
+  local failed=0 killed=0 proved=0 waived=0 total=0 unit_name ids row_id waiver_count reason
   if [ -z "$units" ]; then
     echo "mutants: FAIL: no unit is enabled (MUTANT_UNITS is empty)"
     return 1
@@ -284,7 +284,7 @@ summary() {
   fi
 
   ids=$(list_rows | cut -f 1)
-  local outcome seconds detail class operator note
+  local outcome seconds detail class operator note proof proof_seconds proof_detail
   for row_id in $ids; do
     total=$((total + 1))
     class=$(field "$row_id" 7)
@@ -296,6 +296,16 @@ summary() {
       outcome=missing seconds=- detail="no outcome"
     fi
     note=
+    if [ "$outcome" = survived ] && [ -f "$dir/equiv/$row_id/outcome" ]; then
+      IFS=$'\t' read -r _ proof proof_seconds proof_detail < "$dir/equiv/$row_id/outcome"
+      if [ "$proof" = proved ]; then
+        outcome=proved
+        proved=$((proved + 1))
+        detail="$proof_detail in $proof_seconds s"
+      else
+        note=" (eqy: $proof_detail)"
+      fi
+    fi
     if awk -F '\t' -v id="$row_id" '!/^#/ && $1 == id { found = 1 } END { exit !found }' "$waivers"; then
       if [ "$outcome" = survived ]; then
         outcome=waived
@@ -306,7 +316,7 @@ summary() {
     fi
     case $outcome in
       killed) killed=$((killed + 1)) ;;
-      waived) ;;
+      proved | waived) ;;
       *) failed=1 ;;
     esac
     printf '  %-6s %-14s %-7s %-12s %-11s %5s s  %s%s\n' "$row_id" "$unit_name" "$class" "$operator" "$outcome" \
@@ -314,7 +324,8 @@ summary() {
   done
 
   echo
-  echo "mutants: $killed killed, $waived waived, $((total - killed - waived)) not killed, of $total in units: $units"
+  echo "mutants: $killed killed, $proved proved equivalent, $waived waived," \
+    "$((total - killed - proved - waived)) not killed, of $total in units: $units"
   [ -z "$selected_rows" ] || echo "mutants: selected rows alone: $selected_rows"
   if [ "$failed" -ne 0 ]; then
     echo "mutants: FAIL"
