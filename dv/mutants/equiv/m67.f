@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/macros.f
+-f rtl/mesh.f

@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/mesh/chw_barrier_root.sv
