@@ -356,6 +356,6 @@ include pnr/pnr.mk
 # A unit joins once its own tests pass and its rows are caught, and a unit with a
 # survivor waits (doc/known_issues.rst). A later row that survives in a unit
 # already listed fails the target.
-MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni hs_cross async_fifo top learning \
+MUTANT_UNITS ?= spike_emitter synapse dendrite_acc core neuron_lanes router host ni barrier hs_cross async_fifo top learning \
 	reset_flag mgmt_wait sweep_count skid_buffer rr_arbiter package
 include dv/mutants/mutants.mk
