@@ -592,6 +592,13 @@ that tried to prove m56 equivalent at the engine's ports before that check
 existed did not decide it and is not kept. The waiver list allows two and
 holds one (m09).
 
+Rows m58 to m85 were drawn for version 1.0.1 from the files of its four RTL
+changes (verification plan, Mutants). Rows m67 and m82 survive every test,
+because each is equivalent in every state the design can reach, and eqy
+proves both, so ``make mutants`` counts them as proved. The two proofs add
+384 s and 133 s of one job each to ``make mutants``. The waiver list still
+allows two and holds one (m09).
+
 The draw takes one statement a line, so statements written over several lines
 (the emitter's ``head_spike`` fields, for example) are never drawn. The
 emitter's only datapath line with an operator is its management read data. The

@@ -234,6 +234,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        of one mesh cycle, four times with the root stopped and five times in a
        run, must give exactly one record marked as an answer, showing no step
        older than the last release before the request.
+       Two runs of 0x2_0000 and 0x8000_0000 steps, whose counts have a zero
+       low half, are held in their first step by a participant that does not
+       take its release. The status must show N - 1 steps left, and a stop
+       must then end the run after that step with 0 left.
      - Barrier, barrier target
      - exists
    * - ``barrier_learning_r1_3``
@@ -438,6 +442,12 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        report).
      - Host interface
      - exists
+   * - ``host_error_saturation``
+     - The drop input is built 31 bits wide, and 0x7000_0000 drops arrive in
+       one mesh cycle, four times. After each, ``REG_ERROR_COUNT`` must read
+       the sum, up to its limit of 2^32 - 1, where it stays.
+     - Host interface
+     - exists
    * - ``host_run_restart``
      - ``REG_RUN`` while the mesh reset pin is held answers SLVERR, and a
        write issued at eight offsets up to 4 mesh cycles after the pin rises is
@@ -565,6 +575,14 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        reset leaves every row either as it was or as the sweep wrote it, and
        an init and a clean epoch follow.
      - Learning engine, resets
+     - exists
+   * - ``learn_sweep_hold``
+     - Two profile reads issued while the status shows the update of an
+       epoch's last step. The first waits out the update and is served while
+       the sweep is due, so it holds the sweep's start. The reads must match
+       the model, the sweep must still run, and the synapse memory and both
+       trace windows must match the model after it, three times over.
+     - Learning engine, management engine
      - exists
 
 
@@ -1214,6 +1232,8 @@ test that contains the unit.
   the three VCs, and a router counter read names one of the five counters.
 * The synapse stream is never reordered, and an untaken event is offered again
   first.
+* The neuron lanes report an update done only while a start of theirs is
+  unanswered, so a done pulse out of reset or a second done is an error.
 * A group descriptor that the unpacker cuts ahead from the row buffer equals
   the one the window stage cuts from the same plan a cycle later. The
   unpacker's registered decode of a group in progress (entry offsets, entries
@@ -1663,17 +1683,250 @@ specification now states that every unit answers a write with zero data
 ``neuron_lanes`` catches m56. Rows m55 to m57 were run again on the RTL with
 the registered memory ports, and each was caught by ``neuron_lanes``.
 
-The table holds 57 rows: 52 drawn, m41 to m45 chosen by hand, and 14 removed,
-all of them drawn. Every one of the 43 active rows is in a unit of
-``MUTANT_UNITS``, which now takes the package too. Of these, 42 are caught and
-m09 is waived as equivalent. The emitter has four caught rows (m05, m55, m56
-and m57).
-
 A whole ``make mutants`` on two jobs, with the package in ``MUTANT_UNITS``,
 took 1,391 s on the same loaded machine. The base copy ran its 58 tests in
 955 s, and the 43 rows took 1,700 s between them. 41 rows were caught, m09
 counted as waived, and the target failed on m56, which was then caught as
 above.
+
+Rows m58 to m85 were drawn for version 1.0.1, one draw of ``draw.py --files``
+for each of its four RTL changes, from the files that change touched: the
+core's registered memory ports, the router's registered allocation, the flush
+of a held release at a mesh reset, and the host's status request. A draw from
+whole files can land on their older lines, so where every row of a draw did,
+the same files were drawn again with the next seed until a row landed on the
+change's new logic. The memory ports took seeds 13 to 16 (m58 to m65), and
+seed 16 put m64 on the pre trace memory's registered wait for a management
+write's merge. The router's first draw put m67 on the new switch after the
+output registers (m66 and m67). The release flush took seeds 13 to 15 (m68 to
+m73) before m72 landed on the crossing's live gate, and its files hold so few
+datapath lines that all six rows are control. The status request took seeds 13
+to 18 (m74 to m85) before m84 landed on ``REG_STATUS`` bit 3, which the new
+logic holds low while the status is invalid. Of the 28 rows, 17 are control
+and 11 datapath, and a line marked new below was written for version 1.0.1.
+
+``make mutants`` with ``MUTANT_ROWS`` set to the 28 rows, on three jobs, gave
+these results in the simulator. A later result is from a second run after the
+new test or check was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 30 14 34
+
+   * - Row
+     - Unit
+     - Line
+     - Operator
+     - Result
+   * - m58
+     - synapse
+     - ``chw_syn_unpack.sv:169``
+     - const_swap
+     - ``syn_inbox`` (unpacker checker), 5 s
+   * - m59
+     - synapse
+     - ``chw_syn_rows.sv:387``
+     - sub_swap
+     - ``syn_reset`` (event mismatch), 10 s
+   * - m60
+     - neuron_lanes
+     - ``chw_neuron_lanes.sv:284``
+     - const_swap
+     - survived 3 tests in 11 s, now ``neuron_lanes`` (lanes checker), 13 s
+   * - m61
+     - learning
+     - ``chw_learn_cache.sv:75``
+     - off_by_one
+     - ``learn_sweep`` (cache checker), 19 s
+   * - m62
+     - synapse
+     - ``chw_syn_rows.sv:284``
+     - sub_swap
+     - ``syn_inbox`` (row checker), 6 s
+   * - m63
+     - synapse
+     - ``chw_syn_unpack.sv:295``
+     - const_swap
+     - ``syn_bench`` (event mismatch), 8 s
+   * - m64
+     - learning
+     - ``chw_learn_pre.sv:441`` (new)
+     - logic_swap
+     - ``learn_sweep`` (cycle watchdog), 20 s
+   * - m65
+     - synapse
+     - ``chw_syn_fetch.sv:215``
+     - drop_term
+     - ``syn_inbox`` (row checker), 6 s
+   * - m66
+     - router
+     - ``chw_router_input.sv:201``
+     - const_swap
+     - ``router_table_read_bound`` (router checker), 36 s
+   * - m67
+     - router
+     - ``chw_router.sv:290`` (new)
+     - drop_term
+     - survived 4 tests in 55 s, proved equivalent by eqy in 384 s
+   * - m68
+     - core
+     - ``chw_core_seq.sv:166``
+     - stuck_enable
+     - survived 8 tests in 82 s, now ``learn_sweep_hold`` (management checker), 59 s
+   * - m69
+     - core
+     - ``chw_core_seq.sv:206``
+     - off_by_one
+     - ``core`` (accumulator checker), 16 s
+   * - m70
+     - core
+     - ``chw_core_seq.sv:400``
+     - logic_swap
+     - survived 8 tests in 76 s, now ``learn_epoch_8`` (synapse memory mismatch), 93 s
+   * - m71
+     - core
+     - ``chw_core_seq.sv:332``
+     - const_swap
+     - ``core`` (step counter after reset), 20 s
+   * - m72
+     - hs_cross
+     - ``chw_hs_cross.sv:146`` (new)
+     - drop_term
+     - ``hs_cross_ratio_1_4`` (crossing checker), 1 s
+   * - m73
+     - core
+     - ``chw_core_seq.sv:280``
+     - off_by_one
+     - ``core`` (sequencer checker), 18 s
+   * - m74
+     - host
+     - ``chw_host_regs.sv:545``
+     - off_by_one
+     - ``host_reg_map_learning``, 72 s
+   * - m75
+     - barrier
+     - ``chw_barrier_root.sv:147``
+     - sub_swap
+     - survived 7 tests in 58 s, now ``barrier_4x4_r2_3`` (root checker), 57 s
+   * - m76
+     - barrier
+     - ``chw_barrier_root.sv:456``
+     - off_by_one
+     - ``barrier_4x4_r2_3`` (watchdog did not fire), 17 s
+   * - m77
+     - host
+     - ``chw_host_regs.sv:716``
+     - sub_swap
+     - ``host_irq_clear_race``, 65 s
+   * - m78
+     - host
+     - ``chw_host_regs.sv:435``
+     - const_swap
+     - ``host_status_after_reset``, 99 s
+   * - m79
+     - host
+     - ``chw_host_regs.sv:752``
+     - drop_term
+     - ``host_irq_clear_race``, 68 s
+   * - m80
+     - host
+     - ``chw_host_regs.sv:346``
+     - const_swap
+     - ``host_reg_map_learning``, 62 s
+   * - m81
+     - host
+     - ``chw_host_regs.sv:720``
+     - const_swap
+     - ``host_irq_clear_race``, 66 s
+   * - m82
+     - barrier
+     - ``chw_barrier_root.sv:205``
+     - const_swap
+     - survived 7 tests in 118 s, proved equivalent by eqy in 133 s
+   * - m83
+     - barrier
+     - ``chw_barrier_root.sv:284``
+     - const_swap
+     - ``barrier_disable_boundary_r1_4`` (root checker), 25 s
+   * - m84
+     - host
+     - ``chw_host_regs.sv:765`` (new)
+     - logic_swap
+     - ``host_reg_map_learning``, 111 s
+   * - m85
+     - host
+     - ``chw_host_regs.sv:721``
+     - const_swap
+     - survived 14 tests in 157 s, now ``host_error_saturation``, 74 s
+
+The run took 665 s on a machine loaded to about 25 jobs on eight cores. The
+base copy ran the rows' 64 tests in 476 s, and the rows took 1,307 s between
+them. Five rows survived, and each now has a test that catches it, new or of
+the learning build. The new tests and checks hold the rule that the fault
+breaks:
+
+* m60 sets the lanes' done flag in reset, so a done pulse leaves the lanes
+  before any start. No drawn test saw it, and the lanes' checker now requires
+  that every done answers a start.
+* m68 moves the sequencer into the sweep without the start pulse when a
+  management access holds it. The drawn core tests run no sweep.
+  ``learn_sweep_hold`` sends a profile read that waits out the update of an
+  epoch's last step, so the read holds the sweep's start, and the management
+  engine's checker then sees a protected memory served during a phase.
+* m70 runs a sweep after every update of a learning epoch. The drawn core
+  tests run no epoch, and ``learn_epoch_8`` finds the wrong synapse memory.
+  The row names the core tests of the learning build.
+* m75 takes 1 - H in place of H - 1 for the high half of a run count whose
+  low half is zero, which no test had sent. The barrier testbench now holds
+  runs of 0x2_0000 and 0x8000_0000 steps in their first step and checks the
+  steps left. The root checker reports the stale count first.
+* m85 lets ``REG_ERROR_COUNT`` wrap to 0 at its limit, which a 9-bit drop
+  input cannot reach in a test's time. ``host_error_saturation`` builds the
+  host interface with a 31-bit drop input and drives the count past
+  2^32 - 1.
+
+A second ``make mutants`` with ``MUTANT_ROWS`` set to m60, m68, m70, m75 and
+m85 caught each of them in 440 s, 433 s of it the base copy's 29 tests. Row
+m85 then named its new test after the drawn ones, and with the new test first
+``make mutant-m85`` caught it in 74 s, as the table gives.
+
+Two rows survive every test, and each is equivalent in every state the design
+can reach:
+
+* In m67 the switch takes the output VC of the last matching input in place
+  of an OR over all of them. The registered input and VC grants are one-hot
+  or empty, because an arbiter grants at most one request whatever its
+  priority state, so at most one term ever matches.
+* In m82 the barrier root's round end is set in reset. In the first cycle
+  after reset it only loads the previous-round flag, which nothing reads
+  before a run starts, and a run start clears it.
+
+A row is proved with eqy from a config of its own (``dv/mutants/equiv/``),
+and ``make mutants`` runs the proof of every selected row that has one and
+counts a survivor whose proof passes as proved. For m67 the config cuts the
+router inputs out of both designs, so their outputs are free inputs and the
+proof covers any value of them, keeps only ``out_vc`` as an output, and
+leaves the allocator, the credit counts it reads and the switch registers
+unmatched, so they share the partition of ``out_vc``. eqy proved all 110
+partitions with the PDR engine in 384 s on one job. For m82 the config leaves
+the round end, the previous-round flag and the running flag unmatched, so
+every partition that reads one of them holds both designs' copies of all
+three, and eqy proved all 146 partitions in 133 s. Two earlier configs are
+not kept. One for m82 left every internal signal unmatched and had not
+decided the running flag's partition after 9 minutes. One for m67 kept the
+router inputs as black boxes, so the allocator's grants that feed them became
+free partition inputs, and it found the two designs different.
+
+``make mutants MUTANT_UNITS=router MUTANT_ROWS=m67`` then passed with m67
+proved (its tests 130 s, eqy 247 s), and ``make mutants MUTANT_UNITS=barrier``
+with ``MUTANT_ROWS`` set to m75, m76, m82 and m83 passed with three caught and
+m82 proved (its tests 50 s, eqy 90 s), both on three jobs.
+
+The table holds 85 rows: 80 drawn, m41 to m45 chosen by hand, and 14 removed,
+all of them drawn. Of the 71 active rows, 68 are caught, m67 and m82 are
+proved equivalent, and m09 is waived as equivalent. Every active row is in a
+unit of ``MUTANT_UNITS``, which now takes the barrier too. ``make mutants``
+runs the two proofs beside the rows, one job each.
 
 Regression run time
 ===================
