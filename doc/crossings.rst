@@ -25,13 +25,13 @@ comes round in about six cycles of the slower clock, so by this count a depth of
 per cycle and smaller depths throttle the stream. The tests do not measure this rate.
 ``DEPTH`` must be a power of two of at least 2, and elaboration stops otherwise. The network interface uses 16 for spikes and 4 for management.
 
-The Gray code protects a sample of the pointer against one change in flight. When the other side's
-pointer moves twice between two of our edges and its bits take different delays, one sample can hold
-the second change without the first, a value the pointer never had. For example, a write pointer that
-goes from 1 to 3 (Gray 001, 011, 010) can be seen as 000 for a cycle, and the read side then drops
-``rd_valid`` with the entry not taken. A mix can also read ahead of the pointer (000 and 011 mix to
-010, which is 3), and on the write side such a sample of the read pointer could hide a full FIFO. The
-FIFO does not filter these samples yet (Known issues, Defects).
+The Gray code protects a sample of the pointer against one change in flight. The pointer changes at
+most once an edge of its own clock, and the constraints hold every pointer bit's path to the shorter of
+the two periods, so no two changes can reach the first synchronizer flop within one aperture of its
+edge. A flop that resolves late does so only for the change nearest the edge, and every earlier change
+has been taken cleanly, so a sample is always a value that the pointer had. For example, a write
+pointer that goes from 1 to 3 (Gray 001, 011, 010) between two read edges can be seen as 011 for one
+more cycle, never as 000.
 
 .. list-table:: chw_async_fifo ports
    :header-rows: 1

@@ -36,24 +36,6 @@ traced in the RTL.
   the mesh in a four-phase crossing, whose record
   ``jitter_top_host_reset_mid_step_s2`` sees delivered twice at a host reset,
   so this may be the defect above.
-* The read side of the asynchronous FIFO dropped ``rd_valid`` with the entry
-  not taken and ``rd_in_reset`` low (``rd_valid_holds``, in
-  ``jitter_fifo_in_ratio_2_3_s1`` in the simulator and ``_s2`` in
-  Verilator, ``jitter_fifo_double_wr_reset_ratio_1_4`` at both seeds in both
-  simulators, and ``jitter_fifo_double_rd_reset_ratio_1_4`` at both seeds in
-  Verilator). The read side must hold an entry until it is taken unless a
-  reset stops it. This is a design defect. At 2:3 the write side moved its
-  pointer from 1 to 3 between two read edges, the first change took three
-  edges and the second two, and the read side saw Gray 000 for one sample,
-  which equals its own pointer (Clock-domain crossings and RAM wrappers,
-  Normal operation). The same mix can read ahead of the pointer, so a read
-  of an unwritten entry or a write into a full FIFO is possible too, though
-  no test has shown one. The fix takes each pointer only from two equal
-  samples in a row, which a late bit always breaks. It passes the FIFO and
-  network interface tests in both simulators, but the induction proofs
-  ``async_fifo/prove_start`` and ``async_fifo/prove_running`` need
-  invariants for its two new registers that are not written, so it is not
-  in the RTL.
 
 The last defects fixed, each with the test that found it:
 
@@ -63,9 +45,18 @@ The last defects fixed, each with the test that found it:
   ``jitter_fifo_in_ratio_1_3`` and the double-reset copies at 1:4). The
   checker now accepts in the second flop and the view exactly the words whose
   every bit comes from one of the last two words of the first flop, and it
-  still requires a request in the first flop's words. The double-reset
-  copies now run past the power-on flush and fail on the FIFO's pointer
-  defect above.
+  still requires a request in the first flop's words.
+* The synchronizer model first drew the extra edge of every bit of a word on
+  its own, so a sample of a Gray pointer that moved twice between two edges
+  of the other side could mix the second change without the first, a value
+  the pointer never had, and the FIFO's read side then dropped ``rd_valid``
+  with its entry not taken (``jitter_fifo_in_ratio_2_3``,
+  ``jitter_fifo_double_*_reset_ratio_1_4``). A flop resolves late only for
+  the change nearest its edge, and the crossing constraints keep two changes
+  of a pointer from reaching the flops within one aperture (Clock-domain
+  crossings and RAM wrappers, Normal operation). The model now delays only
+  the latest change among those its first flop takes at one edge, and lets
+  bits that changed at the same time draw apart. These tests pass with it.
 * The network interface testbench's core took a management request while
   another of its crossings still showed the mesh side in reset, and then
   dropped it, as it drops what it holds at a mesh reset
@@ -399,7 +390,9 @@ Gaps in the tests
        jitter tests catch it in the simulator: ``jitter_fifo_out_ratio_1_4``,
        ``jitter_fifo_in_ratio_2_3`` and
        ``jitter_fifo_double_wr_reset_ratio_1_1`` fail at both seeds on
-       ``running_words_settled`` or ``handshake_done_when_running``. The
+       ``running_words_settled`` or ``handshake_done_when_running``. That
+       was run before the model held only the latest change of a word late,
+       and was not run again since. The
        bounded search ``async_fifo/bmc_any``, which ``make formal`` does not
        run, fails ``running_words_settled`` at step 60.
    * - The FIFO's restart bound after several resets is argued, not proved
@@ -727,13 +720,6 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
        seeds, ``jitter_barrier_disable_boundary_r1_4_s2``
      - A participant gets the release of a step from before its reset, the
        same defect of the four-phase crossing.
-   * - ``jitter_fifo_in_ratio_2_3``,
-       ``jitter_fifo_double_wr_reset_ratio_1_4`` and
-       ``jitter_fifo_double_rd_reset_ratio_1_4``, at both seeds
-     - The read side drops ``rd_valid`` with the entry not taken, because a
-       sample of the write pointer mixed two changes (Defects). The first
-       fails at seed 1 in the simulator and seed 2 in Verilator, the last in
-       Verilator only.
    * - ``jitter_top_mesh_reset_mgmt`` and
        ``jitter_top_array_reset_first_access`` at both seeds,
        ``jitter_top_host_reset_mid_step_s2`` and

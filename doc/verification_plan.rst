@@ -1304,7 +1304,11 @@ The model has the ports, parameter and flop names of ``chw_sync2``, so the
 checkers bound to the crossings still find them. Each change that its first
 flop takes is held for one more edge when a draw says so. A change behind a
 held one is held too, so the changes of a bit keep their order, none is lost,
-and each value shows for at least one edge. Every change therefore reaches the
+and each value shows for at least one edge. Only the latest of the changes
+that the first flop takes at one edge can be held, and bits that changed at
+the same time draw apart, because a flop resolves late only for a change
+within its aperture before the edge, and the crossing constraints keep two
+changes of a word from arriving within one aperture. Every change therefore reaches the
 output on the second or third edge after it, and a reset clears the flops at
 once, as in the RTL. The draws come from a seed mixed with the instance's path,
 so two instances differ, and the same seed gives the same draws in both
@@ -1343,10 +1347,8 @@ Each jitter test is a copy of a test of the suite, run in both simulators at
 two seeds of the model, with ``_s1`` and ``_s2`` ending its name. The copies
 are made in ``dv/common/sync_jitter.tests.mk`` and ``dv/top/jitter.tests.mk``
 and keep the original's own seed, knobs and time-out, so they differ from it
-only in the synchronizer. The unit copies draw for each bit. The top-level
-copies draw once for the bits that change together, because with a draw for
-each bit a sample of a FIFO pointer can mix two changes, which the FIFO does
-not filter yet (Known issues, Defects).
+only in the synchronizer. Every copy draws for each bit, and only the
+release tests below draw once for the bits that change together.
 
 .. list-table::
    :header-rows: 1

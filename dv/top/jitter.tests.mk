@@ -2,14 +2,10 @@
 # One test for the reset of each domain, the ratios 1:2 and 1:1 from the ratio sweep (the others
 # come with the reset tests), and a stop in a run, each at two seeds of the model. Every copy
 # shares one top-level build of the jitter file list.
-#
-# The model delays the bits that change together by one draw here. With a draw for each bit, the
-# FIFO checker's words_sent assertion stops every run at the power-on flush, on a mix of old and
-# new flush bits that the crossing is specified to take (dv/known_failures.txt).
 SYNC_JITTER_TOP_FILES := $(SYNC_JITTER_DIR)/tb_top.f
 SYNC_JITTER_TOP_TESTS := top_core_reset_integrate top_mesh_reset_mgmt top_host_reset_mid_step \
 	top_array_reset_first_access top_ratio_sweep top_stop_during_run
-$(call sync_jitter_copies,$(SYNC_JITTER_TOP_TESTS),$(SYNC_JITTER_TOP_FILES),+sync_jitter_words)
+$(call sync_jitter_copies,$(SYNC_JITTER_TOP_TESTS),$(SYNC_JITTER_TOP_FILES))
 
 # A release held in core (1,1)'s leaf across a mesh reset, with the release's synchronizer and the
 # four that raise the core's mesh-reset flag forced to opposite delays, either way round. Each

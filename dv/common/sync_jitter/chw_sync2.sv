@@ -24,6 +24,11 @@ module chw_sync2 #(
   logic [WIDTH-1:0] held_q;
   logic [WIDTH-1:0] held_value_q;
 
+  // Time of each bit's last change, and that time as the first flop took the change
+  logic [WIDTH-1:0] last_input;
+  time changed_at[WIDTH];
+  time taken_at_q[WIDTH];
+
   // Counts for the model's own testbench
   longint unsigned changes = 0;
   longint unsigned held_changes = 0;
@@ -43,8 +48,17 @@ module chw_sync2 #(
     return result;
   endfunction
 
+  always @(in_async) begin
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      if (in_async[i] !== last_input[i]) changed_at[i] = $time;
+    end
+    last_input = in_async;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     logic [WIDTH-1:0] current;
+    logic [WIDTH-1:0] latest;
+    time latest_at;
     logic [WIDTH-1:0] changed;
     logic [WIDTH-1:0] extras;
     logic [WIDTH-1:0] passed;
@@ -65,11 +79,22 @@ module chw_sync2 #(
       // too, so the two keep their order
       current = (held_q & held_value_q) | (~held_q & sync_q);
       changed = differs(meta_q, current);
+
+      // A flop resolves late only for a change that came within its aperture before the edge, so
+      // a change can be late only if no other bit of the word changed after it before the first
+      // flop took them. Bits that changed at the same time draw apart, as two flops would.
+      latest_at = 0;
+      for (int unsigned i = 0; i < WIDTH; i++) begin
+        if (changed[i] && taken_at_q[i] > latest_at) latest_at = taken_at_q[i];
+      end
+      for (int unsigned i = 0; i < WIDTH; i++) latest[i] = changed[i] && taken_at_q[i] == latest_at;
+
       if (changed != 0) begin
         if (forced >= 0) extras = {WIDTH{forced[0]}};
         else if (whole_words) extras = {WIDTH{draw_bits(state, draws) > 64'h7fffffffffffffff}};
         else extras = WIDTH'(draw_bits(state, draws));
         draws++;
+        if (forced < 0) extras = extras & latest;
 
         // With whole words, bits that change together stay together, also behind a held bit
         if (whole_words && (held_q & changed) != 0) extras = '1;
@@ -83,6 +108,7 @@ module chw_sync2 #(
       passed = (current & ~(changed & ~extras)) | (meta_q & changed & ~extras);
       if (watching && passed !== sync_q) output_changes[path]++;
       meta_q <= in_async;
+      taken_at_q <= changed_at;
       sync_q <= passed;
       held_q <= changed & extras;
       held_value_q <= meta_q;
