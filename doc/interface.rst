@@ -499,6 +499,13 @@ the written value, not the enable in force. A write to a read-only word is
 answered OK and ignored. The drop counters are 32 bits, wrap, and are cleared
 by a mesh reset.
 
+Bit 32 of ``TCTL_STATUS`` is the core's own reset, which reaches the mesh
+clock through a synchronizer two or three mesh cycles after ``rst_core_n``
+falls or the core's first edge after it rises. It does not include the time
+for which the core's crossings reopen after a reset of either side, during
+which requests to the core are held. After a mesh reset it reads 1 until the
+synchronizer has seen the core again, two or three mesh cycles.
+
 Multicast table
 ---------------
 

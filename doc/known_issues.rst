@@ -39,6 +39,12 @@ traced in the RTL.
 
 The last defects fixed, each with the test that found it:
 
+* ``TCTL_STATUS`` bit 32, which the Interface document gives as the core in
+  reset, showed the state of the core's crossings instead, so it read 1 for
+  about 20 host cycles after a mesh reset at 1:4 while they reopened, though
+  no core was reset (``top_mesh_reset_delivery_1_4``). The bit now takes the
+  core's own reset as its live flag shows it in the mesh clock (Interface,
+  Tile control).
 * The FIFO checker's ``words_sent`` rejected a sample of the flush word that
   mixed the synchronizer's reset value with the first request, which the
   crossing is specified to take (``jitter_fifo_in_ratio_1_4``,
@@ -733,11 +739,3 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
        ``jitter_host_irq_across_reset_s2``
      - ``REG_ERROR_COUNT`` reads 2^32 - 1 after a host reset (Defects), in
        Verilator only.
-   * - ``top_mesh_reset_delivery_1_4``
-     - ``TCTL_STATUS`` bit 32 (core in reset) of tile (0,0) reads 1 when it
-       is read 19 to 23 host cycles after ``rst_mesh_n`` rises at 1:4,
-       although no core was reset. The interface document gives the bit as
-       the core's own reset (Tile control). At 1:1 it reads 0 by then. Every
-       other check of the sweep passes in both simulators: the run is
-       aborted, no core starts a step, the inbox and accumulators read as
-       cleared after the init, and the run after it matches the model.

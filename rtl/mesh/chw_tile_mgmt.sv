@@ -290,7 +290,7 @@ module chw_tile_mgmt
       MGMT_ADDR_W'(TCTL_DROP_SPIKES): ctrl_read_data = MGMT_DATA_W'(drop_spikes_now);
       MGMT_ADDR_W'(TCTL_DROP_REQUESTS): ctrl_read_data = MGMT_DATA_W'(drop_requests_now);
       MGMT_ADDR_W'(TCTL_STATUS): begin
-        ctrl_read_data = MGMT_DATA_W'({node_mgmt_running, ni_mgmt_core_in_reset, node_mgmt_step});
+        ctrl_read_data = MGMT_DATA_W'({node_mgmt_running, !ni_mgmt_core_live, node_mgmt_step});
       end
       default: ctrl_read_data = '0;
     endcase
