@@ -2,44 +2,57 @@
 
 module chw_barrier_root_checker
   import chw_pkg::*;
-(
-    input logic                             clk_mesh,
-    input logic                             rst_mesh_n,
-    input logic                             root_node_sample,
-    input logic                             root_node_release,
-    input chw_release_kind_e                root_node_kind,
-    input logic              [  STEP_W-1:0] root_node_step,
-    input logic                             round_busy_q,
-    input logic                             send_sample,
-    input logic                             running_q,
-    input logic              [  STEP_W-1:0] step_q,
-    input logic                             tile_root_valid,
-    input logic                             host_root_valid,
-    input logic                             tile_seen_q,
-    input logic                             host_seen_q,
-    input logic                             root_host_status_valid,
-    input logic                             host_root_status_ready,
-    input logic              [  STEP_W-1:0] root_host_status_step,
-    input logic              [  STEP_W-1:0] root_host_status_steps_left,
-    input logic                             root_host_status_answer,
-    input logic                             host_root_status_request,
-    input logic                             send_release,
-    input logic                             step_close,
-    input logic              [  STEP_W-1:0] step_next,
-    input logic              [  STEP_W-1:0] steps_left_q,
-    input logic              [  STEP_W-1:0] steps_less,
-    input logic                             steps_none,
-    input logic                             run_start,
-    input logic              [  STEP_W-1:0] command_less,
-    input logic                             send_stop,
-    input logic              [  STEP_W-1:0] watchdog_limit_q,
-    input logic              [STEP_W/2-1:0] watchdog_low_q,
-    input logic              [STEP_W/2-1:0] watchdog_high_q,
-    input logic                             timeout_q,
-    input logic                             command_q,
-    input logic              [  STEP_W-1:0] command_value_q,
-    input logic                             round_paired_q,
-    input logic                             round_end_q
+#(
+    parameter int unsigned PART_W  = BARRIER_SUM_W / BARRIER_SUM_PARTS,
+    parameter int unsigned PAIR_W  = PART_W + COUNT_W / BARRIER_SUM_PARTS + 2,
+    parameter int unsigned TOTAL_W = COUNT_W + TILE_INDEX_W + 1
+) (
+    input logic                                         clk_mesh,
+    input logic                                         rst_mesh_n,
+    input logic                                         root_node_sample,
+    input logic                                         root_node_release,
+    input chw_release_kind_e                            root_node_kind,
+    input logic              [  STEP_W-1:0]             root_node_step,
+    input logic                                         round_busy_q,
+    input logic                                         send_sample,
+    input logic                                         running_q,
+    input logic              [  STEP_W-1:0]             step_q,
+    input logic                                         tile_root_valid,
+    input logic                                         host_root_valid,
+    input logic                                         tile_seen_q,
+    input logic                                         host_seen_q,
+    input logic                                         root_host_status_valid,
+    input logic                                         host_root_status_ready,
+    input logic              [  STEP_W-1:0]             root_host_status_step,
+    input logic              [  STEP_W-1:0]             root_host_status_steps_left,
+    input logic                                         root_host_status_answer,
+    input logic                                         host_root_status_request,
+    input logic                                         send_release,
+    input logic                                         step_close,
+    input logic              [  STEP_W-1:0]             step_next,
+    input logic              [  STEP_W-1:0]             steps_left_q,
+    input logic              [  STEP_W-1:0]             steps_less,
+    input logic                                         steps_none,
+    input logic                                         run_start,
+    input logic              [  STEP_W-1:0]             command_less,
+    input logic                                         send_stop,
+    input logic              [  STEP_W-1:0]             watchdog_limit_q,
+    input logic              [STEP_W/2-1:0]             watchdog_low_q,
+    input logic              [STEP_W/2-1:0]             watchdog_high_q,
+    input logic                                         timeout_q,
+    input logic                                         command_q,
+    input logic              [  STEP_W-1:0]             command_value_q,
+    input logic                                         round_totaled_q,
+    input logic                                         round_end_q,
+    input logic                                         round_close_q,
+    input logic                                         round_good_q,
+    input logic                                         previous_good_q,
+    input logic                                         round_done_q,
+    input logic              [ TOTAL_W-1:0]             round_expected,
+    input logic              [ TOTAL_W-1:0]             round_received,
+    input logic                                         round_paired_q,
+    input logic              [         1:0][PAIR_W-1:0] expected_pair_q,
+    input logic              [         1:0][PAIR_W-1:0] received_pair_q
 );
 
   a_sample_or_release :
@@ -63,10 +76,60 @@ module chw_barrier_root_checker
   ))
   else $error("root checker: sample while no run is active");
 
-  // A command is neither taken nor applied at a close or in the cycle before it
+  // A command is neither applied at the compare, at a close or in the cycle after it, so the
+  // close flop set at the compare still agrees with the run state it was decoded from
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      command_q |-> !round_paired_q && !round_end_q && !$past(round_end_q))
+      command_q |-> !round_totaled_q && !round_end_q && !$past(
+      round_end_q
+  ))
   else $error("root checker: command taken or applied at the end of a round");
+
+  // Totals picked by the middle carry against a plain add of the pairs
+  logic [TOTAL_W-1:0] pairs_expected_q;
+  logic [TOTAL_W-1:0] pairs_received_q;
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_paired_q) begin
+      pairs_expected_q <= TOTAL_W'(expected_pair_q[0]) +
+          (TOTAL_W'(expected_pair_q[1]) << (2 * COUNT_W / BARRIER_SUM_PARTS));
+      pairs_received_q <= TOTAL_W'(received_pair_q[0]) +
+          (TOTAL_W'(received_pair_q[1]) << (2 * COUNT_W / BARRIER_SUM_PARTS));
+    end
+  end
+
+  a_round_totals :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      round_totaled_q |-> round_expected == pairs_expected_q && round_received == pairs_received_q)
+  else $error("root checker: round totals differ from the sum of the pairs");
+
+  // Close only at the end of a round that is the second good one in a row with the same sums
+  logic [TOTAL_W-1:0] close_expected_q;
+  logic [TOTAL_W-1:0] close_received_q;
+  logic close_good_q;
+  logic close_previous_good_q;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      close_good_q <= 1'b0;
+      close_previous_good_q <= 1'b0;
+    end else if (round_totaled_q) begin
+      close_expected_q <= round_expected;
+      close_received_q <= round_received;
+      close_good_q <= round_done_q && (round_expected == round_received);
+      close_previous_good_q <= previous_good_q && (round_expected == close_expected_q) &&
+          (round_received == close_received_q);
+    end
+  end
+
+  a_close_rule :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      step_close == (round_end_q && running_q && close_good_q && close_previous_good_q))
+  else $error("root checker: close does not follow the two-round rule");
+
+  a_close_good :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      round_end_q |-> round_good_q == close_good_q)
+  else $error("root checker: registered round result differs from its sums");
 
   // Each release names the step after the last one, and a stop names the last one
   a_release_next_step :
@@ -140,8 +203,11 @@ module chw_barrier_root_checker
   // marked record has been taken
   a_status_present :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      root_host_status_valid |-> root_host_status_step == $past(step_q) &&
-          root_host_status_steps_left == $past(steps_left_q))
+      root_host_status_valid |-> root_host_status_step == $past(
+      step_q
+  ) && root_host_status_steps_left == $past(
+      steps_left_q
+  ))
   else $error("root checker: status record is not the state of the cycle before");
 
   a_answer_after_request :
@@ -155,8 +221,11 @@ module chw_barrier_root_checker
   else $error("root checker: answer mark dropped before the record was taken");
 
   a_answer_only_after_request :
-  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      $rose(root_host_status_answer) |-> $past(host_root_status_request))
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n) $rose(
+      root_host_status_answer
+  ) |-> $past(
+      host_root_status_request
+  ))
   else $error("root checker: answer marked with no request");
 
 endmodule

@@ -81,6 +81,9 @@ module chw_barrier_root
   localparam int unsigned CHUNK_W = COUNT_W / SUM_PARTS;
   localparam int unsigned PAIR_W = PART_W + CHUNK_W + 2;
   localparam int unsigned TOTAL_W = COUNT_W + TILE_INDEX_W + 1;
+  localparam int unsigned LOW_W = 2 * CHUNK_W;
+  localparam int unsigned MID_W = PAIR_W - LOW_W;
+  localparam int unsigned HIGH_W = TOTAL_W - LOW_W - MID_W;
 
   logic previous_good_q;
   logic [TOTAL_W-1:0] previous_expected_q;
@@ -89,17 +92,28 @@ module chw_barrier_root
   logic round_answered;
   logic round_added_q;
   logic round_paired_q;
+  logic round_totaled_q;
   logic [SUM_PARTS-1:0][PART_W:0] expected_part_q;
   logic [SUM_PARTS-1:0][PART_W:0] received_part_q;
   logic [1:0][PAIR_W-1:0] expected_pair_q;
   logic [1:0][PAIR_W-1:0] received_pair_q;
+  logic [LOW_W-1:0] expected_low_q;
+  logic [LOW_W-1:0] received_low_q;
+  logic [MID_W:0] expected_mid_q;
+  logic [MID_W:0] received_mid_q;
+  logic [HIGH_W-1:0] expected_high_q;
+  logic [HIGH_W-1:0] received_high_q;
+  logic [HIGH_W-1:0] expected_high_next_q;
+  logic [HIGH_W-1:0] received_high_next_q;
   logic [TOTAL_W-1:0] round_expected;
   logic [TOTAL_W-1:0] round_received;
   logic round_end_q;
   logic round_done_q;
-  logic round_balanced_q;
-  logic round_repeated_q;
+  logic round_balanced;
+  logic round_repeated;
   logic round_good;
+  logic round_good_q;
+  logic round_close_q;
   logic step_close;
   logic run_start;
   logic send_release;
@@ -129,8 +143,8 @@ module chw_barrier_root
       command_waited_q <= 1'b0;
       command_q <= 1'b0;
     end else begin
-      command_waited_q <= host_root_cmd_valid && !command_take && !round_answered &&
-          !round_added_q && !round_paired_q;
+      command_waited_q <= host_root_cmd_valid && !command_take && !round_added_q &&
+          !round_paired_q && !round_totaled_q;
       command_q <= command_take;
     end
   end
@@ -162,10 +176,11 @@ module chw_barrier_root
 
   // Round results
   // The answers are registered and their partial sums added, byte by byte, in the next cycle.
-  // The bytes are then combined in pairs, and in the cycle after that into the totals, which
-  // are compared at once. The step closes in the next cycle from the registered results. No
-  // carry chain is longer than about 25 bits, and the close is decoded from flops, because a
-  // close from a 41-bit comparison enabled every run register and missed the period.
+  // The bytes are then combined in pairs, in the cycle after that into the totals, and the
+  // registered totals are compared in the next cycle, where the whole close decision is made
+  // and registered. The step closes from that flop. A compare behind the total's carry chain,
+  // and a close decoded from several flops that then enabled every run register, both missed
+  // the period.
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       tile_seen_q <= 1'b0;
@@ -200,13 +215,15 @@ module chw_barrier_root
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
-      round_added_q  <= 1'b0;
-      round_paired_q <= 1'b0;
-      round_end_q    <= 1'b0;
+      round_added_q   <= 1'b0;
+      round_paired_q  <= 1'b0;
+      round_totaled_q <= 1'b0;
+      round_end_q     <= 1'b0;
     end else begin
-      round_added_q  <= round_answered;
-      round_paired_q <= round_added_q;
-      round_end_q    <= round_paired_q;
+      round_added_q   <= round_answered;
+      round_paired_q  <= round_added_q;
+      round_totaled_q <= round_paired_q;
+      round_end_q     <= round_totaled_q;
     end
   end
 
@@ -234,23 +251,61 @@ module chw_barrier_root
   end
 
   // Totals
-  assign round_expected = TOTAL_W'(expected_pair_q[0]) +
-      (TOTAL_W'(expected_pair_q[1]) << (2 * CHUNK_W));
-  assign round_received = TOTAL_W'(received_pair_q[0]) +
-      (TOTAL_W'(received_pair_q[1]) << (2 * CHUNK_W));
-
+  // The total is the low pair plus the high pair shifted up by LOW_W. Its top bits are the high
+  // pair's, kept both as they are and plus one, and the carry of the middle add picks one in the
+  // next cycle, so no carry chain here is longer than 14 bits.
   always_ff @(posedge clk_mesh) begin
     if (round_paired_q) begin
-      round_balanced_q <= (round_expected == round_received);
-      round_repeated_q    <= (round_expected == previous_expected_q) &&
-          (round_received == previous_received_q);
-      previous_expected_q <= round_expected;
-      previous_received_q <= round_received;
+      expected_low_q <= expected_pair_q[0][LOW_W-1:0];
+      received_low_q <= received_pair_q[0][LOW_W-1:0];
+      expected_mid_q <= (MID_W + 1)'(expected_pair_q[0][PAIR_W-1:LOW_W]) +
+          (MID_W + 1)'(expected_pair_q[1][MID_W-1:0]);
+      received_mid_q <= (MID_W + 1)'(received_pair_q[0][PAIR_W-1:LOW_W]) +
+          (MID_W + 1)'(received_pair_q[1][MID_W-1:0]);
+      expected_high_q <= expected_pair_q[1][MID_W+:HIGH_W];
+      received_high_q <= received_pair_q[1][MID_W+:HIGH_W];
+      expected_high_next_q <= expected_pair_q[1][MID_W+:HIGH_W] + 1'b1;
+      received_high_next_q <= received_pair_q[1][MID_W+:HIGH_W] + 1'b1;
     end
   end
 
-  assign round_good = round_done_q && round_balanced_q;
-  assign step_close = round_end_q && running_q && round_good && previous_good_q && round_repeated_q;
+  assign round_expected = {
+    expected_mid_q[MID_W] ? expected_high_next_q : expected_high_q,
+    expected_mid_q[MID_W-1:0],
+    expected_low_q
+  };
+  assign round_received = {
+    received_mid_q[MID_W] ? received_high_next_q : received_high_q,
+    received_mid_q[MID_W-1:0],
+    received_low_q
+  };
+
+  // Comparisons and close
+  // No command is applied at the compare or at the close, so running_q and previous_good_q seen
+  // here still hold in the cycle of the close.
+  assign round_balanced = (round_expected == round_received);
+  assign round_repeated = (round_expected == previous_expected_q) &&
+      (round_received == previous_received_q);
+  assign round_good = round_done_q && round_balanced;
+
+  always_ff @(posedge clk_mesh) begin
+    if (round_totaled_q) begin
+      previous_expected_q <= round_expected;
+      previous_received_q <= round_received;
+      round_good_q        <= round_good;
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      round_close_q <= 1'b0;
+    end else begin
+      round_close_q <= round_totaled_q && running_q && round_good && previous_good_q &&
+          round_repeated;
+    end
+  end
+
+  assign step_close = round_close_q;
 
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
@@ -258,7 +313,7 @@ module chw_barrier_root
     end else if (step_close || run_start) begin
       previous_good_q <= 1'b0;
     end else if (round_end_q) begin
-      previous_good_q <= round_good;
+      previous_good_q <= round_good_q;
     end
   end
 
