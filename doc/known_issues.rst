@@ -216,6 +216,19 @@ than the arrays and passes. No unit has a combinational arc from an input to an
 output but the three kept by design (see Limitations), and the host
 interface's arc is found in both of its builds.
 
+After the release the barrier root was the worst path of both arrays' own
+logic, in the compare of its round totals and in the close that enables the
+run registers. The root now registers its totals in pieces before it compares
+them, and registers the whole close decision in the compare cycle, so a round
+takes one mesh cycle more (Timestep barrier and termination, Rounds). In
+``make synth`` runs of that RTL with three threads, the root meets by
++476.1 ps on its own (+161.2 ps before). In a run of the units ``core``,
+``tile``, ``tile_2x2``, ``host_if``, ``host_if_2x2``, ``top`` and
+``top_2x2``, the worst mesh paths of the arrays' own logic are in the host's
+NI, at +209.4 ps in the 8x8 array and +259.7 ps in the 2x2 array, with every
+root path above them. That run fails on the inference core (-39.4 ps) and the
+8x8 tile's router (-23.0 ps), which the change does not touch.
+
 Limitations
 ===========
 

@@ -821,10 +821,12 @@ guard against faults the model does not contain, such as a done flag that
 falls back.
 
 The root adds the two answers' partial sums in the cycle after both have
-arrived, combines them in pairs in the next cycle, and forms the 41-bit
-totals in the cycle after that, where it also compares them and registers the
-results. The step closes in the next cycle. The totals cannot wrap on the
-largest mesh.
+arrived and combines them in pairs in the next cycle. In the cycle after that
+it registers the 41-bit totals in pieces: the low 16 bits of the low pair, an
+11-bit middle sum with its carry, and the top 14 bits both as they are and
+plus one. In the next cycle the carry picks the top bits, and the root
+compares the totals and registers the whole close decision. The step closes
+in the cycle after that. The totals cannot wrap on the largest mesh.
 
 Release and stop
 ----------------
@@ -956,15 +958,18 @@ mesh (176 cycles allowed), by ``make test``, tests ``barrier_4x4_r2_3``,
 =====  =====  =========  ========================================
 Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 =====  =====  =========  ========================================
-4x4    2:3    <= 128     84
-4x4    1:3    <= 128     88
-8x8    2:3    <= 176     154
-8x8    1:3    <= 176     157
+4x4    2:3    <= 128     81
+4x4    1:3    <= 128     92
+8x8    2:3    <= 176     162
+8x8    1:3    <= 176     165
 =====  =====  =========  ========================================
 
-Verilator measures 78, 86, 157 and 160 on the same tests. The four-byte
-partial sums and the root's extra compare stage added about five cycles to
-each figure.
+Verilator measures 82, 90, 143 and 158 on the same tests. Each of the root's
+pipeline stages lengthens every round by a mesh cycle, and a close needs two
+rounds after the last flit has landed. Where that flit falls in a round moves
+a figure by several cycles more, so the root's separate total stage moved
+the four figures by -3 to +8 cycles in the simulator and by -14 to +4 in
+Verilator.
 
 
 Core

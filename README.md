@@ -87,8 +87,8 @@ meshes, checked against a C reference model:
 | Synapse events per core cycle over integrate | >= 3.2 | 3.776 | `make test`, `syn_bench` |
 | Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.262 | `make test`, `top_core_figures` |
 | Neuron update, 1,024 neurons | <= 140 core cycles | 135 in both builds, and 135 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
-| Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 84 and 88 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
-| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 154 and 157 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
+| Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 81 and 92 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
+| Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 162 and 165 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
@@ -103,11 +103,13 @@ meshes, checked against a C reference model:
 | Proofs | every one decided | 11 of 12 pass; `async_fifo/prove_any` has no answer in 600 s | `make formal` |
 
 The test figures are the simulator's, from the `make test` of the release's
-CI run. Verilator measures the same tests, and its figures differ where stalls
-are random (3.806 for `syn_bench`, 0.587 for `router_mesh`, 78, 86, 157 and
-160 for the barrier). Each run of `make test` collects these lines into
-`build/test/figures.txt`. `doc/known_issues.rst` gives every slack of the
-synthesis run (Timing), and `doc/implementation.rst` the layout runs.
+CI run, except the barrier's, which come from the runs of its four tests after
+the barrier root gained a pipeline stage. Verilator measures the same tests,
+and its figures differ where stalls are random (3.806 for `syn_bench`, 0.587
+for `router_mesh`, 82, 90, 143 and 158 for the barrier). Each run of
+`make test` collects these lines into `build/test/figures.txt`.
+`doc/known_issues.rst` gives every slack of the synthesis run (Timing), and
+`doc/implementation.rst` the layout runs.
 
 ## Running
 
