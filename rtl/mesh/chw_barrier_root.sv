@@ -121,9 +121,10 @@ module chw_barrier_root
   logic send_sample;
 
   // Commands
-  // A command is taken into registers and applied in the next cycle. Neither cycle is one of the
-  // last three of a round, so a run is never started or changed in the middle of a stop, and the
-  // step counts it changes have settled when a step closes. The ready is a flop set from the
+  // A command is taken into registers and applied in the next cycle. It is never taken in the
+  // last three cycles of a round, so it is applied neither at the compare nor at the close, a run
+  // is never started or changed in the middle of a stop, and the step counts it changes have
+  // settled when a step closes. The ready is a flop set from the
   // round's flags a cycle ahead, because a ready decoded from the close and a command applied
   // from the ports both missed the period. A command is taken no earlier than its second cycle
   // of valid, so the zero test and the decrement of its value come from flops.
