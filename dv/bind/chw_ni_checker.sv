@@ -218,7 +218,7 @@ module chw_ni_checker
 
   a_link_flit_granted :
   assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
-      (link_grant != '0) |=> ni_router_flit == $past(
+      (link_grant != '0) |=> ni_router_flit === $past(
       granted_flit
   ))
   else $error("ni checker: link flit differs from the granted VC's flit");
