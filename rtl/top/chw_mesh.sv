@@ -12,7 +12,7 @@ module chw_mesh
     localparam int unsigned CORES = MESH_X * MESH_Y,
     localparam int unsigned ERROR_INC_W = array_error_w(CORES)
 ) (
-    // Mesh clock domain, reset already synchronized
+    // Mesh clock domain, reset synchronized but not yet staged
     input logic clk_mesh,
     input logic rst_mesh_n,
 
@@ -82,6 +82,19 @@ module chw_mesh
   begin : g_west_depth_check
     $error("chw_mesh: the host's input buffers must be as deep as a router's input FIFOs");
   end
+
+  // Mesh reset stage
+  // Each tile stages the mesh reset in a flop of its own, so the root, the host's network
+  // interface, node and leaf and the drop sums take it through this one to leave reset with them.
+  logic mesh_rst_n;
+
+  chw_reset_flag #(
+      .IN_RESET(1'b0)
+  ) u_mesh_reset (
+      .clk  (clk_mesh),
+      .rst_n(rst_mesh_n),
+      .flag (mesh_rst_n)
+  );
 
   // Links, index port - 1
   logic              [ CORES-1:0][       LINKS-1:0]           link_in_valid;
@@ -274,7 +287,7 @@ module chw_mesh
       .INPUT_MGMT_DEPTH  (HOST_MGMT_DEPTH)
   ) u_host_ni (
       .clk_mesh             (clk_mesh),
-      .rst_mesh_n           (rst_mesh_n),
+      .rst_mesh_n           (mesh_rst_n),
       .tile_x               ('0),
       .tile_y               ('0),
       .router_ni_valid      (link_out_valid[0][LINK_W]),
@@ -363,7 +376,7 @@ module chw_mesh
       .SUM_W    (SUM_W)
   ) u_host_node (
       .clk_mesh               (clk_mesh),
-      .rst_mesh_n             (rst_mesh_n),
+      .rst_mesh_n             (mesh_rst_n),
       .parent_node_sample     (root_node_sample),
       .parent_node_release    (root_node_release),
       .parent_node_kind       (root_node_kind),
@@ -422,7 +435,7 @@ module chw_mesh
       .leaf_core_release      (leaf_host_release),
       .core_leaf_release_ready(host_leaf_release_ready),
       .clk_mesh               (clk_mesh),
-      .rst_mesh_n             (rst_mesh_n),
+      .rst_mesh_n             (mesh_rst_n),
       .leaf_node_record_valid (host_record_valid),
       .leaf_node_record       (host_record),
       .node_leaf_release_valid(host_release_valid),
@@ -436,7 +449,7 @@ module chw_mesh
       .SUM_W   (SUM_W)
   ) u_root (
       .clk_mesh                   (clk_mesh),
-      .rst_mesh_n                 (rst_mesh_n),
+      .rst_mesh_n                 (mesh_rst_n),
       .root_node_sample           (root_node_sample),
       .root_node_release          (root_node_release),
       .root_node_kind             (root_node_kind),
@@ -482,8 +495,8 @@ module chw_mesh
       end
     end
 
-    always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-      if (!rst_mesh_n) begin
+    always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+      if (!mesh_rst_n) begin
         row_errors_q[y] <= '0;
       end else begin
         row_errors_q[y] <= row_sum;
@@ -500,8 +513,8 @@ module chw_mesh
     end
   end
 
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
+  always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+    if (!mesh_rst_n) begin
       mesh_host_errors <= '0;
     end else begin
       mesh_host_errors <= mesh_errors;

@@ -1,8 +1,9 @@
 // One tile of the mesh: the router, the core's network interface with its tile management agent,
 // the barrier node and the core with its barrier leaf. The router, the mesh side of the interface
 // and the node run in the mesh clock, the core and the core side of the interface and leaf in the
-// tile's own core clock. The core reset is synchronized here, and the mesh reset arrives already
-// synchronized, so every router of the mesh leaves reset in the same cycle. Where the tile sits
+// tile's own core clock. The core reset is synchronized here. The mesh reset arrives already
+// synchronized and passes one more flop here, as it does at every other mesh consumer of the array,
+// so every router of the mesh leaves reset in the same cycle. Where the tile sits
 // comes in on straps (its coordinates and which barrier children it has), so one netlist of the
 // tile serves every place of the array.
 
@@ -97,6 +98,19 @@ module chw_tile
       .rst_n_sync (core_rst_n)
   );
 
+  // Mesh reset stage
+  // The synchronized release crosses the die to reach every tile, so it lands on this one flop and
+  // the tile's own reset tree starts behind it. The assertion still passes at once.
+  logic mesh_rst_n;
+
+  chw_reset_flag #(
+      .IN_RESET(1'b0)
+  ) u_mesh_reset (
+      .clk  (clk_mesh),
+      .rst_n(rst_mesh_n),
+      .flag (mesh_rst_n)
+  );
+
   // Reset state for the array-reset handshake
   chw_reset_flag u_core_in_reset (
       .clk  (clk_core),
@@ -156,7 +170,7 @@ module chw_tile
       .WEST_MGMT_CREDITS  (WEST_MGMT_CREDITS)
   ) u_router (
       .clk               (clk_mesh),
-      .rst_n             (rst_mesh_n),
+      .rst_n             (mesh_rst_n),
       .my_x              (tile_x),
       .my_y              (tile_y),
       .in_valid          (router_in_valid),
@@ -184,8 +198,8 @@ module chw_tile
   // router's counters have taken it.
   logic [ERROR_INC_W-1:0] router_drops_q;
 
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
+  always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+    if (!mesh_rst_n) begin
       router_drops_q   <= '0;
       tile_mesh_errors <= '0;
     end else begin
@@ -235,7 +249,7 @@ module chw_tile
       .ROUTER_COUNTERS   (ROUTER_COUNTERS)
   ) u_ni (
       .clk_mesh             (clk_mesh),
-      .rst_mesh_n           (rst_mesh_n),
+      .rst_mesh_n           (mesh_rst_n),
       .tile_x               (tile_x),
       .tile_y               (tile_y),
       .router_ni_valid      (router_out_valid[PORT_L]),
@@ -309,7 +323,7 @@ module chw_tile
       .SUM_W    (SUM_W)
   ) u_node (
       .clk_mesh               (clk_mesh),
-      .rst_mesh_n             (rst_mesh_n),
+      .rst_mesh_n             (mesh_rst_n),
       .parent_node_sample     (parent_node_sample),
       .parent_node_release    (parent_node_release),
       .parent_node_kind       (parent_node_kind),
@@ -369,7 +383,7 @@ module chw_tile
       .leaf_core_release      (leaf_core_release),
       .core_leaf_release_ready(core_leaf_release_ready),
       .clk_mesh               (clk_mesh),
-      .rst_mesh_n             (rst_mesh_n),
+      .rst_mesh_n             (mesh_rst_n),
       .leaf_node_record_valid (leaf_node_record_valid),
       .leaf_node_record       (leaf_node_record),
       .node_leaf_release_valid(node_leaf_release_valid),

@@ -110,12 +110,27 @@ module chw_top
 
   assign core_rst_n = rst_core_n & ~{CORES{array_reset_request}};
 
+  // Mesh reset stage of the host interface
+  // Every tile and the mesh's own logic take the synchronized reset through one more flop, so the
+  // host interface's mesh side and the mesh's reset state take the same stage. Otherwise the host
+  // could see the mesh up a cycle before the logic behind its ports has left reset. Only the pin's
+  // own level goes to the host unstaged, and it decides between holding and refusing an access.
+  logic host_mesh_rst_n;
+
+  chw_reset_flag #(
+      .IN_RESET(1'b0)
+  ) u_host_mesh_reset (
+      .clk  (clk_mesh),
+      .rst_n(mesh_rst_n),
+      .flag (host_mesh_rst_n)
+  );
+
   // Reset state for the array-reset handshake
   logic mesh_in_reset_q;
 
   chw_reset_flag u_mesh_in_reset (
       .clk  (clk_mesh),
-      .rst_n(mesh_rst_n),
+      .rst_n(host_mesh_rst_n),
       .flag (mesh_in_reset_q)
   );
 
@@ -226,7 +241,7 @@ module chw_top
       .array_host_all_running     (array_host_all_running),
       .mesh_reset_pin_n           (rst_mesh_n),
       .clk_mesh                   (clk_mesh),
-      .rst_mesh_n                 (mesh_rst_n),
+      .rst_mesh_n                 (host_mesh_rst_n),
       .host_root_cmd_valid        (host_root_cmd_valid),
       .host_root_cmd_kind         (host_root_cmd_kind),
       .host_root_cmd_value        (host_root_cmd_value),
