@@ -1870,6 +1870,30 @@ is lost. The multicast tables keep their contents. When the reset ends:
 * Every management transaction outstanding at the host ends with an error
   response (SLVERR) made by the host interface.
 
+The whole mesh domain leaves reset in one mesh cycle. The array's reset
+synchronizer releases the reset on the second rising edge of ``clk_mesh``
+after ``rst_mesh_n`` rises, and one more flop in the mesh clock passes it on
+to its consumers: one flop in each tile, one beside the barrier root for the
+root and the host's NI mesh side, node and leaf, and one for the mesh side of
+the host interface. Every mesh register is therefore released on the third
+rising edge of ``clk_mesh`` after ``rst_mesh_n`` rises, and the fourth edge
+is the first at which it can change. The extra flop is there for timing. The
+synchronizer's output only has to reach one flop per tile within a mesh
+cycle, and each tile's reset tree starts at its own flop. Each flop clears
+asynchronously, so the assertion is not delayed.
+
+Every indication of the mesh reset that leaves the mesh domain is taken from
+the staged reset, never from the synchronizer's output. These are the reset
+state of each NI's crossings, which the core sees, the mesh's reset state in
+the array-reset handshake, and the live flag and generation reset of the host
+interface. None of them can show the mesh up while the logic behind a port
+is still in reset, so no port accepts a transfer before it. The level of the
+``rst_mesh_n`` pin is the one exception. The host interface synchronizes it
+only to tell a mesh held in reset from one that is restarting, which decides
+whether an access is held or refused and opens no port. Taking it from the
+staged reset would refuse an access that arrives just after the pin has
+risen.
+
 The core learns of a mesh reset through its NI's crossings, which show the
 mesh side in reset two or three core cycles after the assertion, and one core
 cycle later at the core's boundary register. Two things cannot wait for that
