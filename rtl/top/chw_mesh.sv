@@ -12,9 +12,11 @@ module chw_mesh
     localparam int unsigned CORES = MESH_X * MESH_Y,
     localparam int unsigned ERROR_INC_W = array_error_w(CORES)
 ) (
-    // Mesh clock domain, reset synchronized but not yet staged
+    // Mesh clock domain, with the mesh reset before its synchronizer and the synchronizer's
+    // release
     input logic clk_mesh,
     input logic rst_mesh_n,
+    input logic rst_mesh_sync_n,
 
     // Core clock domains, resets before their synchronizers
     input  logic [CORES-1:0] clk_core,
@@ -83,17 +85,16 @@ module chw_mesh
     $error("chw_mesh: the host's input buffers must be as deep as a router's input FIFOs");
   end
 
-  // Mesh reset stage
-  // Each tile stages the mesh reset in a flop of its own, so the root, the host's network
-  // interface, node and leaf and the drop sums take it through this one to leave reset with them.
+  // Mesh reset stages
+  // Each tile stages the release in flops of its own, so the root, the host's network interface,
+  // node and leaf and the drop sums take it through the same stages to leave reset with them.
   logic mesh_rst_n;
 
-  chw_reset_flag #(
-      .IN_RESET(1'b0)
-  ) u_mesh_reset (
-      .clk  (clk_mesh),
-      .rst_n(rst_mesh_n),
-      .flag (mesh_rst_n)
+  chw_sync2 u_mesh_reset (
+      .clk     (clk_mesh),
+      .rst_n   (rst_mesh_n),
+      .in_async(rst_mesh_sync_n),
+      .out_sync(mesh_rst_n)
   );
 
   // Links, index port - 1
@@ -212,6 +213,7 @@ module chw_mesh
       ) u_tile (
           .clk_mesh            (clk_mesh),
           .rst_mesh_n          (rst_mesh_n),
+          .rst_mesh_sync_n     (rst_mesh_sync_n),
           .tile_x              (COORD_W'(x)),
           .tile_y              (COORD_W'(y)),
           .link_in_valid       (link_in_valid[TILE]),

@@ -1,9 +1,9 @@
 // One tile of the mesh: the router, the core's network interface with its tile management agent,
 // the barrier node and the core with its barrier leaf. The router, the mesh side of the interface
 // and the node run in the mesh clock, the core and the core side of the interface and leaf in the
-// tile's own core clock. The core reset is synchronized here. The mesh reset arrives already
-// synchronized and passes one more flop here, as it does at every other mesh consumer of the array,
-// so every router of the mesh leaves reset in the same cycle. Where the tile sits
+// tile's own core clock. The core reset is synchronized here. The mesh reset is synchronized once
+// for the array, and its release passes two more flops here, as it does at every other mesh
+// consumer, so every router of the mesh leaves reset in the same cycle. Where the tile sits
 // comes in on straps (its coordinates and which barrier children it has), so one netlist of the
 // tile serves every place of the array.
 
@@ -19,9 +19,11 @@ module chw_tile
     localparam int unsigned LINKS = PORTS - 1,
     localparam int unsigned ERROR_INC_W = TILE_ERROR_W
 ) (
-    // Mesh clock domain
+    // Mesh clock domain, with the mesh reset before its synchronizer and the synchronizer's
+    // release
     input logic clk_mesh,
     input logic rst_mesh_n,
+    input logic rst_mesh_sync_n,
 
     input logic [COORD_W-1:0] tile_x,
     input logic [COORD_W-1:0] tile_y,
@@ -98,17 +100,18 @@ module chw_tile
       .rst_n_sync (core_rst_n)
   );
 
-  // Mesh reset stage
-  // The synchronized release crosses the die to reach every tile, so it lands on this one flop and
-  // the tile's own reset tree starts behind it. The assertion still passes at once.
+  // Mesh reset stages
+  // The release crosses the die from the array's synchronizer, so it lands on one flop here as
+  // data, and the tile's own reset tree starts behind these stages. The mesh reset clears them at
+  // once, so the assertion is not delayed, and they enter reset with it whatever state they
+  // power up in.
   logic mesh_rst_n;
 
-  chw_reset_flag #(
-      .IN_RESET(1'b0)
-  ) u_mesh_reset (
-      .clk  (clk_mesh),
-      .rst_n(rst_mesh_n),
-      .flag (mesh_rst_n)
+  chw_sync2 u_mesh_reset (
+      .clk     (clk_mesh),
+      .rst_n   (rst_mesh_n),
+      .in_async(rst_mesh_sync_n),
+      .out_sync(mesh_rst_n)
   );
 
   // Reset state for the array-reset handshake

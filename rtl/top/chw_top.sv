@@ -85,6 +85,8 @@ module chw_top
   logic host_array_reset;
   logic array_reset_request;
   logic host_rst_n;
+  logic mesh_async_rst_n;
+  logic mesh_sync_rst_n;
   logic mesh_rst_n;
   logic [CORES-1:0] core_rst_n;
   logic [CORES-1:0] mesh_core_in_reset;
@@ -102,27 +104,27 @@ module chw_top
   // never hold the mesh and cores in reset before the host reset has reached it.
   assign array_reset_request = host_array_reset && host_rst_n;
 
+  assign mesh_async_rst_n = rst_mesh_n && !array_reset_request;
+
   chw_reset_sync u_mesh_reset (
       .clk        (clk_mesh),
-      .rst_n_async(rst_mesh_n && !array_reset_request),
-      .rst_n_sync (mesh_rst_n)
+      .rst_n_async(mesh_async_rst_n),
+      .rst_n_sync (mesh_sync_rst_n)
   );
 
   assign core_rst_n = rst_core_n & ~{CORES{array_reset_request}};
 
-  // Mesh reset stage of the host interface
-  // Every tile and the mesh's own logic take the synchronized reset through one more flop, so the
-  // host interface's mesh side and the mesh's reset state take the same stage. Otherwise the host
-  // could see the mesh up a cycle before the logic behind its ports has left reset. Only the pin's
-  // own level goes to the host unstaged, and it decides between holding and refusing an access.
-  logic host_mesh_rst_n;
-
-  chw_reset_flag #(
-      .IN_RESET(1'b0)
-  ) u_host_mesh_reset (
-      .clk  (clk_mesh),
-      .rst_n(mesh_rst_n),
-      .flag (host_mesh_rst_n)
+  // Mesh reset stages of the host interface
+  // Every tile and the mesh's own logic take the synchronizer's release through two more flops,
+  // so the host interface's mesh side and the mesh's reset state take the same stages. Otherwise
+  // the host could see the mesh up before the logic behind its ports has left reset. Only the
+  // pin's own level goes to the host unstaged, and it decides between holding and refusing an
+  // access.
+  chw_sync2 u_host_mesh_reset (
+      .clk     (clk_mesh),
+      .rst_n   (mesh_async_rst_n),
+      .in_async(mesh_sync_rst_n),
+      .out_sync(mesh_rst_n)
   );
 
   // Reset state for the array-reset handshake
@@ -130,7 +132,7 @@ module chw_top
 
   chw_reset_flag u_mesh_in_reset (
       .clk  (clk_mesh),
-      .rst_n(host_mesh_rst_n),
+      .rst_n(mesh_rst_n),
       .flag (mesh_in_reset_q)
   );
 
@@ -241,7 +243,7 @@ module chw_top
       .array_host_all_running     (array_host_all_running),
       .mesh_reset_pin_n           (rst_mesh_n),
       .clk_mesh                   (clk_mesh),
-      .rst_mesh_n                 (host_mesh_rst_n),
+      .rst_mesh_n                 (mesh_rst_n),
       .host_root_cmd_valid        (host_root_cmd_valid),
       .host_root_cmd_kind         (host_root_cmd_kind),
       .host_root_cmd_value        (host_root_cmd_value),
@@ -273,7 +275,8 @@ module chw_top
       .LEARNING(LEARNING)
   ) u_mesh (
       .clk_mesh                   (clk_mesh),
-      .rst_mesh_n                 (mesh_rst_n),
+      .rst_mesh_n                 (mesh_async_rst_n),
+      .rst_mesh_sync_n            (mesh_sync_rst_n),
       .clk_core                   (clk_core),
       .rst_core_n                 (core_rst_n),
       .mesh_core_in_reset         (mesh_core_in_reset),
