@@ -685,7 +685,7 @@ if, after it has waited 3 host cycles, the mesh is still held in reset by
 ``rst_mesh_n`` or by an array reset that has not yet reached every domain. The
 3 cycles cover the synchronizer that brings ``rst_mesh_n`` into the host clock,
 so an access that arrives after the pin has risen is never refused. The host
-sees the mesh up within 5 mesh cycles and 3 host cycles after ``rst_mesh_n``
+sees the mesh up within 6 mesh cycles and 3 host cycles after ``rst_mesh_n``
 rises, which bounds the hold. Each beat of a burst is held or refused on its
 own. In an array reset a tile access or a ``REG_RUN`` write is held in the same
 way once every domain has entered the reset, and an access to a core's blocks

@@ -1872,15 +1872,17 @@ is lost. The multicast tables keep their contents. When the reset ends:
 
 The whole mesh domain leaves reset in one mesh cycle. The array's reset
 synchronizer releases the reset on the second rising edge of ``clk_mesh``
-after ``rst_mesh_n`` rises, and one more flop in the mesh clock passes it on
-to its consumers: one flop in each tile, one beside the barrier root for the
-root and the host's NI mesh side, node and leaf, and one for the mesh side of
-the host interface. Every mesh register is therefore released on the third
-rising edge of ``clk_mesh`` after ``rst_mesh_n`` rises, and the fourth edge
-is the first at which it can change. The extra flop is there for timing. The
-synchronizer's output only has to reach one flop per tile within a mesh
-cycle, and each tile's reset tree starts at its own flop. Each flop clears
-asynchronously, so the assertion is not delayed.
+after ``rst_mesh_n`` rises, and two more flops in the mesh clock pass the
+release on to its consumers: a pair in each tile, a pair beside the barrier
+root for the root and the host's NI mesh side, node and leaf, and a pair for
+the mesh side of the host interface. Every mesh register is therefore
+released on the fourth rising edge of ``clk_mesh`` after ``rst_mesh_n``
+rises, and the fifth edge is the first at which it can change. The stages are
+there for timing. The synchronizer's output reaches only the first flop of
+each pair, as data within one mesh cycle, and each tile's reset tree starts at
+its own stages. The mesh reset before the synchronizer, which the array reset
+joins, clears every stage asynchronously, so the assertion is not delayed and
+no stage depends on the state it powers up in.
 
 Every indication of the mesh reset that leaves the mesh domain is taken from
 the staged reset, never from the synchronizer's output. These are the reset
