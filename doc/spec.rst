@@ -1875,6 +1875,32 @@ is lost. The multicast tables keep their contents. When the reset ends:
 * Every management transaction outstanding at the host ends with an error
   response (SLVERR) made by the host interface.
 
+The whole mesh domain leaves reset in one mesh cycle. The array's reset
+synchronizer releases the reset on the second rising edge of ``clk_mesh``
+after ``rst_mesh_n`` rises, and two more flops in the mesh clock pass the
+release on to its consumers: a pair in each tile, a pair beside the barrier
+root for the root and the host's NI mesh side, node and leaf, and a pair for
+the mesh side of the host interface. Every mesh register is therefore
+released on the fourth rising edge of ``clk_mesh`` after ``rst_mesh_n``
+rises, and the fifth edge is the first at which it can change. The stages are
+there for timing. The synchronizer's output reaches only the first flop of
+each pair, as data within one mesh cycle, and each tile's reset tree starts at
+its own stages. The mesh reset before the synchronizer, which the array reset
+joins, clears every stage asynchronously, so the assertion is not delayed and
+no stage depends on the state it powers up in.
+
+Every indication of the mesh reset that leaves the mesh domain is taken from
+the staged reset, never from the synchronizer's output. These are the reset
+state of each NI's crossings, which the core sees, the mesh's reset state in
+the array-reset handshake, and the live flag and generation reset of the host
+interface. None of them can show the mesh up while the logic behind a port
+is still in reset, so no port accepts a transfer before it. The level of the
+``rst_mesh_n`` pin is the one exception. The host interface synchronizes it
+only to tell a mesh held in reset from one that is restarting, which decides
+whether an access is held or refused and opens no port. Taking it from the
+staged reset would refuse an access that arrives just after the pin has
+risen.
+
 The core learns of a mesh reset through its NI's crossings, which show the
 mesh side in reset two or three core cycles after the assertion, and one core
 cycle later at the core's boundary register. Two things cannot wait for that

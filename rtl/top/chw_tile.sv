@@ -1,8 +1,9 @@
 // One tile of the mesh: the router, the core's network interface with its tile management agent,
 // the barrier node and the core with its barrier leaf. The router, the mesh side of the interface
 // and the node run in the mesh clock, the core and the core side of the interface and leaf in the
-// tile's own core clock. The core reset is synchronized here, and the mesh reset arrives already
-// synchronized, so every router of the mesh leaves reset in the same cycle. Where the tile sits
+// tile's own core clock. The core reset is synchronized here. The mesh reset is synchronized once
+// for the array, and its release passes two more flops here, as it does at every other mesh
+// consumer, so every router of the mesh leaves reset in the same cycle. Where the tile sits
 // comes in on straps (its coordinates and which barrier children it has), so one netlist of the
 // tile serves every place of the array.
 
@@ -18,9 +19,11 @@ module chw_tile
     localparam int unsigned LINKS = PORTS - 1,
     localparam int unsigned ERROR_INC_W = TILE_ERROR_W
 ) (
-    // Mesh clock domain
+    // Mesh clock domain, with the mesh reset before its synchronizer and the synchronizer's
+    // release
     input logic clk_mesh,
     input logic rst_mesh_n,
+    input logic rst_mesh_sync_n,
 
     input logic [COORD_W-1:0] tile_x,
     input logic [COORD_W-1:0] tile_y,
@@ -97,6 +100,20 @@ module chw_tile
       .rst_n_sync (core_rst_n)
   );
 
+  // Mesh reset stages
+  // The release crosses the die from the array's synchronizer, so it lands on one flop here as
+  // data, and the tile's own reset tree starts behind these stages. The mesh reset clears them at
+  // once, so the assertion is not delayed, and they enter reset with it whatever state they
+  // power up in.
+  logic mesh_rst_n;
+
+  chw_sync2 u_mesh_reset (
+      .clk     (clk_mesh),
+      .rst_n   (rst_mesh_n),
+      .in_async(rst_mesh_sync_n),
+      .out_sync(mesh_rst_n)
+  );
+
   // Reset state for the array-reset handshake
   chw_reset_flag u_core_in_reset (
       .clk  (clk_core),
@@ -156,7 +173,7 @@ module chw_tile
       .WEST_MGMT_CREDITS  (WEST_MGMT_CREDITS)
   ) u_router (
       .clk               (clk_mesh),
-      .rst_n             (rst_mesh_n),
+      .rst_n             (mesh_rst_n),
       .my_x              (tile_x),
       .my_y              (tile_y),
       .in_valid          (router_in_valid),
@@ -184,8 +201,8 @@ module chw_tile
   // router's counters have taken it.
   logic [ERROR_INC_W-1:0] router_drops_q;
 
-  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
-    if (!rst_mesh_n) begin
+  always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+    if (!mesh_rst_n) begin
       router_drops_q   <= '0;
       tile_mesh_errors <= '0;
     end else begin
@@ -235,7 +252,7 @@ module chw_tile
       .ROUTER_COUNTERS   (ROUTER_COUNTERS)
   ) u_ni (
       .clk_mesh             (clk_mesh),
-      .rst_mesh_n           (rst_mesh_n),
+      .rst_mesh_n           (mesh_rst_n),
       .tile_x               (tile_x),
       .tile_y               (tile_y),
       .router_ni_valid      (router_out_valid[PORT_L]),
@@ -309,7 +326,7 @@ module chw_tile
       .SUM_W    (SUM_W)
   ) u_node (
       .clk_mesh               (clk_mesh),
-      .rst_mesh_n             (rst_mesh_n),
+      .rst_mesh_n             (mesh_rst_n),
       .parent_node_sample     (parent_node_sample),
       .parent_node_release    (parent_node_release),
       .parent_node_kind       (parent_node_kind),
@@ -369,7 +386,7 @@ module chw_tile
       .leaf_core_release      (leaf_core_release),
       .core_leaf_release_ready(core_leaf_release_ready),
       .clk_mesh               (clk_mesh),
-      .rst_mesh_n             (rst_mesh_n),
+      .rst_mesh_n             (mesh_rst_n),
       .leaf_node_record_valid (leaf_node_record_valid),
       .leaf_node_record       (leaf_node_record),
       .node_leaf_release_valid(node_leaf_release_valid),
