@@ -58,7 +58,7 @@ switch -- $design {
     set domains [list \
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
         [list clk_mesh $mesh_period clk_mesh {*}]]
-    set async_resets {rst_core_n}
+    set async_resets {rst_core_n rst_mesh_n}
     # Every link and barrier wire of a tile runs from a register of one tile to a register of its
     # neighbour, or of the host's logic at tile (0,0), and the array's layout times each such path
     # whole. The hardened tile must close wherever it is placed, so these ports get budgets that
@@ -89,7 +89,8 @@ switch -- $design {
       lappend domains [list clk_core_$core $core_period "clk_core\[$core\]" [list "rst_core_n\[$core\]"]]
     }
     lappend domains [list clk_host $host_period clk_host {*}]
-    set async_resets {rst_mesh_n rst_host_n rst_core_n*}
+    set async_resets {rst_host_n rst_core_n*}
+    set staged_resets {rst_mesh_n}
   }
   default {
     error "chw_top.sdc: no constraints for the top $design"
@@ -245,9 +246,21 @@ if {[lsearch -exact $clocks clk_host] >= 0} {
 }
 
 # Reset inputs
-# A raw reset input reaches only the asynchronous clear pins of its domain's reset synchronizer,
-# which asserts the reset at once and releases it two clock edges later, so it has no timing to its
-# pins. The port delays above stay for the tools that need them.
+# A raw reset input reaches only asynchronous clear pins: those of its domain's reset synchronizer,
+# which asserts the reset at once and releases it two clock edges later, and in a tile those of the
+# mesh reset stage, whose data input is that synchronizer's output. Neither has timing to its pins.
+# The port delays above stay for the tools that need them.
 if {[llength $async_resets] > 0} {
-  set_false_path -comment "asynchronous reset into a reset synchronizer" -from [get_ports $async_resets]
+  set_false_path -comment "asynchronous reset into a reset synchronizer or reset stage" \
+      -from [get_ports $async_resets]
+}
+
+# The raw mesh reset of the array also clears the reset stage of every tile and of the logic beside
+# the tiles. A stage takes the central synchronizer's output as data, which stays low for two mesh
+# edges after the release, so each stage's clear must be released within two mesh periods of the
+# synchronizer's, wherever the stage is placed.
+if {[info exists staged_resets]} {
+  set_max_delay [expr {2 * $mesh_period}] -ignore_clock_latency \
+      -comment "raw mesh reset into the reset stages, released within two mesh periods" \
+      -from [get_ports $staged_resets]
 }
