@@ -1,10 +1,10 @@
 // Four-phase bundled-data crossing for low-rate records. The source registers the data with the
 // request and holds both until the acknowledgement returns, and the destination captures the held
-// data once the synchronized request is up. A destination leaving reset acknowledges, without
-// delivering, any request it finds already up, because that request may have been delivered before
-// its reset. A reset of either side also clears both synchronizers at once, so no request or
-// acknowledgement from before it can still arrive and be taken for one of a later record. With
-// FLUSH_ON_SOURCE_RESET the destination also drops a held record when the source is reset.
+// data once the synchronized request is up. A reset of either side clears both synchronizers, and
+// each side then waits out a settle count longer than the synchronizer's latency before it trusts
+// what it sees of the other side. A destination leaving reset acknowledges, without delivering, any
+// request it finds up. With FLUSH_ON_SOURCE_RESET the destination also drops a held record when the
+// source is reset.
 
 module chw_hs_cross #(
     parameter int unsigned WIDTH = 8,
@@ -29,13 +29,12 @@ module chw_hs_cross #(
   logic dst_src_live;
 
   // Source side
-  // The live bit rides in the same synchronizer as the acknowledgement and reads low while that
-  // synchronizer restarts from reset, so the source never trusts a reset value of the
-  // acknowledgement.
   logic dst_src_ack_s2;
   logic dst_src_live_s2;
   logic src_accept;
   logic src_ack_rst_n;
+  logic src_settling;
+  logic src_settled_q;
 
   // The other side's reset is taken without synchronizing its release, because the synchronized
   // bits are low from that reset onward, so these flops hold zero whenever the release lands.
@@ -50,9 +49,29 @@ module chw_hs_cross #(
       .out_sync({dst_src_ack_s2, dst_src_live_s2})
   );
 
+  // Settle after either reset
+  // The live bit and the acknowledgement can come out of the restarted synchronizer on different
+  // edges, so an acknowledgement still up from before a source reset may show after the live bit.
+  // We take no record until three edges after the clear, when both bits show samples taken after
+  // it.
+  chw_reset_sync u_src_settle_sync (
+      .clk        (src_clk),
+      .rst_n_async(src_ack_rst_n),
+      .rst_n_sync (src_settling)
+  );
+
+  always_ff @(posedge src_clk or negedge src_ack_rst_n) begin
+    if (!src_ack_rst_n) begin
+      src_settled_q <= 1'b0;
+    end else if (src_settling) begin
+      src_settled_q <= 1'b1;
+    end
+  end
+
   // The synchronizer is cleared by either reset, so src_ready also takes the source's reset
   // directly rather than rely on that clear having been seen.
-  assign src_ready  = src_rst_n && dst_src_live_s2 && !src_dst_req_q && !dst_src_ack_s2;
+  assign src_ready = src_rst_n && src_settled_q && dst_src_live_s2 && !src_dst_req_q
+      && !dst_src_ack_s2;
   assign src_accept = src_valid && src_ready;
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
@@ -90,6 +109,8 @@ module chw_hs_cross #(
   logic src_dst_req_s2;
   logic src_dst_live_s2;
   logic dst_source_live;
+  logic dst_settling;
+  logic dst_settled_q;
   logic dst_settled;
   logic dst_req_rst_n;
   logic dst_discard_q;
@@ -110,11 +131,25 @@ module chw_hs_cross #(
       .out_sync({src_dst_req_s2, src_dst_live_s2})
   );
 
-  chw_reset_sync u_settled_sync (
+  // Settle after the destination's reset
+  // The request can show one edge after the reset synchronizer has released, so the discard ends
+  // only on the edge after settled rises, when the request's synchronizer shows a sample taken
+  // after the reset.
+  chw_reset_sync u_settle_sync (
       .clk        (dst_clk),
       .rst_n_async(dst_rst_n),
-      .rst_n_sync (dst_settled)
+      .rst_n_sync (dst_settling)
   );
+
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_settled_q <= 1'b0;
+    end else if (dst_settling) begin
+      dst_settled_q <= 1'b1;
+    end
+  end
+
+  assign dst_settled = dst_settled_q;
 
   // The source's reset clears this synchronizer, so the source's live flag reads low from that
   // reset on. A held record is dropped at the next destination edge, and no request is taken until
