@@ -133,6 +133,29 @@ module chw_hs_cross_formal #(
     end
   end
 
+  // Nothing from before a reset delivered after it: a mark held at the source when the destination
+  // is reset is never delivered, nor one that the source's reset caught before it was captured
+  logic mark_dst_reset_q = 1'b0;
+  logic mark_src_reset_q = 1'b0;
+
+  always_ff @(posedge global_clk) begin
+    if (marked_q && !mark_delivered_q && !dst_rst_n) begin
+      mark_dst_reset_q <= 1'b1;
+    end
+    if (marked_q && !mark_captured_q && !src_rst_n) begin
+      mark_src_reset_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (dst_rst_n && dst_take && dst_data[0]) begin
+      not_after_dst_reset : assert (!mark_dst_reset_q);
+    end
+    if (dst_rst_n && mark_capture) begin
+      not_after_src_reset : assert (!mark_src_reset_q);
+    end
+  end
+
   // Flush on a source reset: once a destination edge has passed after the source's reset was
   // asserted with the mark held, the mark is never delivered
   logic mark_source_reset_q = 1'b0;
@@ -161,6 +184,8 @@ module chw_hs_cross_formal #(
     marked_delivered : cover (dst_rst_n && dst_take && dst_data[0]);
     marked_after_reset : cover (dst_rst_n && dst_take && dst_data[0] && mark_reset_q);
     marked_held_at_source_reset : cover (dst_rst_n && mark_flushed_q && !mark_delivered_q);
+    marked_discarded :
+    cover (dst_rst_n && dut.dst_answer && dut.dst_discard_q && dut.src_dst_data_q[0]);
   end
 
 endmodule
