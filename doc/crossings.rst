@@ -253,7 +253,8 @@ next one crosses.
      - destination
      - the record is taken at this edge when ``dst_valid`` is high
 
-A reset of either side returns both to idle. A record is never delivered twice and never in part.
+A reset of either side returns both to idle. A record is never delivered twice and never in part,
+and a record that the source took before a reset of the destination is never delivered after it.
 The reset of either side also clears, at once, both synchronizers of the crossing: the destination's
 copy of the request and the source's copies of the acknowledgement and the live flag. A request or an
 acknowledgement from before a reset can then never arrive after it and be taken for one of a later
@@ -262,14 +263,17 @@ their inputs are low from that reset onward, so they hold zero whichever edge th
 
 * Source reset. The request falls at once and the destination forgets it. A record that the
   destination had already copied into its output register is delivered once, and any other is lost.
-  ``src_ready`` stays low until the destination's live flag and a low acknowledgement have come through
-  the restarted synchronizer, 2 or 3 source cycles after the release. The holding register is not reset.
-  With ``FLUSH_ON_SOURCE_RESET`` set, the copied record is dropped too (see below).
+  ``src_ready`` stays low until the source has settled (see below), 3 source cycles after the
+  release, and the destination's live flag and a low acknowledgement have come through the
+  restarted synchronizer. The holding register is not reset. With ``FLUSH_ON_SOURCE_RESET`` set,
+  the copied record is dropped too (see below).
 * Destination reset. ``dst_valid`` falls at once and a held record is lost. The source's view of the
-  live flag falls at once, so the source takes no record from that moment. When the destination leaves
-  reset it acknowledges, without delivering, a request that is already up, because that record may have
-  been delivered before the reset. The source takes records again 2 or 3 source cycles after the
-  destination's live flag rises, which is 2 destination cycles after its release.
+  live flag falls at once, so the source takes no record from that moment. When the destination has
+  settled it acknowledges, without delivering, a request that is already up, because that record
+  may have been delivered before the reset. The live flag rises when the destination has settled,
+  3 destination cycles after its release, and the source takes records again 2 or 3 source cycles
+  later, but never before its own settle count, which the destination's reset also restarts, has
+  run out 3 source cycles after that release.
 
 With the parameter ``FLUSH_ON_SOURCE_RESET`` set, a source reset also empties the destination's
 output register. The barrier leaf sets it on its release crossing, so that no release of a run
@@ -293,6 +297,61 @@ Its tasks ``prove_flush`` and ``cover_flush`` take a crossing with ``FLUSH_ON_SO
 show that a record held when the source's reset is asserted is never delivered after the next
 destination edge.
 
+Settling after a reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+A synchronizer that restarts from its reset value shows the other side's level only after some edges,
+and its bits need not all arrive on the same edge. A bit sampled at one edge shows 2 or 3 edges later
+in silicon, because the first flop can resolve late. A side that reads the restarted synchronizer too
+early therefore sees a low bit where the other side holds a high one, and the result depends on which
+of two synchronizers, or which two bits of one, change first. We avoid the race by letting each side
+act on the other side's bits only once its synchronizer provably shows a sample taken after the clear.
+
+Each side has a settle count, a ``chw_reset_sync`` followed by one flop, cleared by every reset that
+clears its synchronizer. The destination's (``dst_settled``) is cleared by its own reset, and the
+source's (``src_settled_q``) by either reset, because both clear the acknowledgement's synchronizer.
+The reset synchronizer releases on the second edge after the clear is released, or on the third if
+that release is asynchronous to the clock and resolves late, so the count runs out after the third or
+fourth edge. The synchronizer's first sample after the clear is taken at the first edge and shows by
+the third at the latest, so from the edge after the count runs out every decision reads a sample
+taken after the clear. The count is therefore always at least one edge longer than the
+synchronizer's longest delay. A shorter count, for example the reset synchronizer alone, releases on
+the second edge and can meet a request that shows on the third.
+
+At the destination, the discard flag that a reset sets ends at the first settled edge that sees no
+request, and the live flag toward the source is the settled flag. Every order is safe:
+
+* A request that is up when the destination is reset stays up until the destination answers it. The
+  source's copy of the acknowledgement was cleared by the same reset, and the destination raises
+  the acknowledgement only when it answers, so the source has nothing to drop its request on. The
+  destination therefore sees the request at its first settled edge and answers it with the discard
+  flag still set, so the record is not delivered.
+* A request that is low when the destination is reset stays low until the source sees the live flag,
+  which is the settled flag itself and needs 2 or 3 more source edges and then 2 or 3 destination
+  edges to come back as a request. The discard has ended before then, and every request the
+  destination sees after it is for a new record.
+* A source reset during the destination's settle count drops the request and clears the request's
+  synchronizer, whose cleared value is then the true level. The destination ends its discard on it.
+
+At the source, ``src_ready`` also needs the settled flag. Every order is safe:
+
+* After a source reset the destination may still hold its acknowledgement for a request from before
+  the reset. It drops it at its first edge after the assertion, because the same reset cleared its
+  request synchronizer, and it raises it again only to answer a request that the source sends after
+  the reset. A settled source that reads a high acknowledgement waits for it to fall, and one that
+  reads a low one knows that the old acknowledgement has fallen for good. Without the count, the live
+  bit could come through a cycle before the acknowledgement, and the source would take a record and
+  then drop its request on the old acknowledgement, which loses the record.
+* After a destination reset the source waits for the live flag, which rises after the destination
+  has settled, and the acknowledgement stays low until the destination answers a request.
+* A request that the source still holds across a destination reset needs no settle count, because
+  only an acknowledgement raised after that reset can drop it.
+
+The proof ``hs_cross`` shows these rules with a synchronizer model in which each change of each bit
+takes 2 or 3 edges, and with reset synchronizers that release on the second or third edge (Formal
+proofs, Four-phase crossing). The same proof finds a record captured twice on the crossing without
+the destination's extra flop, and a record lost without the source's.
+
 Status of the barrier root
 --------------------------
 
@@ -305,10 +364,9 @@ a level. Every record the root loads while it sees the request is marked as an a
 marked one has been taken. While the bit is set, the host takes only answers, and only while it sees
 the mesh up.
 
-We do not rely on the destination's rule of acknowledging a request that it finds up after its
-reset. It needs the request's synchronizer and the destination's own reset synchronizer to count
-the same edges, and a late synchronizer bit can break that. The orders below hold for any
-synchronizer delay, because each rests on the order of events at one side:
+The status path does not need the destination's rule of acknowledging a request that it finds up
+after its reset. The orders below hold for any synchronizer delay, because each rests on the order
+of events at one side:
 
 * A record that the crossing took before a host reset. The reset clears the source side at once,
   and the destination too, so the record is gone from both sides. The source takes a record again
