@@ -1508,13 +1508,18 @@ an answer to a word it sent since its last reset, and runs again only once the
 other side has settled on such a word, or holds no older one.
 
 The four-phase crossing proof (``formal/hs_cross``) holds ``chw_hs_cross``
-between two free clocks with resets of either side at any time, and checks
-that no record is captured or delivered twice, and that, with no reset after a
-record was accepted, the source sees its acknowledgement only once the record
-was captured and the record is then held until taken. It found a record
-delivered twice or lost after a source reset in the middle of a handshake,
-and it has passed since the crossing clears both synchronizers on a reset of
-either side.
+between two free clocks with resets of either side at any time, a
+synchronizer whose every bit change takes 2 or 3 edges and reset
+synchronizers that release on the second or third edge. It checks that no
+record is captured or delivered twice, that none from before a reset of
+either side is delivered after it, and that, with no reset after a record was
+accepted, the source sees its acknowledgement only once the record was
+captured and the record is then held until taken. It found a record delivered
+twice or lost after a source reset in the middle of a handshake, which the
+clear of both synchronizers on a reset of either side fixed, and then, with
+the late bits of the present model, a record captured again after a
+destination reset and one lost after a source reset, which the settle counts
+of both sides fixed.
 
 The sweep's row cache proof (``formal/learn_cache``) holds the learning
 engine's row cache with its inputs free and shows that a slot holds only a row
@@ -1729,7 +1734,9 @@ and m14 by the checks of ``ni_contention``. Row m09 of the four-phase crossing
 survives every test, including ``hs_cross_dst_reset_ratio_1_4``: the
 destination's discard flag only matters in the first cycle it is settled, in
 which it answers the request it finds either way, so the fault changes no
-output.
+output. This holds for any synchronizer delay since the destination's settle
+count outlasts the request's synchronizer, and a copy of the crossing with the
+row applied passes ``hs_cross/prove`` and ``hs_cross/prove_flush``.
 
 Row m45 was chosen by hand for the FIFO checker's ``runs_after_answer``, not
 drawn. It cuts the flush request of ``chw_async_fifo`` to a single step, so a

@@ -132,6 +132,21 @@ module chw_hs_cross_checker #(
     if (dst_rst_n && dst_capture) captured_tag <= held_tag;
   end
 
+  // Nothing taken before a reset of either side is captured after it
+  int unsigned accepted_at_reset = 0;
+
+  always @(negedge src_rst_n or negedge dst_rst_n) accepted_at_reset <= accepted;
+
+  capture_after_reset_is_new :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || checks_off)
+      dst_capture |-> held_tag > accepted_at_reset)
+  else
+    $error(
+        "chw_hs_cross: record %0d captured after a reset that came when %0d were accepted",
+        held_tag,
+        accepted_at_reset
+    );
+
   // Flush on a source reset
   // We number the source's resets. A record is delivered only if the destination has seen no
   // source reset, by its live flag, since the reset count at which it was captured.
