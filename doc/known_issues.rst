@@ -12,30 +12,9 @@ Defects
 The synchronizer model of the jitter tests (Verification plan, Synchronizer
 jitter) found these. Each shows only when a synchronizer takes a third edge,
 which silicon can do and the RTL's own synchronizer never does in simulation.
-They are written as the tests saw them, and none has been traced in the RTL
-yet.
+They are written as the tests saw them, and none of those below has been
+traced in the RTL yet.
 
-* A four-phase crossing whose destination is reset can deliver a record a
-  second time after the reset, or deliver after the reset a record that was
-  accepted before it. A request that is up when the destination leaves reset
-  must be acknowledged without a delivery, and no record may be delivered
-  twice (Clock-domain crossings and RAM wrappers, Four-phase handshake
-  crossing). Every ``jitter_hs_cross_*`` test shows it in both simulators,
-  for example ``jitter_hs_cross_dst_reset_ratio_1_4_s1``, where record 78 is
-  captured again 11 ns after a one-cycle destination reset. The barrier tests
-  show it as the release of a step from before a participant's reset
-  reaching the participant after it. At the top level a leaf's record is
-  delivered twice at a mesh reset (``jitter_top_mesh_reset_mgmt``) and the
-  host leaf's after the power-on reset
-  (``jitter_top_array_reset_first_access``, and in Verilator
-  ``jitter_top_ratio_sweep_s1``), and the host's error-count record at a host
-  reset (``jitter_top_host_reset_mid_step_s2``).
-* ``REG_ERROR_COUNT`` read 2^32 - 1 after a host reset, which must clear it
-  (Interface, REG_ERROR_COUNT), in ``jitter_host_if_s2`` and the three host
-  tests that share its first part, in Verilator only. The count crosses from
-  the mesh in a four-phase crossing, whose record
-  ``jitter_top_host_reset_mid_step_s2`` sees delivered twice at a host reset,
-  so this may be the defect above.
 * In ``jitter_ni_reopen_hold_s1`` (both simulators) and ``_s2`` (Verilator),
   management requests held by the tile agent while the core's crossing
   reopened were never all answered, and the simulator's run saw a response
@@ -70,6 +49,25 @@ The last defects fixed, each with the test that found it:
   code (2 or 3) at its own words with ``MGMT_OK`` instead of
   ``MGMT_ERR_ADDR`` (``ni_agent_reserved_op``). The host interface sends
   only reads and writes, so the case could not arise from the array's ports.
+* A four-phase crossing whose destination was reset could capture a record
+  a second time after the reset, because the destination ended its discard
+  as soon as its reset synchronizer released, one edge before a late
+  request synchronizer showed the request that was up all along
+  (``jitter_hs_cross_dst_reset_ratio_1_4_s1``, record 78). The source side
+  had the same race: after a short source reset it could see the live bit
+  before an acknowledgement from before the reset, take a record and drop
+  its request on that acknowledgement. The jitter copies of the crossing,
+  barrier, host and top-level tests saw the first as records delivered
+  twice, releases from before a participant's reset, and
+  ``REG_ERROR_COUNT`` at 2^32 - 1 after a host reset. The last was not
+  traced in a waveform. The error total crosses in such a crossing, and a
+  total from before the host reset taken after it, followed by the restarted
+  total, saturates the count at exactly that value. Each side now waits for a settle count one edge longer
+  than the synchronizer before it trusts the other side's bits
+  (Clock-domain crossings and RAM wrappers, Settling after a reset), and
+  the crossing's proof, with synchronizer bits of 2 or 3 edges, shows both
+  races and their fix. Every test listed for these defects passes in both
+  simulators.
 * The four-phase crossing (``chw_hs_cross``) could deliver a record twice or
   lose it when a request or an acknowledgement from before a reset of one side
   arrived after it. Its proof found both, and a reset of either side now
@@ -689,13 +687,6 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
-   * - ``jitter_hs_cross_ratio_*`` and ``jitter_hs_cross_dst_reset_ratio_1_4``,
-       at both seeds
-     - A record is delivered again after a destination reset (Defects).
-   * - ``jitter_barrier_4x4_r2_3`` and ``jitter_barrier_4x4_r1_3`` at both
-       seeds, ``jitter_barrier_disable_boundary_r1_4_s2``
-     - A participant gets the release of a step from before its reset, the
-       same defect of the four-phase crossing.
    * - ``jitter_fifo_in_ratio_1_4``, ``jitter_fifo_in_ratio_1_3``,
        ``jitter_fifo_double_wr_reset_ratio_1_4`` and
        ``jitter_fifo_double_rd_reset_ratio_1_4``, at both seeds
@@ -707,16 +698,3 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
    * - ``jitter_ni_reopen_hold`` at both seeds
      - Requests held while the core's crossing reopened are never all
        answered (Defects), seed 2 in Verilator only.
-   * - ``jitter_top_mesh_reset_mgmt`` and
-       ``jitter_top_array_reset_first_access`` at both seeds,
-       ``jitter_top_host_reset_mid_step_s2`` and
-       ``jitter_top_ratio_sweep_s1``
-     - A leaf's record, or the host's error-count record, is delivered again
-       at a reset, the same defect of the four-phase crossing. The last two
-       fail in one simulator each, the host reset test in the simulator and
-       the ratio sweep in Verilator.
-   * - ``jitter_host_if_s2``, ``jitter_host_run_restart_s2``,
-       ``jitter_host_errors_across_reset_s2`` and
-       ``jitter_host_irq_across_reset_s2``
-     - ``REG_ERROR_COUNT`` reads 2^32 - 1 after a host reset (Defects), in
-       Verilator only.

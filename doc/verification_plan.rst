@@ -1318,9 +1318,10 @@ issues, Defects).
        point. Each point also notes whether the release had passed the
        core's synchronizer when the reset fell, and the sweep must see it
        both still in the synchronizer and through it. Every other request synchronizer of a four-phase crossing is
-       forced to no extra edge, because with one the record crossings of the
-       leaves deliver a record twice at the mesh reset and the checkers end
-       the run before the sweep (Known issues).
+       forced to no extra edge. The force was put in while the record
+       crossings of the leaves could deliver a record twice at the mesh reset
+       with an extra edge, which the crossing's settle counts have since
+       fixed, and the tests still keep it.
 
 The set leaves out the 8x8 barrier tests and the learning builds, which would
 each need a build of their own, the FIFO soaks, and the router, which has no
