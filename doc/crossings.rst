@@ -349,8 +349,9 @@ At the source, ``src_ready`` also needs the settled flag. Every order is safe:
 
 The proof ``hs_cross`` shows these rules with a synchronizer model in which each change of each bit
 takes 2 or 3 edges, and with reset synchronizers that release on the second or third edge (Formal
-proofs, Four-phase crossing). The same proof finds a record captured twice on the crossing without
-the destination's extra flop, and a record lost without the source's.
+proofs, Four-phase crossing). On a copy of the crossing without the destination's extra flop the
+same proof finds a record from before a destination reset delivered after it, and on one without the
+source's settle count it finds a record lost with no reset after it.
 
 Status of the barrier root
 --------------------------
