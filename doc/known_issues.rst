@@ -4,35 +4,65 @@ Known issues
 
 Each line is a defect, a missed target, a limitation, a gap in the tests or
 a failing test, with its reason. Every feature of the requirements is built.
-The jitter tests have found the open defects below.
+The jitter tests found the defects below, which are fixed.
 
 Defects
 =======
 
 The synchronizer model of the jitter tests (Verification plan, Synchronizer
-jitter) found these. Each shows only when a synchronizer takes a third edge,
+jitter) found these. Each showed only when a synchronizer takes a third edge,
 which silicon can do and the RTL's own synchronizer never does in simulation.
-They are written as the tests saw them, and none of those below has been
-traced in the RTL yet.
-
-* In ``jitter_ni_reopen_hold_s1`` (both simulators) and ``_s2`` (Verilator),
-  management requests held by the tile agent while the core's crossing
-  reopened were never all answered, and the simulator's run saw a response
-  for a tag that had no request outstanding.
-* The read side of the asynchronous FIFO dropped ``rd_valid`` with the entry
-  not taken and ``rd_in_reset`` low (``rd_valid_holds``, in
-  ``jitter_fifo_in_ratio_2_3_s1`` in the simulator and ``_s2`` in
-  Verilator). The read side must hold an entry until it is taken unless a
-  reset stops it.
-* The FIFO checker's ``words_sent`` assertion rejects a mix of old and new
-  flush bits in the synchronizer flops, which the crossing is specified to
-  take (Clock-domain crossings and RAM wrappers, Reset of one side). This is
-  a testbench defect. With a draw for each bit the model makes such mixes at
-  the power-on flush, so the inbound and double-reset FIFO copies stop there,
-  and the top-level copies draw once for the bits that change together.
+None of them is open.
 
 The last defects fixed, each with the test that found it:
 
+* A four-phase crossing whose destination was reset could capture a record
+  a second time after the reset, because the destination ended its discard
+  as soon as its reset synchronizer released, one edge before a late
+  request synchronizer showed the request that was up all along
+  (``jitter_hs_cross_dst_reset_ratio_1_4_s1``, record 78). The source side
+  had the same race: after a short source reset it could see the live bit
+  before an acknowledgement from before the reset, take a record and drop
+  its request on that acknowledgement. The jitter copies of the crossing,
+  barrier, host and top-level tests saw the first as records delivered
+  twice, releases from before a participant's reset, and
+  ``REG_ERROR_COUNT`` at 2^32 - 1 after a host reset. The last was not
+  traced in a waveform. The error total crosses in such a crossing, and a
+  total from before the host reset taken after it, followed by the restarted
+  total, saturates the count at exactly that value. Each side now waits for
+  a settle count one edge longer than the synchronizer before it trusts the
+  other side's bits (Clock-domain crossings and RAM wrappers, Settling after
+  a reset), and the crossing's proof, with synchronizer bits of 2 or 3
+  edges, shows both races and their fix. Every test listed for these
+  defects passes in both simulators.
+* The FIFO checker's ``words_sent`` rejected a sample of the flush word that
+  mixed the synchronizer's reset value with the first request, which the
+  crossing is specified to take (``jitter_fifo_in_ratio_1_4``,
+  ``jitter_fifo_in_ratio_1_3`` and the double-reset copies at 1:4). The
+  checker now accepts in the second flop and the view exactly the words whose
+  every bit comes from one of the last two words of the first flop, and it
+  still requires a request in the first flop's words.
+* The synchronizer model first drew the extra edge of every bit of a word on
+  its own, so a sample of a Gray pointer that moved twice between two edges
+  of the other side could mix the second change without the first, a value
+  the pointer never had, and the FIFO's read side then dropped ``rd_valid``
+  with its entry not taken (``jitter_fifo_in_ratio_2_3``,
+  ``jitter_fifo_double_*_reset_ratio_1_4``). A flop resolves late only for
+  the change nearest its edge, and the crossing constraints keep two changes
+  of a pointer from reaching the flops within one aperture (Clock-domain
+  crossings and RAM wrappers, Normal operation). The model now delays only
+  the latest change among those its first flop takes at one edge, and lets
+  bits that changed at the same time draw apart. These tests pass with it.
+* The network interface testbench's core took a management request while
+  another of its crossings still showed the mesh side in reset, and then
+  dropped it, as it drops what it holds at a mesh reset
+  (``jitter_ni_reopen_hold``). The crossings reopen one by one after a core
+  reset. The core's management engine takes no request while its copy of
+  the flag is up, and the testbench's core now does the same. The tile
+  agent pairs core responses with its tracking queue in order, so after the
+  lost request the queue kept the entry of the last tag, and the drain at
+  the next core reset answered that tag a second time. The simulator's run
+  reported it as a response with no request outstanding.
 * A release that reached a core while it walked its buffer after a stop that
   had found it disabled stayed in the release crossing through a mesh reset.
   The core took it after the reset, ran a step of the aborted run and hung
@@ -49,25 +79,6 @@ The last defects fixed, each with the test that found it:
   code (2 or 3) at its own words with ``MGMT_OK`` instead of
   ``MGMT_ERR_ADDR`` (``ni_agent_reserved_op``). The host interface sends
   only reads and writes, so the case could not arise from the array's ports.
-* A four-phase crossing whose destination was reset could capture a record
-  a second time after the reset, because the destination ended its discard
-  as soon as its reset synchronizer released, one edge before a late
-  request synchronizer showed the request that was up all along
-  (``jitter_hs_cross_dst_reset_ratio_1_4_s1``, record 78). The source side
-  had the same race: after a short source reset it could see the live bit
-  before an acknowledgement from before the reset, take a record and drop
-  its request on that acknowledgement. The jitter copies of the crossing,
-  barrier, host and top-level tests saw the first as records delivered
-  twice, releases from before a participant's reset, and
-  ``REG_ERROR_COUNT`` at 2^32 - 1 after a host reset. The last was not
-  traced in a waveform. The error total crosses in such a crossing, and a
-  total from before the host reset taken after it, followed by the restarted
-  total, saturates the count at exactly that value. Each side now waits for a settle count one edge longer
-  than the synchronizer before it trusts the other side's bits
-  (Clock-domain crossings and RAM wrappers, Settling after a reset), and
-  the crossing's proof, with synchronizer bits of 2 or 3 edges, shows both
-  races and their fix. Every test listed for these defects passes in both
-  simulators.
 * The four-phase crossing (``chw_hs_cross``) could deliver a record twice or
   lose it when a request or an acknowledgement from before a reset of one side
   arrived after it. Its proof found both, and a reset of either side now
@@ -366,16 +377,20 @@ Gaps in the tests
        settling property and flush checks, did not let pdr close the order,
        underflow, overflow and mark properties (Formal proofs, Resets at any
        time).
-   * - The FIFO's wait for a settled quiet word is checked only by a bounded search
+   * - The FIFO's wait for a settled quiet word is checked by no proof
      - A side of ``chw_async_fifo`` runs again only when two samples in a
        row of the other side's flush word are quiet. With that wait taken
-       out of the write side, on a copy outside the repository, the FIFO
-       tests in the simulator and ``async_fifo/prove_restart`` still pass,
-       because simulation never shows a mixed sample. The synchronizer model
-       of the jitter tests does show them, but the FIFO checker stops those
-       runs at the power-on flush (Defects). The bounded search
-       ``async_fifo/bmc_any``, which ``make formal`` does not run, fails
-       ``running_words_settled`` at step 60.
+       out of the write side, on a copy outside the repository, the plain
+       FIFO tests in the simulator and ``async_fifo/prove_restart`` still
+       pass, because the RTL's synchronizer never shows a mixed sample. The
+       jitter tests catch it in the simulator: ``jitter_fifo_out_ratio_1_4``,
+       ``jitter_fifo_in_ratio_2_3`` and
+       ``jitter_fifo_double_wr_reset_ratio_1_1`` fail at both seeds on
+       ``running_words_settled`` or ``handshake_done_when_running``. That
+       was run before the model held only the latest change of a word late,
+       and was not run again since. The
+       bounded search ``async_fifo/bmc_any``, which ``make formal`` does not
+       run, fails ``running_words_settled`` at step 60.
    * - The FIFO's restart bound after several resets is argued, not proved
      - The restart bound after a reset of both sides or a second reset
        during a restart (19 own and 16 other cycles, Clock-domain crossings
@@ -635,6 +650,13 @@ that tried to prove m56 equivalent at the engine's ports before that check
 existed did not decide it and is not kept. The waiver list allows two and
 holds one (m09).
 
+Rows m58 to m85 were drawn for version 1.0.1 from the files of its four RTL
+changes (verification plan, Mutants). Rows m67 and m82 survive every test,
+because each is equivalent in every state the design can reach, and eqy
+proves both, so ``make mutants`` counts them as proved. The two proofs add
+384 s and 133 s of one job each to ``make mutants``. The waiver list still
+allows two and holds one (m09).
+
 The draw takes one statement a line, so statements written over several lines
 (the emitter's ``head_spike`` fields, for example) are never drawn. The
 emitter's only datapath line with an operator is its management read data. The
@@ -687,14 +709,11 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
-   * - ``jitter_fifo_in_ratio_1_4``, ``jitter_fifo_in_ratio_1_3``,
-       ``jitter_fifo_double_wr_reset_ratio_1_4`` and
-       ``jitter_fifo_double_rd_reset_ratio_1_4``, at both seeds
-     - The FIFO checker's ``words_sent`` rejects a mixed flush word at the
-       power-on flush, a testbench defect (Defects).
-   * - ``jitter_fifo_in_ratio_2_3`` at both seeds
-     - The read side drops ``rd_valid`` with the entry not taken (Defects),
-       seed 1 in the simulator and seed 2 in Verilator.
-   * - ``jitter_ni_reopen_hold`` at both seeds
-     - Requests held while the core's crossing reopened are never all
-       answered (Defects), seed 2 in Verilator only.
+   * - ``top_mesh_reset_delivery_1_4``
+     - ``TCTL_STATUS`` bit 32 (core in reset) of tile (0,0) reads 1 when it
+       is read 19 to 23 host cycles after ``rst_mesh_n`` rises at 1:4,
+       although no core was reset. The interface document gives the bit as
+       the core's own reset (Tile control). At 1:1 it reads 0 by then. Every
+       other check of the sweep passes in both simulators: the run is
+       aborted, no core starts a step, the inbox and accumulators read as
+       cleared after the init, and the run after it matches the model.

@@ -1253,11 +1253,13 @@ module tb_top;
   `include "tests_first_cycle.svh"
   `include "tests_recovery.svh"
   `include "tests_cover.svh"
+  `include "tests_status.svh"
   `include "tests_host_port.svh"
   `include "tests_header.svh"
 `ifdef CHW_SYNC_JITTER
   `include "tests_jitter.svh"
 `endif
+  `include "tests_reset_sweep.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
