@@ -4,7 +4,7 @@ Known issues
 
 Each line is a defect, a missed target, a limitation, a gap in the tests or
 a failing test, with its reason. Every feature of the requirements is built.
-The jitter tests found the defects below, which are fixed.
+The jitter tests found the defects below.
 
 Defects
 =======
@@ -12,7 +12,17 @@ Defects
 The synchronizer model of the jitter tests (Verification plan, Synchronizer
 jitter) found these. Each showed only when a synchronizer takes a third edge,
 which silicon can do and the RTL's own synchronizer never does in simulation.
-None of them is open.
+One is open, and it has not been traced in the RTL:
+
+* In the simulator's runs of ``jitter_top_mesh_reset_mgmt`` and
+  ``jitter_top_host_reset_mid_step`` at both seeds, the network interface
+  checker's ``a_link_flit_granted`` finds a flit on the link to the router
+  that differs from the flit of the granted VC (tile (1,0) in
+  ``jitter_top_host_reset_mid_step_s1``, after the host reset). The same
+  copies pass in Verilator. They first ran this far once the four-phase
+  crossing below was fixed, after the check and the per-bit draws of the
+  top-level copies had come in, so it is not known whether the check or the
+  interface is at fault.
 
 The last defects fixed, each with the test that found it:
 
@@ -34,7 +44,8 @@ The last defects fixed, each with the test that found it:
   other side's bits (Clock-domain crossings and RAM wrappers, Settling after
   a reset), and the crossing's proof, with synchronizer bits of 2 or 3
   edges, shows both races and their fix. Every test listed for these
-  defects passes in both simulators.
+  defects passes its crossing checks in both simulators, and all but the
+  four simulator runs of the open defect above pass.
 * The FIFO checker's ``words_sent`` rejected a sample of the flush word that
   mixed the synchronizer's reset value with the first request, which the
   crossing is specified to take (``jitter_fifo_in_ratio_1_4``,
@@ -709,6 +720,10 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
+   * - ``jitter_top_mesh_reset_mgmt`` and
+       ``jitter_top_host_reset_mid_step``, at both seeds
+     - The network interface checker's ``a_link_flit_granted`` fails in the
+       simulator's runs (Defects). The Verilator runs pass.
    * - ``top_mesh_reset_delivery_1_4``
      - ``TCTL_STATUS`` bit 32 (core in reset) of tile (0,0) reads 1 when it
        is read 19 to 23 host cycles after ``rst_mesh_n`` rises at 1:4,
