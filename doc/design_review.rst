@@ -530,3 +530,93 @@ reset or first-cycle case that the changed plan gets right.
        dropped and counted until the next release, and the next end-of-step
        word has count 0.
      - ``host_if`` (host resets), ``top_host_reset_mid_step``.
+
+Crossing order
+==============
+
+The release's own runs left three behaviours that rested on the order in
+which two synchronizers happen to change, rather than on the design. One was
+found when ``top_irq_host_reset`` failed in a Verilator run of the release's
+CI, and the other two by reading the release's fixes. Each case was worked on
+the RTL of the release, and each fix is in the Specification and the
+Clock-domain crossings document. The synchronizer model of row 32 then found
+the fault of row 35 in the four-phase crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32
+     - Every ``chw_sync2`` in simulation changes exactly two destination
+       edges after its input, where a flop in silicon can resolve an edge
+       later. A case that depends on which of two synchronizers changes first
+       is therefore seen in one order only, and a design that counts on the
+       usual two edges passes every test.
+     - major
+     - A simulation model of the synchronizer takes ``chw_sync2``'s place in
+       the jitter builds' file lists and delays each change of each bit by two
+       or three edges, drawn from a seed, with delays that a test can force by
+       instance. A named set of crossing, NI, barrier, host and top-level
+       tests runs under it at two seeds in ``make test``, in both simulators
+       (Verification plan, Synchronizer jitter).
+     - ``sync_jitter_model``, ``sync_jitter_model_words`` and the
+       ``jitter_*`` set. It found the fault of row 35.
+   * - 33
+     - A core that is busy (walking its buffer after a stop that found it
+       disabled), or that still sees its reset flag after a core reset, holds
+       a release in its leaf when the mesh is reset. The core dropped a
+       release only if it was still offered in the first cycle in which the
+       core saw the mesh-reset flag. With the flag already up there is no such
+       cycle, so after the flag falls the core runs a step of the aborted run,
+       and the next run hangs until an array reset.
+     - critical
+     - The leaf's release crossing drops a held release at the first core
+       edge of a mesh reset, decided by its own synchronizer, which the reset
+       clears at once, so no synchronizer stands in front of the drop. The
+       core takes no release while it sees the flag and never drops one
+       itself.
+     - ``leaf_release_reset_r1_4``, ``_r2_3`` and ``_r1_1`` (both orders, 280
+       cases each), ``hs_cross_flush_ratio_1_4`` and ``_1_1``,
+       ``hs_cross/prove_flush``, ``core_mesh_reset_integrate``,
+       ``top_release_held_mesh_reset`` and, under the synchronizer model,
+       ``jitter_top_release_held_slow_release`` and ``_slow_flag``.
+   * - 34
+     - A host reset falls while the root's status record waits at the root or
+       in the status crossing. After the reset the record lands, so
+       ``REG_STATUS.running``, ``REG_STEP`` and ``REG_STEPS_LEFT`` show the
+       state from before the reset for up to about 26 host cycles.
+     - major
+     - The status crossing's source is reset by either domain, and the root
+       loads its record in every mesh cycle. A host reset sets
+       ``REG_STATUS.invalid``, which crosses to the root as a request for its
+       present status. Until a marked answer lands the three registers read
+       their reset values, and the answer carries the root's event counts as
+       they were at the reset, so no interrupt cause is lost.
+     - ``host_status_after_reset`` and ``_slow_mesh``,
+       ``host_irq_across_reset``, the barrier tests, and
+       ``top_irq_host_reset`` with its second-reset and mesh-in-reset
+       cases, which poll the registers back to back from the first cycle.
+   * - 35
+     - A four-phase crossing's destination is reset while the source holds a
+       request for a record it has already delivered. The destination ends
+       its discard as soon as its reset synchronizer releases. If the request
+       synchronizer, which the reset also cleared, takes a third edge, the
+       destination sees the request low for one edge, ends the discard, and
+       then captures the old record a second time. On the source side, after
+       a short source reset, the live bit can arrive before an
+       acknowledgement from before the reset, so the source takes a record
+       and drops its request on that old acknowledgement.
+     - critical
+     - Each side trusts the other side's bits only after a settle count one
+       edge longer than the synchronizer's longest delay, cleared by every
+       reset that clears its synchronizer.
+     - ``hs_cross/prove`` and ``hs_cross/prove_flush`` with synchronizer bits
+       of 2 or 3 edges (``not_after_dst_reset``, ``not_after_src_reset``),
+       ``capture_after_reset_is_new`` in the crossing's checker, and the
+       ``jitter_hs_cross_*``, ``jitter_barrier_*`` and ``jitter_host_*``
+       tests.
