@@ -12,20 +12,16 @@ Defects
 The synchronizer model of the jitter tests (Verification plan, Synchronizer
 jitter) found these. Each showed only when a synchronizer takes a third edge,
 which silicon can do and the RTL's own synchronizer never does in simulation.
-One is open, and it has not been traced in the RTL:
-
-* In the simulator's runs of ``jitter_top_mesh_reset_mgmt`` and
-  ``jitter_top_host_reset_mid_step`` at both seeds, the network interface
-  checker's ``a_link_flit_granted`` finds a flit on the link to the router
-  that differs from the flit of the granted VC (tile (1,0) in
-  ``jitter_top_host_reset_mid_step_s1``, after the host reset). The same
-  copies pass in Verilator. They first ran this far once the four-phase
-  crossing below was fixed, after the check and the per-bit draws of the
-  top-level copies had come in, so it is not known whether the check or the
-  interface is at fault.
+None is open.
 
 The last defects fixed, each with the test that found it:
 
+* The network interface checker's ``a_link_flit_granted`` compared the flit
+  on the link with the granted VC's flit in two states, so unknown bits of a
+  field that the flit does not use failed it in the simulator's four-state
+  runs (``top_barrier_mgmt``, and the simulator's runs of
+  ``jitter_top_mesh_reset_mgmt`` and ``jitter_top_host_reset_mid_step``).
+  The check now compares in four states, and those runs pass.
 * ``TCTL_STATUS`` bit 32, which the Interface document gives as the core in
   reset, showed the state of the core's crossings instead, so it read 1 for
   about 20 host cycles after a mesh reset at 1:4 while they reopened, though
@@ -739,7 +735,3 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
      - Reason
    * - ``formal_async_fifo_prove_any``
      - No result within the 600 s limit (see Gaps in the tests).
-   * - ``jitter_top_mesh_reset_mgmt`` and
-       ``jitter_top_host_reset_mid_step``, at both seeds
-     - The network interface checker's ``a_link_flit_granted`` fails in the
-       simulator's runs (Defects). The Verilator runs pass.
