@@ -188,19 +188,15 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The runs of this version were made on a machine that other jobs kept
-loaded, with ``PNR_CORES=4`` and ``SYNTH_THREADS=3``. The first
-``make pnr`` built the core and then stopped at the tile, whose global route
-failed on congestion after its hold repair had added over 15,800 buffers at
-the ports (1,739 s of wall-clock time). With hold at the tile's ports left to
-the array, ``make pnr PNR_BLOCKS="tile top_2x2"`` built the tile and the
-array on that core (588 s), and the array's final report stopped on the IR
-drop analysis, which its run now leaves out (``pnr/top/config.mk``). A last
-``make pnr PNR_BLOCKS=top_2x2`` built the array again on that tile (418 s).
-``make pnr PNR_BUILD=learning`` ran beside the last two with two threads
-(1,448 s).
-Area counts the cells and the macros, with the core and the tiles at their
-full dies. The run time is that of the flow alone.
+The version's blocks were built by one call, ``make pnr PNR_CORES=4
+SYNTH_THREADS=4``, on commit 5fbb847, beside the version's synthesis and CI
+runs on the same machine. It built the core, the tile on that core and the
+array on that tile in 1,975 s of wall-clock time, and failed on the tile's and
+the array's setup. ``make pnr PNR_BUILD=learning PNR_CORES=4`` ran earlier on
+commit aae2083, whose core RTL, core layout settings and flow are those of
+5fbb847, and whose constraints differ only in the tile's and the array's
+reset ports (2,538 s). Area counts the cells and the macros, with the core
+and the tiles at their full dies. The run time is that of the flow alone.
 
 .. list-table::
    :header-rows: 1
@@ -216,68 +212,68 @@ full dies. The run time is that of the flow alone.
      - Equivalence
      - Flow
    * - core
-     - 207,974
-     - 114,532
+     - 241,748
+     - 117,477
      - 86
-     - +512.1 / +38.7
-     - +1,367.3 / +11.9
+     - +539.4 / +41.5
+     - +1,401.1 / +10.8
      - 0
-     - equal (209 s)
-     - 967 s
+     - equal (280 s)
+     - 675 s
    * - learning build's core
-     - 342,793
-     - 135,878
+     - 359,024
+     - 137,795
      - 87
-     - +466.2 / +45.0
-     - +1,306.2 / +15.5
+     - +443.1 / +35.9
+     - +1,217.3 / +14.4
      - 0
-     - equal (351 s)
-     - 1,025 s
+     - equal (504 s)
+     - 1,719 s
    * - tile
-     - 59,058
-     - 388,001
+     - 72,024
+     - 399,699
      - 1 core, 5 register files
-     - **-115.9** / +64.0
-     - +139.3 / +14.1
+     - **-652.7** / +60.3
+     - **-122.8** / +4.1
      - 0
-     - equal (49 s)
-     - 369 s
+     - equal (111 s)
+     - 476 s
    * - 2x2 array
-     - 36,832
-     - 1,786,766
+     - 37,362
+     - 1,833,184
      - 4 tiles
-     - **-1,152.1** / +62.2
-     - +178.2 / +27.1
+     - **-837.5** / +57.6
+     - +350.5 / +24.2
      - 0
-     - equal (37 s)
-     - 372 s
+     - equal (6 s)
+     - 363 s
 
-Every net is routed and the router reports no violation in every block.
-Both cores meet at both corners with their pins on the south edge, the
-inference core 121.2 ps and the learning core 120.1 ps better at WC setup
-than in the release.
+Every net is routed and the router reports no violation in every block. Both
+cores meet at both corners with every macro input from a register.
 
-The tile misses WC setup by 115.9 ps on the west link's outputs (worst
-``link_out_flit[348]``), whose data path of 442 ps fits its 470 ps budget,
-but whose virtual capture clock comes 143 ps before the tile's own tree at
-WC (see Tile above). Hold meets at both corners on every path that the tile
-checks.
+The tile misses WC setup by 652.7 ps and BC setup by 122.8 ps (WC total
+-228,462.5 ps) on its link outputs. The router's registered head flits and
+sent flits added some 1,000 registers to the router, and the paths from its
+sent-flit registers to the link pins run through chains of repeaters across
+the tile to the edge of the neighbour they face (worst ``link_out_flit[236]``,
+arriving at 1,313.9 ps against 661.2 ps, which the 70% share outside the tile
+leaves). The link inputs miss too (worst -401.6 ps, from ``link_out_credit[11]`` to an input's
+eligibility register). The tile's earlier layout of the release's router,
+with the same floorplan and budgets, missed by 115.9 ps on the west link's
+outputs. Hold meets at both corners on every path that the tile checks.
 
-The array misses WC setup by 1,152.1 ps (total -3,309.9 ps, 15 ends). Four
-ends are the ``rst_mesh_n`` pins of the tiles, from the array's mesh reset
-synchronizer, which must reach every register of the four tiles in one mesh
-cycle: -1,152.1, -901.5, -612.2 and -189.8 ps from the farthest tile to the
-nearest. The tile's model asks for the reset 1,264 ps before its clock pin,
-for the reset tree inside it, and the array's tree clocks its own registers
-about 590 ps after the tiles' clock pins, to match the trees inside the
-tiles. The other ends are the north links of row 0 into the south inputs of
-row 1 (worst -79.2 ps, ``link_in_flit[307]``) and the barrier's sample from
-tile (0,0) up column 0 to tile (0,1) (-97.0 ps). Hold meets at both corners,
-BC setup by 178.2 ps, and no pin is past a limit.
+The array misses WC setup by 837.5 ps (total -100,576.1 ps), from the
+array's mesh reset synchronizer to the reset stage inputs of the tiles
+(``rst_mesh_sync_n``). The array's clock tree reaches that synchronizer
+through about 26 buffer levels, to match the insertion delay of the trees
+inside the tiles, so its output leaves about 1,150 ps after the edge and
+crosses the die to the farthest tile. Before the reset stages, the tiles'
+raw reset pins missed by 1,152.1 ps on the same tree. Hold meets at both
+corners, BC setup by 350.5 ps, and no pin is past a limit.
 
 ``make netlist-smoke`` ran the routed array of these runs (the array's
 netlist with the routed tile for its four tile cells and the routed core for
 the tile's core cell) from X in the simulator through the directed
 ``top_multicast`` case, compared it with the model and checked that every
-control output of the top is known after reset. It passed in 246 s (3 steps,
-9 neurons fired, 6 output spikes, 50,348 mesh cycles).
+control output of the top is known after reset. It passed in 229 s (3 steps,
+9 neurons fired, 6 output spikes, 52,511 mesh cycles).

@@ -3,16 +3,16 @@ Known issues
 ============
 
 Each line is a defect, a missed target, a limitation, a gap in the tests or
-a failing test, with its reason. Every feature of the requirements is built.
-The jitter tests found the defects below.
+a failing test, with its reason. Every feature of the requirements is built,
+and this version has no open defect and no known data corruption or hang.
 
 Defects
 =======
 
-The synchronizer model of the jitter tests (Verification plan, Synchronizer
-jitter) found these. Each showed only when a synchronizer takes a third edge,
-which silicon can do and the RTL's own synchronizer never does in simulation.
-None is open.
+None is open. Those of the last defects that the synchronizer model of the
+jitter tests found (Verification plan, Synchronizer jitter) showed only when
+a synchronizer takes a third edge, which silicon can do and the RTL's own
+synchronizer never does in simulation.
 
 The last defects fixed, each with the test that found it:
 
@@ -117,139 +117,117 @@ Timing
 ======
 
 ``make synth`` times each unit at the slow corner on its synthesized netlist
-with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps), and
-the arrays from the units' timing abstracts. Every figure below comes from the
-release's run of ``make synth`` (commit ea5b699, two synthesis threads on a
-loaded machine, 19.5 minutes of wall-clock time). It ends in FAIL, because
-the inference core misses its clock by 69.4 ps and the 8x8 tile the mesh
-clock by 49.4 ps, and so does the 8x8 array, which holds both. The 2x2 array
-meets every clock on its own paths. Every estimate of the layout meets, and
-the boundary check passes. The layout of the same RTL closes the core with
-+390.9 ps at WC (README, Measured results).
+with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
+with a setup uncertainty of 30 ps), and the arrays from the units' timing
+abstracts. Every figure below comes from the version's run of ``make synth``
+(commit 5fbb847, three synthesis threads beside other runs, 352 s of
+wall-clock time). It ends in FAIL, because the inference core misses the core
+clock by 39.4 ps, the learning core by 35.6 ps and the 8x8 tile the mesh clock
+by 36.2 ps, and the arrays through them. The arrays' own paths meet every
+clock, and the boundary check passes. The layout of the same RTL closes both
+cores at both corners (README, Measured results).
 
 The slack columns give the worst slack of the netlist for each kind of clock
-that the unit captures on. The estimate is synthesis's own estimate of the
-layout (wires, clock tree and port buffers), which gives one slack for a
-design, at 2,500 ps for the two cores and at 1,666 ps for every other unit.
-The core-clock figures of the NI, the leaf, the tiles and the arrays, and the
-host-clock figures of the arrays, are crossings from the mesh side, which the
-constraints hold to a maximum delay. Cells are the unit's own, and the area
-counts in the macros and the abstracts. Synthesis does not buffer a net, so a
-small driver that it picks for a wide net sets the slack. The same path has
-moved by 100 ps or more between runs of RTL that differs only elsewhere, and
-logically equal rewrites of the NI and of the learning traces moved the tile
-and the learning core by as much (Review findings left in the RTL).
+that the unit captures on (``mesh_neighbour`` is the tile's ports toward its
+neighbours, timed against a copy of the mesh clock). The estimate is
+synthesis's own estimate of the layout, which gives one slack for a design.
+Cells are the unit's own. Synthesis does not buffer a net, so a small driver
+that it picks for a wide net sets the slack, and the same path has moved by
+100 ps or more between runs of RTL that differs only elsewhere.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 17 9 16 38
+   :widths: 20 24 9 10 37
 
    * - Unit
      - Worst slack
      - Estimate
-     - Cells, area (um\ :sup:`2`)
+     - Cells
      - Worst path and note
    * - ``chw_router`` (8x8)
-     - +58.4 ps (mesh)
-     - +70 ps
-     - 28,722, 5,609.8
-     - Met, at an input's ``in_credit`` register.
+     - +157.0 ps (mesh)
+     - +26 ps
+     - 32,423
+     - Met, at the router counters' adder. The allocator path, which met by
+       58.4 ps in the release, now starts at registered requests.
    * - ``chw_ni`` (core role)
-     - +39.7 ps (mesh), +864.5 ps (core)
-     - +42 ps
-     - 10,049, 1,545.0
-     - Met, at an input buffer's ``slot_q``.
+     - +169.9 ps (mesh), +863.4 ps (core)
+     - +215 ps
+     - 10,329
+     - Met, at the tile agent's response register.
    * - ``chw_ni`` (host role)
-     - +242.7 ps (mesh), +864.5 ps (host side)
-     - +261 ps
-     - 9,072, 1,388.6
-     - Met, at the spike input FIFO's ``storage_q``. Built for its abstract
-       alone, because the array holds the host's NI in its own logic.
+     - +210.9 ps (mesh), +862.9 ps (host side)
+     - +308 ps
+     - 9,403
+     - Met, at an input buffer's registered head.
    * - ``chw_barrier_node``
-     - +420.8 ps (mesh)
-     - +391 ps
-     - 2,148, 340.2
-     - Met, at ``node_parent_received``.
+     - +394.6 ps (mesh)
+     - +365 ps
+     - 2,149
+     - Met.
    * - ``chw_barrier_root``
-     - +226.1 ps (mesh)
-     - +243 ps
-     - 3,834, 585.9
-     - Met, at ``round_repeated_q``.
+     - +476.1 ps (mesh)
+     - +458 ps
+     - 4,121
+     - Met, at a partial sum of the round totals.
    * - ``chw_barrier_leaf``
-     - +760.3 ps (mesh), +1,298.3 ps (core)
-     - +849 ps
-     - 1,131, 172.1
-     - Met. Built for its abstract alone.
+     - +717.0 ps (mesh), +1,275.2 ps (core)
+     - +805 ps
+     - 1,151
+     - Met.
    * - ``chw_core`` (inference)
-     - **-69.4 ps (core)**
-     - +20 ps
-     - 178,338, 110,681.9
-     - Missed, at the synapse SRAM's address from the row buffer's
-       ``rmw_q``. Two nets of the path take 1,271 ps of its 2,519 ps: an
-       INVx1 driving 31 loads (683 ps, slew 1,408 ps) and an OR3x1 driving
-       the 16 macros' address pins (588 ps). The estimate meets, and the
-       layout of the same RTL meets by 390.9 ps at WC.
+     - **-39.4 ps (core)**
+     - +32 ps
+     - 210,348
+     - Missed, from the synapse engine's output event register back to
+       itself, through the bank-conflict decision, an INVx3 with 106 loads
+       and AND gates with 31 and 47 loads. Every macro pin now meets by more
+       than 1,700 ps.
    * - ``chw_core`` (learning build)
-     - +92.7 ps (core)
-     - +13 ps
-     - 305,613, 131,281.3
-     - Met, at the unpacker's ``group_q``.
+     - **-35.6 ps (core)**
+     - +9 ps
+     - 315,582
+     - Missed, from the fetch queue's head to the sweep's unpack hold,
+       through an AO32x1 with 35 loads.
    * - ``chw_host_if`` (8x8)
-     - +176.2 ps (mesh), +334.9 ps (host)
-     - +212 ps
-     - 10,316, 1,539.8
-     - Met, at ``mesh_errors_q`` and, on the host side, ``error_count_q``.
+     - +170.6 ps (mesh), +311.1 ps (host)
+     - +213 ps
+     - 10,650
+     - Met.
    * - ``chw_host_if`` (2x2)
-     - +267.5 ps (mesh), +336.0 ps (host)
-     - +319 ps
-     - 10,156, 1,533.8
-     - Met, on the same paths as the 8x8 build.
+     - +193.8 ps (mesh), +319.1 ps (host)
+     - +247 ps
+     - 10,421
+     - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - **-49.4 ps (mesh)**, +871.5 ps (core)
-     - +1 ps
-     - 39,875 (218,212 with the core), 118,082.8
-     - Missed, at a router input's ``sent_q`` on the allocator.
+     - **-36.2 ps (mesh)**, +38.6 ps (mesh_neighbour), +782.2 ps (core)
+     - -60 ps
+     - 43,432
+     - Missed, from a link's VC input to a router FIFO's head flag, with
+       1,166.2 ps of the period budgeted outside the tile for the link.
    * - ``chw_tile`` (2x2)
-     - +55.2 ps (mesh), +871.5 ps (core)
-     - +12 ps
-     - 39,489 (217,826 with the core), 118,054.7
-     - Met, on the same allocator path.
+     - **-25.0 ps (mesh)**, +12.2 ps (mesh_neighbour), +783.8 ps (core)
+     - -75 ps
+     - 44,048
+     - Missed, on the same kind of path into a FIFO's slot tag.
    * - ``chw_top`` 8x8, paths outside the units
-     - +76.3 ps (mesh), +715.0 ps (host), +1,178.4 ps (core)
-     - +54 ps
-     - 14,903 (13,990,722 with every unit), 7,559,946.7
-     - Met, at the barrier root's ``round_repeated_q``.
+     - +216.0 ps (mesh), +766.6 ps (host)
+     - +371 ps
+     - 15,441
+     - Met, at the host NI's registered head.
    * - ``chw_top`` 2x2, paths outside the units
-     - +53.0 ps (mesh), +755.1 ps (host), +1,239.5 ps (core)
-     - +181 ps
-     - 14,422 (895,877 with every unit), 475,898.3
-     - Met, at the same register. The barrier root's command path, which
-       missed by 32.6 ps in the run before the root took its commands into
-       registers, meets.
+     - +330.1 ps (mesh), +689.7 ps (host)
+     - +373 ps
+     - 14,856
+     - Met, at the host NI's response FIFO.
 
-With the units inside each array taken into account, the 8x8 array misses
-the core clock by 69.4 ps (the core) and the mesh clock by 49.4 ps (the
-tile) and meets the host clock by 334.9 ps. The 2x2 array misses the core
-clock by 69.4 ps and meets the mesh clock by 53.0 ps and the host clock by
-336.0 ps.
+With the units inside each array taken into account, both arrays miss the
+core clock by 39.4 ps (the core), the 8x8 array the mesh clock by 36.2 ps and
+the 2x2 array by 25.0 ps (the tiles), and both meet the host clock.
 
 The boundary check of the same run reads the abstracts of the 12 units other
-than the arrays and passes. No unit has a combinational arc from an input to an
-output but the three kept by design (see Limitations), and the host
-interface's arc is found in both of its builds.
-
-After the release the barrier root was the worst path of both arrays' own
-logic, in the compare of its round totals and in the close that enables the
-run registers. The root now registers its totals in pieces before it compares
-them, and registers the whole close decision in the compare cycle, so a round
-takes one mesh cycle more (Timestep barrier and termination, Rounds). In
-``make synth`` runs of that RTL with three threads, the root meets by
-+476.1 ps on its own (+161.2 ps before). In a run of the units ``core``,
-``tile``, ``tile_2x2``, ``host_if``, ``host_if_2x2``, ``top`` and
-``top_2x2``, the worst mesh paths of the arrays' own logic are in the host's
-NI, at +209.4 ps in the 8x8 array and +259.7 ps in the 2x2 array, with every
-root path above them. That run fails on the inference core (-39.4 ps) and the
-8x8 tile's router (-23.0 ps), which the change does not touch.
+than the arrays and passes. No unit has a combinational arc from an input to
+an output but the two kept by design (see Limitations).
 
 Limitations
 ===========
@@ -274,11 +252,26 @@ Limitations
        crossings and RAM wrappers, Reset of one side). At 1:1 a reset side
        runs again 23 to 25 cycles after the release, 7 more than with the
        one-bit identifier the handshake had before (``fifo_out_ratio_1_1``).
-   * - Three arcs run through a unit
+   * - Two arcs run through a unit
      - The barrier node passes the parent's release to its NI's count clear
-       as a wire, and the barrier leaf and the host interface's status
-       crossing hold a ready low in their own side's reset, from the reset
-       pin (specification, Unit boundaries).
+       as a wire, and the barrier leaf holds a ready low in its own side's
+       reset, from the reset pin (specification, Unit boundaries).
+   * - A router input may pick a VC whose last credit was just taken
+     - The VC stage of the allocator reads registered eligibility, which sees
+       a send one cycle late, so an input can pick a VC that has just spent
+       its last credit, win nothing in that cycle and keep its VC priority
+       (specification, Router). With one VC in use nothing is lost, and the
+       latency and throughput figures are unchanged.
+   * - A collision holds the inbox's input for two cycles
+     - The inbox's payload RAM takes its ports from registers, so a second
+       spike to an axon in one step reads the kept payload a cycle later and
+       holds the NI for two cycles instead of one.
+   * - A release of a new run taken just before a short mesh reset is seen
+     - A release of the next run that a core takes before it sees the flag of
+       a mesh reset that ended just before would be abandoned at the flag and
+       hang that run. It needs the root to release within about three core
+       cycles of the reset's end, which the held ``REG_RUN`` write and the
+       barrier's two rounds rule out by a wide margin of time, not by a rule.
    * - A multicast table read costs the local link up to 20 cycles
      - After a read has waited 8 cycles behind local traffic, the local input
        holds back its credits until the read is taken, so the link is idle for
@@ -316,12 +309,20 @@ Limitations
        events are registered before they are summed for timing. A read in
        those two cycles does not yet show the event. The tile agent's
        ``TCTL_DROP_SPIKES`` adds a pending drop to a read, so it is exact.
-   * - Crossings and glitches of the two-clock units are not checked for
+   * - Crossings and glitches of the multi-clock blocks are not checked for
        equivalence
-     - The equivalence check of the 2x2 array (``make pnr``) runs with its
-       clock-crossing and glitch rule off (``control_rule: off``), because
-       the array has six clocks (mesh, host and four core clocks), which that
-       rule cannot judge together.
+     - The equivalence checks of the tile (mesh and core clocks) and of the
+       2x2 array (six clocks) in ``make pnr`` run with their clock-crossing
+       and glitch rule off, because that rule cannot judge several clocks
+       together, and without the synthesis stages as hints.
+   * - Hold at a tile's ports toward its neighbours is checked in the array
+     - The tile's layout times its link and barrier ports against a virtual
+       copy of the mesh clock with one latency for both corners, which would
+       make the tile's hold repair pad every port path by about 200 ps. Hold
+       on those paths is checked whole in the array's layout instead.
+   * - The array's layout runs no IR-drop analysis
+     - The platform gives M8, which carries the array's supply stripes, no
+       resistance, and the flow's analysis stops on it.
    * - Crossing exceptions cover whole clock pairs
      - ``syn/chw_top.sdc`` declares each pair of clock domains asynchronous,
        so an unintended path between two domains would not show as a timing
@@ -340,6 +341,21 @@ Gaps in the tests
 
    * - Gap
      - Reason
+   * - The synchronizer model varies ``chw_sync2`` alone
+     - The jitter builds delay the changes of every two-flop synchronizer by
+       two or three edges, but the reset synchronizers (``chw_reset_sync``)
+       release on their second edge as in the RTL. Only the four-phase
+       crossing's proofs release them on the second or third edge.
+   * - The release tests under the model force the other request synchronizers
+     - ``jitter_top_release_held_slow_release`` and ``_slow_flag`` force every
+       request synchronizer of a four-phase crossing but the two they study
+       to no extra edge, which was needed before the crossing's discard was
+       fixed and is no longer. They also see whether the release has passed
+       its synchronizer, not whether the leaf had offered it to the core.
+   * - The flush crossing has no jitter copy
+     - ``hs_cross_flush_ratio_1_4`` and ``_1_1`` run with the RTL's
+       synchronizer only. The flush is proved with synchronizer bits of two or
+       three edges (``hs_cross/prove_flush``).
    * - No test tells whether the host reset clears the source side of the
        status crossing
      - With the two-flop synchronizer of the simulation models, the crossing's
@@ -693,8 +709,11 @@ Missed targets
 ==============
 
 The synapse, neuron update, barrier, router, NI, sweep and AXI figures meet
-their targets in both simulators (README, Measured results). The release's
-runs missed these:
+their targets in both simulators (README, Measured results). The version's
+runs missed these. Each clock and each layout had its two attempts in this
+version (the registered macro ports, allocator, NI head and root totals after
+the first synthesis runs, and the hardened tile with the pipelined mesh reset
+after the first layout runs), so each miss is recorded with its figure:
 
 .. list-table::
    :header-rows: 1
@@ -703,24 +722,28 @@ runs missed these:
    * - Target
      - Miss and reason
    * - Setup in ``make synth``
-     - The inference core misses its clock by 69.4 ps and the 8x8 tile the
-       mesh clock by 49.4 ps, and the 8x8 array through them (see Timing).
-       Synthesis does not buffer, and both paths end in small drivers on wide
-       nets. The layout of the same core meets by 390.9 ps. The timing work
-       had already had its two attempts, so these are recorded as the
-       release's figures.
+     - The inference core misses the core clock by 39.4 ps and the learning
+       core by 35.6 ps, on paths that end in small drivers on wide nets, and
+       the 8x8 tile misses the mesh clock by 36.2 ps and the 2x2 tile by
+       25.0 ps on a link input into a router FIFO (see Timing). The arrays
+       miss through them. The layouts of both cores meet.
+   * - Setup of the tile in ``make pnr``
+     - WC setup misses by 652.7 ps and BC setup by 122.8 ps (WC total
+       -228,462.5 ps), from the router's sent-flit registers to the link
+       outputs, which run through repeater chains across the tile to the
+       edge of the neighbour they face, against a budget of 30 or 70% of the
+       period outside the tile. Hold meets at both corners, every net is
+       routed with no router violation, no pin is past a limit, and the
+       routed netlist is equal to its RTL.
    * - Setup of the 2x2 array in ``make pnr``
-     - WC setup misses by 694.9 ps (total -115,742.8 ps) on a path inside one
-       router input of tile (0,0) that the placement spread across the die
-       (``doc/implementation.rst``, Release runs). Hold meets at both
-       corners, BC setup by 367.1 ps, every net is routed with no router
-       violation, and the routed netlist is equal to its RTL with the seven
-       register files that synthesis removed cut to free inputs. The layout
-       had had its two attempts before the release.
-   * - Pin limits of the 2x2 array in ``make pnr``
-     - Eight pins are past the 320 ps transition limit (worst 574.9 ps), all
-       at buffers that the repair added, although the flow repairs slew again
-       after its last timing repair.
+     - WC setup misses by 837.5 ps (total -100,576.1 ps), from the central
+       mesh reset synchronizer to the reset stage inputs of the tiles. The
+       array's clock tree reaches that synchronizer through about 26 buffer
+       levels, which match the tiles' own insertion delay, so the data leaves
+       late and crosses the die. BC setup meets by 350.5 ps and hold at both
+       corners, every net is routed with no router violation, no pin is past
+       a limit, the routed netlist is equal to its RTL, and the routed array
+       passes ``make netlist-smoke``.
 
 Failing tests
 =============

@@ -2402,6 +2402,17 @@ writes once for each tile, took 612 s, and the rest 444 s.
 Time budget
 -----------
 
+Version 1.0.1's ``.ci/run``, on a fresh clone of commit 77382b9 with an empty
+home folder, passed in 1,800 s on eight cores, with ``make synth`` and a
+``make pnr`` of four threads running beside it on the same machine, and its
+processes used 10,315 s of processor time. ``make test`` took 1,505 s for 542
+passing results, ``make formal`` 699 s and ``make elab`` 41 s on two jobs, and
+``make mutants`` 1,778 s on two jobs, so the mutants' chain ended last. The
+jitter set, the new tests and the 28 new mutant rows account for most of the
+doubled processor time. It was not run on two cores. At the same processor
+time a two-core run needs at least 5,200 s, which leaves CI's two hours a
+margin of about a quarter.
+
 The release's ``.ci/run``, on a fresh clone of commit 6b74fd1 with an empty
 home folder, passed in 862 s on eight cores, and its processes used 5,407 s of
 processor time (``/usr/bin/time`` around ``.ci/run``). Two layout runs of

@@ -25,30 +25,43 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
 
 ## Release
 
-This is version 1.0 of the inference and learning builds. Every feature below
-is built and tested, and no defect is open. `doc/known_issues.rst` lists the
-targets that the release's runs missed, the limitations and the gaps in the
-tests, each with its reason.
+This is version 1.0.1 of the inference and learning builds. It closes version
+1.0's misses at their source where it could, and makes the reset crossings
+correct by design: every macro input of the core comes from a register, the
+router allocates from registered requests, the array is laid out from
+hardened tiles, each clock has a setup uncertainty of 30 ps, a release held
+across a mesh reset and the status after a host reset no longer depend on
+which synchronizer changes first, and a simulation model of the synchronizer
+that takes two or three edges runs a set of tests in `make test`. Every
+feature below is built and tested, and no defect is open.
+`doc/known_issues.rst` lists the targets that this version's runs missed, the
+limitations and the gaps in the tests, each with its reason.
 
-The release was checked on clean clones of commit ea5b699 (model, synthesis,
-layout and gate-level test) and of commit 6b74fd1 (CI), whose RTL is the same,
+The version was checked on commit 5fbb847 (synthesis, layout, gate-level test
+and model) and on a clean clone of commit 77382b9 (CI), whose RTL is the same,
 with:
 
-- `.ci/run` (lint, test, coverage, formal, elab and mutants): passed in 862 s
-  on eight cores and in 2,692 s on two. 332 test results pass, coverage is 96.4% of the lines and
-  93.3% of the branches of `rtl/` with every cover point hit, 11 of 12 proofs
-  pass (the FIFO proof with resets at any time has no answer in 600 s, a
-  listed known failure), and 31 of 32 mutants are caught with one waived.
+- `.ci/run` (lint, test, coverage, formal, elab and mutants): passed in
+  1,800 s on eight cores, with the synthesis and layout runs beside it on the
+  same machine (10,315 s of processor time). 542 test results pass, coverage
+  is 96.5% of the lines and 93.9% of the branches of `rtl/` with every cover
+  point hit, 13 of 14 proof tasks pass (the FIFO proof with resets at any time
+  has no answer in 600 s, a listed known failure), and of 70 mutants 68 are
+  caught, one is proved equivalent and one is waived. It was not run on two
+  cores for this version.
 - `make model`: the termination protocol's model passed (5,424,231 states).
-- `make synth`: failed. The inference core misses its clock by 69.4 ps and
-  the 8x8 tile the mesh clock by 49.4 ps, and the arrays through them. Every
-  other unit meets, and every estimate of the layout meets.
-- `make pnr`: the core passes at both corners with no DRC or limit violation
-  and equal to its RTL. The 2x2 array misses WC setup by 694.9 ps and has 8
-  pins past the transition limit, and passes hold, BC setup, routing, DRC and
-  equivalence.
-- `make pnr PNR_BUILD=learning`: the learning build's core passes.
-- `make netlist-smoke` on the routed 2x2 array: passed.
+- `make synth`: failed. The inference core misses the core clock by 39.4 ps,
+  the learning core by 35.6 ps, and the 8x8 tile the mesh clock by 36.2 ps
+  (2x2 tile 25.0 ps), and the arrays through them. Every other unit and both
+  arrays' own paths meet.
+- `make pnr` (core, tile and 2x2 array in one call, 1,975 s): the core passes
+  at both corners with no DRC or limit violation and equal to its RTL. The
+  tile misses WC setup by 652.7 ps and BC setup by 122.8 ps, and the array
+  misses WC setup by 837.5 ps. Both pass hold, routing, DRC, the pin limits
+  and equivalence.
+- `make pnr PNR_BUILD=learning` (on commit aae2083, whose core and layout
+  settings are the same): the learning build's core passes.
+- `make netlist-smoke` on the routed 2x2 array of that call: passed.
 
 ## Features
 
@@ -77,6 +90,8 @@ meshes, checked against a C reference model:
   with the release.
 - Host interface: AXI4 slave with eight transactions in flight, global
   registers, run control, interrupt, and AXI4-Stream spike input and output.
+  After a host reset it asks the barrier root for its present status, and
+  `REG_STATUS.invalid` reads 1 until the answer lands.
 - C register header in `sw/chw_regs.h`.
 
 
@@ -84,32 +99,30 @@ meshes, checked against a C reference model:
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Synapse events per core cycle over integrate | >= 3.2 | 3.776 | `make test`, `syn_bench` |
-| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.262 | `make test`, `top_core_figures` |
-| Neuron update, 1,024 neurons | <= 140 core cycles | 135 in both builds, and 135 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
+| Synapse events per core cycle over integrate | >= 3.2 | 3.775 | `make test`, `syn_bench` |
+| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.209 | `make test`, `top_core_figures` |
+| Neuron update, 1,024 neurons | <= 140 core cycles | 136 in both builds, and 136 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
 | Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 81 and 92 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
 | Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 162 and 165 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
 | Router zero-load latency per hop | 2 (unicast) | 2.00 unicast, 3.00 multicast | `make test`, `router_mesh` |
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
-| Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.505 (13,582 core cycles) | `make test`, `learn_sweep_bench` |
+| Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.263 (14,587 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
-| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps | >= 0 ps | missed: inference core -69.4 ps, 8x8 tile -49.4 ps on the mesh clock, and the arrays through them; every other unit met (learning core +92.7 ps, 2x2 array's own paths +53.0 ps) | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met (WC setup +390.9 ps and +346.1 ps in the learning build, no violation, equal to RTL); 2x2 array -694.9 ps WC setup and 8 pins past the transition limit, all else met | `make pnr` |
-| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (133 s) | `make netlist-smoke` |
-| Line and branch coverage of `rtl/` | >= 90% | 96.4% lines, 93.3% branches | `make coverage` |
+| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: inference core -39.4 ps, learning core -35.6 ps, 8x8 tile -36.2 ps and 2x2 tile -25.0 ps on the mesh clock, and the arrays through them; every other unit met (router +157.0 ps, barrier root +476.1 ps, arrays' own paths +216.0 ps and +330.1 ps) | `make synth` |
+| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met (WC setup +539.4 ps and +443.1 ps in the learning build, no violation, equal to RTL); tile -652.7 ps WC and -122.8 ps BC setup, 2x2 array of tiles -837.5 ps WC setup, all else met | `make pnr` |
+| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (229 s) | `make netlist-smoke` |
+| Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.9% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
-| Mutants, one-line faults drawn across the units | every one caught, at most two waived | 31 of 32 caught, 1 waived | `make mutants` |
-| Proofs | every one decided | 11 of 12 pass; `async_fifo/prove_any` has no answer in 600 s | `make formal` |
+| Mutants, one-line faults drawn across the units | every one caught, at most two waived | 68 of 70 caught, 1 proved equivalent, 1 waived | `make mutants` |
+| Proofs | every one decided | 13 of 14 pass; `async_fifo/prove_any` has no answer in 600 s | `make formal` |
 
-The test figures are the simulator's, from the `make test` of the release's
-CI run, except the barrier's, which come from the runs of its four tests after
-the barrier root gained a pipeline stage. Verilator measures the same tests,
-and its figures differ where stalls are random (3.806 for `syn_bench`, 0.587
-for `router_mesh`, 82, 90, 143 and 158 for the barrier). Each run of
-`make test` collects these lines into `build/test/figures.txt`.
-`doc/known_issues.rst` gives every slack of the synthesis run (Timing), and
-`doc/implementation.rst` the layout runs.
+The test figures are the simulator's, from the `make test` of the version's
+CI run. Verilator measures the same tests, and its figures differ where stalls
+are random (3.806 for `syn_bench`, 0.580 for `router_mesh`, 82, 90, 143 and
+158 for the barrier). Each run of `make test` collects these lines into
+`build/test/figures.txt`. `doc/known_issues.rst` gives every slack of the
+synthesis run (Timing), and `doc/implementation.rst` the layout runs.
 
 ## Running
 
@@ -124,7 +137,7 @@ for `router_mesh`, 82, 90, 143 and 158 for the barrier). Each run of
 | `make formal` | SymbiYosys proofs of the router, the asynchronous FIFO, the four-phase crossing and the sweep's row cache |
 | `make model` | The termination-protocol model in rumur (needs the Debian package `rumur`, outside CI) |
 | `make synth` | Synthesis and setup timing of each unit and of the 8x8 and 2x2 arrays at the slow corner (outside CI) |
-| `make pnr` | Place and route of the core and of the 2x2 array with the core as a hard block, at both corners, to GDS and abstract, with the equivalence check of each routed netlist (outside CI; `PNR_BUILD=learning` for the learning build's core) |
+| `make pnr` | Place and route of the core, of the tile with the core as a hard block, and of the 2x2 array of four tiles, at both corners, to GDS and abstract, with the equivalence check of each routed netlist and the call's wall-clock time (outside CI; `PNR_BUILD=learning` for the learning build's core) |
 | `make netlist-smoke` | The routed 2x2 array in gates from X, running the directed multicast test against the model (outside CI, after `make pnr`; `NETLIST_SMOKE_FROM=synth` for the synthesized one) |
 
 `.ci/run` installs the distribution's tools it uses when they are missing,
