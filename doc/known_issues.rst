@@ -400,8 +400,8 @@ Gaps in the tests
        window (``+backdoor=0``).
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
-       ``make test`` write. In the release's CI run it gave 96.4% of the lines
-       (2,013 of 2,088) and 93.3% of the branches (12,624 of 13,524) of
+       ``make test`` write. In this version's CI run it gave 96.5% of the
+       lines (2,077 of 2,152) and 93.9% of the branches (14,544 of 15,477) of
        ``rtl/``, with every cover point of the plan hit. Tests that run in
        the simulator alone add nothing to it.
    * - Proof undecided
