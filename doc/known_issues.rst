@@ -605,9 +605,6 @@ reason. None changes what the block does at its ports.
    * - Port lists repeated between ``chw_top``, ``chw_host_if`` and
        ``chw_host_axi``
      - They are the two ends of one bus, as they are without interfaces.
-   * - Lines over 100 columns
-     - 30 lines in 15 files, most in ``chw_async_fifo`` (8) and
-       ``chw_ram_1r1w`` (4), found after the RTL was frozen.
    * - Checks removed rather than rewritten
      - Checks that only restated their RTL line were rewritten as end-to-end
        properties where one fitted, and removed otherwise. The arbiter
