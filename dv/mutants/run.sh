@@ -146,9 +146,15 @@ mutant() {
   # Copy of the work tree, tracked and untracked files alike, without ignored ones
   git rev-parse --is-inside-work-tree > /dev/null 2>&1 || write_outcome "no verdict" "not a git work tree"
   mkdir -p "$tree"
+  # A compiler's temporary file in the work tree may change or go while it is read (a build
+  # beside this one): tar then exits 1 and the copy holds what it read; 2 or more is fatal.
+  local tar_rc=0
   git ls-files -z --cached --others --exclude-standard \
     | while IFS= read -r -d '' path; do [ -e "$path" ] && printf '%s\0' "$path"; done \
-    | tar --null -T - -cf - | tar -xf - -C "$tree"
+    | { tar --null -T - --ignore-failed-read --warning=no-file-changed --warning=no-file-removed \
+          -cf - || [ $? -eq 1 ]; } \
+    | tar -xf - -C "$tree" || tar_rc=$?
+  [ "$tar_rc" -eq 0 ] || write_outcome "no verdict" "the work tree could not be copied (tar exit $tar_rc)"
 
   # The fault, on the exact line the table names
   if [ "$id" != base ]; then
