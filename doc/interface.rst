@@ -369,7 +369,8 @@ makes the synapse memory a between-phases block while it runs.
 
 Spare bits must be written 0. The synapse memory, the axon tables and the
 neuron state keep whole 64-bit words and read back what was written (update
-writes the state's spare bits as 0). Elsewhere, bits outside the listed fields
+writes the state's spare bit 63 as 0 and keeps ``pop``, ``push`` and
+``profile``). Elsewhere, bits outside the listed fields
 read 0.
 
 A core that is in reset, or whose written enable (``TCTL_CORE_ENABLE`` bit 0)
@@ -410,13 +411,17 @@ Word   Register               Access  Contents
 2      ``CREG_LEARN_CONFIG``  RW      learning build only, reset 0, written between phases, see below
 8-15   ``CREG_STEP_COUNT``    RO      counters of the current or last step, bits 31:0
 16-23  ``CREG_TOTAL_COUNT``   RO      counters since the core's reset, bits 31:0
+24     ``CREG_STEP_COMP_ERRORS``   RO      compartment errors of the current or last step, bits 31:0
+25     ``CREG_TOTAL_COMP_ERRORS``  RO      compartment errors since the core's reset, bits 31:0
 =====  =====================  ======  ================================================
 
 The counters at ``CREG_STEP_COUNT + k`` and ``CREG_TOTAL_COUNT + k`` are
 ``CCNT_SPIKES_IN`` (k = 0), ``CCNT_SYN_EVENTS`` (1), ``CCNT_FIRED`` (2),
 ``CCNT_FLITS_OUT`` (3), ``CCNT_STALLS`` (4), ``CCNT_COLLISIONS`` (5),
 ``CCNT_INTEGRATE_CYCLES`` (6) and ``CCNT_UPDATE_CYCLES`` (7), as defined in the
-specification under Core sequencer. Step counters are cleared at each release
+specification under Core sequencer. The compartment error counters (words 24
+and 25) count the stack errors of dendritic trees defined in the specification
+under Dendritic trees. Step counters are cleared at each release
 and at no other time. Totals wrap at 2^32 and are cleared by a core reset. A
 write to a read-only register is answered OK and ignored.
 

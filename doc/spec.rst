@@ -440,7 +440,9 @@ One 64-bit word per neuron (``chw_neuron_state_t``), the same in both builds:
 ======  ==============  ============================================================
 Bits    Field           Meaning
 ======  ==============  ============================================================
-63:60   ``spare``       written 0, kept 0 by update
+63      ``spare``       written 0, kept 0 by update
+62:61   ``pop``         stack entries the neuron joins (0 to 3), never changed by update
+60      ``push``        1: the neuron pushes its result, never changed by update
 59:56   ``profile``     profile number, never changed by update
 55:48   ``refractory``  steps of refractory period left
 47:24   ``voltage``     membrane voltage v, signed 24 bits
@@ -463,9 +465,18 @@ lo    15:8    ``refractory_period``    steps held after a spike, 0 to 255
 lo    7:6     ``reset_mode``           0 zero, 1 subtract, 2 none, 3 zero (same as 0)
 lo    5       ``graded``               1: graded payload. 0: binary (256)
 lo    4:0     ``payload_shift``        right shift of the graded payload, 0 to 31
-hi    63:24   ``spare``                written 0, ignored
+hi    63:31   ``spare``                written 0, ignored
+hi    30      ``learn_from_root``      learning build: take the tree root's post word
+hi    29:28   ``fire_join``            0 none, 1 AND, 2 OR, 3 none (same as 0)
+hi    27      ``voltage_join``         1: add the popped voltages into v
+hi    26:24   ``join_shift``           arithmetic right shift of each popped voltage
 hi    23:0    ``threshold``            signed 24 bits
 ====  ======  =======================  ===============================================
+
+The tree fields (``pop`` and ``push`` in the state, the join fields and
+``learn_from_root`` in the profile) are described under `Dendritic trees`_. With
+``pop`` and ``push`` 0 a neuron is a point neuron, and the join fields change
+nothing.
 
 Multicast table
 ---------------
@@ -1080,8 +1091,10 @@ integrate phase at the top, core (1,1)             >= 3.2     3.209 (Verilator),
 Dendritic accumulators
 ----------------------
 
-The accumulators hold 1,024 neurons by 16 slots by 16 bits in eight banks,
-neuron n in bank ``n mod 8``. The events from the synapse engine are steered
+The accumulators hold 1,024 neurons by 16 slots by 16 bits in eight banks.
+Neuron n sits in bank ``(n + n div 8) mod 8``, at row ``n div 8``, so the
+neurons of one lane are spread over every bank (a tree, which sits in one lane,
+would otherwise put all of its synapse events into one bank). The events from the synapse engine are steered
 into per-bank FIFOs in stream order. A bank FIFO takes up to two events a
 cycle, and the synapse engine stalls when a bank would get more or its FIFO is
 full. Each bank runs a read-modify-write pipeline at one event per cycle,
@@ -1089,8 +1102,10 @@ forwards results in flight to a read of the same word, and adds with 16-bit
 saturation: ``slot' = sat16(slot + value)``, in the order the events were
 produced.
 
-During update, lane i reads slot ``s mod 16`` of its neurons in bank i and
-clears it. Update never overlaps integrate.
+In update cycle j every bank reads and clears slot ``s mod 16`` of row j, and
+a rotator hands bank ``(i + j) mod 8`` to lane i, which is updating neuron
+8j + i. The management window addresses the accumulators by neuron and slot,
+whatever the bank. Update never overlaps integrate.
 
 Neuron lanes
 ------------
@@ -1117,7 +1132,8 @@ intermediate is exact unless a step says otherwise.
    ``-((-product) >> 12)``.
 3. ``u' = sat24(u_decayed + x)``.
 4. If refractory, ``v' = v`` (held: no decay and no input), the neuron does not
-   fire, and ``r' = r_next``.
+   fire, and ``r' = r_next``. A neuron of a tree still pops and pushes (see
+   `Dendritic trees`_).
 5. Otherwise:
 
    a. ``v_decayed = trunc0(v * (4096 - p.decay_voltage) / 4096)``, computed like
@@ -1177,6 +1193,146 @@ in ``CREG_LEARN_CONFIG`` at the start of the pass. Each word passes eight trace
 steps in a pipeline, step k applied only when k < E, so the pass handles one
 word per lane a cycle and reports done 137 cycles after its start. The init
 command clears every word in the same 128 cycles as the fired state.
+
+Dendritic trees
+---------------
+
+A multi-compartment neuron is a tree of neurons of one core. Its dendritic
+compartments pass their results, within the same update, into a parent
+compartment and finally into a root (the soma). Every compartment is an
+ordinary neuron, with its own state, accumulator slots, synapses, profile,
+fired bit and output targets, and a compartment that fires sends spikes like
+any other neuron.
+
+Topology and the stack
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every compartment of a tree sits in one lane, so its neuron numbers are equal
+mod 8. The lane visits its neurons in the order i, i+8, i+16, and so on, and
+the tree must be listed in post-order: every child before its parent. Each
+lane has a stack of ``TREE_STACK_DEPTH`` = 9 entries, each a 24-bit voltage
+and a fired flag, which is empty at the start of every update. A neuron with
+``push`` set pushes its result after its own update, and a neuron with
+``pop`` = k pops k entries before its own join. A child therefore pushes and
+its parent pops, and a node has at most three children. A root has ``push``
+0. A neuron with ``pop`` = 0 and ``push`` = 0 is a point neuron and updates
+exactly as described under `LIF update`_.
+
+The children of a node must be listed largest subtree first, where the size of
+a subtree is the number of its compartments (ties in any order). Under this
+rule the stack never needs more than 9 entries for any tree of up to 242
+compartments, which covers every tree a lane can hold (128). To see why, note
+that while the k-th child of a node is worked on, the k - 1 results of its
+earlier siblings wait on the stack, and a k-th child holds at most 1/k of its
+parent's compartments. The smallest trees that need n entries are:
+
+==========  ==========================================
+Entries     Smallest tree under the rule (compartments)
+==========  ==========================================
+1           1
+2           3
+3           4
+4           9
+5           13
+6           27
+7           40
+8           81
+9           121
+10          243
+==========  ==========================================
+
+The complete ternary tree of 121 compartments (five levels) needs all 9.
+Ordering children by depth instead of size does not give this bound: a root
+whose first two children are chains of six compartments and whose third is an
+81-compartment tree needs 10 entries in 94 compartments. The model's network
+generator checks the rule when it builds a tree and can break it on request.
+
+A pop from an empty stack gives voltage 0 and not fired. A push onto a full
+stack is dropped. Entries left on a lane's stack after its last neuron are
+discarded. Each such entry counts one compartment error (see
+`Compartment errors`_). None of them stalls the lane or changes any other
+neuron.
+
+Update of a compartment
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A neuron with profile p, ``pop`` = k and ``push`` = b is updated as under
+`LIF update`_, with steps 4 and 5 taking the join:
+
+1. Pop k entries, the top of the stack first. Let ``J`` be the sum of
+   ``e.voltage >>> p.join_shift`` over the popped entries when
+   ``p.voltage_join`` is 1, and 0 otherwise. The sum is exact.
+2. If the neuron is refractory, ``v' = v``, it does not fire and
+   ``r' = r_next``, as for a point neuron. The popped entries are discarded.
+3. Otherwise ``v' = sat24(v_decayed + u' + p.bias + J)``, one saturation of the
+   whole sum, and ``cross = (v' >= p.threshold)``. The neuron fires when
+
+   * ``p.fire_join`` is none: ``cross``,
+   * AND: ``cross`` and every popped entry had fired,
+   * OR: ``cross`` or any popped entry had fired.
+
+   With k = 0 both joins reduce to ``cross``.
+4. A neuron that fires with ``cross`` set is reset, given its payload and its
+   refractory period exactly as a point neuron. A neuron fired by OR below its
+   threshold is reset without rising: ``RESET_SUBTRACT`` and ``RESET_NONE``
+   leave v' as it is, and ``RESET_ZERO`` gives ``min(v', 0)``. Its payload is
+   256 when binary and 0 when graded, which is ``sat_u8`` of the negative
+   difference. It loads ``p.refractory_period`` like any spike.
+5. If b is 1, push ``{v', fire}`` with v' taken after saturation and before
+   the reset of step 4. A refractory neuron pushes its held voltage and not
+   fired.
+
+The fire decision always looks at the saturated v'. A point neuron with
+threshold -2^23 whose sum falls below the negative rail therefore fires, as in
+the point update. The subtract reset ``sat24(v' - p.threshold)`` saturates at
+both rails, and a spike below threshold never raises v', so repeated forced
+spikes cannot wrap the voltage.
+
+For example, take lane 0 with neuron 0 (a dendrite, ``push`` = 1) and neuron
+8 (its soma, ``pop`` = 1, voltage join on, shift 1, fire join none). If the
+dendrite ends a step at v' = 600 without firing, the soma adds 300 to its own
+sum before its saturation and threshold compare.
+
+Compartment errors
+~~~~~~~~~~~~~~~~~~
+
+The core counts compartment errors in update: one for every entry popped from
+an empty stack, one for every push dropped on a full stack, and one for every
+entry left on a lane's stack after the lane's last neuron. The per-step count
+is ``CREG_STEP_COMP_ERRORS`` and the total since the core's reset
+``CREG_TOTAL_COMP_ERRORS``, kept like the other core counters (see
+`Core sequencer`_). A configuration that keeps the rule of `Topology and the
+stack`_, and in which every pop finds its children's entries, counts no
+errors.
+
+Learn from root
+~~~~~~~~~~~~~~~
+
+In the learning build every compartment keeps its own post trace, and STDP
+acts on synapses onto any compartment. A dendrite that feeds its soma through
+the voltage join may never fire itself, so it would never learn from the
+soma's spikes. A compartment whose profile has ``learn_from_root`` set takes
+its root's post word (trace at the start of the epoch and spike history) at
+the end of every epoch, before the sweep reads it.
+
+Before the sweep of an epoch, when any of the 16 profiles has
+``learn_from_root`` set, each lane runs a reverse pass over its 128 neurons,
+from the last to the first. This is the post-order read backwards, so every
+root comes before its compartments. The pass uses a second 9-entry stack of
+post words with the same ``push`` and ``pop`` bits:
+
+1. A neuron with ``push`` = 1 pops one word W. A pop from an empty stack gives
+   the neuron's own post word. A neuron with ``push`` = 0 takes its own post
+   word as W.
+2. If ``push`` = 1 and its profile has ``learn_from_root`` set, the neuron's
+   post word becomes W.
+3. The neuron pushes W ``pop`` times. A push onto a full stack is dropped.
+
+Words left at the end are discarded, and the pass counts no errors (update
+counts the errors of the same bits every step). A tree listed under the rule
+needs no more than 9 entries in this pass either. The pass takes about 130
+core cycles and belongs to the sweep phase. With no profile flagged it does not
+run, and the sweep starts as before.
 
 Spike emitter
 -------------
@@ -1305,6 +1461,10 @@ Index  Counter                     Counts
 6      ``CCNT_INTEGRATE_CYCLES``   core cycles of integrate, from its start to the synapse engine's done
 7      ``CCNT_UPDATE_CYCLES``      core cycles of update, from its start to the lanes' done
 =====  ==========================  ===================================================
+
+Beside them the sequencer counts compartment errors of update (see
+`Compartment errors`_) in ``CREG_STEP_COMP_ERRORS`` and
+``CREG_TOTAL_COMP_ERRORS``, cleared and wrapping in the same way.
 
 The two phase lengths are counted the way the ``syn_bench`` and
 ``neuron_lanes`` figures are measured. If a phase starts in cycle S and its

@@ -108,6 +108,8 @@
 #define CHW_CREG_LEARN_CONFIG 2u /* learning build only */
 #define CHW_CREG_STEP_COUNT   8u
 #define CHW_CREG_TOTAL_COUNT  16u
+#define CHW_CREG_STEP_COMP_ERRORS  24u
+#define CHW_CREG_TOTAL_COMP_ERRORS 25u
 
 #define CHW_CREG_COMMAND_INIT (1ull << 0)
 
@@ -212,6 +214,9 @@
 #define CHW_TARGET_AXON_MASK    0xFFFu
 
 /* Neuron state word */
+#define CHW_STATE_POP_SHIFT        61
+#define CHW_STATE_POP_MASK         0x3ull
+#define CHW_STATE_PUSH             (1ull << 60)
 #define CHW_STATE_PROFILE_SHIFT    56
 #define CHW_STATE_PROFILE_MASK     0xFull
 #define CHW_STATE_REFRACTORY_SHIFT 48
@@ -233,6 +238,16 @@
 #define CHW_PROFILE_GRADED              (1ull << 5)
 #define CHW_PROFILE_PAYLOAD_SHIFT_MASK  0x1Full
 #define CHW_PROFILE_THRESHOLD_MASK      0xFFFFFFull /* in the high word */
+/* Tree fields, in the high word */
+#define CHW_PROFILE_JOIN_SHIFT_SHIFT    24
+#define CHW_PROFILE_JOIN_SHIFT_MASK     0x7ull
+#define CHW_PROFILE_VOLTAGE_JOIN        (1ull << 27)
+#define CHW_PROFILE_FIRE_JOIN_SHIFT     28
+#define CHW_PROFILE_FIRE_JOIN_MASK      0x3ull
+#define CHW_PROFILE_LEARN_FROM_ROOT     (1ull << 30) /* learning build */
+#define CHW_FIRE_JOIN_NONE              0u
+#define CHW_FIRE_JOIN_AND               1u
+#define CHW_FIRE_JOIN_OR                2u
 #define CHW_RESET_ZERO                  0u
 #define CHW_RESET_SUBTRACT              1u
 #define CHW_RESET_NONE                  2u

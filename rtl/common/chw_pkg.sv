@@ -322,9 +322,21 @@ package chw_pkg;
 
   typedef chw_target_t [TARGETS-1:0] chw_target_row_t;
 
+  // Dendritic trees: each lane's stack and the pop count a neuron may ask for
+  localparam int unsigned TREE_STACK_DEPTH = 9;
+  localparam int unsigned POP_W = 2;
+  localparam int unsigned JOIN_SHIFT_W = 3;
+  localparam int unsigned LIF_LANE_LATENCY = 7;
+
+  // Compartment errors of one neuron: empty pops, a dropped push, and at the lane's last
+  // neuron the entries left on its stack
+  localparam int unsigned LANE_ERRORS_W = 4;
+
   // Neuron state word, identical in both builds
   typedef struct packed {
-    logic [3:0]                spare;
+    logic                      spare;
+    logic [POP_W-1:0]          pop;
+    logic                      push;
     logic [PROFILE_W-1:0]      profile;
     logic [REFRACT_W-1:0]      refractory;
     logic signed [STATE_W-1:0] voltage;
@@ -349,8 +361,19 @@ package chw_pkg;
     logic [SHIFT_W-1:0]        payload_shift;
   } chw_profile_lo_t;
 
+  typedef enum logic [1:0] {
+    FIRE_JOIN_NONE     = 2'd0,
+    FIRE_JOIN_AND      = 2'd1,
+    FIRE_JOIN_OR       = 2'd2,
+    FIRE_JOIN_NONE_ALT = 2'd3
+  } chw_fire_join_e;
+
   typedef struct packed {
-    logic [39:0]               spare;
+    logic [32:0]               spare;
+    logic                      learn_from_root;
+    chw_fire_join_e            fire_join;
+    logic                      voltage_join;
+    logic [JOIN_SHIFT_W-1:0]   join_shift;
     logic signed [STATE_W-1:0] threshold;
   } chw_profile_hi_t;
 
@@ -520,6 +543,11 @@ package chw_pkg;
   localparam int unsigned CCNT_COLLISIONS = 5;
   localparam int unsigned CCNT_INTEGRATE_CYCLES = 6;
   localparam int unsigned CCNT_UPDATE_CYCLES = 7;
+
+  // Compartment errors sit after the two counter blocks, step count first
+  localparam int unsigned CCNT_COMP_ERRORS = 8;
+  localparam int unsigned CREG_STEP_COMP_ERRORS = 24;
+  localparam int unsigned CREG_TOTAL_COMP_ERRORS = 25;
 
   // Router counters, word index inside WIN_ROUTER_COUNT
   localparam int unsigned RCNT_ILLEGAL_MASK = 0;

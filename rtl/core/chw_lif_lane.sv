@@ -58,7 +58,7 @@ module chw_lif_lane
   assign profile_s1 = lanes_lane_profiles[lanes_lane_state.profile];
 
   logic unused_spare;
-  assign unused_spare = ^lanes_lane_state.spare;
+  assign unused_spare = ^{lanes_lane_state.spare, lanes_lane_state.pop, lanes_lane_state.push};
 
   always_comb begin
     carry_s1.late.refractory = lanes_lane_state.refractory;
@@ -304,6 +304,8 @@ module chw_lif_lane
     if (valid_s6) begin
       lane_lanes_state <= '{
           spare: '0,
+          pop: '0,
+          push: 1'b0,
           profile: late_s6.profile,
           refractory: refractory_next_s6,
           voltage: voltage_next_s6,

@@ -356,14 +356,27 @@ module chw_neuron_lanes
   logic profile_accept;
   logic [PROFILE_W-1:0] profile_index;
 
+  chw_profile_hi_t profile_hi_wdata;
+
   assign profile_index = mgmt_profile_addr[$clog2(WIN_PROFILE_WORDS)-1:1];
+  assign profile_hi_wdata = chw_profile_hi_t'(mgmt_profile_wdata);
+
+  logic unused_profile_spare;
+  assign unused_profile_spare = ^profile_hi_wdata.spare;
   assign profile_mgmt_ready = !update_busy_q && !seq_lane_start;
   assign profile_accept = mgmt_profile_valid && profile_mgmt_ready;
 
   // Profiles are configuration and keep their contents through a reset, like the memories
   always_ff @(posedge clk) begin
     if (profile_accept && mgmt_profile_write && mgmt_profile_addr[0]) begin
-      profile_q[profile_index].hi <= '{spare: '0, threshold: mgmt_profile_wdata[STATE_W-1:0]};
+      profile_q[profile_index].hi <= '{
+          spare: '0,
+          learn_from_root: profile_hi_wdata.learn_from_root,
+          fire_join: profile_hi_wdata.fire_join,
+          voltage_join: profile_hi_wdata.voltage_join,
+          join_shift: profile_hi_wdata.join_shift,
+          threshold: profile_hi_wdata.threshold
+      };
     end
     if (profile_accept && mgmt_profile_write && !mgmt_profile_addr[0]) begin
       profile_q[profile_index].lo <= chw_profile_lo_t'(mgmt_profile_wdata);
