@@ -332,6 +332,13 @@ package chw_pkg;
   // neuron the entries left on its stack
   localparam int unsigned LANE_ERRORS_W = 4;
 
+  // A neuron's tree bits as the learning build's reverse pass reads them
+  typedef struct packed {
+    logic             learn_from_root;
+    logic [POP_W-1:0] pop;
+    logic             push;
+  } chw_tree_bits_t;
+
   // Neuron state word, identical in both builds
   typedef struct packed {
     logic                      spare;
