@@ -20,7 +20,6 @@ MUTANT_RUN = dv/mutants/run.sh mutant --table $(MUTANT_TABLE) --sim $(MUTANT_SIM
 	--timeout $(MUTANT_TIMEOUT) --build-check "$(MUTANT_BUILD_CHECK)"
 MUTANT_LIST  = dv/mutants/run.sh list --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --rows "$(MUTANT_ROWS)"
 MUTANT_IDS   = $(shell $(MUTANT_LIST) 2> /dev/null)
-MUTANT_TESTS = $(shell $(MUTANT_LIST) --tests 1 2> /dev/null)
 
 .PHONY: mutants mutant-outcomes
 
@@ -36,9 +35,13 @@ MUTANT_EQUIV_IDS = $(filter $(basename $(notdir $(wildcard dv/mutants/equiv/*.eq
 mutant-outcomes: $(MUTANT_DIR)/base/outcome $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome) \
 	$(foreach id,$(MUTANT_EQUIV_IDS),$(MUTANT_DIR)/equiv/$(id)/outcome)
 
-# The unmutated copy must pass every test that the rows name
-$(MUTANT_DIR)/base/outcome: FORCE
-	+@$(MUTANT_RUN) --id base --dir $(@D) --tests "$(MUTANT_TESTS)" --timeout $(MUTANT_BASE_TIMEOUT)
+# After the rows, the unmutated copy runs every test that caught one and must pass them all, so that
+# each kill is the fault's. A test that caught nothing decides no verdict, so the copy leaves it out.
+MUTANT_KILLERS = dv/mutants/run.sh killers --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" \
+	--rows "$(MUTANT_ROWS)" --dir $(MUTANT_DIR)
+
+$(MUTANT_DIR)/base/outcome: $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome) FORCE
+	+@$(MUTANT_RUN) --id base --dir $(@D) --tests "$$($(MUTANT_KILLERS))" --timeout $(MUTANT_BASE_TIMEOUT)
 
 $(MUTANT_DIR)/%/outcome: FORCE
 	+@$(MUTANT_RUN) --id $* --dir $(@D)

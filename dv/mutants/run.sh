@@ -7,6 +7,7 @@ usage() {
   echo "         [--seconds FILE] [--keep 1]" >&2
   echo "       $0 list --table T --units 'U..' [--rows 'ID..'] [--tests 1]" >&2
   echo "       $0 summary --table T --waivers W --units 'U..' [--rows 'ID..'] --dir D" >&2
+  echo "       $0 killers --table T --units 'U..' [--rows 'ID..'] --dir D" >&2
   exit 2
 }
 
@@ -232,6 +233,20 @@ mutant() {
   write_outcome survived "$passed tests passed"
 }
 
+# The test that caught each killed row, once each, for the unmutated copy to run
+killers() {
+  [ -n "$table" ] && [ -n "$dir" ] || usage
+  local row_id status detail
+  for row_id in $(list_rows | cut -f 1); do
+    [ -f "$dir/$row_id/outcome" ] || continue
+    IFS=$'\t' read -r _ _ status _ detail < "$dir/$row_id/outcome"
+    [ "$status" = killed ] || continue
+    detail=${detail#by }
+    echo "${detail%%, first:*}" | tr ' ' '\n'
+  done | awk 'NF && !seen[$0]++' | tr '\n' ' '
+  echo
+}
+
 # Verdict over the enabled units: every row killed or waived, and the baseline passing
 summary() {
   [ -n "$table" ] && [ -n "$waivers" ] && [ -n "$dir" ] || usage
@@ -344,5 +359,6 @@ case $mode in
   mutant) mutant ;;
   list) list ;;
   summary) summary ;;
+  killers) killers ;;
   *) usage ;;
 esac
