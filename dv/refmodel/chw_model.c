@@ -20,6 +20,9 @@ extern "C" {
 #define SYN_BITS (SYN_WORDS * 64)
 #define MCAST_ROWS 128
 #define PAYLOAD_BINARY 256
+#define LANES 8
+#define LANE_NEURONS (NEURONS / LANES)
+#define TREE_STACK_DEPTH 9
 
 /* Ports */
 #define PORT_L 0
@@ -62,6 +65,8 @@ extern "C" {
 #define CCNT_COLLISIONS 5
 #define CCNT_INTEGRATE_CYCLES 6
 #define CCNT_UPDATE_CYCLES 7
+#define CREG_STEP_COMP_ERRORS 24
+#define CREG_TOTAL_COMP_ERRORS 25
 
 /* Router counters and tile control */
 #define RCNT_ILLEGAL_MASK 0
@@ -132,6 +137,8 @@ typedef struct {
   /* Sequencer */
   uint32_t step_count[CORE_COUNTERS];
   uint32_t total_count[CORE_COUNTERS];
+  uint32_t step_comp_errors;
+  uint32_t total_comp_errors;
   /* Flits and collisions of each inbox buffer since its last walk; they count when it is walked */
   uint32_t buffer_flits[2];
   uint32_t buffer_collisions[2];
@@ -205,6 +212,8 @@ static struct {
 static void cover_count(int kind, int value);
 static void cover_slot(tile_t *tile, int neuron, int slot, int delay, uint32_t step);
 static void cover_update(uint64_t state, uint64_t new_state, uint64_t profile_lo, uint64_t profile_hi, int fired);
+static void cover_compartment(uint64_t state, uint64_t profile_hi, int empty_pops, int dropped_push, int forced,
+                              int withheld);
 static int cover_source_x = -1;
 static int cover_source_y = -1;
 static int cover_self_local;
@@ -300,12 +309,34 @@ static int64_t decay(int64_t value, int factor_sub) {
   return product / 4096;
 }
 
-uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value, int *fired,
-                          int *payload) {
+/* Arithmetic shift right, rounding toward minus infinity whatever the compiler does with a negative operand */
+static int64_t shift_floor(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : -((-value - 1) >> shift) - 1;
+}
+
+typedef struct {
+  int32_t voltage[TREE_STACK_DEPTH];
+  uint8_t fired[TREE_STACK_DEPTH];
+  int depth;
+} tree_stack_t;
+
+/* What one compartment update did, for the error counters and the coverage tallies */
+typedef struct {
+  int fired;
+  int payload;
+  int empty_pops;
+  int dropped_push;
+  int forced;
+  int withheld;
+} compartment_result_t;
+
+static uint64_t compartment_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value,
+                                   tree_stack_t *stack, compartment_result_t *result) {
   int64_t u = sext(state, 24);
   int64_t v = sext(state >> 24, 24);
   int refractory = (int)((state >> 48) & 0xFF);
-  int profile = (int)((state >> 56) & 0xF);
+  int pop = (int)((state >> 61) & 3);
+  int push = (int)((state >> 60) & 1);
   int decay_current = (int)((profile_lo >> 52) & 0xFFF);
   int decay_voltage = (int)((profile_lo >> 40) & 0xFFF);
   int64_t bias = sext(profile_lo >> 16, 24);
@@ -314,40 +345,185 @@ uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_
   int graded = (int)((profile_lo >> 5) & 1);
   int payload_shift = (int)(profile_lo & 31);
   int64_t threshold = sext(profile_hi, 24);
+  int join_shift = (int)((profile_hi >> 24) & 7);
+  int voltage_join = (int)((profile_hi >> 27) & 1);
+  int fire_join = (int)((profile_hi >> 28) & 3);
   int r_next = refractory ? refractory - 1 : 0;
+  int all_fired = 1;
+  int any_fired = 0;
+  int64_t join = 0;
   int r_new;
   int64_t u_new;
   int64_t v_new;
+  int64_t v_pushed;
+  int fire = 0;
+  int k;
 
-  *fired = 0;
-  *payload = 0;
+  memset(result, 0, sizeof(*result));
   u_new = saturate(decay(u, decay_current) + (int64_t)slot_value, 24);
+
+  /* Pop, top of the stack first */
+  for (k = 0; k < pop; k++) {
+    int64_t voltage = 0;
+    int fired = 0;
+    if (stack->depth > 0) {
+      stack->depth--;
+      voltage = stack->voltage[stack->depth];
+      fired = stack->fired[stack->depth];
+    } else {
+      result->empty_pops++;
+    }
+    if (voltage_join) join += shift_floor(voltage, join_shift);
+    all_fired &= fired;
+    any_fired |= fired;
+  }
+
   if (refractory) {
     v_new = v;
+    v_pushed = v;
     r_new = r_next;
   } else {
-    v_new = saturate(decay(v, decay_voltage) + u_new + bias, 24);
-    if (v_new >= threshold) {
+    int cross;
+    v_new = saturate(decay(v, decay_voltage) + u_new + bias + join, 24);
+    v_pushed = v_new;
+    cross = v_new >= threshold;
+    fire = fire_join == 1 ? cross && all_fired : fire_join == 2 ? cross || any_fired : cross;
+    result->withheld = cross && !fire;
+    if (fire && cross) {
       uint64_t excess = (uint64_t)(v_new - threshold) & 0x1FFFFFFULL;
-      *fired = 1;
       if (graded) {
         excess >>= payload_shift;
-        *payload = excess > 255 ? 255 : (int)excess;
+        result->payload = excess > 255 ? 255 : (int)excess;
       } else {
-        *payload = PAYLOAD_BINARY;
+        result->payload = PAYLOAD_BINARY;
       }
       if (reset_mode == 0 || reset_mode == 3) {
         v_new = 0;
       } else if (reset_mode == 1) {
         v_new = saturate(v_new - threshold, 24);
       }
-      r_new = refractory_period;
+    } else if (fire) {
+      /* Fired by OR below threshold: the reset never raises v, and the graded payload is 0 */
+      result->forced = 1;
+      result->payload = graded ? 0 : PAYLOAD_BINARY;
+      if ((reset_mode == 0 || reset_mode == 3) && v_new > 0) v_new = 0;
+    }
+    r_new = fire ? refractory_period : r_next;
+  }
+  result->fired = fire;
+
+  /* Push the voltage before its reset */
+  if (push) {
+    if (stack->depth < TREE_STACK_DEPTH) {
+      stack->voltage[stack->depth] = (int32_t)v_pushed;
+      stack->fired[stack->depth] = (uint8_t)fire;
+      stack->depth++;
     } else {
-      r_new = r_next;
+      result->dropped_push = 1;
     }
   }
-  return ((uint64_t)profile << 56) | ((uint64_t)(r_new & 0xFF) << 48) | (((uint64_t)v_new & 0xFFFFFF) << 24) |
+
+  return (state & 0x7F00000000000000ULL) | ((uint64_t)(r_new & 0xFF) << 48) | (((uint64_t)v_new & 0xFFFFFF) << 24) |
          ((uint64_t)u_new & 0xFFFFFF);
+}
+
+/* A point neuron: pop and push are ignored, bits 62:56 are kept */
+uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value, int *fired,
+                          int *payload) {
+  tree_stack_t stack;
+  compartment_result_t result;
+  uint64_t next;
+  stack.depth = 0;
+  next = compartment_update(state & 0x9FFFFFFFFFFFFFFFULL & ~(1ULL << 60), profile_lo, profile_hi, slot_value,
+                            &stack, &result);
+  *fired = result.fired;
+  *payload = result.fired ? result.payload : 0;
+  return next | (state & 0x7000000000000000ULL);
+}
+
+/* One lane's update: its 128 neurons in lane order (neuron 8j + lane is entry j), profiles as lo, hi pairs */
+static int lane_errors[LANE_NEURONS];
+
+int model_lane_update(const long long *states, const long long *profiles, const int *slot_values,
+                      long long *next_states, int *fired, int *payloads) {
+  tree_stack_t stack;
+  int errors = 0;
+  int j;
+  stack.depth = 0;
+  for (j = 0; j < LANE_NEURONS; j++) {
+    compartment_result_t result;
+    uint64_t state = (uint64_t)states[j];
+    int profile = (int)((state >> 56) & 0xF);
+    next_states[j] = (long long)compartment_update(state, (uint64_t)profiles[2 * profile],
+                                                   (uint64_t)profiles[2 * profile + 1], slot_values[j], &stack,
+                                                   &result);
+    fired[j] = result.fired;
+    payloads[j] = result.fired ? result.payload : 0;
+    lane_errors[j] = result.empty_pops + result.dropped_push;
+    errors += lane_errors[j];
+  }
+  lane_errors[LANE_NEURONS - 1] += stack.depth;
+  return errors + stack.depth;
+}
+
+void model_lane_last_errors(int *errors) {
+  int j;
+  for (j = 0; j < LANE_NEURONS; j++) errors[j] = lane_errors[j];
+}
+
+/* The learning build's reverse pass over one lane: every flagged compartment takes its root's post word */
+static int reverse_pass(const uint64_t *states, int stride, const uint64_t *profiles, uint16_t *post_words,
+                        uint8_t *post_known) {
+  uint16_t stack[TREE_STACK_DEPTH];
+  uint8_t stack_known[TREE_STACK_DEPTH];
+  int depth = 0;
+  int written = 0;
+  int j;
+  for (j = LANE_NEURONS - 1; j >= 0; j--) {
+    uint64_t state = states[j * stride];
+    int pop = (int)((state >> 61) & 3);
+    int push = (int)((state >> 60) & 1);
+    int profile = (int)((state >> 56) & 0xF);
+    int flagged = (int)((profiles[2 * profile + 1] >> 30) & 1);
+    uint16_t word = post_words[j * stride];
+    uint8_t known = post_known ? post_known[j * stride] : 1;
+    int k;
+    if (push && depth > 0) {
+      depth--;
+      word = stack[depth];
+      known = stack_known[depth];
+      if (flagged) cover_count(MODEL_COVER_REVERSE_PASS, 1);
+    } else if (push && flagged) {
+      cover_count(MODEL_COVER_REVERSE_PASS, 2);
+    }
+    if (push && flagged) {
+      post_words[j * stride] = word;
+      if (post_known) post_known[j * stride] = known;
+      written++;
+    }
+    for (k = 0; k < pop; k++) {
+      if (depth < TREE_STACK_DEPTH) {
+        stack[depth] = word;
+        stack_known[depth] = known;
+        depth++;
+      }
+    }
+  }
+  return written;
+}
+
+void model_reverse_pass(const long long *states, const long long *profiles, int *post_words) {
+  uint64_t lane_states[LANE_NEURONS];
+  uint64_t lane_profiles[2 * PROFILES];
+  uint16_t words[LANE_NEURONS];
+  int j;
+  for (j = 0; j < LANE_NEURONS; j++) {
+    lane_states[j] = (uint64_t)states[j];
+    words[j] = (uint16_t)post_words[j];
+  }
+  for (j = 0; j < 2 * PROFILES; j++) lane_profiles[j] = (uint64_t)profiles[j];
+  reverse_pass(lane_states, 1, lane_profiles, words, NULL);
+  for (j = 0; j < LANE_NEURONS; j++) post_words[j] = words[j];
 }
 
 /* Synapse bitstream */
@@ -465,31 +641,46 @@ static void integrate(tile_t *tile, uint32_t step) {
   }
 }
 
+static void comp_errors(tile_t *tile, int count) {
+  tile->step_comp_errors += (uint32_t)count;
+  tile->total_comp_errors += (uint32_t)count;
+}
+
 static void update(tile_t *tile, uint32_t step) {
   int slot = (int)(step & 15);
-  int n;
+  int lane;
   tile->fired_in_step = 0;
-  for (n = 0; n < NEURONS; n++) {
-    uint64_t state = tile->state[n];
-    int profile = (int)((state >> 56) & 0xF);
-    int fired;
-    int payload;
-    if (!tile->state_known[n] || !tile->profile_known[2 * profile] || !tile->profile_known[2 * profile + 1]) {
-      model.step_status |= MODEL_STEP_UNINIT;
+  for (lane = 0; lane < LANES; lane++) {
+    tree_stack_t stack;
+    int j;
+    stack.depth = 0;
+    for (j = 0; j < LANE_NEURONS; j++) {
+      int n = LANES * j + lane;
+      uint64_t state = tile->state[n];
+      int profile = (int)((state >> 56) & 0xF);
+      uint64_t profile_lo = tile->profile[2 * profile];
+      uint64_t profile_hi = tile->profile[2 * profile + 1];
+      compartment_result_t result;
+      if (!tile->state_known[n] || !tile->profile_known[2 * profile] || !tile->profile_known[2 * profile + 1]) {
+        model.step_status |= MODEL_STEP_UNINIT;
+      }
+      tile->state[n] = compartment_update(state, profile_lo, profile_hi, tile->acc[n][slot], &stack, &result);
+      cover_update(state, tile->state[n], profile_lo, profile_hi, result.fired);
+      cover_compartment(state, profile_hi, result.empty_pops, result.dropped_push, result.forced, result.withheld);
+      comp_errors(tile, result.empty_pops + result.dropped_push);
+      tile->acc[n][slot] = 0;
+      tile->slot_delays[n][slot] = 0;
+      tile->fired[n] = (uint8_t)result.fired;
+      tile->fired_payload[n] = (uint16_t)(result.fired ? result.payload : 0);
+      if (result.fired && tile->epoch_len) tile->post_trace[n] |= (uint16_t)(1u << (8 + tile->epoch_pos));
+      if (result.fired) {
+        tile->fired_in_step++;
+        tile->step_count[CCNT_FIRED]++;
+        tile->total_count[CCNT_FIRED]++;
+      }
     }
-    tile->state[n] = model_lif_update(state & 0x0FFFFFFFFFFFFFFFULL, tile->profile[2 * profile],
-                                      tile->profile[2 * profile + 1], tile->acc[n][slot], &fired, &payload);
-    cover_update(state, tile->state[n], tile->profile[2 * profile], tile->profile[2 * profile + 1], fired);
-    tile->acc[n][slot] = 0;
-    tile->slot_delays[n][slot] = 0;
-    tile->fired[n] = (uint8_t)fired;
-    tile->fired_payload[n] = (uint16_t)(fired ? payload : 0);
-    if (fired && tile->epoch_len) tile->post_trace[n] |= (uint16_t)(1u << (8 + tile->epoch_pos));
-    if (fired) {
-      tile->fired_in_step++;
-      tile->step_count[CCNT_FIRED]++;
-      tile->total_count[CCNT_FIRED]++;
-    }
+    for (j = 0; j < stack.depth; j++) cover_count(MODEL_COVER_COMP_ERROR, MODEL_COMP_LEFTOVER);
+    comp_errors(tile, stack.depth);
   }
 }
 
@@ -613,6 +804,19 @@ static void learn_sweep(tile_t *tile) {
   for (n = 0; n < NEURONS; n++) tile->post_trace[n] = (uint16_t)post[n][length - 1];
 }
 
+/* Before the sweep, when any profile is flagged, every flagged compartment of a tree takes its root's post word */
+static void learn_reverse_pass(tile_t *tile) {
+  int flagged = 0;
+  int lane;
+  int p;
+  for (p = 0; p < PROFILES; p++) flagged |= (int)((tile->profile[2 * p + 1] >> 30) & 1);
+  if (!flagged) return;
+  cover_count(MODEL_COVER_REVERSE_PASS, 0);
+  for (lane = 0; lane < LANES; lane++) {
+    reverse_pass(&tile->state[lane], LANES, tile->profile, &tile->post_trace[lane], &tile->post_known[lane]);
+  }
+}
+
 /* A release taken at epoch position 0 starts an epoch with the length and reward it carries */
 static void learn_release(tile_t *tile, int epoch, int reward) {
   if (!model.learning || tile->epoch_pos != 0) return;
@@ -625,6 +829,7 @@ static void learn_after_update(tile_t *tile) {
   if (!tile->epoch_len) return;
   tile->epoch_pos++;
   if (tile->epoch_pos == tile->epoch_len) {
+    learn_reverse_pass(tile);
     learn_sweep(tile);
     tile->epoch_pos = 0;
   }
@@ -853,6 +1058,8 @@ static void clear_scratch(tile_t *tile) {
 static void reset_core(tile_t *tile) {
   memset(tile->step_count, 0, sizeof(tile->step_count));
   memset(tile->total_count, 0, sizeof(tile->total_count));
+  tile->step_comp_errors = 0;
+  tile->total_comp_errors = 0;
   memset(tile->buffer_flits, 0, sizeof(tile->buffer_flits));
   memset(tile->buffer_collisions, 0, sizeof(tile->buffer_collisions));
   tile->core_step = 0;
@@ -1002,6 +1209,7 @@ static int core_window_valid(int addr) {
     if (reg == CREG_LEARN_CONFIG) return model.learning;
     if (reg >= CREG_STEP_COUNT && reg < CREG_STEP_COUNT + CORE_COUNTERS) return 1;
     if (reg >= CREG_TOTAL_COUNT && reg < CREG_TOTAL_COUNT + CORE_COUNTERS) return 1;
+    if (reg == CREG_STEP_COMP_ERRORS || reg == CREG_TOTAL_COMP_ERRORS) return 1;
     return 0;
   }
   if (addr >= WIN_FIRED && addr < WIN_FIRED + NEURONS / 64) return 1;
@@ -1089,7 +1297,7 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
   if (addr >= WIN_PROFILE && addr < WIN_PROFILE + 2 * PROFILES) {
     int word = addr - WIN_PROFILE;
     *unknown = !tile->profile_known[word];
-    return (word & 1) ? tile->profile[word] & 0xFFFFFF : tile->profile[word];
+    return (word & 1) ? tile->profile[word] & 0x7FFFFFFF : tile->profile[word];
   }
   if (addr >= WIN_CORE_REG && addr < WIN_CORE_REG + 32) {
     int reg = addr - WIN_CORE_REG;
@@ -1101,6 +1309,8 @@ static uint64_t peek(tile_t *tile, int addr, int *unknown) {
              ((uint64_t)(tile->core_released ? 1 : 0) << 35);
     }
     if (reg == CREG_LEARN_CONFIG) return tile->learn_config;
+    if (reg == CREG_STEP_COMP_ERRORS) return tile->step_comp_errors;
+    if (reg == CREG_TOTAL_COMP_ERRORS) return tile->total_comp_errors;
     /* Stalls and phase lengths depend on timing, which the model does not have */
     if (reg >= CREG_TOTAL_COUNT) {
       int counter = reg - CREG_TOTAL_COUNT;
@@ -1174,8 +1384,8 @@ static void poke(tile_t *tile, int addr, uint64_t data, int strobe) {
     tile->state_known[addr - WIN_STATE] |= (uint8_t)whole;
   } else if (addr >= WIN_PROFILE && addr < WIN_PROFILE + 2 * PROFILES) {
     int word = addr - WIN_PROFILE;
-    tile->profile[word] = (word & 1) ? value & 0xFFFFFF : value;
-    tile->profile_known[word] |= (uint8_t)((word & 1) ? (strobe & 7) == 7 : whole);
+    tile->profile[word] = (word & 1) ? value & 0x7FFFFFFF : value;
+    tile->profile_known[word] |= (uint8_t)((word & 1) ? (strobe & 0xF) == 0xF : whole);
   } else if (addr >= WIN_CORE_REG && addr < WIN_CORE_REG + 32) {
     int reg = addr - WIN_CORE_REG;
     if (reg == CREG_COMMAND && (merge_strobe(0, data, strobe) & 1)) init_command(tile);
@@ -1303,6 +1513,7 @@ static void release_tiles(uint32_t step, int stop) {
     tile->core_enabled = tile->enable_force;
     if (!stop) {
       memset(tile->step_count, 0, sizeof(tile->step_count));
+      tile->step_comp_errors = 0;
       learn_release(tile, model.learn_epoch, model.learn_reward);
     }
   }
@@ -1391,6 +1602,7 @@ int model_core_step(int tile_x, int tile_y, int step, int enabled, int epoch, in
   tile->core_released = 1;
   tile->core_enabled = enabled;
   memset(tile->step_count, 0, sizeof(tile->step_count));
+  tile->step_comp_errors = 0;
   learn_release(tile, epoch, reward);
   if (enabled) {
     if (tile->scratch_unknown) model.step_status |= MODEL_STEP_UNINIT;
@@ -1652,6 +1864,22 @@ static void cover_update(uint64_t state, uint64_t new_state, uint64_t profile_lo
     cover_count(MODEL_COVER_RESET_MODE, (int)((profile_lo >> 6) & 3));
     cover_count(MODEL_COVER_PAYLOAD_KIND, (profile_lo >> 5) & 1 ? ((profile_lo & 31) == 0 ? 0 : (profile_lo & 31) == 31 ? 1 : 2) : 3);
   }
+}
+
+static void cover_compartment(uint64_t state, uint64_t profile_hi, int empty_pops, int dropped_push, int forced,
+                              int withheld) {
+  int refractory = (int)((state >> 48) & 0xFF) != 0;
+  int pop = (int)((state >> 61) & 3);
+  int push = (int)((state >> 60) & 1);
+  int fire_join = (int)((profile_hi >> 28) & 3);
+  int k;
+  if (fire_join == 3) fire_join = 0;
+  if (!refractory) cover_count(MODEL_COVER_COMPARTMENT, 8 * fire_join + 2 * pop + push);
+  if (refractory && (pop || push)) cover_count(MODEL_COVER_JOIN_OUTCOME, MODEL_JOIN_REFRACTORY);
+  if (forced) cover_count(MODEL_COVER_JOIN_OUTCOME, MODEL_JOIN_OR_FORCED);
+  if (withheld) cover_count(MODEL_COVER_JOIN_OUTCOME, MODEL_JOIN_AND_WITHHELD);
+  for (k = 0; k < empty_pops; k++) cover_count(MODEL_COVER_COMP_ERROR, MODEL_COMP_EMPTY_POP);
+  if (dropped_push) cover_count(MODEL_COVER_COMP_ERROR, MODEL_COMP_DROPPED_PUSH);
 }
 
 static void cover_tree(int from_host, int mcast, int reached, int dropped) {

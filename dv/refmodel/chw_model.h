@@ -88,7 +88,13 @@ enum {
   MODEL_COVER_PROFILE,         /* profile of a neuron that fired */
   MODEL_COVER_RESET_MODE,      /* reset mode of a neuron that fired */
   MODEL_COVER_PAYLOAD_KIND,    /* fired: graded shift 0, graded shift 31, graded other shift, binary */
-  MODEL_COVER_TREE,            /* MODEL_TREE_* */
+  MODEL_COVER_TREE,            /* MODEL_TREE_* (multicast trees) */
+  MODEL_COVER_COMPARTMENT,     /* 8 fire join (0 none, 1 AND, 2 OR) + 2 pop + push, per neuron updated while not
+                                  refractory, 0 to 23 */
+  MODEL_COVER_COMP_ERROR,      /* MODEL_COMP_*, one per compartment error */
+  MODEL_COVER_REVERSE_PASS,    /* 0 pass run, 1 flagged compartment given a popped word, 2 given its own word
+                                  by an empty pop */
+  MODEL_COVER_JOIN_OUTCOME,    /* MODEL_JOIN_* */
   MODEL_COVER_KINDS
 };
 #define MODEL_COVER_VALUES 32
@@ -118,14 +124,33 @@ enum {
 #define MODEL_TREE_FROM_HOST 5
 #define MODEL_TREE_WIDE 6
 
+#define MODEL_COMP_EMPTY_POP 0
+#define MODEL_COMP_DROPPED_PUSH 1
+#define MODEL_COMP_LEFTOVER 2
+
+#define MODEL_JOIN_OR_FORCED 0    /* fired by OR below threshold */
+#define MODEL_JOIN_AND_WITHHELD 1 /* crossed, held back by AND */
+#define MODEL_JOIN_REFRACTORY 2   /* refractory neuron with pop or push */
+
 int model_cover_take(int kind, int value);
 
 /* Directed self-test of the model, returns the number of failures */
 int model_selftest(void);
 
 /* Arithmetic, shared with the floating-point check */
+/* A point neuron's update: pop and push are ignored and kept */
 uint64_t model_lif_update(uint64_t state, uint64_t profile_lo, uint64_t profile_hi, int slot_value, int *fired,
                           int *payload);
+
+/* One lane's update with its stack, for unit testbenches. Entry j of each array is neuron 8j + lane; profiles
+ * holds 32 words, lo then hi of each profile. Returns the lane's compartment errors; model_lane_last_errors
+ * gives them per neuron, with the leftover entries counted at entry 127. */
+int model_lane_update(const long long *states, const long long *profiles, const int *slot_values,
+                      long long *next_states, int *fired, int *payloads);
+void model_lane_last_errors(int *errors);
+
+/* The learning build's reverse pass over one lane; post_words holds the 128 trace words, in and out */
+void model_reverse_pass(const long long *states, const long long *profiles, int *post_words);
 int model_contribution(int weight_value, int payload);
 int model_learn_weight(int field, int width, int is_signed, int reward, int ltp, int ltd, int shift);
 
