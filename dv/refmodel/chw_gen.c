@@ -75,6 +75,11 @@ static knob_t knobs[] = {
     {"learning", 0, "1 writes a random learning configuration to every core and draws epochs and rewards"},
     {"learn_epoch", 0, "epoch length, 0 draws one from 1 to 8"},
     {"learn_shift_max", 6, "largest reward shift"},
+    {"dendrites", 0, "percent of each lane's neurons placed in dendritic trees"},
+    {"dendrite_max", 32, "largest tree, 2 to 128 compartments"},
+    {"dendrite_shape", 0, "0 random, 1 complete ternary trees as large as fit, 2 chains"},
+    {"dendrite_break", 0, "in one lane per core: 1 overflow by a depth-ordered tree, 2 orphan pop, 3 leftovers"},
+    {"dendrite_learn_percent", 25, "profiles with learn_from_root in a learning network with trees"},
 };
 
 #define KNOB_COUNT ((int)(sizeof(knobs) / sizeof(knobs[0])))
@@ -115,6 +120,7 @@ static struct {
   uint8_t syn_used[SYN_WORDS];
   uint64_t mcast[MAX_TILES][MCAST_ROWS];
   uint8_t mcast_used[MAX_TILES][MCAST_ROWS];
+  int comp_errors[MAX_TILES];
 } gen;
 
 static int knob(const char *name) {
@@ -297,6 +303,245 @@ static uint32_t build_list(uint32_t bit_addr, uint64_t *entry) {
   return position - bit_addr;
 }
 
+/* Dendritic trees
+ * A tree is kept as a node pool with children in list order, and written into a lane in post-order. */
+#define TREE_STACK_DEPTH 9
+#define LANES 8
+#define LANE_NEURONS (NEURONS / LANES)
+#define TREE_NODES 256
+
+typedef struct {
+  int children[3];
+  int child_count;
+  int size;
+} tree_node_t;
+
+static tree_node_t tree_nodes[TREE_NODES];
+static int tree_node_count;
+
+static int new_node(void) {
+  tree_node_t *node = &tree_nodes[tree_node_count];
+  memset(node, 0, sizeof(*node));
+  node->size = 1;
+  return tree_node_count++;
+}
+
+static void add_child(int parent, int child) {
+  tree_nodes[parent].children[tree_nodes[parent].child_count++] = child;
+  tree_nodes[parent].size += tree_nodes[child].size;
+}
+
+/* Random shape of a given size: every node splits what is left of its subtree among one to three children */
+static int random_tree(int size) {
+  int node = new_node();
+  int left = size - 1;
+  int count;
+  int parts[3];
+  int k;
+  if (left == 0) return node;
+  count = uniform(1, left < 3 ? left : 3);
+  for (k = 0; k < count; k++) parts[k] = 1;
+  for (k = count; k < left; k++) parts[uniform(0, count - 1)]++;
+  for (k = 0; k < count; k++) add_child(node, random_tree(parts[k]));
+  return node;
+}
+
+static int chain_tree(int size) {
+  int node = new_node();
+  if (size > 1) add_child(node, chain_tree(size - 1));
+  return node;
+}
+
+/* Complete ternary tree of the given number of levels: 1, 4, 13, 40 or 121 compartments */
+static int ternary_tree(int levels) {
+  int node = new_node();
+  int k;
+  if (levels > 1) {
+    for (k = 0; k < 3; k++) add_child(node, ternary_tree(levels - 1));
+  }
+  return node;
+}
+
+/* Children largest subtree first; the draw above left them in random order */
+static void order_children(int node) {
+  tree_node_t *t = &tree_nodes[node];
+  int i;
+  int j;
+  for (i = 0; i < t->child_count; i++) order_children(t->children[i]);
+  for (i = 1; i < t->child_count; i++) {
+    for (j = i; j > 0 && tree_nodes[t->children[j - 1]].size < tree_nodes[t->children[j]].size; j--) {
+      int swap = t->children[j];
+      t->children[j] = t->children[j - 1];
+      t->children[j - 1] = swap;
+    }
+  }
+}
+
+static int keeps_rule(int node) {
+  tree_node_t *t = &tree_nodes[node];
+  int i;
+  for (i = 0; i < t->child_count; i++) {
+    if (!keeps_rule(t->children[i])) return 0;
+    if (i > 0 && tree_nodes[t->children[i - 1]].size < tree_nodes[t->children[i]].size) return 0;
+  }
+  return 1;
+}
+
+/* Tree bits of a lane position: pop in bits 2:1, push in bit 0 */
+static uint8_t lane_bits[LANES][LANE_NEURONS];
+static int lane_fill[LANES];
+
+static void place_tree(int lane, int node, int is_root) {
+  tree_node_t *t = &tree_nodes[node];
+  int i;
+  for (i = 0; i < t->child_count; i++) place_tree(lane, t->children[i], 0);
+  lane_bits[lane][lane_fill[lane]++] = (uint8_t)((t->child_count << 1) | (is_root ? 0 : 1));
+}
+
+/* Stack errors of one lane per update, counted the way the update counts them */
+static int lane_errors(int lane) {
+  int depth = 0;
+  int errors = 0;
+  int j;
+  for (j = 0; j < LANE_NEURONS; j++) {
+    int pop = lane_bits[lane][j] >> 1;
+    int push = lane_bits[lane][j] & 1;
+    int k;
+    for (k = 0; k < pop; k++) {
+      if (depth > 0) {
+        depth--;
+      } else {
+        errors++;
+      }
+    }
+    if (push) {
+      if (depth < TREE_STACK_DEPTH) {
+        depth++;
+      } else {
+        errors++;
+      }
+    }
+  }
+  return errors + depth;
+}
+
+/* Smallest tree that needs the given number of stack entries: its root's last child needs all but the
+ * entries of the siblings waiting ahead of it, so two or three equal children of the next sizes down */
+static int smallest_size(int entries) {
+  int two;
+  int three;
+  if (entries <= 1) return 1;
+  two = 1 + 2 * smallest_size(entries - 1);
+  three = entries >= 3 ? 1 + 3 * smallest_size(entries - 2) : two + 1;
+  return two <= three ? two : three;
+}
+
+static int smallest_tree(int entries) {
+  int node = new_node();
+  int two;
+  int three;
+  int children;
+  int k;
+  if (entries <= 1) return node;
+  two = 1 + 2 * smallest_size(entries - 1);
+  three = entries >= 3 ? 1 + 3 * smallest_size(entries - 2) : two + 1;
+  children = two <= three ? 2 : 3;
+  for (k = 0; k < children; k++) add_child(node, smallest_tree(entries - children + 1));
+  return node;
+}
+
+/* Stack entries a tree needs: the peak while its list is worked, as the lane would see it alone */
+static int tree_entries(int node) {
+  tree_node_t *t = &tree_nodes[node];
+  int peak = 1;
+  int i;
+  for (i = 0; i < t->child_count; i++) {
+    int need = i + tree_entries(t->children[i]);
+    if (need > peak) peak = need;
+  }
+  return peak;
+}
+
+static int shaped_tree(int size) {
+  int shape = knob("dendrite_shape");
+  if (shape == 1) {
+    int levels = 1;
+    int full = 1;
+    while (3 * full + 1 <= size) {
+      full = 3 * full + 1;
+      levels++;
+    }
+    return ternary_tree(levels);
+  }
+  if (shape == 2) return chain_tree(size);
+  return random_tree(size);
+}
+
+/* The case asked for by dendrite_break, in its own lane: the depth-ordered tree at the start, an orphan pop at a
+ * point where the stack is empty, or neurons that push and are never popped at the end */
+static void place_broken_case(int tile, int lane, int at_end) {
+  int kind = knob("dendrite_break");
+  int k;
+  if (kind == 1 && !at_end) {
+    int root;
+    tree_node_count = 0;
+    root = new_node();
+    add_child(root, chain_tree(6));
+    add_child(root, chain_tree(6));
+    add_child(root, smallest_tree(8));
+    printf("gen: core (%d,%d) lane %d holds a depth-ordered tree of 94 compartments that breaks the listing rule\n",
+           tile % gen.mesh_x, tile / gen.mesh_x, lane);
+    place_tree(lane, root, 1);
+  } else if (kind == 2 && !at_end) {
+    lane_bits[lane][lane_fill[lane]++] = (uint8_t)(uniform(1, 3) << 1);
+  } else if (kind == 3 && at_end) {
+    int count = uniform(1, 3);
+    for (k = 0; k < count && lane_fill[lane] < LANE_NEURONS; k++) lane_bits[lane][lane_fill[lane]++] = 1;
+  }
+}
+
+/* Trees of one core; returns -1 when a tree breaks the listing rule without being asked to */
+static int build_tree_layout(int tile) {
+  int budget_total = LANE_NEURONS * knob("dendrites") / 100;
+  int tree_max = knob("dendrite_max");
+  int broken_lane = knob("dendrite_break") ? uniform(0, LANES - 1) : -1;
+  int lane;
+  if (tree_max < 2) tree_max = 2;
+  if (tree_max > LANE_NEURONS) tree_max = LANE_NEURONS;
+  gen.comp_errors[tile] = 0;
+  for (lane = 0; lane < LANES; lane++) {
+    int budget = budget_total;
+    int reserve = lane == broken_lane && knob("dendrite_break") == 3 ? 3 : 0;
+    memset(lane_bits[lane], 0, sizeof(lane_bits[lane]));
+    lane_fill[lane] = 0;
+    if (lane == broken_lane) place_broken_case(tile, lane, 0);
+    while (lane_fill[lane] < LANE_NEURONS - reserve) {
+      int room = LANE_NEURONS - reserve - lane_fill[lane];
+      int points = room - budget;
+      if (budget >= 2 && (points <= 0 || uniform(0, points + budget - 1) < budget)) {
+        int largest = budget < tree_max ? budget : tree_max;
+        int size = knob("dendrite_shape") == 1 ? largest : uniform(2, largest);
+        int root;
+        tree_node_count = 0;
+        root = shaped_tree(size > room ? room : size);
+        order_children(root);
+        if (!keeps_rule(root) || tree_entries(root) > TREE_STACK_DEPTH) {
+          fprintf(stderr, "gen: a tree of %d compartments in lane %d breaks the listing rule\n",
+                  tree_nodes[root].size, lane);
+          return -1;
+        }
+        budget -= tree_nodes[root].size;
+        place_tree(lane, root, 1);
+      } else {
+        lane_fill[lane]++;
+      }
+    }
+    if (lane == broken_lane) place_broken_case(tile, lane, 1);
+    gen.comp_errors[tile] += lane_errors(lane);
+  }
+  return 0;
+}
+
 static uint64_t random_profile_lo(int p, int *threshold) {
   int mode = knob("decay_mode");
   int choices[3];
@@ -374,8 +619,9 @@ static uint32_t random_target(int source) {
   }
 }
 
-static void build_tile(int x, int y) {
+static int build_tile(int x, int y) {
   int tile = y * gen.mesh_x + x;
+  int trees = knob("dendrites") > 0 || knob("dendrite_break") > 0;
   int axons = knob("axons");
   uint64_t *entries = (uint64_t *)calloc((size_t)axons, sizeof(uint64_t));
   int thresholds[PROFILES];
@@ -429,8 +675,21 @@ static void build_tile(int x, int y) {
   /* Profiles, then states in every profile with values around the thresholds */
   for (p = 0; p < PROFILES; p++) {
     uint64_t lo = random_profile_lo(p, &thresholds[p]);
+    uint64_t hi = (uint64_t)(thresholds[p] & 0xFFFFFF);
+    if (trees) {
+      int fire_join = uniform(0, 3);
+      int voltage_join = uniform(0, 1);
+      int join_shift = uniform(0, 7);
+      int from_root = knob("learning") && percent(knob("dendrite_learn_percent"));
+      hi |= ((uint64_t)from_root << 30) | ((uint64_t)fire_join << 28) | ((uint64_t)voltage_join << 27) |
+            ((uint64_t)join_shift << 24);
+    }
     add_write(x, y, WIN_PROFILE + 2 * p, lo);
-    add_write(x, y, WIN_PROFILE + 2 * p + 1, (uint64_t)(thresholds[p] & 0xFFFFFF));
+    add_write(x, y, WIN_PROFILE + 2 * p + 1, hi);
+  }
+  if (trees && build_tree_layout(tile) < 0) {
+    free(entries);
+    return -1;
   }
   for (n = 0; n < NEURONS; n++) {
     int profile = uniform(0, PROFILES - 1);
@@ -440,6 +699,7 @@ static void build_tile(int x, int y) {
     int refractory = percent(20) ? uniform(1, 3) : 0;
     uint64_t state = ((uint64_t)profile << 56) | ((uint64_t)refractory << 48) | ((uint64_t)(v & 0xFFFFFF) << 24) |
                      (uint64_t)(u & 0xFFFFFF);
+    if (trees) state |= (uint64_t)lane_bits[n % LANES][n / LANES] << 60;
     add_write(x, y, WIN_STATE + n, state);
   }
   free(entries);
@@ -457,6 +717,7 @@ static void build_tile(int x, int y) {
     }
     add_write(x, y, WIN_CORE_REG + CREG_LEARN_CONFIG, config);
   }
+  return 0;
 }
 
 /* One reward per step index: the testbench writes the one of the step that starts each run */
@@ -537,7 +798,10 @@ int gen_build(int seed, int mesh_x, int mesh_y, int steps) {
 
   for (t = 0; t < tiles; t++) gen.enabled[t] = (uint8_t)!percent(knob("disable_percent"));
   for (t = 0; t <= tiles; t++) build_trees(t);
-  for (t = 0; t < tiles; t++) build_tile(t % mesh_x, t / mesh_x);
+  memset(gen.comp_errors, 0, sizeof(gen.comp_errors));
+  for (t = 0; t < tiles; t++) {
+    if (build_tile(t % mesh_x, t / mesh_x) < 0) return -1;
+  }
   for (t = 0; t < tiles; t++) {
     for (r = 0; r < MCAST_ROWS; r++) {
       if (gen.mcast_used[t][r]) add_write(t % mesh_x, t / mesh_x, WIN_MCAST + r, gen.mcast[t][r]);
@@ -566,6 +830,9 @@ int gen_beat_count(int step_index) {
 long long gen_get_beat(int step_index, int index) { return (long long)gen.beats[step_index][index]; }
 
 int gen_core_enabled(int tile_x, int tile_y) { return gen.enabled[tile_y * gen.mesh_x + tile_x]; }
+
+/* Compartment errors the trees of a core make in every update, from the generator's own walk of the stacks */
+int gen_comp_errors(int tile_x, int tile_y) { return gen.comp_errors[tile_y * gen.mesh_x + tile_x]; }
 
 int gen_learn_epoch(void) { return gen.learn_reward ? gen.learn_epoch : 0; }
 

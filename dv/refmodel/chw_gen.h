@@ -14,6 +14,7 @@ void gen_get_write(int index, int *tile_x, int *tile_y, int *word_addr, long lon
 int gen_beat_count(int step_index);
 long long gen_get_beat(int step_index, int index);
 int gen_core_enabled(int tile_x, int tile_y);
+int gen_comp_errors(int tile_x, int tile_y);
 int gen_learn_epoch(void);
 int gen_learn_reward(int step_index);
 

@@ -31,6 +31,8 @@ extern "C" {
 #define CREG_LEARN_CONFIG 2
 #define CREG_STEP_COUNT 8
 #define CREG_TOTAL_COUNT 16
+#define CREG_STEP_COMP_ERRORS 24
+#define CREG_TOTAL_COMP_ERRORS 25
 
 #define BEAT_EOS (1ULL << 62)
 #define REG_LEARN_EPOCH 0x058
@@ -422,14 +424,16 @@ static void case_addresses(void) {
   expect(model_read(0, 0, 0x6602, &data) & 3, 1, "learning configuration in the inference build");
   expect(model_read(0, 0, 0x660E, &data) & 7, 4, "step integrate cycles, unknown");
   expect(model_read(0, 0, 0x6617, &data) & 7, 4, "total update cycles, unknown");
-  expect(model_read(0, 0, 0x6618, &data) & 3, 1, "core register word 24");
+  expect(model_read(0, 0, 0x6618, &data), 0, "step compartment errors");
+  expect(model_read(0, 0, 0x6619, &data), 0, "total compartment errors");
+  expect(model_read(0, 0, 0x661A, &data) & 3, 1, "core register word 26");
   expect(model_read(0, 0, 0xE000, &data) & 3, 1, "pre traces in the inference build");
   expect(model_read(0, 0, 0x1E205, &data) & 3, 1, "router counter word 5");
   expect(model_read(0, 0, 0x1E404, &data) & 3, 1, "tile control word 4");
   expect(model_read(0, 0, 0x1E080, &data) & 3, 1, "after the multicast table");
   expect(model_write(0, 0, WIN_PROFILE + 1, -1, FULL), 0, "profile high write");
   expect(model_read(0, 0, WIN_PROFILE + 1, &data), 0, "profile high read");
-  expect(data, 0xFFFFFF, "profile high keeps the threshold only");
+  expect(data, 0x7FFFFFFF, "profile high keeps the threshold and the tree fields");
   expect(model_write(0, 0, WIN_MCAST + 3, -1, 0x0F), 0, "partial table write");
   expect(model_read(0, 0, WIN_MCAST + 3, &data) & 4, 4, "table row after a partial write of an unknown row");
 }
@@ -709,6 +713,71 @@ static void case_learn_random_network(void) {
   }
 }
 
+/* Generated trees: every core's compartment errors in every step are those the generator predicts */
+static void case_tree_random_networks(void) {
+  static const char *names[4] = {"tree_random_rule", "tree_random_overflow", "tree_random_empty_pop",
+                                 "tree_random_leftover"};
+  int kind;
+  for (kind = 0; kind < 4; kind++) {
+    int steps = 4;
+    int writes;
+    int predicted = 0;
+    int fired = 0;
+    int i;
+    int x;
+    int y;
+    current_case = names[kind];
+    model_reset(2, 2, 0);
+    gen_set_knob("dendrites", 70);
+    gen_set_knob("dendrite_max", 128);
+    gen_set_knob("dendrite_break", kind);
+    writes = gen_build(20 + kind, 2, 2, steps);
+    gen_set_knob("dendrites", 0);
+    gen_set_knob("dendrite_max", 32);
+    gen_set_knob("dendrite_break", 0);
+    if (writes < 0) {
+      printf("selftest %s: the generator refused the network\n", current_case);
+      failures++;
+      continue;
+    }
+    for (y = 0; y < 2; y++) {
+      for (x = 0; x < 2; x++) model_write(x, y, WIN_TILE_CTRL, gen_core_enabled(x, y), FULL);
+    }
+    for (i = 0; i < writes; i++) {
+      int addr;
+      long long data;
+      gen_get_write(i, &x, &y, &addr, &data);
+      model_write(x, y, addr, data, FULL);
+    }
+    for (y = 0; y < 2; y++) {
+      for (x = 0; x < 2; x++) {
+        model_write(x, y, WIN_CORE_REG, 1, FULL);
+        predicted += gen_comp_errors(x, y);
+        if (kind == 0) expect(gen_comp_errors(x, y), 0, "errors predicted under the rule");
+        if (kind != 0 && gen_comp_errors(x, y) == 0) expect(gen_comp_errors(x, y), 1, "errors predicted");
+      }
+    }
+    for (i = 0; i < steps; i++) {
+      int k;
+      for (k = 0; k < gen_beat_count(i); k++) model_input_beat(gen_get_beat(i, k));
+      model_input_beat((long long)BEAT_EOS);
+    }
+    model_run_start(steps, 1);
+    for (i = 0; i < steps; i++) {
+      model_run_step();
+      for (y = 0; y < 2; y++) {
+        for (x = 0; x < 2; x++) {
+          expect(peek(x, y, WIN_CORE_REG + CREG_STEP_COMP_ERRORS), gen_comp_errors(x, y), "step compartment errors");
+          expect(peek(x, y, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS), (long long)gen_comp_errors(x, y) * (i + 1),
+                 "total compartment errors");
+          fired += model_step_fired(x, y);
+        }
+      }
+    }
+    printf("selftest %s: %d errors a step predicted, %d fired\n", current_case, predicted, fired);
+  }
+}
+
 int model_selftest(void) {
   failures = 0;
   case_empty_axon();
@@ -722,6 +791,7 @@ int model_selftest(void) {
   case_learn_latch();
   case_learn_clamps();
   case_learn_random_network();
+  case_tree_random_networks();
   model_reset(2, 2, 0);
   return failures;
 }
