@@ -713,6 +713,445 @@ static void case_learn_random_network(void) {
   }
 }
 
+/* Dendritic trees, worked by hand. The lane cases run one lane through model_lane_update, entry j being neuron
+ * 8j + lane, with every other entry a point neuron of profile 0 that never fires. */
+static unsigned long long profile_hi(int threshold, int join_shift, int voltage_join, int fire_join, int from_root) {
+  return ((unsigned long long)from_root << 30) | ((unsigned long long)fire_join << 28) |
+         ((unsigned long long)voltage_join << 27) | ((unsigned long long)join_shift << 24) |
+         (unsigned long long)(threshold & 0xFFFFFF);
+}
+
+static unsigned long long tree_state(int profile, int refractory, int v, int u, int pop, int push) {
+  return ((unsigned long long)pop << 61) | ((unsigned long long)push << 60) | neuron_state(profile, refractory, v, u);
+}
+
+static long long lane_states[128];
+static long long lane_profiles[32];
+static int lane_slots[128];
+static long long lane_next[128];
+static int lane_fired[128];
+static int lane_payloads[128];
+static int lane_errors[128];
+
+static void lane_clear(void) {
+  int j;
+  for (j = 0; j < 128; j++) {
+    lane_states[j] = (long long)neuron_state(0, 0, 0, 0);
+    lane_slots[j] = 0;
+  }
+  for (j = 0; j < 16; j++) {
+    lane_profiles[2 * j] = 0;
+    lane_profiles[2 * j + 1] = 1000000;
+  }
+}
+
+static int lane_run(void) {
+  int errors = model_lane_update(lane_states, lane_profiles, lane_slots, lane_next, lane_fired, lane_payloads);
+  model_lane_last_errors(lane_errors);
+  return errors;
+}
+
+static int lane_voltage(int j) {
+  int v = (int)((lane_next[j] >> 24) & 0xFFFFFF);
+  return v >= 0x800000 ? v - 0x1000000 : v;
+}
+
+/* The example of the specification: a dendrite ends at v' = 600, so a soma with shift 1 adds 300 */
+static void case_tree_voltage_join(void) {
+  current_case = "tree_voltage_join";
+  lane_clear();
+  lane_profiles[2] = (long long)profile_lo(0, 0, 600, 0, 0, 0, 0);
+  lane_profiles[4] = (long long)profile_lo(0, 0, 0, 0, 0, 0, 0);
+  lane_profiles[5] = (long long)profile_hi(1000000, 1, 1, 0, 0);
+  lane_states[0] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  lane_states[1] = (long long)tree_state(2, 0, 100, 0, 1, 0);
+  expect(lane_run(), 0, "errors");
+  expect(lane_voltage(0), 600, "dendrite v'");
+  expect(lane_voltage(1), 400, "soma v', 100 + 600 >>> 1");
+  expect(lane_next[0], (long long)tree_state(1, 0, 600, 0, 0, 1), "dendrite keeps push");
+  expect(lane_next[1], (long long)tree_state(2, 0, 400, 0, 1, 0), "soma keeps pop");
+
+  /* The shift rounds toward minus infinity: -601 >>> 1 = -301 */
+  lane_profiles[2] = (long long)profile_lo(0, 0, -601, 0, 0, 0, 0);
+  lane_run();
+  expect(lane_voltage(1), -201, "soma v', 100 + (-601 >>> 1)");
+
+  /* Shift 7: -601 >>> 7 = -5, and 600 >>> 7 = 4 */
+  lane_profiles[5] = (long long)profile_hi(1000000, 7, 1, 0, 0);
+  lane_run();
+  expect(lane_voltage(1), 95, "soma v', 100 + (-601 >>> 7)");
+  lane_profiles[2] = (long long)profile_lo(0, 0, 600, 0, 0, 0, 0);
+  lane_run();
+  expect(lane_voltage(1), 104, "soma v', 100 + (600 >>> 7)");
+
+  /* With the voltage join off the popped voltage is ignored */
+  lane_profiles[5] = (long long)profile_hi(1000000, 1, 0, 0, 0);
+  lane_run();
+  expect(lane_voltage(1), 100, "soma v' with the voltage join off");
+
+  /* The join goes into the one saturation: 8,388,000 + 1,000 + (-2,000) stays below the rail */
+  lane_profiles[2] = (long long)profile_lo(0, 0, -2000, 0, 0, 0, 0);
+  lane_profiles[4] = (long long)profile_lo(0, 0, 1000, 0, 0, 0, 0);
+  lane_profiles[5] = (long long)profile_hi(0x7FFFFF, 0, 1, 0, 0);
+  lane_states[1] = (long long)tree_state(2, 0, 8388000, 0, 1, 0);
+  lane_run();
+  expect(lane_voltage(1), 8387000, "soma v', one saturation of the whole sum");
+
+  /* Bit 63 is written 0 by update */
+  lane_states[1] = (long long)(tree_state(2, 0, 100, 0, 1, 0) | (1ULL << 63));
+  lane_run();
+  expect((lane_next[1] >> 61) & 7, 1, "soma bits 63:61");
+}
+
+/* Children A (fires) and B (quiet) under one parent with pop 2 */
+static void case_tree_fire_join(void) {
+  current_case = "tree_fire_join";
+  lane_clear();
+  /* Profile 1 fires at once: bias 2,000 over threshold 1,000, reset zero */
+  lane_profiles[2] = (long long)profile_lo(0, 0, 2000, 0, 0, 0, 0);
+  lane_profiles[3] = 1000;
+  /* Profile 2 is quiet: v' = 600 */
+  lane_profiles[4] = (long long)profile_lo(0, 0, 600, 0, 0, 0, 0);
+  lane_profiles[5] = 1000000;
+  lane_states[0] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  lane_states[1] = (long long)tree_state(2, 0, 0, 0, 0, 1);
+  lane_states[2] = (long long)tree_state(3, 0, 0, 0, 2, 0);
+
+  /* AND: the parent crosses (1,000 >= 500) but B has not fired */
+  lane_profiles[6] = (long long)profile_lo(0, 0, 1000, 3, 0, 1, 0);
+  lane_profiles[7] = (long long)profile_hi(500, 0, 0, 1, 0);
+  expect(lane_run(), 0, "errors");
+  expect(lane_fired[0], 1, "child A fired");
+  expect(lane_fired[1], 0, "child B fired");
+  expect(lane_fired[2], 0, "AND parent fired");
+  expect(lane_next[2], (long long)tree_state(3, 0, 1000, 0, 2, 0), "AND parent, not reset");
+
+  /* AND with both children firing: graded payload 500 >> 0 saturates to 255, reset zero, refractory 3 */
+  lane_states[1] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  lane_run();
+  expect(lane_fired[2], 1, "AND parent with both children fired");
+  expect(lane_payloads[2], 255, "AND parent payload");
+  expect(lane_next[2], (long long)tree_state(3, 3, 0, 0, 2, 0), "AND parent after its spike");
+
+  /* OR below threshold, graded: payload 0, zero reset gives min(v', 0) */
+  lane_states[1] = (long long)tree_state(2, 0, 0, 0, 0, 1);
+  lane_profiles[6] = (long long)profile_lo(0, 0, -50, 4, 0, 1, 0);
+  lane_profiles[7] = (long long)profile_hi(1000000, 0, 0, 2, 0);
+  lane_run();
+  expect(lane_fired[2], 1, "OR parent fired below threshold");
+  expect(lane_payloads[2], 0, "graded payload of a forced spike");
+  expect(lane_next[2], (long long)tree_state(3, 4, -50, 0, 2, 0), "OR parent at -50, zero reset");
+
+  /* Binary payload 256; zero reset of a positive v' gives 0 */
+  lane_profiles[6] = (long long)profile_lo(0, 0, 700, 4, 3, 0, 0);
+  lane_run();
+  expect(lane_payloads[2], 256, "binary payload of a forced spike");
+  expect(lane_voltage(2), 0, "OR parent at 700, zero reset (mode 3)");
+
+  /* Subtract and none leave v' as it is below threshold */
+  lane_profiles[6] = (long long)profile_lo(0, 0, 700, 4, 1, 0, 0);
+  lane_run();
+  expect(lane_voltage(2), 700, "OR parent at 700, subtract reset");
+  lane_profiles[6] = (long long)profile_lo(0, 0, 700, 4, 2, 0, 0);
+  lane_run();
+  expect(lane_voltage(2), 700, "OR parent at 700, no reset");
+
+  /* OR with no fired child is the plain compare; fire join 3 is none */
+  lane_states[0] = (long long)tree_state(2, 0, 0, 0, 0, 1);
+  lane_run();
+  expect(lane_fired[2], 0, "OR parent with no fired child");
+  lane_states[0] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  lane_profiles[7] = (long long)profile_hi(1000000, 0, 0, 3, 0);
+  lane_run();
+  expect(lane_fired[2], 0, "fire join 3 parent below threshold");
+
+  /* A crossing with OR is an ordinary spike: subtract reset at 2,000 - 1,500 */
+  lane_profiles[6] = (long long)profile_lo(0, 0, 2000, 4, 1, 0, 0);
+  lane_profiles[7] = (long long)profile_hi(1500, 0, 0, 2, 0);
+  lane_run();
+  expect(lane_fired[2], 1, "OR parent crossing");
+  expect(lane_voltage(2), 500, "OR parent after a subtract reset");
+
+  /* The child pushes v' before its reset: A ends at 0 but its parent adds 2,000 */
+  lane_profiles[6] = (long long)profile_lo(0, 0, 0, 0, 0, 0, 0);
+  lane_profiles[7] = (long long)profile_hi(1000000, 0, 1, 0, 0);
+  lane_run();
+  expect(lane_voltage(0), 0, "child A after its reset");
+  expect(lane_voltage(2), 2600, "parent adds A before its reset and B");
+
+  /* Repeated forced spikes with subtract never wrap: a parent at the negative rail stays there */
+  lane_profiles[6] = (long long)profile_lo(0, 0, -0x800000, 0, 1, 0, 0);
+  lane_profiles[7] = (long long)profile_hi(0x7FFFFF, 0, 0, 2, 0);
+  lane_states[2] = (long long)tree_state(3, 0, -0x800000, 0, 2, 0);
+  lane_run();
+  expect(lane_fired[2], 1, "forced parent at the negative rail");
+  expect(lane_voltage(2), -0x800000, "forced parent stays at the rail");
+}
+
+/* Pops take the top of the stack first: C goes to P1, then P1, B and A to P2 */
+static void case_tree_pop_order(void) {
+  current_case = "tree_pop_order";
+  lane_clear();
+  lane_profiles[2] = (long long)profile_lo(0, 0, 0, 0, 0, 0, 0);
+  lane_profiles[3] = (long long)profile_hi(1000000, 0, 1, 0, 0);
+  lane_profiles[4] = (long long)profile_lo(0, 0, 0, 0, 0, 0, 0);
+  lane_profiles[5] = (long long)profile_hi(1000000, 0, 1, 0, 0);
+  lane_states[0] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  lane_states[1] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  lane_states[2] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  lane_slots[0] = 1;
+  lane_slots[1] = 10;
+  lane_slots[2] = 100;
+  lane_states[3] = (long long)tree_state(1, 0, 0, 0, 1, 1);
+  lane_states[4] = (long long)tree_state(2, 0, 0, 0, 3, 0);
+  expect(lane_run(), 0, "errors");
+  expect(lane_voltage(3), 100, "P1 takes C");
+  expect(lane_voltage(4), 111, "P2 takes P1, B and A");
+}
+
+/* A refractory parent pops, discards, and pushes its held voltage not fired */
+static void case_tree_refractory(void) {
+  current_case = "tree_refractory";
+  lane_clear();
+  lane_profiles[2] = (long long)profile_lo(0, 0, 2000, 0, 0, 0, 0);
+  lane_profiles[3] = 1000;
+  lane_profiles[4] = (long long)profile_lo(2048, 0, 5000, 0, 0, 0, 0);
+  lane_profiles[5] = (long long)profile_hi(0, 0, 1, 2, 0);
+  lane_profiles[6] = (long long)profile_lo(0, 0, 0, 0, 0, 0, 0);
+  lane_profiles[7] = (long long)profile_hi(1000000, 0, 1, 2, 0);
+  lane_states[0] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  lane_states[1] = (long long)tree_state(2, 2, 777, 1000, 1, 1);
+  lane_states[2] = (long long)tree_state(3, 0, 0, 0, 1, 0);
+  lane_slots[1] = 5;
+  expect(lane_run(), 0, "errors");
+  expect(lane_fired[0], 1, "child fired");
+  expect(lane_fired[1], 0, "refractory parent fired");
+  expect(lane_next[1], (long long)tree_state(2, 1, 777, 505, 1, 1), "refractory parent: v held, u = 500 + 5");
+  expect(lane_fired[2], 0, "grandparent, OR of a not-fired entry");
+  expect(lane_voltage(2), 777, "grandparent adds the held voltage");
+}
+
+/* Stack errors: empty pops, a dropped push, leftovers, and the negative rail of a point neuron */
+static void case_tree_errors(void) {
+  int j;
+  current_case = "tree_errors";
+
+  /* Pop 3 from an empty stack: three errors, nothing added, and AND sees three entries not fired */
+  lane_clear();
+  lane_profiles[2] = (long long)profile_lo(0, 0, 1000, 0, 0, 0, 0);
+  lane_profiles[3] = (long long)profile_hi(500, 0, 1, 1, 0);
+  lane_states[5] = (long long)tree_state(1, 0, 0, 0, 3, 0);
+  expect(lane_run(), 3, "errors of an orphan pop 3");
+  expect(lane_errors[5], 3, "errors at the orphan");
+  expect(lane_voltage(5), 1000, "orphan v'");
+  expect(lane_fired[5], 0, "orphan under AND");
+
+  /* Ten pushes: the tenth is dropped, and nine are left at the end */
+  lane_clear();
+  for (j = 0; j < 10; j++) lane_states[j] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  expect(lane_run(), 10, "errors of ten pushes");
+  expect(lane_errors[9], 1, "dropped push at entry 9");
+  expect(lane_errors[8], 0, "ninth push");
+  expect(lane_errors[127], 9, "leftovers at the last entry");
+
+  /* A tree whose root pushes leaves its result */
+  lane_clear();
+  lane_states[125] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  lane_states[126] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  lane_states[127] = (long long)tree_state(0, 0, 0, 0, 2, 1);
+  expect(lane_run(), 1, "errors of a root that pushes");
+  expect(lane_errors[127], 1, "leftover at the last entry");
+
+  /* Design review case: threshold -2^23, v at -2^23 and u' = -10 fires as a point neuron */
+  lane_clear();
+  lane_profiles[2] = (long long)profile_lo(0, 0, 0, 0, 2, 0, 0);
+  lane_profiles[3] = (long long)profile_hi(-0x800000, 0, 1, 1, 0);
+  lane_states[0] = (long long)neuron_state(1, 0, -0x800000, -10);
+  expect(lane_run(), 0, "errors");
+  expect(lane_fired[0], 1, "point neuron at the negative rail");
+  expect(lane_voltage(0), -0x800000, "v' at the rail");
+}
+
+/* Post-order, children largest first, from a parent and its child counts */
+static int place_ternary(int levels, int first) {
+  int entry = first;
+  int k;
+  if (levels > 1) {
+    for (k = 0; k < 3; k++) entry = place_ternary(levels - 1, entry);
+  }
+  lane_states[entry] = (long long)tree_state(0, 0, 0, 0, levels > 1 ? 3 : 0, 1);
+  return entry + 1;
+}
+
+static int place_chain(int length, int first) {
+  int k;
+  for (k = 0; k < length; k++) lane_states[first + k] = (long long)tree_state(0, 0, 0, 0, k ? 1 : 0, 1);
+  return first + length;
+}
+
+/* 81 compartments that need 8 entries: two 40-compartment trees, each three 13s of three 4s */
+static int place_eighty_one(int first) {
+  int entry = place_ternary(4, first);
+  entry = place_ternary(4, entry);
+  lane_states[entry] = (long long)tree_state(0, 0, 0, 0, 2, 1);
+  return entry + 1;
+}
+
+static void case_tree_stack_bound(void) {
+  int last;
+  int j;
+  current_case = "tree_stack_bound";
+
+  /* The complete ternary tree of 121 needs all 9 entries: alone no error, behind one extra entry the push at
+   * its single peak, the last leaf (entry 117), is dropped, and pushes and pops then balance */
+  lane_clear();
+  last = place_ternary(5, 0) - 1;
+  expect(last, 120, "root of the ternary tree");
+  lane_states[last] &= ~(long long)(1ULL << 60);
+  expect(lane_run(), 0, "errors of the ternary tree of 121");
+  lane_clear();
+  lane_states[0] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  last = place_ternary(5, 1) - 1;
+  lane_states[last] &= ~(long long)(1ULL << 60);
+  expect(lane_run(), 1, "errors of the ternary tree behind one entry");
+  expect(lane_errors[117], 1, "dropped push at the last leaf");
+
+  /* Depth order: chains of six at entries 0-5 and 6-11, the 81 at 12-92, the root at 93. The last leaf of the
+   * second 40 (entry 88) finds nine entries and is dropped, and the root's third pop finds the stack empty */
+  lane_clear();
+  last = place_chain(6, 0);
+  last = place_chain(6, last);
+  last = place_eighty_one(last);
+  expect(last, 93, "root of the depth-ordered tree");
+  lane_states[93] = (long long)tree_state(0, 0, 0, 0, 3, 0);
+  expect(lane_run(), 2, "errors of the depth-ordered tree");
+  expect(lane_errors[88], 1, "dropped push");
+  expect(lane_errors[93], 1, "empty pop at the root");
+
+  /* The same tree listed largest first: the 81 at 0-80, the chains at 81-92, the root at 93, no error */
+  lane_clear();
+  last = place_eighty_one(0);
+  last = place_chain(6, last);
+  last = place_chain(6, last);
+  lane_states[93] = (long long)tree_state(0, 0, 0, 0, 3, 0);
+  expect(lane_run(), 0, "errors of the tree listed largest first");
+  for (j = 0; j < 128; j++) expect(lane_errors[j], 0, "errors per entry");
+}
+
+/* Reverse pass: R at entry 3 over M (flagged, entry 2) over L1 (flagged, entry 0) and L2 (entry 1) */
+static void case_tree_reverse_pass(void) {
+  int words[128];
+  int j;
+  current_case = "tree_reverse_pass";
+  lane_clear();
+  lane_profiles[3] = (long long)profile_hi(1000000, 0, 0, 0, 1);
+  for (j = 0; j < 128; j++) words[j] = 0x100 + j;
+  lane_states[0] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  lane_states[1] = (long long)tree_state(0, 0, 0, 0, 0, 1);
+  lane_states[2] = (long long)tree_state(1, 0, 0, 0, 2, 1);
+  lane_states[3] = (long long)tree_state(0, 0, 0, 0, 1, 0);
+  /* An orphan flagged push takes its own word */
+  lane_states[50] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  /* Four roots of pop 3 at 124-127 push 12 words; the last three are dropped. The nine flagged pushes at 115-123
+   * take them top first, and entry 114 finds the stack empty */
+  for (j = 124; j < 128; j++) lane_states[j] = (long long)tree_state(0, 0, 0, 0, 3, 0);
+  for (j = 114; j < 124; j++) lane_states[j] = (long long)tree_state(1, 0, 0, 0, 0, 1);
+  model_reverse_pass(lane_states, lane_profiles, words);
+  expect(words[0], 0x103, "flagged leaf takes the root's word");
+  expect(words[1], 0x101, "unflagged leaf keeps its word");
+  expect(words[2], 0x103, "flagged middle takes the root's word");
+  expect(words[3], 0x103, "root keeps its word");
+  expect(words[50], 0x132, "orphan keeps its own word");
+  for (j = 115; j < 124; j++) expect(words[j], 0x100 + 127 - (j - 115) / 3, "flagged push under the four roots");
+  expect(words[114], 0x172, "flagged push on an empty stack");
+  expect(words[127], 0x17F, "root word");
+}
+
+static void cover_drain(void) {
+  int kind;
+  int value;
+  for (kind = 0; kind < MODEL_COVER_KINDS; kind++) {
+    for (value = 0; value < MODEL_COVER_VALUES; value++) model_cover_take(kind, value);
+  }
+}
+
+/* Through the core: an orphan pop of 2 in lane 5 counts 2 a step, a three-compartment chain in lane 0 and one
+ * with a refractory middle in lane 2 count none, and update keeps the tree bits */
+static void case_tree_core_counters(void) {
+  current_case = "tree_core_counters";
+  quiet_array();
+  poke(0, 0, WIN_STATE + 13, tree_state(0, 0, 0, 0, 2, 0) | (1ULL << 63));
+  poke(0, 0, WIN_STATE + 8, tree_state(0, 0, 0, 0, 0, 1));
+  poke(0, 0, WIN_STATE + 16, tree_state(0, 0, 0, 0, 1, 0));
+  poke(0, 0, WIN_STATE + 2, tree_state(0, 0, 0, 0, 0, 1));
+  poke(0, 0, WIN_STATE + 10, tree_state(0, 1, 0, 0, 1, 1));
+  poke(0, 0, WIN_STATE + 18, tree_state(0, 0, 0, 0, 1, 0));
+  cover_drain();
+  run(2, NULL, 0);
+  expect(model_cover_take(MODEL_COVER_COMP_ERROR, MODEL_COMP_EMPTY_POP), 4, "empty pops tallied");
+  expect(model_cover_take(MODEL_COVER_COMP_ERROR, MODEL_COMP_LEFTOVER), 0, "leftovers tallied");
+  expect(model_cover_take(MODEL_COVER_COMPARTMENT, 4), 2, "pop 2 tallied");
+  expect(model_cover_take(MODEL_COVER_COMPARTMENT, 1), 4, "push tallied");
+  expect(model_cover_take(MODEL_COVER_COMPARTMENT, 2), 4, "pop 1 tallied");
+  expect(model_cover_take(MODEL_COVER_COMPARTMENT, 3), 1, "pop 1 and push, active in step 2 only");
+  expect(model_cover_take(MODEL_COVER_JOIN_OUTCOME, MODEL_JOIN_REFRACTORY), 1, "refractory with pop and push");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_STEP_COMP_ERRORS), 2, "step compartment errors");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS), 4, "total compartment errors");
+  expect(peek(1, 0, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS), 0, "total compartment errors of (1,0)");
+  expect(peek(0, 0, WIN_STATE + 13), (long long)tree_state(0, 0, 0, 0, 2, 0), "orphan state, bit 63 cleared");
+  expect(peek(0, 0, WIN_STATE + 8), (long long)tree_state(0, 0, 0, 0, 0, 1), "child state");
+  poke(0, 0, WIN_STATE + 13, 0);
+  run(1, NULL, 0);
+  expect(peek(0, 0, WIN_CORE_REG + CREG_STEP_COMP_ERRORS), 0, "step compartment errors once fixed");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS), 4, "total compartment errors once fixed");
+  model_core_reset(0, 0);
+  poke(0, 0, WIN_TILE_CTRL, 1);
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS), 0, "total compartment errors after a core reset");
+}
+
+/* Learning: dendrite 0 (axon 3, weight 100) under soma 8, which fires at epoch position 1 with the pre spike.
+ * Flagged, the dendrite takes the soma's word {start 0, history bit 1}, so LTP = P(1) = 128 and the weight
+ * becomes 228, and its trace closes at 128 like the soma's. Unflagged, it never fired and nothing moves. */
+static void run_learn_from_root(int flagged) {
+  unsigned long long image[1] = {0};
+  int step;
+  learning_core((128ULL << 16) | (128ULL << 8) | 128ULL);
+  put_bits(image, 0, 0 | (100ULL << 10), 18);
+  poke(0, 0, WIN_SYNAPSE, image[0]);
+  poke(0, 0, WIN_AXON_IN + 3, axon_entry(1, 1, 0, group_desc(1, 8, 0, 0, 0, 0)));
+  poke(0, 0, WIN_PROFILE + 3, profile_hi(1000000, 0, 0, 0, flagged));
+  poke(0, 0, WIN_STATE + 0, tree_state(1, 0, 0, 0, 0, 1));
+  poke(0, 0, WIN_STATE + 8, tree_state(0, 0, 0, 0, 1, 0));
+  for (step = 1; step <= 2; step++) {
+    if (step == 1) core_spike(step, 3);
+    if (step == 2) poke(0, 0, WIN_STATE + 8, tree_state(0, 0, 0x7FFFFF, 0, 1, 0));
+    expect(model_core_step(0, 0, step, 1, 2, 1), step == 2, "sweeps of the step");
+    if (model_step_status() != 0) {
+      printf("selftest %s: step %d status %d\n", current_case, step, model_step_status());
+      failures++;
+    }
+  }
+}
+
+static void case_tree_learn_from_root(void) {
+  current_case = "tree_learn_from_root";
+  cover_drain();
+  run_learn_from_root(1);
+  expect(model_cover_take(MODEL_COVER_REVERSE_PASS, 0), 1, "reverse passes tallied");
+  expect(model_cover_take(MODEL_COVER_REVERSE_PASS, 1), 1, "flagged compartments given a popped word");
+  expect((peek(0, 0, WIN_SYNAPSE) >> 10) & 0xFF, 228, "dendrite weight");
+  expect(peek(0, 0, WIN_POST_TRACE + 0), 128, "dendrite post trace");
+  expect(peek(0, 0, WIN_POST_TRACE + 8), 128, "soma post trace");
+  expect(peek(0, 0, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS), 0, "compartment errors");
+
+  current_case = "tree_learn_unflagged";
+  run_learn_from_root(0);
+  expect(model_cover_take(MODEL_COVER_REVERSE_PASS, 0), 0, "reverse passes with no profile flagged");
+  expect((peek(0, 0, WIN_SYNAPSE) >> 10) & 0xFF, 100, "dendrite weight");
+  expect(peek(0, 0, WIN_POST_TRACE + 0), 0, "dendrite post trace");
+  expect(peek(0, 0, WIN_POST_TRACE + 8), 128, "soma post trace");
+}
+
 /* Generated trees: every core's compartment errors in every step are those the generator predicts */
 static void case_tree_random_networks(void) {
   static const char *names[4] = {"tree_random_rule", "tree_random_overflow", "tree_random_empty_pop",
@@ -791,6 +1230,15 @@ int model_selftest(void) {
   case_learn_latch();
   case_learn_clamps();
   case_learn_random_network();
+  case_tree_voltage_join();
+  case_tree_fire_join();
+  case_tree_pop_order();
+  case_tree_refractory();
+  case_tree_errors();
+  case_tree_stack_bound();
+  case_tree_reverse_pass();
+  case_tree_core_counters();
+  case_tree_learn_from_root();
   case_tree_random_networks();
   model_reset(2, 2, 0);
   return failures;
