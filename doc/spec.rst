@@ -2235,3 +2235,55 @@ With du = dv = 0 both models are exact and must agree exactly. Note that
 truncation toward zero always moves a value toward zero, so a trajectory that
 keeps one sign drifts toward zero and the error is one-sided. The bound does
 not use this.
+
+Trees
+-----
+
+With the voltage join a parent adds the voltages its children pushed in the
+same step, each shifted right by the parent's ``join_shift`` s, into its own
+sum. The real-valued model takes the shift as an exact division and works the
+tree in the same post-order as the lane:
+
+  ``v_f(t+1) = a_v v_f(t) + u_f(t+1) + bias + 2^-s (sum over children k of v_f,k(t+1))``
+
+The join never reaches the current, so ``E_u`` is that of a point neuron. The
+comparison holds while no compartment fires, is refractory or saturates, with
+the fire join none.
+
+The shift ``>>>`` rounds toward minus infinity, not toward zero. For an integer
+voltage w the difference ``(w >>> s) - w / 2^s`` lies in
+``[-(1 - 2^-s), 0]``, so each popped entry adds at most ``d_s = 1 - 2^-s``
+(below 1, and 0 when s = 0), and a child's own error reaches its parent divided
+by 2^s. For a compartment with n children the error obeys
+
+  ``|e_v(t+1)| <= a_v |e_v(t)| + c_v + |e_u(t+1)| + n d_s + 2^-s (sum over k of |e_v,k(t+1)|)``
+
+and we build the bound from the leaves up, one level of depth at a time:
+
+  ``E_v(t) = sum for j = 1..t of a_v^(t-j) (c_v + E_u(j) + n d_s + 2^-s (sum over k of E_v,k(j)))``
+
+with ``a_v``, ``c_v`` and ``E_u`` of the compartment's own profile. A leaf has
+n = 0 and keeps the bound of a point neuron. The test computes the sum as the
+recurrence ``E_v(t) = a_v E_v(t-1) + c_v + E_u(t) + n d_s + 2^-s (sum over k of E_v,k(t))``
+from ``E_v(0) = 0``. For large t a parent's bound tends to
+``(c_v + c_u 4096 / du + n d_s + 2^-s (sum over k of E_v,k)) 4096 / dv``, so
+each level passes its children's error on multiplied by ``4096 / (dv 2^s)``.
+For example, in a chain of three compartments with du = dv = 256 and shift 1,
+the leaf's bound is 272, the middle's ``(1 + 16 + 0.5 + 136) 16`` = 2,456 and
+the root's ``(1 + 16 + 0.5 + 1,228) 16`` = 19,928.
+
+The test checks every compartment at every step from 1 to 1,000 with the same
+tolerance as above, for a chain of three compartments and for a root with three
+leaves, at shifts 0, 1 and 7, once with du = dv = 256 everywhere and twice with
+random decays. The root's bounds at t = 1,000 with du = dv = 256 are:
+
+==================  ==========  ==========  ==========
+Shape               s = 0       s = 1       s = 7
+==================  ==========  ==========  ==========
+chain of three      74,256      19,928      328.11
+root with 3 leaves  13,328      6,824       421.62
+==================  ==========  ==========  ==========
+
+With du = dv = 0 and shift 0 a tree is exact, and the test checks that too.
+It takes 60 steps of inputs -1, 0 and 1 there, because the root of the chain
+integrates its input four times and 1,000 steps would leave the range.

@@ -10,6 +10,16 @@ import numpy as np
 STATE_MAX = (1 << 23) - 1
 STEPS = 1000
 
+# Root bounds at t = 1,000 from the table of trees in the specification, every compartment at du = dv = 256
+TREE_TABLE = [
+    ("chain", 0, 74256.0),
+    ("chain", 1, 19928.0),
+    ("chain", 7, 328.11),
+    ("star", 0, 13328.0),
+    ("star", 1, 6824.0),
+    ("star", 7, 421.62),
+]
+
 # Bounds at t = 1,000 from the rounding-bound table of the specification
 SPEC_TABLE = [
     (0, 0, 0.0, 0.0),
@@ -91,6 +101,152 @@ class FixedPoint:
             us[i] = to_signed(state, 24)
             vs[i] = to_signed(state >> 24, 24)
         return us, vs
+
+
+class Tree:
+    """The children of each compartment in post-order, and the join shift every parent uses."""
+
+    def __init__(self, name, children, shift):
+        self.name = name
+        self.children = children
+        self.shift = shift
+
+    def __len__(self):
+        return len(self.children)
+
+
+CHAIN_3 = [[], [0], [1]]
+STAR_3 = [[], [], [], [0, 1, 2]]
+
+
+def tree_bounds(tree, decays, steps):
+    """E_u and E_v of every compartment, the parent's from its children's by the recursion of the specification."""
+    e_us = []
+    e_vs = []
+    for c, (du, dv) in enumerate(decays):
+        e_u, _ = bounds(du, dv, steps)
+        a_v = (4096 - dv) / 4096.0
+        c_v = 0.0 if dv == 0 else 1.0
+        children = tree.children[c]
+        join_step = len(children) * (1 - 2.0**-tree.shift)
+        joined = sum((e_vs[k] for k in children), np.zeros(steps)) * 2.0**-tree.shift
+        e_v = np.empty(steps)
+        previous = 0.0
+        for t in range(steps):
+            previous = a_v * previous + c_v + e_u[t] + join_step + joined[t]
+            e_v[t] = previous
+        e_us.append(e_u)
+        e_vs.append(e_v)
+    return e_us, e_vs
+
+
+def tree_float(tree, decays, biases, starts, inputs):
+    steps = inputs.shape[1]
+    u = [float(u0) for u0, _ in starts]
+    v = [float(v0) for _, v0 in starts]
+    us = np.empty(inputs.shape)
+    vs = np.empty(inputs.shape)
+    scale = 2.0**-tree.shift
+    for t in range(steps):
+        for c, (du, dv) in enumerate(decays):
+            u[c] = (4096 - du) / 4096.0 * u[c] + inputs[c, t]
+            v[c] = (4096 - dv) / 4096.0 * v[c] + u[c] + biases[c] + scale * sum(v[k] for k in tree.children[c])
+            us[c, t] = u[c]
+            vs[c, t] = v[c]
+    return us, vs
+
+
+class Lane:
+    """One lane of the reference model, a tree at its first entries and point neurons after it."""
+
+    def __init__(self, path):
+        self.lib = ctypes.CDLL(path)
+        update = self.lib.model_lane_update
+        update.restype = ctypes.c_int
+        update.argtypes = [ctypes.POINTER(ctypes.c_longlong), ctypes.POINTER(ctypes.c_longlong),
+                           ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_longlong),
+                           ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)]
+        self.update = update
+
+    def trajectory(self, tree, decays, biases, starts, inputs):
+        states = (ctypes.c_longlong * 128)()
+        profiles = (ctypes.c_longlong * 32)()
+        slots = (ctypes.c_int * 128)()
+        next_states = (ctypes.c_longlong * 128)()
+        fired = (ctypes.c_int * 128)()
+        payloads = (ctypes.c_int * 128)()
+        last = len(tree) - 1
+        for c, (du, dv) in enumerate(decays):
+            profiles[2 * c] = to_signed((du << 52) | (dv << 40) | ((biases[c] & 0xFFFFFF) << 16), 64)
+            profiles[2 * c + 1] = (1 << 27) | (tree.shift << 24) | STATE_MAX
+            pop = len(tree.children[c])
+            push = 0 if c == last else 1
+            u0, v0 = starts[c]
+            states[c] = to_signed((pop << 61) | (push << 60) | (c << 56) | ((v0 & 0xFFFFFF) << 24) | (u0 & 0xFFFFFF), 64)
+        for j in range(len(tree), 128):
+            states[j] = 15 << 56
+        profiles[31] = STATE_MAX
+        us = np.empty(inputs.shape)
+        vs = np.empty(inputs.shape)
+        for t in range(inputs.shape[1]):
+            for c in range(len(tree)):
+                slots[c] = int(inputs[c, t])
+            errors = self.update(states, profiles, slots, next_states, fired, payloads)
+            if errors:
+                raise ValueError(f"{errors} compartment errors at step {t + 1}")
+            if any(fired[j] for j in range(128)):
+                raise ValueError(f"a neuron fired at step {t + 1}")
+            for j in range(128):
+                states[j] = next_states[j]
+            for c in range(len(tree)):
+                us[c, t] = to_signed(states[c], 24)
+                vs[c, t] = to_signed(states[c] >> 24, 24)
+        return us, vs
+
+
+def tree_case(rng, tree, decays, steps):
+    """Inputs, biases and start values of every compartment, scaled down until the float root stays in range."""
+    inputs = np.zeros((len(tree), steps), dtype=np.int64)
+    biases = []
+    starts = []
+    for c, (du, dv) in enumerate(decays):
+        x, bias, u0, v0 = case_inputs(rng, du, dv, steps)
+        inputs[c] = x
+        biases.append(bias)
+        starts.append((u0, v0))
+    for _ in range(40):
+        _, fv = tree_float(tree, decays, biases, starts, inputs)
+        if np.max(np.abs(fv)) < (1 << 22):
+            return inputs, biases, starts
+        inputs = (inputs / 4).astype(np.int64)
+        biases = [int(b / 4) for b in biases]
+        starts = [(int(u0 / 4), int(v0 / 4)) for u0, v0 in starts]
+    raise ValueError("no input scale keeps the tree in range")
+
+
+def check_tree(name, lane, tree, decays, inputs, biases, starts):
+    """Every compartment of a tree against the float model; returns the failures."""
+    try:
+        us, vs = lane.trajectory(tree, decays, biases, starts, inputs)
+    except ValueError as error:
+        print(f"FAIL {name}: {error}")
+        return 1
+    fu, fv = tree_float(tree, decays, biases, starts, inputs)
+    e_us, e_vs = tree_bounds(tree, decays, inputs.shape[1])
+    tol = 2.0**-20
+    for c in range(len(tree)):
+        bad_u = np.abs(us[c] - fu[c]) > e_us[c] * (1 + tol) + tol
+        bad_v = np.abs(vs[c] - fv[c]) > e_vs[c] * (1 + tol) + tol
+        if bad_u.any() or bad_v.any():
+            t = int(np.argmax(bad_u | bad_v))
+            print(f"FAIL {name}: compartment {c} step {t + 1}: u {us[c, t]:.0f} vs {fu[c, t]:.3f} "
+                  f"(bound {e_us[c][t]:.4f}), v {vs[c, t]:.0f} vs {fv[c, t]:.3f} (bound {e_vs[c][t]:.4f})")
+            return 1
+    root = len(tree) - 1
+    worst = float(np.max(np.abs(vs[root] - fv[root]) / (e_vs[root] + tol)))
+    print(f"  {name}: root max |v - v_f| {np.max(np.abs(vs[root] - fv[root])):10.4f}  "
+          f"E_v({inputs.shape[1]}) {e_vs[root][-1]:12.4f}  used {worst:.3f} of the bound")
+    return 0
 
 
 def read_trace(path):
@@ -178,6 +334,51 @@ def main():
     if not (np.array_equal(us, fu) and np.array_equal(vs, fv)):
         print("FAIL exact: du = dv = 0 differs from the float model")
         failures += 1
+
+    # Trees with the voltage join: a chain of depth 3 and a node with three children at shifts 0, 1 and 7
+    lane = Lane(args.lib)
+    shapes = {"chain": CHAIN_3, "star": STAR_3}
+    for shape, shift, want in TREE_TABLE:
+        tree = Tree(shape, shapes[shape], shift)
+        _, e_vs = tree_bounds(tree, [(256, 256)] * len(tree), STEPS)
+        got = e_vs[-1][-1]
+        if abs(got - want) > max(0.005, 5e-5 * want):
+            print(f"FAIL tree table: {shape} shift {shift}: root E_v(1000) is {got:.4f}, the table gives {want}")
+            failures += 1
+    for shape, children in shapes.items():
+        for shift in (0, 1, 7):
+            tree = Tree(shape, children, shift)
+            decay_sets = [[(256, 256)] * len(tree)]
+            while len(decay_sets) < 3:
+                decays = [tuple(int(rng.choice([4095, int(rng.integers(64, 4095))])) for _ in range(2))
+                          for _ in range(len(tree))]
+                if tree_bounds(tree, decays, STEPS)[1][-1][-1] < (1 << 20):
+                    decay_sets.append(decays)
+            for index, decays in enumerate(decay_sets):
+                name = f"{shape} shift {shift} decays {index}"
+                try:
+                    inputs, biases, starts = tree_case(rng, tree, decays, STEPS)
+                except ValueError as error:
+                    print(f"FAIL {name}: {error}")
+                    failures += 1
+                    continue
+                failures += check_tree(name, lane, tree, decays, inputs, biases, starts)
+
+    # With no decay and shift 0 a tree is exact as well. The chain's root integrates its input four times, so
+    # we take inputs of -1, 0 and 1 over 60 steps, which keep it well inside the rails.
+    for shape, children in shapes.items():
+        tree = Tree(shape, children, 0)
+        decays = [(0, 0)] * len(tree)
+        inputs = rng.integers(-1, 2, (len(tree), 60))
+        biases = [0] * len(tree)
+        starts = [(int(rng.integers(-3, 4)), int(rng.integers(-50, 51))) for _ in range(len(tree))]
+        us, vs = lane.trajectory(tree, decays, biases, starts, inputs)
+        fu, fv = tree_float(tree, decays, biases, starts, inputs)
+        if not np.any(inputs) or not (np.array_equal(us, fu) and np.array_equal(vs, fv)):
+            print(f"FAIL exact: a {shape} with du = dv = 0 and shift 0 differs from the float model or has no input")
+            failures += 1
+        else:
+            print(f"  exact: {shape}, root up to {np.max(np.abs(fv[-1])):.0f}")
 
     for path in args.trace:
         du, dv, bias, u0, v0, inputs, us, vs = read_trace(path)
