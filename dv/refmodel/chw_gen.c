@@ -80,6 +80,7 @@ static knob_t knobs[] = {
     {"dendrite_shape", 0, "0 random, 1 complete ternary trees as large as fit, 2 chains"},
     {"dendrite_break", 0, "in one lane per core: 1 overflow by a depth-ordered tree, 2 orphan pop, 3 leftovers"},
     {"dendrite_learn_percent", 25, "profiles with learn_from_root in a learning network with trees"},
+    {"dendrite_order", 0, "1 lists children deepest subtree first and keeps, with a report, trees that break the rule"},
 };
 
 #define KNOB_COUNT ((int)(sizeof(knobs) / sizeof(knobs[0])))
@@ -377,6 +378,32 @@ static void order_children(int node) {
   }
 }
 
+static int height(int node) {
+  tree_node_t *t = &tree_nodes[node];
+  int tallest = 0;
+  int i;
+  for (i = 0; i < t->child_count; i++) {
+    int h = height(t->children[i]);
+    if (h > tallest) tallest = h;
+  }
+  return tallest + 1;
+}
+
+/* Deepest subtree first, the order the rule replaced; a stable sort, so equal depths stay largest first */
+static void order_by_depth(int node) {
+  tree_node_t *t = &tree_nodes[node];
+  int i;
+  int j;
+  for (i = 0; i < t->child_count; i++) order_by_depth(t->children[i]);
+  for (i = 1; i < t->child_count; i++) {
+    for (j = i; j > 0 && height(t->children[j - 1]) < height(t->children[j]); j--) {
+      int swap = t->children[j];
+      t->children[j] = t->children[j - 1];
+      t->children[j - 1] = swap;
+    }
+  }
+}
+
 static int keeps_rule(int node) {
   tree_node_t *t = &tree_nodes[node];
   int i;
@@ -525,10 +552,16 @@ static int build_tree_layout(int tile) {
         tree_node_count = 0;
         root = shaped_tree(size > room ? room : size);
         order_children(root);
+        if (knob("dendrite_order") == 1) order_by_depth(root);
         if (!keeps_rule(root) || tree_entries(root) > TREE_STACK_DEPTH) {
-          fprintf(stderr, "gen: a tree of %d compartments in lane %d breaks the listing rule\n",
-                  tree_nodes[root].size, lane);
-          return -1;
+          if (knob("dendrite_order") != 1) {
+            fprintf(stderr, "gen: a tree of %d compartments in lane %d of core (%d,%d) breaks the listing rule\n",
+                    tree_nodes[root].size, lane, tile % gen.mesh_x, tile / gen.mesh_x);
+            return -1;
+          }
+          printf("gen: core (%d,%d) lane %d holds a tree of %d compartments listed deepest first that needs %d "
+                 "entries\n",
+                 tile % gen.mesh_x, tile / gen.mesh_x, lane, tree_nodes[root].size, tree_entries(root));
         }
         budget -= tree_nodes[root].size;
         place_tree(lane, root, 1);

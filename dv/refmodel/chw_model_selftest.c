@@ -1152,28 +1152,59 @@ static void case_tree_learn_from_root(void) {
   expect(peek(0, 0, WIN_POST_TRACE + 8), 128, "soma post trace");
 }
 
-/* Generated trees: every core's compartment errors in every step are those the generator predicts */
+/* Generated trees: every core's compartment errors in every step are those the generator predicts, and the
+ * learning network's reverse passes give flagged compartments their roots' words */
+typedef struct {
+  const char *name;
+  int dendrites;
+  int dendrite_max;
+  int shape;
+  int broken;
+  int depth_order;
+  int learning;
+} tree_network_t;
+
 static void case_tree_random_networks(void) {
-  static const char *names[4] = {"tree_random_rule", "tree_random_overflow", "tree_random_empty_pop",
-                                 "tree_random_leftover"};
-  int kind;
-  for (kind = 0; kind < 4; kind++) {
+  static const tree_network_t networks[] = {
+      {"tree_random_rule", 70, 128, 0, 0, 0, 0},      {"tree_random_ternary", 100, 128, 1, 0, 0, 0},
+      {"tree_random_chains", 60, 20, 2, 0, 0, 0},     {"tree_random_overflow", 70, 128, 0, 1, 0, 0},
+      {"tree_random_empty_pop", 70, 128, 0, 2, 0, 0}, {"tree_random_leftover", 70, 128, 0, 3, 0, 0},
+      {"tree_random_depth_order", 90, 128, 0, 0, 1, 0}, {"tree_random_learning", 60, 40, 0, 0, 0, 1},
+  };
+  int index;
+  for (index = 0; index < (int)(sizeof(networks) / sizeof(networks[0])); index++) {
+    const tree_network_t *network = &networks[index];
     int steps = 4;
     int writes;
     int predicted = 0;
     int fired = 0;
+    int kinds = 0;
+    int passes;
+    int written;
+    int value;
     int i;
     int x;
     int y;
-    current_case = names[kind];
-    model_reset(2, 2, 0);
-    gen_set_knob("dendrites", 70);
-    gen_set_knob("dendrite_max", 128);
-    gen_set_knob("dendrite_break", kind);
-    writes = gen_build(20 + kind, 2, 2, steps);
+    current_case = network->name;
+    model_reset(2, 2, network->learning);
+    cover_drain();
+    gen_set_knob("dendrites", network->dendrites);
+    gen_set_knob("dendrite_max", network->dendrite_max);
+    gen_set_knob("dendrite_shape", network->shape);
+    gen_set_knob("dendrite_break", network->broken);
+    gen_set_knob("dendrite_order", network->depth_order);
+    gen_set_knob("dendrite_learn_percent", 50);
+    gen_set_knob("learning", network->learning);
+    gen_set_knob("learn_epoch", 2);
+    writes = gen_build(20 + index, 2, 2, steps);
     gen_set_knob("dendrites", 0);
     gen_set_knob("dendrite_max", 32);
+    gen_set_knob("dendrite_shape", 0);
     gen_set_knob("dendrite_break", 0);
+    gen_set_knob("dendrite_order", 0);
+    gen_set_knob("dendrite_learn_percent", 25);
+    gen_set_knob("learning", 0);
+    gen_set_knob("learn_epoch", 0);
     if (writes < 0) {
       printf("selftest %s: the generator refused the network\n", current_case);
       failures++;
@@ -1192,10 +1223,11 @@ static void case_tree_random_networks(void) {
       for (x = 0; x < 2; x++) {
         model_write(x, y, WIN_CORE_REG, 1, FULL);
         predicted += gen_comp_errors(x, y);
-        if (kind == 0) expect(gen_comp_errors(x, y), 0, "errors predicted under the rule");
-        if (kind != 0 && gen_comp_errors(x, y) == 0) expect(gen_comp_errors(x, y), 1, "errors predicted");
+        if (!network->broken && !network->depth_order) expect(gen_comp_errors(x, y), 0, "errors under the rule");
+        if (network->broken && gen_comp_errors(x, y) == 0) expect(gen_comp_errors(x, y), 1, "errors predicted");
       }
     }
+    if (network->learning) model_reg_write(REG_LEARN_EPOCH, gen_learn_epoch());
     for (i = 0; i < steps; i++) {
       int k;
       for (k = 0; k < gen_beat_count(i); k++) model_input_beat(gen_get_beat(i, k));
@@ -1204,6 +1236,10 @@ static void case_tree_random_networks(void) {
     model_run_start(steps, 1);
     for (i = 0; i < steps; i++) {
       model_run_step();
+      if (model_step_status() != 0) {
+        printf("selftest %s: step %d status %d\n", current_case, model_step(), model_step_status());
+        failures++;
+      }
       for (y = 0; y < 2; y++) {
         for (x = 0; x < 2; x++) {
           expect(peek(x, y, WIN_CORE_REG + CREG_STEP_COMP_ERRORS), gen_comp_errors(x, y), "step compartment errors");
@@ -1213,7 +1249,20 @@ static void case_tree_random_networks(void) {
         }
       }
     }
-    printf("selftest %s: %d errors a step predicted, %d fired\n", current_case, predicted, fired);
+    for (value = 0; value < 24; value++) kinds += model_cover_take(MODEL_COVER_COMPARTMENT, value) != 0;
+    passes = model_cover_take(MODEL_COVER_REVERSE_PASS, 0);
+    written = model_cover_take(MODEL_COVER_REVERSE_PASS, 1);
+    printf("selftest %s: %d errors a step predicted, %d fired, %d of 24 join and stack kinds, %d reverse passes "
+           "writing %d words\n",
+           current_case, predicted, fired, kinds, passes, written);
+    if (fired == 0) {
+      printf("selftest %s: nothing fired\n", current_case);
+      failures++;
+    }
+    if (network->learning) {
+      expect(passes, 8, "reverse passes of two epochs in four cores");
+      if (written == 0) expect(written, 1, "flagged compartments given their roots' words");
+    }
   }
 }
 
