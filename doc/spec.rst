@@ -76,8 +76,9 @@ Coordinates and numbering
 Tile (x, y) has x growing east and y growing north, so tile (0,0) is the
 south-west corner and the host sits on its west port. Port E of a router leads
 to x+1 and port N to y+1. Core index ``i = y * MESH_X + x`` selects
-``clk_core[i]`` and ``rst_core_n[i]`` at the top. Inside a core, neuron n lives
-in lane and accumulator bank ``n mod 8``, at row ``n div 8`` of that bank.
+``clk_core[i]`` and ``rst_core_n[i]`` at the top. Inside a core, neuron n is
+updated by lane ``n mod 8`` at row ``n div 8`` of its state bank, and its
+accumulator slots sit in bank ``(n + n div 8) mod 8`` at the same row.
 
 Router ports are numbered L=0, N=1, E=2, S=3, W=4 (``chw_port_e``), and bit i
 of every port mask is port i.
