@@ -1,8 +1,8 @@
-// One current-based LIF lane, taking a neuron a cycle and returning its next state six cycles
+// One current-based LIF lane, taking a neuron a cycle and returning its next state seven cycles
 // later. The two decay products are built from three partial products each and kept at full width,
-// then truncated toward zero, so the 24 x 13 multiply spans two stages at the core clock. The order
-// of refractory hold, integration, saturation, fire and reset is fixed: current always decays and
-// integrates, voltage is held while refractory.
+// then truncated toward zero, so the 24 x 13 multiply spans two stages at the core clock. A stack
+// of compartment results sits at the voltage stage, and its pop, join, saturation, fire decision
+// and push close in one cycle, so a parent takes its child's result from the neuron just before.
 
 module chw_lif_lane
   import chw_pkg::*;
@@ -12,17 +12,20 @@ module chw_lif_lane
 
     // Stage 1: the neuron state from its bank and the shared profiles
     input logic                             lanes_lane_valid,
+    input logic                             lanes_lane_first,
+    input logic                             lanes_lane_last,
     input chw_neuron_state_t                lanes_lane_state,
     input chw_profile_t      [PROFILES-1:0] lanes_lane_profiles,
 
     // Stage 2: the slot value read and cleared in the accumulators
     input logic signed [ACC_W-1:0] acc_lane_value,
 
-    // Stage 7: the next state
-    output logic                              lane_lanes_valid,
-    output chw_neuron_state_t                 lane_lanes_state,
-    output logic                              lane_lanes_fire,
-    output logic              [PAYLOAD_W-1:0] lane_lanes_payload
+    // Stage 8: the next state
+    output logic                                  lane_lanes_valid,
+    output chw_neuron_state_t                     lane_lanes_state,
+    output logic                                  lane_lanes_fire,
+    output logic              [    PAYLOAD_W-1:0] lane_lanes_payload,
+    output logic              [LANE_ERRORS_W-1:0] lane_lanes_errors
 );
 
   localparam int unsigned MULT_W = DECAY_W + 1;
@@ -32,10 +35,24 @@ module chw_lif_lane
   localparam int unsigned PART_HI_W = STATE_HI_W + MULT_W + 1;
   localparam int unsigned PRODUCT_W = STATE_W + MULT_W + 1;
   localparam int unsigned DIFF_W = STATE_W + 1;
+  localparam int unsigned SUM_W = STATE_W + 3;
+  localparam int unsigned POPS = 3;
+  localparam int unsigned DEPTH = TREE_STACK_DEPTH;
   localparam logic [MULT_W-1:0] DECAY_ONE = MULT_W'(1) << DECAY_W;
   localparam logic signed [STATE_W-1:0] STATE_MAX = {1'b0, {(STATE_W - 1) {1'b1}}};
+  localparam logic signed [STATE_W-1:0] STATE_MIN = {1'b1, {(STATE_W - 1) {1'b0}}};
 
   typedef struct packed {
+    logic                    first;
+    logic                    last;
+    logic [JOIN_SHIFT_W-1:0] join_shift;
+    logic                    voltage_join;
+    chw_fire_join_e          fire_join;
+  } join_t;
+
+  typedef struct packed {
+    logic [POP_W-1:0]          pop;
+    logic                      push;
     logic [REFRACT_W-1:0]      refractory;
     logic [PROFILE_W-1:0]      profile;
     logic signed [STATE_W-1:0] threshold;
@@ -46,10 +63,29 @@ module chw_lif_lane
   } late_t;
 
   typedef struct packed {
+    join_t                     join_fields;
     late_t                     late;
     logic signed [STATE_W-1:0] voltage;
     logic signed [STATE_W-1:0] bias;
   } carry_t;
+
+  typedef struct packed {
+    logic                      fired;
+    logic signed [STATE_W-1:0] voltage;
+  } entry_t;
+
+  typedef struct packed {
+    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] carry;
+  } redundant_t;
+
+  function automatic redundant_t carry_save(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                            input logic [SUM_W-1:0] c);
+    redundant_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
 
   // Stage 1: profile select and decay multipliers
   chw_profile_t profile_s1;
@@ -58,9 +94,16 @@ module chw_lif_lane
   assign profile_s1 = lanes_lane_profiles[lanes_lane_state.profile];
 
   logic unused_spare;
-  assign unused_spare = ^{lanes_lane_state.spare, lanes_lane_state.pop, lanes_lane_state.push};
+  assign unused_spare = lanes_lane_state.spare;
 
   always_comb begin
+    carry_s1.join_fields.first = lanes_lane_first;
+    carry_s1.join_fields.last = lanes_lane_last;
+    carry_s1.join_fields.join_shift = profile_s1.hi.join_shift;
+    carry_s1.join_fields.voltage_join = profile_s1.hi.voltage_join;
+    carry_s1.join_fields.fire_join = profile_s1.hi.fire_join;
+    carry_s1.late.pop = lanes_lane_state.pop;
+    carry_s1.late.push = lanes_lane_state.push;
     carry_s1.late.refractory = lanes_lane_state.refractory;
     carry_s1.late.profile = lanes_lane_state.profile;
     carry_s1.late.threshold = profile_s1.hi.threshold;
@@ -189,6 +232,7 @@ module chw_lif_lane
 
   // Stage 4: integrate the input, and add the bias to the decayed voltage
   logic valid_s5;
+  join_t join_s5;
   late_t late_s5;
   logic signed [STATE_W-1:0] voltage_s5;
   logic signed [STATE_W-1:0] current_next_s5;
@@ -204,6 +248,7 @@ module chw_lif_lane
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
+      join_s5 <= carry_s4.join_fields;
       late_s5 <= carry_s4.late;
       voltage_s5 <= carry_s4.voltage;
       current_next_s5 <= sat_state((STATE_W + 2)'(current_decayed_s4) + (STATE_W + 2)'(input_s4));
@@ -211,11 +256,36 @@ module chw_lif_lane
     end
   end
 
-  // Stage 5: one saturation of the three-term sum, or the held voltage
+  // Stage 5: the neuron's own terms of the sum, and the join controls
+  // A refractory neuron enters the join with its held voltage and no popped terms, so the
+  // join stage passes the voltage through unchanged. Its fire decision is masked there.
+  logic refractory_s5;
+  logic signed [SUM_W-1:0] own_s5;
+  logic signed [SUM_W-1:0] own_over_s5;
+  logic [POPS-1:0] pop_mask_s5;
+
+  assign refractory_s5 = (late_s5.refractory != '0);
+  assign own_s5 = refractory_s5 ? SUM_W'(voltage_s5) :
+      SUM_W'(voltage_biased_s5) + SUM_W'(current_next_s5);
+  assign own_over_s5 = SUM_W'(voltage_biased_s5) + SUM_W'(current_next_s5) -
+      SUM_W'(late_s5.threshold);
+
+  always_comb begin
+    for (int k = 0; k < POPS; k++) begin
+      pop_mask_s5[k] = (POP_W'(k) < late_s5.pop);
+    end
+  end
+
   logic valid_s6;
+  join_t join_s6;
   late_t late_s6;
+  logic refractory_s6;
   logic signed [STATE_W-1:0] current_next_s6;
-  logic signed [STATE_W-1:0] voltage_sum_s6;
+  logic [SUM_W-1:0] own_s6;
+  logic [SUM_W-1:0] own_over_s6;
+  logic [POPS-1:0] pop_mask_s6;
+  logic [POPS-1:0] join_mask_s6;
+  logic threshold_min_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,68 +297,250 @@ module chw_lif_lane
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
+      join_s6 <= join_s5;
       late_s6 <= late_s5;
+      refractory_s6 <= refractory_s5;
       current_next_s6 <= current_next_s5;
-      if (late_s5.refractory != '0) begin
-        voltage_sum_s6 <= voltage_s5;
-      end else begin
-        voltage_sum_s6 <=
-            sat_state((STATE_W + 2)'(voltage_biased_s5) + (STATE_W + 2)'(current_next_s5));
-      end
+      own_s6 <= own_s5;
+      own_over_s6 <= own_over_s5;
+      pop_mask_s6 <= pop_mask_s5;
+      join_mask_s6 <= (join_s5.voltage_join && !refractory_s5) ? pop_mask_s5 : '0;
+      threshold_min_s6 <= (late_s5.threshold == STATE_MIN);
     end
   end
 
-  // Stage 6: fire, payload and reset
-  logic refractory_s6;
-  logic signed [DIFF_W-1:0] over_s6;
+  // Stage 6: the join loop
+  // Entry 0 is the top of the stack, so a pop of k entries always takes entries 0 to k-1 and
+  // shifts the rest up. The entry pushed here is popped by the next neuron of the lane in the
+  // next cycle, so this stage must close from the stack registers back to them.
+  entry_t [DEPTH-1:0] stack_q;
+  logic [DEPTH-1:0] stack_valid_q;
+  logic [DEPTH-1:0] held_s6;
+  logic [POPS-1:0] taken_s6;
+  logic [POPS-1:0] child_fired_s6;
+  logic [POPS-1:0][SUM_W-1:0] term_s6;
+
+  assign held_s6 = join_s6.first ? '0 : stack_valid_q;
+
+  // The voltage join was taken into the join mask a stage earlier
+  logic unused_voltage_join;
+  assign unused_voltage_join = join_s6.voltage_join;
+
+  always_comb begin
+    for (int k = 0; k < POPS; k++) begin
+      taken_s6[k] = pop_mask_s6[k] && held_s6[k];
+      child_fired_s6[k] = taken_s6[k] && stack_q[k].fired;
+      term_s6[k] = (join_mask_s6[k] && held_s6[k]) ?
+          SUM_W'($signed(stack_q[k].voltage) >>> join_s6.join_shift) : '0;
+    end
+  end
+
+  // Carry-save sum of the popped terms, added once to the own sum and once to its difference
+  // from the threshold, so the compare needs no add after the saturation
+  redundant_t terms_s6;
+  redundant_t total_s6;
+  redundant_t total_over_s6;
+  logic signed [SUM_W-1:0] sum_s6;
+  logic signed [SUM_W-1:0] sum_over_s6;
+
+  assign terms_s6 = carry_save(term_s6[0], term_s6[1], term_s6[2]);
+  assign total_s6 = carry_save(own_s6, terms_s6.sum, terms_s6.carry);
+  assign total_over_s6 = carry_save(own_over_s6, terms_s6.sum, terms_s6.carry);
+  assign sum_s6 = total_s6.sum + total_s6.carry;
+  assign sum_over_s6 = total_over_s6.sum + total_over_s6.carry;
+
+  // One saturation, and the compare of the saturated value
+  // Above the rail v' is the maximum, which never lies below a threshold. Below the rail v' is
+  // the minimum, which reaches only a threshold at the minimum. Between the rails the sign of
+  // the difference decides.
+  logic rail_high_s6;
+  logic rail_low_s6;
+  logic signed [STATE_W-1:0] voltage_sat_s6;
+  logic cross_s6;
+
+  assign rail_high_s6 = !sum_s6[SUM_W-1] && (sum_s6[SUM_W-2:STATE_W-1] != '0);
+  assign rail_low_s6 = sum_s6[SUM_W-1] && (sum_s6[SUM_W-2:STATE_W-1] != '1);
+
+  always_comb begin
+    if (rail_high_s6) begin
+      voltage_sat_s6 = STATE_MAX;
+    end else if (rail_low_s6) begin
+      voltage_sat_s6 = STATE_MIN;
+    end else begin
+      voltage_sat_s6 = sum_s6[STATE_W-1:0];
+    end
+  end
+
+  assign cross_s6 = rail_high_s6 || (rail_low_s6 ? threshold_min_s6 : !sum_over_s6[SUM_W-1]);
+
+  // Fire join
+  logic every_child_fired_s6;
+  logic any_child_fired_s6;
   logic fire_s6;
-  logic [DIFF_W-1:0] over_shifted_s6;
-  logic [PAYLOAD_W-1:0] payload_s6;
-  logic signed [STATE_W-1:0] voltage_next_s6;
-  logic [REFRACT_W-1:0] refractory_next_s6;
 
-  assign refractory_s6 = (late_s6.refractory != '0);
-  assign over_s6 = DIFF_W'(voltage_sum_s6) - DIFF_W'(late_s6.threshold);
-  assign fire_s6 = !refractory_s6 && !over_s6[DIFF_W-1];
-  assign over_shifted_s6 = over_s6 >> late_s6.payload_shift;
+  assign every_child_fired_s6 = &(child_fired_s6 | ~pop_mask_s6);
+  assign any_child_fired_s6 = |child_fired_s6;
 
   always_comb begin
-    payload_s6 = '0;
-    if (fire_s6) begin
-      if (!late_s6.graded) begin
-        payload_s6 = PAYLOAD_BINARY;
-      end else if (over_shifted_s6 > DIFF_W'(PAYLOAD_GRADED_MAX)) begin
-        payload_s6 = PAYLOAD_GRADED_MAX;
+    case (join_s6.fire_join)
+      FIRE_JOIN_AND: fire_s6 = cross_s6 && every_child_fired_s6;
+      FIRE_JOIN_OR: fire_s6 = cross_s6 || any_child_fired_s6;
+      default: fire_s6 = cross_s6;
+    endcase
+    if (refractory_s6) begin
+      fire_s6 = 1'b0;
+    end
+  end
+
+  // Pop, then push onto what is left
+  entry_t [DEPTH-1:0] popped_stack_s6;
+  logic [DEPTH-1:0] popped_valid_s6;
+  entry_t pushed_s6;
+  logic push_kept_s6;
+  entry_t [DEPTH-1:0] stack_next_s6;
+  logic [DEPTH-1:0] stack_valid_next_s6;
+
+  always_comb begin
+    popped_stack_s6 = stack_q;
+    popped_valid_s6 = held_s6;
+    for (int k = 0; k < DEPTH; k++) begin
+      for (int p = 1; p <= POPS; p++) begin
+        if (late_s6.pop == POP_W'(p)) begin
+          popped_stack_s6[k] = (k + p < DEPTH) ? stack_q[k+p] : stack_q[DEPTH-1];
+          popped_valid_s6[k] = (k + p < DEPTH) ? held_s6[k+p] : 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pushed_s6 = '{fired: fire_s6, voltage: voltage_sat_s6};
+  assign push_kept_s6 = late_s6.push && !popped_valid_s6[DEPTH-1];
+
+  always_comb begin
+    stack_next_s6 = popped_stack_s6;
+    stack_valid_next_s6 = popped_valid_s6;
+    if (push_kept_s6) begin
+      stack_next_s6[0] = pushed_s6;
+      stack_valid_next_s6[0] = 1'b1;
+      for (int k = 1; k < DEPTH; k++) begin
+        stack_next_s6[k] = popped_stack_s6[k-1];
+        stack_valid_next_s6[k] = popped_valid_s6[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stack_valid_q <= '0;
+    end else if (valid_s6) begin
+      stack_valid_q <= stack_valid_next_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      stack_q <= stack_next_s6;
+    end
+  end
+
+  // Compartment errors: empty pops, a dropped push, and the entries left after the lane's last
+  // neuron
+  logic [LANE_ERRORS_W-1:0] errors_s6;
+
+  always_comb begin
+    errors_s6 = '0;
+    for (int k = 0; k < POPS; k++) begin
+      errors_s6 = errors_s6 + LANE_ERRORS_W'(pop_mask_s6[k] && !held_s6[k]);
+    end
+    errors_s6 = errors_s6 + LANE_ERRORS_W'(late_s6.push && !push_kept_s6);
+    if (join_s6.last) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        errors_s6 = errors_s6 + LANE_ERRORS_W'(stack_valid_next_s6[k]);
+      end
+    end
+  end
+
+  logic valid_s7;
+  late_t late_s7;
+  logic refractory_s7;
+  logic signed [STATE_W-1:0] current_next_s7;
+  logic signed [STATE_W-1:0] voltage_sat_s7;
+  logic cross_s7;
+  logic fire_s7;
+  logic [LANE_ERRORS_W-1:0] errors_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      late_s7 <= late_s6;
+      refractory_s7 <= refractory_s6;
+      current_next_s7 <= current_next_s6;
+      voltage_sat_s7 <= voltage_sat_s6;
+      cross_s7 <= cross_s6;
+      fire_s7 <= fire_s6;
+      errors_s7 <= errors_s6;
+    end
+  end
+
+  // Stage 7: payload and reset
+  // A neuron fired by the OR join below its threshold never rises: subtract and none keep v',
+  // zero takes min(v', 0), and a graded payload is 0.
+  logic signed [DIFF_W-1:0] over_s7;
+  logic [DIFF_W-1:0] over_shifted_s7;
+  logic [PAYLOAD_W-1:0] payload_s7;
+  logic signed [STATE_W-1:0] voltage_next_s7;
+  logic [REFRACT_W-1:0] refractory_next_s7;
+
+  assign over_s7 = DIFF_W'(voltage_sat_s7) - DIFF_W'(late_s7.threshold);
+  assign over_shifted_s7 = over_s7 >> late_s7.payload_shift;
+
+  always_comb begin
+    payload_s7 = '0;
+    if (fire_s7) begin
+      if (!late_s7.graded) begin
+        payload_s7 = PAYLOAD_BINARY;
+      end else if (!cross_s7) begin
+        payload_s7 = '0;
+      end else if (over_shifted_s7 > DIFF_W'(PAYLOAD_GRADED_MAX)) begin
+        payload_s7 = PAYLOAD_GRADED_MAX;
       end else begin
-        payload_s6 = PAYLOAD_W'(over_shifted_s6);
+        payload_s7 = PAYLOAD_W'(over_shifted_s7);
       end
     end
   end
 
   always_comb begin
-    voltage_next_s6 = voltage_sum_s6;
-    if (fire_s6) begin
-      case (late_s6.reset_mode)
-        RESET_ZERO, RESET_ZERO_ALT: voltage_next_s6 = '0;
-        RESET_SUBTRACT: begin
-          if (over_s6 > DIFF_W'(STATE_MAX)) begin
-            voltage_next_s6 = STATE_MAX;
-          end else begin
-            voltage_next_s6 = over_s6[STATE_W-1:0];
-          end
+    voltage_next_s7 = voltage_sat_s7;
+    if (fire_s7 && cross_s7) begin
+      case (late_s7.reset_mode)
+        RESET_ZERO, RESET_ZERO_ALT: voltage_next_s7 = '0;
+        RESET_SUBTRACT: voltage_next_s7 = sat_state((STATE_W + 2)'(over_s7));
+        default: voltage_next_s7 = voltage_sat_s7;
+      endcase
+    end else if (fire_s7) begin
+      case (late_s7.reset_mode)
+        RESET_ZERO, RESET_ZERO_ALT: begin
+          voltage_next_s7 = voltage_sat_s7[STATE_W-1] ? voltage_sat_s7 : '0;
         end
-        default: voltage_next_s6 = voltage_sum_s6;
+        default: voltage_next_s7 = voltage_sat_s7;
       endcase
     end
   end
 
   always_comb begin
-    if (refractory_s6) begin
-      refractory_next_s6 = late_s6.refractory - 1'b1;
-    end else if (fire_s6) begin
-      refractory_next_s6 = late_s6.period;
+    if (refractory_s7) begin
+      refractory_next_s7 = late_s7.refractory - 1'b1;
+    end else if (fire_s7) begin
+      refractory_next_s7 = late_s7.period;
     end else begin
-      refractory_next_s6 = '0;
+      refractory_next_s7 = '0;
     end
   end
 
@@ -296,23 +548,24 @@ module chw_lif_lane
     if (!rst_n) begin
       lane_lanes_valid <= 1'b0;
     end else begin
-      lane_lanes_valid <= valid_s6;
+      lane_lanes_valid <= valid_s7;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
+    if (valid_s7) begin
       lane_lanes_state <= '{
-          spare: '0,
-          pop: '0,
-          push: 1'b0,
-          profile: late_s6.profile,
-          refractory: refractory_next_s6,
-          voltage: voltage_next_s6,
-          current: current_next_s6
+          spare: 1'b0,
+          pop: late_s7.pop,
+          push: late_s7.push,
+          profile: late_s7.profile,
+          refractory: refractory_next_s7,
+          voltage: voltage_next_s7,
+          current: current_next_s7
       };
-      lane_lanes_fire <= fire_s6;
-      lane_lanes_payload <= payload_s6;
+      lane_lanes_fire <= fire_s7;
+      lane_lanes_payload <= payload_s7;
+      lane_lanes_errors <= errors_s7;
     end
   end
 
