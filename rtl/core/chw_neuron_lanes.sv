@@ -1,10 +1,10 @@
 // Neuron update: eight LIF lanes sweep the 1,024 neurons in lockstep, lane i taking neuron
 // 8j + i in the cycle of index j. Each lane has its own state bank, reads and clears the
-// current slot in its accumulator bank, and has the new state eight cycles after the issue,
-// along with its fired bit and payload. Every port of the state and payload memories is
-// registered in front of the macros. The lanes never stall: the fired bitmap and the
+// current slot in its accumulator bank, and has the new state nine cycles after the issue,
+// along with its fired bit, payload and compartment errors. Every port of the state and payload
+// memories is registered in front of the macros. The lanes never stall: the fired bitmap and the
 // payload memory hold every spike of the step for the emitter. The learning build adds the
-// post traces beside the lanes.
+// post traces beside the lanes, and the reverse pass of the trees reads the state banks.
 
 module chw_neuron_lanes
   import chw_pkg::*;
@@ -19,6 +19,7 @@ module chw_neuron_lanes
     input  logic [ STEP_W-1:0] seq_lane_step,
     output logic               lanes_seq_done,
     output logic [COUNT_W-1:0] lanes_seq_fired,
+    output logic [COUNT_W-1:0] lanes_seq_comp_errors,
 
     // Accumulator read-and-clear
     output logic                                lanes_acc_read_valid,
@@ -91,6 +92,11 @@ module chw_neuron_lanes
     input  chw_learn_config_t mgmt_learn_config,
     output logic              lanes_learn_close_done,
 
+    // Learning build: reverse pass of the trees
+    output logic lanes_learn_any_from_root,
+    input  logic learn_lanes_reverse_start,
+    output logic lanes_learn_reverse_done,
+
     // Learning build: management window WIN_POST_TRACE
     input  logic                                    mgmt_post_valid,
     input  logic                                    mgmt_post_write,
@@ -101,7 +107,7 @@ module chw_neuron_lanes
     output logic [                 MGMT_DATA_W-1:0] post_mgmt_rdata
 );
 
-  localparam int unsigned LATENCY = 8;
+  localparam int unsigned LATENCY = 2 + LIF_LANE_LATENCY;
   localparam int unsigned ROW_W = LANES * PAYLOAD_W;
   localparam int unsigned STATE_WORD_W = $bits(chw_neuron_state_t);
   localparam int unsigned FIRED_WORD_W = MGMT_DATA_W;
@@ -175,6 +181,14 @@ module chw_neuron_lanes
   chw_neuron_state_t [LANES-1:0] lane_state;
   logic [LANES-1:0] lane_fire;
   logic [LANES-1:0][PAYLOAD_W-1:0] lane_payload;
+  logic [LANES-1:0][LANE_ERRORS_W-1:0] lane_errors;
+  logic lane_first;
+  logic lane_last;
+
+  // Tree bits for the reverse pass, read on the state read port
+  logic post_lanes_tree_read_en;
+  logic [LANE_NEURON_W-1:0] post_lanes_tree_read_index;
+  logic post_lanes_tree_busy;
 
   logic state_accept;
   logic [LANE_W-1:0] state_lane;
@@ -188,8 +202,18 @@ module chw_neuron_lanes
   logic [STATE_COPIES-1:0] state_read_en_q;
   logic [STATE_COPIES-1:0][LANE_NEURON_W-1:0] state_read_addr_q;
 
-  assign state_read_en   = issue_valid || (state_accept && !mgmt_state_write);
-  assign state_read_addr = issue_valid ? issue_index : state_index;
+  assign state_read_en = issue_valid || post_lanes_tree_read_en ||
+      (state_accept && !mgmt_state_write);
+
+  always_comb begin
+    if (issue_valid) begin
+      state_read_addr = issue_index;
+    end else if (post_lanes_tree_read_en) begin
+      state_read_addr = post_lanes_tree_read_index;
+    end else begin
+      state_read_addr = state_index;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +230,10 @@ module chw_neuron_lanes
       end
     end
   end
+
+  // The lane empties its stack before the first row and counts what is left after the last
+  assign lane_first = (index_pipe_q[2] == '0);
+  assign lane_last  = (index_pipe_q[2] == '1);
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     logic state_write_en_q;
@@ -250,22 +278,29 @@ module chw_neuron_lanes
         .clk(clk),
         .rst_n(rst_n),
         .lanes_lane_valid(valid_pipe_q[2]),
+        .lanes_lane_first(lane_first),
+        .lanes_lane_last(lane_last),
         .lanes_lane_state(chw_neuron_state_t'(state_read_data[i])),
         .lanes_lane_profiles(profile_q),
         .acc_lane_value(acc_lanes_read_value[i]),
         .lane_lanes_valid(lane_valid[i]),
         .lane_lanes_state(lane_state[i]),
         .lane_lanes_fire(lane_fire[i]),
-        .lane_lanes_payload(lane_payload[i])
+        .lane_lanes_payload(lane_payload[i]),
+        .lane_lanes_errors(lane_errors[i])
     );
   end
 
-  // Completion and fired count
+  // Completion, fired count and compartment errors
+  localparam int unsigned ROW_ERRORS_W = LANE_ERRORS_W + $clog2(LANES);
+
   logic row_valid;
   logic last_row;
   logic [COUNT_W-1:0] fired_count_q;
+  logic [COUNT_W-1:0] comp_errors_q;
   logic done_q;
   logic [$clog2(LANES+1)-1:0] row_fired_count;
+  logic [ROW_ERRORS_W-1:0] row_errors;
 
   assign row_valid = valid_pipe_q[LATENCY];
   assign last_row  = row_valid && (index_pipe_q[LATENCY] == '1);
@@ -277,22 +312,32 @@ module chw_neuron_lanes
     end
   end
 
+  always_comb begin
+    row_errors = '0;
+    for (int i = 0; i < LANES; i++) begin
+      row_errors = row_errors + ROW_ERRORS_W'(lane_errors[i]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_busy_q <= 1'b0;
       fired_count_q <= '0;
+      comp_errors_q <= '0;
       done_q <= 1'b0;
     end else begin
       done_q <= last_row;
       if (start_accept) begin
         update_busy_q <= 1'b1;
         fired_count_q <= '0;
+        comp_errors_q <= '0;
       end else begin
         if (last_row) begin
           update_busy_q <= 1'b0;
         end
         if (row_valid) begin
           fired_count_q <= fired_count_q + COUNT_W'(row_fired_count);
+          comp_errors_q <= comp_errors_q + COUNT_W'(row_errors);
         end
       end
     end
@@ -300,6 +345,7 @@ module chw_neuron_lanes
 
   assign lanes_seq_done   = done_q;
   assign lanes_seq_fired  = fired_count_q;
+  assign lanes_seq_comp_errors = comp_errors_q;
   assign lanes_emit_valid = row_valid;
   assign lanes_emit_row   = index_pipe_q[LATENCY];
   assign lanes_emit_fired = lane_fire;
@@ -327,8 +373,8 @@ module chw_neuron_lanes
   logic [LANE_W-1:0] state_lane_q;
   logic state_read_q;
 
-  assign state_mgmt_ready = !update_busy_q && !seq_lane_start && !state_pending_q &&
-      !state_landing_q && !state_mgmt_rvalid;
+  assign state_mgmt_ready = !update_busy_q && !seq_lane_start && !post_lanes_tree_busy &&
+      !state_pending_q && !state_landing_q && !state_mgmt_rvalid;
   assign state_accept = mgmt_state_valid && state_mgmt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -558,8 +604,50 @@ module chw_neuron_lanes
     end
   end
 
-  // Post traces
+  // Post traces and the reverse pass
   if (LEARNING) begin : g_post
+    logic tree_pending_q;
+    logic tree_landing_q;
+    logic lanes_post_tree_valid;
+    chw_tree_bits_t [LANES-1:0] lanes_post_tree;
+    chw_neuron_state_t [LANES-1:0] tree_state;
+
+    for (genvar i = 0; i < LANES; i++) begin : g_tree_state
+      assign tree_state[i] = chw_neuron_state_t'(state_read_data[i]);
+    end
+
+    always_comb begin
+      lanes_learn_any_from_root = 1'b0;
+      for (int p = 0; p < PROFILES; p++) begin
+        lanes_learn_any_from_root = lanes_learn_any_from_root || profile_q[p].hi.learn_from_root;
+      end
+    end
+
+    // A tree read answers three cycles after its request: port register, bank, output register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tree_pending_q <= 1'b0;
+        tree_landing_q <= 1'b0;
+        lanes_post_tree_valid <= 1'b0;
+      end else begin
+        tree_pending_q <= post_lanes_tree_read_en;
+        tree_landing_q <= tree_pending_q;
+        lanes_post_tree_valid <= tree_landing_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tree_landing_q) begin
+        for (int i = 0; i < LANES; i++) begin
+          lanes_post_tree[i] <= '{
+              learn_from_root: profile_q[tree_state[i].profile].hi.learn_from_root,
+              pop: tree_state[i].pop,
+              push: tree_state[i].push
+          };
+        end
+      end
+    end
+
     chw_post_traces u_post (
         .clk                        (clk),
         .rst_n                      (rst_n),
@@ -581,6 +669,13 @@ module chw_neuron_lanes
         .mgmt_learn_config          (mgmt_learn_config),
         .seq_lanes_epoch_len        (seq_lanes_epoch_len),
         .lanes_learn_close_done     (lanes_learn_close_done),
+        .learn_lanes_reverse_start  (learn_lanes_reverse_start),
+        .lanes_learn_reverse_done   (lanes_learn_reverse_done),
+        .post_lanes_tree_read_en    (post_lanes_tree_read_en),
+        .post_lanes_tree_read_index (post_lanes_tree_read_index),
+        .post_lanes_tree_busy       (post_lanes_tree_busy),
+        .lanes_post_tree_valid      (lanes_post_tree_valid),
+        .lanes_post_tree            (lanes_post_tree),
         .mgmt_post_valid            (mgmt_post_valid),
         .mgmt_post_write            (mgmt_post_write),
         .mgmt_post_addr             (mgmt_post_addr),
@@ -592,6 +687,11 @@ module chw_neuron_lanes
   end else begin : g_no_post
     assign lanes_learn_post_read_data = '0;
     assign lanes_learn_close_done = 1'b0;
+    assign lanes_learn_any_from_root = 1'b0;
+    assign lanes_learn_reverse_done = 1'b0;
+    assign post_lanes_tree_read_en = 1'b0;
+    assign post_lanes_tree_read_index = '0;
+    assign post_lanes_tree_busy = 1'b0;
     assign post_mgmt_ready = 1'b0;
     assign post_mgmt_rvalid = 1'b0;
     assign post_mgmt_rdata = '0;
@@ -600,7 +700,8 @@ module chw_neuron_lanes
     assign unused_learning = ^{seq_lanes_epoch_pos, seq_lanes_learn_active, seq_lanes_epoch_len,
                                learn_lanes_post_read_valid, learn_lanes_post_read_index,
                                learn_lanes_close_start, mgmt_learn_config, mgmt_post_valid,
-                               mgmt_post_write, mgmt_post_addr, mgmt_post_wdata};
+                               mgmt_post_write, mgmt_post_addr, mgmt_post_wdata,
+                               learn_lanes_reverse_start};
   end
 
 endmodule
