@@ -14,7 +14,7 @@ module chw_lif_lane_checker
     input chw_profile_t [PROFILES-1:0] lanes_lane_profiles
 );
 
-  localparam int unsigned LATENCY = 6;
+  localparam int unsigned LATENCY = LIF_LANE_LATENCY;
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) lanes_lane_valid |-> ##LATENCY lane_lanes_valid)
