@@ -37,6 +37,7 @@ module chw_lif_lane
   localparam int unsigned DIFF_W = STATE_W + 1;
   localparam int unsigned SUM_W = STATE_W + 3;
   localparam int unsigned POPS = 3;
+  localparam int unsigned JOIN_SHIFTS = 1 << JOIN_SHIFT_W;
   localparam int unsigned DEPTH = TREE_STACK_DEPTH;
   localparam logic [MULT_W-1:0] DECAY_ONE = MULT_W'(1) << DECAY_W;
   localparam logic signed [STATE_W-1:0] STATE_MAX = {1'b0, {(STATE_W - 1) {1'b1}}};
@@ -69,8 +70,13 @@ module chw_lif_lane
     logic signed [STATE_W-1:0] bias;
   } carry_t;
 
+  // A stack entry keeps its voltage unsaturated, as the low bits of the sum and two rail flags,
+  // so the join loop has no saturation multiplexer. The popping neuron takes a rail's value
+  // from its shift select.
   typedef struct packed {
     logic                      fired;
+    logic                      high;
+    logic                      low;
     logic signed [STATE_W-1:0] voltage;
   } entry_t;
 
@@ -85,6 +91,34 @@ module chw_lif_lane
     result.sum   = a ^ b ^ c;
     result.carry = ((a & b) | (a & c) | (b & c)) << 1;
     return result;
+  endfunction
+
+  // Arithmetic right shift by a one-hot amount, sign-extended to the sum
+  function automatic logic [SUM_W-1:0] shift_one_hot(input logic signed [STATE_W-1:0] value,
+                                                     input logic [JOIN_SHIFTS-1:0] select);
+    logic [SUM_W-1:0] result;
+    result = '0;
+    for (int amount = 0; amount < JOIN_SHIFTS; amount++) begin
+      result = result | ({SUM_W{select[amount]}} & SUM_W'(value >>> amount));
+    end
+    return result;
+  endfunction
+
+  // Synthesis maps a plain add to a ripple chain, which misses the clock in the join loop, so the
+  // loop's two adds are written as Kogge-Stone prefix adders.
+  function automatic logic [SUM_W-1:0] prefix_add(input logic [SUM_W-1:0] a,
+                                                  input logic [SUM_W-1:0] b);
+    logic [SUM_W-1:0] generate_bits;
+    logic [SUM_W-1:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < SUM_W; span = span * 2) begin
+      for (int i = SUM_W - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return a ^ b ^ {generate_bits[SUM_W-2:0], 1'b0};
   endfunction
 
   // Stage 1: profile select and decay multipliers
@@ -285,6 +319,9 @@ module chw_lif_lane
   logic [SUM_W-1:0] own_over_s6;
   logic [POPS-1:0] pop_mask_s6;
   logic [POPS-1:0] join_mask_s6;
+  logic [JOIN_SHIFTS-1:0] shift_select_s6;
+  logic [SUM_W-1:0] rail_high_term_s6;
+  logic [SUM_W-1:0] rail_low_term_s6;
   logic threshold_min_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,6 +343,9 @@ module chw_lif_lane
       pop_mask_s6 <= pop_mask_s5;
       join_mask_s6 <= (join_s5.voltage_join && !refractory_s5) ? pop_mask_s5 : '0;
       threshold_min_s6 <= (late_s5.threshold == STATE_MIN);
+      shift_select_s6 <= JOIN_SHIFTS'(1) << join_s5.join_shift;
+      rail_high_term_s6 <= SUM_W'(STATE_MAX >>> join_s5.join_shift);
+      rail_low_term_s6 <= SUM_W'(STATE_MIN >>> join_s5.join_shift);
     end
   end
 
@@ -320,18 +360,29 @@ module chw_lif_lane
   logic [POPS-1:0] child_fired_s6;
   logic [POPS-1:0][SUM_W-1:0] term_s6;
 
-  assign held_s6 = join_s6.first ? '0 : stack_valid_q;
+  assign held_s6 = stack_valid_q;
 
-  // The voltage join was taken into the join mask a stage earlier
-  logic unused_voltage_join;
-  assign unused_voltage_join = join_s6.voltage_join;
+  // The first neuron cleared the stack a stage earlier, and the voltage join and shift were
+  // decoded there
+  logic unused_join_fields;
+  assign unused_join_fields = ^{join_s6.first, join_s6.voltage_join, join_s6.join_shift};
+
+  // Each popped entry gates its own copy of the shift select, so no select fans out to all
+  // three shifters, and a railed entry selects the rail's shifted value instead.
+  logic [POPS-1:0] joined_s6;
+  logic [POPS-1:0] in_range_s6;
+  logic [POPS-1:0][JOIN_SHIFTS-1:0] entry_select_s6;
 
   always_comb begin
     for (int k = 0; k < POPS; k++) begin
       taken_s6[k] = pop_mask_s6[k] && held_s6[k];
       child_fired_s6[k] = taken_s6[k] && stack_q[k].fired;
-      term_s6[k] = (join_mask_s6[k] && held_s6[k]) ?
-          SUM_W'($signed(stack_q[k].voltage) >>> join_s6.join_shift) : '0;
+      joined_s6[k] = join_mask_s6[k] && held_s6[k];
+      in_range_s6[k] = joined_s6[k] && !stack_q[k].high && !stack_q[k].low;
+      entry_select_s6[k] = in_range_s6[k] ? shift_select_s6 : '0;
+      term_s6[k] = shift_one_hot(stack_q[k].voltage, entry_select_s6[k]) |
+          ({SUM_W{joined_s6[k] && stack_q[k].high}} & rail_high_term_s6) |
+          ({SUM_W{joined_s6[k] && stack_q[k].low}} & rail_low_term_s6);
     end
   end
 
@@ -346,32 +397,20 @@ module chw_lif_lane
   assign terms_s6 = carry_save(term_s6[0], term_s6[1], term_s6[2]);
   assign total_s6 = carry_save(own_s6, terms_s6.sum, terms_s6.carry);
   assign total_over_s6 = carry_save(own_over_s6, terms_s6.sum, terms_s6.carry);
-  assign sum_s6 = total_s6.sum + total_s6.carry;
-  assign sum_over_s6 = total_over_s6.sum + total_over_s6.carry;
+  assign sum_s6 = prefix_add(total_s6.sum, total_s6.carry);
+  assign sum_over_s6 = prefix_add(total_over_s6.sum, total_over_s6.carry);
 
-  // One saturation, and the compare of the saturated value
-  // Above the rail v' is the maximum, which never lies below a threshold. Below the rail v' is
-  // the minimum, which reaches only a threshold at the minimum. Between the rails the sign of
-  // the difference decides.
+  // Rails of the one saturation, and the compare of the saturated value
+  // The saturated v' reaches the threshold exactly when the unsaturated sum does, or when the
+  // threshold is the minimum, which v' always reaches. Above the rail both compares hold, and
+  // below it only the minimum threshold is reached, so the fire decision needs no saturation.
   logic rail_high_s6;
   logic rail_low_s6;
-  logic signed [STATE_W-1:0] voltage_sat_s6;
   logic cross_s6;
 
   assign rail_high_s6 = !sum_s6[SUM_W-1] && (sum_s6[SUM_W-2:STATE_W-1] != '0);
   assign rail_low_s6 = sum_s6[SUM_W-1] && (sum_s6[SUM_W-2:STATE_W-1] != '1);
-
-  always_comb begin
-    if (rail_high_s6) begin
-      voltage_sat_s6 = STATE_MAX;
-    end else if (rail_low_s6) begin
-      voltage_sat_s6 = STATE_MIN;
-    end else begin
-      voltage_sat_s6 = sum_s6[STATE_W-1:0];
-    end
-  end
-
-  assign cross_s6 = rail_high_s6 || (rail_low_s6 ? threshold_min_s6 : !sum_over_s6[SUM_W-1]);
+  assign cross_s6 = threshold_min_s6 || !sum_over_s6[SUM_W-1];
 
   // Fire join
   logic every_child_fired_s6;
@@ -413,7 +452,12 @@ module chw_lif_lane
     end
   end
 
-  assign pushed_s6 = '{fired: fire_s6, voltage: voltage_sat_s6};
+  assign pushed_s6 = '{
+          fired: fire_s6,
+          high: rail_high_s6,
+          low: rail_low_s6,
+          voltage: sum_s6[STATE_W-1:0]
+      };
   assign push_kept_s6 = late_s6.push && !popped_valid_s6[DEPTH-1];
 
   always_comb begin
@@ -429,8 +473,12 @@ module chw_lif_lane
     end
   end
 
+  // The stack is emptied as the update's first neuron enters the stage before the loop. That
+  // drops only what the previous update's last neuron left, and keeps the clear out of the loop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stack_valid_q <= '0;
+    end else if (valid_s5 && join_s5.first) begin
       stack_valid_q <= '0;
     end else if (valid_s6) begin
       stack_valid_q <= stack_valid_next_s6;
@@ -464,9 +512,10 @@ module chw_lif_lane
   late_t late_s7;
   logic refractory_s7;
   logic signed [STATE_W-1:0] current_next_s7;
-  logic signed [STATE_W-1:0] voltage_sat_s7;
+  entry_t result_s7;
+  logic signed [DIFF_W-1:0] over_sum_s7;
+  logic signed [DIFF_W-1:0] over_max_s7;
   logic cross_s7;
-  logic fire_s7;
   logic [LANE_ERRORS_W-1:0] errors_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -482,23 +531,53 @@ module chw_lif_lane
       late_s7 <= late_s6;
       refractory_s7 <= refractory_s6;
       current_next_s7 <= current_next_s6;
-      voltage_sat_s7 <= voltage_sat_s6;
+      result_s7 <= pushed_s6;
+      over_sum_s7 <= sum_over_s6[DIFF_W-1:0];
+      over_max_s7 <= DIFF_W'(STATE_MAX) - DIFF_W'(late_s6.threshold);
       cross_s7 <= cross_s6;
-      fire_s7 <= fire_s6;
       errors_s7 <= errors_s6;
     end
   end
 
-  // Stage 7: payload and reset
+  // Stage 7: saturation, payload and reset
+  // The difference from the threshold comes from the join stage's compare. It is needed only
+  // for a neuron that crossed, and at the lower rail that is a neuron at the minimum threshold,
+  // whose difference is 0.
   // A neuron fired by the OR join below its threshold never rises: subtract and none keep v',
   // zero takes min(v', 0), and a graded payload is 0.
+  logic signed [STATE_W-1:0] voltage_sat_s7;
+  logic fire_s7;
   logic signed [DIFF_W-1:0] over_s7;
   logic [DIFF_W-1:0] over_shifted_s7;
   logic [PAYLOAD_W-1:0] payload_s7;
   logic signed [STATE_W-1:0] voltage_next_s7;
   logic [REFRACT_W-1:0] refractory_next_s7;
 
-  assign over_s7 = DIFF_W'(voltage_sat_s7) - DIFF_W'(late_s7.threshold);
+  always_comb begin
+    if (result_s7.high) begin
+      voltage_sat_s7 = STATE_MAX;
+    end else if (result_s7.low) begin
+      voltage_sat_s7 = STATE_MIN;
+    end else begin
+      voltage_sat_s7 = result_s7.voltage;
+    end
+  end
+
+  assign fire_s7 = result_s7.fired;
+
+  // The threshold was taken into the differences a stage earlier
+  logic unused_threshold;
+  assign unused_threshold = ^late_s7.threshold;
+
+  always_comb begin
+    if (result_s7.high) begin
+      over_s7 = over_max_s7;
+    end else if (result_s7.low) begin
+      over_s7 = '0;
+    end else begin
+      over_s7 = over_sum_s7;
+    end
+  end
   assign over_shifted_s7 = over_s7 >> late_s7.payload_shift;
 
   always_comb begin
