@@ -1,7 +1,7 @@
 // One current-based LIF lane, taking a neuron a cycle and returning its next state seven cycles
 // later. The two decay products are built from three partial products each and kept at full width,
 // then truncated toward zero, so the 24 x 13 multiply spans two stages at the core clock. A stack
-// of compartment results sits at the voltage stage, and its pop, join, saturation, fire decision
+// of compartment results sits at the voltage stage, and its pop, join, rail check, fire decision
 // and push close in one cycle, so a parent takes its child's result from the neuron just before.
 
 module chw_lif_lane

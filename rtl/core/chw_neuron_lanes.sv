@@ -186,6 +186,8 @@ module chw_neuron_lanes
   logic lane_last;
 
   // Tree bits for the reverse pass, read on the state read port
+  // The pass runs between updates, so its reads never meet the issue, and management access to
+  // the state window waits while the pass is busy.
   logic post_lanes_tree_read_en;
   logic [LANE_NEURON_W-1:0] post_lanes_tree_read_index;
   logic post_lanes_tree_busy;
