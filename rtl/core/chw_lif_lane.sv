@@ -418,7 +418,7 @@ module chw_lif_lane
   logic fire_s6;
 
   assign every_child_fired_s6 = &(child_fired_s6 | ~pop_mask_s6);
-  assign any_child_fired_s6 = |child_fired_s6;
+  assign any_child_fired_s6   = |child_fired_s6;
 
   always_comb begin
     case (join_s6.fire_join)

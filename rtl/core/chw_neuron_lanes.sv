@@ -345,13 +345,13 @@ module chw_neuron_lanes
     end
   end
 
-  assign lanes_seq_done   = done_q;
-  assign lanes_seq_fired  = fired_count_q;
+  assign lanes_seq_done = done_q;
+  assign lanes_seq_fired = fired_count_q;
   assign lanes_seq_comp_errors = comp_errors_q;
   assign lanes_emit_valid = row_valid;
-  assign lanes_emit_row   = index_pipe_q[LATENCY];
+  assign lanes_emit_row = index_pipe_q[LATENCY];
   assign lanes_emit_fired = lane_fire;
-  assign lanes_emit_done  = done_q;
+  assign lanes_emit_done = done_q;
 
   // Init sweep of the payload rows
   logic init_busy;

@@ -131,8 +131,8 @@ module tb_lif_lane_tree;
       sum = longint'(decay(v, int'(p.lo.decay_voltage))) + longint'(u_next) +
           longint'(int'(p.lo.bias)) + join_sum;
       if (join_sum != 0 && (sum > MAX24 || sum < MIN24)) cover_join_rail++;
-      v_next = sat24(sum);
-      pushed = v_next;
+      v_next  = sat24(sum);
+      pushed  = v_next;
       crossed = (v_next >= threshold);
       case (p.hi.fire_join)
         FIRE_JOIN_AND: fire = crossed && all_fired;
@@ -188,7 +188,9 @@ module tb_lif_lane_tree;
 
   // Stimulus
   function automatic int pick24();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return MAX24;
       1: return MIN24;
       2: return 0;
@@ -210,7 +212,9 @@ module tb_lif_lane_tree;
       p.lo.reset_mode = chw_reset_mode_e'($urandom_range(0, 3));
       p.lo.graded = 1'($urandom_range(0, 1));
       p.lo.payload_shift = SHIFT_W'($urandom_range(0, 12));
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: p.hi.threshold = STATE_W'(MIN24);
         1: p.hi.threshold = STATE_W'(MAX24);
         2: p.hi.threshold = STATE_W'($urandom_range(0, 20000) - 10000);
@@ -255,7 +259,9 @@ module tb_lif_lane_tree;
       int x;
       bit first = (n == 0);
       bit last = (n == count - 1);
-      while (gaps && $urandom_range(0, 7) == 0) begin
+      while (gaps && $urandom_range(
+          0, 7
+      ) == 0) begin
         lanes_lane_valid <= 1'b0;
         lanes_lane_state <= chw_neuron_state_t'({$urandom(), $urandom()});
         x_next <= int'($urandom_range(0, 65535)) - 32768;
@@ -289,9 +295,18 @@ module tb_lif_lane_tree;
         checked++;
         if (lane_lanes_state !== r.state || lane_lanes_fire !== r.fire ||
             int'(lane_lanes_payload) != r.payload || int'(lane_lanes_errors) != r.errors) begin
-          fail_check($sformatf("result %0d: %h %0d %0d %0d, expected %h %0d %0d %0d",
-                     checked, lane_lanes_state, lane_lanes_fire, lane_lanes_payload,
-                     lane_lanes_errors, r.state, r.fire, r.payload, r.errors));
+          fail_check($sformatf(
+                     "result %0d: %h %0d %0d %0d, expected %h %0d %0d %0d",
+                     checked,
+                     lane_lanes_state,
+                     lane_lanes_fire,
+                     lane_lanes_payload,
+                     lane_lanes_errors,
+                     r.state,
+                     r.fire,
+                     r.payload,
+                     r.errors
+                     ));
         end
       end
     end
