@@ -36,6 +36,7 @@ module chw_core_seq
     output logic [ STEP_W-1:0] seq_lane_step,
     input  logic               lanes_seq_done,
     input  logic [COUNT_W-1:0] lanes_seq_fired,
+    input  logic [COUNT_W-1:0] lanes_seq_comp_errors = '0,
     input  logic               emit_seq_done,
     input  logic [COUNT_W-1:0] emit_seq_flits,
 
@@ -49,6 +50,8 @@ module chw_core_seq
     output logic                                  seq_mgmt_done,
     output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
     output logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
+    output logic [      COUNT_W-1:0]              seq_mgmt_step_comp_errors,
+    output logic [      COUNT_W-1:0]              seq_mgmt_total_comp_errors,
 
     // Learning engine, learning build only
     output logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos,
@@ -92,6 +95,8 @@ module chw_core_seq
   // Counters
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] step_count_q;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] total_count_q;
+  logic [COUNT_W-1:0] step_comp_errors_q;
+  logic [COUNT_W-1:0] total_comp_errors_q;
 
   // Release intake
   // A release or stop that the leaf still holds when the mesh side is reset is dropped there at
@@ -361,6 +366,19 @@ module chw_core_seq
     end
   end
 
+  // Compartment errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_comp_errors_q  <= '0;
+      total_comp_errors_q <= '0;
+    end else if (update_counts) begin
+      step_comp_errors_q  <= lanes_seq_comp_errors;
+      total_comp_errors_q <= total_comp_errors_q + lanes_seq_comp_errors;
+    end else if (release_take && release_is_release) begin
+      step_comp_errors_q <= '0;
+    end
+  end
+
   // Outputs
   assign seq_syn_step = walk_step_q;
   assign seq_syn_needed = needed_q;
@@ -374,6 +392,8 @@ module chw_core_seq
   assign seq_mgmt_done = record_done_q;
   assign seq_mgmt_step_count = step_count_q;
   assign seq_mgmt_total_count = total_count_q;
+  assign seq_mgmt_step_comp_errors = step_comp_errors_q;
+  assign seq_mgmt_total_comp_errors = total_comp_errors_q;
 
   always_comb begin
     case (state_q)

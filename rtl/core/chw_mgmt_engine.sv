@@ -51,6 +51,8 @@ module chw_mgmt_engine
     input  logic                                  seq_mgmt_done,
     input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count,
     input  logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count,
+    input  logic [      COUNT_W-1:0]              seq_mgmt_step_comp_errors,
+    input  logic [      COUNT_W-1:0]              seq_mgmt_total_comp_errors,
 
     // Learning configuration, 0 in the inference build
     output chw_learn_config_t mgmt_learn_config
@@ -122,7 +124,8 @@ module chw_mgmt_engine
         ((word >= CREG_W'(CREG_STEP_COUNT)) &&
          (word < CREG_W'(CREG_STEP_COUNT + CORE_COUNTERS))) ||
         ((word >= CREG_W'(CREG_TOTAL_COUNT)) &&
-         (word < CREG_W'(CREG_TOTAL_COUNT + CORE_COUNTERS)));
+         (word < CREG_W'(CREG_TOTAL_COUNT + CORE_COUNTERS))) ||
+        (word == CREG_W'(CREG_STEP_COMP_ERRORS)) || (word == CREG_W'(CREG_TOTAL_COMP_ERRORS));
   endfunction
 
   // Request register, the address kept as unit and offset
@@ -199,6 +202,12 @@ module chw_mgmt_engine
     end
     if (creg_word == CREG_W'(CREG_LEARN_CONFIG)) begin
       creg_data = MGMT_DATA_W'(mgmt_learn_config);
+    end
+    if (creg_word == CREG_W'(CREG_STEP_COMP_ERRORS)) begin
+      creg_data = MGMT_DATA_W'(seq_mgmt_step_comp_errors);
+    end
+    if (creg_word == CREG_W'(CREG_TOTAL_COMP_ERRORS)) begin
+      creg_data = MGMT_DATA_W'(seq_mgmt_total_comp_errors);
     end
     for (int k = 0; k < CORE_COUNTERS; k++) begin
       if (creg_word == CREG_W'(CREG_STEP_COUNT + k)) begin
