@@ -1,8 +1,9 @@
 // Learning engine of the learning build. It keeps the pre traces, marks the history of every
 // axon integrate walks, and runs the end-of-epoch sweep when the sequencer asks: the synapse
 // engine parses every list in its sweep mode, the entry pipeline forms each synapse's new weight
-// field, and the row cache writes the rows back in place. After the last row we start the lanes'
-// close pass and report done when it ends.
+// field, and the row cache writes the rows back in place. When a profile takes its post word from
+// the tree root, the lanes' reverse pass runs first and the sweep starts on its done. After the
+// last row we start the lanes' close pass and report done when it ends.
 
 module chw_learning_engine
   import chw_pkg::*;
@@ -67,7 +68,10 @@ module chw_learning_engine
     output logic [     ROW_SLOTS-1:0][     SYN_ROW_W-1:0] cache_rows_slot_data,
     output logic [     ROW_SLOTS-1:0]                     cache_rows_slot_changed,
 
-    // Lanes: post trace reads and the close pass
+    // Lanes: reverse pass, post trace reads and the close pass
+    input  logic                                      lanes_learn_any_from_root = 1'b0,
+    output logic                                      learn_lanes_reverse_start,
+    input  logic                                      lanes_learn_reverse_done = 1'b0,
     output logic       [LANES-1:0]                    learn_lanes_post_read_valid,
     output logic       [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index,
     input  chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
@@ -87,11 +91,12 @@ module chw_learning_engine
 );
 
   typedef enum logic [2:0] {
-    SWEEP_IDLE  = 3'd0,
-    SWEEP_RUN   = 3'd1,
+    SWEEP_IDLE = 3'd0,
+    SWEEP_RUN = 3'd1,
     SWEEP_FLUSH = 3'd2,
     SWEEP_CLOSE = 3'd3,
-    SWEEP_DONE  = 3'd4
+    SWEEP_DONE = 3'd4,
+    SWEEP_REVERSE = 3'd5
   } sweep_state_e;
 
   sweep_state_e state_q;
@@ -244,7 +249,15 @@ module chw_learning_engine
       end
       case (state_q)
         SWEEP_IDLE: begin
-          if (seq_learn_sweep_start) begin
+          if (learn_lanes_reverse_start) begin
+            state_q <= SWEEP_REVERSE;
+          end else if (seq_learn_sweep_start) begin
+            state_q <= SWEEP_RUN;
+            walk_done_q <= 1'b0;
+          end
+        end
+        SWEEP_REVERSE: begin
+          if (lanes_learn_reverse_done) begin
             state_q <= SWEEP_RUN;
             walk_done_q <= 1'b0;
           end
@@ -272,8 +285,13 @@ module chw_learning_engine
     end
   end
 
+  // With no profile flagged the sweep starts in the sequencer's start cycle, as it always has
+  assign learn_lanes_reverse_start = (state_q == SWEEP_IDLE) && seq_learn_sweep_start &&
+      lanes_learn_any_from_root;
+  assign learn_syn_sweep_start = ((state_q == SWEEP_IDLE) && seq_learn_sweep_start &&
+      !lanes_learn_any_from_root) || ((state_q == SWEEP_REVERSE) && lanes_learn_reverse_done);
+
   // The close pass starts in the cycle the last row goes back
-  assign learn_syn_sweep_start = (state_q == SWEEP_IDLE) && seq_learn_sweep_start;
   assign learn_syn_sweep = (state_q == SWEEP_RUN) || (state_q == SWEEP_FLUSH);
   assign learn_syn_hold = state_q != SWEEP_IDLE;
   assign learn_lanes_close_start = (state_q == SWEEP_FLUSH) && cache_clean;

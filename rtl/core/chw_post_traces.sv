@@ -3,6 +3,9 @@
 // read one cycle ahead of the lane's write-back and a write beside it, so the lanes keep full
 // rate. At the end of an epoch the close pass rebuilds each trace to the last step of the epoch
 // through eight trace steps in a pipeline, one word per lane a cycle, and clears the history.
+// Before the sweep of an epoch in which a profile learns from the root, the reverse pass walks
+// each lane's neurons from the last to the first with a stack of post words, so that every
+// flagged compartment takes its root's word.
 
 module chw_post_traces
   import chw_pkg::*;
@@ -31,6 +34,15 @@ module chw_post_traces
     input  logic       [LANES-1:0]                    learn_lanes_post_read_valid,
     input  logic       [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index,
     output chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
+
+    // Reverse pass, with the tree bits of neuron 8j + i read from the lanes for row j
+    input  logic                               learn_lanes_reverse_start,
+    output logic                               lanes_learn_reverse_done,
+    output logic                               post_lanes_tree_read_en,
+    output logic           [LANE_NEURON_W-1:0] post_lanes_tree_read_index,
+    output logic                               post_lanes_tree_busy,
+    input  logic                               lanes_post_tree_valid,
+    input  chw_tree_bits_t [        LANES-1:0] lanes_post_tree,
 
     // Close pass
     input  logic                            learn_lanes_close_start,
@@ -125,6 +137,75 @@ module chw_post_traces
     end
   end
 
+  // Reverse pass control
+  // Rows are asked for one a cycle from 127 down, and each row's bank read goes out when its tree
+  // bits arrive, so the lanes' read latency does not matter here. The join and the bank write
+  // follow in the next two cycles. No row is read again after its write.
+  localparam int unsigned STACK_COUNT_W = $clog2(TREE_STACK_DEPTH + 1);
+
+  logic reverse_busy_q;
+  logic request_active_q;
+  logic [LANE_NEURON_W-1:0] request_row_q;
+  logic [LANE_NEURON_W-1:0] answer_row_q;
+  logic tree_read;
+  logic join_valid_q;
+  logic [LANE_NEURON_W-1:0] join_row_q;
+  chw_tree_bits_t [LANES-1:0] join_tree_q;
+  logic store_valid_q;
+  logic [LANE_NEURON_W-1:0] store_row_q;
+  logic [LANES-1:0] store_enable;
+
+  assign tree_read = lanes_post_tree_valid && reverse_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reverse_busy_q <= 1'b0;
+      request_active_q <= 1'b0;
+      request_row_q <= '0;
+      answer_row_q <= '0;
+      join_valid_q <= 1'b0;
+      store_valid_q <= 1'b0;
+      lanes_learn_reverse_done <= 1'b0;
+    end else begin
+      if (learn_lanes_reverse_start && !reverse_busy_q) begin
+        reverse_busy_q <= 1'b1;
+        request_active_q <= 1'b1;
+        request_row_q <= '1;
+        answer_row_q <= '1;
+      end else begin
+        if (request_active_q) begin
+          request_row_q <= request_row_q - 1'b1;
+          if (request_row_q == '0) begin
+            request_active_q <= 1'b0;
+          end
+        end
+        if (tree_read) begin
+          answer_row_q <= answer_row_q - 1'b1;
+        end
+        if (store_valid_q && (store_row_q == '0)) begin
+          reverse_busy_q <= 1'b0;
+        end
+      end
+      join_valid_q <= tree_read;
+      store_valid_q <= join_valid_q;
+      lanes_learn_reverse_done <= store_valid_q && (store_row_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tree_read) begin
+      join_row_q  <= answer_row_q;
+      join_tree_q <= lanes_post_tree;
+    end
+    if (join_valid_q) begin
+      store_row_q <= join_row_q;
+    end
+  end
+
+  assign post_lanes_tree_read_en = request_active_q;
+  assign post_lanes_tree_read_index = request_row_q;
+  assign post_lanes_tree_busy = reverse_busy_q;
+
   // Management access, only while no phase, pass or init uses the banks
   logic post_accept;
   logic post_pending_q;
@@ -136,6 +217,7 @@ module chw_post_traces
   assign post_lane = mgmt_post_addr[LANE_W-1:0];
   assign post_row = mgmt_post_addr[POST_ADDR_W-1:LANE_W];
   assign post_mgmt_ready = !lanes_post_busy && !close_busy && !lanes_post_init_en &&
+      !reverse_busy_q && !learn_lanes_reverse_start &&
       !(|learn_lanes_post_read_valid) && !post_pending_q && !post_mgmt_rvalid;
   assign post_accept = mgmt_post_valid && post_mgmt_ready;
 
@@ -162,10 +244,20 @@ module chw_post_traces
     chw_trace_t marked;
     chw_trace_t [CLOSE_STAGES-1:0] stage_in;
     chw_trace_t [CLOSE_STAGES-1:1] stage_q;
+    chw_trace_t [TREE_STACK_DEPTH-1:0] stack_q;
+    logic [STACK_COUNT_W-1:0] stack_count_q;
+    logic [STACK_COUNT_W-1:0] stack_top;
+    logic [STACK_COUNT_W-1:0] stack_kept;
+    logic [STACK_COUNT_W:0] stack_filled;
+    logic popping;
+    chw_trace_t tree_word;
+    logic tree_write;
+    logic store_en_q;
+    chw_trace_t store_word_q;
 
     assign mgmt_here = post_accept && (post_lane == LANE_W'(i));
 
-    // One read a cycle: update, close pass, sweep or management, which never meet
+    // One read a cycle: update, close pass, reverse pass, sweep or management, which never meet
     always_comb begin
       read_en   = 1'b1;
       read_addr = post_row;
@@ -174,6 +266,8 @@ module chw_post_traces
         read_addr = lanes_post_read_row;
       end else if (close_issue_q) begin
         read_addr = close_row_q;
+      end else if (tree_read) begin
+        read_addr = answer_row_q;
       end else if (learn_lanes_post_read_valid[i]) begin
         read_addr = learn_lanes_post_read_index[i];
       end else begin
@@ -211,7 +305,47 @@ module chw_post_traces
       end
     end
 
-    // One write a cycle: update, close pass, init or management
+    // Reverse pass join
+    // A pop from an empty stack gives the neuron's own word, and a push onto a full stack is
+    // dropped. Every push of one neuron writes the same word W.
+    assign popping = join_tree_q[i].push && (stack_count_q != '0);
+    assign stack_top = stack_count_q - 1'b1;
+    assign tree_word = popping ? stack_q[stack_top] : read_data[i];
+    assign tree_write = join_valid_q && join_tree_q[i].push && join_tree_q[i].learn_from_root;
+    assign stack_kept = stack_count_q - STACK_COUNT_W'(popping);
+    assign stack_filled = (STACK_COUNT_W + 1)'(stack_kept) +
+        (STACK_COUNT_W + 1)'(join_tree_q[i].pop);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stack_count_q <= '0;
+        store_en_q <= 1'b0;
+      end else begin
+        if (learn_lanes_reverse_start && !reverse_busy_q) begin
+          stack_count_q <= '0;
+        end else if (join_valid_q) begin
+          stack_count_q <= (stack_filled > (STACK_COUNT_W + 1)'(TREE_STACK_DEPTH)) ?
+              STACK_COUNT_W'(TREE_STACK_DEPTH) : stack_filled[STACK_COUNT_W-1:0];
+        end
+        store_en_q <= tree_write;
+      end
+    end
+
+    assign store_enable[i] = store_en_q;
+
+    always_ff @(posedge clk) begin
+      for (int k = 0; k < TREE_STACK_DEPTH; k++) begin
+        if (join_valid_q && (STACK_COUNT_W'(k) >= stack_kept) &&
+            ((STACK_COUNT_W + 1)'(k) < stack_filled)) begin
+          stack_q[k] <= tree_word;
+        end
+      end
+      if (tree_write) begin
+        store_word_q <= tree_word;
+      end
+    end
+
+    // One write a cycle: update, close pass, reverse pass, init or management
     logic [TRACE_W-1:0] history_set;
 
     assign history_set = lanes_post_fired[i] ? history_bit_q : '0;
@@ -226,6 +360,10 @@ module chw_post_traces
         write_en   = 1'b1;
         write_addr = close_write_row;
         write_data = marked;
+      end else if (store_enable[i]) begin
+        write_en   = 1'b1;
+        write_addr = store_row_q;
+        write_data = store_word_q;
       end else if (lanes_post_init_en) begin
         write_en   = 1'b1;
         write_addr = lanes_post_init_row;
