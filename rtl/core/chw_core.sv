@@ -59,6 +59,7 @@ module chw_core
   logic [STEP_W-1:0] seq_lane_step;
   logic lanes_seq_done;
   logic [COUNT_W-1:0] lanes_seq_fired;
+  logic [COUNT_W-1:0] lanes_seq_comp_errors;
   logic emit_seq_done;
   logic [COUNT_W-1:0] emit_seq_flits;
 
@@ -107,6 +108,8 @@ module chw_core
   logic seq_mgmt_done;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_step_count;
   logic [CORE_COUNTERS-1:0][COUNT_W-1:0] seq_mgmt_total_count;
+  logic [COUNT_W-1:0] seq_mgmt_step_comp_errors;
+  logic [COUNT_W-1:0] seq_mgmt_total_comp_errors;
 
   // Learning engine
   logic [EPOCH_POS_W-1:0] seq_learn_epoch_pos;
@@ -160,6 +163,9 @@ module chw_core
   logic [LANES-1:0] learn_lanes_post_read_valid;
   logic [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index;
   chw_trace_t [LANES-1:0] lanes_learn_post_read_data;
+  logic lanes_learn_any_from_root;
+  logic learn_lanes_reverse_start;
+  logic lanes_learn_reverse_done;
   logic learn_lanes_close_start;
   logic lanes_learn_close_done;
   logic mgmt_pre_valid;
@@ -206,45 +212,48 @@ module chw_core
   chw_core_seq #(
       .LEARNING(LEARNING)
   ) u_seq (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .leaf_core_release_valid(leaf_core_release_valid),
-      .leaf_core_release      (leaf_core_release),
-      .core_leaf_release_ready(core_leaf_release_ready),
-      .core_leaf_record       (core_leaf_record),
-      .ni_core_mesh_in_reset  (mesh_in_reset_q),
-      .seq_syn_start          (seq_syn_start),
-      .seq_syn_step           (seq_syn_step),
-      .seq_syn_needed         (seq_syn_needed),
-      .seq_syn_discard        (seq_syn_discard),
-      .syn_seq_done           (syn_seq_done),
-      .syn_seq_spikes         (syn_seq_spikes),
-      .syn_seq_collisions     (syn_seq_collisions),
-      .syn_seq_events         (syn_seq_events),
-      .syn_seq_stalls         (syn_seq_stalls),
-      .acc_seq_idle           (acc_seq_idle),
-      .seq_lane_start         (seq_lane_start),
-      .seq_lane_step          (seq_lane_step),
-      .lanes_seq_done         (lanes_seq_done),
-      .lanes_seq_fired        (lanes_seq_fired),
-      .emit_seq_done          (emit_seq_done),
-      .emit_seq_flits         (emit_seq_flits),
-      .mgmt_seq_hold          (mgmt_seq_hold),
-      .mgmt_seq_init          (mgmt_seq_init),
-      .seq_mgmt_active        (seq_mgmt_active),
-      .seq_mgmt_step          (seq_mgmt_step),
-      .seq_mgmt_enabled       (seq_mgmt_enabled),
-      .seq_mgmt_phase         (seq_mgmt_phase),
-      .seq_mgmt_done          (seq_mgmt_done),
-      .seq_mgmt_step_count    (seq_mgmt_step_count),
-      .seq_mgmt_total_count   (seq_mgmt_total_count),
-      .seq_learn_epoch_pos    (seq_learn_epoch_pos),
-      .seq_learn_active       (seq_learn_active),
-      .seq_learn_epoch_len    (seq_learn_epoch_len),
-      .seq_learn_reward       (seq_learn_reward),
-      .seq_learn_sweep_start  (seq_learn_sweep_start),
-      .learn_seq_walk_busy    (learn_seq_walk_busy),
-      .learn_seq_done         (learn_seq_done)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .leaf_core_release_valid   (leaf_core_release_valid),
+      .leaf_core_release         (leaf_core_release),
+      .core_leaf_release_ready   (core_leaf_release_ready),
+      .core_leaf_record          (core_leaf_record),
+      .ni_core_mesh_in_reset     (mesh_in_reset_q),
+      .seq_syn_start             (seq_syn_start),
+      .seq_syn_step              (seq_syn_step),
+      .seq_syn_needed            (seq_syn_needed),
+      .seq_syn_discard           (seq_syn_discard),
+      .syn_seq_done              (syn_seq_done),
+      .syn_seq_spikes            (syn_seq_spikes),
+      .syn_seq_collisions        (syn_seq_collisions),
+      .syn_seq_events            (syn_seq_events),
+      .syn_seq_stalls            (syn_seq_stalls),
+      .acc_seq_idle              (acc_seq_idle),
+      .seq_lane_start            (seq_lane_start),
+      .seq_lane_step             (seq_lane_step),
+      .lanes_seq_done            (lanes_seq_done),
+      .lanes_seq_fired           (lanes_seq_fired),
+      .lanes_seq_comp_errors     (lanes_seq_comp_errors),
+      .emit_seq_done             (emit_seq_done),
+      .emit_seq_flits            (emit_seq_flits),
+      .mgmt_seq_hold             (mgmt_seq_hold),
+      .mgmt_seq_init             (mgmt_seq_init),
+      .seq_mgmt_active           (seq_mgmt_active),
+      .seq_mgmt_step             (seq_mgmt_step),
+      .seq_mgmt_enabled          (seq_mgmt_enabled),
+      .seq_mgmt_phase            (seq_mgmt_phase),
+      .seq_mgmt_done             (seq_mgmt_done),
+      .seq_mgmt_step_count       (seq_mgmt_step_count),
+      .seq_mgmt_total_count      (seq_mgmt_total_count),
+      .seq_mgmt_step_comp_errors (seq_mgmt_step_comp_errors),
+      .seq_mgmt_total_comp_errors(seq_mgmt_total_comp_errors),
+      .seq_learn_epoch_pos       (seq_learn_epoch_pos),
+      .seq_learn_active          (seq_learn_active),
+      .seq_learn_epoch_len       (seq_learn_epoch_len),
+      .seq_learn_reward          (seq_learn_reward),
+      .seq_learn_sweep_start     (seq_learn_sweep_start),
+      .learn_seq_walk_busy       (learn_seq_walk_busy),
+      .learn_seq_done            (learn_seq_done)
   );
 
   // Inbox and synapse engine
@@ -380,6 +389,7 @@ module chw_core
       .seq_lane_step              (seq_lane_step),
       .lanes_seq_done             (lanes_seq_done),
       .lanes_seq_fired            (lanes_seq_fired),
+      .lanes_seq_comp_errors      (lanes_seq_comp_errors),
       .lanes_acc_read_valid       (lanes_acc_read_valid),
       .lanes_acc_read_index       (lanes_acc_read_index),
       .lanes_acc_read_slot        (lanes_acc_read_slot),
@@ -428,6 +438,9 @@ module chw_core
       .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
       .learn_lanes_post_read_index(learn_lanes_post_read_index),
       .lanes_learn_post_read_data (lanes_learn_post_read_data),
+      .lanes_learn_any_from_root  (lanes_learn_any_from_root),
+      .learn_lanes_reverse_start  (learn_lanes_reverse_start),
+      .lanes_learn_reverse_done   (lanes_learn_reverse_done),
       .learn_lanes_close_start    (learn_lanes_close_start),
       .mgmt_learn_config          (mgmt_learn_config),
       .lanes_learn_close_done     (lanes_learn_close_done),
@@ -473,37 +486,39 @@ module chw_core
   chw_mgmt_engine #(
       .LEARNING(LEARNING)
   ) u_mgmt (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ni_core_req_valid    (ni_core_req_valid),
-      .ni_core_req          (ni_core_req),
-      .core_ni_req_ready    (core_ni_req_ready),
-      .core_ni_rsp_valid    (core_ni_rsp_valid),
-      .core_ni_rsp          (core_ni_rsp),
-      .ni_core_rsp_ready    (ni_core_rsp_ready),
-      .ni_core_mesh_in_reset(mesh_in_reset_q),
-      .mgmt_unit_valid      (mgmt_unit_valid),
-      .mgmt_unit_write      (mgmt_unit_write),
-      .mgmt_unit_addr       (mgmt_unit_addr),
-      .mgmt_unit_wdata      (mgmt_unit_wdata),
-      .unit_mgmt_ready      (unit_mgmt_ready),
-      .unit_mgmt_rvalid     (unit_mgmt_rvalid),
-      .unit_mgmt_rdata      (unit_mgmt_rdata),
-      .mgmt_acc_init        (mgmt_acc_init),
-      .mgmt_lanes_init      (mgmt_lanes_init),
-      .mgmt_inbox_clear     (mgmt_inbox_clear),
-      .mgmt_seq_init        (mgmt_seq_init),
-      .acc_mgmt_init_busy   (acc_mgmt_init_busy || learn_mgmt_init_busy),
-      .lanes_mgmt_init_busy (lanes_mgmt_init_busy),
-      .mgmt_seq_hold        (mgmt_seq_hold),
-      .seq_mgmt_active      (seq_mgmt_active),
-      .seq_mgmt_step        (seq_mgmt_step),
-      .seq_mgmt_enabled     (seq_mgmt_enabled),
-      .seq_mgmt_phase       (seq_mgmt_phase),
-      .seq_mgmt_done        (seq_mgmt_done),
-      .seq_mgmt_step_count  (seq_mgmt_step_count),
-      .seq_mgmt_total_count (seq_mgmt_total_count),
-      .mgmt_learn_config    (mgmt_learn_config)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ni_core_req_valid         (ni_core_req_valid),
+      .ni_core_req               (ni_core_req),
+      .core_ni_req_ready         (core_ni_req_ready),
+      .core_ni_rsp_valid         (core_ni_rsp_valid),
+      .core_ni_rsp               (core_ni_rsp),
+      .ni_core_rsp_ready         (ni_core_rsp_ready),
+      .ni_core_mesh_in_reset     (mesh_in_reset_q),
+      .mgmt_unit_valid           (mgmt_unit_valid),
+      .mgmt_unit_write           (mgmt_unit_write),
+      .mgmt_unit_addr            (mgmt_unit_addr),
+      .mgmt_unit_wdata           (mgmt_unit_wdata),
+      .unit_mgmt_ready           (unit_mgmt_ready),
+      .unit_mgmt_rvalid          (unit_mgmt_rvalid),
+      .unit_mgmt_rdata           (unit_mgmt_rdata),
+      .mgmt_acc_init             (mgmt_acc_init),
+      .mgmt_lanes_init           (mgmt_lanes_init),
+      .mgmt_inbox_clear          (mgmt_inbox_clear),
+      .mgmt_seq_init             (mgmt_seq_init),
+      .acc_mgmt_init_busy        (acc_mgmt_init_busy || learn_mgmt_init_busy),
+      .lanes_mgmt_init_busy      (lanes_mgmt_init_busy),
+      .mgmt_seq_hold             (mgmt_seq_hold),
+      .seq_mgmt_active           (seq_mgmt_active),
+      .seq_mgmt_step             (seq_mgmt_step),
+      .seq_mgmt_enabled          (seq_mgmt_enabled),
+      .seq_mgmt_phase            (seq_mgmt_phase),
+      .seq_mgmt_done             (seq_mgmt_done),
+      .seq_mgmt_step_count       (seq_mgmt_step_count),
+      .seq_mgmt_total_count      (seq_mgmt_total_count),
+      .seq_mgmt_step_comp_errors (seq_mgmt_step_comp_errors),
+      .seq_mgmt_total_comp_errors(seq_mgmt_total_comp_errors),
+      .mgmt_learn_config         (mgmt_learn_config)
   );
 
   // Learning engine
@@ -565,6 +580,9 @@ module chw_core
         .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
         .learn_lanes_post_read_index(learn_lanes_post_read_index),
         .lanes_learn_post_read_data (lanes_learn_post_read_data),
+        .lanes_learn_any_from_root  (lanes_learn_any_from_root),
+        .learn_lanes_reverse_start  (learn_lanes_reverse_start),
+        .lanes_learn_reverse_done   (lanes_learn_reverse_done),
         .learn_lanes_close_start    (learn_lanes_close_start),
         .lanes_learn_close_done     (lanes_learn_close_done),
         .mgmt_pre_valid             (mgmt_pre_valid),
@@ -600,6 +618,7 @@ module chw_core
     assign cache_rows_slot_changed = '0;
     assign learn_lanes_post_read_valid = '0;
     assign learn_lanes_post_read_index = '0;
+    assign learn_lanes_reverse_start = 1'b0;
     assign learn_lanes_close_start = 1'b0;
     assign pre_mgmt_ready = 1'b0;
     assign pre_mgmt_rvalid = 1'b0;
@@ -617,6 +636,7 @@ module chw_core
                                syn_learn_stage_valid, syn_learn_stage_origin,
                                syn_learn_stage_length, syn_learn_idle,
                                rows_cache_grant, rows_cache_rdata, lanes_learn_post_read_data,
+                               lanes_learn_any_from_root, lanes_learn_reverse_done,
                                lanes_learn_close_done, mgmt_pre_valid};
   end
 
