@@ -19,6 +19,7 @@ dv/bind/chw_core_engine_bind.sv
 dv/bind/chw_lif_lane_checker.sv
 dv/bind/chw_neuron_lanes_checker.sv
 dv/bind/chw_post_traces_checker.sv
+dv/bind/chw_reverse_pass_checker.sv
 dv/bind/chw_spike_emitter_checker.sv
 dv/bind/chw_core_seq_checker.sv
 dv/bind/chw_mgmt_engine_checker.sv

@@ -6,5 +6,6 @@ dv/bind/chw_rr_arbiter_checker.sv
 dv/bind/chw_lif_lane_checker.sv
 dv/bind/chw_neuron_lanes_checker.sv
 dv/bind/chw_post_traces_checker.sv
+dv/bind/chw_reverse_pass_checker.sv
 dv/bind/chw_spike_emitter_checker.sv
 dv/core/lanes/tb_neuron_lanes.sv

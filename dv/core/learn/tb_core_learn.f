@@ -16,6 +16,7 @@ dv/bind/chw_core_seq_checker.sv
 dv/bind/chw_mgmt_engine_checker.sv
 dv/bind/chw_syn_unpack_checker.sv
 dv/bind/chw_post_traces_checker.sv
+dv/bind/chw_reverse_pass_checker.sv
 dv/bind/chw_learn_rows_checker.sv
 dv/bind/chw_learn_pre_checker.sv
 dv/bind/chw_learn_sweep_checker.sv
