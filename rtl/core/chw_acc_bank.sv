@@ -1,4 +1,4 @@
-// One dendritic accumulator bank: 128 neurons by 16 slots, four slots per 64-bit word.
+// One dendritic accumulator bank: 128 rows by 16 slots, four slots per 64-bit word.
 // Events wait in a FIFO that takes up to two entries a cycle, and a four-stage pipeline
 // picks the operation, reads the word, adds with 16-bit saturation and writes it back at one
 // event per cycle.
@@ -24,13 +24,15 @@ module chw_acc_bank
     input  logic        [          SLOT_W-1:0] steer_bank_push1_slot,
     input  logic signed [           ACC_W-1:0] steer_bank_push1_value,
     output logic        [$clog2(FIFO_DEPTH):0] bank_steer_free,
+    output logic                               bank_steer_room_one,
+    output logic                               bank_steer_room_two,
 
-    // Lane read-and-clear
+    // Lane read-and-clear, the value leaves unregistered from stage 2
     input  logic                            lane_bank_valid,
     input  logic        [LANE_NEURON_W-1:0] lane_bank_index,
     input  logic        [       SLOT_W-1:0] lane_bank_slot,
     output logic                            bank_lane_valid,
-    output logic signed [        ACC_W-1:0] bank_lane_value,
+    output logic signed [        ACC_W-1:0] bank_lane_value_s2,
 
     // Whole-word access for management and the init sweep
     input  logic                                    word_bank_valid,
@@ -66,21 +68,25 @@ module chw_acc_bank
   logic [PTR_W-1:0] fifo_write_ptr_q;
   logic [PTR_W-1:0] fifo_read_ptr_q;
   logic [PTR_W:0] fifo_count_q;
+  logic fifo_room_one_q;
+  logic fifo_room_two_q;
   logic fifo_pop;
-  logic [1:0] push_count;
 
-  assign push_count = {1'b0, steer_bank_push0_valid} + {1'b0, steer_bank_push1_valid};
   assign bank_steer_free = FIFO_DEPTH[PTR_W:0] - fifo_count_q;
+  assign bank_steer_room_one = fifo_room_one_q;
+  assign bank_steer_room_two = fifo_room_two_q;
 
+  // The entries are written whenever there is room, pushed or not, so the steering's take
+  // decision reaches only the pointers and the count. A write into a free entry is harmless.
   always_ff @(posedge clk) begin
-    if (steer_bank_push0_valid) begin
+    if (fifo_room_one_q) begin
       fifo_mem_q[fifo_write_ptr_q] <= '{
           index: steer_bank_push0_index,
           slot: steer_bank_push0_slot,
           value: steer_bank_push0_value
       };
     end
-    if (steer_bank_push1_valid) begin
+    if (fifo_room_two_q) begin
       fifo_mem_q[PTR_W'(fifo_write_ptr_q+1'b1)] <= '{
           index: steer_bank_push1_index,
           slot: steer_bank_push1_slot,
@@ -89,21 +95,41 @@ module chw_acc_bank
     end
   end
 
+  // Count and rooms after none, one or two pushes
+  // They are worked out ahead from the count and the pop, so the pushes, which come late from
+  // the steering's take, only pick one of them.
+  logic [2:0][PTR_W:0] count_after;
+  logic [2:0] room_one_after;
+  logic [2:0] room_two_after;
+  logic [1:0] push_index;
+
+  always_comb begin
+    for (int p = 0; p < 3; p++) begin
+      count_after[p] = fifo_count_q + (PTR_W + 1)'(unsigned'(p)) - (PTR_W + 1)'(fifo_pop);
+      room_one_after[p] = count_after[p] < (PTR_W + 1)'(FIFO_DEPTH);
+      room_two_after[p] = count_after[p] < (PTR_W + 1)'(FIFO_DEPTH - 1);
+    end
+  end
+
+  assign push_index = steer_bank_push1_valid ? 2'd2 : {1'b0, steer_bank_push0_valid};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_write_ptr_q <= '0;
       fifo_read_ptr_q <= '0;
       fifo_count_q <= '0;
+      fifo_room_one_q <= 1'b1;
+      fifo_room_two_q <= 1'b1;
     end else begin
       if (steer_bank_push0_valid) begin
-        fifo_write_ptr_q <= PTR_W'(fifo_write_ptr_q + push_count);
+        fifo_write_ptr_q <= fifo_write_ptr_q + (steer_bank_push1_valid ? PTR_W'(2) : PTR_W'(1));
       end
       if (fifo_pop) begin
         fifo_read_ptr_q <= PTR_W'(fifo_read_ptr_q + 1'b1);
       end
-      if (steer_bank_push0_valid || fifo_pop) begin
-        fifo_count_q <= fifo_count_q + (PTR_W + 1)'(push_count) - (PTR_W + 1)'(fifo_pop);
-      end
+      fifo_count_q <= count_after[push_index];
+      fifo_room_one_q <= room_one_after[push_index];
+      fifo_room_two_q <= room_two_after[push_index];
     end
   end
 
@@ -308,6 +334,8 @@ module chw_acc_bank
     end
   end
 
+  assign bank_lane_value_s2 = slot_old_s2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_s3   <= 1'b0;
@@ -327,9 +355,6 @@ module chw_acc_bank
     end
     if (write_valid_s3) begin
       write_data_s4 <= write_data_s3;
-    end
-    if (op_valid_s2 && (op_kind_s2 == OP_CLEAR)) begin
-      bank_lane_value <= slot_old_s2;
     end
     if (op_valid_s2 && (op_kind_s2 == OP_READ)) begin
       bank_word_rdata <= word_base_s2;

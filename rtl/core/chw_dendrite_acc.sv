@@ -1,8 +1,8 @@
-// Dendritic accumulators: eight banks, neuron n in bank n mod 8, taking up to four synapse events
-// a cycle into the bank FIFOs in stream order. We take the longest prefix in which no bank gets
-// more than two entries or more than its free room, so the order of the adds into one slot never
-// depends on timing. During update, lane i reads and clears its slot in bank i. Management and the
-// init sweep reach the banks only while no phase is running.
+// Dendritic accumulators: eight banks, neuron n in bank (n + n div 8) mod 8 at row n div 8, taking
+// up to four synapse events a cycle into the bank FIFOs in stream order. We take the longest
+// prefix in which no bank gets more than two entries or more than its free room, so the order of
+// the adds into one slot never depends on timing. In update cycle j every bank reads and clears
+// row j, and a rotator hands bank (i + j) mod 8 to lane i.
 
 module chw_dendrite_acc
   import chw_pkg::*;
@@ -46,27 +46,43 @@ module chw_dendrite_acc
   localparam int unsigned ACC_MGMT_ADDR_W = $clog2(WIN_ACC_WORDS);
   localparam int unsigned WORD_ADDR_W = LANE_NEURON_W + ACC_SLOT_SEL_W;
   localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1;
-  localparam int unsigned BANK_PUSHES = 2;
 
-  // Bank of each entry and its rank among the entries of that bank
-  logic [UNPACK_WIDTH-1:0][LANE_W-1:0] entry_bank;
-  logic [UNPACK_WIDTH-1:0][UNPACK_TAKEN_W-1:0] entry_rank;
+  // Bank of a neuron, one-hot, from the low six bits of its number
+  function automatic logic [LANES-1:0] neuron_bank(logic [2*LANE_W-1:0] neuron_low);
+    return LANES'(1) << LANE_W'(neuron_low[LANE_W-1:0] + neuron_low[2*LANE_W-1:LANE_W]);
+  endfunction
+
+  // Bank of each entry, one-hot, and its rank among the entries of that bank
+  // The bank rooms are registered flags, so the take decision starts from the events and flops.
+  logic [UNPACK_WIDTH-1:0][LANES-1:0] entry_bank;
+  logic [UNPACK_WIDTH-1:0] entry_first;
+  logic [UNPACK_WIDTH-1:0] entry_second;
+  logic [LANES-1:0] bank_room_one;
+  logic [LANES-1:0] bank_room_two;
   logic [LANES-1:0][FREE_W-1:0] bank_free;
   logic [UNPACK_WIDTH-1:0] entry_fits;
+  logic unused_free;
+
+  // The free counts are left for the bound checker
+  assign unused_free = ^bank_free;
 
   always_comb begin
     for (int j = 0; j < UNPACK_WIDTH; j++) begin
-      entry_bank[j] = syn_acc_event[j].neuron[LANE_W-1:0];
+      entry_bank[j] = neuron_bank(syn_acc_event[j].neuron[2*LANE_W-1:0]);
     end
     for (int j = 0; j < UNPACK_WIDTH; j++) begin
-      entry_rank[j] = UNPACK_TAKEN_W'(1);
+      int unsigned earlier;
+      earlier = 0;
       for (int i = 0; i < j; i++) begin
-        if (entry_bank[i] == entry_bank[j]) begin
-          entry_rank[j] = entry_rank[j] + UNPACK_TAKEN_W'(1);
+        if ((entry_bank[i] & entry_bank[j]) != '0) begin
+          earlier++;
         end
       end
-      entry_fits[j] = syn_acc_valid[j] && (entry_rank[j] <= UNPACK_TAKEN_W'(BANK_PUSHES)) &&
-          (FREE_W'(entry_rank[j]) <= bank_free[entry_bank[j]]);
+      entry_first[j] = earlier == 0;
+      entry_second[j] = earlier == 1;
+      entry_fits[j] = syn_acc_valid[j] &&
+          ((entry_first[j] && ((entry_bank[j] & bank_room_one) != '0)) ||
+           (entry_second[j] && ((entry_bank[j] & bank_room_two) != '0)));
     end
   end
 
@@ -81,26 +97,30 @@ module chw_dendrite_acc
   end
 
   // Steering into two push ports per bank
+  // The events are picked by bank and rank alone, and only the valids wait for the take.
+  logic [UNPACK_WIDTH-1:0] entry_taken;
   logic [LANES-1:0] push0_valid;
   logic [LANES-1:0] push1_valid;
   chw_syn_event_t [LANES-1:0] push0_event;
   chw_syn_event_t [LANES-1:0] push1_event;
 
   always_comb begin
+    for (int j = 0; j < UNPACK_WIDTH; j++) begin
+      entry_taken[j] = UNPACK_TAKEN_W'(j) < acc_syn_taken;
+    end
     for (int b = 0; b < LANES; b++) begin
       push0_valid[b] = 1'b0;
       push1_valid[b] = 1'b0;
       push0_event[b] = syn_acc_event[0];
       push1_event[b] = syn_acc_event[1];
       for (int j = UNPACK_WIDTH - 1; j >= 0; j--) begin
-        if ((UNPACK_TAKEN_W'(j) < acc_syn_taken) && (entry_bank[j] == LANE_W'(b))) begin
-          if (entry_rank[j] == UNPACK_TAKEN_W'(1)) begin
-            push0_valid[b] = 1'b1;
-            push0_event[b] = syn_acc_event[j];
-          end else begin
-            push1_valid[b] = 1'b1;
-            push1_event[b] = syn_acc_event[j];
-          end
+        if (entry_bank[j][b] && entry_first[j]) begin
+          push0_valid[b] = entry_taken[j];
+          push0_event[b] = syn_acc_event[j];
+        end
+        if (entry_bank[j][b] && entry_second[j]) begin
+          push1_valid[b] = entry_taken[j];
+          push1_event[b] = syn_acc_event[j];
         end
       end
     end
@@ -139,20 +159,21 @@ module chw_dendrite_acc
   assign acc_seq_idle = banks_idle && !init_busy;
 
   // Management decode: word 4n + k is slots 4k..4k+3 of neuron n
+  logic [NEURON_W-1:0] mgmt_neuron;
   logic [LANE_W-1:0] mgmt_bank;
   logic [WORD_ADDR_W-1:0] mgmt_word;
   logic mgmt_accept;
 
-  assign mgmt_bank = mgmt_acc_addr[ACC_SLOT_SEL_W+:LANE_W];
-  assign mgmt_word = {
-    mgmt_acc_addr[ACC_MGMT_ADDR_W-1:ACC_SLOT_SEL_W+LANE_W], mgmt_acc_addr[ACC_SLOT_SEL_W-1:0]
-  };
+  assign mgmt_neuron = mgmt_acc_addr[ACC_MGMT_ADDR_W-1:ACC_SLOT_SEL_W];
+  assign mgmt_bank = LANE_W'(mgmt_neuron[LANE_W-1:0] + mgmt_neuron[2*LANE_W-1:LANE_W]);
+  assign mgmt_word = {mgmt_neuron[NEURON_W-1:LANE_W], mgmt_acc_addr[ACC_SLOT_SEL_W-1:0]};
   assign acc_mgmt_ready = !integrating_q && !seq_syn_start && !init_busy &&
       !lanes_acc_read_valid && banks_idle;
   assign mgmt_accept = mgmt_acc_valid && acc_mgmt_ready;
 
   // Banks
   logic [LANES-1:0] bank_lane_valid;
+  logic signed [LANES-1:0][ACC_W-1:0] bank_lane_value_s2;
   logic [LANES-1:0] bank_word_rvalid;
   logic [LANES-1:0][MGMT_DATA_W-1:0] bank_word_rdata;
 
@@ -179,11 +200,13 @@ module chw_dendrite_acc
         .steer_bank_push1_slot(push1_event[b].slot),
         .steer_bank_push1_value(push1_event[b].value),
         .bank_steer_free(bank_free[b]),
+        .bank_steer_room_one(bank_room_one[b]),
+        .bank_steer_room_two(bank_room_two[b]),
         .lane_bank_valid(lanes_acc_read_valid),
         .lane_bank_index(lanes_acc_read_index),
         .lane_bank_slot(lanes_acc_read_slot),
         .bank_lane_valid(bank_lane_valid[b]),
-        .bank_lane_value(acc_lanes_read_value[b]),
+        .bank_lane_value_s2(bank_lane_value_s2[b]),
         .word_bank_valid(word_valid),
         .word_bank_write(word_write),
         .word_bank_addr(word_addr),
@@ -192,6 +215,38 @@ module chw_dendrite_acc
         .bank_word_rdata(bank_word_rdata[b]),
         .bank_idle(bank_idle[b])
     );
+  end
+
+  // Rotator
+  // The row's low bits follow the read down to stage 2, where the values are rotated ahead of
+  // the output register, so the lanes see flops.
+  logic lane_read_s1;
+  logic lane_read_s2;
+  logic [LANE_W-1:0] lane_rotate_s1;
+  logic [LANE_W-1:0] lane_rotate_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_read_s1 <= 1'b0;
+      lane_read_s2 <= 1'b0;
+    end else begin
+      lane_read_s1 <= lanes_acc_read_valid;
+      lane_read_s2 <= lane_read_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lanes_acc_read_valid) begin
+      lane_rotate_s1 <= lanes_acc_read_index[LANE_W-1:0];
+    end
+    if (lane_read_s1) begin
+      lane_rotate_s2 <= lane_rotate_s1;
+    end
+    if (lane_read_s2) begin
+      for (int i = 0; i < LANES; i++) begin
+        acc_lanes_read_value[i] <= bank_lane_value_s2[LANE_W'(i)+lane_rotate_s2];
+      end
+    end
   end
 
   assign acc_lanes_read_valid = &bank_lane_valid;
