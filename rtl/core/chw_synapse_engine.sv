@@ -370,20 +370,23 @@ module chw_synapse_engine
   // and the rest move to the front. The pipeline behind it advances whenever the queue holds at
   // most four events, which is known from a register, so the accumulators' take decision only
   // steers the queue and never holds the pipeline in the cycle it is made.
+  // The take is applied a cycle late: the events stay in out_event_q one more cycle, and the
+  // registered skip picks the offered window past the ones taken. The take then loads only the
+  // skip, the count and the valids, rather than every entry of the queue.
   localparam int unsigned OUT_DEPTH = 2 * UNPACK_WIDTH;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned LANE_INDEX_W = $clog2(UNPACK_WIDTH);
+  localparam int unsigned TAKES = UNPACK_WIDTH + 1;
 
   chw_syn_event_t [OUT_DEPTH-1:0] out_event_q;
   logic [OUT_COUNT_W-1:0] out_count_q;
+  logic [UNPACK_WIDTH-1:0] out_valid_q;
   logic [OUT_COUNT_W-1:0] offered_count;
-  logic [OUT_COUNT_W-1:0] kept_count;
   logic [OUT_COUNT_W-1:0] incoming_count;
   logic out_stalled;
 
   assign advance = out_count_q <= OUT_COUNT_W'(UNPACK_WIDTH);
   assign offered_count = advance ? out_count_q : OUT_COUNT_W'(UNPACK_WIDTH);
-  assign kept_count = out_count_q - OUT_COUNT_W'(acc_syn_taken);
   assign out_stalled = OUT_COUNT_W'(acc_syn_taken) != offered_count;
 
   // The contribution stages hand over a prefix of their lanes
@@ -396,51 +399,94 @@ module chw_synapse_engine
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_count_q <= '0;
-    end else begin
-      out_count_q <= kept_count + (advance ? incoming_count : '0);
-    end
-  end
+  // Count and valids after each possible take, which then only picks one
+  logic [TAKES-1:0][OUT_COUNT_W-1:0] count_after;
+  logic [TAKES-1:0][UNPACK_WIDTH-1:0] valid_after;
 
-  // The queue's next contents are worked out for every take from registers alone, so the
-  // accumulators' take, which comes late in the cycle, only picks one of them
-  localparam int unsigned TAKES = UNPACK_WIDTH + 1;
-
-  chw_syn_event_t [TAKES-1:0][OUT_DEPTH-1:0] next_event;
-
-  for (genvar t = 0; t < TAKES; t++) begin : g_take
-    logic [OUT_COUNT_W-1:0] kept;
-
-    assign kept = out_count_q - OUT_COUNT_W'(t);
-
-    for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_entry
-      chw_syn_event_t moved;
-      chw_syn_event_t incoming;
-
-      assign moved = out_event_q[(k+t)%OUT_DEPTH];
-      assign incoming = weight_syn_event[LANE_INDEX_W'(OUT_COUNT_W'(k)-kept)];
-      assign next_event[t][k] = (OUT_COUNT_W'(k) >= kept) ? incoming : moved;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    out_event_q <= next_event[0];
-    for (int t = 1; t < TAKES; t++) begin
-      if (acc_syn_taken == TAKEN_W'(t)) begin
-        out_event_q <= next_event[t];
+  always_comb begin
+    for (int t = 0; t < TAKES; t++) begin
+      count_after[t] = out_count_q - OUT_COUNT_W'(unsigned'(t)) + (advance ? incoming_count : '0);
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        valid_after[t][k] = OUT_COUNT_W'(unsigned'(k)) < count_after[t];
       end
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < UNPACK_WIDTH; k++) begin
-      syn_acc_valid[k] = OUT_COUNT_W'(k) < out_count_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count_q <= '0;
+      out_valid_q <= '0;
+    end else begin
+      out_count_q <= count_after[acc_syn_taken];
+      out_valid_q <= valid_after[acc_syn_taken];
     end
   end
 
-  assign syn_acc_event = out_event_q[UNPACK_WIDTH-1:0];
+  // Skip, one-hot, in copies: one for the low neuron bits of each offered event, which set the
+  // bank, one for the rest of each offered event and one for the queue's move
+  logic [UNPACK_WIDTH-1:0][TAKES-1:0] out_bank_skip_q;
+  logic [UNPACK_WIDTH-1:0][TAKES-1:0] out_rest_skip_q;
+  logic [TAKES-1:0] out_move_skip_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        out_bank_skip_q[k] <= TAKES'(1);
+        out_rest_skip_q[k] <= TAKES'(1);
+      end
+      out_move_skip_q <= TAKES'(1);
+    end else begin
+      for (int k = 0; k < UNPACK_WIDTH; k++) begin
+        out_bank_skip_q[k] <= TAKES'(1) << acc_syn_taken;
+        out_rest_skip_q[k] <= TAKES'(1) << acc_syn_taken;
+      end
+      out_move_skip_q <= TAKES'(1) << acc_syn_taken;
+    end
+  end
+
+  // Queue move: the kept events, which start at the skip, then the incoming ones
+  localparam int unsigned EVENT_W = $bits(chw_syn_event_t);
+
+  chw_syn_event_t [OUT_DEPTH-1:0] out_event_next;
+
+  always_comb begin
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      logic [EVENT_W-1:0] kept;
+      kept = '0;
+      for (int t = 0; t < TAKES; t++) begin
+        kept = kept | ({EVENT_W{out_move_skip_q[t]}} & out_event_q[(k+t)%OUT_DEPTH]);
+      end
+      if (OUT_COUNT_W'(k) < out_count_q) begin
+        out_event_next[k] = kept;
+      end else begin
+        out_event_next[k] = weight_syn_event[LANE_INDEX_W'(OUT_COUNT_W'(k)-out_count_q)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_event_q <= out_event_next;
+  end
+
+  // Offered window
+  localparam int unsigned BANK_BITS = 2 * LANE_W;
+  localparam int unsigned ROW_BITS = NEURON_W - BANK_BITS;
+
+  always_comb begin
+    for (int k = 0; k < UNPACK_WIDTH; k++) begin
+      syn_acc_event[k] = '0;
+      for (int t = 0; t < TAKES; t++) begin
+        syn_acc_event[k].neuron[BANK_BITS-1:0] |= {BANK_BITS{out_bank_skip_q[k][t]}} &
+            out_event_q[k+t].neuron[BANK_BITS-1:0];
+        syn_acc_event[k].neuron[NEURON_W-1:BANK_BITS] |= {ROW_BITS{out_rest_skip_q[k][t]}} &
+            out_event_q[k+t].neuron[NEURON_W-1:BANK_BITS];
+        syn_acc_event[k].slot |= {SLOT_W{out_rest_skip_q[k][t]}} & out_event_q[k+t].slot;
+        syn_acc_event[k].value |= {ACC_W{out_rest_skip_q[k][t]}} & out_event_q[k+t].value;
+      end
+    end
+  end
+
+  assign syn_acc_valid = out_valid_q;
 
   // Phase and completion
   assign finish = active_q && walk_done_q && !inbox_busy && fetch_idle && unpack_idle &&
