@@ -26,7 +26,8 @@ module chw_dendrite_acc_checker
     input logic [LANES-1:0][$clog2(FIFO_DEPTH):0] bank_free
 );
 
-  // Longest prefix with at most two entries and at most the free room per bank
+  // Longest prefix with at most two entries and at most the free room per bank, where neuron n
+  // sits in bank (n + n div 8) mod 8
   function automatic int rule_taken(logic [UNPACK_WIDTH-1:0] valid,
                                     chw_syn_event_t [UNPACK_WIDTH-1:0] entries,
                                     logic [LANES-1:0][$clog2(FIFO_DEPTH):0] free);
@@ -35,7 +36,7 @@ module chw_dendrite_acc_checker
     foreach (used[b]) used[b] = 0;
     for (int j = 0; j < UNPACK_WIDTH; j++) begin
       if (!valid[j]) return j;
-      bank = int'(entries[j].neuron) % LANES;
+      bank = (int'(entries[j].neuron) + int'(entries[j].neuron) / LANES) % LANES;
       if (used[bank] == 2 || used[bank] == int'(free[bank])) return j;
       used[bank]++;
     end
@@ -165,13 +166,18 @@ endmodule
 
 // The RAM data's slot select in a bank runs on a flag of its own, which must agree with the flags
 // that select the word
-module chw_acc_bank_checker (
+module chw_acc_bank_checker #(
+    parameter int unsigned FREE_W = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic op_valid_s2,
     input logic forward_s3_s2,
     input logic forward_s4_s2,
-    input logic forward_any_s2
+    input logic forward_any_s2,
+    input logic [FREE_W-1:0] bank_steer_free,
+    input logic bank_steer_room_one,
+    input logic bank_steer_room_two
 );
 
   a_forward_any :
@@ -179,13 +185,79 @@ module chw_acc_bank_checker (
       op_valid_s2 |-> forward_any_s2 == (forward_s3_s2 || forward_s4_s2))
   else $error("accumulator bank forward flags disagree");
 
+  // The steering reads registered room flags in place of the free count
+  a_room_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_steer_room_one == (bank_steer_free >= FREE_W'(1))) &&
+      (bank_steer_room_two == (bank_steer_free >= FREE_W'(2))))
+  else $error("accumulator bank room flags disagree with the free count %0d", bank_steer_free);
+
 endmodule
 
-bind chw_acc_bank chw_acc_bank_checker u_bank_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .op_valid_s2   (op_valid_s2),
-    .forward_s3_s2 (forward_s3_s2),
-    .forward_s4_s2 (forward_s4_s2),
-    .forward_any_s2(forward_any_s2)
+bind chw_acc_bank chw_acc_bank_checker #(
+    .FREE_W($clog2(FIFO_DEPTH) + 1)
+) u_bank_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .op_valid_s2        (op_valid_s2),
+    .forward_s3_s2      (forward_s3_s2),
+    .forward_s4_s2      (forward_s4_s2),
+    .forward_any_s2     (forward_any_s2),
+    .bank_steer_free    (bank_steer_free),
+    .bank_steer_room_one(bank_steer_room_one),
+    .bank_steer_room_two(bank_steer_room_two)
+);
+
+// Update reads every bank at the same row, and lane i gets bank (i + j) mod 8 for row j, taken
+// here from the request rather than from the rotator's own pipeline
+module chw_acc_rotator_checker
+  import chw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic lanes_acc_read_valid,
+    input logic [LANE_NEURON_W-1:0] lanes_acc_read_index,
+    input logic [LANES-1:0] bank_lane_valid,
+    input logic signed [LANES-1:0][ACC_W-1:0] bank_lane_value_s2,
+    input logic acc_lanes_read_valid,
+    input logic [LANES-1:0][ACC_W-1:0] acc_lanes_read_value
+);
+
+  logic [LANES-1:0][ACC_W-1:0] bank_value_q;
+  logic [2:0][LANE_NEURON_W-1:0] row_q;
+  logic rotation_ok;
+
+  always_ff @(posedge clk) begin
+    bank_value_q <= bank_lane_value_s2;
+    row_q <= {row_q[1:0], lanes_acc_read_index};
+  end
+
+  always_comb begin
+    rotation_ok = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      if (acc_lanes_read_value[i] != bank_value_q[(i+int'(row_q[2]))%LANES]) rotation_ok = 1'b0;
+    end
+  end
+
+  a_banks_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_lane_valid == '0) || (bank_lane_valid == '1))
+  else $error("accumulator banks answer the lanes in different cycles");
+
+  a_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_lanes_read_valid && $past(lanes_acc_read_valid, 3) |-> rotation_ok)
+  else $error("a lane got the value of a bank other than the one of its neuron");
+
+endmodule
+
+bind chw_dendrite_acc chw_acc_rotator_checker u_rotator_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lanes_acc_read_valid(lanes_acc_read_valid),
+    .lanes_acc_read_index(lanes_acc_read_index),
+    .bank_lane_valid     (bank_lane_valid),
+    .bank_lane_value_s2  (bank_lane_value_s2),
+    .acc_lanes_read_valid(acc_lanes_read_valid),
+    .acc_lanes_read_value(acc_lanes_read_value)
 );
