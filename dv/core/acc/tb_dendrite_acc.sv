@@ -110,6 +110,10 @@ module tb_dendrite_acc;
     return int'($urandom_range(0, 400)) - 200;
   endfunction
 
+  function automatic int bank_of(int neuron);
+    return (neuron + neuron / LANES) % LANES;
+  endfunction
+
   task automatic build_stream(mix_e mix, int count);
     chw_syn_event_t event_entry;
     int neuron;
@@ -123,7 +127,8 @@ module tb_dendrite_acc;
           event_entry.slot = SLOT_W'(4 * quad + $urandom_range(0, 3));
         end
         MIX_ONE_BANK: begin
-          neuron = LANES * $urandom_range(0, LANE_NEURONS - 1) + bank;
+          int row = $urandom_range(0, LANE_NEURONS - 1);
+          neuron = LANES * row + (bank + LANES - row % LANES) % LANES;
           event_entry.slot = SLOT_W'($urandom_range(0, SLOTS - 1));
         end
         MIX_NEAR_WORDS: begin
@@ -185,7 +190,7 @@ module tb_dendrite_acc;
       end
       foreach (bank_count[b]) bank_count[b] = 0;
       for (int j = 0; j < taken; j++) begin
-        bank_count[stream[j].neuron%LANES]++;
+        bank_count[bank_of(stream[j].neuron)]++;
       end
       foreach (bank_count[b]) begin
         if (bank_count[b] > 2)
