@@ -158,10 +158,10 @@
       place.lsb = PAYLOAD_W * (offset % LANES);
       place.width = PAYLOAD_W;
     end else if (word >= WIN_ACC && word < WIN_ACC + WIN_ACC_WORDS) begin
-      // Neuron n's four words are in the bank of lane n mod 8
+      // Neuron n's four words are in bank (n + n div 8) mod 8
       offset = word - WIN_ACC;
       place.memory = MEM_ACC;
-      place.part = (offset / 4) % LANES;
+      place.part = (offset / 4 + offset / (4 * LANES)) % LANES;
       place.index = (offset / (4 * LANES)) * 4 + offset % 4;
     end else if (word >= WIN_INBOX && word < WIN_INBOX + WIN_INBOX_WORDS) begin
       offset = word - WIN_INBOX;
