@@ -370,9 +370,9 @@ module chw_synapse_engine
   // and the rest move to the front. The pipeline behind it advances whenever the queue holds at
   // most four events, which is known from a register, so the accumulators' take decision only
   // steers the queue and never holds the pipeline in the cycle it is made.
-  // The take is applied a cycle late: the events stay in out_event_q one more cycle, and the
-  // registered skip picks the offered window past the ones taken. The take then loads only the
-  // skip, the count and the valids, rather than every entry of the queue.
+  // The take is applied a cycle late. The events stay in out_event_q one more cycle and the
+  // registered skip picks the offered window past the ones taken, so the take loads only the
+  // skip, the count and the valids rather than every entry of the queue.
   localparam int unsigned OUT_DEPTH = 2 * UNPACK_WIDTH;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned LANE_INDEX_W = $clog2(UNPACK_WIDTH);
@@ -424,6 +424,8 @@ module chw_synapse_engine
 
   // Skip, one-hot, in copies: one for the low neuron bits of each offered event, which set the
   // bank, one for the rest of each offered event and one for the queue's move
+  // Synthesis merges the copies' flops, but the muxes built from them keep the bank bits' path
+  // short. The loop through the accumulators' take lost over 200 ps with a single skip.
   logic [UNPACK_WIDTH-1:0][TAKES-1:0] out_bank_skip_q;
   logic [UNPACK_WIDTH-1:0][TAKES-1:0] out_rest_skip_q;
   logic [TAKES-1:0] out_move_skip_q;
