@@ -22,7 +22,7 @@ module chw_dendrite_acc
     input  logic syn_seq_done,
     output logic acc_seq_idle,
 
-    // Lane read-and-clear, the values return two cycles after the request
+    // Lane read-and-clear, the values return three cycles after the request
     input  logic                                lanes_acc_read_valid,
     input  logic [LANE_NEURON_W-1:0]            lanes_acc_read_index,
     input  logic [       SLOT_W-1:0]            lanes_acc_read_slot,
