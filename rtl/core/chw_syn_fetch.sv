@@ -1,6 +1,6 @@
 // Axon fetch: reads the input axon table for each walked spike and queues its list for the
-// unpacker. It runs ahead of the unpacker by up to LIST_DEPTH lists. The head pointer is one-hot,
-// so the head list reaches the unpacker through a single AND-OR level. An invalid axon or a list of
+// unpacker. It runs ahead of the unpacker by up to LIST_DEPTH lists, and the head list is held in a
+// register of its own, so the unpacker reads it straight from flops. An invalid axon or a list of
 // no groups is dropped here, which consumes the spike. Management shares the table port and wins it
 // once it has waited MGMT_WAIT_MAX cycles, which stalls the walk for that cycle. The port is
 // registered in front of the table, so an entry comes two cycles after its spike is taken.
@@ -59,6 +59,8 @@ module chw_syn_fetch
   // Queue state
   list_t [LIST_DEPTH-1:0] queue_q;
   logic [LIST_DEPTH-1:0] head_q;
+  logic [LIST_DEPTH-1:0] head_after;
+  list_t head_list_q;
   logic [LIST_INDEX_W-1:0] tail_q;
   logic [LIST_COUNT_W-1:0] count_q;
 
@@ -190,37 +192,59 @@ module chw_syn_fetch
         tail_q <= (tail_q == LIST_INDEX_W'(LIST_DEPTH - 1)) ? '0 : tail_q + LIST_INDEX_W'(1);
       end
       if (unpack_fetch_pop) begin
-        head_q <= {head_q[LIST_DEPTH-2:0], head_q[LIST_DEPTH-1]};
+        head_q <= head_after;
       end
       count_q <= count_q + LIST_COUNT_W'(push) - LIST_COUNT_W'(unpack_fetch_pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      queue_q[tail_q] <= '{
+  list_t push_list;
+
+  assign push_list = '{
           start: table_read_data.start,
           groups: table_read_data.groups,
           desc: table_read_data.desc,
           payload: read_payload_q
       };
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[tail_q] <= push_list;
     end
   end
 
-  list_t head_list;
+  // Head copy
+  // The head list is kept in a register of its own, which takes the next slot on a pop and the
+  // pushed list whenever it lands in the slot that is or becomes the head. The unpacker's plan
+  // origin then starts at a flop, and the pop only picks between two lists ready early.
+  list_t after_list;
+  logic  push_to_head;
+  logic  push_to_after;
+
+  assign head_after = {head_q[LIST_DEPTH-2:0], head_q[LIST_DEPTH-1]};
+  assign push_to_head = push && head_q[tail_q];
+  assign push_to_after = push && head_after[tail_q];
 
   always_comb begin
-    head_list = '0;
+    after_list = '0;
     for (int i = 0; i < LIST_DEPTH; i++) begin
-      head_list = head_list | (queue_q[i] & {$bits(list_t) {head_q[i]}});
+      after_list = after_list | (queue_q[i] & {$bits(list_t) {head_after[i]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unpack_fetch_pop) begin
+      head_list_q <= push_to_after ? push_list : after_list;
+    end else if (push_to_head) begin
+      head_list_q <= push_list;
     end
   end
 
   assign fetch_unpack_valid = count_q != '0;
-  assign fetch_unpack_start = head_list.start;
-  assign fetch_unpack_groups = head_list.groups;
-  assign fetch_unpack_desc = head_list.desc;
-  assign fetch_unpack_payload = head_list.payload;
+  assign fetch_unpack_start = head_list_q.start;
+  assign fetch_unpack_groups = head_list_q.groups;
+  assign fetch_unpack_desc = head_list_q.desc;
+  assign fetch_unpack_payload = head_list_q.payload;
   assign fetch_syn_idle = !read_wait_q && !read_valid_q && (count_q == '0);
 
 endmodule
