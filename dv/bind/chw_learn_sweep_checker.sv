@@ -1,31 +1,39 @@
 // Assertions for chw_learn_sweep: the handshake with the unpacker, the post trace reads of the read
-// window and the write stage.
+// window, the write stage and the read hazard compare.
 
 module chw_learn_sweep_checker
   import chw_pkg::*;
-(
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [  UNPACK_WIDTH-1:0]                   unpack_learn_valid,
-    input logic [  UNPACK_WIDTH-1:0][    NEURON_W-1:0] unpack_learn_target,
-    input logic [  UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_learn_field,
-    input logic [  UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_learn_tag,
-    input logic [SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
-    input logic                                        learn_unpack_advance,
-    input logic [  UNPACK_WIDTH-1:0]                   in_issued_q,
-    input logic [  UNPACK_WIDTH-1:0]                   in_grant,
-    input logic                                        in_move,
-    input logic [  UNPACK_WIDTH-1:0]                   r_lane_q,
-    input logic [  UNPACK_WIDTH-1:0]                   r_issued_q,
-    input logic [  UNPACK_WIDTH-1:0]                   r_grant,
-    input logic                                        move,
-    input logic [         LANES-1:0]                   learn_lanes_post_read_valid,
-    input logic                                        sweep_cache_valid,
-    input logic [SYN_ROW_ADDR_W-1:0]                   sweep_cache_row,
-    input logic [  UNPACK_WIDTH-1:0]                   sweep_cache_change,
-    input logic [  UNPACK_WIDTH-1:0][     TRACE_W-1:0] sweep_cache_field,
-    input logic                                        cache_sweep_merge,
-    input logic                                        flow
+#(
+    parameter int unsigned PENDING = 1
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic [          UNPACK_WIDTH-1:0]                   unpack_learn_valid,
+    input logic [          UNPACK_WIDTH-1:0][    NEURON_W-1:0] unpack_learn_target,
+    input logic [          UNPACK_WIDTH-1:0][WEIGHT_MAX_W-1:0] unpack_learn_field,
+    input logic [          UNPACK_WIDTH-1:0][   PAYLOAD_W-1:0] unpack_learn_tag,
+    input logic [        SYN_BIT_ADDR_W-1:0]                   unpack_learn_origin,
+    input logic                                                learn_unpack_advance,
+    input logic [          UNPACK_WIDTH-1:0]                   in_issued_q,
+    input logic [          UNPACK_WIDTH-1:0]                   in_grant,
+    input logic                                                in_move,
+    input logic [          UNPACK_WIDTH-1:0]                   r_lane_q,
+    input logic [          UNPACK_WIDTH-1:0]                   r_issued_q,
+    input logic [          UNPACK_WIDTH-1:0]                   r_grant,
+    input logic                                                move,
+    input logic [                 LANES-1:0]                   learn_lanes_post_read_valid,
+    input logic                                                sweep_cache_valid,
+    input logic [        SYN_ROW_ADDR_W-1:0]                   sweep_cache_row,
+    input logic [          UNPACK_WIDTH-1:0]                   sweep_cache_change,
+    input logic [          UNPACK_WIDTH-1:0][     TRACE_W-1:0] sweep_cache_field,
+    input logic                                                cache_sweep_merge,
+    input logic                                                flow,
+    input logic [               PENDING-1:0]                   pending_valid,
+    input logic [PENDING*SYN_BIT_ADDR_W-1:0]                   pending_origin,
+    input logic [PENDING*RANGE_LENGTH_W-1:0]                   pending_length,
+    input logic [        SYN_BIT_ADDR_W-1:0]                   unpack_learn_plan_origin,
+    input logic [        RANGE_LENGTH_W-1:0]                   unpack_learn_plan_length,
+    input logic                                                plan_meets_pending
 );
 
   for (genvar k = 0; k < UNPACK_WIDTH; k++) begin : g_entry
@@ -76,6 +84,27 @@ module chw_learn_sweep_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_cache_valid && !cache_sweep_merge |-> !flow);
 
+  // The hazard compare agrees with full 20-bit differences
+  logic plan_meets_reference;
+
+  always_comb begin
+    plan_meets_reference = 1'b0;
+    for (int i = 0; i < PENDING; i++) begin
+      logic [SYN_BIT_ADDR_W-1:0] after_pending;
+      logic [SYN_BIT_ADDR_W-1:0] after_plan;
+      after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
+      after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
+      if (pending_valid[i] &&
+          ((after_pending < SYN_BIT_ADDR_W'(pending_length[i*RANGE_LENGTH_W+:RANGE_LENGTH_W])) ||
+           (after_plan < SYN_BIT_ADDR_W'(unpack_learn_plan_length)))) begin
+        plan_meets_reference = 1'b1;
+      end
+    end
+  end
+
+  a_hazard_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_meets_pending == plan_meets_reference);
+
   a_write_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_cache_valid && !cache_sweep_merge |=> sweep_cache_valid &&
@@ -89,7 +118,9 @@ module chw_learn_sweep_checker
 
 endmodule
 
-bind chw_learn_sweep chw_learn_sweep_checker u_chw_learn_sweep_checker (
+bind chw_learn_sweep chw_learn_sweep_checker #(
+    .PENDING(PENDING)
+) u_chw_learn_sweep_checker (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .unpack_learn_valid         (unpack_learn_valid),
@@ -111,5 +142,11 @@ bind chw_learn_sweep chw_learn_sweep_checker u_chw_learn_sweep_checker (
     .sweep_cache_change         (sweep_cache_change),
     .sweep_cache_field          (sweep_cache_field),
     .cache_sweep_merge          (cache_sweep_merge),
-    .flow                       (flow)
+    .flow                       (flow),
+    .pending_valid              (pending_valid),
+    .pending_origin             (pending_origin),
+    .pending_length             (pending_length),
+    .unpack_learn_plan_origin   (unpack_learn_plan_origin),
+    .unpack_learn_plan_length   (unpack_learn_plan_length),
+    .plan_meets_pending         (plan_meets_pending)
 );

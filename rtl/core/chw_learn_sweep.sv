@@ -577,9 +577,17 @@ module chw_learn_sweep
     end
   end
 
+  // High bits of the origin stepped up and down, for the read hazard below
+  localparam int unsigned HIGH_W = SYN_BIT_ADDR_W - RANGE_LENGTH_W;
+
+  logic [HIGH_W-1:0] w_high_up_q;
+  logic [HIGH_W-1:0] w_high_down_q;
+
   always_ff @(posedge clk) begin
     if (flow) begin
       w_origin_q <= m2_batch_q.origin;
+      w_high_up_q <= m2_batch_q.origin[SYN_BIT_ADDR_W-1-:HIGH_W] + HIGH_W'(1);
+      w_high_down_q <= m2_batch_q.origin[SYN_BIT_ADDR_W-1-:HIGH_W] - HIGH_W'(1);
       w_length_q <= m2_batch_q.length;
       for (int k = 0; k < ENTRIES; k++) begin
         sweep_cache_change[k] <= m2_lane_valid_q[k] && (m2_field_q[k] != m2_old_field_q[k]);
@@ -618,12 +626,19 @@ module chw_learn_sweep
   // a cycle ahead and registered, which keeps the twenty-bit compares off the unpacker's plan
   // decision. A batch that merges in this cycle still counts, so the hold errs only toward waiting.
   // Packed lists never meet, because each batch ends where the next begins. Ranges are short, so a
-  // 20-bit difference below the length tells.
+  // 20-bit difference below the length tells. We subtract only the bits below the range length and
+  // compare the high bits for equality, against the batch's high bits plus or minus one where the
+  // low bits borrow. Those come from registers, so no 20-bit carry chain follows the plan origin.
   logic [PENDING-1:0] pending_valid;
   logic [PENDING*SYN_BIT_ADDR_W-1:0] pending_origin;
   logic [PENDING*RANGE_LENGTH_W-1:0] pending_length;
   logic [CHAIN-1:0][SYN_BIT_ADDR_W-1:0] chain_origin;
   logic [CHAIN-1:0][RANGE_LENGTH_W-1:0] chain_length;
+  logic [PENDING-1:0][HIGH_W-1:0] pending_high;
+  logic [PENDING-1:0][HIGH_W-1:0] pending_high_up;
+  logic [PENDING-1:0][HIGH_W-1:0] pending_high_down;
+  logic [HIGH_W-1:0] plan_high;
+  logic [RANGE_LENGTH_W-1:0] plan_low;
   logic plan_meets_pending;
 
   always_comb begin
@@ -667,17 +682,48 @@ module chw_learn_sweep
       m2_batch_q.length,
       w_length_q
     };
+  end
+
+  // High bits of each batch, and those bits plus and minus one, from registers only. The write
+  // stage's steps are registered with it, because its origin flops also drive the cache's row
+  // compares ahead of the merge and must not carry the steps' load.
+  always_comb begin
+    for (int i = 0; i < PENDING; i++) begin
+      pending_high[i] = pending_origin[i*SYN_BIT_ADDR_W+RANGE_LENGTH_W+:HIGH_W];
+      pending_high_up[i] = pending_high[i] + HIGH_W'(1);
+      pending_high_down[i] = pending_high[i] - HIGH_W'(1);
+    end
+    pending_high_up[0]   = w_high_up_q;
+    pending_high_down[0] = w_high_down_q;
+  end
+
+  assign plan_high = unpack_learn_plan_origin[SYN_BIT_ADDR_W-1:RANGE_LENGTH_W];
+  assign plan_low  = unpack_learn_plan_origin[RANGE_LENGTH_W-1:0];
+
+  always_comb begin
     plan_meets_pending = 1'b0;
     for (int i = 0; i < PENDING; i++) begin
-      logic [SYN_BIT_ADDR_W-1:0] after_pending;
-      logic [SYN_BIT_ADDR_W-1:0] after_plan;
-      after_pending = unpack_learn_plan_origin - pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W];
-      after_plan = pending_origin[i*SYN_BIT_ADDR_W+:SYN_BIT_ADDR_W] - unpack_learn_plan_origin;
+      logic [RANGE_LENGTH_W-1:0] pending_low;
+      logic [RANGE_LENGTH_W:0] after_pending_low;
+      logic [RANGE_LENGTH_W:0] after_plan_low;
+      logic after_pending_near;
+      logic after_plan_near;
+      pending_low = pending_origin[i*SYN_BIT_ADDR_W+:RANGE_LENGTH_W];
+      after_pending_low = {1'b0, plan_low} - {1'b0, pending_low};
+      after_plan_low = {1'b0, pending_low} - {1'b0, plan_low};
+
+      // The top bit of each low difference is its borrow
+      after_pending_near = after_pending_low[RANGE_LENGTH_W] ? (plan_high == pending_high_up[i]) :
+          (plan_high == pending_high[i]);
+      after_plan_near = after_plan_low[RANGE_LENGTH_W] ? (plan_high == pending_high_down[i]) :
+          (plan_high == pending_high[i]);
+
       if (pending_valid[i] &&
-          ((after_pending <
-            SYN_BIT_ADDR_W'(pending_length[i*RANGE_LENGTH_W+:RANGE_LENGTH_W])) ||
-           ((after_plan[SYN_BIT_ADDR_W-1:RANGE_LENGTH_W] == '0) &&
-            (after_plan[RANGE_LENGTH_W-1:0] < unpack_learn_plan_length)))) begin
+          ((after_pending_near &&
+            (after_pending_low[RANGE_LENGTH_W-1:0] <
+             pending_length[i*RANGE_LENGTH_W+:RANGE_LENGTH_W])) ||
+           (after_plan_near &&
+            (after_plan_low[RANGE_LENGTH_W-1:0] < unpack_learn_plan_length)))) begin
         plan_meets_pending = 1'b1;
       end
     end
