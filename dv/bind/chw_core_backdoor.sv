@@ -48,7 +48,8 @@ module chw_core_backdoor
     if (dirty[profile_path]) begin
       for (int p = 0; p < PROFILES; p++) begin
         u_lanes.profile_q[p].lo = chw_profile_lo_t'(images[profile_path][2*p][MGMT_DATA_W-1:0]);
-        u_lanes.profile_q[p].hi = '{spare: '0, threshold: images[profile_path][2*p+1][STATE_W-1:0]};
+        u_lanes.profile_q[p].hi = chw_profile_hi_t'(images[profile_path][2*p+1][MGMT_DATA_W-1:0]);
+        u_lanes.profile_q[p].hi.spare = '0;
       end
     end
     if (dirty[fired_path]) begin

@@ -698,7 +698,7 @@ module tb_core;
     mgmt_write(WIN_PROFILE + 17'd6, 64'h1234_5678_9ABC_DEF0);
     mgmt_expect(WIN_PROFILE + 17'd6, 64'h1234_5678_9ABC_DEF0, "profile low word");
     mgmt_write(WIN_PROFILE + 17'd7, 64'hFFFF_FFFF_FF87_6543);
-    mgmt_expect(WIN_PROFILE + 17'd7, 64'h0000_0000_0087_6543, "profile high word");
+    mgmt_expect(WIN_PROFILE + 17'd7, 64'h0000_0000_7F87_6543, "profile high word");
 
     // Fired state, payloads, accumulators and inbox
     mgmt_write(WIN_FIRED + 17'd3, 64'hDEAD_BEEF_0BAD_F00D);
@@ -733,7 +733,7 @@ module tb_core;
     mgmt_expect_error(MGMT_READ, WIN_PROFILE + 17'(WIN_PROFILE_WORDS));
     if (!LEARNING) mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_LEARN_CONFIG));
     mgmt_expect_error(MGMT_WRITE, WIN_CORE_REG + 17'd3);
-    mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_TOTAL_COUNT + CORE_COUNTERS));
+    mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'(CREG_TOTAL_COMP_ERRORS + 1));
     mgmt_expect_error(MGMT_READ, WIN_CORE_REG + 17'd31);
     mgmt_expect_error(MGMT_READ, WIN_FIRED + 17'(WIN_FIRED_WORDS));
     mgmt_expect_error(MGMT_READ, WIN_FIRED_PAYLOAD + 17'(WIN_FIRED_PAYLOAD_WORDS));
@@ -889,7 +889,8 @@ module tb_core;
         graded: 1'b0,
         payload_shift: 5'd0
     };
-    hi = '{spare: '0, threshold: 24'd50};
+    hi = '0;
+    hi.threshold = 24'd50;
     write_profile(0, lo, hi);
     lo = '{
         decay_current: 12'd4095,
@@ -900,7 +901,8 @@ module tb_core;
         graded: 1'b0,
         payload_shift: 5'd0
     };
-    hi = '{spare: '0, threshold: 24'h7FFFFF};
+    hi = '0;
+    hi.threshold = 24'h7FFFFF;
     write_profile(1, lo, hi);
     for (int p = 2; p < PROFILES; p++) begin
       int unsigned corner;
@@ -922,7 +924,7 @@ module tb_core;
     // Neuron states
     for (int n = 0; n < NEURONS; n++) begin
       chw_neuron_state_t state;
-      state.spare = '0;
+      state = '0;
       state.profile = PROFILE_W'($urandom_range(2, PROFILES - 1));
       state.refractory = 8'($urandom_range(2));
       state.voltage = 24'(int'($urandom_range(2000)) - 1000);
@@ -932,14 +934,14 @@ module tb_core;
       model_state[n] = state;
     end
     model_state[10] = '{
-        spare: '0,
+        default: '0,
         profile: 4'd0,
         refractory: 8'd0,
         voltage: 24'd0,
         current: 24'd0
     };
     model_state[20] = '{
-        spare: '0,
+        default: '0,
         profile: 4'd1,
         refractory: 8'd0,
         voltage: 24'd0,
