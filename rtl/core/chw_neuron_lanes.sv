@@ -411,7 +411,7 @@ module chw_neuron_lanes
 
   logic unused_profile_spare;
   assign unused_profile_spare = ^profile_hi_wdata.spare;
-  assign profile_mgmt_ready = !update_busy_q && !seq_lane_start;
+  assign profile_mgmt_ready = !update_busy_q && !seq_lane_start && !post_lanes_tree_busy;
   assign profile_accept = mgmt_profile_valid && profile_mgmt_ready;
 
   // Profiles are configuration and keep their contents through a reset, like the memories
