@@ -1106,6 +1106,7 @@ module tb_top;
         end
         queue_tile_check(x, y, WIN_CORE_REG + CREG_STATUS, 1, "core status", bulk_beats);
         queue_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters", bulk_beats);
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, 2, "compartment errors", bulk_beats);
         queue_tile_check(x, y, WIN_ROUTER_COUNT, ROUTER_ERROR_COUNTERS, "router drop counters", bulk_beats);
         queue_tile_check(x, y, WIN_TILE_CTRL, 4, "tile control", bulk_beats);
         if (dump_state) queue_memory_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
@@ -1128,6 +1129,7 @@ module tb_top;
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
         queue_tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters", bulk_beats);
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS, 1, "total compartment errors", bulk_beats);
         if (backdoor == 0 || !backdoor_serves_core(x, y)) begin
           queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
           queue_tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators", bulk_beats);
