@@ -237,7 +237,7 @@
   function automatic void backdoor_poke(input int x, input int y, input int word, input logic [MGMT_DATA_W-1:0] value);
     backdoor_place_t place;
     if (!backdoor_place(word, place)) backdoor_fail($sformatf("word %h has no backdoor", word));
-    if (place.memory == MEM_PROFILE && place.index % 2 == 1) value = MGMT_DATA_W'(value[STATE_W-1:0]);
+    if (place.memory == MEM_PROFILE && place.index % 2 == 1) value &= 64'h7FFF_FFFF;
     if (place.memory == MEM_MCAST) begin
       for (int port = 0; port < MCAST_COPIES; port++) begin
         place.part = port;
@@ -286,7 +286,10 @@
       int tile = 16 * list_y[i] + list_x[i];
       if (list_word[i] == WIN_CORE_REG + CREG_COMMAND || list_word[i] == WIN_TILE_CTRL + TCTL_CORE_ENABLE)
         tile_in_window[tile] = 1'b1;
-      if (!tile_in_window.exists(tile) && backdoor_serves(list_x[i], list_y[i], list_word[i])) begin
+      // Profiles are loaded through the window, because the core's backdoor module restores only the
+      // threshold of a high profile word and would drop the join fields.
+      if (!tile_in_window.exists(tile) && backdoor_serves(list_x[i], list_y[i], list_word[i]) &&
+          !(list_word[i] >= WIN_PROFILE && list_word[i] < WIN_PROFILE + WIN_PROFILE_WORDS)) begin
         int status = model_write(list_x[i], list_y[i], list_word[i], list_data[i], 8'hFF);
         if (status != MGMT_OK)
           backdoor_fail($sformatf("model refuses backdoor word %h of (%0d,%0d): %0d", list_word[i], list_x[i], list_y[i], status));
