@@ -25,7 +25,9 @@ typedef enum int {
   RANGE_ENABLE,
   RANGE_CORE_RESET,
   RANGE_STEP_IS,
-  RANGE_OUTPUTS
+  RANGE_OUTPUTS,
+  RANGE_REGISTER,
+  RANGE_UPDATE_FIGURE
 } range_action_e;
 
 range_action_e range_kinds[$];
@@ -261,10 +263,16 @@ function automatic void range_check_neurons(input int x, input int y, input int 
   range_check(x, y, WIN_ACC + 4 * first, 4 * count, "accumulators");
 endfunction
 
-// A word of the model that the test needs at a given value, so the stimulus provably reached it
+// A word of the model that the test needs at a given value, or away from it with differs set, so the
+// stimulus provably reached it
 function automatic void range_expect(input int x, input int y, input int word, input longint mask,
-                                     input longint value, input string what);
-  range_push(RANGE_EXPECT, x, y, word, 0, value, mask, what);
+                                     input longint value, input string what, input bit differs = 1'b0);
+  range_push(RANGE_EXPECT, x, y, word, int'(differs), value, mask, what);
+endfunction
+
+// A global register written to the array and to the model
+function automatic void range_register(input logic [11:0] offset, input longint value);
+  range_push(RANGE_REGISTER, 0, 0, int'(offset), 0, value, 0, "");
 endfunction
 
 function automatic void range_core_reset(input int x, input int y, input bit asserted);
@@ -277,6 +285,7 @@ endfunction
 
 // The player
 bit range_started = 1'b0;
+longint range_worst_update = 0;
 
 task automatic range_play();
   int index = 0;
@@ -312,9 +321,33 @@ task automatic range_play();
       RANGE_EXPECT: begin
         longint data;
         int status = model_read(range_xs[index], range_ys[index], range_words[index], data);
-        if (status != MGMT_OK || (data & range_masks[index]) != (range_datas[index] & range_masks[index]))
+        bit same = (data & range_masks[index]) == (range_datas[index] & range_masks[index]);
+        if (status != MGMT_OK || same == (range_counts[index] != 0))
           fail($sformatf("the stimulus misses its aim: %s (model word %h is %h, status %0d)",
                          range_whats[index], range_words[index], data, status));
+      end
+      RANGE_REGISTER: begin
+        reg_write(12'(range_words[index]), range_datas[index]);
+        model_reg_write(range_words[index], range_datas[index]);
+      end
+      RANGE_UPDATE_FIGURE: begin
+        // Update cycles of every core in the last step, and at the end the worst of them as the figure
+        for (int y = 0; y < MESH_Y; y++) begin
+          for (int x = 0; x < MESH_X; x++) begin
+            longint data[$];
+            logic [1:0] resp[$];
+            axi_read(tile_address(x, y, WIN_CORE_REG + CREG_STEP_COUNT + chw_pkg::CCNT_UPDATE_CYCLES), 1, data,
+                     resp);
+            if (resp[0] != AXI_RESP_OKAY || data[0] == 0)
+              report_error($sformatf("update cycles of (%0d,%0d) answer %0d with %0d", x, y, resp[0], data[0]));
+            else if (data[0] > range_worst_update) range_worst_update = data[0];
+          end
+        end
+        if (range_counts[index] != 0) begin
+          $display("FIGURE %s %0d cycles target <= 140%s", range_whats[index], range_worst_update,
+                   range_worst_update <= 140 ? "" : " MISS");
+          if (range_worst_update > 140) report_error($sformatf("update takes %0d cycles", range_worst_update));
+        end
       end
       RANGE_ENABLE: begin
         bit enabled[MESH_X][MESH_Y];
