@@ -248,7 +248,12 @@ module tb_top;
       "threshold_min",
       "threshold_max",
       "edge_payload_percent",
-      "extreme_profiles"
+      "extreme_profiles",
+      "dendrites",
+      "dendrite_max",
+      "dendrite_shape",
+      "dendrite_break",
+      "dendrite_learn_percent"
   };
 
   // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
@@ -1262,6 +1267,7 @@ module tb_top;
   `include "tests_jitter.svh"
 `endif
   `include "tests_reset_sweep.svh"
+  `include "tests_trees.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
@@ -1282,6 +1288,7 @@ module tb_top;
     $display("%s: %0d steps, %0d neurons fired, %0d output spikes, %0d mesh cycles", test_name,
              done_steps, fired, outputs, mesh_cycles);
     sample_port_coverage();
+    check_comp_error_aim();
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS %s", test_name);
     $finish;
