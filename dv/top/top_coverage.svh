@@ -24,7 +24,11 @@ localparam int COVER_PROFILE = 12;
 localparam int COVER_RESET_MODE = 13;
 localparam int COVER_PAYLOAD_KIND = 14;
 localparam int COVER_TREE = 15;
-localparam int COVER_KINDS = 16;
+localparam int COVER_COMPARTMENT = 16;
+localparam int COVER_COMP_ERROR = 17;
+localparam int COVER_REVERSE_PASS = 18;
+localparam int COVER_JOIN_OUTCOME = 19;
+localparam int COVER_KINDS = 20;
 localparam int COVER_VALUES = 32;
 
 int cover_width;
@@ -46,6 +50,12 @@ int cover_fire_mode;
 int cover_spike_kind;
 int cover_tree;
 int cover_ratio;
+int cover_fire_join;
+int cover_pop;
+int cover_push;
+int cover_comp_error;
+int cover_reverse_pass;
+int cover_join_outcome;
 
 covergroup cg_weight_format;
   width: coverpoint cover_width {bins width[] = {[1 : 8]};}
@@ -197,6 +207,45 @@ covergroup cg_clock_ratio;
   }
 endgroup
 
+// Dendritic trees
+covergroup cg_tree_compartment;
+  fire_join: coverpoint cover_fire_join {
+    bins none = {0};
+    bins all_fired = {1};
+    bins any_fired = {2};
+  }
+  pop: coverpoint cover_pop {bins count[] = {[0 : 3]};}
+  push: coverpoint cover_push {
+    bins kept = {0};
+    bins pushed = {1};
+  }
+  kind: cross fire_join, pop, push;
+endgroup
+
+covergroup cg_tree_stack_error;
+  kind: coverpoint cover_comp_error {
+    bins empty_pop = {0};
+    bins dropped_push = {1};
+    bins left_on_stack = {2};
+  }
+endgroup
+
+covergroup cg_tree_reverse_pass;
+  event_seen: coverpoint cover_reverse_pass {
+    bins pass_run = {0};
+    bins popped_word_taken = {1};
+    bins own_word_on_empty_pop = {2};
+  }
+endgroup
+
+covergroup cg_tree_join_outcome;
+  outcome: coverpoint cover_join_outcome {
+    bins forced_by_or = {0};
+    bins withheld_by_and = {1};
+    bins refractory_in_tree = {2};
+  }
+endgroup
+
 cg_weight_format cover_weight_format = new;
 cg_exponent cover_exponent_group = new;
 cg_delay cover_delay_group = new;
@@ -211,6 +260,10 @@ cg_profile cover_profile_group = new;
 cg_profile_extremes cover_profile_extremes = new;
 cg_multicast_mask_trees cover_trees = new;
 cg_clock_ratio cover_clock_ratio = new;
+cg_tree_compartment cover_tree_compartment = new;
+cg_tree_stack_error cover_tree_stack_error = new;
+cg_tree_reverse_pass cover_tree_reverse_pass = new;
+cg_tree_join_outcome cover_tree_join_outcome = new;
 
 // Takes the model's tallies of the last step and samples every bin they hit
 function automatic void sample_step_coverage(input int ratio_code);
@@ -293,6 +346,24 @@ function automatic void sample_step_coverage(input int ratio_code);
     if (model_cover_take(COVER_TREE, value) != 0) begin
       cover_tree = value;
       cover_trees.sample();
+    end
+    if (model_cover_take(COVER_COMPARTMENT, value) != 0) begin
+      cover_fire_join = value / 8;
+      cover_pop = value % 8 / 2;
+      cover_push = value % 2;
+      cover_tree_compartment.sample();
+    end
+    if (model_cover_take(COVER_COMP_ERROR, value) != 0) begin
+      cover_comp_error = value;
+      cover_tree_stack_error.sample();
+    end
+    if (model_cover_take(COVER_REVERSE_PASS, value) != 0) begin
+      cover_reverse_pass = value;
+      cover_tree_reverse_pass.sample();
+    end
+    if (model_cover_take(COVER_JOIN_OUTCOME, value) != 0) begin
+      cover_join_outcome = value;
+      cover_tree_join_outcome.sample();
     end
   end
 endfunction
