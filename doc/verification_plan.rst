@@ -1269,6 +1269,97 @@ small arrays into gates.
        the model again.
      - Resets
      - exists
+   * - ``top_range_joins``, ``top_range_joins_learning``
+     - All sixteen profiles of core (0,0) take their join fields from a table
+       in which every fire join meets the voltage join off and on, every
+       join shift from 0 to 7 appears and learn from root is set in half.
+       Each lane holds two trees rooted in profiles l and l + 8, of four
+       shapes between them, so that every pop count from 0 to 3 comes with
+       push set and clear, and a point neuron after them. The children take
+       other profiles, and host spikes reach every compartment through one
+       list per tree, so compartments fire in some of the six steps and not
+       in others. The state, accumulators and profiles are compared with the
+       model after every step, and the model must count no compartment
+       error. The learning build runs the same network with learning off.
+     - Range, dendritic trees
+     - exists
+   * - ``top_trees_2x2_r1_4``, ``top_trees_2x2_r1_1``, ``top_trees_ternary_2x2``
+     - Random networks in which the generator places 60% and 90% of each
+       lane's neurons in random trees that keep the listing rule (up to 128
+       compartments at 1:1), and complete ternary trees that fill every lane
+       at 2:3. Every profile draws its join fields. Each step is checked as
+       in the ratio tests, with both compartment error counters of every
+       core, and the model must count no error. Its count of the last step
+       must also equal the generator's own walk of the stacks.
+     - Dendritic trees, bit-exact across ratios
+     - exists
+   * - ``top_trees_learning_2x2``, ``top_trees_3x2``
+     - Trees in 60% of each lane in the learning build, with learn from root
+       in half the profiles, over two epochs of three steps at 1:3, checked
+       as in ``top_learning_1_3``. On a 3x2 mesh at 1:2 in the inference
+       build, in the simulator only.
+     - Dendritic trees, learning, mesh parameters
+     - exists
+   * - ``top_trees_overflow``, ``top_trees_orphan_pop``, ``top_trees_leftover_learning``
+     - The generator's rule-breaking cases in one lane of every core: the
+       94-compartment tree with its children ordered by depth, which needs
+       10 entries (1:1), a pop where the stack is empty (1:3), and
+       compartments that push at the end of a lane (1:2, learning build
+       with learn from root in every profile, so that the reverse pass pops
+       an empty stack). Both counters of every core are compared with the
+       model after every step, the model must count errors, and its count
+       of the last step must equal the generator's.
+     - Compartment errors
+     - exists
+   * - ``top_tree_errors``
+     - On core (1,0), lane 0 pushes ten leaves and pops none, so the tenth
+       push is dropped and nine entries are left. Lane 1 pops three entries
+       from an empty stack. Lane 2 holds a five-level tree whose leaves are
+       listed ahead of the deeper child, so its eleven leaves overflow the
+       stack by two and its root finds one entry for three pops. The model
+       must count 17 errors a step and 68 in four steps, and both counters
+       and the state are compared with it after every step.
+     - Compartment errors, review case 17
+     - exists
+   * - ``top_tree_or_rails``
+     - Somas on core (0,0) that pop a child firing every step, with the OR
+       join and no voltage join. Two rest at 0 under a threshold at the high
+       rail, in subtract and zero mode, and are forced three steps in a row.
+       Two sit at the low rail under the same threshold, one crosses a
+       threshold at the low rail from the high rail in subtract mode (the
+       subtract saturates high) and one from the low rail in zero mode. One
+       has a refractory period of 2, and one under AND pops a child that
+       never fires. Point neurons with threshold -2^23 sit at the low rail
+       with u = -10 in reset modes none and subtract, and a soma with the
+       same threshold joins a child's voltage at the low rail. Four steps
+       are checked against the model, which must leave the somas at rest at
+       0 and those at the low rail, and the point neuron in reset mode none,
+       at -2^23. Review cases 16 and 19.
+     - Dendritic trees, saturation
+     - exists
+   * - ``top_tree_learn_from_root``
+     - Learning build, two epochs of three steps with reward 100. Dendrite 0
+       (learn from root set, never fires) feeds soma 8 through the voltage
+       join, and dendrite 1 (the flag clear) feeds soma 9 in the same way.
+       Host spikes on axon 1 reach both dendrites, and the somas fire. After
+       each epoch the synapse word, the post and pre traces and the state are
+       compared with the model, which must move the flagged dendrite's
+       weight and leave the other's. A flagged compartment of lane 2 pushes
+       with no parent, so the reverse pass gives it its own word. Review
+       case 15.
+     - Learning, dendritic trees
+     - exists
+   * - ``top_tree_figure``
+     - Every neuron of all four cores in a tree. Each lane holds the complete
+       ternary tree of 121 compartments, which needs all nine stack entries,
+       and a tree of seven. Sixteen lists a core spread about ten host
+       spikes a step over every compartment. Four one-step runs at 2:3
+       without stalls are checked against the model, and after each the
+       update cycle counter of every core is read over AXI. The largest is
+       printed as ``FIGURE top_tree_update_cycles`` (target <= 140). Review
+       case 17.
+     - Update target with trees
+     - exists
    * - ``top_netlist_smoke``
      - The 2x2 array in gates, from the routed netlists of the array and the
        core that ``make pnr`` writes (or, with ``NETLIST_SMOKE_FROM=synth``,
@@ -1571,6 +1662,10 @@ streams                       TREADY low after marker with a beat waiting, outpu
 run control                   stop in mid-step, run refused, array reset during traffic
 request wait                  a state, a profile and a payload read waiting for its port in an update
 learning configuration        changed by management between phases
+tree compartment              fire join none, AND and OR, crossed with pop counts 0 to 3 and push set and clear, for compartments updated outside their refractory period
+tree stack error              pop from an empty stack, push dropped on a full stack, entry left at the end of a lane
+tree reverse pass             pass run, flagged compartment given a popped word, flagged compartment given its own word by an empty pop
+tree join outcome             spike forced by OR below threshold, crossing withheld by AND, refractory compartment with pop or push
 ============================  =======================================================
 
 
@@ -2297,6 +2392,11 @@ last run that measured them.
        a mesh that is not square in ``make test``.
      - 260 s (``make test`` of an earlier CI run on a loaded machine,
        ``dv/test_seconds.txt``)
+   * - ``top_trees_soak``, ``top_trees_learning_3x2``
+     - Sixteen steps of trees in every neuron, up to 128 compartments, at
+       1:3 on 2x2, and the learning build with trees on 3x2, which runs in
+       the simulator alone. The short tree tests stay in ``make test``.
+     - not run yet
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)
@@ -2307,7 +2407,7 @@ Tests in one simulator
 ----------------------
 
 Coverage counts Verilator's runs alone, so every top-level test runs in both
-simulators, with three exceptions that would each need a top-level Verilator
+simulators, except the ones below, which would each need a top-level Verilator
 build of their own. A build took 499 s and 535 s for the 2x2 builds in the
 last ``.ci/run``, and the 3x2 build and run ended the last run that had them
 on their own. The 3x2 and 4x4 meshes are built from the same
@@ -2321,7 +2421,7 @@ east and north edges away from the origin and the longer trees.
    * - Tests
      - Simulator
      - Reason
-   * - ``top_mesh_3x2``, ``top_learning_3x2``
+   * - ``top_mesh_3x2``, ``top_learning_3x2``, ``top_trees_3x2``, ``top_trees_learning_3x2``
      - simulator
      - Verilator would need the 3x2 inference and learning builds.
    * - ``top_broadcast``
