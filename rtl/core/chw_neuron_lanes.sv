@@ -19,6 +19,7 @@ module chw_neuron_lanes
     input  logic [ STEP_W-1:0] seq_lane_step,
     output logic               lanes_seq_done,
     output logic [COUNT_W-1:0] lanes_seq_fired,
+    output logic [COUNT_W-1:0] lanes_seq_comp_errors,
 
     // Accumulator read-and-clear
     output logic                                lanes_acc_read_valid,
@@ -85,6 +86,11 @@ module chw_neuron_lanes
     input  logic       [LANES-1:0]                    learn_lanes_post_read_valid,
     input  logic       [LANES-1:0][LANE_NEURON_W-1:0] learn_lanes_post_read_index,
     output chw_trace_t [LANES-1:0]                    lanes_learn_post_read_data,
+
+    // Learning build: reverse pass of the post traces
+    output logic lanes_learn_any_from_root,
+    input  logic learn_lanes_reverse_start = 1'b0,
+    output logic lanes_learn_reverse_done,
 
     // Learning build: close pass of the post traces
     input  logic              learn_lanes_close_start,
@@ -188,8 +194,12 @@ module chw_neuron_lanes
   logic [STATE_COPIES-1:0] state_read_en_q;
   logic [STATE_COPIES-1:0][LANE_NEURON_W-1:0] state_read_addr_q;
 
-  assign state_read_en   = issue_valid || (state_accept && !mgmt_state_write);
-  assign state_read_addr = issue_valid ? issue_index : state_index;
+  logic tree_read_en;
+  logic [LANE_NEURON_W-1:0] tree_read_index;
+  logic tree_busy;
+
+  assign state_read_en = issue_valid || tree_read_en || (state_accept && !mgmt_state_write);
+  assign state_read_addr = issue_valid ? issue_index : tree_read_en ? tree_read_index : state_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,12 +308,13 @@ module chw_neuron_lanes
     end
   end
 
-  assign lanes_seq_done   = done_q;
-  assign lanes_seq_fired  = fired_count_q;
+  assign lanes_seq_comp_errors = '0;
+  assign lanes_seq_done = done_q;
+  assign lanes_seq_fired = fired_count_q;
   assign lanes_emit_valid = row_valid;
-  assign lanes_emit_row   = index_pipe_q[LATENCY];
+  assign lanes_emit_row = index_pipe_q[LATENCY];
   assign lanes_emit_fired = lane_fire;
-  assign lanes_emit_done  = done_q;
+  assign lanes_emit_done = done_q;
 
   // Init sweep of the payload rows
   logic init_busy;
@@ -327,7 +338,7 @@ module chw_neuron_lanes
   logic [LANE_W-1:0] state_lane_q;
   logic state_read_q;
 
-  assign state_mgmt_ready = !update_busy_q && !seq_lane_start && !state_pending_q &&
+  assign state_mgmt_ready = !update_busy_q && !seq_lane_start && !tree_busy && !state_pending_q &&
       !state_landing_q && !state_mgmt_rvalid;
   assign state_accept = mgmt_state_valid && state_mgmt_ready;
 
@@ -363,7 +374,7 @@ module chw_neuron_lanes
 
   logic unused_profile_spare;
   assign unused_profile_spare = ^profile_hi_wdata.spare;
-  assign profile_mgmt_ready = !update_busy_q && !seq_lane_start;
+  assign profile_mgmt_ready = !update_busy_q && !seq_lane_start && !tree_busy;
   assign profile_accept = mgmt_profile_valid && profile_mgmt_ready;
 
   // Profiles are configuration and keep their contents through a reset, like the memories
@@ -558,6 +569,47 @@ module chw_neuron_lanes
     end
   end
 
+  // Tree bits of the reverse pass, two cycles after the read and one more for the profile
+  logic [2:1] tree_pipe_q;
+  logic tree_valid_q;
+  chw_tree_bits_t [LANES-1:0] tree_bits_q;
+  logic any_from_root_q;
+  chw_neuron_state_t [LANES-1:0] tree_state;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_tree_state
+    assign tree_state[i] = chw_neuron_state_t'(state_read_data[i]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_pipe_q  <= '0;
+      tree_valid_q <= 1'b0;
+    end else begin
+      tree_pipe_q  <= {tree_pipe_q[1], tree_read_en};
+      tree_valid_q <= tree_pipe_q[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    any_from_root_q <= 1'b0;
+    for (int p = 0; p < PROFILES; p++) begin
+      if (profile_q[p].hi.learn_from_root) begin
+        any_from_root_q <= 1'b1;
+      end
+    end
+    for (int i = 0; i < LANES; i++) begin
+      if (tree_pipe_q[2]) begin
+        tree_bits_q[i] <= '{
+            learn_from_root: profile_q[tree_state[i].profile].hi.learn_from_root,
+            pop: tree_state[i].pop,
+            push: tree_state[i].push
+        };
+      end
+    end
+  end
+
+  assign lanes_learn_any_from_root = LEARNING && any_from_root_q;
+
   // Post traces
   if (LEARNING) begin : g_post
     chw_post_traces u_post (
@@ -577,6 +629,13 @@ module chw_neuron_lanes
         .learn_lanes_post_read_valid(learn_lanes_post_read_valid),
         .learn_lanes_post_read_index(learn_lanes_post_read_index),
         .lanes_learn_post_read_data (lanes_learn_post_read_data),
+        .learn_lanes_reverse_start  (learn_lanes_reverse_start),
+        .lanes_learn_reverse_done   (lanes_learn_reverse_done),
+        .post_lanes_tree_read_en    (tree_read_en),
+        .post_lanes_tree_read_index (tree_read_index),
+        .post_lanes_tree_busy       (tree_busy),
+        .lanes_post_tree_valid      (tree_valid_q),
+        .lanes_post_tree            (tree_bits_q),
         .learn_lanes_close_start    (learn_lanes_close_start),
         .mgmt_learn_config          (mgmt_learn_config),
         .seq_lanes_epoch_len        (seq_lanes_epoch_len),
@@ -592,6 +651,10 @@ module chw_neuron_lanes
   end else begin : g_no_post
     assign lanes_learn_post_read_data = '0;
     assign lanes_learn_close_done = 1'b0;
+    assign lanes_learn_reverse_done = 1'b0;
+    assign tree_read_en = 1'b0;
+    assign tree_read_index = '0;
+    assign tree_busy = 1'b0;
     assign post_mgmt_ready = 1'b0;
     assign post_mgmt_rvalid = 1'b0;
     assign post_mgmt_rdata = '0;
@@ -599,7 +662,8 @@ module chw_neuron_lanes
     logic unused_learning;
     assign unused_learning = ^{seq_lanes_epoch_pos, seq_lanes_learn_active, seq_lanes_epoch_len,
                                learn_lanes_post_read_valid, learn_lanes_post_read_index,
-                               learn_lanes_close_start, mgmt_learn_config, mgmt_post_valid,
+                               learn_lanes_close_start, learn_lanes_reverse_start,
+                               tree_valid_q, tree_bits_q, mgmt_learn_config, mgmt_post_valid,
                                mgmt_post_write, mgmt_post_addr, mgmt_post_wdata};
   end
 
