@@ -1325,16 +1325,18 @@ small arrays into gates.
      - Somas on core (0,0) that pop a child firing every step, with the OR
        join and no voltage join. Two rest at 0 under a threshold at the high
        rail, in subtract and zero mode, and are forced three steps in a row.
-       Two sit at the low rail under the same threshold, one crosses a
-       threshold at the low rail from the high rail in subtract mode (the
-       subtract saturates high) and one from the low rail in zero mode. One
+       Two sit at the low rail under the same threshold and two one below
+       it, one crosses a threshold at the low rail from the high rail in
+       subtract mode (the subtract saturates high) and one from the low rail
+       in zero mode. One
        has a refractory period of 2, and one under AND pops a child that
        never fires. Point neurons with threshold -2^23 sit at the low rail
        with u = -10 in reset modes none and subtract, and a soma with the
        same threshold joins a child's voltage at the low rail. Four steps
        are checked against the model, which must leave the somas at rest at
-       0 and those at the low rail, and the point neuron in reset mode none,
-       at -2^23. Review cases 16 and 19.
+       0, those at the low rail and the point neuron in reset mode none at
+       -2^23, and the somas below the high rail at 2^23 - 2 in subtract mode
+       and 0 in zero mode. Review cases 16 and 19.
      - Dendritic trees, saturation
      - exists
    * - ``top_tree_learn_from_root``

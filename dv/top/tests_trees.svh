@@ -253,6 +253,11 @@ function automatic void tree_test_or_rails();
   // A soma at the low rail joining a child's negative voltage, threshold -2^23
   tree_profile(0, 0, 12, range_profile_lo(0, 0, 0, 0, RESET_NONE, 1'b0, 0),
                tree_profile_hi(low, 0, 1'b1, FIRE_JOIN_NONE, 1'b0));
+  // Somas one below a threshold at the high rail, forced in subtract and zero mode
+  tree_profile(0, 0, 13, range_profile_lo(0, 0, 0, 0, RESET_SUBTRACT, 1'b1, 5),
+               tree_profile_hi(high, 0, 1'b0, FIRE_JOIN_OR, 1'b0));
+  tree_profile(0, 0, 14, range_profile_lo(0, 0, 0, 0, RESET_ZERO, 1'b0, 0),
+               tree_profile_hi(high, 0, 1'b0, FIRE_JOIN_OR, 1'b0));
 
   // Lanes 0 to 3: a child and a soma each, the somas at rest, at the low rail and at the high rail
   somas = '{2, 3, 4, 5, 6, 7, 8, 9};
@@ -267,6 +272,10 @@ function automatic void tree_test_or_rails();
   tree_neuron(0, 0, 5, tree_state(11, 0, 1'b0, low, -10));
   tree_neuron(0, 0, 6, tree_state(0, 0, 1'b1, low + 5, -200_000));
   tree_neuron(0, 0, 14, tree_state(12, 1, 1'b0, low, -10));
+  tree_neuron(0, 0, 7, tree_state(1, 0, 1'b1, 0, 0));
+  tree_neuron(0, 0, 15, tree_state(13, 1, 1'b0, high - 1, 0));
+  tree_neuron(0, 0, 12, tree_state(1, 0, 1'b1, 0, 0));
+  tree_neuron(0, 0, 20, tree_state(14, 1, 1'b0, high - 1, 0));
 
   range_run(4, 1, 1);
   range_expect(0, 0, WIN_STATE + 8, 64'hFFFF_FF00_0000, 0, "subtract soma at rest left at 0 by forced spikes");
@@ -275,6 +284,9 @@ function automatic void tree_test_or_rails();
   range_expect(0, 0, WIN_STATE + 11, 64'hFFFF_FF00_0000, longint'(low) << 24, "zero soma held at the low rail");
   range_expect(0, 0, WIN_STATE + 4, 64'hFFFF_FF00_0000, longint'(low) << 24,
                "point neuron at the low rail with threshold -2^23");
+  range_expect(0, 0, WIN_STATE + 15, 64'hFFFF_FF00_0000, longint'(high - 1) << 24,
+               "subtract soma held one below the high rail");
+  range_expect(0, 0, WIN_STATE + 20, 64'hFFFF_FF00_0000, 0, "zero soma forced from one below the high rail");
   range_check_neurons(0, 0, 0, 32);
 endfunction
 
