@@ -1269,7 +1269,7 @@ small arrays into gates.
        the model again.
      - Resets
      - exists
-   * - ``top_range_joins``, ``top_range_joins_learning``
+   * - ``top_range_joins``, ``top_range_joins_learning``, ``top_range_tree_profiles``
      - All sixteen profiles of core (0,0) take their join fields from a table
        in which every fire join meets the voltage join off and on, every
        join shift from 0 to 7 appears and learn from root is set in half.
@@ -1281,6 +1281,9 @@ small arrays into gates.
        in others. The state, accumulators and profiles are compared with the
        model after every step, and the model must count no compartment
        error. The learning build runs the same network with learning off.
+       ``top_range_tree_profiles`` takes the decay and profile knobs of
+       ``top_range_decay`` at 1:4, with trees in 60% of each lane and every
+       profile drawing its join fields.
      - Range, dendritic trees
      - exists
    * - ``top_trees_2x2_r1_4``, ``top_trees_2x2_r1_1``, ``top_trees_ternary_2x2``

@@ -13,6 +13,18 @@ top_range_decay_ARGS   := +ratio=2_3 +steps=4 +gen_decay_mode=3 +gen_extreme_pro
 	+gen_threshold_max=20000
 top_range_decay_SEED   := 12
 
+# Every join field of all sixteen profiles, with every pop count and push, in both builds (scenario in
+# tests_trees.svh), and the random range network with trees whose profiles draw their join fields
+RANGE_TOP_TESTS += top_range_joins top_range_joins_learning top_range_tree_profiles
+top_range_joins_ARGS            := +scenario=tree_joins +ratio=1_2
+top_range_joins_SEED            := 61
+top_range_joins_learning_ARGS   := +scenario=tree_joins +ratio=1_3
+top_range_joins_learning_PARAMS := LEARNING=1
+top_range_joins_learning_SEED   := 62
+top_range_tree_profiles_ARGS    := +ratio=1_4 +steps=4 +gen_decay_mode=3 +gen_extreme_profiles=1 +gen_threshold_max=20000 \
+	+gen_dendrites=60 +gen_dendrite_max=40 +comp_errors=none
+top_range_tree_profiles_SEED    := 77
+
 # One network at three ratios and stall patterns, with equal rasters
 RANGE_TOP_TESTS += top_ratio_sweep
 top_ratio_sweep_ARGS := +scenario=ratio_sweep +steps=4 +gen_axons=128

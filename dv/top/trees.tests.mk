@@ -2,14 +2,6 @@
 # A directed test names its scenario in tests_trees.svh with +scenario=NAME in its ARGS.
 TREE_TOP_TESTS :=
 
-# Every join field of all sixteen profiles, with every pop count and push, in both builds
-TREE_TOP_TESTS += top_range_joins top_range_joins_learning
-top_range_joins_ARGS             := +scenario=tree_joins +ratio=1_2
-top_range_joins_SEED             := 61
-top_range_joins_learning_ARGS    := +scenario=tree_joins +ratio=1_3
-top_range_joins_learning_PARAMS  := LEARNING=1
-top_range_joins_learning_SEED    := 62
-
 # Stack errors of every kind, counted per step and in total
 TREE_TOP_TESTS += top_tree_errors
 top_tree_errors_ARGS := +scenario=tree_errors +ratio=1_1
