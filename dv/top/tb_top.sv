@@ -253,7 +253,8 @@ module tb_top;
       "dendrite_max",
       "dendrite_shape",
       "dendrite_break",
-      "dendrite_learn_percent"
+      "dendrite_learn_percent",
+      "dendrite_order"
   };
 
   // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
