@@ -149,11 +149,13 @@ function automatic void tree_test_joins();
       if (tree_draw(0, 99) < 70) range_input(step, range_beat(route, 1, axon, 256));
     end
   end
-  range_run(6, 1, 1);
+  // The other tiles are disabled, so the state of the one in use is read after every step alone
+  for (int step = 0; step < 6; step++) begin
+    range_run(1, 1, 0);
+    range_check_neurons(0, 0, 0, 160);
+  end
   tree_expect_no_errors(enabled);
   range_check(0, 0, WIN_PROFILE, 2 * PROFILES, "profiles");
-  range_check_neurons(0, 0, 0, 160);
-  range_check(0, 0, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, 2, "compartment errors");
 endfunction
 
 // Compartment errors: a push onto a full stack, pops from an empty one, entries left at the end,
@@ -204,12 +206,13 @@ function automatic void tree_test_errors();
   range_cursor = 64 * 300;
   tree_list(1, 0, 7, targets, weights, 4);
   for (int step = 0; step < 4; step++) range_input(step, range_beat(route, 1, 7, 256));
-  range_run(4, 1, 1);
+  for (int step = 0; step < 4; step++) begin
+    range_run(1, 1, 0);
+    range_check_neurons(1, 0, 0, 128);
+  end
   range_expect(1, 0, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, 64'hFFFF_FFFF, 17,
                "17 errors a step: 1 dropped and 9 left in lane 0, 3 in lane 1, 2 dropped and 2 empty in lane 2");
   range_expect(1, 0, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS, 64'hFFFF_FFFF, 4 * 17, "17 errors in each of 4 steps");
-  range_check(1, 0, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, 2, "compartment errors");
-  range_check_neurons(1, 0, 0, 128);
 endfunction
 
 // OR-forced spikes in both reset modes at both rails, and a point neuron at the negative rail with
@@ -277,7 +280,10 @@ function automatic void tree_test_or_rails();
   tree_neuron(0, 0, 12, tree_state(1, 0, 1'b1, 0, 0));
   tree_neuron(0, 0, 20, tree_state(14, 1, 1'b0, high - 1, 0));
 
-  range_run(4, 1, 1);
+  for (int step = 0; step < 4; step++) begin
+    range_run(1, 1, 0);
+    range_check_neurons(0, 0, 0, 32);
+  end
   range_expect(0, 0, WIN_STATE + 8, 64'hFFFF_FF00_0000, 0, "subtract soma at rest left at 0 by forced spikes");
   range_expect(0, 0, WIN_STATE + 9, 64'hFFFF_FF00_0000, 0, "zero soma at rest kept at 0");
   range_expect(0, 0, WIN_STATE + 10, 64'hFFFF_FF00_0000, longint'(low) << 24, "subtract soma held at the low rail");
@@ -287,7 +293,6 @@ function automatic void tree_test_or_rails();
   range_expect(0, 0, WIN_STATE + 15, 64'hFFFF_FF00_0000, longint'(high - 1) << 24,
                "subtract soma held one below the high rail");
   range_expect(0, 0, WIN_STATE + 20, 64'hFFFF_FF00_0000, 0, "zero soma forced from one below the high rail");
-  range_check_neurons(0, 0, 0, 32);
 endfunction
 
 // Learn from root: a dendrite that never fires, its soma firing through the voltage join
@@ -322,13 +327,15 @@ function automatic void tree_test_learn_from_root();
   range_register(REG_LEARN_EPOCH, 3);
   range_register(REG_LEARN_REWARD, 100);
   for (int step = 0; step < 6; step++) range_input(step, range_beat(route, 1, 1, 256));
-  range_run(6, 3, 1);
+  for (int epoch = 0; epoch < 2; epoch++) begin
+    range_run(3, 3, 0);
+    range_check(0, 0, WIN_SYNAPSE + 50, 1, "synapse word of both dendrites");
+    range_check(0, 0, WIN_POST_TRACE, 16, "post traces");
+    range_check(0, 0, WIN_PRE_TRACE, 4, "pre traces");
+    range_check_neurons(0, 0, 0, 16);
+  end
   range_expect(0, 0, WIN_SYNAPSE + 50, 64'h3_FC00, 64'(200) << 10, "the flagged dendrite's weight moves", 1'b1);
   range_expect(0, 0, WIN_SYNAPSE + 50, 64'hF_F000_0000, 64'(200) << 28, "the other dendrite's weight stays");
-  range_check(0, 0, WIN_SYNAPSE + 50, 1, "synapse word of both dendrites");
-  range_check(0, 0, WIN_POST_TRACE, 16, "post traces");
-  range_check(0, 0, WIN_PRE_TRACE, 4, "pre traces");
-  range_check_neurons(0, 0, 0, 16);
 endfunction
 
 // Every neuron of every core in a tree, for the update figure
