@@ -27,7 +27,8 @@ typedef enum int {
   RANGE_STEP_IS,
   RANGE_OUTPUTS,
   RANGE_REGISTER,
-  RANGE_UPDATE_FIGURE
+  RANGE_UPDATE_FIGURE,
+  RANGE_MEMORY_CHECK
 } range_action_e;
 
 range_action_e range_kinds[$];
@@ -258,6 +259,12 @@ function automatic void range_check(input int x, input int y, input int word, in
   range_push(RANGE_CHECK, x, y, word, count, 0, 0, what);
 endfunction
 
+// The same for memory words, read through the backdoor where it serves the core
+function automatic void range_check_memory(input int x, input int y, input int word, input int count,
+                                           input string what);
+  range_push(RANGE_MEMORY_CHECK, x, y, word, count, 0, 0, what);
+endfunction
+
 function automatic void range_check_neurons(input int x, input int y, input int first, input int count);
   range_check(x, y, WIN_STATE + first, count, "neuron state");
   range_check(x, y, WIN_ACC + 4 * first, 4 * count, "accumulators");
@@ -325,6 +332,12 @@ task automatic range_play();
         if (status != MGMT_OK || same == (range_counts[index] != 0))
           fail($sformatf("the stimulus misses its aim: %s (model word %h is %h, status %0d)",
                          range_whats[index], range_words[index], data, status));
+      end
+      RANGE_MEMORY_CHECK: begin
+        if (backdoor != 0) backdoor_fetch();
+        queue_memory_check(range_xs[index], range_ys[index], range_words[index], range_counts[index],
+                           range_whats[index]);
+        run_segments();
       end
       RANGE_REGISTER: begin
         reg_write(12'(range_words[index]), range_datas[index]);

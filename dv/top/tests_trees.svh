@@ -56,6 +56,12 @@ function automatic void tree_list(input int x, input int y, input int axon, inpu
   foreach (targets[i]) range_entry(x, y, group, targets[i], 0, weights[i]);
 endfunction
 
+// State and accumulators of a run of neurons, through the backdoor
+function automatic void tree_check_neurons(input int x, input int y, input int first, input int count);
+  range_check_memory(x, y, WIN_STATE + first, count, "neuron state");
+  range_check_memory(x, y, WIN_ACC + 4 * first, 4 * count, "accumulators");
+endfunction
+
 // Compartment errors of every enabled tile, in the model at the end of the script
 function automatic void tree_expect_no_errors(input bit enabled[MESH_X][MESH_Y]);
   for (int y = 0; y < MESH_Y; y++) begin
@@ -152,7 +158,7 @@ function automatic void tree_test_joins();
   // The other tiles are disabled, so the state of the one in use is read after every step alone
   for (int step = 0; step < 6; step++) begin
     range_run(1, 1, 0);
-    range_check_neurons(0, 0, 0, 160);
+    tree_check_neurons(0, 0, 0, 160);
   end
   tree_expect_no_errors(enabled);
   range_check(0, 0, WIN_PROFILE, 2 * PROFILES, "profiles");
@@ -208,7 +214,7 @@ function automatic void tree_test_errors();
   for (int step = 0; step < 4; step++) range_input(step, range_beat(route, 1, 7, 256));
   for (int step = 0; step < 4; step++) begin
     range_run(1, 1, 0);
-    range_check_neurons(1, 0, 0, 128);
+    tree_check_neurons(1, 0, 0, 128);
   end
   range_expect(1, 0, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, 64'hFFFF_FFFF, 17,
                "17 errors a step: 1 dropped and 9 left in lane 0, 3 in lane 1, 2 dropped and 2 empty in lane 2");
@@ -282,7 +288,7 @@ function automatic void tree_test_or_rails();
 
   for (int step = 0; step < 4; step++) begin
     range_run(1, 1, 0);
-    range_check_neurons(0, 0, 0, 32);
+    tree_check_neurons(0, 0, 0, 32);
   end
   range_expect(0, 0, WIN_STATE + 8, 64'hFFFF_FF00_0000, 0, "subtract soma at rest left at 0 by forced spikes");
   range_expect(0, 0, WIN_STATE + 9, 64'hFFFF_FF00_0000, 0, "zero soma at rest kept at 0");
@@ -320,6 +326,8 @@ function automatic void tree_test_learn_from_root();
   tree_neuron(0, 0, 9, tree_state(3, 1, 1'b0, 0, 0));
   tree_neuron(0, 0, 2, tree_state(1, 0, 1'b1, 0, 0));
 
+  // The sweep walks every axon entry, so all are written
+  for (int axon = 0; axon < AXONS; axon++) range_word(0, 0, WIN_AXON_IN + axon, 0);
   range_cursor = 64 * 50;
   range_axon(0, 0, 1, 1'b1, 1, range_cursor, group);
   range_entry(0, 0, group, 0, 0, 200);
@@ -329,10 +337,10 @@ function automatic void tree_test_learn_from_root();
   for (int step = 0; step < 6; step++) range_input(step, range_beat(route, 1, 1, 256));
   for (int epoch = 0; epoch < 2; epoch++) begin
     range_run(3, 3, 0);
-    range_check(0, 0, WIN_SYNAPSE + 50, 1, "synapse word of both dendrites");
-    range_check(0, 0, WIN_POST_TRACE, 16, "post traces");
-    range_check(0, 0, WIN_PRE_TRACE, 4, "pre traces");
-    range_check_neurons(0, 0, 0, 16);
+    range_check_memory(0, 0, WIN_SYNAPSE + 50, 1, "synapse word of both dendrites");
+    range_check_memory(0, 0, WIN_POST_TRACE, 16, "post traces");
+    range_check_memory(0, 0, WIN_PRE_TRACE, 4, "pre traces");
+    tree_check_neurons(0, 0, 0, 16);
   end
   range_expect(0, 0, WIN_SYNAPSE + 50, 64'h3_FC00, 64'(200) << 10, "the flagged dendrite's weight moves", 1'b1);
   range_expect(0, 0, WIN_SYNAPSE + 50, 64'hF_F000_0000, 64'(200) << 28, "the other dendrite's weight stays");
