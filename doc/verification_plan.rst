@@ -1361,8 +1361,8 @@ small arrays into gates.
        spikes a step over every compartment. Four one-step runs at 2:3
        without stalls are checked against the model, and after each the
        update cycle counter of every core is read over AXI. The largest is
-       printed as ``FIGURE top_tree_update_cycles`` (target <= 140). Review
-       case 17.
+       printed as ``FIGURE top_tree_update_cycles`` (target <= 140). It was
+       137 in both simulators. Review case 17.
      - Update target with trees
      - exists
    * - ``top_netlist_smoke``
@@ -2401,7 +2401,8 @@ last run that measured them.
      - Sixteen steps of trees in every neuron, up to 128 compartments, at
        1:3 on 2x2, and the learning build with trees on 3x2, which runs in
        the simulator alone. The short tree tests stay in ``make test``.
-     - not run yet
+     - 6 s and 14 s (Verilator and simulator), and 32 s, each run alone
+       with its result target on a loaded machine
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)
