@@ -21,8 +21,8 @@ top_range_joins_SEED            := 61
 top_range_joins_learning_ARGS   := +scenario=tree_joins +ratio=1_3
 top_range_joins_learning_PARAMS := LEARNING=1
 top_range_joins_learning_SEED   := 62
-top_range_tree_profiles_ARGS    := +ratio=1_4 +steps=4 +gen_decay_mode=3 +gen_extreme_profiles=1 +gen_threshold_max=20000 \
-	+gen_dendrites=60 +gen_dendrite_max=40 +comp_errors=none
+top_range_tree_profiles_ARGS    := +ratio=1_4 +steps=4 +gen_decay_mode=3 +gen_extreme_profiles=1 \
+	+gen_threshold_max=20000 +gen_dendrites=60 +gen_dendrite_max=40 +comp_errors=none
 top_range_tree_profiles_SEED    := 77
 
 # One network at three ratios and stall patterns, with equal rasters

@@ -146,7 +146,7 @@ function automatic void tree_test_joins();
       tree_list(0, 0, root, targets, weights, tree_draw(2, 5));
     end
 
-    // A point neuron between the trees of the next lane, with push and pop clear
+    // A point neuron after the two trees, with push and pop clear
     tree_neuron(0, 0, lane + LANES * position, tree_state(lane + 8, 0, 1'b0, 0, 0));
   end
 
@@ -155,7 +155,7 @@ function automatic void tree_test_joins();
       if (tree_draw(0, 99) < 70) range_input(step, range_beat(route, 1, axon, 256));
     end
   end
-  // The other tiles are disabled, so the state of the one in use is read after every step alone
+  // Tile (0,0) alone is enabled, and its state is read after every step
   for (int step = 0; step < 6; step++) begin
     range_run(1, 1, 0);
     tree_check_neurons(0, 0, 0, 160);
@@ -239,7 +239,7 @@ function automatic void tree_test_or_rails();
                tree_profile_hi(high, 0, 1'b0, FIRE_JOIN_OR, 1'b0));
   tree_profile(0, 0, 3, range_profile_lo(0, 0, 0, 0, RESET_ZERO, 1'b1, 3),
                tree_profile_hi(high, 0, 1'b0, FIRE_JOIN_OR, 1'b0));
-  // The same pushed down to the low rail by their bias
+  // The same held at the low rail by their bias
   tree_profile(0, 0, 4, range_profile_lo(0, 0, -1000, 0, RESET_SUBTRACT, 1'b1, 0),
                tree_profile_hi(high, 0, 1'b0, FIRE_JOIN_OR, 1'b0));
   tree_profile(0, 0, 5, range_profile_lo(0, 0, -1000, 0, RESET_ZERO_ALT, 1'b0, 0),
@@ -450,11 +450,12 @@ function automatic void check_comp_error_aim();
       total += value[31:0];
       void'(model_read(x, y, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, step_errors));
       if (step_errors[31:0] != gen_comp_errors(x, y))
-        report_error($sformatf("the model counts %0d compartment errors at (%0d,%0d) in the last step, the generator %0d",
-                               step_errors[31:0], x, y, gen_comp_errors(x, y)));
+        report_error($sformatf("(%0d,%0d): %0d compartment errors in the model's last step, %0d by the generator",
+                               x, y, step_errors[31:0], gen_comp_errors(x, y)));
     end
   end
   $display("%s: %0d compartment errors in the model's totals", test_name, total);
-  if (aim == "none" && total != 0) report_error($sformatf("trees that keep the rule made %0d compartment errors", total));
+  if (aim == "none" && total != 0)
+    report_error($sformatf("trees that keep the rule made %0d compartment errors", total));
   if (aim == "some" && total == 0) report_error("the rule-breaking trees made no compartment error");
 endfunction
