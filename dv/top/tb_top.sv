@@ -248,7 +248,13 @@ module tb_top;
       "threshold_min",
       "threshold_max",
       "edge_payload_percent",
-      "extreme_profiles"
+      "extreme_profiles",
+      "dendrites",
+      "dendrite_max",
+      "dendrite_shape",
+      "dendrite_break",
+      "dendrite_learn_percent",
+      "dendrite_order"
   };
 
   // Core to mesh frequency ratio, so 1:4 is a core clock four times slower
@@ -1106,6 +1112,7 @@ module tb_top;
         end
         queue_tile_check(x, y, WIN_CORE_REG + CREG_STATUS, 1, "core status", bulk_beats);
         queue_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COUNT, CORE_COUNTERS, "step counters", bulk_beats);
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_STEP_COMP_ERRORS, 2, "compartment errors", bulk_beats);
         queue_tile_check(x, y, WIN_ROUTER_COUNT, ROUTER_ERROR_COUNTERS, "router drop counters", bulk_beats);
         queue_tile_check(x, y, WIN_TILE_CTRL, 4, "tile control", bulk_beats);
         if (dump_state) queue_memory_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state");
@@ -1128,6 +1135,7 @@ module tb_top;
     for (int y = 0; y < MESH_Y; y++) begin
       for (int x = 0; x < MESH_X; x++) begin
         queue_tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COUNT, CORE_COUNTERS, "total counters", bulk_beats);
+        queue_tile_check(x, y, WIN_CORE_REG + CREG_TOTAL_COMP_ERRORS, 1, "total compartment errors", bulk_beats);
         if (backdoor == 0 || !backdoor_serves_core(x, y)) begin
           queue_tile_check(x, y, WIN_STATE, WIN_STATE_WORDS, "neuron state", bulk_beats);
           queue_tile_check(x, y, WIN_ACC, WIN_ACC_WORDS, "accumulators", bulk_beats);
@@ -1260,6 +1268,7 @@ module tb_top;
   `include "tests_jitter.svh"
 `endif
   `include "tests_reset_sweep.svh"
+  `include "tests_trees.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
@@ -1280,6 +1289,7 @@ module tb_top;
     $display("%s: %0d steps, %0d neurons fired, %0d output spikes, %0d mesh cycles", test_name,
              done_steps, fired, outputs, mesh_cycles);
     sample_port_coverage();
+    check_comp_error_aim();
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS %s", test_name);
     $finish;
