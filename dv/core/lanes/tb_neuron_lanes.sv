@@ -649,6 +649,8 @@ module tb_neuron_lanes #(
     chw_neuron_state_t w;
     neuron_t s = model_state[neuron];
     w.spare = '0;
+    w.pop = '0;
+    w.push = 1'b0;
     w.profile = PROFILE_W'(s.profile);
     w.refractory = REFRACT_W'(s.refractory);
     w.voltage = STATE_W'(s.voltage);
