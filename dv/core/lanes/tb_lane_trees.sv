@@ -450,6 +450,89 @@ module tb_lane_trees #(
     end
   endfunction
 
+  // The reference model's lane update and reverse pass, run beside the testbench's own model
+  import "DPI-C" function int model_lane_update(
+    input longint states[LANE_NEURONS], input longint profiles[2*PROFILES],
+    input int slot_values[LANE_NEURONS], output longint next_states[LANE_NEURONS],
+    output int fired[LANE_NEURONS], output int payloads[LANE_NEURONS]
+  );
+  import "DPI-C" function void model_reverse_pass(
+    input longint states[LANE_NEURONS], input longint profiles[2*PROFILES],
+    inout int post_words[LANE_NEURONS]
+  );
+
+  longint reference_state[NEURONS];
+  bit reference_fired[NEURONS];
+  int reference_payload[NEURONS];
+  int reference_errors;
+  int reference_post[NEURONS];
+  int model_disagreements = 0;
+
+  function automatic void reference_profiles(output longint words[2*PROFILES]);
+    for (int p = 0; p < PROFILES; p++) begin
+      words[2*p] = longint'(profile_lo_word(p));
+      words[2*p+1] = longint'(profile_hi_word(p));
+    end
+  endfunction
+
+  function automatic void reference_update(int slot);
+    longint profiles[2*PROFILES];
+    longint states[LANE_NEURONS];
+    longint next_states[LANE_NEURONS];
+    int slot_values[LANE_NEURONS];
+    int fired[LANE_NEURONS];
+    int payloads[LANE_NEURONS];
+    reference_profiles(profiles);
+    reference_errors = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int row = 0; row < LANE_NEURONS; row++) begin
+        states[row] = longint'(state_word(LANES * row + lane));
+        slot_values[row] = model_input[LANES*row+lane][slot];
+      end
+      reference_errors += model_lane_update(states, profiles, slot_values, next_states, fired,
+                                            payloads);
+      for (int row = 0; row < LANE_NEURONS; row++) begin
+        reference_state[LANES*row+lane] = next_states[row];
+        reference_fired[LANES*row+lane] = (fired[row] != 0);
+        reference_payload[LANES*row+lane] = payloads[row];
+      end
+    end
+  endfunction
+
+  function automatic void reference_reverse();
+    longint profiles[2*PROFILES];
+    longint states[LANE_NEURONS];
+    int words[LANE_NEURONS];
+    reference_profiles(profiles);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int row = 0; row < LANE_NEURONS; row++) begin
+        states[row] = longint'(state_word(LANES * row + lane));
+        words[row] = model_post[LANES*row+lane];
+      end
+      model_reverse_pass(states, profiles, words);
+      for (int row = 0; row < LANE_NEURONS; row++) reference_post[LANES*row+lane] = words[row];
+    end
+  endfunction
+
+  // Both models must agree before the design is compared with them
+  task automatic compare_models(string what);
+    if (reference_errors != model_errors) begin
+      model_disagreements++;
+      fail_check($sformatf("%s: reference model counts %0d compartment errors, testbench %0d",
+                           what, reference_errors, model_errors));
+    end
+    for (int n = 0; n < NEURONS; n++) begin
+      if (reference_state[n] != longint'(state_word(n)) || reference_fired[n] != model_fired[n] ||
+          reference_payload[n] != model_payload[n]) begin
+        model_disagreements++;
+        fail_check($sformatf(
+                   "%s: neuron %0d, reference model %h fired %0d payload %0d, testbench %h fired %0d payload %0d",
+                   what, n, reference_state[n], reference_fired[n], reference_payload[n],
+                   state_word(n), model_fired[n], model_payload[n]));
+      end
+    end
+  endtask
+
   // Random values with the rails and zero well represented
   function automatic int pick24();
     case ($urandom_range(0, 9))
@@ -664,7 +747,9 @@ module tb_lane_trees #(
     step_number++;
     expected_slot = step_number % SLOTS;
     foreach (acc_reads[j]) acc_reads[j] = 0;
+    reference_update(expected_slot);
     model_update(expected_slot);
+    compare_models(what);
     if (LEARNING) begin
       for (int n = 0; n < NEURONS; n++) begin
         if (model_fired[n]) model_post[n] = model_post[n] | (1 << (8 + epoch_pos));
@@ -1105,7 +1190,15 @@ module tb_lane_trees #(
     int done_count = 0;
     int cycles = 0;
     write_post_random();
+    reference_reverse();
     model_reverse();
+    for (int n = 0; n < NEURONS; n++) begin
+      if (reference_post[n] != model_post[n]) begin
+        model_disagreements++;
+        fail_check($sformatf("%s: post word of %0d, reference model %h, testbench %h", what, n,
+                             reference_post[n], model_post[n]));
+      end
+    end
     learn_lanes_reverse_start <= 1'b1;
     @(posedge clk);
     learn_lanes_reverse_start <= 1'b0;
@@ -1225,8 +1318,8 @@ module tb_lane_trees #(
     end
     $display("INFO cover: errors %0d/%0d/%0d, events %p", error_hits[0], error_hits[1],
              error_hits[2], event_hits);
-    $display("INFO %s: %0d steps, %0d fired, %0d compartment errors", test_name, steps_run,
-             fired_seen, comp_errors_seen);
+    $display("INFO %s: %0d steps, %0d fired, %0d compartment errors, %0d disagreements of the two models",
+             test_name, steps_run, fired_seen, comp_errors_seen, model_disagreements);
     if (errors != 0) begin
       $display("FAIL %s: %0d mismatches", test_name, errors);
       $fatal(1, "mismatches");
