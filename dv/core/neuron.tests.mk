@@ -48,3 +48,26 @@ neuron_lanes_learning_TOP    := tb_neuron_lanes
 neuron_lanes_learning_ARGS   := +ready=70 +steps=16
 neuron_lanes_learning_PARAMS := LEARNING=1
 neuron_lanes_learning_SEED   := 1
+
+# Dendritic trees in the lanes against the testbench's compartment model and the reference model:
+# every join with pops of 0 to 3 and push, the stack errors, ternary trees and the rails
+TESTS += lane_trees
+lane_trees_FILES := dv/core/lanes/tb_lane_trees.f
+lane_trees_TOP   := tb_lane_trees
+lane_trees_ARGS  := +mode=directed
+lane_trees_SEED  := 1
+
+# Random trees, some listed against the rule or with stray pop and push bits
+TESTS += lane_trees_random
+lane_trees_random_FILES := dv/core/lanes/tb_lane_trees.f
+lane_trees_random_TOP   := tb_lane_trees
+lane_trees_random_ARGS  := +mode=random +steps=40
+lane_trees_random_SEED  := 2
+
+# The directed cases in the learning build, with the history bits and the reverse pass
+TESTS += lane_trees_learning
+lane_trees_learning_FILES  := dv/core/lanes/tb_lane_trees.f
+lane_trees_learning_TOP    := tb_lane_trees
+lane_trees_learning_ARGS   := +mode=directed
+lane_trees_learning_PARAMS := LEARNING=1
+lane_trees_learning_SEED   := 3

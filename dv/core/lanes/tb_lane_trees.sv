@@ -1162,8 +1162,13 @@ module tb_lane_trees #(
           while (fill_row[lane] < LANE_NEURONS) begin
             int left = LANE_NEURONS - fill_row[lane];
             int size = $urandom_range(1, (left < 60) ? left : 60);
-            case ($urandom_range(0, 9))
+            case ($urandom_range(0, 11))
               0: place_tree(lane, size, 1'b0, 0, 1'b1, $urandom_range(0, PROFILES - 1));
+              3: begin
+                for (int k = $urandom_range(6, 12); k > 0; k--)
+                  place(lane, 0, 1'b1, $urandom_range(0, PROFILES - 1));
+                for (int k = 0; k < 4; k++) place(lane, 3, 1'b0, $urandom_range(0, PROFILES - 1));
+              end
               1: place(lane, $urandom_range(0, 3), 1'($urandom_range(0, 1)),
                        $urandom_range(0, PROFILES - 1));
               2: place_tree(lane, size, 1'b0, 2, 1'b0, $urandom_range(0, PROFILES - 1));
