@@ -71,3 +71,17 @@ lane_trees_learning_TOP    := tb_lane_trees
 lane_trees_learning_ARGS   := +mode=directed
 lane_trees_learning_PARAMS := LEARNING=1
 lane_trees_learning_SEED   := 3
+
+# Accumulators under the skewed bank map: management writes by neuron and slot read back by every
+# lane in every update cycle, events into one bank back to back, forwarding, and lists aimed at
+# the compartments of one lane taken at 3.2 events a cycle or more
+TESTS += acc_skew
+acc_skew_FILES := dv/core/acc/tb_acc_skew.f
+acc_skew_TOP   := tb_acc_skew
+acc_skew_SEED  := 1
+
+TESTS += acc_skew_stalls
+acc_skew_stalls_FILES := dv/core/acc/tb_acc_skew.f
+acc_skew_stalls_TOP   := tb_acc_skew
+acc_skew_stalls_ARGS  := +stall=40
+acc_skew_stalls_SEED  := 2
