@@ -52,3 +52,10 @@ syn_mgmt_wait_FILES := dv/core/synapse/tb_synapse.f
 syn_mgmt_wait_TOP   := tb_synapse
 syn_mgmt_wait_ARGS  := +steps=4
 syn_mgmt_wait_SEED  := 1
+
+# The benchmark with every list aimed at consecutive compartments of one lane, as at a tree
+TESTS += syn_bench_trees
+syn_bench_trees_FILES := dv/core/synapse_bench/tb_synapse_bench.f
+syn_bench_trees_TOP   := tb_synapse_bench
+syn_bench_trees_ARGS  := +trees=1
+syn_bench_trees_SEED  := 1

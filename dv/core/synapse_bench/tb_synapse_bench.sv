@@ -186,7 +186,7 @@ module tb_synapse_bench;
     stop = 1'b0;
     for (int k = 0; k < UNPACK_WIDTH; k++) begin
       int unsigned bank;
-      bank = syn_acc_event[k].neuron % LANES;
+      bank = (syn_acc_event[k].neuron + syn_acc_event[k].neuron / LANES) % LANES;
       if (!stop && syn_acc_valid[k] && per_bank[bank] < 2 &&
           per_bank[bank] + 1 <= MODEL_FIFO_DEPTH - model_fill_q[bank]) begin
         per_bank[bank]++;
@@ -206,7 +206,8 @@ module tb_synapse_bench;
         fill = model_fill_q[b];
         if (fill != 0) fill--;
         for (int k = 0; k < UNPACK_WIDTH; k++) begin
-          if (k < model_taken && syn_acc_event[k].neuron % LANES == b) fill++;
+          if (k < model_taken &&
+              (syn_acc_event[k].neuron + syn_acc_event[k].neuron / LANES) % LANES == b) fill++;
         end
         model_fill_q[b] <= $bits(model_fill_q[b])'(fill);
       end
@@ -278,11 +279,14 @@ module tb_synapse_bench;
   endtask
 
   // Single-group lists packed back to back from bit 0, lengths drawn and then topped up so the
-  // SRAM is nearly full
-  task automatic build_memory();
+  // SRAM is nearly full. With trees set, each list goes to consecutive compartments of one lane
+  // (neurons 8j + i for a run of j), as a list aimed at one tree would.
+  task automatic build_memory(bit trees);
     int unsigned lengths [AXONS];
     int unsigned total;
     int unsigned address;
+    int unsigned lane;
+    int unsigned row;
     total = 0;
     foreach (lengths[a]) begin
       lengths[a] = $urandom_range(MIN_LENGTH, MAX_LENGTH);
@@ -317,9 +321,11 @@ module tb_synapse_bench;
       group.desc.exponent = 3'($urandom_range(7));
       group.desc.base_delay = 4'($urandom_range(15));
       group.desc.count = 11'(lengths[a]);
+      lane = $urandom_range(LANES - 1);
+      row = $urandom_range(LANE_NEURONS - 1);
       for (int unsigned j = 0; j < lengths[a]; j++) begin
         entry_t item;
-        item.target = $urandom_range(NEURONS - 1);
+        item.target = trees ? LANES * ((row + j) % LANE_NEURONS) + lane : $urandom_range(NEURONS - 1);
         item.delay_field = $urandom_range(15);
         item.weight_field = $urandom_range(255);
         group.entries.push_back(item);
@@ -344,11 +350,15 @@ module tb_synapse_bench;
     real release_rate;
     int unsigned stride;
     int unsigned spikes;
+    int unsigned trees;
+    string figure;
     errors = 0;
     cycle  = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "syn_bench";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("stride=%d", stride)) stride = 1;
+    if (!$value$plusargs("trees=%d", trees)) trees = 0;
+    figure = (trees != 0) ? "_trees" : "";
     void'($urandom(seed));
     model = new();
 
@@ -371,7 +381,7 @@ module tb_synapse_bench;
     repeat (2) @(negedge clk);
 
     // Configuration through the management ports
-    build_memory();
+    build_memory(trees != 0);
     for (int unsigned w = 0; w < SYN_WORDS; w++) synapse_write(w, model.words[w]);
     for (int unsigned a = 0; a < AXONS; a++) axon_write(a, model.axons[a]);
 
@@ -438,11 +448,11 @@ module tb_synapse_bench;
     if (stride != 1) begin
       $display("FIGURE synapse_events_per_cycle_stride_%0d %0.3f events/cycle", stride, rate);
     end else if (rate >= TARGET_RATE) begin
-      $display("FIGURE synapse_events_per_cycle %0.3f events/cycle target >= %0.1f", rate,
-               TARGET_RATE);
+      $display("FIGURE synapse_events_per_cycle%s %0.3f events/cycle target >= %0.1f", figure,
+               rate, TARGET_RATE);
     end else begin
-      $display("FIGURE synapse_events_per_cycle %0.3f events/cycle target >= %0.1f MISS", rate,
-               TARGET_RATE);
+      $display("FIGURE synapse_events_per_cycle%s %0.3f events/cycle target >= %0.1f MISS", figure,
+               rate, TARGET_RATE);
     end
     $display(
         "release rate: delivery at one flit a cycle plus integrate, without update and barrier");
@@ -450,7 +460,8 @@ module tb_synapse_bench;
       $display("FIGURE synapse_release_events_per_cycle_stride_%0d %0.3f events/cycle", stride,
                release_rate);
     end else begin
-      $display("FIGURE synapse_release_events_per_cycle %0.3f events/cycle", release_rate);
+      $display("FIGURE synapse_release_events_per_cycle%s %0.3f events/cycle", figure,
+               release_rate);
     end
     if (errors != 0) begin
       $fatal(1, "FAIL %s: %0d errors", test_name, errors);
