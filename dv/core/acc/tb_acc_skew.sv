@@ -132,8 +132,12 @@ module tb_acc_skew;
 
   function automatic int random_value(bit big);
     int choice = $urandom_range(0, 9);
-    if (big && choice < 4) return (choice < 2) ? 32767 - int'($urandom_range(0, 3)) :
-        -32768 + int'($urandom_range(0, 3));
+    if (big && choice < 4)
+      return (choice < 2) ? 32767 - int'($urandom_range(
+          0, 3
+      )) : -32768 + int'($urandom_range(
+          0, 3
+      ));
     if (choice < 6) return int'($urandom_range(0, 65535)) - 32768;
     return int'($urandom_range(0, 400)) - 200;
   endfunction
@@ -144,8 +148,9 @@ module tb_acc_skew;
     int row = $urandom_range(0, LANE_NEURONS - 1);
     int bank = $urandom_range(0, LANES - 1);
     int base = $urandom_range(0, NEURONS - 1);
-    int other = neuron_in_bank(bank_of(base), ($urandom_range(1, LANE_NEURONS - 1) + base / LANES)
-                               % LANE_NEURONS);
+    int other = neuron_in_bank(
+        bank_of(base), ($urandom_range(1, LANE_NEURONS - 1) + base / LANES) % LANE_NEURONS
+    );
     int run_left = 0;
     int neuron;
     for (int k = 0; k < count; k++) begin
@@ -175,7 +180,7 @@ module tb_acc_skew;
         default: neuron = $urandom_range(0, NEURONS - 1);
       endcase
       entry.neuron = NEURON_W'(neuron);
-      entry.value = ACC_W'(random_value(mix == MIX_SAME_WORD || mix == MIX_TWO_WORDS_ONE_BANK));
+      entry.value  = ACC_W'(random_value(mix == MIX_SAME_WORD || mix == MIX_TWO_WORDS_ONE_BANK));
       stream.push_back(entry);
     end
   endtask
@@ -227,14 +232,17 @@ module tb_acc_skew;
       if (first && presented != 0) begin
         first_cycle_checks++;
         if (taken != prefix_two_a_bank(presented))
-          fail_check($sformatf("first group after idle: %0d taken, %0d expected", taken,
-                               prefix_two_a_bank(presented)));
+          fail_check(
+              $sformatf(
+              "first group after idle: %0d taken, %0d expected", taken, prefix_two_a_bank(presented)
+              ));
         first = 1'b0;
       end
       foreach (per_bank[b]) per_bank[b] = 0;
       for (int j = 0; j < taken; j++) per_bank[bank_of(int'(stream[j].neuron))]++;
       foreach (per_bank[b]) begin
-        if (per_bank[b] > 2) fail_check($sformatf("%0d events taken into bank %0d", per_bank[b], b));
+        if (per_bank[b] > 2)
+          fail_check($sformatf("%0d events taken into bank %0d", per_bank[b], b));
       end
       if (presented != 0) begin
         cover_banks_hit = 0;
@@ -243,7 +251,8 @@ module tb_acc_skew;
         foreach (per_bank[b]) cover_banks_hit += (per_bank[b] != 0) ? 1 : 0;
         cover_same_word = 0;
         for (int j = 1; j < presented; j++) begin
-          if (stream[j].neuron == stream[j-1].neuron && stream[j].slot[3:2] == stream[j-1].slot[3:2])
+          if (stream[j].neuron == stream[j-1].neuron &&
+              stream[j].slot[3:2] == stream[j-1].slot[3:2])
             cover_same_word++;
         end
         cover_taken = taken;
@@ -252,7 +261,7 @@ module tb_acc_skew;
       if (presented != 0 && taken < presented) stall_cycles++;
       for (int j = 0; j < taken; j++) begin
         entry = stream.pop_front();
-        sum = model[entry.neuron][entry.slot] + int'(entry.value);
+        sum   = model[entry.neuron][entry.slot] + int'(entry.value);
         if (sum > 32767) saturated_high++;
         if (sum < -32768) saturated_low++;
         model[entry.neuron][entry.slot] = sat16(sum);
@@ -282,9 +291,18 @@ module tb_acc_skew;
           automatic int neuron = lane_neuron.pop_front();
           lane_values_checked++;
           if (int'($signed(acc_lanes_read_value[i])) != expected)
-            fail_check($sformatf("lane %0d got %0d for neuron %0d (bank %0d), expected %0d", i,
-                                 $signed(acc_lanes_read_value[i]), neuron, bank_of(neuron),
-                                 expected));
+            fail_check($sformatf(
+                       "lane %0d got %0d for neuron %0d (bank %0d), expected %0d",
+                       i,
+                       $signed(
+                           acc_lanes_read_value[i]
+                       ),
+                       neuron,
+                       bank_of(
+                           neuron
+                       ),
+                       expected
+                       ));
         end
       end
     end
@@ -350,8 +368,18 @@ module tb_acc_skew;
       word = (count >= WIN_ACC_WORDS) ? k : $urandom_range(0, WIN_ACC_WORDS - 1);
       mgmt_access(1'b0, word, '0, rdata);
       if (rdata !== model_word(word))
-        fail_check($sformatf("word %0d (neuron %0d, bank %0d) reads %h, expected %h", word,
-                             word / 4, bank_of(word / 4), rdata, model_word(word)));
+        fail_check($sformatf(
+                   "word %0d (neuron %0d, bank %0d) reads %h, expected %h",
+                   word,
+                   word / 4,
+                   bank_of(
+                       word / 4
+                   ),
+                   rdata,
+                   model_word(
+                       word
+                   )
+                   ));
     end
   endtask
 
@@ -424,8 +452,8 @@ module tb_acc_skew;
     for (int phase = 0; phase < phases; phase++) begin
       mix_e mix = mix_e'(phase % MIXES);
       build_stream(mix, $urandom_range(300, 1200));
-      run_integrate((mix == MIX_LANE_RUN || mix == MIX_ONE_SKEWED_BANK) ? 0 : stall_percent,
-                    cycles, taken);
+      run_integrate((mix == MIX_LANE_RUN || mix == MIX_ONE_SKEWED_BANK) ? 0 : stall_percent, cycles,
+                    taken);
       if (mix == MIX_LANE_RUN) begin
         lane_run_events += taken;
         lane_run_cycles += cycles;
@@ -450,14 +478,17 @@ module tb_acc_skew;
     one_bank_rate = real'(one_bank_events) / real'(one_bank_cycles);
     $display("INFO %s: %0d events, %0d stall cycles, %0d saturated high, %0d saturated low",
              test_name, events_taken, stall_cycles, saturated_high, saturated_low);
-    $display("INFO %s: lane-aimed runs %0.3f events a cycle, one bank %0.3f, %0d lane values, %0d first groups",
-             test_name, lane_run_rate, one_bank_rate, lane_values_checked, first_cycle_checks);
+    $display(
+        "INFO %s: lane-aimed runs %0.3f events a cycle, one bank %0.3f, %0d lane values, %0d first groups",
+        test_name, lane_run_rate, one_bank_rate, lane_values_checked, first_cycle_checks);
     if (lane_run_rate < LANE_RUN_RATE)
-      fail_check($sformatf("lane-aimed runs took %0.3f events a cycle, below %0.1f", lane_run_rate,
-                           LANE_RUN_RATE));
+      fail_check(
+          $sformatf(
+          "lane-aimed runs took %0.3f events a cycle, below %0.1f", lane_run_rate, LANE_RUN_RATE));
     if (one_bank_rate > 1.2)
-      fail_check($sformatf("one bank took %0.3f events a cycle, more than its one write a cycle",
-                           one_bank_rate));
+      fail_check(
+          $sformatf(
+          "one bank took %0.3f events a cycle, more than its one write a cycle", one_bank_rate));
     if (saturated_high == 0 || saturated_low == 0) fail_check("saturation at a rail not reached");
     if (stall_cycles == 0) fail_check("no bank conflict stall");
     if (errors != 0) begin

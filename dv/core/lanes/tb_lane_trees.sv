@@ -292,7 +292,7 @@ module tb_lane_trees #(
   // One lane's update, in its neuron order, with its own stack
   function automatic void lane_update(int lane, int slot);
     int stack_voltage[TREE_STACK_DEPTH];
-    bit stack_fired[TREE_STACK_DEPTH];
+    bit stack_fired  [TREE_STACK_DEPTH];
     int depth = 0;
     for (int row = 0; row < LANE_NEURONS; row++) begin
       int n = LANES * row + lane;
@@ -313,7 +313,7 @@ module tb_lane_trees #(
       bit popped_fired;
 
       cover_join = p.fire_join;
-      cover_pop = s.pop;
+      cover_pop  = s.pop;
       cover_push = s.push;
       cover_compartment_join.sample();
       join_hits[p.fire_join][s.pop][s.push]++;
@@ -328,12 +328,12 @@ module tb_lane_trees #(
       for (int k = 0; k < s.pop; k++) begin
         if (depth == 0) begin
           popped_voltage = 0;
-          popped_fired = 1'b0;
+          popped_fired   = 1'b0;
           note_error(ERROR_EMPTY_POP);
         end else begin
           depth--;
           popped_voltage = stack_voltage[depth];
-          popped_fired = stack_fired[depth];
+          popped_fired   = stack_fired[depth];
         end
         if (p.voltage_join) join_sum += longint'(popped_voltage >>> p.join_shift);
         any_fired = any_fired | popped_fired;
@@ -341,20 +341,20 @@ module tb_lane_trees #(
       end
       if (refractory && s.pop != 0) note_event(EVENT_REFRACTORY_POP);
 
-      model_fired[n] = 1'b0;
+      model_fired[n]   = 1'b0;
       model_payload[n] = 0;
       if (refractory) begin
         v_next = s.voltage;
         v_pushed = s.voltage;
         s.refractory = r_next;
       end else begin
-        v_sum = longint'(decay(s.voltage, p.decay_voltage)) + longint'(u_next) +
-            longint'(p.bias) + join_sum;
+        v_sum = longint'(decay(s.voltage, p.decay_voltage)) + longint'(u_next) + longint'(p.bias) +
+            join_sum;
         v_next = sat24(v_sum);
         if (join_sum != 0 && (v_sum > longint'(STATE_MAX) || v_sum < longint'(STATE_MIN)))
           note_event(EVENT_JOIN_SATURATES);
         v_pushed = v_next;
-        crossed = (v_next >= p.threshold);
+        crossed  = (v_next >= p.threshold);
         case (p.fire_join)
           1: fire = crossed && all_fired;
           2: fire = crossed || any_fired;
@@ -404,7 +404,7 @@ module tb_lane_trees #(
           note_error(ERROR_FULL_PUSH);
         end else begin
           stack_voltage[depth] = v_pushed;
-          stack_fired[depth] = fire;
+          stack_fired[depth]   = fire;
           depth++;
           if (depth > model_depth_max) model_depth_max = depth;
         end
@@ -452,12 +452,16 @@ module tb_lane_trees #(
 
   // The reference model's lane update and reverse pass, run beside the testbench's own model
   import "DPI-C" function int model_lane_update(
-    input longint states[LANE_NEURONS], input longint profiles[2*PROFILES],
-    input int slot_values[LANE_NEURONS], output longint next_states[LANE_NEURONS],
-    output int fired[LANE_NEURONS], output int payloads[LANE_NEURONS]
+    input longint states[LANE_NEURONS],
+    input longint profiles[2*PROFILES],
+    input int slot_values[LANE_NEURONS],
+    output longint next_states[LANE_NEURONS],
+    output int fired[LANE_NEURONS],
+    output int payloads[LANE_NEURONS]
   );
   import "DPI-C" function void model_reverse_pass(
-    input longint states[LANE_NEURONS], input longint profiles[2*PROFILES],
+    input longint states[LANE_NEURONS],
+    input longint profiles[2*PROFILES],
     inout int post_words[LANE_NEURONS]
   );
 
@@ -470,7 +474,7 @@ module tb_lane_trees #(
 
   function automatic void reference_profiles(output longint words[2*PROFILES]);
     for (int p = 0; p < PROFILES; p++) begin
-      words[2*p] = longint'(profile_lo_word(p));
+      words[2*p]   = longint'(profile_lo_word(p));
       words[2*p+1] = longint'(profile_hi_word(p));
     end
   endfunction
@@ -489,11 +493,12 @@ module tb_lane_trees #(
         states[row] = longint'(state_word(LANES * row + lane));
         slot_values[row] = model_input[LANES*row+lane][slot];
       end
-      reference_errors += model_lane_update(states, profiles, slot_values, next_states, fired,
-                                            payloads);
+      reference_errors += model_lane_update(
+          states, profiles, slot_values, next_states, fired, payloads
+      );
       for (int row = 0; row < LANE_NEURONS; row++) begin
-        reference_state[LANES*row+lane] = next_states[row];
-        reference_fired[LANES*row+lane] = (fired[row] != 0);
+        reference_state[LANES*row+lane]   = next_states[row];
+        reference_fired[LANES*row+lane]   = (fired[row] != 0);
         reference_payload[LANES*row+lane] = payloads[row];
       end
     end
@@ -507,7 +512,7 @@ module tb_lane_trees #(
     for (int lane = 0; lane < LANES; lane++) begin
       for (int row = 0; row < LANE_NEURONS; row++) begin
         states[row] = longint'(state_word(LANES * row + lane));
-        words[row] = model_post[LANES*row+lane];
+        words[row]  = model_post[LANES*row+lane];
       end
       model_reverse_pass(states, profiles, words);
       for (int row = 0; row < LANE_NEURONS; row++) reference_post[LANES*row+lane] = words[row];
@@ -518,24 +523,41 @@ module tb_lane_trees #(
   task automatic compare_models(string what);
     if (reference_errors != model_errors) begin
       model_disagreements++;
-      fail_check($sformatf("%s: reference model counts %0d compartment errors, testbench %0d",
-                           what, reference_errors, model_errors));
+      fail_check($sformatf(
+                 "%s: reference model counts %0d compartment errors, testbench %0d",
+                 what,
+                 reference_errors,
+                 model_errors
+                 ));
     end
     for (int n = 0; n < NEURONS; n++) begin
-      if (reference_state[n] != longint'(state_word(n)) || reference_fired[n] != model_fired[n] ||
-          reference_payload[n] != model_payload[n]) begin
+      if (reference_state[n] != longint'(state_word(
+              n
+          )) || reference_fired[n] != model_fired[n] ||
+              reference_payload[n] != model_payload[n]) begin
         model_disagreements++;
         fail_check($sformatf(
                    "%s: neuron %0d, reference model %h fired %0d payload %0d, testbench %h fired %0d payload %0d",
-                   what, n, reference_state[n], reference_fired[n], reference_payload[n],
-                   state_word(n), model_fired[n], model_payload[n]));
+                   what,
+                   n,
+                   reference_state[n],
+                   reference_fired[n],
+                   reference_payload[n],
+                   state_word(
+                       n
+                   ),
+                   model_fired[n],
+                   model_payload[n]
+                   ));
       end
     end
   endtask
 
   // Random values with the rails and zero well represented
   function automatic int pick24();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return STATE_MAX;
       1: return STATE_MIN;
       2: return 0;
@@ -546,7 +568,9 @@ module tb_lane_trees #(
   endfunction
 
   function automatic int pick16();
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return 32767;
       1: return -32768;
       2: return 0;
@@ -556,7 +580,9 @@ module tb_lane_trees #(
   endfunction
 
   function automatic int pick_decay();
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: return 0;
       1: return 4095;
       2: return int'($urandom_range(0, 64));
@@ -569,7 +595,9 @@ module tb_lane_trees #(
     p.decay_current = pick_decay();
     p.decay_voltage = pick_decay();
     p.bias = ($urandom_range(0, 3) == 0) ? pick24() : int'($urandom_range(0, 4000)) - 2000;
-    case ($urandom_range(0, 6))
+    case ($urandom_range(
+        0, 6
+    ))
       0: p.threshold = STATE_MAX;
       1: p.threshold = STATE_MIN;
       2: p.threshold = int'($urandom_range(0, 20000)) - 5000;
@@ -592,7 +620,9 @@ module tb_lane_trees #(
   function automatic void random_state(int n);
     model_state[n].current = pick24();
     model_state[n].voltage = pick24();
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: model_state[n].refractory = 1;
       1: model_state[n].refractory = int'($urandom_range(2, 255));
       default: model_state[n].refractory = 0;
@@ -659,8 +689,8 @@ module tb_lane_trees #(
       mgmt_access(PORT_PROFILE, 1'b1, 2 * p + 1, profile_hi_word(p), rdata);
       mgmt_access(PORT_PROFILE, 1'b0, 2 * p + 1, '0, rdata);
       if (rdata !== profile_hi_word(p))
-        fail_check($sformatf("profile %0d high word reads %h, written %h", p, rdata,
-                             profile_hi_word(p)));
+        fail_check($sformatf(
+                   "profile %0d high word reads %h, written %h", p, rdata, profile_hi_word(p)));
     end
   endtask
 
@@ -693,12 +723,13 @@ module tb_lane_trees #(
     acc_lanes_read_value <= acc_stage2_value;
     if (rst_n && lanes_acc_read_valid) begin
       if (int'(lanes_acc_read_slot) != expected_slot)
-        fail_check($sformatf("lane read of slot %0d, expected %0d", lanes_acc_read_slot,
-                             expected_slot));
+        fail_check($sformatf(
+                   "lane read of slot %0d, expected %0d", lanes_acc_read_slot, expected_slot));
       acc_reads[lanes_acc_read_index]++;
       for (int i = 0; i < LANES; i++) begin
-        acc_stage1_value[i] <= ACC_W'(model_input[LANES*lanes_acc_read_index+i][lanes_acc_read_slot]);
-        model_input[LANES*lanes_acc_read_index+i][lanes_acc_read_slot] = 0;
+        automatic int n = LANES * lanes_acc_read_index + i;
+        acc_stage1_value[i] <= ACC_W'(model_input[n][lanes_acc_read_slot]);
+        model_input[n][lanes_acc_read_slot] = 0;
       end
     end
   end
@@ -721,8 +752,8 @@ module tb_lane_trees #(
     for (int n = 0; n < NEURONS; n++) begin
       mgmt_access(PORT_POST, 1'b0, n, '0, rdata);
       if (rdata !== post_word(n)) begin
-        fail_check($sformatf("%s: post word of %0d reads %h, expected %h", what, n, rdata,
-                             post_word(n)));
+        fail_check($sformatf(
+                   "%s: post word of %0d reads %h, expected %h", what, n, rdata, post_word(n)));
         model_post[n] = int'(rdata[15:0]);
       end
     end
@@ -783,21 +814,31 @@ module tb_lane_trees #(
 
     foreach (acc_reads[j]) begin
       if (acc_reads[j] != 1)
-        fail_check($sformatf("%s: index %0d read %0d times from the accumulators", what, j,
-                             acc_reads[j]));
+        fail_check($sformatf(
+                   "%s: index %0d read %0d times from the accumulators", what, j, acc_reads[j]));
     end
     if (fired_at_done != model_fired_count || int'(lanes_seq_fired) != model_fired_count)
-      fail_check($sformatf("%s: lanes_seq_fired %0d at done, %0d after, expected %0d", what,
-                           fired_at_done, lanes_seq_fired, model_fired_count));
+      fail_check($sformatf(
+                 "%s: lanes_seq_fired %0d at done, %0d after, expected %0d",
+                 what,
+                 fired_at_done,
+                 lanes_seq_fired,
+                 model_fired_count
+                 ));
     if (errors_at_done != model_errors || int'(lanes_seq_comp_errors) != model_errors)
-      fail_check($sformatf("%s: lanes_seq_comp_errors %0d at done, %0d after, expected %0d", what,
-                           errors_at_done, lanes_seq_comp_errors, model_errors));
+      fail_check($sformatf(
+                 "%s: lanes_seq_comp_errors %0d at done, %0d after, expected %0d",
+                 what,
+                 errors_at_done,
+                 lanes_seq_comp_errors,
+                 model_errors
+                 ));
 
     for (int n = 0; n < NEURONS; n++) begin
       mgmt_access(PORT_STATE, 1'b0, n, '0, rdata);
       if (rdata !== state_word(n)) begin
-        fail_check($sformatf("%s: neuron %0d state %h, expected %h", what, n, rdata,
-                             state_word(n)));
+        fail_check($sformatf("%s: neuron %0d state %h, expected %h", what, n, rdata, state_word(n)
+                   ));
         model_state[n].current = int'($signed(rdata[23:0]));
         model_state[n].voltage = int'($signed(rdata[47:24]));
         model_state[n].refractory = int'(rdata[55:48]);
@@ -807,19 +848,19 @@ module tb_lane_trees #(
       for (int i = 0; i < 64; i++) expected_word[i] = model_fired[64*w+i];
       mgmt_access(PORT_FIRED, 1'b0, w, '0, rdata);
       if (rdata !== expected_word)
-        fail_check($sformatf("%s: fired word %0d %h, expected %h", what, w, rdata,
-                             expected_word));
+        fail_check($sformatf("%s: fired word %0d %h, expected %h", what, w, rdata, expected_word));
     end
     for (int n = 0; n < NEURONS; n++) begin
       mgmt_access(PORT_PAYLOAD, 1'b0, n, '0, rdata);
       if (rdata !== 64'(model_payload[n]))
-        fail_check($sformatf("%s: payload of %0d %h, expected %0d", what, n, rdata,
-                             model_payload[n]));
+        fail_check($sformatf("%s: payload of %0d %h, expected %0d", what, n, rdata, model_payload[n]
+                   ));
     end
     if (LEARNING) check_post($sformatf("%s, epoch position %0d", what, epoch_pos));
-    $display("INFO %s: step %0d, %0d fired, %0d compartment errors, stack depth %0d, update %0d cycles",
-             what, step_number, model_fired_count, model_errors, model_depth_max,
-             done_cycle - start_cycle);
+    $display(
+        "INFO %s: step %0d, %0d fired, %0d compartment errors, stack depth %0d, update %0d cycles",
+        what, step_number, model_fired_count, model_errors, model_depth_max,
+        done_cycle - start_cycle);
   endtask
 
   // Layout builders. A lane's neurons are filled from a row on, in post-order.
@@ -889,7 +930,7 @@ module tb_lane_trees #(
         count = $urandom_range(1, (rest < 3) ? rest : 3);
         parts = '{1, 1, 1};
         for (int c = count; c < 3; c++) parts[c] = 0;
-        for (int left = rest - count; left > 0; left--) parts[$urandom_range(0, count - 1)]++;
+        for (int left = rest - count; left > 0; left--) parts[$urandom_range(0, count-1)]++;
       end
       // Largest first, or smallest first when the rule is broken
       for (int a = 0; a < count; a++) begin
@@ -915,7 +956,7 @@ module tb_lane_trees #(
       int c = visit_state[top-1];
       if (c < child_count[k]) begin
         visit_state[top-1]++;
-        visit_node[top] = child_first[k] + c;
+        visit_node[top]  = child_first[k] + c;
         visit_state[top] = 0;
         top++;
       end else begin
@@ -1007,14 +1048,14 @@ module tb_lane_trees #(
     // Lanes 5 to 7: random pop and push bits
     for (int lane = 5; lane < LANES; lane++) begin
       while (fill_row[lane] < LANE_NEURONS)
-        place(lane, ($urandom_range(0, 2) == 0) ? $urandom_range(0, 3) : 0,
-              1'($urandom_range(0, 2) == 0), $urandom_range(0, PROFILES - 1));
+      place(lane, ($urandom_range(0, 2) == 0) ? $urandom_range(0, 3) : 0, 1'($urandom_range(0, 2
+            ) == 0), $urandom_range(0, PROFILES - 1));
     end
     write_profiles();
     for (int step = 0; step < steps; step++) begin
       for (int n = 0; n < NEURONS; n++) random_state(n);
-      model_state[LANES * 3 + 3].refractory = 1 + step % 3;
-      model_state[LANES * 3 + 3].voltage = pick24();
+      model_state[LANES*3+3].refractory = 1 + step % 3;
+      model_state[LANES*3+3].voltage = pick24();
       write_states();
       random_inputs();
       run_step("compartment errors", step % EPOCH_MAX);
@@ -1118,7 +1159,8 @@ module tb_lane_trees #(
     for (int n = 0; n < NEURONS; n++) begin
       model_state[n].refractory = 0;
       if (model_state[n].profile >= 1 && model_state[n].profile <= 8) begin
-        model_state[n].voltage = STATE_MIN + int'($urandom_range(0, 3)) * int'($urandom_range(0, 1));
+        model_state[n].voltage = STATE_MIN +
+            int'($urandom_range(0, 3)) * int'($urandom_range(0, 1));
         model_state[n].current = -int'($urandom_range(0, 100));
       end else if (model_state[n].profile == 9) begin
         model_state[n].voltage = STATE_MAX;
@@ -1162,15 +1204,18 @@ module tb_lane_trees #(
           while (fill_row[lane] < LANE_NEURONS) begin
             int left = LANE_NEURONS - fill_row[lane];
             int size = $urandom_range(1, (left < 60) ? left : 60);
-            case ($urandom_range(0, 11))
+            case ($urandom_range(
+                0, 11
+            ))
               0: place_tree(lane, size, 1'b0, 0, 1'b1, $urandom_range(0, PROFILES - 1));
               3: begin
                 for (int k = $urandom_range(6, 12); k > 0; k--)
-                  place(lane, 0, 1'b1, $urandom_range(0, PROFILES - 1));
+                place(lane, 0, 1'b1, $urandom_range(0, PROFILES - 1));
                 for (int k = 0; k < 4; k++) place(lane, 3, 1'b0, $urandom_range(0, PROFILES - 1));
               end
-              1: place(lane, $urandom_range(0, 3), 1'($urandom_range(0, 1)),
-                       $urandom_range(0, PROFILES - 1));
+              1:
+              place(lane, $urandom_range(0, 3), 1'($urandom_range(0, 1)), $urandom_range(
+                    0, PROFILES - 1));
               2: place_tree(lane, size, 1'b0, 2, 1'b0, $urandom_range(0, PROFILES - 1));
               default: place_tree(lane, size, 1'b0, 0, 1'b0, $urandom_range(0, PROFILES - 1));
             endcase
@@ -1200,8 +1245,13 @@ module tb_lane_trees #(
     for (int n = 0; n < NEURONS; n++) begin
       if (reference_post[n] != model_post[n]) begin
         model_disagreements++;
-        fail_check($sformatf("%s: post word of %0d, reference model %h, testbench %h", what, n,
-                             reference_post[n], model_post[n]));
+        fail_check($sformatf(
+                   "%s: post word of %0d, reference model %h, testbench %h",
+                   what,
+                   n,
+                   reference_post[n],
+                   model_post[n]
+                   ));
       end
     end
     learn_lanes_reverse_start <= 1'b1;
@@ -1239,9 +1289,12 @@ module tb_lane_trees #(
           while (fill_row[lane] < LANE_NEURONS) begin
             int left = LANE_NEURONS - fill_row[lane];
             int size = $urandom_range(1, (left < 50) ? left : 50);
-            case ($urandom_range(0, 7))
-              0: place(lane, $urandom_range(0, 3), 1'($urandom_range(0, 1)),
-                       $urandom_range(0, PROFILES - 1));
+            case ($urandom_range(
+                0, 7
+            ))
+              0:
+              place(lane, $urandom_range(0, 3), 1'($urandom_range(0, 1)), $urandom_range(
+                    0, PROFILES - 1));
               1: place_tree(lane, size, 1'b0, 0, 1'b1, $urandom_range(0, PROFILES - 1));
               default: place_tree(lane, size, 1'b0, 0, 1'b0, $urandom_range(0, PROFILES - 1));
             endcase
@@ -1323,8 +1376,9 @@ module tb_lane_trees #(
     end
     $display("INFO cover: errors %0d/%0d/%0d, events %p", error_hits[0], error_hits[1],
              error_hits[2], event_hits);
-    $display("INFO %s: %0d steps, %0d fired, %0d compartment errors, %0d disagreements of the two models",
-             test_name, steps_run, fired_seen, comp_errors_seen, model_disagreements);
+    $display(
+        "INFO %s: %0d steps, %0d fired, %0d compartment errors, %0d disagreements of the two models",
+        test_name, steps_run, fired_seen, comp_errors_seen, model_disagreements);
     if (errors != 0) begin
       $display("FAIL %s: %0d mismatches", test_name, errors);
       $fatal(1, "mismatches");

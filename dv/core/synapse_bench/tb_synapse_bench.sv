@@ -325,7 +325,8 @@ module tb_synapse_bench;
       row = $urandom_range(LANE_NEURONS - 1);
       for (int unsigned j = 0; j < lengths[a]; j++) begin
         entry_t item;
-        item.target = trees ? LANES * ((row + j) % LANE_NEURONS) + lane : $urandom_range(NEURONS - 1);
+        item.target = trees ? LANES * ((row + j) % LANE_NEURONS) + lane :
+            $urandom_range(NEURONS - 1);
         item.delay_field = $urandom_range(15);
         item.weight_field = $urandom_range(255);
         group.entries.push_back(item);
