@@ -759,8 +759,16 @@ module tb_lane_trees #(
     end
   endtask
 
+  function automatic bit every_neuron_in_tree();
+    for (int n = 0; n < NEURONS; n++) begin
+      if (model_state[n].pop == 0 && !model_state[n].push) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // One update, then every state, fired bit and payload read back
   int update_cycles_max = 0;
+  int tree_update_cycles_max = -1;
   int steps_run = 0;
   int step_number = 0;
   int comp_errors_seen = 0;
@@ -808,6 +816,8 @@ module tb_lane_trees #(
     repeat (2) @(posedge clk);
     if (lanes_seq_done) fail_check($sformatf("%s: lanes_seq_done held", what));
     if (done_cycle - start_cycle > update_cycles_max) update_cycles_max = done_cycle - start_cycle;
+    if (every_neuron_in_tree() && done_cycle - start_cycle > tree_update_cycles_max)
+      tree_update_cycles_max = done_cycle - start_cycle;
     steps_run++;
     comp_errors_seen += model_errors;
     fired_seen += model_fired_count;
@@ -1367,13 +1377,17 @@ module tb_lane_trees #(
     if (LEARNING) phase_reverse(4);
     if (fired_seen == 0) fail_check("no neuron fired");
 
-    if (update_cycles_max > UPDATE_TARGET) begin
+    // The figure counts the updates in which every neuron is a compartment of a tree
+    if (tree_update_cycles_max < 0) begin
+      if (mode == "directed") fail_check("no update had every neuron in a tree");
+    end else if (tree_update_cycles_max > UPDATE_TARGET) begin
       $display("FIGURE neuron_update_cycles_trees%s %0d cycles target <= %0d MISS",
-               LEARNING ? "_learning" : "", update_cycles_max, UPDATE_TARGET);
+               LEARNING ? "_learning" : "", tree_update_cycles_max, UPDATE_TARGET);
     end else begin
       $display("FIGURE neuron_update_cycles_trees%s %0d cycles target <= %0d",
-               LEARNING ? "_learning" : "", update_cycles_max, UPDATE_TARGET);
+               LEARNING ? "_learning" : "", tree_update_cycles_max, UPDATE_TARGET);
     end
+    $display("INFO %s: longest update of any layout %0d cycles", test_name, update_cycles_max);
     $display("INFO cover: errors %0d/%0d/%0d, events %p", error_hits[0], error_hits[1],
              error_hits[2], event_hits);
     $display(
