@@ -1152,6 +1152,17 @@ module tb_lane_trees #(
     soma.reset_mode = 0;
     soma.bias = 1000;
     model_profile[11] = soma;
+    // Profiles 12 to 14: OR somas at rest with a high threshold, in subtract, none and zero mode,
+    // which a spike below threshold must leave at 0 step after step
+    for (int p = 12; p <= 14; p++) begin
+      soma = child;
+      soma.threshold = STATE_MAX - int'($urandom_range(0, 1000));
+      soma.fire_join = 2;
+      soma.voltage_join = 1'(p == 13);
+      soma.reset_mode = (p == 12) ? 1 : ((p == 13) ? 2 : 0);
+      soma.graded = (p == 14) ? 1 : 0;
+      model_profile[p] = soma;
+    end
 
     clear_layout();
     for (int lane = 0; lane < LANES; lane++) begin
@@ -1164,6 +1175,10 @@ module tb_lane_trees #(
       place(lane, 0, 1'b0, 10);
       place(lane, 0, 1'b1, 0);
       place(lane, 1, 1'b0, 11);
+      for (int p = 12; p <= 14; p++) begin
+        place(lane, 0, 1'b1, 0);
+        place(lane, 1, 1'b0, p);
+      end
       fill_points(lane);
     end
     for (int n = 0; n < NEURONS; n++) begin
@@ -1181,14 +1196,14 @@ module tb_lane_trees #(
       end else if (model_state[n].profile == 11) begin
         model_state[n].voltage = int'($urandom_range(1, 5000));
         model_state[n].current = 0;
-      end else if (model_state[n].profile == 0) begin
+      end else if (model_state[n].profile == 0 || model_state[n].profile >= 12) begin
         model_state[n].voltage = 0;
         model_state[n].current = 0;
       end
     end
     for (int n = 0; n < NEURONS; n++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (model_state[n].profile inside {0, 10, 11}) model_input[n][s] = 0;
+        if (model_state[n].profile inside {0, 10, 11, [12 : 14]}) model_input[n][s] = 0;
         else model_input[n][s] = -int'($urandom_range(0, 30000));
       end
     end
@@ -1200,6 +1215,8 @@ module tb_lane_trees #(
       for (int n = 0; n < NEURONS; n++) begin
         if (model_state[n].profile inside {[1 : 8]} && model_state[n].voltage >= 0)
           fail_check($sformatf("rails: forced soma %0d left the negative rail in the model", n));
+        if (model_state[n].profile inside {[12 : 14]} && model_state[n].voltage != 0)
+          fail_check($sformatf("rails: forced soma %0d left rest in the model", n));
       end
     end
   endtask
