@@ -196,6 +196,7 @@ module tb_neuron_lanes #(
   logic [STEP_W-1:0] seq_lane_step;
   logic lanes_seq_done;
   logic [COUNT_W-1:0] lanes_seq_fired;
+  logic [COUNT_W-1:0] lanes_seq_comp_errors;
   logic emit_seq_done;
   logic [COUNT_W-1:0] emit_seq_flits;
 
@@ -262,6 +263,7 @@ module tb_neuron_lanes #(
       .seq_lane_step(seq_lane_step),
       .lanes_seq_done(lanes_seq_done),
       .lanes_seq_fired(lanes_seq_fired),
+      .lanes_seq_comp_errors(lanes_seq_comp_errors),
       .lanes_acc_read_valid(lanes_acc_read_valid),
       .lanes_acc_read_index(lanes_acc_read_index),
       .lanes_acc_read_slot(lanes_acc_read_slot),
@@ -313,6 +315,8 @@ module tb_neuron_lanes #(
       .learn_lanes_close_start(learn_lanes_close_start),
       .mgmt_learn_config(mgmt_learn_config),
       .lanes_learn_close_done(lanes_learn_close_done),
+      .learn_lanes_reverse_start(1'b0),
+      .lanes_learn_reverse_done(),
       .mgmt_post_valid(mgmt_valid[PORT_POST]),
       .mgmt_post_write(mgmt_write),
       .mgmt_post_addr(mgmt_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
@@ -844,6 +848,9 @@ module tb_neuron_lanes #(
       if (acc_reads[j] != 1)
         fail_check($sformatf("index %0d read %0d times from the accumulators", j, acc_reads[j]));
     end
+    if (lanes_seq_comp_errors != '0)
+      fail_check($sformatf("step %0d: %0d compartment errors among point neurons", step,
+                           lanes_seq_comp_errors));
     if (int'(lanes_seq_fired) != expected_fired) begin
       fail_check(
           $sformatf(
