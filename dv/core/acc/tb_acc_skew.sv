@@ -450,7 +450,7 @@ module tb_acc_skew;
 
     // Event mixes, with the lane-aimed and the one-bank rates measured without stalls
     for (int phase = 0; phase < phases; phase++) begin
-      mix_e mix = mix_e'(phase % MIXES);
+      automatic mix_e mix = mix_e'(phase % MIXES);
       build_stream(mix, $urandom_range(300, 1200));
       run_integrate((mix == MIX_LANE_RUN || mix == MIX_ONE_SKEWED_BANK) ? 0 : stall_percent, cycles,
                     taken);
