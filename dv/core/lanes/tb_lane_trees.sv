@@ -1022,6 +1022,55 @@ module tb_lane_trees #(
     end
   endtask
 
+  // Join sums far past the rails: three popped voltages at the rails, whose exact sum with the
+  // parent's own terms may come back inside the range
+  function automatic int pick_rail();
+    case ($urandom_range(0, 5))
+      0: return STATE_MAX;
+      1: return STATE_MIN;
+      2: return STATE_MAX - int'($urandom_range(0, 3));
+      3: return STATE_MIN + int'($urandom_range(0, 3));
+      4: return 0;
+      default: return int'($urandom_range(0, 16777215)) - 8388608;
+    endcase
+  endfunction
+
+  task automatic phase_join_extremes(int steps);
+    profile_m_t child;
+    child = random_profile();
+    child.decay_current = 0;
+    child.decay_voltage = 0;
+    child.bias = 0;
+    child.threshold = STATE_MAX;
+    child.fire_join = 0;
+    for (int p = 0; p < PROFILES; p++) begin
+      model_profile[p] = random_profile();
+      model_profile[p].voltage_join = 1'b1;
+      model_profile[p].join_shift = (p % 4 == 3) ? 7 : p % 3;
+      model_profile[p].decay_voltage = (p % 2 == 0) ? 0 : model_profile[p].decay_voltage;
+    end
+    model_profile[0] = child;
+    clear_layout();
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int k = 0; k < LANE_NEURONS / 4; k++) begin
+        for (int c = 0; c < 3; c++) place(lane, 0, 1'b1, 0);
+        place(lane, 3, 1'b0, 1 + k % (PROFILES - 1));
+      end
+    end
+    write_profiles();
+    for (int step = 0; step < steps; step++) begin
+      for (int n = 0; n < NEURONS; n++) begin
+        model_state[n].voltage = pick_rail();
+        model_state[n].current = (model_state[n].profile == 0) ? 0 : pick_rail();
+        model_state[n].refractory = ($urandom_range(0, 7) == 0) ? 1 : 0;
+        for (int s = 0; s < SLOTS; s++)
+          model_input[n][s] = (model_state[n].profile == 0) ? 0 : pick16();
+      end
+      write_states();
+      run_step("join extremes", step % EPOCH_MAX);
+    end
+  endtask
+
   // Errors: pops from an empty stack, pushes onto a full one, entries left at a lane's end, and
   // a refractory parent that pops its children
   task automatic phase_errors(int steps);
@@ -1371,6 +1420,7 @@ module tb_lane_trees #(
 
     if (mode == "directed") begin
       phase_join_matrix(6);
+      phase_join_extremes(3);
       phase_errors(3);
       phase_ternary(4);
       phase_rails(4);
