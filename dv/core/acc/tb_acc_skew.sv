@@ -111,7 +111,7 @@ module tb_acc_skew;
   covergroup cg_acc_offer;
     banks: coverpoint cover_banks_hit {bins count[] = {[1 : 4]};}
     same_word: coverpoint cover_same_word {bins none = {0}; bins some = {[1 : 3]};}
-    taken: coverpoint cover_taken {bins count[] = {[0 : 4]};}
+    taken: coverpoint cover_taken {bins count[] = {[1 : 4]};}
   endgroup
 
   cg_acc_offer cover_acc_offer = new;
