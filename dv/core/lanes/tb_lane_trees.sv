@@ -65,6 +65,7 @@ module tb_lane_trees #(
   logic lanes_learn_close_done;
   logic learn_lanes_reverse_start;
   logic lanes_learn_reverse_done;
+  logic lanes_learn_any_from_root;
 
   chw_neuron_lanes #(
       .LEARNING(LEARNING)
@@ -129,6 +130,7 @@ module tb_lane_trees #(
       .lanes_learn_close_done(lanes_learn_close_done),
       .learn_lanes_reverse_start(learn_lanes_reverse_start),
       .lanes_learn_reverse_done(lanes_learn_reverse_done),
+      .lanes_learn_any_from_root(lanes_learn_any_from_root),
       .mgmt_post_valid(mgmt_valid[PORT_POST]),
       .mgmt_post_write(mgmt_write),
       .mgmt_post_addr(mgmt_addr[$clog2(WIN_POST_TRACE_WORDS)-1:0]),
@@ -684,6 +686,7 @@ module tb_lane_trees #(
 
   task automatic write_profiles();
     logic [63:0] rdata;
+    bit any_from_root;
     for (int p = 0; p < PROFILES; p++) begin
       mgmt_access(PORT_PROFILE, 1'b1, 2 * p, profile_lo_word(p), rdata);
       mgmt_access(PORT_PROFILE, 1'b1, 2 * p + 1, profile_hi_word(p), rdata);
@@ -692,6 +695,13 @@ module tb_lane_trees #(
         fail_check($sformatf(
                    "profile %0d high word reads %h, written %h", p, rdata, profile_hi_word(p)));
     end
+    any_from_root = 1'b0;
+    for (int p = 0; p < PROFILES; p++)
+      any_from_root = any_from_root | model_profile[p].learn_from_root;
+    repeat (2) @(posedge clk);
+    if (lanes_learn_any_from_root !== (LEARNING && any_from_root))
+      fail_check($sformatf("lanes_learn_any_from_root %b with a flagged profile %b",
+                           lanes_learn_any_from_root, any_from_root));
   endtask
 
   function automatic logic [63:0] state_word(int n);
@@ -1354,7 +1364,7 @@ module tb_lane_trees #(
     for (int pass = 0; pass < passes; pass++) begin
       for (int p = 0; p < PROFILES; p++) begin
         model_profile[p] = random_profile();
-        model_profile[p].learn_from_root = 1'((p + pass) % 3 != 0);
+        model_profile[p].learn_from_root = 1'((p + pass) % 3 != 0 && pass != passes - 1);
       end
       clear_layout();
       for (int lane = 0; lane < LANES; lane++) begin
