@@ -276,11 +276,19 @@ module tb_acc_skew;
     while (!acc_seq_idle) @(posedge clk);
   endtask
 
-  // Lane reads: in cycle j lane i must get neuron 8j + i
+  // Lane reads: in cycle j lane i must get neuron 8j + i, three cycles after the read
+  localparam int unsigned LANE_READ_LATENCY = 3;
+
   int lane_expect[$];
   int lane_neuron[$];
+  logic [LANE_READ_LATENCY-1:0] read_history = '0;
 
   always @(posedge clk) begin
+    read_history <= {read_history[LANE_READ_LATENCY-2:0], lanes_acc_read_valid};
+    if (rst_n && acc_lanes_read_valid !== read_history[LANE_READ_LATENCY-1])
+      fail_check($sformatf("acc_lanes_read_valid %b, a read %0d cycles earlier %b",
+                           acc_lanes_read_valid, LANE_READ_LATENCY,
+                           read_history[LANE_READ_LATENCY-1]));
     if (rst_n && acc_lanes_read_valid) begin
       for (int i = 0; i < LANES; i++) begin
         if (lane_expect.size() == 0) begin
