@@ -620,3 +620,96 @@ the fault of row 35 in the four-phase crossing.
        ``capture_after_reset_is_new`` in the crossing's checker, and the
        ``jitter_hs_cross_*``, ``jitter_barrier_*`` and ``jitter_host_*``
        tests.
+
+Dendritic trees
+===============
+
+The plan for multi-compartment neurons was reviewed before any of it was
+written, by a reviewer who had no part in it and read the requirements, the
+plan and the lane's pipeline of the release. Each case below was worked
+through the plan, and the plan was fixed before the lanes, the accumulators and
+the model were changed. Row 41 was found later, while the rule of row 38 was
+written into the Specification: the rule as the plan gave it does not give its
+bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - In the learning build a dendrite that feeds its soma through the
+       voltage join may never fire. Its post trace and spike history stay
+       zero, so its synapses never learn, however often the soma fires.
+     - major
+     - Profile bit ``learn_from_root``. Before each epoch's sweep a reverse
+       pass per lane walks the trees root first with the same push and pop
+       bits and writes the root's post word into every flagged compartment.
+     - ``top_tree_learn_from_root`` (learning build at the top: the flagged
+       dendrite's weight moves as the model says, an unflagged one stays, and
+       a flagged compartment with no parent takes its own word),
+       ``lane_trees_learning`` (four reverse passes read back through the post
+       trace window against the model's pass), ``top_trees_learning_2x2``
+   * - 37
+     - A soma with the OR join, subtract reset and a high threshold is fired
+       three steps in a row by a child while at rest. Each forced spike
+       subtracts the threshold, the third underflows past the negative rail,
+       wraps to half scale and fires on its own.
+     - major
+     - A spike fired below threshold never raises the voltage. Subtract and
+       none leave it, zero mode gives ``min(v', 0)``, and the subtract reset
+       saturates at both rails.
+     - ``top_tree_or_rails`` (a soma fired by OR while at rest, step after step,
+       in subtract, none and zero mode at both rails, against the model and
+       hand-worked voltages), ``lane_trees``, ``lif_lane_trees``
+   * - 38
+     - A 13-compartment dendrite listed leaves first needs 9 stack entries.
+       With 8 the ninth push is dropped and every later pop of the tree is
+       shifted, so the soma's result is wrong.
+     - major
+     - 9 entries, and children listed in an order under which 9 entries hold
+       every tree a lane can hold (see row 41). The generator and the model
+       check the rule, and an overflow stays defined and counted.
+     - ``top_tree_figure`` and ``lane_trees`` (the complete ternary tree of
+       121 compartments in one lane, which needs all 9 entries),
+       ``top_trees_ternary_2x2``, ``top_trees_overflow`` (a tree that breaks the
+       rule, with the error counts of every step against the model), and the
+       model's self-test (``refmodel_selftest``)
+   * - 39
+     - A tree sits in one lane, so with neuron n in bank ``n mod 8`` every
+       compartment's synapses land in one bank. An axon with 12 synapses onto
+       one tree drains at one per cycle, and integrate falls to about one
+       synapse per cycle.
+     - major
+     - Neuron n sits in bank ``(n + n div 8) mod 8``, and a rotator brings bank
+       ``(i + j) mod 8`` to lane i in update cycle j.
+     - ``syn_bench_trees`` (every list aimed at consecutive compartments of one
+       lane: 3.995 synapse events per core cycle, 1.79 with the old map),
+       ``acc_skew`` and ``acc_skew_stalls`` (every neuron and slot through the
+       rotator, and bank-conflict stalls)
+   * - 40
+     - A threshold compare beside the final, unsaturated add misfires at the
+       negative rail. A point neuron with threshold -2^23, v at -2^23 and
+       u' = -10 fires in the release and would not fire with trees.
+     - major
+     - The fire decision is always that of the saturated v'.
+     - ``top_tree_or_rails``, ``lane_trees`` and ``lif_lane_trees``
+       (threshold -2^23 at the negative rail for a point neuron, bit-exact with
+       the model)
+   * - 41
+     - Children listed deepest subtree first, as the plan had it, do not
+       bound the stack. A root whose first two children are chains of six
+       compartments and whose third is a tree of 81 needs 10 entries in 94
+       compartments.
+     - major
+     - Children are listed largest subtree first (by compartments). Then the
+       k-th child holds at most 1/k of its parent's compartments, and 9
+       entries hold every tree of up to 242 compartments (Specification,
+       Dendritic trees).
+     - ``refmodel_selftest`` (the 94-compartment tree overflows when listed
+       deepest first and not when listed largest first), ``lane_trees`` (the
+       same tree in one lane), ``top_trees_overflow``

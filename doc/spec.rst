@@ -1114,9 +1114,11 @@ Neuron lanes
 Eight lanes update the 1,024 neurons, lane i taking the neurons with
 ``n mod 8 = i`` one per cycle from its own 128 x 64-bit state bank. The sixteen
 profiles are shared by the lanes. Update of all 1,024 neurons takes at most 140
-core cycles from the start of the phase to its end. It takes 136 in both
-simulators and in both builds, measured by ``make test``, tests
-``neuron_lanes`` and ``neuron_lanes_learning``.
+core cycles from the start of the phase to its end, whatever trees the lanes
+hold. It takes 137 in both simulators and in both builds, with point neurons
+and with every neuron in a tree, measured by ``make test``, tests
+``neuron_lanes``, ``neuron_lanes_learning``, ``lane_trees`` and
+``lane_trees_learning``.
 
 LIF update
 ~~~~~~~~~~
@@ -1402,7 +1404,8 @@ Each unit allows for the port register as follows.
    * - Neuron state
      - A lane starts a neuron two cycles after the issue, when its state
        word arrives, takes the slot value a cycle later, and has the new
-       state eight cycles after the issue.
+       state nine cycles after the issue. The join loop is the lane's sixth
+       stage.
    * - Inbox payloads
      - A collision holds the NI for two cycles. The walk hands out its
        payloads from a queue of three entries that also counts the two reads
