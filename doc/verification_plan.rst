@@ -362,6 +362,46 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        (row + 1) x 8 picks, here and in every test with a core.
      - Spike emitter
      - exists
+   * - ``lif_lane_trees``
+     - One lane against a compartment model in the testbench, written from the
+       specification: every join, the rails, resets after OR-forced spikes,
+       the three error kinds and the negative-rail threshold, over 300
+       updates.
+     - Neuron lanes, trees
+     - new
+   * - ``lane_trees``, ``lane_trees_random``
+     - The lanes against the testbench's own compartment model and the
+       reference model's lane update, step by step: every fire join with the
+       voltage join on and off and shifts 0 and 7, pops 0 to 3 with and
+       without push, empty pops, full pushes and leftovers with the error
+       count, the complete ternary tree of 121 compartments (all 9 entries)
+       beside the 94-compartment tree that overflows when listed deepest
+       first, a refractory parent that pops, OR-forced spikes in every reset
+       mode at both rails, the negative-rail threshold of a point neuron, and
+       graded and binary somas. The random test runs 40 steps of random
+       layouts, some of them breaking the listing rule
+       (``FIGURE neuron_update_cycles_trees``, target <= 140).
+     - Neuron lanes, trees, update target
+     - new
+   * - ``lane_trees_learning``
+     - The same in the learning build, with four reverse passes read back
+       through the post trace window against the reference model's pass
+       (``FIGURE neuron_update_cycles_trees_learning``, target <= 140).
+     - Learn from root
+     - new
+   * - ``acc_skew``, ``acc_skew_stalls``
+     - Every neuron and slot written by management and read out through the
+       rotator (lane i in update cycle j gets neuron 8j + i three cycles after
+       the read), at most two events per skewed bank a cycle, forwarding into
+       one word, and lists on consecutive compartments of one lane against
+       lists on one bank, with random stalls in the second test.
+     - Accumulator bank skew
+     - new
+   * - ``syn_bench_trees``
+     - ``syn_bench`` with every list aimed at consecutive compartments of one
+       lane (``FIGURE synapse_events_per_cycle_trees``, target >= 3.2).
+     - Synapse target with trees
+     - new
    * - ``lif_float_bound``
      - Sub-threshold trajectories of 1,000 steps for the decay pairs of the
        specification's table, checked by the floating-point model against the
@@ -2310,6 +2350,90 @@ all of them drawn. Of the 71 active rows, 68 are caught, m67 and m82 are
 proved equivalent, and m09 is waived as equivalent. Every active row is in a
 unit of ``MUTANT_UNITS``, which now takes the barrier too. ``make mutants``
 runs the two proofs beside the rows, one job each.
+
+Rows m86 to m97 were chosen by hand for the tree logic: the lane's push
+onto a full stack (m86), the shift of a pop (m87), a join of an entry that
+was not there (m88), the join shift (m89), the AND join (m90), the fire
+decision at the minimum threshold (m91), the reset of a spike below
+threshold (m92), the count of leftovers (m93), the rotator (m94), the
+management map of the skewed banks (m95) and the reverse pass's stack (m96,
+m97). Row m03 left the table, because the skew rewrote its line in the
+accumulator bank. ``make mutants`` with ``MUTANT_ROWS`` set to m86 to m97
+caught all twelve in 230 s on three jobs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 30 14 34
+
+   * - Row
+     - Unit
+     - Line
+     - Operator
+     - Outcome
+   * - m86
+     - neuron_lanes
+     - ``chw_lif_lane.sv:461``
+     - drop_term
+     - ``lif_lane_trees``, 5 s
+   * - m87
+     - neuron_lanes
+     - ``chw_lif_lane.sv:448``
+     - off_by_one
+     - ``lif_lane_trees``, 5 s
+   * - m88
+     - neuron_lanes
+     - ``chw_lif_lane.sv:380``
+     - drop_term
+     - ``lif_lane_trees`` (lane checker), 4 s
+   * - m89
+     - neuron_lanes
+     - ``chw_lif_lane.sv:346``
+     - off_by_one
+     - ``lif_lane_trees``, 5 s
+   * - m90
+     - neuron_lanes
+     - ``chw_lif_lane.sv:425``
+     - var_swap
+     - ``lif_lane_trees``, 4 s
+   * - m91
+     - neuron_lanes
+     - ``chw_lif_lane.sv:413``
+     - drop_term
+     - ``lif_lane_trees``, 5 s
+   * - m92
+     - neuron_lanes
+     - ``chw_lif_lane.sv:609``
+     - drop_term
+     - ``lif_lane_trees``, 6 s
+   * - m93
+     - neuron_lanes
+     - ``chw_lif_lane.sv:506``
+     - var_swap
+     - ``lif_lane_trees``, 4 s
+   * - m94
+     - dendrite_acc
+     - ``chw_dendrite_acc.sv:247``
+     - sub_swap
+     - ``acc_skew`` (accumulator checker), 5 s
+   * - m95
+     - dendrite_acc
+     - ``chw_dendrite_acc.sv:168``
+     - drop_term
+     - ``core``, 13 s
+   * - m96
+     - learning
+     - ``chw_post_traces.sv:317``
+     - off_by_one
+     - ``lane_trees_learning``, 61 s
+   * - m97
+     - learning
+     - ``chw_post_traces.sv:311``
+     - drop_term
+     - ``lane_trees_learning``, 61 s
+
+The unmutated copy now runs after the rows, and only the tests that caught
+one, because a test that caught nothing decides no verdict. The table holds
+97 rows: 80 drawn, m41 to m45 and m86 to m97 chosen by hand, and 17 removed.
 
 Regression run time
 ===================
