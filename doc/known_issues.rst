@@ -120,12 +120,11 @@ Timing
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
 with a setup uncertainty of 30 ps), and the arrays from the units' timing
 abstracts. Every figure below comes from the version's run of ``make synth``
-(commit 5fbb847, three synthesis threads beside other runs, 352 s of
-wall-clock time). It ends in FAIL, because the inference core misses the core
-clock by 39.4 ps, the learning core by 35.6 ps and the 8x8 tile the mesh clock
-by 36.2 ps, and the arrays through them. The arrays' own paths meet every
-clock, and the boundary check passes. The layout of the same RTL closes both
-cores at both corners (README, Measured results).
+(commit 985a42e, three synthesis threads beside other runs, about 370 s of
+wall-clock time). It ends in FAIL, because the 8x8 tile misses the mesh clock
+by 15.1 ps and the 2x2 tile by 108.8 ps, and the arrays through them. Both
+cores meet the core clock with the join loop in, and so does everything else.
+The arrays' own paths meet every clock, and the boundary check passes.
 
 The slack columns give the worst slack of the netlist for each kind of clock
 that the unit captures on (``mesh_neighbour`` is the tile's ports toward its
@@ -176,19 +175,22 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 1,151
      - Met.
    * - ``chw_core`` (inference)
-     - **-39.4 ps (core)**
-     - +32 ps
-     - 210,348
-     - Missed, from the synapse engine's output event register back to
-       itself, through the bank-conflict decision, an INVx3 with 106 loads
-       and AND gates with 31 and 47 loads. Every macro pin now meets by more
-       than 1,700 ps.
+     - +114.3 ps (core)
+     - +20 ps
+     - 235,437
+     - Met, at a lane's result register behind the join loop. The synapse
+       engine's output queue now takes the accumulators' take a cycle late
+       through a registered skip, and each bank keeps registered room flags,
+       so the loop that missed by 39.4 ps in the last version's run has
+       about 296 ps to spare.
    * - ``chw_core`` (learning build)
-     - **-35.6 ps (core)**
-     - +9 ps
-     - 315,582
-     - Missed, from the fetch queue's head to the sweep's unpack hold,
-       through an AO32x1 with 35 loads.
+     - +137.0 ps (core)
+     - +4 ps
+     - 369,940
+     - Met, at a bank FIFO's count. The fetch queue's head list is a
+       register of its own and the sweep's read hazard compares only the
+       low bits of a row, so the path that missed by 35.6 ps no longer
+       limits.
    * - ``chw_host_if`` (8x8)
      - +170.6 ps (mesh), +311.1 ps (host)
      - +213 ps
@@ -200,20 +202,22 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 10,421
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - **-36.2 ps (mesh)**, +38.6 ps (mesh_neighbour), +782.2 ps (core)
-     - -60 ps
-     - 43,432
+     - **-15.1 ps (mesh)**, +33.7 ps (mesh_neighbour), +753.2 ps (core)
+     - -83 ps
+     - 43,509
      - Missed, from a link's VC input to a router FIFO's head flag, with
-       1,166.2 ps of the period budgeted outside the tile for the link.
+       1,166.2 ps of the period budgeted outside the tile for the link. The
+       router is the same RTL as in the last version's run (-36.2 ps).
    * - ``chw_tile`` (2x2)
-     - **-25.0 ps (mesh)**, +12.2 ps (mesh_neighbour), +783.8 ps (core)
-     - -75 ps
-     - 44,048
-     - Missed, on the same kind of path into a FIFO's slot tag.
+     - **-108.8 ps (mesh)**, +18.0 ps (mesh_neighbour), +768.9 ps (core)
+     - -76 ps
+     - 43,908
+     - Missed, on the same kind of path into a FIFO's slot tag (-25.0 ps in
+       the last version's run, on the same router RTL).
    * - ``chw_top`` 8x8, paths outside the units
-     - +216.0 ps (mesh), +766.6 ps (host)
+     - +190.7 ps (mesh), +766.6 ps (host)
      - +371 ps
-     - 15,441
+     - 15,478
      - Met, at the host NI's registered head.
    * - ``chw_top`` 2x2, paths outside the units
      - +330.1 ps (mesh), +689.7 ps (host)
@@ -221,9 +225,9 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 14,856
      - Met, at the host NI's response FIFO.
 
-With the units inside each array taken into account, both arrays miss the
-core clock by 39.4 ps (the core), the 8x8 array the mesh clock by 36.2 ps and
-the 2x2 array by 25.0 ps (the tiles), and both meet the host clock.
+With the units inside each array taken into account, both arrays meet the
+core clock (+114.3 ps, the core) and the host clock, and the 8x8 array misses
+the mesh clock by 15.1 ps and the 2x2 array by 108.8 ps (the tiles).
 
 The boundary check of the same run reads the abstracts of the 12 units other
 than the arrays and passes. No unit has a combinational arc from an input to
@@ -707,8 +711,8 @@ Missed targets
 
 The synapse, neuron update, barrier, router, NI, sweep and AXI figures meet
 their targets in both simulators (README, Measured results). The version's
-runs missed these. Each clock and each layout had its two attempts in this
-version (the registered macro ports, allocator, NI head and root totals after
+runs missed these. Each clock and each layout had its two attempts in version
+1.0.1 (the registered macro ports, allocator, NI head and root totals after
 the first synthesis runs, and the hardened tile with the pipelined mesh reset
 after the first layout runs), so each miss is recorded with its figure:
 
@@ -719,11 +723,12 @@ after the first layout runs), so each miss is recorded with its figure:
    * - Target
      - Miss and reason
    * - Setup in ``make synth``
-     - The inference core misses the core clock by 39.4 ps and the learning
-       core by 35.6 ps, on paths that end in small drivers on wide nets, and
-       the 8x8 tile misses the mesh clock by 36.2 ps and the 2x2 tile by
-       25.0 ps on a link input into a router FIFO (see Timing). The arrays
-       miss through them. The layouts of both cores meet.
+     - The 8x8 tile misses the mesh clock by 15.1 ps and the 2x2 tile by
+       108.8 ps on a link input into a router FIFO (see Timing), and the
+       arrays miss through them. The router had its two attempts in version
+       1.0.1 and has not changed since, so the miss stands with this run's
+       figures, which moved from -36.2 ps and -25.0 ps with changes elsewhere
+       in the tile. Both cores, which missed in version 1.0.1, now meet.
    * - Setup of the tile in ``make pnr``
      - WC setup misses by 652.7 ps and BC setup by 122.8 ps (WC total
        -228,462.5 ps), from the router's sent-flit registers to the link
