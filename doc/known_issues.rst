@@ -242,6 +242,23 @@ Limitations
 
    * - Limitation
      - Reason
+   * - A graded spike fired by the OR join below threshold carries payload 0
+     - The specification takes ``sat_u8`` of the negative difference, so the
+       spike reaches its targets with no weight, and the fired payload window
+       reads 0 for it as for a neuron that did not fire. The fired bitmap
+       tells the two apart. A soma that must pass its child's spike on should
+       be binary.
+   * - The reverse pass may run on power-up profiles
+     - Profiles have no reset, like the memories, so whether any profile
+       learns from the root is unknown until software writes all 16. A
+       learning run started before that may run the pass on those values and
+       change post words. Software writes every profile before the first run,
+       as the register header's examples and every test do.
+   * - The reverse pass counts no errors
+     - A tree that breaks the stack rule is counted by every update in the
+       compartment error counters. The pass then gives a compartment whose
+       pop finds the stack empty its own post word, which is its own trace
+       as if it were a root.
    * - Drops just before a mesh reset are lost
      - The array's drop total restarts with a mesh reset. Drops in the
        last few cycles before the reset that have not yet reached the host
@@ -345,6 +362,24 @@ Gaps in the tests
 
    * - Gap
      - Reason
+   * - Trees on a 3x2 mesh run in the simulator only
+     - ``top_trees_3x2`` and the regression set's ``top_trees_learning_3x2``
+       would each need a Verilator build of their own, as the other 3x2 tests
+       would (Verification plan, Top-level tests). The 2x2 tree tests run in
+       both.
+   * - The range test of the join fields in the learning build runs no epoch
+     - ``top_range_joins_learning`` writes ``learn_from_root`` in every
+       profile with learning off, so the reverse pass does not run there. The
+       pass runs in ``top_tree_learn_from_root``, ``top_trees_learning_2x2``,
+       ``top_trees_leftover_learning`` and ``lane_trees_learning``.
+   * - The floating-point bound of trees covers two shapes
+     - ``lif_float_bound`` checks a chain of three compartments and a root
+       with three leaves, sub-threshold, at shifts 0, 1 and 7, for 1,000
+       steps, and the exact case (no decay, shift 0) for 60 steps, because
+       the chain's root integrates its input four times and would leave the
+       range. The bound is of the size of the error, so it cannot tell the
+       floor of the join shift from truncation toward zero. The model's
+       self-test checks that case directly.
    * - The synchronizer model varies ``chw_sync2`` alone
      - The jitter builds delay the changes of every two-flop synchronizer by
        two or three edges, but the reset synchronizers (``chw_reset_sync``)
