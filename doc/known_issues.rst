@@ -252,8 +252,8 @@ Limitations
      - Profiles have no reset, like the memories, so whether any profile
        learns from the root is unknown until software writes all 16. A
        learning run started before that may run the pass on those values and
-       change post words. Software writes every profile before the first run,
-       as the register header's examples and every test do.
+       change post words. Software should write every profile before the
+       first run, as every test does.
    * - The reverse pass counts no errors
      - A tree that breaks the stack rule is counted by every update in the
        compartment error counters. The pass then gives a compartment whose
