@@ -389,7 +389,7 @@ output axon       word 2n holds targets 0 (bits 31:0) and 1 (63:32) of neuron n,
 neuron state      word n is the ``chw_neuron_state_t`` of neuron n
 profiles          word 2p is ``chw_profile_lo_t`` and word 2p+1 ``chw_profile_hi_t`` of profile p
 fired bitmap      word w, bit i: neuron 64w+i fired in the last update
-fired payloads    word n, bits 8:0: payload of neuron n in the last update (256 binary, 0 not fired)
+fired payloads    word n, bits 8:0: payload of neuron n in the last update (256 binary, 0 not fired or graded below threshold)
 accumulators      word 4n+k holds slots 4k to 4k+3 of neuron n, slot 4k+j at bits ``16j+15 : 16j``
 inbox             word 4096b+a: bit 9 valid, bits 8:0 payload, of axon a in buffer b (b is the parity). A cleared entry reads 0
 pre traces        word a: bits 7:0 trace at the start of the epoch, bits 15:8 spike history, of axon a
