@@ -188,15 +188,14 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The version's blocks were built by one call, ``make pnr PNR_CORES=4
-SYNTH_THREADS=4``, on commit 5fbb847, beside the version's synthesis and CI
-runs on the same machine. It built the core, the tile on that core and the
-array on that tile in 1,975 s of wall-clock time, and failed on the tile's and
-the array's setup. ``make pnr PNR_BUILD=learning PNR_CORES=4`` ran earlier on
-commit aae2083, whose core RTL, core layout settings and flow are those of
-5fbb847, and whose constraints differ only in the tile's and the array's
-reset ports (2,538 s). Area counts the cells and the macros, with the core
-and the tiles at their full dies. The run time is that of the flow alone.
+The version's blocks were built by one call, ``make pnr PNR_CORES=3
+SYNTH_THREADS=3``, on commit 985a42e, beside the version's learning layout,
+tests and CI run on the same machine. It built the core, the tile on that core
+and the array on that tile in 2,873 s of wall-clock time, and failed on the
+tile's and the array's setup. ``make pnr PNR_BUILD=learning PNR_CORES=2
+SYNTH_THREADS=2`` ran beside it on the same commit (2,086 s). Area counts the
+cells and the macros, with the core and the tiles at their full dies. The run
+time is that of the flow alone.
 
 .. list-table::
    :header-rows: 1
@@ -212,64 +211,65 @@ and the tiles at their full dies. The run time is that of the flow alone.
      - Equivalence
      - Flow
    * - core
-     - 241,748
-     - 117,477
+     - 271,286
+     - 121,427
      - 86
-     - +539.4 / +41.5
-     - +1,401.1 / +10.8
+     - +445.0 / +51.5
+     - +1,312.9 / +17.1
      - 0
-     - equal (280 s)
-     - 675 s
+     - equal (164 s)
+     - 834 s
    * - learning build's core
-     - 359,024
-     - 137,795
+     - 405,647
+     - 142,986
      - 87
-     - +443.1 / +35.9
-     - +1,217.3 / +14.4
+     - +526.5 / +49.6
+     - +1,301.3 / +9.1
      - 0
-     - equal (504 s)
-     - 1,719 s
+     - equal (670 s)
+     - 1,310 s
    * - tile
-     - 72,024
-     - 399,699
+     - 74,579
+     - 412,025
      - 1 core, 5 register files
-     - **-652.7** / +60.3
-     - **-122.8** / +4.1
+     - **-1,319.7** / +66.3
+     - **-402.3** / +29.2
      - 0
-     - equal (111 s)
-     - 476 s
+     - equal (327 s)
+     - 922 s
    * - 2x2 array
-     - 37,362
-     - 1,833,184
+     - 38,048
+     - 1,880,258
      - 4 tiles
-     - **-837.5** / +57.6
-     - +350.5 / +24.2
+     - **-1,204.6** / +61.5
+     - +162.9 / +19.2
      - 0
-     - equal (6 s)
-     - 363 s
+     - equal (10 s)
+     - 536 s
 
 Every net is routed and the router reports no violation in every block. Both
-cores meet at both corners with every macro input from a register.
+cores meet at both corners with the join loop in and every macro input from
+a register. The core grew from 241,748 to 271,286 cells with the trees and
+the accumulator skew.
 
-The tile misses WC setup by 652.7 ps and BC setup by 122.8 ps (WC total
--228,462.5 ps) on its link outputs. The router's registered head flits and
-sent flits added some 1,000 registers to the router, and the paths from its
-sent-flit registers to the link pins run through chains of repeaters across
-the tile to the edge of the neighbour they face (worst ``link_out_flit[236]``,
-arriving at 1,313.9 ps against 661.2 ps, which the 70% share outside the tile
-leaves). The link inputs miss too (worst -401.6 ps, from ``link_out_credit[11]`` to an input's
-eligibility register). The tile's earlier layout of the release's router,
-with the same floorplan and budgets, missed by 115.9 ps on the west link's
-outputs. Hold meets at both corners on every path that the tile checks.
+The tile misses WC setup by 1,319.7 ps and BC setup by 402.3 ps (WC total
+-297,124.9 ps). The worst paths again run from the router's sent-flit and
+sent-VC registers to the link pins (worst ``link_out_flit[272]`` from
+``sent_vc_q[4]``, arriving at 1,951.4 ps against 631.8 ps, which the 70% share
+outside the tile leaves), through repeater chains across the tile. A path
+inside the router now misses too, from an input's eligibility register to a
+credit register (-472.1 ps). The router and the tile's floorplan and budgets
+are those of version 1.0.1, whose run missed by 652.7 ps, and its first
+layout of the tile, with the release's router, missed by 115.9 ps. The core
+abstract inside the tile is the only input that changed, and we have not
+traced why the same router paths now miss by more. Hold meets at both
+corners on every path that the tile checks.
 
-The array misses WC setup by 837.5 ps (total -100,576.1 ps), from the
-array's mesh reset synchronizer to the reset stage inputs of the tiles
-(``rst_mesh_sync_n``). The array's clock tree reaches that synchronizer
-through about 26 buffer levels, to match the insertion delay of the trees
-inside the tiles, so its output leaves about 1,150 ps after the edge and
-crosses the die to the farthest tile. Before the reset stages, the tiles'
-raw reset pins missed by 1,152.1 ps on the same tree. Hold meets at both
-corners, BC setup by 350.5 ps, and no pin is past a limit.
+The array misses WC setup by 1,204.6 ps (total -199,067.6 ps), on the links
+between neighbouring tiles, where the tiles' late link outputs arrive. In
+version 1.0.1's run it missed by 837.5 ps from its central mesh reset
+synchronizer, which now meets. Hold meets at both corners, BC setup by
+162.9 ps, and no pin is past a limit.
 
 ``make netlist-smoke`` ran the routed array of these runs (the array's
 netlist with the routed tile for its four tile cells and the routed core for

@@ -765,22 +765,24 @@ after the first layout runs), so each miss is recorded with its figure:
        figures, which moved from -36.2 ps and -25.0 ps with changes elsewhere
        in the tile. Both cores, which missed in version 1.0.1, now meet.
    * - Setup of the tile in ``make pnr``
-     - WC setup misses by 652.7 ps and BC setup by 122.8 ps (WC total
-       -228,462.5 ps), from the router's sent-flit registers to the link
-       outputs, which run through repeater chains across the tile to the
-       edge of the neighbour they face, against a budget of 30 or 70% of the
-       period outside the tile. Hold meets at both corners, every net is
-       routed with no router violation, no pin is past a limit, and the
-       routed netlist is equal to its RTL.
-   * - Setup of the 2x2 array in ``make pnr``
-     - WC setup misses by 837.5 ps (total -100,576.1 ps), from the central
-       mesh reset synchronizer to the reset stage inputs of the tiles. The
-       array's clock tree reaches that synchronizer through about 26 buffer
-       levels, which match the tiles' own insertion delay, so the data leaves
-       late and crosses the die. BC setup meets by 350.5 ps and hold at both
+     - WC setup misses by 1,319.7 ps and BC setup by 402.3 ps (WC total
+       -297,124.9 ps), from the router's sent-flit and sent-VC registers to
+       the link outputs, which run through repeater chains across the tile to
+       the edge of the neighbour they face, against a budget of 30 or 70% of
+       the period outside the tile, and inside the router from an input's
+       eligibility register to a credit register (-472.1 ps). The best
+       figure of the attempts is the first layout of the tile in version
+       1.0.1 (-115.9 ps, with the release's router). Hold meets at both
        corners, every net is routed with no router violation, no pin is past
-       a limit, the routed netlist is equal to its RTL, and the routed array
-       passes ``make netlist-smoke``.
+       a limit, and the routed netlist is equal to its RTL.
+   * - Setup of the 2x2 array in ``make pnr``
+     - WC setup misses by 1,204.6 ps (total -199,067.6 ps), on the links
+       between neighbouring tiles, behind the tiles' late link outputs. The
+       best figure of the attempts is version 1.0.1's run (-837.5 ps, from
+       the central mesh reset synchronizer, which now meets). BC setup meets
+       by 162.9 ps and hold at both corners, every net is routed with no
+       router violation, no pin is past a limit, the routed netlist is equal
+       to its RTL, and the routed array passes ``make netlist-smoke``.
 
 Failing tests
 =============

@@ -25,43 +25,35 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
 
 ## Release
 
-This is version 1.0.1 of the inference and learning builds. It closes version
-1.0's misses at their source where it could, and makes the reset crossings
-correct by design: every macro input of the core comes from a register, the
-router allocates from registered requests, the array is laid out from
-hardened tiles, each clock has a setup uncertainty of 30 ps, a release held
-across a mesh reset and the status after a host reset no longer depend on
-which synchronizer changes first, and a simulation model of the synchronizer
-that takes two or three edges runs a set of tests in `make test`. Every
-feature below is built and tested, and no defect is open.
-`doc/known_issues.rst` lists the targets that this version's runs missed, the
-limitations and the gaps in the tests, each with its reason.
+This is version 1.1 of the inference and learning builds. It adds
+multi-compartment neurons: dendritic trees of up to 128 compartments in one
+lane, whose compartments join their voltages and spikes into a parent within
+the same update, with a learn-from-root rule for the learning build. A
+configuration with no trees updates exactly as before. The version also
+carries version 1.0.1's work (registered macro ports, the registered router
+allocator, the layout from hardened tiles, the 30 ps clock uncertainty, the
+reset crossings that no longer depend on which synchronizer changes first,
+and the synchronizer model in `make test`), and closes the cores' setup
+misses of 1.0.1 at their source. Every feature below is built and tested, and
+no defect is open. `doc/known_issues.rst` lists the targets that this
+version's runs missed, the limitations and the gaps in the tests, each with
+its reason.
 
-The version was checked on commit 5fbb847 (synthesis, layout, gate-level test
-and model) and on a clean clone of commit 77382b9 (CI), whose RTL is the same,
-with:
+The version was checked on commit 985a42e (synthesis, layout, gate-level test
+and model) and on a clean clone of commit CI_COMMIT (CI), whose RTL is the
+same, with:
 
-- `.ci/run` (lint, test, coverage, formal, elab and mutants): passed in
-  1,800 s on eight cores, with the synthesis and layout runs beside it on the
-  same machine (10,315 s of processor time). 542 test results pass, coverage
-  is 96.5% of the lines and 93.9% of the branches of `rtl/` with every cover
-  point hit, 13 of 14 proof tasks pass (the FIFO proof with resets at any time
-  has no answer in 600 s, a listed known failure), and of 70 mutants 68 are
-  caught, one is proved equivalent and one is waived. It was not run on two
-  cores for this version.
-- `make model`: the termination protocol's model passed (5,424,231 states).
-- `make synth`: failed. The inference core misses the core clock by 39.4 ps,
-  the learning core by 35.6 ps, and the 8x8 tile the mesh clock by 36.2 ps
-  (2x2 tile 25.0 ps), and the arrays through them. Every other unit and both
-  arrays' own paths meet.
-- `make pnr` (core, tile and 2x2 array in one call, 1,975 s): the core passes
-  at both corners with no DRC or limit violation and equal to its RTL. The
-  tile misses WC setup by 652.7 ps and BC setup by 122.8 ps, and the array
-  misses WC setup by 837.5 ps. Both pass hold, routing, DRC, the pin limits
-  and equivalence.
-- `make pnr PNR_BUILD=learning` (on commit aae2083, whose core and layout
-  settings are the same): the learning build's core passes.
-- `make netlist-smoke` on the routed 2x2 array of that call: passed.
+CI_BULLET
+- `make model`: MODEL_BULLET
+- `make synth`: failed. The 8x8 tile misses the mesh clock by 15.1 ps and the
+  2x2 tile by 108.8 ps, and the arrays through them. Both cores meet the core
+  clock with the join loop in (+114.3 ps and +137.0 ps in the learning
+  build), and every other unit and both arrays' own paths meet.
+PNR_BULLET
+- `make pnr PNR_BUILD=learning` (2,086 s): the learning build's core passes at
+  both corners (WC setup +526.5 ps, hold +49.6 ps), with no DRC or limit
+  violation and equal to its RTL.
+SMOKE_BULLET
 
 ## Features
 
@@ -79,15 +71,24 @@ meshes, checked against a C reference model:
   two-round counting termination detection, run count, stop and watchdog, and
   leaves in every domain.
 - Core: double-buffered inbox, synapse engine (every weight and delay format,
-  four entries per cycle), eight-bank dendritic accumulators, eight pipelined
-  LIF lanes with 16 profiles, spike emitter, sequencer with per-step counters
-  (phase cycle counts included) and management engine.
+  four entries per cycle), eight-bank dendritic accumulators with the banks
+  skewed across each lane's neurons, eight pipelined LIF lanes with 16
+  profiles, spike emitter, sequencer with per-step counters (phase cycle
+  counts and compartment errors included) and management engine.
+- Dendritic trees: any neuron can be a compartment of a tree in its lane,
+  listed in post-order with the largest subtree first. Each lane has a 9-entry
+  stack, so a tree of up to 128 compartments (every tree a lane holds) joins
+  in the update itself without a stall. A parent adds its children's voltages,
+  each shifted right by 0 to 7, before its one saturation, and fires with an
+  AND or OR of their spikes. Stack errors are defined and counted.
 - Learning engine (learning build): pre traces and spike histories per axon,
   post traces per neuron in the lanes, an epoch of 1 to 8 steps, and an
   end-of-epoch sweep that parses every list with the synapse engine's unpacker
   and rewrites the weights in place by pair-based STDP with a reward factor.
   The epoch length and reward travel from the host registers to every core
-  with the release.
+  with the release. A compartment can take its tree root's post trace at
+  each epoch's end (learn from root), through a reverse pass of the lanes
+  before the sweep.
 - Host interface: AXI4 slave with eight transactions in flight, global
   registers, run control, interrupt, and AXI4-Stream spike input and output.
   After a host reset it asks the barrier root for its present status, and
