@@ -80,6 +80,7 @@ module chw_host_regs
 
   typedef struct packed {
     logic                          running;
+    logic                          timeout;
     logic [STEP_W-1:0]             step;
     logic [STEP_W-1:0]             steps_left;
     logic [ROOT_EVENT_COUNT_W-1:0] runs;
@@ -168,6 +169,7 @@ module chw_host_regs
   logic [1:0][ROOT_EVENT_COUNT_W-1:0] timeouts_delayed_q;
   logic [ROOT_EVENT_COUNT_W-1:0] runs_at_reset_q;
   logic [ROOT_EVENT_COUNT_W-1:0] timeouts_at_reset_q;
+  logic timeout_q;
 
   chw_reset_flag #(
       .IN_RESET(1'b0)
@@ -192,12 +194,14 @@ module chw_host_regs
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       host_alive_seen_q   <= 1'b0;
+      timeout_q           <= 1'b0;
       runs_delayed_q      <= '0;
       timeouts_delayed_q  <= '0;
       runs_at_reset_q     <= '0;
       timeouts_at_reset_q <= '0;
     end else begin
       host_alive_seen_q  <= host_alive_sync;
+      timeout_q          <= root_host_timeout;
       runs_delayed_q     <= {runs_delayed_q[0], root_host_status_runs};
       timeouts_delayed_q <= {timeouts_delayed_q[0], root_host_status_timeouts};
       if ((host_alive_sync && !status_request) || host_reset_seen) begin
@@ -210,7 +214,6 @@ module chw_host_regs
   // Crossings
   logic mesh_alive_sync;
   logic pin_held_sync;
-  logic timeout_sync;
   logic all_in_reset_sync;
   logic all_running_sync;
   logic cmd_valid;
@@ -224,18 +227,12 @@ module chw_host_regs
   logic [COUNT_W-1:0] error_total;
 
   chw_sync2 #(
-      .WIDTH(5)
+      .WIDTH(4)
   ) u_sync (
       .clk(clk_host),
       .rst_n(rst_host_n),
-      .in_async({
-        mesh_alive_q,
-        !mesh_reset_pin_n,
-        root_host_timeout,
-        array_host_all_in_reset,
-        array_host_all_running
-      }),
-      .out_sync({mesh_alive_sync, pin_held_sync, timeout_sync, all_in_reset_sync, all_running_sync})
+      .in_async({mesh_alive_q, !mesh_reset_pin_n, array_host_all_in_reset, array_host_all_running}),
+      .out_sync({mesh_alive_sync, pin_held_sync, all_in_reset_sync, all_running_sync})
   );
 
   chw_hs_cross #(
@@ -255,6 +252,7 @@ module chw_host_regs
 
   assign status_in = '{
           running: root_host_status_running,
+          timeout: timeout_q,
           step: root_host_status_step,
           steps_left: root_host_status_steps_left,
           runs: root_host_status_runs,
@@ -264,6 +262,9 @@ module chw_host_regs
           timeouts_at_reset: timeouts_at_reset_q
       };
 
+  // The root's timeout flag rides in the record beside the running flag, a register behind it as
+  // the record's own fields are, so REG_STATUS never shows one bit of a record with the other of
+  // the next.
   // A host reset resets the source side too, so no record taken before the reset lands after it
   chw_hs_cross #(
       .WIDTH(STATUS_W)
@@ -358,6 +359,7 @@ module chw_host_regs
 
   // Run state
   logic status_running_q;
+  logic status_timeout_q;
   logic [STEP_W-1:0] status_step_q;
   logic [STEP_W-1:0] status_steps_left_q;
   logic [ROOT_EVENT_COUNT_W-1:0] runs_seen_q;
@@ -432,12 +434,14 @@ module chw_host_regs
     if (!rst_host_n) begin
       status_invalid_q    <= 1'b1;
       status_running_q    <= 1'b0;
+      status_timeout_q    <= 1'b0;
       status_step_q       <= '0;
       status_steps_left_q <= '0;
       runs_seen_q         <= '0;
       timeouts_seen_q     <= '0;
     end else if (settled && !mesh_up) begin
       status_running_q    <= 1'b0;
+      status_timeout_q    <= 1'b0;
       status_step_q       <= '0;
       status_steps_left_q <= '0;
       runs_seen_q         <= '0;
@@ -445,6 +449,7 @@ module chw_host_regs
     end else if (status_land) begin
       status_invalid_q    <= 1'b0;
       status_running_q    <= status_snapshot.running;
+      status_timeout_q    <= status_snapshot.timeout;
       status_step_q       <= status_snapshot.step;
       status_steps_left_q <= status_snapshot.steps_left;
       runs_seen_q         <= status_snapshot.runs;
@@ -762,7 +767,7 @@ module chw_host_regs
     status_word[0] = running;
     status_word[1] = stop_pending_q;
     status_word[2] = aborted_q;
-    status_word[3] = timeout_sync && mesh_up && !status_invalid_q;
+    status_word[3] = status_timeout_q && mesh_up && !status_invalid_q;
     status_word[4] = !mesh_up;
     status_word[5] = array_busy;
     status_word[6] = ni_host_draining;
