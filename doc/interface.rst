@@ -197,7 +197,8 @@ Bits   Field              Meaning
 
 ``aborted`` is cleared when the next run starts.
 
-``running`` and ``timeout`` come from the barrier root, and ``gating`` shows
+``running`` and ``timeout`` come from the barrier root in one status record,
+so they always show the same moment of the root, and ``gating`` shows
 the host's own gating value only while ``running`` is set. ``stop_pending``,
 ``aborted``, ``mesh_reset``, ``array_reset`` and ``draining`` are the host
 interface's own state and read their values at all times, also while

@@ -9,12 +9,24 @@ and this version has no open defect and no known data corruption or hang.
 Defects
 =======
 
-None is open. Those of the last defects that the synchronizer model of the
+None is open. This version's CI run found one defect, now fixed:
+
+* ``REG_STATUS`` took ``timeout`` through a two-flop synchronizer and
+  ``running`` through the root's status record, which crosses more slowly.
+  When a timed-out run ended, ``timeout`` cleared some host cycles before
+  ``running`` did, so a read could show the run active with no timeout
+  (``top_irq_host_reset`` in both simulators, reads 10 and 16 host cycles
+  after a host reset, as the run ended). The flaw was there in version 1.0.1,
+  whose run of the same test read the status at other moments. The root's
+  timeout flag now rides in the status record beside ``running``, a register
+  behind it as the record's other fields are, and the test passes.
+
+Those of the version 1.0.1 defects that the synchronizer model of the
 jitter tests found (Verification plan, Synchronizer jitter) showed only when
 a synchronizer takes a third edge, which silicon can do and the RTL's own
 synchronizer never does in simulation.
 
-The last defects fixed, each with the test that found it:
+The defects fixed in version 1.0.1, each with the test that found it:
 
 * The network interface checker's ``a_link_flit_granted`` compared the flit
   on the link with the granted VC's flit in two states, so unknown bits of a
