@@ -132,7 +132,7 @@ Timing
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
 with a setup uncertainty of 30 ps), and the arrays from the units' timing
 abstracts. Every figure below comes from the version's run of ``make synth``
-(commit 985a42e, three synthesis threads beside other runs, about 370 s of
+(commit 2fc3b5a, two synthesis threads beside other runs, 684 s of
 wall-clock time). It ends in FAIL, because the 8x8 tile misses the mesh clock
 by 15.1 ps and the 2x2 tile by 108.8 ps, and the arrays through them. Both
 cores meet the core clock with the join loop in, and so does everything else.
@@ -204,14 +204,14 @@ that it picks for a wide net sets the slack, and the same path has moved by
        low bits of a row, so the path that missed by 35.6 ps no longer
        limits.
    * - ``chw_host_if`` (8x8)
-     - +170.6 ps (mesh), +311.1 ps (host)
-     - +213 ps
-     - 10,650
+     - +182.5 ps (mesh), +312.1 ps (host)
+     - +232 ps
+     - 10,645
      - Met.
    * - ``chw_host_if`` (2x2)
-     - +193.8 ps (mesh), +319.1 ps (host)
-     - +247 ps
-     - 10,421
+     - +223.4 ps (mesh), +323.0 ps (host)
+     - +264 ps
+     - 10,443
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
      - **-15.1 ps (mesh)**, +33.7 ps (mesh_neighbour), +753.2 ps (core)
@@ -227,15 +227,15 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - Missed, on the same kind of path into a FIFO's slot tag (-25.0 ps in
        the last version's run, on the same router RTL).
    * - ``chw_top`` 8x8, paths outside the units
-     - +190.7 ps (mesh), +766.6 ps (host)
-     - +371 ps
-     - 15,478
-     - Met, at the host NI's registered head.
+     - +286.8 ps (mesh), +669.9 ps (host)
+     - +433 ps
+     - 15,456
+     - Met, at the host NI's flit register toward the router.
    * - ``chw_top`` 2x2, paths outside the units
-     - +330.1 ps (mesh), +689.7 ps (host)
-     - +373 ps
-     - 14,856
-     - Met, at the host NI's response FIFO.
+     - +276.7 ps (mesh), +738.7 ps (host)
+     - +352 ps
+     - 14,513
+     - Met, at the host NI's flit register toward the router.
 
 With the units inside each array taken into account, both arrays meet the
 core clock (+114.3 ps, the core) and the host clock, and the 8x8 array misses
