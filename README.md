@@ -130,7 +130,7 @@ synthesis run (Timing), and `doc/implementation.rst` the layout runs.
 | Command | What it does |
 | --- | --- |
 | `make test` | Every unit and top-level test, with assertions on, less the regression set. This is the test command. |
-| `make regress` | The regression set beside `make test`: the FIFO reset soak's further seeds, the simulator's runs of the longest learning tests, the learning build on a 3x2 mesh, and the FIFO's bounded search (verification plan, Regression run time) |
+| `make regress` | The regression set beside `make test`: the FIFO reset soak's further seeds, the simulator's runs of the longest learning tests, the learning build on a 3x2 mesh with and without trees, a longer run of random trees, and the FIFO's bounded search (verification plan, Regression run time) |
 | `make lint` | Verilator `-Wall` and slang on the inference and learning builds, and slang on the inference build at 16x16 |
 | `make elab` | Synthesis elaboration checks of the same builds: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | Deliberate one-line faults, each applied to a copy and run against its tests |
