@@ -102,7 +102,9 @@ meshes, checked against a C reference model:
 | --- | --- | --- | --- |
 | Synapse events per core cycle over integrate | >= 3.2 | 3.775 | `make test`, `syn_bench` |
 | Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.209 | `make test`, `top_core_figures` |
-| Neuron update, 1,024 neurons | <= 140 core cycles | 136 in both builds, and 136 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
+| Neuron update, 1,024 neurons | <= 140 core cycles | 137 in both builds, and 137 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
+| Neuron update, every neuron in a tree (121-compartment ternary trees among them) | <= 140 core cycles | 137 in both builds, and 137 at the top | `make test`, `lane_trees`, `lane_trees_learning`, `top_tree_figure` |
+| Synapse events per core cycle over integrate, every list aimed at consecutive compartments of one tree | >= 3.2 | 3.995 | `make test`, `syn_bench_trees` |
 | Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 81 and 92 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
 | Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 162 and 165 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
@@ -110,7 +112,7 @@ meshes, checked against a C reference model:
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.263 (14,587 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
-| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: inference core -39.4 ps, learning core -35.6 ps, 8x8 tile -36.2 ps and 2x2 tile -25.0 ps on the mesh clock, and the arrays through them; every other unit met (router +157.0 ps, barrier root +476.1 ps, arrays' own paths +216.0 ps and +330.1 ps) | `make synth` |
+| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: 8x8 tile -15.1 ps and 2x2 tile -108.8 ps on the mesh clock, and the arrays through them; every other unit met (inference core +114.3 ps and learning core +137.0 ps with the join loop, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +286.8 ps and +276.7 ps) | `make synth` |
 | Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met (WC setup +539.4 ps and +443.1 ps in the learning build, no violation, equal to RTL); tile -652.7 ps WC and -122.8 ps BC setup, 2x2 array of tiles -837.5 ps WC setup, all else met | `make pnr` |
 | Routed 2x2 array in gates, directed multicast case against the model | passes | passes (229 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.9% branches | `make coverage` |
