@@ -188,12 +188,13 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The version's blocks were built by one call, ``make pnr PNR_CORES=3
-SYNTH_THREADS=3``, on commit 985a42e, beside the version's learning layout,
-tests and CI run on the same machine. It built the core, the tile on that core
-and the array on that tile in 2,873 s of wall-clock time, and failed on the
-tile's and the array's setup. ``make pnr PNR_BUILD=learning PNR_CORES=2
-SYNTH_THREADS=2`` ran beside it on the same commit (2,086 s). Area counts the
+The version's blocks were built by one call, ``make pnr PNR_CORES=4
+SYNTH_THREADS=3``, on commit 2fc3b5a, beside the version's synthesis and CI
+runs on the same machine. It built the core, the tile on that core and the
+array on that tile in 2,716 s of wall-clock time, and failed on the tile's and
+the array's setup. ``make pnr PNR_BUILD=learning PNR_CORES=2
+SYNTH_THREADS=2`` ran earlier on commit 985a42e, whose core RTL is that of
+2fc3b5a (the commits between them change the host interface), in 2,086 s. Area counts the
 cells and the macros, with the core and the tiles at their full dies. The run
 time is that of the flow alone.
 
@@ -217,8 +218,8 @@ time is that of the flow alone.
      - +445.0 / +51.5
      - +1,312.9 / +17.1
      - 0
-     - equal (164 s)
-     - 834 s
+     - equal (296 s)
+     - 1,109 s
    * - learning build's core
      - 405,647
      - 142,986
@@ -235,17 +236,17 @@ time is that of the flow alone.
      - **-1,319.7** / +66.3
      - **-402.3** / +29.2
      - 0
-     - equal (327 s)
-     - 922 s
+     - equal (106 s)
+     - 747 s
    * - 2x2 array
-     - 38,048
-     - 1,880,258
+     - 37,666
+     - 1,880,249
      - 4 tiles
-     - **-1,204.6** / +61.5
-     - +162.9 / +19.2
+     - **-1,118.7** / +56.6
+     - +206.7 / +21.8
      - 0
-     - equal (10 s)
-     - 536 s
+     - equal (5 s)
+     - 339 s
 
 Every net is routed and the router reports no violation in every block. Both
 cores meet at both corners with the join loop in and every macro input from
@@ -265,11 +266,11 @@ abstract inside the tile is the only input that changed, and we have not
 traced why the same router paths now miss by more. Hold meets at both
 corners on every path that the tile checks.
 
-The array misses WC setup by 1,204.6 ps (total -199,067.6 ps), on the links
+The array misses WC setup by 1,118.7 ps (total -200,717.1 ps), on the links
 between neighbouring tiles, where the tiles' late link outputs arrive. In
 version 1.0.1's run it missed by 837.5 ps from its central mesh reset
 synchronizer, which now meets. Hold meets at both corners, BC setup by
-162.9 ps, and no pin is past a limit.
+206.7 ps, and no pin is past a limit.
 
 ``make netlist-smoke`` ran the routed array of these runs (the array's
 netlist with the routed tile for its four tile cells and the routed core for

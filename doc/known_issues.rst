@@ -788,13 +788,23 @@ after the first layout runs), so each miss is recorded with its figure:
        corners, every net is routed with no router violation, no pin is past
        a limit, and the routed netlist is equal to its RTL.
    * - Setup of the 2x2 array in ``make pnr``
-     - WC setup misses by 1,204.6 ps (total -199,067.6 ps), on the links
+     - WC setup misses by 1,118.7 ps (total -200,717.1 ps), on the links
        between neighbouring tiles, behind the tiles' late link outputs. The
        best figure of the attempts is version 1.0.1's run (-837.5 ps, from
        the central mesh reset synchronizer, which now meets). BC setup meets
-       by 162.9 ps and hold at both corners, every net is routed with no
+       by 206.7 ps and hold at both corners, every net is routed with no
        router violation, no pin is past a limit, the routed netlist is equal
        to its RTL, and the routed array passes ``make netlist-smoke``.
+
+   * - CI in half an hour on eight cores
+     - ``.ci/run`` on a clean clone of this version passed in 2,208 s on eight
+       cores, with the layout and synthesis runs beside it on the same
+       machine, and used 13,104 s of processor time. ``make mutants`` was the
+       longest chain (2,181 s on two jobs) and ``make test`` took 1,912 s.
+       The run was not repeated on a quiet machine, so the figure alone does
+       not show whether the half hour holds there. On two cores the same
+       processor time gives at least 6,552 s, within CI's two hours but with
+       little to spare. It was not run on two cores.
 
 Failing tests
 =============

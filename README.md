@@ -39,20 +39,34 @@ no defect is open. `doc/known_issues.rst` lists the targets that this
 version's runs missed, the limitations and the gaps in the tests, each with
 its reason.
 
-The version was checked on commit 985a42e (synthesis, layout, gate-level test
-and model) and on a clean clone of commit CI_COMMIT (CI), whose RTL is the
-same, with:
+The version was checked on commit 2fc3b5a (synthesis, layout, gate-level test
+and model) and on a clean clone of commit 2f25755 (CI), whose RTL is the same,
+with:
 
-CI_BULLET
-- `make model`: MODEL_BULLET
+- `.ci/run` (lint, test, coverage, formal, elab and mutants): passed in
+  2,208 s on eight cores, with the layout and synthesis runs beside it on the
+  same machine (13,104 s of processor time), which is over the half hour that
+  CI should take on eight cores (known issues). 585 test results pass,
+  coverage is 96.8% of the lines and 93.8% of the branches of `rtl/` with
+  every cover point hit, 13 of 14 proof tasks pass (the FIFO proof with
+  resets at any time has no answer in 600 s, a listed known failure), and of
+  80 mutants 78 are caught, one is proved equivalent and one is waived. It
+  was not run on two cores for this version.
+- `make model` (on commit 985a42e, whose protocol model is the same): the
+  termination protocol's model passed (5,424,231 states).
 - `make synth`: failed. The 8x8 tile misses the mesh clock by 15.1 ps and the
   2x2 tile by 108.8 ps, and the arrays through them. Both cores meet the core
   clock with the join loop in (+114.3 ps and +137.0 ps in the learning
   build), and every other unit and both arrays' own paths meet.
-PNR_BULLET
-- `make pnr PNR_BUILD=learning` (2,086 s): the learning build's core passes at
-  both corners (WC setup +526.5 ps, hold +49.6 ps), with no DRC or limit
-  violation and equal to its RTL.
+- `make pnr` (core, tile and 2x2 array in one call, 2,716 s): the core passes
+  at both corners (WC setup +445.0 ps, hold +51.5 ps) with no DRC or limit
+  violation and equal to its RTL. The tile misses WC setup by 1,319.7 ps and
+  BC setup by 402.3 ps, and the array misses WC setup by 1,118.7 ps. Both pass
+  hold, routing, DRC, the pin limits and equivalence.
+- `make pnr PNR_BUILD=learning` (on commit 985a42e, whose core RTL is the
+  same, 2,086 s): the learning build's core passes at both corners (WC setup
+  +526.5 ps, hold +49.6 ps), with no DRC or limit violation and equal to its
+  RTL.
 SMOKE_BULLET
 
 ## Features
@@ -100,8 +114,8 @@ meshes, checked against a C reference model:
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Synapse events per core cycle over integrate | >= 3.2 | 3.775 | `make test`, `syn_bench` |
-| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.209 | `make test`, `top_core_figures` |
+| Synapse events per core cycle over integrate | >= 3.2 | 3.793 | `make test`, `syn_bench` |
+| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.232 | `make test`, `top_core_figures` |
 | Neuron update, 1,024 neurons | <= 140 core cycles | 137 in both builds, and 137 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
 | Neuron update, every neuron in a tree (121-compartment ternary trees among them) | <= 140 core cycles | 137 in both builds, and 137 at the top | `make test`, `lane_trees`, `lane_trees_learning`, `top_tree_figure` |
 | Synapse events per core cycle over integrate, every list aimed at consecutive compartments of one tree | >= 3.2 | 3.995 | `make test`, `syn_bench_trees` |
@@ -113,17 +127,17 @@ meshes, checked against a C reference model:
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.263 (14,587 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
 | Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: 8x8 tile -15.1 ps and 2x2 tile -108.8 ps on the mesh clock, and the arrays through them; every other unit met (inference core +114.3 ps and learning core +137.0 ps with the join loop, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +286.8 ps and +276.7 ps) | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met (WC setup +539.4 ps and +443.1 ps in the learning build, no violation, equal to RTL); tile -652.7 ps WC and -122.8 ps BC setup, 2x2 array of tiles -837.5 ps WC setup, all else met | `make pnr` |
-| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (229 s) | `make netlist-smoke` |
-| Line and branch coverage of `rtl/` | >= 90% | 96.5% lines, 93.9% branches | `make coverage` |
+| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met with the join loop (WC setup +445.0 ps, and +526.5 ps in the learning build, no violation, equal to RTL); tile -1,319.7 ps WC and -402.3 ps BC setup, 2x2 array of tiles -1,118.7 ps WC setup, all else met | `make pnr` |
+| Routed 2x2 array in gates, directed multicast case against the model | passes | SMOKE_CELL | `make netlist-smoke` |
+| Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
-| Mutants, one-line faults drawn across the units | every one caught, at most two waived | 68 of 70 caught, 1 proved equivalent, 1 waived | `make mutants` |
+| Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
 | Proofs | every one decided | 13 of 14 pass; `async_fifo/prove_any` has no answer in 600 s | `make formal` |
 
 The test figures are the simulator's, from the `make test` of the version's
 CI run. Verilator measures the same tests, and its figures differ where stalls
-are random (3.806 for `syn_bench`, 0.580 for `router_mesh`, 82, 90, 143 and
-158 for the barrier). Each run of `make test` collects these lines into
+are random (0.580 for `router_mesh`, 82, 90, 143 and 158 for the barrier, and
+3.258 for `learn_sweep_bench`). Each run of `make test` collects these lines into
 `build/test/figures.txt`. `doc/known_issues.rst` gives every slack of the
 synthesis run (Timing), and `doc/implementation.rst` the layout runs.
 
