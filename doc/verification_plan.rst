@@ -2431,9 +2431,16 @@ caught all twelve in 230 s on three jobs:
      - drop_term
      - ``lane_trees_learning``, 61 s
 
+Row m84 left the table when the fix of the status timeout bit rewrote its
+line, and m98 holds the same fault on the new line. ``make mutants`` with
+``MUTANT_ROWS=m98`` caught it with ``host_reg_map_learning`` in 88 s.
+
 The unmutated copy now runs after the rows, and only the tests that caught
 one, because a test that caught nothing decides no verdict. The table holds
-97 rows: 80 drawn, m41 to m45 and m86 to m97 chosen by hand, and 17 removed.
+98 rows: 80 drawn, m41 to m45 and m86 to m98 chosen by hand, and 18 removed.
+In this version's CI run, 78 of the 80 active rows were caught, m67 was
+proved equivalent and m09 is waived. Row m82, which an earlier run proved
+equivalent, is now caught by ``barrier_disable_boundary_r1_4``.
 
 Regression run time
 ===================
