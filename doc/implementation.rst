@@ -276,5 +276,5 @@ synchronizer, which now meets. Hold meets at both corners, BC setup by
 netlist with the routed tile for its four tile cells and the routed core for
 the tile's core cell) from X in the simulator through the directed
 ``top_multicast`` case, compared it with the model and checked that every
-control output of the top is known after reset. It passed in 229 s (3 steps,
-9 neurons fired, 6 output spikes, 52,511 mesh cycles).
+control output of the top is known after reset. It passed in 221 s (3 steps,
+9 neurons fired, 6 output spikes, 52,589 mesh cycles).

@@ -67,7 +67,7 @@ with:
   same, 2,086 s): the learning build's core passes at both corners (WC setup
   +526.5 ps, hold +49.6 ps), with no DRC or limit violation and equal to its
   RTL.
-SMOKE_BULLET
+- `make netlist-smoke` on the routed 2x2 array of that call: passed (221 s).
 
 ## Features
 
@@ -128,7 +128,7 @@ meshes, checked against a C reference model:
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
 | Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: 8x8 tile -15.1 ps and 2x2 tile -108.8 ps on the mesh clock, and the arrays through them; every other unit met (inference core +114.3 ps and learning core +137.0 ps with the join loop, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +286.8 ps and +276.7 ps) | `make synth` |
 | Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | both cores met with the join loop (WC setup +445.0 ps, and +526.5 ps in the learning build, no violation, equal to RTL); tile -1,319.7 ps WC and -402.3 ps BC setup, 2x2 array of tiles -1,118.7 ps WC setup, all else met | `make pnr` |
-| Routed 2x2 array in gates, directed multicast case against the model | passes | SMOKE_CELL | `make netlist-smoke` |
+| Routed 2x2 array in gates, directed multicast case against the model | passes | passes (221 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
