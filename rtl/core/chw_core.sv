@@ -268,6 +268,7 @@ module chw_core
       .seq_syn_start          (seq_syn_start),
       .seq_syn_step           (seq_syn_step),
       .seq_syn_needed         (seq_syn_needed),
+      .ni_core_mesh_in_reset  (mesh_in_reset_q),
       .syn_seq_done           (syn_seq_done),
       .syn_seq_spikes         (syn_seq_spikes),
       .syn_seq_collisions     (syn_seq_collisions),

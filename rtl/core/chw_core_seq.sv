@@ -230,7 +230,8 @@ module chw_core_seq
   // Needed count
   // Every release and stop adds its delivered count, and the walk that consumes the buffer clears
   // it. The delivered count restarts when the mesh side restarts, so a mesh reset clears it too,
-  // which also lets an integrate that waits for flits lost in the crossing go on.
+  // which also lets an integrate that waits for flits lost in the crossing go on. The init leaves
+  // it alone, because the flits it cleared from the inbox are in delivered counts all the same.
   // The delivered count is an input, so we add the two halves side by side and let the low
   // half's carry pick the high sum, which shortens the add behind the input.
   localparam int unsigned HALF_COUNT_W = COUNT_W / 2;
@@ -254,7 +255,7 @@ module chw_core_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       needed_q <= '0;
-    end else if (ni_core_mesh_in_reset || mgmt_seq_init) begin
+    end else if (ni_core_mesh_in_reset) begin
       needed_q <= '0;
     end else if (release_take) begin
       needed_q <= needed_sum;
@@ -450,7 +451,7 @@ module chw_core_seq
 
     logic unused_learn;
     assign unused_learn = ^{leaf_core_release.learn_epoch, leaf_core_release.learn_reward,
-                            learn_seq_walk_busy, learn_seq_done};
+                            learn_seq_walk_busy, learn_seq_done, mgmt_seq_init};
   end
 
 endmodule

@@ -21,6 +21,7 @@ module chw_inbox
     input  logic               syn_inbox_phase,
     input  logic               syn_inbox_parity,
     input  logic [COUNT_W-1:0] seq_syn_needed,
+    input  logic               ni_core_mesh_in_reset,
     output logic               inbox_syn_busy,
     output logic               inbox_syn_walk_done,
     output logic [COUNT_W-1:0] inbox_syn_spikes,
@@ -58,6 +59,7 @@ module chw_inbox
   // Bitmaps and counters
   logic [BUFFERS-1:0][WORDS-1:0][WORD_BITS-1:0] valid_q;
   logic [BUFFERS-1:0][COUNT_W-1:0] accepted_q;
+  logic [BUFFERS-1:0][COUNT_W-1:0] stored_q;
   logic [BUFFERS-1:0][COUNT_W-1:0] collisions_q;
 
   // Payload RAM ports
@@ -284,29 +286,40 @@ module chw_inbox
   end
 
   // Buffer counters
+  // The accepted count is what the needed count is compared with, and the flits it holds are also
+  // in a delivered count that a release adds to the needed count, so only the walk and a mesh
+  // reset, which clears the needed count too, restart it. The init empties the buffers and
+  // restarts the stored count, which the walk reports as the spikes integrated.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted_q <= '0;
+      stored_q <= '0;
       collisions_q <= '0;
       inbox_syn_spikes <= '0;
       inbox_syn_collisions <= '0;
-    end else if (mgmt_inbox_clear) begin
-      accepted_q   <= '0;
-      collisions_q <= '0;
     end else begin
       if (walk_start) begin
-        inbox_syn_spikes <= accepted_q[walk_parity_q];
+        inbox_syn_spikes <= stored_q[walk_parity_q];
         inbox_syn_collisions <= collisions_q[walk_parity_q];
         accepted_q[walk_parity_q] <= '0;
+        stored_q[walk_parity_q] <= '0;
         collisions_q[walk_parity_q] <= '0;
       end
       if (arrive_take) begin
         accepted_q[arrive_parity] <= accepted_q[arrive_parity] + COUNT_W'(1);
+        stored_q[arrive_parity]   <= stored_q[arrive_parity] + COUNT_W'(1);
       end
       // A collision is counted from the collision stage, two cycles later, because the buffer's
       // valid bit settles late. No walk starts while a collision is under way.
       if (collide_q) begin
         collisions_q[collide_parity_q] <= collisions_q[collide_parity_q] + COUNT_W'(1);
+      end
+      if (ni_core_mesh_in_reset) begin
+        accepted_q <= '0;
+      end
+      if (mgmt_inbox_clear) begin
+        stored_q <= '0;
+        collisions_q <= '0;
       end
     end
   end
@@ -320,9 +333,7 @@ module chw_inbox
       reached_q <= '1;
     end else begin
       for (int b = 0; b < BUFFERS; b++) begin
-        if (mgmt_inbox_clear) begin
-          reached_q[b] <= needed_zero;
-        end else if (arrive_take && (arrive_parity == b[0])) begin
+        if (arrive_take && (arrive_parity == b[0])) begin
           reached_q[b] <= ((COUNT_W + 1)'(accepted_q[b]) + (COUNT_W + 1)'(1)) >=
               (COUNT_W + 1)'(seq_syn_needed);
         end else if (walk_start && (walk_parity_q == b[0])) begin
@@ -335,13 +346,15 @@ module chw_inbox
   end
 
   // Collision stages, the read at the RAM and then the compare
+  // A collision still in these stages when the init clears the buffers is dropped with them, so it
+  // is neither counted nor written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       collide_wait_q <= 1'b0;
       collide_q <= 1'b0;
     end else begin
       collide_wait_q <= arrive_collides;
-      collide_q <= collide_wait_q;
+      collide_q <= collide_wait_q && !mgmt_inbox_clear;
     end
   end
 

@@ -2,9 +2,9 @@
 // registers, one at a time and in arrival order, with exactly one response each. A request is
 // decoded into a unit mini-port and a word offset, a partial strobe becomes a read-modify-write of
 // the word, and memories that a phase writes back are reached only after the sequencer has been
-// held off and its phase is over. The init command clears the accumulators, the inbox, the fired
-// state and the needed count through the units' own clear sweeps, and in the learning build the
-// traces and the epoch position as well.
+// held off and its phase is over. The init command clears the accumulators, the inbox buffers and
+// the fired state through the units' own clear sweeps, and in the learning build the traces and
+// the epoch position as well.
 
 module chw_mgmt_engine
   import chw_pkg::*;
