@@ -51,3 +51,20 @@ core_mesh_reset_buffer_FILES := dv/core/core/tb_core.f
 core_mesh_reset_buffer_TOP   := tb_core
 core_mesh_reset_buffer_ARGS  := +case=mesh_reset_buffer +stall=30
 core_mesh_reset_buffer_SEED  := 8
+
+# Init commands during a run: before the release, in the same cycle as it and a few cycles to
+# either side, during integrate, during update and during a discard walk, with flits of both
+# parities landed and more still arriving. Every step must finish and its spike counts match
+TESTS += core_init_during_run
+core_init_during_run_FILES := dv/core/core/tb_core.f
+core_init_during_run_TOP   := tb_core
+core_init_during_run_ARGS  := +case=init_during_run +stall=30
+core_init_during_run_SEED  := 9
+
+# The same inits in the learning build with learning off
+TESTS += core_init_during_run_learning
+core_init_during_run_learning_FILES  := dv/core/core/tb_core.f
+core_init_during_run_learning_TOP    := tb_core
+core_init_during_run_learning_PARAMS := LEARNING=1
+core_init_during_run_learning_ARGS   := +case=init_during_run +stall=30
+core_init_during_run_learning_SEED   := 10

@@ -1686,6 +1686,380 @@ module tb_core;
     $display("%s: inbox and the run after the init checked", when);
   endtask
 
+  // Init command during a run. The testbench releases steps itself and hands each step's flits to
+  // the interface only when they are to land, so the model knows which flits an init clears. A
+  // step that holds an init is checked against the inbox model, and three plain steps follow it,
+  // each with flits still arriving after its release, so a needed count that runs ahead of or
+  // behind the accepted flits shows as a hang or as a wrong spike count.
+  localparam int unsigned INIT_STEP_CYCLES_MAX = 20_000;
+
+  int unsigned init_step = 1;
+  int unsigned init_delivered = 0;
+  chw_spike_t init_late[$];
+  int unsigned init_race_cycles = 0;
+  int unsigned init_cases = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_seq.release_take && dut.mgmt_seq_init) begin
+      init_race_cycles <= init_race_cycles + 1;
+    end
+  end
+
+  function automatic void make_flits(input bit parity, input int unsigned count,
+                                     output chw_spike_t flits[$]);
+    chw_spike_t spike;
+    flits = {};
+    spike.parity = parity;
+    for (int unsigned i = 0; i < count; i++) begin
+      spike.axon = AXON_W'(list_axons[$urandom_range(list_axons.size()-1)]);
+      spike.payload = PAYLOAD_W'(random_payload());
+      flits.push_back(spike);
+      if (chance(20)) begin
+        spike.payload = PAYLOAD_W'(random_payload());
+        flits.push_back(spike);
+      end
+    end
+  endfunction
+
+  // Flits go to the interface here and reach the model where they land
+  task automatic send_flits(input chw_spike_t flits[$]);
+    foreach (flits[i]) spike_queue.push_back(flits[i]);
+    spikes_pushed += flits.size();
+    spikes_allowed = spikes_pushed;
+  endtask
+
+  function automatic void model_land(input chw_spike_t flits[$]);
+    foreach (flits[i]) model_arrive(flits[i]);
+  endfunction
+
+  task automatic wait_landed();
+    while (spikes_taken != spikes_allowed) @(posedge clk);
+    repeat (2) @(posedge clk);
+    while (dut.u_spike_in.head_valid_q) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // What the init does to the model: both buffers, the accumulators and the fired state cleared
+  function automatic void model_init();
+    for (int b = 0; b < 2; b++) begin
+      for (int a = 0; a < AXONS; a++) begin
+        model_inbox_valid[b][a]   = 0;
+        model_inbox_payload[b][a] = 0;
+      end
+      model_buffer_flits[b] = 0;
+      model_buffer_collisions[b] = 0;
+    end
+    for (int n = 0; n < NEURONS; n++) begin
+      model_fired[n] = 0;
+      model_fired_payload[n] = 0;
+      for (int k = 0; k < SLOTS; k++) model_acc[n][k] = 0;
+    end
+  endfunction
+
+  task automatic init_command_only();
+    mgmt_write(WIN_CORE_REG + MGMT_ADDR_W'(CREG_COMMAND), 64'h1);
+  endtask
+
+  task automatic wait_done_within(input int unsigned step, input string when);
+    int unsigned waited;
+    waited = 0;
+    while (!(core_leaf_record.done && (core_leaf_record.step == step))) begin
+      @(posedge clk);
+      waited++;
+      if (waited == INIT_STEP_CYCLES_MAX) begin
+        fail($sformatf(
+             "%s: step %0d not done after %0d cycles (phase %0d, needed %0d)",
+             when,
+             step,
+             waited,
+             dut.u_seq.seq_mgmt_phase,
+             dut.u_seq.needed_q
+             ));
+        $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+      end
+    end
+  endtask
+
+  task automatic read_inbox_counts(output int unsigned counts[3]);
+    logic [63:0] data;
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_SPIKES_IN), data);
+    counts[0] = int'(data);
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_COLLISIONS), data);
+    counts[1] = int'(data);
+    mgmt_read(WIN_CORE_REG + MGMT_ADDR_W'(CREG_STEP_COUNT + CCNT_SYN_EVENTS), data);
+    counts[2] = int'(data);
+  endtask
+
+  task automatic check_inbox_counts(input int unsigned step, input string when);
+    int unsigned counts[3];
+    read_inbox_counts(counts);
+    if ((counts[0] != model_count[CCNT_SPIKES_IN]) ||
+        (counts[1] != model_count[CCNT_COLLISIONS]) ||
+        (counts[2] != model_count[CCNT_SYN_EVENTS])) begin
+      fail($sformatf(
+           "%s: step %0d spikes in, collisions and events %0d %0d %0d, expected %0d %0d %0d",
+           when,
+           step,
+           counts[0],
+           counts[1],
+           counts[2],
+           model_count[CCNT_SPIKES_IN],
+           model_count[CCNT_COLLISIONS],
+           model_count[CCNT_SYN_EVENTS]
+           ));
+    end
+  endtask
+
+  // A plain step, with one to three of its flits held until the next release
+  task automatic init_plain_step(input string when);
+    chw_spike_t flits[$];
+    chw_spike_t sent[$];
+    int late;
+    for (int k = 0; k < CORE_COUNTERS; k++) model_count[k] = 0;
+    send_release(REL_RELEASE, init_step, init_delivered, 1);
+    send_flits(init_late);
+    model_land(init_late);
+    model_integrate(init_step);
+
+    make_flits(init_step[0], $urandom_range(1, 8), flits);
+    late = int'($urandom_range(1, (flits.size() > 3) ? 3 : flits.size()));
+    sent = {};
+    init_late = {};
+    foreach (flits[i]) begin
+      if (i < flits.size() - late) sent.push_back(flits[i]);
+      else init_late.push_back(flits[i]);
+    end
+    send_flits(sent);
+    model_land(sent);
+    init_delivered = flits.size();
+
+    wait_done_within(init_step, when);
+    check_inbox_counts(init_step, when);
+    init_step++;
+  endtask
+
+  // One step with an init at the given point, the flits of the previous step partly held back.
+  // Offset orders the init request and the release in the races: positive sends the release that
+  // many cycles after the request, negative sends the request that many cycles after the release.
+  // In the races the held flits follow the release after the given delay.
+  task automatic init_case(input string point, input int offset, input int unsigned delay = 30);
+    string when;
+    chw_spike_t early[$];
+    chw_spike_t after[$];
+    chw_spike_t late[$];
+    bit enabled;
+    int unsigned step;
+    int unsigned counts[3];
+    int unsigned walked_first[3];
+    int unsigned init_first[3];
+    bit model_valid_saved[2][AXONS];
+    int model_payload_saved[2][AXONS];
+    int unsigned model_flits_saved[2];
+    int unsigned model_collisions_saved[2];
+
+    step = init_step;
+    when = $sformatf("init %s (offset %0d, delay %0d) in step %0d", point, offset, delay, step);
+    enabled = (point != "discard") && (point != "discard_race");
+    late = init_late;
+    init_late = {};
+    for (int k = 0; k < CORE_COUNTERS; k++) model_count[k] = 0;
+
+    // Flits of this step that land before the init, sent once the node has released the step.
+    // A disabled core gets none, because its mesh side drops them.
+    if (enabled) begin
+      make_flits(step[0], $urandom_range(1, 6), early);
+      send_flits(early);
+      model_land(early);
+      wait_landed();
+    end
+
+    case (point)
+      // Served before the release, the rest of the previous step landing during the init's sweep
+      "idle": begin
+        model_init();
+        fork
+          init_command_only();
+          begin
+            repeat (20) @(posedge clk);
+            send_flits(late);
+          end
+        join
+        model_land(late);
+        send_release(REL_RELEASE, step, init_delivered, 1);
+        model_integrate(step);
+      end
+
+      // Served while integrate waits for the rest of the previous step, so after integrate
+      "integrate": begin
+        send_release(REL_RELEASE, step, init_delivered, 1);
+        while (!(dut.u_seq.seq_mgmt_active && (dut.u_seq.seq_mgmt_phase == 2'd1))) begin
+          @(posedge clk);
+        end
+        fork
+          init_command_only();
+          begin
+            repeat (30) @(posedge clk);
+            send_flits(late);
+          end
+        join
+        model_land(late);
+        model_integrate(step);
+        model_init();
+      end
+
+      // Served after update, before the next release
+      "update": begin
+        send_release(REL_RELEASE, step, init_delivered, 1);
+        send_flits(late);
+        model_land(late);
+        model_integrate(step);
+        while (!(dut.u_seq.seq_mgmt_active && (dut.u_seq.seq_mgmt_phase == 2'd2))) begin
+          @(posedge clk);
+        end
+        init_command_only();
+        model_init();
+      end
+
+      // Request and release close together. Whether the init lands before integrate or after it
+      // is free, so the step's counts may be those of either order.
+      "race": begin
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            init_command_only();
+          end
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk);
+            send_release(REL_RELEASE, step, init_delivered, 1);
+            repeat (delay) @(posedge clk);
+            send_flits(late);
+          end
+        join
+        model_valid_saved = model_inbox_valid;
+        model_payload_saved = model_inbox_payload;
+        model_flits_saved = model_buffer_flits;
+        model_collisions_saved = model_buffer_collisions;
+        model_land(late);
+        model_integrate(step);
+        walked_first = '{
+            model_count[CCNT_SPIKES_IN],
+            model_count[CCNT_COLLISIONS],
+            model_count[CCNT_SYN_EVENTS]
+        };
+        model_inbox_valid = model_valid_saved;
+        model_inbox_payload = model_payload_saved;
+        model_buffer_flits = model_flits_saved;
+        model_buffer_collisions = model_collisions_saved;
+        for (int k = 0; k < CORE_COUNTERS; k++) model_count[k] = 0;
+        model_init();
+        model_land(late);
+        model_integrate(step);
+        init_first = '{
+            model_count[CCNT_SPIKES_IN],
+            model_count[CCNT_COLLISIONS],
+            model_count[CCNT_SYN_EVENTS]
+        };
+      end
+
+      // A disabled step, served once the discard walk has taken the rest of the previous step
+      "discard": begin
+        send_release(REL_RELEASE, step, init_delivered, 0);
+        while (!(dut.u_seq.state_q == 3'd2)) @(posedge clk);
+        fork
+          init_command_only();
+          begin
+            repeat (30) @(posedge clk);
+            send_flits(late);
+          end
+        join
+        model_land(late);
+        discard_buffer(step);
+        model_init();
+      end
+
+      // A disabled step with the request and the release close together. With a long delay the
+      // held flits land after the init's sweep, and the discard walk must still wait for them.
+      "discard_race": begin
+        fork
+          init_command_only();
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk);
+            send_release(REL_RELEASE, step, init_delivered, 0);
+            repeat (delay) @(posedge clk);
+            send_flits(late);
+          end
+        join
+        model_land(late);
+        discard_buffer(step);
+        model_init();
+      end
+
+      default: fail($sformatf("unknown init point %s", point));
+    endcase
+
+    // Flits of this step that land after the init, one of them held until the next release
+    if (enabled) begin
+      make_flits(step[0], $urandom_range(1, 6), after);
+      init_late.push_back(after.pop_back());
+      send_flits(after);
+      model_land(after);
+      init_delivered = early.size() + after.size() + 1;
+    end else begin
+      init_delivered = 0;
+    end
+
+    wait_done_within(step, when);
+    check_status(step, enabled, 1);
+    if (point == "race") begin
+      read_inbox_counts(counts);
+      if ((counts != walked_first) && (counts != init_first)) begin
+        fail($sformatf(
+             "%s: spikes in, collisions and events %0d %0d %0d, expected %0d %0d %0d or %0d %0d %0d",
+             when,
+             counts[0],
+             counts[1],
+             counts[2],
+             init_first[0],
+             init_first[1],
+             init_first[2],
+             walked_first[0],
+             walked_first[1],
+             walked_first[2]
+             ));
+      end
+      $display("%s: counts of the %s order", when,
+               (counts == init_first) ? "init-first" : "walk-first");
+    end else begin
+      check_inbox_counts(step, when);
+    end
+    init_step++;
+
+    for (int i = 0; i < 3; i++) init_plain_step($sformatf("%s, step %0d after it", when, i + 1));
+    init_cases++;
+  endtask
+
+  task automatic init_during_run();
+    init_command();
+    for (int i = 0; i < 2; i++) init_plain_step("before any init");
+    init_case("idle", 0);
+    for (int offset = -3; offset <= 5; offset++) init_case("race", offset);
+    init_case("integrate", 0);
+    init_case("update", 0);
+    init_case("discard", 0);
+    for (int offset = 0; offset <= 3; offset++) init_case("discard_race", offset);
+    init_case("discard_race", 1, 700);
+    init_case("idle", 0);
+
+    // Let the held flits land, and compare both buffers with the model
+    send_flits(init_late);
+    model_land(init_late);
+    wait_landed();
+    check_inbox("after the inits");
+    if (init_race_cycles == 0) fail("no init met a release in the same cycle");
+    $display("%0d inits during the run, %0d in the cycle of a release, last step %0d", init_cases,
+             init_race_cycles, init_step - 1);
+  endtask
+
   // Main sequence
   initial begin
     int unsigned delivered;
@@ -1748,6 +2122,13 @@ module tb_core;
       $finish;
     end
 
+    if (case_name == "init_during_run") begin
+      init_during_run();
+      if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
     if (case_name == "mesh_reset_buffer") begin
       mesh_reset_buffered_flits();
       if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
@@ -1791,7 +2172,8 @@ module tb_core;
     end
     check_accumulators("at the end of the run");
 
-    // Init after a stop drops the needed count with the buffers, so the next integrate has no wait
+    // Init after a stop, once every flit of the last step has landed, so the next integrate has
+    // no wait
     flit_log.delete();
     send_release(REL_STOP, steps, delivered, 1);
     spikes_allowed += held_back;
