@@ -1001,9 +1001,11 @@ set axons in ascending order to the synapse engine and clears each word behind
 it. The walk starts only when the buffer has accepted the needed count. Flits of
 the other parity keep arriving into the other buffer during the walk. A cleared
 entry has both its valid bit and its payload at 0. Each buffer counts the flits
-it accepts (collisions included) and its collisions, and the walk latches both
-counts when it starts, so ``CCNT_SPIKES_IN`` and ``CCNT_COLLISIONS`` of step s
-count the flits integrated in step s, which were delivered during step s-1.
+it has accepted since its last walk, which is the count compared with the needed
+count, and the flits (collisions included) and collisions it holds. The walk
+latches the last two when it starts, so ``CCNT_SPIKES_IN`` and
+``CCNT_COLLISIONS`` of step s count the flits integrated in step s, which were
+delivered during step s-1.
 
 Flits reach the inbox through a two-entry buffer at the core's input, whose
 ready toward the NI is a flop, so a flit the inbox cannot take (a collision
@@ -1483,7 +1485,8 @@ model cannot predict them.
 A disabled core runs no phase and counts nothing in the step (see
 `Core enable`_). A release or stop of a reserved kind is taken and ignored.
 
-On a mesh reset, the core clears its needed count and its done flag, drops its
+On a mesh reset, the core clears its needed count, the inbox's accepted counts
+and its done flag, drops its
 queued outbound flits, the spike flits in its input buffer and the management
 requests it holds, and abandons the current step at the next phase boundary.
 An integrate waiting for flits stops waiting, and an integrate under way drops
@@ -1557,8 +1560,12 @@ document. An address in a window the build does not have, or between windows,
 is answered with ``MGMT_ERR_ADDR``.
 
 The init command (bit 0 of ``CREG_COMMAND``) clears the accumulators, both
-inbox buffers and their accepted counts, the needed count, the fired state and,
-in the learning build, the traces, histories and epoch position. It is answered
+inbox buffers with the counts of the flits and collisions they hold, the fired
+state and, in the learning build, the traces, histories and epoch position. It
+leaves the needed count and the inbox's accepted counts as they are, because
+the flits it clears are in the delivered counts all the same. Integrate
+therefore still waits for exactly the flits on their way, wherever in a run the
+init falls, and walks those that arrived after it. It is answered
 when the clearing is complete, which takes a 512-cycle sweep of the
 accumulators and 128 cycles in the lanes. Configuration (synapse memory, axon
 tables, neuron state and profiles) is kept. The fired bitmap is also cleared

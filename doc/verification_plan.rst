@@ -451,6 +451,23 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        the neuron state, fired state and accumulators must equal the model.
      - Core, resets
      - exists
+   * - ``core_init_during_run``, ``core_init_during_run_learning``
+     - Init commands during a run of 78 steps: served before the release with
+       the rest of the previous step landing during the init, with the request
+       from three cycles after the release to five cycles before it (the test
+       requires at least one init served in the cycle the release is taken),
+       during integrate while it waits for held flits, during update, and
+       during a disabled step's discard walk, once with the held flits landing
+       after the init has finished. Flits of the current step land before each
+       init and after it. Every step must end within 20,000 cycles, and its
+       ``CCNT_SPIKES_IN``, ``CCNT_COLLISIONS`` and ``CCNT_SYN_EVENTS`` must
+       equal the inbox model, in which the init empties both buffers. In the
+       races either order of init and integrate is accepted. Three plain steps
+       follow each init, each with flits held until the next release, and at
+       the end both buffers are read back against the model. The second test
+       runs the learning build with learning off.
+     - Core sequencer, inbox, management engine
+     - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
        holes, bursts of every type and size, eight in flight, both streams,
