@@ -1405,6 +1405,13 @@ small arrays into gates.
        137 in both simulators. Review case 17.
      - Update target with trees
      - exists
+   * - ``top_profile_spare_bits``
+     - After power-on, with no write to any core but its enable, the high
+       word of every profile of all four cores is read at 1:1. Bits 63:31
+       are spare and must read 0. Verilator starts the flops from random
+       values and the simulator from X, and an unknown bit counts as set.
+     - Interface, tile window
+     - exists
    * - ``top_netlist_smoke``
      - The 2x2 array in gates, from the routed netlists of the array and the
        core that ``make pnr`` writes (or, with ``NETLIST_SMOKE_FROM=synth``,
