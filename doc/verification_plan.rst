@@ -1405,6 +1405,22 @@ small arrays into gates.
        137 in both simulators. Review case 17.
      - Update target with trees
      - exists
+   * - ``top_init_during_run``
+     - Three cores enabled at 2:3 and core (1,1) a sink that only the
+       host's unicast spikes reach (24 a step), in gated runs of 6 to 9
+       steps. In one step of each run the host holds its marker and writes
+       the init command to (1,1) 0, 60, 150 and 400 host cycles after the
+       release has reached it (``s_axis_tready`` rising). The write must be
+       answered OKAY and every run must end. Before the marker goes, the
+       state of (1,1) must equal the model's update of the step, or an
+       update that found its slot cleared, for all neurons alike, and the
+       step's spikes left in its inbox must be the last ones sent. The model
+       takes that outcome and the init, and every later step, the state and
+       the counters of all cores are compared with it, except the total
+       counters of (1,1), which hold the free step. A step number that
+       stands for 40,000 mesh cycles fails the test as a hang.
+     - Interface, where requests meet
+     - exists
    * - ``top_profile_spare_bits``
      - After power-on, with no write to any core but its enable, the high
        word of every profile of all four cores is read at 1:1. Bits 63:31

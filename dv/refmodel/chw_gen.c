@@ -81,6 +81,7 @@ static knob_t knobs[] = {
     {"dendrite_break", 0, "in one lane per core: 1 overflow by a depth-ordered tree, 2 orphan pop, 3 leftovers"},
     {"dendrite_learn_percent", 25, "profiles with learn_from_root in a learning network with trees"},
     {"dendrite_order", 0, "1 lists children deepest subtree first and keeps, with a report, trees that break the rule"},
+    {"sink_tile", -1, "tile y * mesh_x + x that no tree, target or input beat reaches and whose neurons have no targets"},
 };
 
 #define KNOB_COUNT ((int)(sizeof(knobs) / sizeof(knobs[0])))
@@ -234,7 +235,7 @@ static void build_trees(int source) {
     int d;
     for (d = 0; d < tiles; d++) {
       int include = d == source ? percent(knob("local_percent")) : percent(knob("tree_tile_percent"));
-      if (include) {
+      if (include && d != knob("sink_tile")) {
         path(source_x, source_y, d % gen.mesh_x, d / gen.mesh_x, group, PORT_L);
         dcount++;
       }
@@ -244,7 +245,9 @@ static void build_trees(int source) {
       dcount++;
     }
     if (dcount == 0) {
-      d = uniform(0, tiles - 1);
+      do {
+        d = uniform(0, tiles - 1);
+      } while (d == knob("sink_tile"));
       path(source_x, source_y, d % gen.mesh_x, d / gen.mesh_x, group, PORT_L);
       dcount++;
     }
@@ -644,10 +647,16 @@ static uint32_t random_target(int source) {
     tree_t *tree = &gen.trees[source][uniform(0, gen.tree_count[source] - 1)];
     return ((uint32_t)tree->dcount << 23) | ((uint32_t)tree->group << 12) | (uint32_t)axon;
   } else {
-    int dest = uniform(0, tiles - 1);
-    int host = percent(knob("host_percent"));
-    int dcount = percent(knob("unicast_count_percent")) ? uniform(2, 511) : 1;
-    uint32_t route = host ? 0x100 : (uint32_t)(((dest / gen.mesh_x) << 4) | (dest % gen.mesh_x));
+    int dest;
+    int host;
+    int dcount;
+    uint32_t route;
+    do {
+      dest = uniform(0, tiles - 1);
+    } while (dest == knob("sink_tile"));
+    host = percent(knob("host_percent"));
+    dcount = percent(knob("unicast_count_percent")) ? uniform(2, 511) : 1;
+    route = host ? 0x100 : (uint32_t)(((dest / gen.mesh_x) << 4) | (dest % gen.mesh_x));
     return ((uint32_t)dcount << 23) | (1u << 22) | (route << 12) | (uint32_t)axon;
   }
 }
@@ -692,7 +701,7 @@ static int build_tile(int x, int y) {
   /* Output targets */
   for (n = 0; n < NEURONS; n++) {
     uint32_t targets[4] = {0, 0, 0, 0};
-    if (percent(knob("target_percent"))) {
+    if (tile != knob("sink_tile") && percent(knob("target_percent"))) {
       int k;
       int count = uniform(1, 4);
       for (k = 0; k < count; k++) {
@@ -783,7 +792,10 @@ static void build_beats(void) {
         route = 0x400 | (uint32_t)tree->group;
         dcount = tree->dcount;
       } else {
-        int dest = uniform(0, tiles - 1);
+        int dest;
+        do {
+          dest = uniform(0, tiles - 1);
+        } while (dest == knob("sink_tile"));
         route = (uint32_t)(((dest / gen.mesh_x) << 4) | (dest % gen.mesh_x));
         dcount = 1;
       }

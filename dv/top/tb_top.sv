@@ -1270,6 +1270,7 @@ module tb_top;
   `include "tests_reset_sweep.svh"
   `include "tests_trees.svh"
   `include "tests_spare_bits.svh"
+  `include "tests_run_init.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
