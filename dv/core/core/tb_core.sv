@@ -482,8 +482,8 @@ module tb_core;
     end
   endtask
 
-  task automatic init_command();
-    mgmt_write(WIN_CORE_REG + MGMT_ADDR_W'(CREG_COMMAND), 64'h1);
+  // What the init does to the model: both buffers, the accumulators and the fired state cleared
+  function automatic void model_init();
     for (int b = 0; b < 2; b++) begin
       for (int a = 0; a < AXONS; a++) begin
         model_inbox_valid[b][a]   = 0;
@@ -497,6 +497,15 @@ module tb_core;
       model_fired_payload[n] = 0;
       for (int k = 0; k < SLOTS; k++) model_acc[n][k] = 0;
     end
+  endfunction
+
+  task automatic init_command_only();
+    mgmt_write(WIN_CORE_REG + MGMT_ADDR_W'(CREG_COMMAND), 64'h1);
+  endtask
+
+  task automatic init_command();
+    init_command_only();
+    model_init();
   endtask
 
   // Barrier leaf
@@ -1737,27 +1746,6 @@ module tb_core;
     repeat (2) @(posedge clk);
     while (dut.u_spike_in.head_valid_q) @(posedge clk);
     repeat (4) @(posedge clk);
-  endtask
-
-  // What the init does to the model: both buffers, the accumulators and the fired state cleared
-  function automatic void model_init();
-    for (int b = 0; b < 2; b++) begin
-      for (int a = 0; a < AXONS; a++) begin
-        model_inbox_valid[b][a]   = 0;
-        model_inbox_payload[b][a] = 0;
-      end
-      model_buffer_flits[b] = 0;
-      model_buffer_collisions[b] = 0;
-    end
-    for (int n = 0; n < NEURONS; n++) begin
-      model_fired[n] = 0;
-      model_fired_payload[n] = 0;
-      for (int k = 0; k < SLOTS; k++) model_acc[n][k] = 0;
-    end
-  endfunction
-
-  task automatic init_command_only();
-    mgmt_write(WIN_CORE_REG + MGMT_ADDR_W'(CREG_COMMAND), 64'h1);
   endtask
 
   task automatic wait_done_within(input int unsigned step, input string when);
