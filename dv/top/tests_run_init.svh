@@ -79,6 +79,7 @@
     void'(model_run_step());
     if (model_step_status() != 0)
       fail($sformatf("the model cannot close step %0d (status %0d)", model_step(), model_step_status()));
+    outputs += model_output_count(model_step());
     for (int y = 0; y < MESH_Y; y++)
       for (int x = 0; x < MESH_X; x++) fired += model_step_fired(x, y);
   endtask
@@ -136,9 +137,10 @@
     end
   endtask
 
-  // One run with the init command written to x in step s. A point dN writes it N host cycles after
-  // the release of s has reached the host, and pN once x reads phase N of step s (3: done).
-  task automatic init_run(input int run, input int length, input int s, input string point);
+  // One run with the init command written to x in its step k. A point dN writes it N host cycles after
+  // the release of step s has reached the host, and pN once x reads phase N of s (3: done).
+  task automatic init_run(input int run, input int length, input int k, input string point);
+    int s = model_step() + k;
     int base;
     int delay = -1;
     int target_phase = -1;
@@ -165,7 +167,7 @@
 
     // Steps up to s in the model, with x's state before s kept
     void'(model_run_start(length, 1));
-    for (int k = 1; k < s; k++) begin
+    for (int i = 1; i < k; i++) begin
       queue_init_step(1'b1);
       model_init_step();
     end
@@ -191,9 +193,9 @@
     start_run(length);
     begin
       longint start = mesh_cycles;
-      while (host_releases < base + s) begin
+      while (host_releases < base + k) begin
         @(posedge clk_host);
-        if (mesh_cycles - start > 60_000 * s)
+        if (mesh_cycles - start > 60_000 * k)
           fail($sformatf("run %0d: the release of step %0d never reached the host", run, s));
       end
     end
@@ -203,7 +205,9 @@
       longint start = mesh_cycles;
       do begin
         core_phase(init_x, init_y, seen_step, seen_phase, seen_done);
-        if (mesh_cycles - start > 200_000) fail($sformatf("core x never reached phase %0d of step %0d", target_phase, s));
+        if (mesh_cycles - start > 200_000)
+          fail($sformatf("core x never reached phase %0d of step %0d: it reads step %0d phase %0d done %0d",
+                         target_phase, s, seen_step, seen_phase, seen_done));
       end while (!(seen_step == s && (target_phase == 3 ? seen_done : seen_phase == target_phase || seen_done)));
     end
     issued = host_cycles - host_release_cycle;
@@ -213,7 +217,7 @@
     // Step s held open until every spike to x has landed and x is done
     wait_inputs_taken($sformatf("step %0d before its marker", s));
     wait_sink_done(s, "after the init");
-    repeat (2000) @(posedge clk_mesh);
+    repeat (500) @(posedge clk_mesh);
 
     // x's state must be one of the two, for every neuron alike
     for (int n = 0; n < NEURONS; n += 256) begin
@@ -224,13 +228,15 @@
         as_empty += int'(data[i] == empty[n+i]);
       end
     end
-    if (as_plain == NEURONS) begin
-      outcome = "after update";
+    if (as_plain == NEURONS && as_empty == NEURONS) begin
+      outcome = "the same with the init before or after the update";
+    end else if (as_plain == NEURONS) begin
+      outcome = "of an init after the update";
     end else if (as_empty == NEURONS) begin
-      outcome = "before update";
+      outcome = "of an init before the update";
       for (int n = 0; n < NEURONS; n++) void'(model_write(init_x, init_y, WIN_STATE + n, empty[n], 8'hFF));
     end else begin
-      outcome = "neither";
+      outcome = "of neither";
       report_error($sformatf({"run %0d: after the init in step %0d core x's state matches the update of the step ",
                               "in %0d neurons and an update with its slot cleared in %0d, of %0d"}, run, s, as_plain,
                              as_empty, NEURONS));
@@ -253,17 +259,17 @@
       void'(model_write(init_x, init_y, WIN_INBOX + WIN_INBOX_WORDS / 2 * parity + sink_axons[i],
                         longint'(10'h200 | sink_payloads[i]), 8'hFF));
     $display("%s", $sformatf({"%s: run %0d of %0d steps, init in step %0d at %s, %0d host cycles after the ",
-                              "release%s, state %s, %0d of %0d spikes kept"}, test_name, run, length, s, point,
+                              "release%s, state %s, %0d of %0d spikes kept, mesh cycle %0d"}, test_name, run, length, s, point,
                              issued, target_phase >= 0 ? $sformatf(" with x in phase %0d done %0d", seen_phase,
                                                                    seen_done) : "", outcome,
-                             sink_axons.size() - first_kept, sink_axons.size()));
+                             sink_axons.size() - first_kept, sink_axons.size(), mesh_cycles));
     if (!outcome_counts.exists(outcome)) outcome_counts[outcome] = 0;
     outcome_counts[outcome]++;
 
     // The rest of the run
     input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
     inputs_pending++;
-    for (int k = s + 1; k <= length; k++) begin
+    for (int i = k + 1; i <= length; i++) begin
       queue_init_step(1'b1);
       model_init_step();
     end
@@ -309,11 +315,9 @@
 
     foreach (init_points[i]) begin
       int length = 6 + i % 4;
-      int s = 2 + (3 * i) % (length - 2);
-      init_run(i, length, s, init_points[i]);
+      init_run(i, length, 2 + (3 * i) % (length - 2), init_points[i]);
     end
-    foreach (outcome_counts[name]) $display("%s: %0d runs with x's state %s the init", test_name,
-                                            outcome_counts[name], name);
+    foreach (outcome_counts[name]) $display("%s: %0d runs with x's state %s", test_name, outcome_counts[name], name);
 
     // Every memory against the model. x's total counters hold the free steps, so only the others' are read.
     for (int y = 0; y < MESH_Y; y++) begin
@@ -325,6 +329,8 @@
 `ifndef CHW_GATE_NETLIST
     if (backdoor != 0) backdoor_check_memories("at the end");
 `endif
+    m_reg_read(REG_ERROR_COUNT, value[0]);
+    if (value[0] != model_reg_read(REG_ERROR_COUNT)) report_error($sformatf("REG_ERROR_COUNT is %0d", value[0]));
   endtask
 
   initial begin : run_init_tests

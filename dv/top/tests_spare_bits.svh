@@ -113,11 +113,137 @@
              spare_words_read, spare_words_set);
   endtask
 
+  // Words of the tile window that name a register or memory word in this build
+  function automatic bit tile_word_defined(input int word);
+    if (word >= WIN_CORE_REG && word < WIN_CORE_REG + WIN_CORE_REG_WORDS) begin
+      int reg_word = word - WIN_CORE_REG;
+      return reg_word == CREG_COMMAND || reg_word == CREG_STATUS || (reg_word == CREG_LEARN_CONFIG && LEARNING) ||
+          (reg_word >= CREG_STEP_COUNT && reg_word <= CREG_TOTAL_COMP_ERRORS);
+    end
+    if (word >= WIN_PRE_TRACE && word < WIN_POST_TRACE + WIN_POST_TRACE_WORDS) return LEARNING;
+    if (word >= WIN_ROUTER_COUNT && word < WIN_ROUTER_COUNT + WIN_ROUTER_COUNT_WORDS)
+      return word - WIN_ROUTER_COUNT <= RCNT_FLITS_OUT;
+    if (word >= WIN_TILE_CTRL && word < WIN_TILE_CTRL + WIN_TILE_CTRL_WORDS) return word - WIN_TILE_CTRL <= TCTL_STATUS;
+    return 1'b1;
+  endfunction
+
+  function automatic bit global_word_defined(input int offset);
+    if (offset == REG_LEARN_EPOCH || offset == REG_LEARN_REWARD) return LEARNING;
+    return offset <= REG_STEPS_LEFT;
+  endfunction
+
+  // Blocks of the sweep, one run of words each, read from every tile at once
+  typedef struct {
+    string what;
+    int word;
+    int words;
+  } spare_block_t;
+
+  int spare_block_words[string];
+  int spare_inbox;
+
+  // Reads a block of every tile, or the global page (tile_wide 0), in bursts that go out together, and
+  // checks each word's spare bits and response
+  task automatic sweep_spare_block(input spare_block_t block, input bit tile_wide);
+    axi_transfer bursts[$];
+    int burst_x[$];
+    int burst_y[$];
+    int burst_word[$];
+    int reads_end;
+    int beat = 0;
+    int done = 0;
+    raw_rdata.delete();
+    raw_capture = 1'b1;
+    while (done < block.words) begin
+      int beats = burst_beats(block.word + done, block.words - done);
+      for (int y = 0; y < (tile_wide ? MESH_Y : 1); y++) begin
+        for (int x = 0; x < (tile_wide ? MESH_X : 1); x++) begin
+          bursts.push_back(post_read(tile_wide ? tile_address(x, y, block.word + done)
+                                               : GLOBAL_BASE + AXI_ADDR_W'(8 * (block.word + done)), beats));
+          burst_x.push_back(x);
+          burst_y.push_back(y);
+          burst_word.push_back(block.word + done);
+        end
+      end
+      done += beats;
+    end
+    reads_end = reads_posted;
+    wait (reads_done >= reads_end);
+    raw_capture = 1'b0;
+
+    foreach (bursts[b]) begin
+      for (int i = 0; i < bursts[b].beats; i++) begin
+        int word = burst_word[b] + i;
+        bit whole;
+        bit defined = tile_wide ? tile_word_defined(word) : global_word_defined(8 * word);
+        longint spare = tile_wide ? tile_spare_mask(word, whole) : global_spare_mask(8 * word);
+        logic [1:0] resp = bursts[b].resps[i];
+        logic [AXI_DATA_W-1:0] data = raw_rdata[beat++];
+        spare_words_read++;
+        if (resp != (defined ? AXI_RESP_OKAY : AXI_RESP_DECERR))
+          report_error($sformatf("%s (%0d,%0d) word %h answers %0d", block.what, burst_x[b], burst_y[b], word, resp));
+        if (resp != AXI_RESP_OKAY) begin
+          spare = ~64'd0;
+          spare_words_refused++;
+        end
+        if ((data & spare) !== 64'd0) begin
+          spare_words_set++;
+          report_error($sformatf("%s (%0d,%0d) word %h reads %h (response %0d), bits %h must read 0", block.what,
+                                 burst_x[b], burst_y[b], word, data, resp, spare));
+        end
+      end
+    end
+    if (beat != raw_rdata.size()) fail($sformatf("%0d read beats seen for %0d read", raw_rdata.size(), beat));
+    spare_block_words[block.what] = beat;
+  endtask
+
+  // Every block with spare bits, before any write but the core enables. The synapse memory, the axon
+  // tables and the neuron state keep whole words, and the fired bitmap and the accumulators are all
+  // fields, so those are not read.
+  task automatic test_spare_bits();
+    spare_block_t global_page = '{"global page", 0, 512};
+    spare_block_t router_blocks[] = '{
+        '{"multicast table", WIN_MCAST, WIN_MCAST_WORDS},
+        '{"router counters", WIN_ROUTER_COUNT, WIN_ROUTER_COUNT_WORDS},
+        '{"tile control", WIN_TILE_CTRL, WIN_TILE_CTRL_WORDS}
+    };
+    spare_block_t core_blocks[] = '{
+        '{"profiles", WIN_PROFILE, WIN_PROFILE_WORDS},
+        '{"core registers", WIN_CORE_REG, WIN_CORE_REG_WORDS},
+        '{"fired payloads", WIN_FIRED_PAYLOAD, WIN_FIRED_PAYLOAD_WORDS}
+    };
+    spare_block_t trace_blocks[] = '{
+        '{"pre traces", WIN_PRE_TRACE, WIN_PRE_TRACE_WORDS},
+        '{"post traces", WIN_POST_TRACE, WIN_POST_TRACE_WORDS}
+    };
+    spare_block_t inbox = '{"inbox", WIN_INBOX, WIN_INBOX_WORDS};
+
+    // The global page and the router side answer with every core still disabled. The inbox alone
+    // takes some 150,000 mesh cycles, so +spare_inbox=1 reads it alone, after the enables.
+    if (!$value$plusargs("spare_inbox=%d", spare_inbox)) spare_inbox = 0;
+    if (spare_inbox == 0) begin
+      sweep_spare_block(global_page, 1'b0);
+      foreach (router_blocks[i]) sweep_spare_block(router_blocks[i], 1'b1);
+    end
+
+    enable_every_core();
+    if (spare_inbox != 0) begin
+      sweep_spare_block(inbox, 1'b1);
+    end else begin
+      foreach (core_blocks[i]) sweep_spare_block(core_blocks[i], 1'b1);
+      if (LEARNING) foreach (trace_blocks[i]) sweep_spare_block(trace_blocks[i], 1'b1);
+    end
+    foreach (spare_block_words[what]) $display("%s: %s: %0d words read", test_name, what, spare_block_words[what]);
+    $display("%s: %0d words read before any write but the enables, %0d refused, %0d with spare bits set",
+             test_name, spare_words_read, spare_words_refused, spare_words_set);
+  endtask
+
   initial begin : spare_bits_tests
     wait (scenario_go);
-    if (scenario == "profile_spare_bits") begin
+    if (scenario == "profile_spare_bits" || scenario == "spare_bits") begin
       scenario_takers++;
-      test_profile_spare_bits();
+      if (scenario == "profile_spare_bits") test_profile_spare_bits();
+      else test_spare_bits();
       scenario_done = 1'b1;
     end
   end
