@@ -51,7 +51,18 @@
     end
   endfunction
 
-  // Beats of one step: the unicast spikes to x first, then the generator's beats, which never reach x
+  // Spikes to x that the host sends only at the init write and after its answer
+  longint held_beats[$];
+
+  function automatic void send_held(input int count);
+    for (int i = 0; i < count && held_beats.size() != 0; i++) begin
+      input_beats.push_back(held_beats.pop_front());
+      inputs_pending++;
+    end
+  endfunction
+
+  // Beats of one step: the unicast spikes to x first, then the generator's beats, which never reach x.
+  // In the step of the init (marker 0) the host holds back the last two thirds of the spikes to x.
   task automatic queue_init_step(input bit marker);
     sink_axons.delete();
     sink_payloads.delete();
@@ -64,12 +75,17 @@
         sink_payloads.push_back($urandom_range(1) != 0 ? 256 : int'($urandom_range(255)));
       end
     end
+    held_beats.delete();
     foreach (sink_axons[i]) begin
       longint beat = (64'd1 << 32) | (longint'(16 * init_y + init_x) << 21) | (longint'(sink_axons[i]) << 9) |
           longint'(sink_payloads[i]);
       model_input_beat(beat);
-      input_beats.push_back(beat);
-      inputs_pending++;
+      if (!marker && i >= init_spikes / 3) begin
+        held_beats.push_back(beat);
+      end else begin
+        input_beats.push_back(beat);
+        inputs_pending++;
+      end
     end
     queue_beats(init_generator_index, marker);
     init_generator_index++;
@@ -212,7 +228,9 @@
     end
     issued = host_cycles - host_release_cycle;
     value.push_back(1);
+    send_held(init_spikes / 3);
     m_tile_write(init_x, init_y, WIN_CORE_REG + CREG_COMMAND, value);
+    send_held(init_spikes);
 
     // Step s held open until every spike to x has landed and x is done
     wait_inputs_taken($sformatf("step %0d before its marker", s));
