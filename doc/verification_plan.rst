@@ -1405,12 +1405,16 @@ small arrays into gates.
        137 in both simulators. Review case 17.
      - Update target with trees
      - exists
-   * - ``top_init_during_run``
-     - Three cores enabled at 2:3 and core (1,1) a sink that only the
-       host's unicast spikes reach (24 a step), in gated runs of 6 to 9
-       steps. In one step of each run the host holds its marker and writes
-       the init command to (1,1) 0, 60, 150 and 400 host cycles after the
-       release has reached it (``s_axis_tready`` rising). The write must be
+   * - ``top_init_during_run``, ``top_init_during_run_1_4``, ``top_init_phases``
+     - Three cores enabled and core (1,1) a sink that only the host's
+       unicast spikes reach (24 a step, to distinct axons), in gated runs of
+       6 to 9 steps, one run a point. In one step of each run the host holds
+       its marker and writes the init command to (1,1): 0, 60, 150 and 400
+       host cycles after the release has reached it (``s_axis_tready``
+       rising) at 2:3, 0, 30, 120 and 300 at 1:4, and at 1:2 once (1,1)
+       reads integrate, update and done, and 250 cycles after the release.
+       A third of the spikes to (1,1) goes at the release, a third as the
+       init write goes out and a third after its answer. The write must be
        answered OKAY and every run must end. Before the marker goes, the
        state of (1,1) must equal the model's update of the step, or an
        update that found its slot cleared, for all neurons alike, and the
@@ -1427,6 +1431,21 @@ small arrays into gates.
        are spare and must read 0. Verilator starts the flops from random
        values and the simulator from X, and an unknown bit counts as set.
      - Interface, tile window
+     - exists
+   * - ``top_spare_bits``, ``top_spare_bits_learning``, ``top_spare_bits_inbox``
+     - After power-on, with every core disabled, every word of the global
+       page and, in every tile, of the multicast table, the router counters
+       and the tile control words is read at 1:1. After the core enables,
+       the only writes, the same follows for the profiles, the core
+       registers and the fired payloads, in the learning build for the pre
+       and post traces as well, and in a test of its own for the inbox of
+       every tile. A word that the interface names must answer OKAY and any
+       other DECERR, and every bit outside the listed fields must read 0,
+       the whole word where the read fails. The synapse memory, the axon
+       tables and the neuron state keep whole words, and the fired bitmap
+       and the accumulators are fields throughout, so they are not read.
+       An unknown bit counts as set.
+     - Interface, tile window and global registers
      - exists
    * - ``top_netlist_smoke``
      - The 2x2 array in gates, from the routed netlists of the array and the
