@@ -237,13 +237,24 @@
     wait_sink_done(s, "after the init");
     repeat (500) @(posedge clk_mesh);
 
-    // x's state must be one of the two, for every neuron alike
-    for (int n = 0; n < NEURONS; n += 256) begin
-      m_axi_read(tile_address(init_x, init_y, WIN_STATE + n), 256, data, resp);
-      foreach (data[i]) begin
-        if (resp[i] != AXI_RESP_OKAY) report_error($sformatf("state read of neuron %0d answers %0d", n + i, resp[i]));
-        as_plain += int'(data[i] == plain[n+i]);
-        as_empty += int'(data[i] == empty[n+i]);
+    // x's state must be one of the two, for every neuron alike. x is idle, so the state is read
+    // through the backdoor where it serves the core, since the window takes about 26 mesh cycles a
+    // word at 1:4.
+    if (backdoor != 0 && backdoor_serves_core(init_x, init_y)) begin
+      backdoor_fetch();
+      for (int n = 0; n < NEURONS; n++) begin
+        logic [MGMT_DATA_W-1:0] word = backdoor_peek(init_x, init_y, WIN_STATE + n);
+        as_plain += int'(word === plain[n]);
+        as_empty += int'(word === empty[n]);
+      end
+    end else begin
+      for (int n = 0; n < NEURONS; n += 256) begin
+        m_axi_read(tile_address(init_x, init_y, WIN_STATE + n), 256, data, resp);
+        foreach (data[i]) begin
+          if (resp[i] != AXI_RESP_OKAY) report_error($sformatf("state read of neuron %0d answers %0d", n + i, resp[i]));
+          as_plain += int'(data[i] == plain[n+i]);
+          as_empty += int'(data[i] == empty[n+i]);
+        end
       end
     end
     if (as_plain == NEURONS && as_empty == NEURONS) begin
