@@ -51,7 +51,18 @@
     end
   endfunction
 
-  // Beats of one step: the unicast spikes to x first, then the generator's beats, which never reach x
+  // Spikes to x that the host sends only at the init write and after its answer
+  longint held_beats[$];
+
+  function automatic void send_held(input int count);
+    for (int i = 0; i < count && held_beats.size() != 0; i++) begin
+      input_beats.push_back(held_beats.pop_front());
+      inputs_pending++;
+    end
+  endfunction
+
+  // Beats of one step: the unicast spikes to x first, then the generator's beats, which never reach x.
+  // In the step of the init (marker 0) the host holds back the last two thirds of the spikes to x.
   task automatic queue_init_step(input bit marker);
     sink_axons.delete();
     sink_payloads.delete();
@@ -64,12 +75,17 @@
         sink_payloads.push_back($urandom_range(1) != 0 ? 256 : int'($urandom_range(255)));
       end
     end
+    held_beats.delete();
     foreach (sink_axons[i]) begin
       longint beat = (64'd1 << 32) | (longint'(16 * init_y + init_x) << 21) | (longint'(sink_axons[i]) << 9) |
           longint'(sink_payloads[i]);
       model_input_beat(beat);
-      input_beats.push_back(beat);
-      inputs_pending++;
+      if (!marker && i >= init_spikes / 3) begin
+        held_beats.push_back(beat);
+      end else begin
+        input_beats.push_back(beat);
+        inputs_pending++;
+      end
     end
     queue_beats(init_generator_index, marker);
     init_generator_index++;
@@ -79,6 +95,7 @@
     void'(model_run_step());
     if (model_step_status() != 0)
       fail($sformatf("the model cannot close step %0d (status %0d)", model_step(), model_step_status()));
+    outputs += model_output_count(model_step());
     for (int y = 0; y < MESH_Y; y++)
       for (int x = 0; x < MESH_X; x++) fired += model_step_fired(x, y);
   endtask
@@ -136,9 +153,10 @@
     end
   endtask
 
-  // One run with the init command written to x in step s. A point dN writes it N host cycles after
-  // the release of s has reached the host, and pN once x reads phase N of step s (3: done).
-  task automatic init_run(input int run, input int length, input int s, input string point);
+  // One run with the init command written to x in its step k. A point dN writes it N host cycles after
+  // the release of step s has reached the host, and pN once x reads phase N of s (3: done).
+  task automatic init_run(input int run, input int length, input int k, input string point);
+    int s = model_step() + k;
     int base;
     int delay = -1;
     int target_phase = -1;
@@ -165,7 +183,7 @@
 
     // Steps up to s in the model, with x's state before s kept
     void'(model_run_start(length, 1));
-    for (int k = 1; k < s; k++) begin
+    for (int i = 1; i < k; i++) begin
       queue_init_step(1'b1);
       model_init_step();
     end
@@ -191,9 +209,9 @@
     start_run(length);
     begin
       longint start = mesh_cycles;
-      while (host_releases < base + s) begin
+      while (host_releases < base + k) begin
         @(posedge clk_host);
-        if (mesh_cycles - start > 60_000 * s)
+        if (mesh_cycles - start > 60_000 * k)
           fail($sformatf("run %0d: the release of step %0d never reached the host", run, s));
       end
     end
@@ -203,34 +221,51 @@
       longint start = mesh_cycles;
       do begin
         core_phase(init_x, init_y, seen_step, seen_phase, seen_done);
-        if (mesh_cycles - start > 200_000) fail($sformatf("core x never reached phase %0d of step %0d", target_phase, s));
+        if (mesh_cycles - start > 200_000)
+          fail($sformatf("core x never reached phase %0d of step %0d: it reads step %0d phase %0d done %0d",
+                         target_phase, s, seen_step, seen_phase, seen_done));
       end while (!(seen_step == s && (target_phase == 3 ? seen_done : seen_phase == target_phase || seen_done)));
     end
     issued = host_cycles - host_release_cycle;
     value.push_back(1);
+    send_held(init_spikes / 3);
     m_tile_write(init_x, init_y, WIN_CORE_REG + CREG_COMMAND, value);
+    send_held(init_spikes);
 
     // Step s held open until every spike to x has landed and x is done
     wait_inputs_taken($sformatf("step %0d before its marker", s));
     wait_sink_done(s, "after the init");
-    repeat (2000) @(posedge clk_mesh);
+    repeat (500) @(posedge clk_mesh);
 
-    // x's state must be one of the two, for every neuron alike
-    for (int n = 0; n < NEURONS; n += 256) begin
-      m_axi_read(tile_address(init_x, init_y, WIN_STATE + n), 256, data, resp);
-      foreach (data[i]) begin
-        if (resp[i] != AXI_RESP_OKAY) report_error($sformatf("state read of neuron %0d answers %0d", n + i, resp[i]));
-        as_plain += int'(data[i] == plain[n+i]);
-        as_empty += int'(data[i] == empty[n+i]);
+    // x's state must be one of the two, for every neuron alike. x is idle, so the state is read
+    // through the backdoor where it serves the core, since the window takes about 26 mesh cycles a
+    // word at 1:4.
+    if (backdoor != 0 && backdoor_serves_core(init_x, init_y)) begin
+      backdoor_fetch();
+      for (int n = 0; n < NEURONS; n++) begin
+        logic [MGMT_DATA_W-1:0] word = backdoor_peek(init_x, init_y, WIN_STATE + n);
+        as_plain += int'(word === plain[n]);
+        as_empty += int'(word === empty[n]);
+      end
+    end else begin
+      for (int n = 0; n < NEURONS; n += 256) begin
+        m_axi_read(tile_address(init_x, init_y, WIN_STATE + n), 256, data, resp);
+        foreach (data[i]) begin
+          if (resp[i] != AXI_RESP_OKAY) report_error($sformatf("state read of neuron %0d answers %0d", n + i, resp[i]));
+          as_plain += int'(data[i] == plain[n+i]);
+          as_empty += int'(data[i] == empty[n+i]);
+        end
       end
     end
-    if (as_plain == NEURONS) begin
-      outcome = "after update";
+    if (as_plain == NEURONS && as_empty == NEURONS) begin
+      outcome = "the same with the init before or after the update";
+    end else if (as_plain == NEURONS) begin
+      outcome = "of an init after the update";
     end else if (as_empty == NEURONS) begin
-      outcome = "before update";
+      outcome = "of an init before the update";
       for (int n = 0; n < NEURONS; n++) void'(model_write(init_x, init_y, WIN_STATE + n, empty[n], 8'hFF));
     end else begin
-      outcome = "neither";
+      outcome = "of neither";
       report_error($sformatf({"run %0d: after the init in step %0d core x's state matches the update of the step ",
                               "in %0d neurons and an update with its slot cleared in %0d, of %0d"}, run, s, as_plain,
                              as_empty, NEURONS));
@@ -253,17 +288,17 @@
       void'(model_write(init_x, init_y, WIN_INBOX + WIN_INBOX_WORDS / 2 * parity + sink_axons[i],
                         longint'(10'h200 | sink_payloads[i]), 8'hFF));
     $display("%s", $sformatf({"%s: run %0d of %0d steps, init in step %0d at %s, %0d host cycles after the ",
-                              "release%s, state %s, %0d of %0d spikes kept"}, test_name, run, length, s, point,
+                              "release%s, state %s, %0d of %0d spikes kept, mesh cycle %0d"}, test_name, run, length, s, point,
                              issued, target_phase >= 0 ? $sformatf(" with x in phase %0d done %0d", seen_phase,
                                                                    seen_done) : "", outcome,
-                             sink_axons.size() - first_kept, sink_axons.size()));
+                             sink_axons.size() - first_kept, sink_axons.size(), mesh_cycles));
     if (!outcome_counts.exists(outcome)) outcome_counts[outcome] = 0;
     outcome_counts[outcome]++;
 
     // The rest of the run
     input_beats.push_back(64'(BEAT_END_OF_STEP) << 62);
     inputs_pending++;
-    for (int k = s + 1; k <= length; k++) begin
+    for (int i = k + 1; i <= length; i++) begin
       queue_init_step(1'b1);
       model_init_step();
     end
@@ -309,11 +344,9 @@
 
     foreach (init_points[i]) begin
       int length = 6 + i % 4;
-      int s = 2 + (3 * i) % (length - 2);
-      init_run(i, length, s, init_points[i]);
+      init_run(i, length, 2 + (3 * i) % (length - 2), init_points[i]);
     end
-    foreach (outcome_counts[name]) $display("%s: %0d runs with x's state %s the init", test_name,
-                                            outcome_counts[name], name);
+    foreach (outcome_counts[name]) $display("%s: %0d runs with x's state %s", test_name, outcome_counts[name], name);
 
     // Every memory against the model. x's total counters hold the free steps, so only the others' are read.
     for (int y = 0; y < MESH_Y; y++) begin
@@ -325,6 +358,8 @@
 `ifndef CHW_GATE_NETLIST
     if (backdoor != 0) backdoor_check_memories("at the end");
 `endif
+    m_reg_read(REG_ERROR_COUNT, value[0]);
+    if (value[0] != model_reg_read(REG_ERROR_COUNT)) report_error($sformatf("REG_ERROR_COUNT is %0d", value[0]));
   endtask
 
   initial begin : run_init_tests
