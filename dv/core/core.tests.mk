@@ -51,3 +51,10 @@ core_mesh_reset_buffer_FILES := dv/core/core/tb_core.f
 core_mesh_reset_buffer_TOP   := tb_core
 core_mesh_reset_buffer_ARGS  := +case=mesh_reset_buffer +stall=30
 core_mesh_reset_buffer_SEED  := 8
+
+# Profile high words read before any write, from the flops' power-up values: spare bits read 0
+TESTS += core_profile_spare
+core_profile_spare_FILES := dv/core/core/tb_core.f
+core_profile_spare_TOP   := tb_core
+core_profile_spare_ARGS  := +case=profile_spare +stall=30
+core_profile_spare_SEED  := 9

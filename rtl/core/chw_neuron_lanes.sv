@@ -405,9 +405,16 @@ module chw_neuron_lanes
   logic [PROFILE_W-1:0] profile_index;
 
   chw_profile_hi_t profile_hi_wdata;
+  chw_profile_hi_t profile_hi_rdata;
 
   assign profile_index = mgmt_profile_addr[$clog2(WIN_PROFILE_WORDS)-1:1];
   assign profile_hi_wdata = chw_profile_hi_t'(mgmt_profile_wdata);
+
+  // The profiles have no reset, so the spare bits are cleared on the read as well as on the write
+  always_comb begin
+    profile_hi_rdata = profile_q[profile_index].hi;
+    profile_hi_rdata.spare = '0;
+  end
 
   logic unused_profile_spare;
   assign unused_profile_spare = ^profile_hi_wdata.spare;
@@ -441,7 +448,7 @@ module chw_neuron_lanes
         if (mgmt_profile_write) begin
           profile_mgmt_rdata <= '0;
         end else if (mgmt_profile_addr[0]) begin
-          profile_mgmt_rdata <= MGMT_DATA_W'(profile_q[profile_index].hi);
+          profile_mgmt_rdata <= MGMT_DATA_W'(profile_hi_rdata);
         end else begin
           profile_mgmt_rdata <= MGMT_DATA_W'(profile_q[profile_index].lo);
         end

@@ -801,6 +801,21 @@ module tb_core;
     if (data != 64'hF002_0304_0506_07F0) fail("neuron state changed by init");
   endtask
 
+  // Profile high words before any write
+  task automatic profile_spare_at_power_up();
+    logic [MGMT_DATA_W-1:0] data;
+    chw_profile_hi_t hi;
+    for (int p = 0; p < PROFILES; p++) begin
+      mgmt_read(WIN_PROFILE + MGMT_ADDR_W'(2 * p + 1), data);
+      hi = chw_profile_hi_t'(data);
+      if (hi.spare !== '0) begin
+        fail($sformatf(
+             "profile %0d high word read 0x%016h before any write, spare bits not 0", p, data));
+      end
+    end
+    $display("profile spare bits read 0 in all %0d high words before any write", PROFILES);
+  endtask
+
   // Configuration
   task automatic write_profile(input int unsigned p, input chw_profile_lo_t lo,
                                input chw_profile_hi_t hi);
@@ -1718,6 +1733,14 @@ module tb_core;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     if (core_leaf_record != '0) fail("leaf record not clear after reset");
+
+    // Profiles have no reset, so this reads whatever the flops hold at power-up
+    if (case_name == "profile_spare") begin
+      profile_spare_at_power_up();
+      if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+      $display("PASS %s", test_name);
+      $finish;
+    end
 
     test_windows();
     init_command();
