@@ -198,8 +198,9 @@ Bits   Field              Meaning
 ``aborted`` is cleared when the next run starts.
 
 ``running`` and ``timeout`` come from the barrier root in one status record,
-so they always show the same moment of the root, and ``gating`` shows
-the host's own gating value only while ``running`` is set. ``stop_pending``,
+so they always show the same moment of the root. While ``running`` is set,
+``gating`` shows the value of ``REG_INPUT_GATING`` taken when the run started,
+also after that register is written during the run. ``stop_pending``,
 ``aborted``, ``mesh_reset``, ``array_reset`` and ``draining`` are the host
 interface's own state and read their values at all times, also while
 ``invalid`` is set.
@@ -392,7 +393,7 @@ profiles          word 2p is ``chw_profile_lo_t`` and word 2p+1 ``chw_profile_hi
 fired bitmap      word w, bit i: neuron 64w+i fired in the last update
 fired payloads    word n, bits 8:0: payload of neuron n in the last update (256 binary, 0 not fired or graded below threshold)
 accumulators      word 4n+k holds slots 4k to 4k+3 of neuron n, slot 4k+j at bits ``16j+15 : 16j``
-inbox             word 4096b+a: bit 9 valid, bits 8:0 payload, of axon a in buffer b (b is the parity). A cleared entry reads 0
+inbox             word 4096b+a: bit 9 valid, bits 8:0 payload, of axon a in buffer b (b is the parity). An entry whose ``valid`` is 0 reads 0
 pre traces        word a: bits 7:0 trace at the start of the epoch, bits 15:8 spike history, of axon a
 post traces       word n: the same for neuron n. In both trace windows bits 63:16 read 0 and are ignored on write
 ================  =============================================================================
@@ -679,13 +680,18 @@ Reset                Seen at the ports
 ``rst_mesh_n``       Tile accesses outstanding when the host sees the reset answer SLVERR, and so do
                      tile accesses that arrive while it is held (see below). ``s_axis_tready`` is low.
                      The run is aborted, and no end-of-step word is sent for its last step. Spikes
-                     of the aborted run that wait behind the output stream are dropped, but a beat
-                     already offered on ``m_axis`` stays offered until it is taken, so at most one
-                     spike beat of the aborted run leaves after the reset. Global registers are
+                     of the aborted run that wait behind the output stream are dropped once the
+                     host interface sees the reset, at the second or third rising edge of
+                     ``clk_host`` after the pin falls (at most 3 host cycles). A beat already
+                     offered on ``m_axis`` then stays offered until it is taken, so at most one
+                     spike beat of the aborted run leaves after that edge. Global registers are
                      served, and a ``REG_RUN`` write is refused or held as a tile access is (see
                      below).
 ``rst_core_n[i]``    Accesses to core i's blocks answer SLVERR. The array runs on without core i.
-                     After the reset, an access is held while the core's crossing reopens.
+                     They still answer SLVERR until the tile sees the core out of its reset, two or
+                     three mesh cycles after the core's first edge after the pin rises
+                     (``TCTL_STATUS`` bit 32). After that, an access is held while the core's
+                     crossing reopens.
 array reset          As ``rst_mesh_n`` together with every core reset. The mesh counts as held in reset
                      until every domain has entered the reset, and the array reset ends when
                      ``REG_ARRAY_RESET`` reads 0.
@@ -712,8 +718,9 @@ An access to the core's blocks that arrives in that time is held at the tile
 until the crossing has reopened and is then served, so an access issued once
 ``REG_ARRAY_RESET`` reads 0 is never refused for the reset.
 
-An access in the first cycle after any reset ends is served normally, once
-held as described above after a host or mesh reset.
+An access in the first cycle after a host or mesh reset ends is served
+normally, once held as described above. After a core reset, an access to the
+core's blocks is served normally once the tile sees the core out of its reset.
 
 
 Where requests meet

@@ -467,7 +467,7 @@ lo    7:6     ``reset_mode``           0 zero, 1 subtract, 2 none, 3 zero (same 
 lo    5       ``graded``               1: graded payload. 0: binary (256)
 lo    4:0     ``payload_shift``        right shift of the graded payload, 0 to 31
 hi    63:31   ``spare``                written 0, ignored
-hi    30      ``learn_from_root``      learning build: take the tree root's post word
+hi    30      ``learn_from_root``      learning build: take the tree root's post word. Inference build: stored and read back with no effect
 hi    29:28   ``fire_join``            0 none, 1 AND, 2 OR, 3 none (same as 0)
 hi    27      ``voltage_join``         1: add the popped voltages into v
 hi    26:24   ``join_shift``           arithmetic right shift of each popped voltage
@@ -606,10 +606,11 @@ counted in ``RCNT_UNPROGRAMMED``. Trees follow X then Y, and a mask is legal at
 router (cx, cy) for a flit that arrived on port p only when all of these hold:
 
 * The mask is not empty.
-* It has no output back on the mesh port the flit arrived on (no U-turn). A
-  flit from L may include L, so a tree may deliver to the source core itself.
+* It has no output back on the port the flit arrived on (no U-turn). This
+  covers the host port, so a flit from the host may not request W. A flit
+  from L may include L, so a tree may deliver to the source core itself.
 * A flit that arrived on N or S requests neither E nor W, except W at (0,0),
-  which is the host port and may be requested from any input.
+  which is the host port and may be requested from any other input.
 * It requests no port toward a missing neighbour. These are W at x = 0 except
   at (0,0), E at x = ``MESH_X`` - 1, S at y = 0 and N at y = ``MESH_Y`` - 1.
 
@@ -2014,8 +2015,9 @@ While ``rst_core_n[i]`` is low:
 
 When the reset ends, the crossings reopen empty (a request that arrives while
 they reopen waits for them), the delivered count restarts at 0, and the core's counters, needed count and sequencer are cleared. The
-contents of its inbox, accumulators and fired state are undefined until an
-init command. The core waits for the next release and adopts its step number.
+fired bitmap reads 0, and the contents of its inbox, accumulators and fired
+payloads are undefined until an init command. The core waits for the next
+release and adopts its step number.
 It stays disabled until the host enables it, so it takes part in no step until
 then.
 
