@@ -451,6 +451,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        the neuron state, fired state and accumulators must equal the model.
      - Core, resets
      - exists
+   * - ``core_profile_spare``
+     - The high word of every profile read right after reset, before any
+       write, from whatever the flops hold at power-up (random in Verilator,
+       X in the simulator, where an unknown bit counts as set). Bits 63:31 are
+       spare and must read 0.
+     - Core, tile window
+     - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
        holes, bursts of every type and size, eight in flight, both streams,
