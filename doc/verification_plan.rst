@@ -451,6 +451,13 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        the neuron state, fired state and accumulators must equal the model.
      - Core, resets
      - exists
+   * - ``core_profile_spare``
+     - The high word of every profile read right after reset, before any
+       write, from whatever the flops hold at power-up (random in Verilator,
+       X in the simulator, where an unknown bit counts as set). Bits 63:31 are
+       spare and must read 0.
+     - Core, tile window
+     - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
        holes, bursts of every type and size, eight in flight, both streams,
@@ -1404,6 +1411,13 @@ small arrays into gates.
        printed as ``FIGURE top_tree_update_cycles`` (target <= 140). It was
        137 in both simulators. Review case 17.
      - Update target with trees
+     - exists
+   * - ``top_profile_spare_bits``
+     - After power-on, with no write to any core but its enable, the high
+       word of every profile of all four cores is read at 1:1. Bits 63:31
+       are spare and must read 0. Verilator starts the flops from random
+       values and the simulator from X, and an unknown bit counts as set.
+     - Interface, tile window
      - exists
    * - ``top_netlist_smoke``
      - The 2x2 array in gates, from the routed netlists of the array and the
