@@ -405,17 +405,17 @@ Formats.
 Core registers
 --------------
 
-=====  =====================  ======  ================================================
-Word   Register               Access  Contents
-=====  =====================  ======  ================================================
-0      ``CREG_COMMAND``       WO      bit 0: init. Reads 0
-1      ``CREG_STATUS``        RO      see below
-2      ``CREG_LEARN_CONFIG``  RW      learning build only, reset 0, written between phases, see below
-8-15   ``CREG_STEP_COUNT``    RO      counters of the current or last step, bits 31:0
-16-23  ``CREG_TOTAL_COUNT``   RO      counters since the core's reset, bits 31:0
-24     ``CREG_STEP_COMP_ERRORS``   RO      compartment errors of the current or last step, bits 31:0
-25     ``CREG_TOTAL_COMP_ERRORS``  RO      compartment errors since the core's reset, bits 31:0
-=====  =====================  ======  ================================================
+=====  ===========================  ======  ================================================
+Word   Register                     Access  Contents
+=====  ===========================  ======  ================================================
+0      ``CREG_COMMAND``             WO      bit 0: init. Reads 0
+1      ``CREG_STATUS``              RO      see below
+2      ``CREG_LEARN_CONFIG``        RW      learning build only, reset 0, written between phases, see below
+8-15   ``CREG_STEP_COUNT``          RO      counters of the current or last step, bits 31:0
+16-23  ``CREG_TOTAL_COUNT``         RO      counters since the core's reset, bits 31:0
+24     ``CREG_STEP_COMP_ERRORS``    RO      compartment errors of the current or last step, bits 31:0
+25     ``CREG_TOTAL_COMP_ERRORS``   RO      compartment errors since the core's reset, bits 31:0
+=====  ===========================  ======  ================================================
 
 The counters at ``CREG_STEP_COUNT + k`` and ``CREG_TOTAL_COUNT + k`` are
 ``CCNT_SPIKES_IN`` (k = 0), ``CCNT_SYN_EVENTS`` (1), ``CCNT_FIRED`` (2),
