@@ -458,6 +458,23 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        spare and must read 0.
      - Core, tile window
      - exists
+   * - ``core_init_during_run``, ``core_init_during_run_learning``
+     - Init commands during a run of 78 steps: served before the release with
+       the rest of the previous step landing during the init, with the request
+       from three cycles after the release to five cycles before it (the test
+       requires at least one init served in the cycle the release is taken),
+       during integrate while it waits for held flits, during update, and
+       during a disabled step's discard walk, once with the held flits landing
+       after the init has finished. Flits of the current step land before each
+       init and after it. Every step must end within 20,000 cycles, and its
+       ``CCNT_SPIKES_IN``, ``CCNT_COLLISIONS`` and ``CCNT_SYN_EVENTS`` must
+       equal the inbox model, in which the init empties both buffers. In the
+       races either order of init and integrate is accepted. Three plain steps
+       follow each init, each with flits held until the next release, and at
+       the end both buffers are read back against the model. The second test
+       runs the learning build with learning off.
+     - Core sequencer, inbox, management engine
+     - exists
    * - ``host_if``, ``host_if_slow_mesh``
      - Host interface against models of its NI, root and leaf: registers,
        holes, bursts of every type and size, eight in flight, both streams,
@@ -1412,12 +1429,47 @@ small arrays into gates.
        137 in both simulators. Review case 17.
      - Update target with trees
      - exists
+   * - ``top_init_during_run``, ``top_init_during_run_1_4``, ``top_init_phases``
+     - Three cores enabled and core (1,1) a sink that only the host's
+       unicast spikes reach (24 a step, to distinct axons), in gated runs of
+       6 to 9 steps, one run a point. In one step of each run the host holds
+       its marker and writes the init command to (1,1): 0, 60, 150 and 400
+       host cycles after the release has reached it (``s_axis_tready``
+       rising) at 2:3, 0, 30, 120 and 300 at 1:4, and at 1:2 once (1,1)
+       reads integrate, update and done, and 250 cycles after the release.
+       A third of the spikes to (1,1) goes at the release, a third as the
+       init write goes out and a third after its answer. The write must be
+       answered OKAY and every run must end. Before the marker goes, the
+       state of (1,1) must equal the model's update of the step, or an
+       update that found its slot cleared, for all neurons alike, and the
+       step's spikes left in its inbox must be the last ones sent. The model
+       takes that outcome and the init, and every later step, the state and
+       the counters of all cores are compared with it, except the total
+       counters of (1,1), which hold the free step. A step number that
+       stands for 40,000 mesh cycles fails the test as a hang.
+     - Interface, where requests meet
+     - exists
    * - ``top_profile_spare_bits``
      - After power-on, with no write to any core but its enable, the high
        word of every profile of all four cores is read at 1:1. Bits 63:31
        are spare and must read 0. Verilator starts the flops from random
        values and the simulator from X, and an unknown bit counts as set.
      - Interface, tile window
+     - exists
+   * - ``top_spare_bits``, ``top_spare_bits_learning``, ``top_spare_bits_inbox``
+     - After power-on, with every core disabled, every word of the global
+       page and, in every tile, of the multicast table, the router counters
+       and the tile control words is read at 1:1. After the core enables,
+       the only writes, the same follows for the profiles, the core
+       registers and the fired payloads, in the learning build for the pre
+       and post traces as well, and in a test of its own for the inbox of
+       every tile. A word that the interface names must answer OKAY and any
+       other DECERR, and every bit outside the listed fields must read 0,
+       the whole word where the read fails. The synapse memory, the axon
+       tables and the neuron state keep whole words, and the fired bitmap
+       and the accumulators are fields throughout, so they are not read.
+       An unknown bit counts as set.
+     - Interface, tile window and global registers
      - exists
    * - ``top_netlist_smoke``
      - The 2x2 array in gates, from the routed netlists of the array and the
