@@ -21,7 +21,7 @@ module chw_synapse_engine
     input  logic               seq_syn_start,
     input  logic [ STEP_W-1:0] seq_syn_step,
     input  logic [COUNT_W-1:0] seq_syn_needed,
-    input  logic               ni_core_mesh_in_reset = 1'b0,
+    input  logic               ni_core_mesh_in_reset,
     output logic               syn_seq_done,
     output logic [COUNT_W-1:0] syn_seq_spikes,
     output logic [COUNT_W-1:0] syn_seq_collisions,

@@ -66,6 +66,7 @@ module tb_synapse;
       .seq_syn_start          (seq_syn_start),
       .seq_syn_step           (seq_syn_step),
       .seq_syn_needed         (seq_syn_needed),
+      .ni_core_mesh_in_reset  (1'b0),
       .syn_seq_done           (syn_seq_done),
       .syn_seq_spikes         (syn_seq_spikes),
       .syn_seq_collisions     (syn_seq_collisions),
