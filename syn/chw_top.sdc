@@ -78,8 +78,8 @@ switch -- $design {
     # stands in for their sources.
     set domains [list \
         [list clk_mesh $mesh_period clk_mesh \
-            {rst_mesh_n mesh_reset_pin_n host_root_* root_host_* mesh_host_errors* ni_host_draining
-             array_host_*}] \
+            {rst_mesh_n mesh_reset_pin_n host_root_* root_host_* mesh_host_errors* mesh_host_reopening
+             ni_host_draining array_host_*}] \
         [list clk_host $host_period clk_host {*}]]
   }
   chw_top {

@@ -114,6 +114,7 @@ module tb_host_if #(
   logic root_host_status_answer = 1'b0, host_root_status_request;
   logic root_host_timeout;
   logic [ERROR_INC_W-1:0] mesh_host_errors = '0;
+  logic mesh_host_reopening = 1'b0;
 
   chw_host_if #(
       .MESH_X(MESH_X),
@@ -198,7 +199,8 @@ module tb_host_if #(
       .host_root_status_ready(host_root_status_ready),
       .host_root_status_request(host_root_status_request),
       .root_host_timeout(root_host_timeout),
-      .mesh_host_errors(mesh_host_errors)
+      .mesh_host_errors(mesh_host_errors),
+      .mesh_host_reopening(mesh_host_reopening)
   );
 
   // Array contents as the tiles hold them

@@ -123,7 +123,10 @@ module chw_host_if
     input  logic                          root_host_timeout,
 
     // Router drops across the array in this mesh cycle
-    input logic [ERROR_INC_W-1:0] mesh_host_errors
+    input logic [ERROR_INC_W-1:0] mesh_host_errors,
+
+    // Some participant's crossings still reopening after a reset
+    input logic mesh_host_reopening
 );
 
   // We count the beats of a burst from AWLEN, so WLAST is not needed
@@ -197,7 +200,8 @@ module chw_host_if
       .host_root_status_ready     (host_root_status_ready),
       .host_root_status_request   (host_root_status_request),
       .root_host_timeout          (root_host_timeout),
-      .mesh_host_errors           (mesh_host_errors)
+      .mesh_host_errors           (mesh_host_errors),
+      .mesh_host_reopening        (mesh_host_reopening)
   );
 
   // AXI4 slave

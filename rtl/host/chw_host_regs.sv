@@ -69,7 +69,10 @@ module chw_host_regs
     input  logic                          root_host_timeout,
 
     // Flits dropped by the routers of the array in this mesh cycle
-    input logic [ERROR_INC_W-1:0] mesh_host_errors
+    input logic [ERROR_INC_W-1:0] mesh_host_errors,
+
+    // Some participant's crossings still reopening after a reset (asynchronous)
+    input logic mesh_host_reopening
 );
 
   localparam int unsigned CMD_W = ROOT_CMD_KIND_W + STEP_W;
@@ -216,6 +219,7 @@ module chw_host_regs
   logic pin_held_sync;
   logic all_in_reset_sync;
   logic all_running_sync;
+  logic reopening_sync;
   logic cmd_valid;
   logic cmd_ready;
   logic [ROOT_CMD_KIND_W-1:0] cmd_kind;
@@ -227,12 +231,20 @@ module chw_host_regs
   logic [COUNT_W-1:0] error_total;
 
   chw_sync2 #(
-      .WIDTH(4)
+      .WIDTH(5)
   ) u_sync (
       .clk(clk_host),
       .rst_n(rst_host_n),
-      .in_async({mesh_alive_q, !mesh_reset_pin_n, array_host_all_in_reset, array_host_all_running}),
-      .out_sync({mesh_alive_sync, pin_held_sync, all_in_reset_sync, all_running_sync})
+      .in_async({
+        mesh_alive_q,
+        !mesh_reset_pin_n,
+        array_host_all_in_reset,
+        array_host_all_running,
+        mesh_host_reopening
+      }),
+      .out_sync({
+        mesh_alive_sync, pin_held_sync, all_in_reset_sync, all_running_sync, reopening_sync
+      })
   );
 
   chw_hs_cross #(
@@ -386,6 +398,8 @@ module chw_host_regs
   // A REG_RUN write is held while the mesh restarts, as a tile access is, and refused only if
   // the mesh is still held in reset after the write has waited HOST_HOLD_CYCLES. The view of
   // the reset pin lags by that much, so a write just after the pin has risen is never refused.
+  // A write that would start a run is also held while a participant's crossings reopen, because
+  // its node would give it no release of the first step and count it done.
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
@@ -399,8 +413,8 @@ module chw_host_regs
 
   assign run_wait_done = (run_wait_q == HOST_HOLD_W'(HOST_HOLD_CYCLES));
   assign run_refused = running || regs_host_mesh_held;
-  assign run_hold = !settled ||
-      (regs_host_mesh_held ? !run_wait_done : (!mesh_up || status_invalid_q));
+  assign run_hold = !settled || (regs_host_mesh_held ? !run_wait_done :
+      (!mesh_up || status_invalid_q || (reopening_sync && !running)));
   assign run_start = write_take && write_run && !run_refused && (run_value != '0);
   assign stop_request = write_take && write_stop && write_strobe[0] && write_data[0] && running;
 

@@ -23,6 +23,9 @@ module chw_mesh
     input  logic [CORES-1:0] rst_core_n,
     output logic [CORES-1:0] mesh_core_in_reset,
 
+    // Core reset pins alone, without the array reset (asynchronous)
+    input logic [CORES-1:0] core_reset_pin_n,
+
     // Host clock domain, reset already synchronized
     input logic clk_host,
     input logic rst_host_n,
@@ -66,7 +69,10 @@ module chw_mesh
     output logic                          root_host_timeout,
 
     // Router drops across the array in one mesh cycle
-    output logic [ERROR_INC_W-1:0] mesh_host_errors
+    output logic [ERROR_INC_W-1:0] mesh_host_errors,
+
+    // Some participant's crossings still reopening after a reset
+    output logic mesh_host_reopening
 );
 
   localparam int unsigned LINKS = PORTS - 1;
@@ -133,6 +139,7 @@ module chw_mesh
   logic              [STEP_W-1:0]                             root_node_step;
 
   logic              [ CORES-1:0][TILE_ERROR_W-1:0]           tile_errors;
+  logic              [ CORES-1:0]                             tile_closed;
 
   // Epoch length and reward down the tree, entry 0 from the root
   logic              [ CORES-1:0][     EPOCH_W-1:0]           down_epoch;
@@ -251,6 +258,7 @@ module chw_mesh
           .north_node_expected (TREE_NORTH ? up_expected[NORTH] : '0),
           .north_node_received (TREE_NORTH ? up_received[NORTH] : '0),
           .tile_mesh_errors    (tile_errors[TILE]),
+          .tile_mesh_closed    (tile_closed[TILE]),
           .clk_core            (clk_core[TILE]),
           .rst_core_n          (rst_core_n[TILE]),
           .tile_core_in_reset  (mesh_core_in_reset[TILE])
@@ -520,6 +528,45 @@ module chw_mesh
       mesh_host_errors <= '0;
     end else begin
       mesh_host_errors <= mesh_errors;
+    end
+  end
+
+  // Participants reopening
+  // A run may start only once the host and every core that is not held in reset by its own pin
+  // can take a release. A core held by its pin counts as done at once, so it is left out, and
+  // its pin's level is synchronized here only to tell it from a core whose crossings reopen. The
+  // synchronizer starts from "not held" after a mesh reset, which only holds a run longer. Each
+  // row is reduced into a register and the rows in the next cycle, as the drops are.
+  logic [CORES-1:0] core_pin_held;
+  logic [MESH_Y-1:0] row_reopening_q;
+  logic host_closed_q;
+
+  chw_sync2 #(
+      .WIDTH(CORES)
+  ) u_core_pin_sync (
+      .clk     (clk_mesh),
+      .rst_n   (mesh_rst_n),
+      .in_async(~core_reset_pin_n),
+      .out_sync(core_pin_held)
+  );
+
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_row_reopening
+    always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+      if (!mesh_rst_n) begin
+        row_reopening_q[y] <= 1'b1;
+      end else begin
+        row_reopening_q[y] <= |(tile_closed[y*MESH_X+:MESH_X] & ~core_pin_held[y*MESH_X+:MESH_X]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+    if (!mesh_rst_n) begin
+      host_closed_q       <= 1'b1;
+      mesh_host_reopening <= 1'b1;
+    end else begin
+      host_closed_q       <= host_ni_part_in_reset;
+      mesh_host_reopening <= host_closed_q || (|row_reopening_q);
     end
   end
 

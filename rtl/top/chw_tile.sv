@@ -79,6 +79,9 @@ module chw_tile
     // Router drops in this mesh cycle
     output logic [ERROR_INC_W-1:0] tile_mesh_errors,
 
+    // Core's crossings closed, as the barrier node sees them
+    output logic tile_mesh_closed,
+
     // Core clock domain, with the core reset before its synchronizer
     input  logic clk_core,
     input  logic rst_core_n,
@@ -312,6 +315,16 @@ module chw_tile
   // Host ports of the interface are unused in the core role
   logic unused_tile;
   assign unused_tile = ^{ni_host_req_ready, ni_host_rsp_valid, ni_host_rsp, ni_host_draining};
+
+  // Crossings closed, for the run start
+  // The flag leaves the tile from a flop, and it reads closed while the mesh is in reset.
+  always_ff @(posedge clk_mesh or negedge mesh_rst_n) begin
+    if (!mesh_rst_n) begin
+      tile_mesh_closed <= 1'b1;
+    end else begin
+      tile_mesh_closed <= ni_node_part_in_reset;
+    end
+  end
 
   // Barrier node
   logic          leaf_node_record_valid;

@@ -174,6 +174,7 @@ module chw_top
   logic                                    host_root_status_request;
   logic                                    root_host_timeout;
   logic           [       ERROR_INC_W-1:0] mesh_host_errors;
+  logic                                    mesh_host_reopening;
 
   chw_host_if #(
       .MESH_X     (MESH_X),
@@ -258,7 +259,8 @@ module chw_top
       .host_root_status_ready     (host_root_status_ready),
       .host_root_status_request   (host_root_status_request),
       .root_host_timeout          (root_host_timeout),
-      .mesh_host_errors           (mesh_host_errors)
+      .mesh_host_errors           (mesh_host_errors),
+      .mesh_host_reopening        (mesh_host_reopening)
   );
 
   chw_sync2 u_draining_sync (
@@ -280,6 +282,7 @@ module chw_top
       .clk_core                   (clk_core),
       .rst_core_n                 (core_rst_n),
       .mesh_core_in_reset         (mesh_core_in_reset),
+      .core_reset_pin_n           (rst_core_n),
       .clk_host                   (clk_host),
       .rst_host_n                 (host_rst_n),
       .host_ni_spike_valid        (host_ni_spike_valid),
@@ -314,7 +317,8 @@ module chw_top
       .host_root_status_ready     (host_root_status_ready),
       .host_root_status_request   (host_root_status_request),
       .root_host_timeout          (root_host_timeout),
-      .mesh_host_errors           (mesh_host_errors)
+      .mesh_host_errors           (mesh_host_errors),
+      .mesh_host_reopening        (mesh_host_reopening)
   );
 
 endmodule
