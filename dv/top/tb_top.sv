@@ -1269,6 +1269,7 @@ module tb_top;
 `endif
   `include "tests_reset_sweep.svh"
   `include "tests_trees.svh"
+  `include "tests_run_hold.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
