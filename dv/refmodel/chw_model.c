@@ -1140,6 +1140,28 @@ void model_array_reset(void) {
   ensure_output(0);
 }
 
+/* A mesh reset alone: the mesh sides and the root start again at step 0. Every core keeps its memories,
+   scratch and counters, and clears its done flag until it takes the next release. */
+void model_mesh_reset(void) {
+  int i;
+  for (i = 0; i < tile_count(); i++) {
+    reset_mesh_side(&model.tiles[i]);
+    model.tiles[i].core_released = 0;
+  }
+  model.step = 0;
+  model.run_active = 0;
+  model.steps_left = 0;
+  model.run_length = 0;
+  model.error_count = 0;
+  model.step_status = 0;
+  model.input_head = 0;
+  model.input_count = 0;
+  model.eos_started = 0;
+  model.host_reset_pending = 0;
+  free_outputs();
+  ensure_output(0);
+}
+
 void model_reset(int mesh_x, int mesh_y, int learning) {
   int x;
   int y;

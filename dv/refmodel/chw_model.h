@@ -26,6 +26,7 @@ extern "C" {
 /* Array */
 void model_reset(int mesh_x, int mesh_y, int learning);
 void model_array_reset(void);
+void model_mesh_reset(void);
 void model_core_reset(int tile_x, int tile_y);
 void model_core_reset_input(int tile_x, int tile_y, int asserted);
 void model_set_verbose(int level);
