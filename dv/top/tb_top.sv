@@ -327,12 +327,17 @@ module tb_top;
   end
 
   // Each core gets its own small period offset and phase, so no two cores share edges.
-  // The period is read every half cycle, so a test can change the ratio between runs.
+  // The period is read every half cycle, so a test can change the ratio between runs, and a
+  // directed test can give one core a period of its own (0 keeps the ratio's).
+  realtime core_period_own[CORES] = '{default: 0.0};
+
   for (genvar i = 0; i < CORES; i++) begin : gen_core_clock
     initial begin
       #0.002;
       #(0.013 * i);
-      forever #((core_period + 0.007 * i) / 2.0) clk_core[i] = ~clk_core[i];
+      forever
+        #(((core_period_own[i] > 0.0 ? core_period_own[i] : core_period) + 0.007 * i) / 2.0)
+          clk_core[i] = ~clk_core[i];
     end
   end
 
@@ -1269,6 +1274,7 @@ module tb_top;
 `endif
   `include "tests_reset_sweep.svh"
   `include "tests_trees.svh"
+  `include "tests_disabled_release.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;

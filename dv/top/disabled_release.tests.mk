@@ -1,0 +1,23 @@
+# Disabled cores slower than the mesh, each test in tests_disabled_release.svh
+DISABLED_RELEASE_TOP_TESTS := top_enable_while_behind top_disabled_runs_1_3_1_4 top_disabled_runs_1_2
+
+# Core (1,1) alone at 1:4, the host and the other cores near the mesh rate. Its 72 axons have lists of
+# up to three groups of up to 60 entries, so the walk of the step that disables it is long. Two runs,
+# with s = 4 and s = 5.
+top_enable_while_behind_ARGS := +scenario=enable_while_behind +ratio=1_1 +mesh_ps=1700 +host_ps=1760 \
+	+stall_percent=0 +lag_core=3 +lag_ratio=4.0 +gen_axons=72 +gen_list_percent=100 +gen_share_percent=0 \
+	+gen_groups_max=3 +gen_entries_max=60
+top_enable_while_behind_SEED := 71
+
+# Every core disabled, runs of 6 steps back to back, the cores at 1:3 to 1:4 and at 1:2
+DISABLED_RUNS_KNOBS := +scenario=disabled_runs +ratio=1_1 +mesh_ps=1700 +host_ps=1760 +stall_percent=0 \
+	+gen_axons=32 +lag_runs=12
+top_disabled_runs_1_3_1_4_ARGS := $(DISABLED_RUNS_KNOBS) +lag_ratio_min=3.0 +lag_ratio_max=4.0
+top_disabled_runs_1_3_1_4_SEED := 72
+top_disabled_runs_1_2_ARGS     := $(DISABLED_RUNS_KNOBS) +lag_ratio_min=2.0 +lag_ratio_max=2.0
+top_disabled_runs_1_2_SEED     := 73
+
+# Registration on the top-level testbench, deferred because top.tests.mk may be read later
+TESTS += $(DISABLED_RELEASE_TOP_TESTS)
+$(foreach test,$(DISABLED_RELEASE_TOP_TESTS),$(eval $(test)_FILES = $$(TOP_TB_FILES))$(eval $(test)_TOP = $$(TOP_TB_TOP)))
+$(foreach test,$(DISABLED_RELEASE_TOP_TESTS),$(eval $(test)_TIMEOUT ?= $$(TOP_TIMEOUT)))
