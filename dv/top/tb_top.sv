@@ -1275,6 +1275,7 @@ module tb_top;
   `include "tests_reset_sweep.svh"
   `include "tests_trees.svh"
   `include "tests_disabled_release.svh"
+  `include "tests_run_start.svh"
 
   task automatic run_scenario();
     scenario_go = 1'b1;
