@@ -161,8 +161,11 @@ N is taken from the bytes the write strobes, and a byte it does not strobe
 counts as 0, so a narrow write never combines with the N of an earlier run.
 A write while a run is active changes nothing and answers SLVERR. The run
 counts as active from the write that starts it until the root reports it
-running or ended. A write that finds the mesh down is held while the mesh
-restarts and then starts the run, as a tile access is held and served. It
+running or ended. A write that finds no run active is held while the mesh
+restarts and until the crossings of the host and of every core whose
+``rst_core_n`` is high have reopened after a mesh or array reset, and then
+starts the run, so each of them takes the release of its first step (see Ports
+during and after reset). It
 answers SLVERR only if, after it has waited 3 host cycles, the mesh is still
 held in reset by ``rst_mesh_n`` or by an array reset that has not yet reached
 every domain (see Ports during and after reset). After a host reset, a write
@@ -190,7 +193,7 @@ Bits   Field              Meaning
 3      ``timeout``        the watchdog expired in the current step (cleared at the next release or stop)
 4      ``mesh_reset``     the mesh domain is in reset or restarting
 5      ``array_reset``    an array reset is in progress
-6      ``draining``       after a host reset, old responses are still outstanding
+6      ``draining``       the host's crossings are reopening after a reset, or old responses are still outstanding after a host reset. Tile accesses are held until it clears
 7      ``gating``         input gating in force for the active run
 8      ``invalid``        the root's status has not yet arrived after a host reset
 =====  =================  ================================================================
@@ -699,13 +702,25 @@ if, after it has waited 3 host cycles, the mesh is still held in reset by
 3 cycles cover the synchronizer that brings ``rst_mesh_n`` into the host clock,
 so an access that arrives after the pin has risen is never refused. The host
 sees the mesh up within 6 mesh cycles and 3 host cycles after ``rst_mesh_n``
-rises, which bounds the hold. Each beat of a burst is held or refused on its
+rises. A tile access then waits at the host's network interface while its
+crossings reopen, which ``REG_STATUS.draining`` shows, and leaves it at most 25
+mesh cycles and 20 host cycles after the rise, which bounds the hold.
+``draining`` reads 0 at most 3 host cycles later. A ``REG_RUN`` write that
+finds no run active also waits for the crossings of every core whose ``rst_core_n`` is
+high, and is taken at most 27 mesh cycles, 20 cycles of the slowest clock among
+the host and those cores, and 3 host cycles after the rise. For example, with
+the mesh at 1.70 ns, the host at 1.78 ns and every core at 6.80 ns, ``make
+test``, test ``top_run_hold_fast_host``, saw ``draining`` read 1 at most 24 host
+cycles after the rise (the bound is 47) and every ``REG_RUN`` answered within
+68 (the bound is 105). Each beat of a burst is held or refused on its
 own. In an array reset a tile access or a ``REG_RUN`` write is held in the same
 way once every domain has entered the reset, and an access to a core's blocks
 answers SLVERR until that core has left its reset, which is before
-``REG_ARRAY_RESET`` reads 0. A run written in that time starts as soon as the
-mesh is up, and a core still in reset joins it at the first release after it
-leaves, disabled as every core is after an array reset.
+``REG_ARRAY_RESET`` reads 0. A run written in that time starts once the mesh is
+up and every core whose ``rst_core_n`` is high has left the reset and reopened
+its crossings, disabled as every core is after an array reset. A core held in
+reset by its own ``rst_core_n`` does not hold the run and joins it at the first
+release after it leaves.
 
 A core's crossing reopens some core cycles after the core has left its reset.
 An access to the core's blocks that arrives in that time is held at the tile

@@ -901,7 +901,20 @@ current step.
 
 The host interface refuses a ``REG_RUN`` write while a run is active, counting
 the run as active from the write until a record shows it running or ended,
-so RUN while running is never sent. It sends the watchdog limit, the epoch
+so RUN while running is never sent. It holds a write that would start a run
+until every participant can take the release of step 1. A node gives a
+participant in reset no release and counts it done, and after a mesh or array
+reset the crossings of the host's NI and of every core reopen some cycles after
+the mesh is up. Each tile therefore passes its node's view of the core's
+crossings out through a flop, the mesh reduces the tiles by rows into registers
+together with the host's NI, and the host interface synchronizes the result
+and holds the write while it shows a crossing still closed. A core held in
+reset by its own ``rst_core_n`` is left out, because it counts as done at once
+and must not block a run. The mesh synchronizes the pin's level only to tell
+such a core from one whose crossings reopen, and starts from "not held" after
+a mesh reset, which can only lengthen the hold.
+
+The host interface sends the watchdog limit, the epoch
 length and the reward again after every host or mesh reset, and LEARN after
 every write of ``REG_LEARN_EPOCH`` or ``REG_LEARN_REWARD``. LEARN goes ahead of
 the other commands, so a run written after a learning register starts with

@@ -2,8 +2,8 @@
 
   // REG_STATUS.draining, and its bound after rst_mesh_n rises (Interface, Ports during and after reset)
   localparam int RUN_HOLD_DRAINING_BIT = 6;
-  localparam int RUN_HOLD_DRAINING_MESH_CYCLES = 20;
-  localparam int RUN_HOLD_DRAINING_HOST_CYCLES = 18;
+  localparam int RUN_HOLD_DRAINING_MESH_CYCLES = 25;
+  localparam int RUN_HOLD_DRAINING_HOST_CYCLES = 23;
 
   // End-of-step words by step number
   int run_hold_eos[int];
