@@ -9,12 +9,13 @@ top_enable_while_behind_ARGS := +scenario=enable_while_behind +ratio=1_1 +mesh_p
 	+gen_groups_max=3 +gen_entries_max=60
 top_enable_while_behind_SEED := 71
 
-# Every core disabled, runs of 6 steps back to back, the cores at 1:3 to 1:4 and at 1:2
+# Every core disabled in runs of 6 steps: at 1:3 to 1:4 mostly back to back, and at 1:2 with every
+# core's step read after each run
 DISABLED_RUNS_KNOBS := +scenario=disabled_runs +ratio=1_1 +mesh_ps=1700 +host_ps=1760 +stall_percent=0 \
 	+gen_axons=32 +lag_runs=12
-top_disabled_runs_1_3_1_4_ARGS := $(DISABLED_RUNS_KNOBS) +lag_ratio_min=3.0 +lag_ratio_max=4.0
+top_disabled_runs_1_3_1_4_ARGS := $(DISABLED_RUNS_KNOBS) +lag_ratio_min=3.0 +lag_ratio_max=4.0 +lag_check_every=3
 top_disabled_runs_1_3_1_4_SEED := 72
-top_disabled_runs_1_2_ARGS     := $(DISABLED_RUNS_KNOBS) +lag_ratio_min=2.0 +lag_ratio_max=2.0
+top_disabled_runs_1_2_ARGS     := $(DISABLED_RUNS_KNOBS) +lag_ratio_min=2.0 +lag_ratio_max=2.0 +lag_check_every=1
 top_disabled_runs_1_2_SEED     := 73
 
 # Registration on the top-level testbench, deferred because top.tests.mk may be read later

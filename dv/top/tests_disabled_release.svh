@@ -162,8 +162,9 @@
   // periods, rotated every run. Runs of 6 steps, gated and ungated in turn, each written a few host
   // cycles after the previous one ended. A step closes only once every disabled core has taken its
   // release, so when the run has ended every core's CREG_STATUS.step is its last step. A disabled
-  // core refuses the read, so every third run is followed by enables written with the array
-  // stopped, the status reads and the enables cleared again, and the others by the next run at once.
+  // core refuses the read, so every +lag_check_every-th run is followed by enables written with the
+  // array stopped, the status reads and the enables cleared again, and the others by the next run at
+  // once.
   task automatic lag_set_enables(input bit value);
     longint enable[$];
     enable.push_back(longint'(value));
@@ -173,6 +174,7 @@
 
   task automatic test_disabled_runs();
     int runs;
+    int check_every;
     int length = 6;
     int gaps[4] = '{0, 3, 1, 7};
     real ratio_min;
@@ -183,6 +185,7 @@
     longint start;
 
     if (!$value$plusargs("lag_runs=%d", runs)) runs = 12;
+    if (!$value$plusargs("lag_check_every=%d", check_every)) check_every = 3;
     if (!$value$plusargs("lag_ratio_min=%f", ratio_min)) ratio_min = 3.0;
     if (!$value$plusargs("lag_ratio_max=%f", ratio_max)) ratio_max = 4.0;
     lag_set_enables(1'b0);
@@ -204,7 +207,7 @@
       if (gating && inputs_pending != 0)
         report_error($sformatf("run %0d ended with %0d end-of-step beats not taken", r, inputs_pending));
 
-      if (r % 3 == 2 && r + 1 < runs) begin
+      if (r % check_every == check_every - 1 && r + 1 < runs) begin
         lag_set_enables(1'b1);
         for (int core = 0; core < CORES; core++) begin
           m_axi_read(tile_address(core % MESH_X, core / MESH_X, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
