@@ -1115,6 +1115,59 @@ small arrays into gates.
        clean run and checks.
      - Resets
      - exists
+   * - ``top_enable_while_behind``
+     - Core (1,1) alone enabled, at 1:4 (6.8 ns against a mesh of 1.70 ns),
+       with the host and the other cores near the mesh rate. Its 72 axons
+       have lists of up to three groups of up to 60 entries. In step s-1 of a
+       gated run of nine steps the host sends a binary spike to each axon and
+       clears the core's enable, so the release of s finds the core disabled
+       and it walks that buffer. Steps s and s+1 have markers only, sent as
+       soon as ``s_axis_tready`` rises. In step s+2, held open, the enable is
+       written again, and the core's status must then show the release of
+       s+1 or a later one. From s+3 on the host sends eight spikes a step to
+       the core. The run must end after step 9 and match the model in its
+       output, state and counters, so the spikes of s+3 are integrated at
+       s+4. Two runs, with s = 4 and s = 5.
+     - Core enable, clock ratios
+     - exists
+   * - ``top_disabled_runs_1_3_1_4``, ``top_disabled_runs_1_2``
+     - Every core disabled, the host near the mesh rate, and twelve runs of
+       six steps, gated and ungated in turn. In the first test each core has
+       its own period between 1:3 and 1:4, rotated every run, and most runs
+       are written a few host cycles after the previous one ended. After
+       every third run, and in the second test, with every core at 1:2,
+       after every run, each core is enabled with the array stopped so that
+       its status can be read, and its ``CREG_STATUS.step`` must be the
+       run's last step. The enables are then cleared again. The barrier
+       checkers must stay quiet, and at the end every core must reach phase
+       0 and the stopped array must match the model.
+     - Core enable, run control
+     - exists
+   * - ``top_run_after_mesh_reset_1760``, ``top_run_after_mesh_reset_3450``
+     - The array stopped and every core disabled, with the mesh at 1.70 ns and
+       the host at 1.76 ns or 3.45 ns. ``rst_mesh_n`` is held low for 1 to 20
+       mesh cycles, and a ``REG_RUN`` = 1 write goes out 0 to 10 host cycles
+       after the pin rises, gated with one marker waiting on ``s_axis``, and
+       ungated. The write must answer OKAY, the run must end with run_done
+       alone and, with gating on, only after taking the marker, and exactly
+       one end-of-step word must follow, for step 1. Then the same with the
+       write 0 to 40 host cycles after a write of ``REG_ARRAY_RESET``. A
+       write refused there is written again once the array reset has ended,
+       and the test fails if every such write was refused.
+     - Run control, resets
+     - exists
+   * - ``top_enable_after_mesh_reset``
+     - Core (0,0) at 1:4 (6.8 ns) with the host at 1.78 ns, on a random
+       network whose neurons have no targets. With the array stopped,
+       ``rst_mesh_n`` is held low for 1 to 20 mesh cycles, the core's enable
+       goes out 0 to 3 host cycles after the pin rises, and after a write of
+       ``REG_INPUT_GATING`` and a read of ``REG_IRQ_STATUS`` a two-step run is
+       written with 8 spikes to the core in step 1. ``TCTL_DROP_SPIKES``
+       must read 0, ``CCNT_SPIKES_IN`` of step 2 must be 8, and the run must
+       match the model in its state and counters. The test ends its sweep at
+       the first point that fails.
+     - Core enable, resets
+     - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie
