@@ -1,8 +1,9 @@
 # Runs written just after a mesh reset or during an array reset, each test in tests_run_start.svh
 RUN_START_TOP_TESTS := top_run_after_mesh_reset_1760 top_run_after_mesh_reset_3450 top_enable_after_mesh_reset
 
-# The host at 1.76 ns and at 3.45 ns against a mesh of 1.70 ns, every core disabled
-top_run_after_mesh_reset_1760_ARGS := +scenario=run_after_mesh_reset +ratio=1_1 +mesh_ps=1700 +host_ps=1760
+# The host at 1.76 ns and at 3.45 ns against a mesh of 1.70 ns, every core disabled, at 1:4 and at
+# 1:1
+top_run_after_mesh_reset_1760_ARGS := +scenario=run_after_mesh_reset +ratio=1_4 +mesh_ps=1700 +host_ps=1760
 top_run_after_mesh_reset_1760_SEED := 81
 top_run_after_mesh_reset_3450_ARGS := +scenario=run_after_mesh_reset +ratio=1_1 +mesh_ps=1700 +host_ps=3450
 top_run_after_mesh_reset_3450_SEED := 82

@@ -9,13 +9,13 @@
     if (m_axis_tvalid && m_axis_tready && m_axis_tlast) start_eos_steps.push_back(int'(m_axis_tdata[31:0]));
   end
 
-  // Mesh reset of low mesh cycles, released on a mesh edge
-  task automatic start_mesh_pulse(input int low);
+  // Mesh reset of low mesh cycles, the pin rising a fraction of a mesh cycle after an edge
+  task automatic start_mesh_pulse(input int low, input real fraction);
     @(posedge clk_mesh);
     #0.1;
     rst_mesh_n = 1'b0;
     repeat (low) @(posedge clk_mesh);
-    #0.1;
+    #(mesh_period * fraction);
     rst_mesh_n = 1'b1;
   endtask
 
@@ -33,10 +33,11 @@
       report_error($sformatf("%s: the run ended without taking the end-of-step beat of step 1", what));
     m_reg_write(REG_IRQ_STATUS, causes);
 
-    // The word follows the stop's arrival at the host, a few host cycles after run_done
+    // The word follows the stop's arrival at the host, a few host cycles after run_done. A second
+    // word that came later would be counted in the next round.
     start = mesh_cycles;
     while (start_eos_steps.size() == 0 && mesh_cycles - start < 4000) @(posedge clk_host);
-    repeat (200) @(posedge clk_host);
+    repeat (50) @(posedge clk_host);
     foreach (start_eos_steps[i]) words += start_eos_steps[i] == 1;
     if (words != 1 || start_eos_steps.size() != 1)
       report_error($sformatf("%s: %0d end-of-step words for step 1 and %0d in all, one expected", what, words,
@@ -60,7 +61,8 @@
 
   // Run after a mesh reset
   // Every core disabled and the array stopped. rst_mesh_n is held low for 1 to +start_low_max mesh
-  // cycles, and a REG_RUN = 1 write goes out 0 to 10 host cycles after the pin rises. The write is
+  // cycles and rises at a swept point of a mesh cycle, and a REG_RUN = 1 write goes out 0 to 10 host
+  // cycles after the pin rises. The write is
   // held and must answer OKAY. With gating on, one marker waits on the input stream and step 1 must
   // wait for it, and with gating off or on exactly one end-of-step word for step 1 must follow.
   // Then the same with the write issued 0 to 40 host cycles after an array reset is written.
@@ -86,7 +88,7 @@
           int errors_before = errors;
           model_mesh_reset();
           start_queue_run(gating[0]);
-          start_mesh_pulse(low);
+          start_mesh_pulse(low, 0.1 * ((3 * low + 7 * delay) % 10) + 0.05);
           repeat (delay) @(posedge clk_host);
           m_axi_write(GLOBAL_BASE + AXI_ADDR_W'(REG_RUN), run_data, 8'hFF, resp);
           if (resp != AXI_RESP_OKAY) report_error($sformatf("%s: the write answers %0d", what, resp));
@@ -155,7 +157,7 @@
         int errors_before = errors;
 
         model_mesh_reset();
-        start_mesh_pulse(low);
+        start_mesh_pulse(low, 0.1 * ((3 * low + 7 * delay) % 10) + 0.05);
         repeat (delay) @(posedge clk_host);
         m_tile_write(0, 0, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
         m_reg_write(REG_INPUT_GATING, 1);
