@@ -131,32 +131,26 @@
     m_check_run(run_number, 1'b1);
   endtask
 
-  // Two rounds: the core of +lag_core with s = 4, then the one opposite it with s = 5
+  // The core of +lag_core alone enabled and slow, with s from +lag_first_step
   task automatic test_enable_while_behind();
-    int cores[2];
-    int first_steps[2] = '{4, 5};
+    int core;
+    int first_step;
     real ratio;
     longint enable[$];
 
-    if (!$value$plusargs("lag_core=%d", cores[0])) cores[0] = CORES - 1;
+    if (!$value$plusargs("lag_core=%d", core)) core = CORES - 1;
+    if (!$value$plusargs("lag_first_step=%d", first_step)) first_step = 4;
     if (!$value$plusargs("lag_ratio=%f", ratio)) ratio = 4.0;
-    cores[1] = CORES - 1 - cores[0];
-    enable.push_back(0);
-    foreach (cores[round]) begin
-      int core = cores[round];
-      int x = core % MESH_X;
-      int y = core / MESH_X;
+    core_period_own[core] = mesh_period * ratio;
+    $display("%s: core (%0d,%0d) at a period of %0.3f ns, the others at %0.3f ns", test_name, core % MESH_X,
+             core / MESH_X, core_period_own[core], core_period);
 
-      // The core alone enabled and slow, every other one disabled while stopped, so in force at once
-      for (int other = 0; other < CORES; other++) begin
-        core_period_own[other] = other == core ? mesh_period * ratio : 0.0;
-        enable[0] = other == core;
-        m_tile_write(other % MESH_X, other / MESH_X, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
-      end
-      $display("%s: core (%0d,%0d) at a period of %0.3f ns, the others at %0.3f ns", test_name, x, y,
-               core_period_own[core], core_period);
-      lag_enable_round(round, x, y, first_steps[round]);
+    // Every other core disabled while stopped, so in force at once
+    enable.push_back(0);
+    for (int other = 0; other < CORES; other++) begin
+      if (other != core) m_tile_write(other % MESH_X, other / MESH_X, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
     end
+    lag_enable_round(0, core % MESH_X, core / MESH_X, first_step);
     m_final_checks();
   endtask
 

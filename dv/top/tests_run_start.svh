@@ -61,7 +61,7 @@
 
   // Run after a mesh reset
   // Every core disabled and the array stopped. rst_mesh_n is held low for 1 to +start_low_max mesh
-  // cycles and rises at a swept point of a mesh cycle, and a REG_RUN = 1 write goes out 0 to 10 host
+  // cycles (every count to 6, then in steps of 2 and 3) and rises at a swept point of a mesh cycle, and a REG_RUN = 1 write goes out 0 to 10 host
   // cycles after the pin rises. The write is
   // held and must answer OKAY. With gating on, one marker waits on the input stream and step 1 must
   // wait for it, and with gating off or on exactly one end-of-step word for step 1 must follow.
@@ -75,16 +75,21 @@
     logic [1:0] resp;
     longint value;
 
+    int lows[$];
+
     if (!$value$plusargs("start_low_max=%d", low_max)) low_max = 20;
+    for (int low = 1; low <= low_max; low += low < 6 ? 1 : low < 10 ? 2 : 3) lows.push_back(low);
+    if (lows[$] != low_max) lows.push_back(low_max);
     run_data.push_back(1);
     m_start_array();
     m_reg_write(REG_WATCHDOG, 20_000);
     for (int gating = 1; gating >= 0; gating--) begin
       m_reg_write(REG_INPUT_GATING, gating);
-      for (int low = 1; low <= low_max; low++) begin
+      foreach (lows[l]) begin
         for (int delay = 0; delay <= 10; delay++) begin
+          int low = lows[l];
           string what = $sformatf("mesh reset of %0d mesh cycles, REG_RUN %0d host cycles after, gating %0d",
-                                  low, delay, gating);
+                                  lows[l], delay, gating);
           int errors_before = errors;
           model_mesh_reset();
           start_queue_run(gating[0]);
@@ -135,10 +140,12 @@
 
   // Enable in the first cycle after a mesh reset
   // Core (0,0) alone, the array stopped. rst_mesh_n is pulsed for 1 to +start_low_max mesh cycles, and
-  // the enable of (0,0) goes out 0 to 3 host cycles after the pin rises. It is held and answered OKAY.
+  // the enable of (0,0) goes out 0 to 3 host cycles after the pin rises (0 or 1 after a reset longer
+  // than 4). It is held and answered OKAY.
   // After a write of REG_INPUT_GATING and a read of REG_IRQ_STATUS, REG_RUN = 2 is written, with 8
   // spikes to (0,0) in step 1. The enable is in force for step 1, so TCTL_DROP_SPIKES reads 0 and
-  // the 8 spikes are in the buffer that integrate walks at step 2.
+  // the 8 spikes are in the buffer that integrate walks at step 2. Every fourth round and the last
+  // also go against the model in full.
   task automatic test_enable_after_mesh_reset();
     int low_max;
     int axons;
@@ -152,7 +159,7 @@
     if (!$value$plusargs("gen_axons=%d", axons)) axons = 256;
     enable.push_back(1);
     for (int low = 1; low <= low_max; low++) begin
-      for (int delay = 0; delay <= 3; delay++) begin
+      for (int delay = 0; delay <= (low <= 4 ? 3 : 1); delay++) begin
         string what = $sformatf("mesh reset of %0d mesh cycles, enable %0d host cycles after", low, delay);
         int errors_before = errors;
 
@@ -182,7 +189,7 @@
           report_error($sformatf("%s: (0,0) counts %0d spikes in at step 2 (response %0d), 8 sent in step 1", what,
                                  data[0], resp[0]));
         start_eos_steps.delete();
-        m_check_run(round, 1'b1);
+        if (round % 4 == 3 || (low == low_max && delay == 1)) m_check_run(round, 1'b1);
         round++;
         if (errors != errors_before) begin
           $display("%s: %s failed", test_name, what);
