@@ -131,29 +131,26 @@
     m_check_run(run_number, 1'b1);
   endtask
 
+  // The core of +lag_core alone enabled and slow, with s from +lag_first_step
   task automatic test_enable_while_behind();
     int core;
-    int x;
-    int y;
+    int first_step;
     real ratio;
     longint enable[$];
 
-    if (!$value$plusargs("lag_core=%d", core)) core = 0;
+    if (!$value$plusargs("lag_core=%d", core)) core = CORES - 1;
+    if (!$value$plusargs("lag_first_step=%d", first_step)) first_step = 4;
     if (!$value$plusargs("lag_ratio=%f", ratio)) ratio = 4.0;
-    x = core % MESH_X;
-    y = core / MESH_X;
     core_period_own[core] = mesh_period * ratio;
-    $display("%s: core (%0d,%0d) at a period of %0.3f ns, the others at %0.3f ns", test_name, x, y,
-             core_period_own[core], core_period);
+    $display("%s: core (%0d,%0d) at a period of %0.3f ns, the others at %0.3f ns", test_name, core % MESH_X,
+             core / MESH_X, core_period_own[core], core_period);
 
     // Every other core disabled while stopped, so in force at once
     enable.push_back(0);
     for (int other = 0; other < CORES; other++) begin
       if (other != core) m_tile_write(other % MESH_X, other / MESH_X, WIN_TILE_CTRL + TCTL_CORE_ENABLE, enable);
     end
-
-    lag_enable_round(0, x, y, 4);
-    lag_enable_round(1, x, y, 5);
+    lag_enable_round(0, core % MESH_X, core / MESH_X, first_step);
     m_final_checks();
   endtask
 
@@ -162,8 +159,9 @@
   // periods, rotated every run. Runs of 6 steps, gated and ungated in turn, each written a few host
   // cycles after the previous one ended. A step closes only once every disabled core has taken its
   // release, so when the run has ended every core's CREG_STATUS.step is its last step. A disabled
-  // core refuses the read, so every third run is followed by enables written with the array
-  // stopped, the status reads and the enables cleared again, and the others by the next run at once.
+  // core refuses the read, so every +lag_check_every-th run is followed by enables written with the
+  // array stopped, the status reads and the enables cleared again, and the others by the next run at
+  // once.
   task automatic lag_set_enables(input bit value);
     longint enable[$];
     enable.push_back(longint'(value));
@@ -173,6 +171,7 @@
 
   task automatic test_disabled_runs();
     int runs;
+    int check_every;
     int length = 6;
     int gaps[4] = '{0, 3, 1, 7};
     real ratio_min;
@@ -183,6 +182,7 @@
     longint start;
 
     if (!$value$plusargs("lag_runs=%d", runs)) runs = 12;
+    if (!$value$plusargs("lag_check_every=%d", check_every)) check_every = 3;
     if (!$value$plusargs("lag_ratio_min=%f", ratio_min)) ratio_min = 3.0;
     if (!$value$plusargs("lag_ratio_max=%f", ratio_max)) ratio_max = 4.0;
     lag_set_enables(1'b0);
@@ -204,7 +204,7 @@
       if (gating && inputs_pending != 0)
         report_error($sformatf("run %0d ended with %0d end-of-step beats not taken", r, inputs_pending));
 
-      if (r % 3 == 2 && r + 1 < runs) begin
+      if (r % check_every == check_every - 1 && r + 1 < runs) begin
         lag_set_enables(1'b1);
         for (int core = 0; core < CORES; core++) begin
           m_axi_read(tile_address(core % MESH_X, core / MESH_X, WIN_CORE_REG + CREG_STATUS), 1, data, resp);
