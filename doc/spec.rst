@@ -1892,6 +1892,10 @@ a core.
      - ``router_drops``
      - the router's registered counter increments, summed
      - the tile's drop register
+   * - Tile, mesh and host interface
+     - ``tile_mesh_closed``, ``mesh_host_reopening``
+     - the tile's closed flop, the mesh's reopening register
+     - the mesh's row registers, the host interface's synchronizer
    * - Router and router
      - links, credits
      - output link registers, credit registers
