@@ -1115,8 +1115,8 @@ small arrays into gates.
        clean run and checks.
      - Resets
      - exists
-   * - ``top_enable_while_behind``
-     - Core (1,1) alone enabled, at 1:4 (6.8 ns against a mesh of 1.70 ns),
+   * - ``top_enable_while_behind_s4``, ``top_enable_while_behind_s5``
+     - One core alone enabled, at 1:4 (6.8 ns against a mesh of 1.70 ns),
        with the host and the other cores near the mesh rate. Its 72 axons
        have lists of up to three groups of up to 60 entries. In step s-1 of a
        gated run of nine steps the host sends a binary spike to each axon and
@@ -1127,7 +1127,8 @@ small arrays into gates.
        s+1 or a later one. From s+3 on the host sends eight spikes a step to
        the core. The run must end after step 9 and match the model in its
        output, state and counters, so the spikes of s+3 are integrated at
-       s+4. Two runs, with s = 4 and s = 5.
+       s+4. Core (1,1) with s = 4, and core (0,0), whose node is the root's,
+       with s = 5.
      - Core enable, clock ratios
      - exists
    * - ``top_disabled_runs_1_3_1_4``, ``top_disabled_runs_1_2``
@@ -1145,27 +1146,30 @@ small arrays into gates.
      - exists
    * - ``top_run_after_mesh_reset_1760``, ``top_run_after_mesh_reset_3450``
      - The array stopped and every core disabled, with the mesh at 1.70 ns and
-       the host at 1.76 ns or 3.45 ns. ``rst_mesh_n`` is held low for 1 to 20
-       mesh cycles, and a ``REG_RUN`` = 1 write goes out 0 to 10 host cycles
-       after the pin rises, gated with one marker waiting on ``s_axis``, and
-       ungated. The write must answer OKAY, the run must end with run_done
-       alone and, with gating on, only after taking the marker, and exactly
-       one end-of-step word must follow, for step 1. Then the same with the
-       write 0 to 40 host cycles after a write of ``REG_ARRAY_RESET``. A
-       write refused there is written again once the array reset has ended,
-       and the test fails if every such write was refused.
+       the host at 1.76 ns (cores at 1:4) or 3.45 ns (cores at 1:1).
+       ``rst_mesh_n`` is held low for 1 to 6, 8, 10, 13, 16, 19 or 20 mesh
+       cycles and rises at one of ten points of a mesh cycle, and a
+       ``REG_RUN`` = 1 write goes out 0 to 10 host cycles after the pin rises,
+       gated with one marker waiting on ``s_axis``, and ungated. The write
+       must answer OKAY, the run must end with run_done alone and, with
+       gating on, only after taking the marker, and exactly one end-of-step
+       word must follow, for step 1. Then the same with the write 0 to 40
+       host cycles after a write of ``REG_ARRAY_RESET``. A write refused
+       there is written again once the array reset has ended, and the test
+       fails if every such write was refused.
      - Run control, resets
      - exists
    * - ``top_enable_after_mesh_reset``
      - Core (0,0) at 1:4 (6.8 ns) with the host at 1.78 ns, on a random
        network whose neurons have no targets. With the array stopped,
        ``rst_mesh_n`` is held low for 1 to 20 mesh cycles, the core's enable
-       goes out 0 to 3 host cycles after the pin rises, and after a write of
-       ``REG_INPUT_GATING`` and a read of ``REG_IRQ_STATUS`` a two-step run is
-       written with 8 spikes to the core in step 1. ``TCTL_DROP_SPIKES``
-       must read 0, ``CCNT_SPIKES_IN`` of step 2 must be 8, and the run must
-       match the model in its state and counters. The test ends its sweep at
-       the first point that fails.
+       goes out 0 to 3 host cycles after the pin rises (0 or 1 after a reset
+       longer than 4 cycles), and after a write of ``REG_INPUT_GATING`` and a
+       read of ``REG_IRQ_STATUS`` a two-step run is written with 8 spikes to
+       the core in step 1. ``TCTL_DROP_SPIKES`` must read 0 and
+       ``CCNT_SPIKES_IN`` of step 2 must be 8. Every fourth round and the
+       last also match the model in the state and counters. The test ends
+       its sweep at the first point that fails.
      - Core enable, resets
      - exists
    * - ``top_stop_during_run``
