@@ -89,6 +89,8 @@ module chw_barrier_node
   chw_leaf_rec_t record_q;
   logic release_valid_q;
   chw_release_t release_q;
+  logic release_open_q;
+  logic record_current;
   logic tile_done;
 
   // Round state
@@ -123,14 +125,16 @@ module chw_barrier_node
   end
 
   // Done at the current step
-  // A release still waiting for the leaf keeps the tile from being done, so a participant that
-  // counts as done while disabled never has a second release queued behind the first. A drained
-  // flit that the NI has not yet counted does too, so the expected count latched with a done
-  // flag is final even for a participant that has just gone into reset.
+  // A release still waiting for the leaf keeps the tile from being done, and so does a drained
+  // flit that the NI has not yet counted, so the expected count latched with a done flag is final
+  // even for a participant that has just gone into reset. A disabled tile is done once its record
+  // shows the release of this step taken and the discard walk ended, because a core that is still
+  // walking would find the next step's flits in the buffer it clears.
+  assign record_current = record_valid_q && (record_q.step == step_q) && record_q.done;
+
   assign tile_done = !release_valid_q && !ni_node_drain_pending &&
-      (ni_node_part_in_reset || !enable_q ||
-       (record_valid_q && (record_q.step == step_q) && record_q.done &&
-        (ni_node_drained == record_q.sent)));
+      (ni_node_part_in_reset || (!enable_q && !release_open_q) ||
+       (record_current && (ni_node_drained == record_q.sent)));
 
   // Step, parity and core enable
   assign enable_next = ni_node_enable && !ni_node_part_in_reset;
@@ -186,6 +190,21 @@ module chw_barrier_node
           delivered: ni_node_delivered,
           enabled: enable_next
       };
+    end
+  end
+
+  // Release open at the leaf
+  // Set by every release given to a participant out of reset and cleared by the record of that
+  // step with done set. A stop closes no step, so it leaves nothing open.
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      release_open_q <= 1'b0;
+    end else if (ni_node_part_in_reset) begin
+      release_open_q <= 1'b0;
+    end else if (parent_node_release) begin
+      release_open_q <= (parent_node_kind == REL_RELEASE);
+    end else if (record_current) begin
+      release_open_q <= 1'b0;
     end
   end
 
