@@ -16,6 +16,8 @@ module chw_barrier_checker
     input chw_release_t      node_leaf_release,
     input logic              leaf_node_release_ready,
     input logic              leaf_node_record_valid,
+    input chw_leaf_rec_t     leaf_node_record,
+    input logic              tile_done,
     input logic              east_node_valid,
     input logic              east_wait_q,
     input logic              north_node_valid,
@@ -69,6 +71,40 @@ module chw_barrier_checker
       parent_node_release |-> !node_leaf_release_valid || leaf_node_release_ready ||
           ni_node_part_in_reset)
   else $error("barrier checker: a release arrived while the previous one waits for the leaf");
+
+  // Walk of the last release handed to the leaf
+  // Open from the handshake of a release until a record of its step with done set arrives. A
+  // participant in reset takes no release, so its reset closes the walk.
+  logic walk_open_q;
+  logic [STEP_W-1:0] walk_step_q;
+  logic release_handed;
+
+  assign release_handed = node_leaf_release_valid && leaf_node_release_ready;
+
+  always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
+    if (!rst_mesh_n) begin
+      walk_open_q <= 1'b0;
+      walk_step_q <= '0;
+    end else if (ni_node_part_in_reset) begin
+      walk_open_q <= 1'b0;
+    end else if (release_handed) begin
+      walk_open_q <= (node_leaf_release.kind == REL_RELEASE);
+      walk_step_q <= node_leaf_release.step;
+    end else if (leaf_node_record_valid && leaf_node_record.done &&
+                 (leaf_node_record.step == walk_step_q)) begin
+      walk_open_q <= 1'b0;
+    end
+  end
+
+  a_done_after_walk :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      parent_node_sample && tile_done |-> !walk_open_q || ni_node_part_in_reset)
+  else $error("barrier checker: tile counted done before its core ended the walk of its release");
+
+  a_release_after_walk :
+  assert property (@(posedge clk_mesh) disable iff (!rst_mesh_n)
+      release_handed |-> !walk_open_q || ni_node_part_in_reset)
+  else $error("barrier checker: leaf handed a release or stop before the last walk ended");
 
 endmodule
 

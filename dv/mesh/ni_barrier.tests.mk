@@ -147,3 +147,23 @@ leaf_release_reset_r1_1_FILES := dv/mesh/barrier/tb_leaf_release.f
 leaf_release_reset_r1_1_TOP   := tb_leaf_release
 leaf_release_reset_r1_1_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=1.671
 leaf_release_reset_r1_1_SEED  := 3
+
+# Disabled participants slower than the mesh, each walking after every release and stop, in
+# quickly closing runs written back to back, with an enable written in mid-run
+TESTS += barrier_disabled_lag_r1_4
+barrier_disabled_lag_r1_4_FILES := dv/mesh/barrier/tb_barrier.f
+barrier_disabled_lag_r1_4_TOP   := tb_barrier
+barrier_disabled_lag_r1_4_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=6.664 +mode=disabled_lag
+barrier_disabled_lag_r1_4_SEED  := 8
+
+TESTS += barrier_disabled_lag_r1_3
+barrier_disabled_lag_r1_3_FILES := dv/mesh/barrier/tb_barrier.f
+barrier_disabled_lag_r1_3_TOP   := tb_barrier
+barrier_disabled_lag_r1_3_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=5.0 +mode=disabled_lag
+barrier_disabled_lag_r1_3_SEED  := 9
+
+TESTS += barrier_disabled_lag_r1_1
+barrier_disabled_lag_r1_1_FILES := dv/mesh/barrier/tb_barrier.f
+barrier_disabled_lag_r1_1_TOP   := tb_barrier
+barrier_disabled_lag_r1_1_ARGS  := +mesh_period=$(NI_MESH_PERIOD) +core_period=1.671 +mode=disabled_lag
+barrier_disabled_lag_r1_1_SEED  := 10

@@ -113,6 +113,7 @@ module tb_barrier
 
   // Leaves
   chw_leaf_rec_t part_record[PARTS];
+  logic [PARTS-1:0] part_walking;
   logic [PARTS-1:0] part_release_valid;
   chw_release_t part_release[PARTS];
   logic [PARTS-1:0] part_release_ready;
@@ -502,11 +503,33 @@ module tb_barrier
 
   // No step closes while one of its flits is still on its way
   // Every participant enabled in the closing step has reported done for it. The first release
-  // of a run closes no step.
+  // of a run closes no step. With walk checks on, every participant that is not in reset, enabled
+  // or not, has also taken the release of that step and ended its walk (Specification, Leaves).
+  bit walk_checks = 1'b0;
+  int unsigned walk_closes = 0;
+  int unsigned first_release_busy = 0;
+
   always @(posedge clk_mesh) begin
     if (rst_mesh_n && root_release && node_running[0]) begin
       int unsigned closed;
       closed = (root_kind == REL_STOP) ? root_step : root_step - 1;
+      if (walk_checks) begin
+        walk_closes++;
+        for (int p = 0; p < PARTS; p++) begin
+          if (!ni_in_reset[p] && !(part_record[p].done && part_record[p].step == closed &&
+                                   !part_walking[p])) begin
+            fail($sformatf(
+                 "step %0d closed while participant %0d (enabled %0b) is at step %0d done %0b walking %0b",
+                 closed,
+                 p,
+                 node_enable[p],
+                 part_record[p].step,
+                 part_record[p].done,
+                 part_walking[p]
+                 ));
+          end
+        end
+      end
       for (int p = 0; p < PARTS; p++) begin
         if (node_enable[p] && !ni_in_reset[p] &&
             !(part_record[p].done && part_record[p].step == closed)) begin
@@ -522,10 +545,14 @@ module tb_barrier
     end
   end
 
-  // A release reaching a node never finds the previous one still waiting for the leaf
+  // A release reaching a node never finds the previous one still waiting for the leaf. With walk
+  // checks on, we count first releases of a run that find the stop of the last one not yet done.
   always @(posedge clk_mesh) begin
     if (rst_mesh_n) begin
       for (int p = 0; p < PARTS; p++) begin
+        if (walk_checks && down_release[p] && down_kind[p] == REL_RELEASE && !node_running[p] &&
+            (release_valid[p] || part_release_valid[p] || part_walking[p]))
+          first_release_busy++;
         if (down_release[p] && release_valid[p] && !release_ready[p] && !ni_in_reset[p]) begin
           fail($sformatf(
                "release of step %0d overran the release of step %0d waiting at participant %0d",
@@ -563,6 +590,8 @@ module tb_barrier
   int unsigned slow_part = PARTS;
   bit slow_drain = 1'b0;
   int unsigned quiet_part = PARTS;
+  bit quiet_all = 1'b0;
+  int unsigned disabled_walk_max = 0;
   logic [PARTS-1:0] hold_release = '0;
   logic [STEP_W-1:0] reset_step[PARTS];
   bit was_reset[PARTS];
@@ -591,17 +620,22 @@ module tb_barrier
     logic [COUNT_W-1:0] sent_q;
     int unsigned to_emit;
     int unsigned hold;
+    int unsigned walk;
+    logic walking_q = 1'b0;
     bit enabled;
 
     assign part_record[p] = '{step: step_q, done: done_q, sent: sent_q};
-    assign part_release_ready[p] = !hold_release[p] && !random_hold[p];
+    assign part_release_ready[p] = !hold_release[p] && !random_hold[p] && !walking_q;
+    assign part_walking[p] = walking_q;
 
     always @(posedge clk_part[p] or negedge rst_part_n[p]) begin
       if (!rst_part_n[p]) begin
         step_q <= '0;
         done_q <= 1'b0;
         sent_q <= '0;
+        walking_q <= 1'b0;
         to_emit = 0;
+        walk = 0;
         enabled = 1'b0;
       end else if (part_release_valid[p] && part_release_ready[p]) begin
         chw_release_t rel;
@@ -678,16 +712,30 @@ module tb_barrier
         enabled = rel.enabled;
         if (rel.kind == REL_RELEASE && rel.enabled) begin
           done_q <= 1'b0;
-          to_emit = (p == quiet_part) ? 0 : $urandom_range(3);
+          to_emit = (p == quiet_part || quiet_all) ? 0 : $urandom_range(3);
           hold = $urandom_range(30);
           if (p == stall_part) hold = stall_cycles;
           if (p == slow_part && slow_part_active) begin
             to_emit = 6;
             hold = 100;
           end
+        end else if (!rel.enabled && disabled_walk_max != 0) begin
+          // Discard walk of a disabled core: a release is done once the walk ends, a stop leaves
+          // the record as it was, and the next release waits for the walk either way
+          walk = $urandom_range(disabled_walk_max, 1);
+          walking_q <= 1'b1;
+          to_emit = 0;
+          if (rel.kind == REL_RELEASE) done_q <= 1'b0;
         end else begin
           done_q <= 1'b1;
           to_emit = 0;
+        end
+      end else if (walking_q) begin
+        if (walk > 1) begin
+          walk--;
+        end else begin
+          walking_q <= 1'b0;
+          done_q <= 1'b1;
         end
       end else if (!done_q && enabled) begin
         if (hold != 0) begin
@@ -784,7 +832,8 @@ module tb_barrier
             !(part_record[p].done && part_record[p].step == node_step[overrun_watch]))
           others_done = 1'b0;
       end
-      if (release_valid[overrun_watch] && !node_enable[overrun_watch] &&
+      if ((release_valid[overrun_watch] || part_release_valid[overrun_watch]) &&
+          !node_enable[overrun_watch] &&
           !ni_in_reset[overrun_watch] && others_done)
         overrun_state_cycles++;
     end
@@ -797,9 +846,9 @@ module tb_barrier
 
   // Termination-model counterexample at a step boundary, with a leaf slow to take releases.
   // Participant 5 is disabled by an enable write that lands with a release and its leaf is held
-  // until a release waits in its node, then it is enabled again, reset as a release reaches its
-  // node, and enabled again, over a run of ten steps. Its leaf crossing holds two releases, so
-  // the third is the one that waits in the node.
+  // while its first release as a disabled participant waits at the leaf, which holds the step,
+  // then it is enabled again, reset as a release reaches its node, and enabled again, over a run
+  // of ten steps.
   // The status can show a step before a participant has taken its release, so a test that holds
   // the next release waits for the participant itself
   task automatic part_wait_step(input int unsigned p, input logic [STEP_W-1:0] step);
@@ -850,10 +899,10 @@ module tb_barrier
         waiting = 0;
         while (waiting < 100) begin
           @(negedge clk_mesh);
-          waiting = release_valid[PART] ? waiting + 1 : 0;
+          waiting = part_release_valid[PART] ? waiting + 1 : 0;
         end
         for (int c = 0; c < 3000 && overrun_state_cycles < 200; c++) @(negedge clk_mesh);
-        if (node_step[0] != node_step[PART] || !release_valid[PART])
+        if (node_step[0] != node_step[PART] || !part_release_valid[PART])
           fail("a step closed while a disabled participant had a release waiting in its node");
         hold_release[PART] = 1'b0;
 
@@ -869,7 +918,8 @@ module tb_barrier
     join
     stall_random[PART] = 1'b0;
     overrun_watch = PARTS;
-    for (int c = 0; c < 2000 && release_valid[PART]; c++) @(negedge clk_mesh);
+    for (int c = 0; c < 2000 && (release_valid[PART] || part_release_valid[PART]); c++)
+      @(negedge clk_mesh);
     repeat (100) @(negedge clk_mesh);
 
     if (seen_step != base + STEPS) begin
@@ -880,7 +930,7 @@ module tb_barrier
         fail($sformatf("participant %0d did not take the release of step %0d", PART, base + 1 + k));
       end
     end
-    if (before_reset < 5) fail($sformatf("only %0d releases before the reset", before_reset));
+    if (before_reset < 4) fail($sformatf("only %0d releases before the reset", before_reset));
     if (taken_steps[PART].size() == 0 || taken_kinds[PART][$] != REL_STOP ||
         taken_steps[PART][$] != base + STEPS) begin
       fail($sformatf("participant %0d did not take the stop of the run", PART));
@@ -892,6 +942,84 @@ module tb_barrier
     $display("disabled participant held a release with the others done for %0d mesh cycles",
              overrun_state_cycles);
     if (!node_enable[PART]) fail("participant enabled again is not enabled after the run");
+  endtask
+
+  // Disabled participants slower than the mesh, with a discard walk after each release and stop
+  // and a leaf slow to take them, in runs of quickly closing steps written back to back. The
+  // first release of each run meets the stop of the last one, and one participant is enabled in
+  // mid-run. Then every core is disabled.
+  task automatic back_to_back_run(input int unsigned count);
+    logic [7:0] runs_before;
+    logic [STEP_W-1:0] base;
+    int unsigned guard;
+    runs_before = seen_runs;
+    base = seen_step;
+    command(2'd0, count);
+    guard = 0;
+    while (seen_runs == runs_before && guard < 200000) begin
+      @(posedge clk_host);
+      guard++;
+    end
+    if (guard >= 200000) fail("run never finished");
+    if (seen_step != base + count)
+      fail($sformatf("run of %0d ended after %0d steps", count, seen_step - base));
+  endtask
+
+  task automatic directed_disabled_lag();
+    localparam int unsigned STEPS = 6;
+    logic [STEP_W-1:0] base;
+
+    quiet_all = 1'b1;
+    disabled_walk_max = 40;
+    walk_checks = 1'b1;
+    for (int p = 0; p < TILES; p++) if (p % 3 == 2) stall_random[p] = 1'b1;
+
+    // A few cores disabled while the array is stopped, so in force at once
+    pending_enable[2] = 1'b0;
+    pending_enable[5] = 1'b0;
+    pending_enable[TILES-1] = 1'b0;
+    repeat (4) @(posedge clk_mesh);
+    for (int k = 0; k < 4; k++) back_to_back_run(STEPS);
+
+    // Participant 5 enabled in mid-run, in force at the next release that reaches its node
+    base = seen_step;
+    fork
+      back_to_back_run(STEPS);
+      begin
+        wait (released_step == base + 2);
+        repeat ($urandom_range(20, 1)) @(posedge clk_mesh);
+        pending_enable[5] = 1'b1;
+      end
+    join
+    if (!node_enable[5]) fail("participant 5 not enabled after the run");
+    if (!expect_enabled[5].exists(base + STEPS) || !expect_enabled[5][base+STEPS])
+      fail("the enable write did not come into force within the run");
+
+    // Every core disabled, runs back to back
+    for (int p = 0; p < TILES; p++) pending_enable[p] = 1'b0;
+    repeat (4) @(posedge clk_mesh);
+    for (int k = 0; k < 6; k++) back_to_back_run(STEPS);
+
+    // Every participant ends on the stop of the last run once its walk is over
+    repeat (100) @(negedge clk_mesh);
+    for (int c = 0; c < 4000 && (release_valid != '0 || part_release_valid != '0 ||
+                                 part_walking != '0); c++)
+      @(negedge clk_mesh);
+    for (int p = 0; p < PARTS; p++) begin
+      if (taken_steps[p].size() == 0 || taken_kinds[p][$] != REL_STOP ||
+          taken_steps[p][$] != seen_step)
+        fail($sformatf("participant %0d did not end on the stop of step %0d", p, seen_step));
+      if (part_record[p].step != seen_step || !part_record[p].done)
+        fail($sformatf("participant %0d ended at step %0d done %0b after a run ending at %0d", p,
+                       part_record[p].step, part_record[p].done, seen_step));
+    end
+    $display("%0d closes checked, %0d first releases met a busy leaf", walk_closes,
+             first_release_busy);
+    if (walk_closes < 60) fail($sformatf("only %0d closes checked", walk_closes));
+    if (first_release_busy == 0) fail("no first release of a run met a leaf still busy");
+
+    walk_checks = 1'b0;
+    for (int p = 0; p < TILES; p++) stall_random[p] = 1'b0;
   endtask
 
   // Enable cleared while participant 9 is still working on its step: it stays enabled and
@@ -971,6 +1099,8 @@ module tb_barrier
       directed_disable_boundary();
     end else if (mode == "disable_mid_step") begin
       directed_disable_mid_step();
+    end else if (mode == "disabled_lag") begin
+      directed_disabled_lag();
     end else if (mode != "regression") begin
       fail($sformatf("unknown mode %s", mode));
     end else begin
@@ -1081,8 +1211,7 @@ module tb_barrier
       join
       quiet_part = PARTS;
 
-      // A disabled participant slow to take releases, reset while three are on their way
-      // Two releases fit in its crossing, so the third must wait in the node and hold the step.
+      // A disabled participant slow to take its release holds the step, and is reset meanwhile
       pending_enable[11] = 1'b0;
       run_steps(1);
       base = seen_step;
@@ -1090,11 +1219,11 @@ module tb_barrier
         run_steps(4);
         begin
           hold_release[11] = 1'b1;
-          wait (node_step[0] == base + 3);
+          wait (node_step[0] == base + 1);
           repeat (200) @(posedge clk_mesh);
-          if (node_step[0] != base + 3)
-            fail("a step closed while a disabled participant held three releases");
-          if (!release_valid[11]) fail("no release waits in the node of participant 11");
+          if (node_step[0] != base + 1)
+            fail("a step closed while a disabled participant had not taken its release");
+          if (!part_release_valid[11]) fail("no release waits at the leaf of participant 11");
           reset_core(11);
           repeat (20) @(posedge clk_mesh);
           hold_release[11] = 1'b0;
