@@ -796,20 +796,27 @@ node for its leaf (the release handshake is idle), and then when one of these
 holds:
 
 * the participant is in reset,
-* the participant is disabled (core enable in force is 0),
+* the participant is disabled (core enable in force is 0), and it was given
+  no release of step s or the latest record the node holds has ``step`` = s
+  and ``done`` set,
 * the latest record the node holds has ``step`` = s, ``done`` set and
   ``drained`` equal to ``sent``.
 
 The drained check closes the race between the last flit and the done flag,
-which cross through different synchronizers. The idle-handshake condition is
-needed for a disabled core. Without it, a disabled core whose clock is slow to
-take a release is counted done at once, the step closes, and the next release
-reaches the node while the handshake still holds the previous one (a release
-overrun). The termination model found this case. A core in reset has an idle
-handshake, because a participant in reset is given no release, so it still
-counts as done at once. A disabled core that keeps its clock holds the step for
-the few cycles it takes to accept each release and finish its discard walk
-(see `Core enable`_).
+which cross through different synchronizers. A disabled core reports done
+for step s only once it has taken the release of s and ended its discard walk,
+so the record condition holds every step until then, at any clock ratio. The
+release crossing holds a release at each of its ends, so without that
+condition a disabled core slower than the mesh could fall two releases behind
+the root, and a core enabled while behind would walk away the flits of the new
+step. A participant in reset is given no release, so it still counts as done
+at once, and so does a core that left reset during the step.
+
+The first release of a run is sent without a round, so it can reach the node
+while the core still walks after the stop of the previous run. The node then
+hands it to the crossing, which holds it behind the stop, and the core takes
+it once that walk has ended. Its flits carry the other parity from the buffer
+that walk clears.
 
 Rounds
 ------
@@ -939,9 +946,9 @@ the synapse memory as integrate would and clears the buffer, but passes nothing
 to the accumulators. The sequencer then reports done with zero counts, runs no
 update and emits nothing. Its mesh side drops the spike flits sent to it while
 it is disabled, so nothing reaches the inbox afterwards. The node counts the
-disabled tile as done whatever its record says, once the release handshake is
-idle, and the core takes the next release only after its walk has ended, so a
-long walk holds the next step. Note that its
+disabled tile as done only once that done has reached it (see `Leaves`_), so a
+core slower than the mesh holds every step for its walk and never falls behind
+the root. Note that its
 accumulators keep whatever they held: a core disabled and enabled again within a
 run will see events scheduled before it was disabled land up to 15 steps late.
 For a clean restart, stop the array, enable the core (which takes effect at

@@ -93,8 +93,11 @@ What we had to decide
 These choices are not spelled out in the specification's rules. The RTL and
 the specification must follow them, or the model must change with them.
 
-- A disabled participant counts as done only when its handshake holds no
-  release that the leaf has not taken. This is the fix of the fault below.
+- A disabled core counts as done only when its handshake holds no release
+  that the leaf has not taken, and, if the node gave it the release of the
+  step, once its record at the node shows that step done. A reset of the core
+  lifts the second condition. The first condition is the fix of the fault
+  below.
 - A disabled core still takes every release, accepts the delivered flits of
   the previous step from its FIFO and reports done, but emits nothing.
 - A core may accept a flit of step s before it has taken release s, because
@@ -140,6 +143,12 @@ its release handshake is idle. A core in reset has an idle handshake, so it
 still counts as done at once. A disabled core that keeps its clock holds the
 barrier for the few cycles it needs to take each release. With the fix the
 run passes.
+
+The design's release crossing holds a release at each of its ends, so there an
+idle handshake at the node does not show that the core has taken the release.
+The design and the model therefore also wait for the disabled core's record
+of the step with done set, which the core sends once its discard walk has
+ended.
 
 The test that follows from it disables a core (by reset and by a write of its
 enable) at a step boundary at the slowest core clock ratio, with stalls on
@@ -244,6 +253,11 @@ follows.
   delivered count and disables it. Flits that the mesh side takes between
   the reset and its notice of it behave the same as flits flushed at the
   reset.
+- The release handshake holds one release, where the design's crossing holds
+  one at each end.
+- There is one run. The first release of a next run, which can reach a node
+  while its core still walks after the stop, is covered by the barrier
+  testbench (``barrier_disabled_lag_r1_4`` and the tests beside it).
 - Mesh reset, host reset, the watchdog, management traffic and step numbers
   beyond three are not modelled. Counts are small enough that their 32-bit
   width and wrap-around play no part.

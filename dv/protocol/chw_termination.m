@@ -120,6 +120,7 @@ var
   -- crossings between a participant and its tile
   node_status: array [participant_t] of status_t;
   node_leaf_release: array [participant_t] of release_t;
+  release_open: array [core_t] of boolean;
   outbound: array [participant_t] of array [0..FLITS_PER_STEP-1] of flit_t;
   inbound: array [participant_t] of array [flit_step_t] of flit_count_t;
 
@@ -206,13 +207,15 @@ begin
   return core_enable[p];
 end;
 
--- A disabled participant counts as done only once its leaf has taken the last
--- release. Without that, a slow disabled core lets the next release reach the
--- node while the handshake still holds the previous one.
+-- A disabled core counts as done only once it has taken the release of the
+-- step and its record shows that step done, that is once its discard walk has
+-- ended. Without that, a slow disabled core lets the next release reach the
+-- node while the handshake still holds the previous one, or while its walk
+-- still clears the buffer that the next step's flits go to.
 function participant_done(p: participant_t): boolean;
 begin
   if !participant_enabled(p) then
-    return !node_leaf_release[p].valid;
+    return !node_leaf_release[p].valid & !release_open[p];
   endif;
   if !node_status[p].valid then
     return false;
@@ -324,6 +327,9 @@ begin
       node_leaf_release[p].step := s;
       node_leaf_release[p].delivered := counts[p].delivered;
       node_leaf_release[p].enabled := participant_enabled(p);
+      if p != HOST then
+        release_open[p] := kind = DOWN_RELEASE;
+      endif;
 
       counts[p].expected := 0;
       counts[p].drained := 0;
@@ -389,6 +395,7 @@ begin
     for q: parity_t do
       inbox[c][q] := 0;
     endfor;
+    release_open[c] := false;
     core_enable[c] := true;
     core_enable_pending[c] := true;
   endfor;
@@ -590,6 +597,11 @@ begin
   node_status[p].step := leaf[p].step;
   node_status[p].done := leaf[p].done;
   node_status[p].sent := leaf[p].sent;
+  if p != HOST then
+    if node_status[p].step = node[tile_of(p)].step & node_status[p].done then
+      release_open[p] := false;
+    endif;
+  endif;
 end;
 
 ruleset p: participant_t do
@@ -771,6 +783,7 @@ begin
   -- both crossings return to idle and both FIFOs restart empty
   undefine node_leaf_release[RESET_CORE];
   node_leaf_release[RESET_CORE].valid := false;
+  release_open[RESET_CORE] := false;
   for i: 0..FLITS_PER_STEP-1 do
     undefine outbound[RESET_CORE][i];
     outbound[RESET_CORE][i].valid := false;
