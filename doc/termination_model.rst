@@ -209,9 +209,10 @@ catch them. The copies are not kept.
 Size and run time
 -----------------
 
-``make model`` explores 5,424,231 states and fires 37,156,415 rules. It
-takes one to two minutes on an eight-thread machine, of which about ten
-seconds are spent generating and compiling the verifier. The make target
+``make model`` explores 5,265,288 states and fires 36,245,730 rules. It
+took 371 seconds with the verifier held to two threads on a shared
+eight-core machine, of which about ten seconds are spent generating and
+compiling the verifier. The make target
 fails if the verifier reports an error, a deadlock or a cover not reached,
 if its summary is missing, or if it runs past five minutes.
 

@@ -275,6 +275,15 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        case 17.
      - Core enable
      - exists
+   * - ``barrier_disabled_lag_r1_4``, ``_r1_3``, ``_r1_1``
+     - Disabled participants that walk after every release and stop, with
+       leaves slow to take them, in runs of quickly closing steps written back
+       to back, one of them enabled in mid-run, then every core disabled. Every
+       close must find every participant out of reset done at that step with
+       its walk over, every release and stop must be taken in order, and first
+       releases of a run must meet a leaf still busy with the last stop.
+     - Barrier, core enable
+     - exists
    * - ``leaf_release_reset_r1_4``, ``_r2_3``, ``_r1_1``
      - A barrier leaf and a core sequencer, with the core's reset flag and its
        datapath played by the testbench. A release of the run that a mesh
@@ -1567,10 +1576,11 @@ release tests below draw once for the bits that change together.
        each direction, at every ratio and through every domain reset.
    * - ``jitter_barrier_4x4_r2_3``, ``jitter_barrier_4x4_r1_3``,
        ``jitter_barrier_disable_boundary_r1_4``,
-       ``jitter_barrier_disable_mid_step_r1_4``
+       ``jitter_barrier_disable_mid_step_r1_4``,
+       ``jitter_barrier_disabled_lag_r1_4``
      - The barrier leaves, whose record and release crossings race the
        flits' FIFOs, with the disable and reset cases of the termination
-       model.
+       model and disabled participants slower than the mesh.
    * - ``jitter_host_if``, ``jitter_host_if_slow_mesh``,
        ``jitter_host_run_restart``, ``jitter_host_errors_across_reset``,
        ``jitter_host_irq_across_reset``,

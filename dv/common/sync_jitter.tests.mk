@@ -52,7 +52,7 @@ $(call sync_jitter_copies,$(SYNC_JITTER_NI_TESTS),$(SYNC_JITTER_DIR)/tb_ni.f)
 
 # Barrier leaves and nodes on the 4x4 tree, with the disable cases
 SYNC_JITTER_BARRIER_TESTS := barrier_4x4_r2_3 barrier_4x4_r1_3 barrier_disable_boundary_r1_4 \
-	barrier_disable_mid_step_r1_4
+	barrier_disable_mid_step_r1_4 barrier_disabled_lag_r1_4
 $(call sync_jitter_copies,$(SYNC_JITTER_BARRIER_TESTS),$(SYNC_JITTER_DIR)/tb_barrier.f)
 
 # Host interface, whose status registers cross from the mesh
