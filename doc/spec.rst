@@ -804,13 +804,13 @@ holds:
 
 The drained check closes the race between the last flit and the done flag,
 which cross through different synchronizers. A disabled core reports done
-for step s only once it has taken the release of s and ended its discard walk,
-so the record condition holds every step until then, at any clock ratio. The
-release crossing holds a release at each of its ends, so without that
-condition a disabled core slower than the mesh could fall two releases behind
-the root, and a core enabled while behind would walk away the flits of the new
-step. A participant in reset is given no release, so it still counts as done
-at once, and so does a core that left reset during the step.
+for step s only once it has taken the release of s and ended its discard
+walk, and the record condition keeps each step open until then, at any clock
+ratio. The release crossing holds a release at each of its ends, so without
+that condition a disabled core slower than the mesh could fall two releases
+behind the root, and a core enabled while behind would walk away the flits of
+the new step. A participant in reset is given no release, so it still counts
+as done at once, and so does a core that left reset during the step.
 
 The first release of a run is sent without a round, so it can reach the node
 while the core still walks after the stop of the previous run. The node then
