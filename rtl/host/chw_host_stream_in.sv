@@ -51,10 +51,12 @@ module chw_host_stream_in
         done_q    <= (release_kind != REL_RELEASE) || !regs_host_gating;
         sent_q    <= '0;
       end else begin
+        // A record left done across a mesh reset could match the step of the next run, as the
+        // root starts again from step 0
         if (!regs_host_mesh_up) begin
           in_step_q <= 1'b0;
-        end
-        if (marker_take) begin
+          done_q    <= 1'b0;
+        end else if (marker_take) begin
           done_q <= 1'b1;
         end
         if (spike_take) begin
