@@ -163,9 +163,9 @@ A write while a run is active changes nothing and answers SLVERR. The run
 counts as active from the write that starts it until the root reports it
 running or ended. A write that finds no run active is held while the mesh
 restarts and until the crossings of the host and of every core whose
-``rst_core_n`` is high have reopened after a mesh or array reset, and then
-starts the run, so each of them takes the release of its first step (see Ports
-during and after reset). It
+``rst_core_n`` is high are open, and then starts the run, so each of them takes
+the release of its first step. The crossings close at every reset of either of
+their sides and reopen after it (see Ports during and after reset). The write
 answers SLVERR only if, after it has waited 3 host cycles, the mesh is still
 held in reset by ``rst_mesh_n`` or by an array reset that has not yet reached
 every domain (see Ports during and after reset). After a host reset, a write
@@ -193,7 +193,7 @@ Bits   Field              Meaning
 3      ``timeout``        the watchdog expired in the current step (cleared at the next release or stop)
 4      ``mesh_reset``     the mesh domain is in reset or restarting
 5      ``array_reset``    an array reset is in progress
-6      ``draining``       the host's crossings are reopening after a reset, or old responses are still outstanding after a host reset. Tile accesses are held until it clears
+6      ``draining``       the host's management crossings are reopening after a reset, or old responses are still outstanding after a host reset. Tile accesses are held until it clears
 7      ``gating``         input gating in force for the active run
 8      ``invalid``        the root's status has not yet arrived after a host reset
 =====  =================  ================================================================
@@ -709,7 +709,7 @@ if, after it has waited 3 host cycles, the mesh is still held in reset by
 so an access that arrives after the pin has risen is never refused. The host
 sees the mesh up within 6 mesh cycles and 3 host cycles after ``rst_mesh_n``
 rises. A tile access then waits at the host's network interface while its
-crossings reopen, which ``REG_STATUS.draining`` shows, and leaves it at most 25
+management crossings reopen, which ``REG_STATUS.draining`` shows, and leaves it at most 25
 mesh cycles and 20 host cycles after the rise, which bounds the hold.
 ``draining`` reads 0 at most 3 host cycles later. A ``REG_RUN`` write that
 finds no run active also waits for the crossings of every core whose ``rst_core_n`` is
@@ -727,6 +727,14 @@ up and every core whose ``rst_core_n`` is high has left the reset and reopened
 its crossings, disabled as every core is after an array reset. A core held in
 reset by its own ``rst_core_n`` does not hold the run and joins it at the first
 release after it leaves.
+
+After a reset of core i alone, a ``REG_RUN`` write is held until the core's
+crossings have reopened, at most 24 mesh cycles and 20 core cycles after the
+core's first edge after the pin rises. The mesh tells a core held by its pin
+from one whose crossings reopen by a synchronized copy of the pin, so a write
+that reaches the host interface within 5 mesh cycles and 3 host cycles of the
+pin's rise can start the run without the core, which then joins it at a later
+release as the Specification describes under Reset of one core.
 
 A core's crossing reopens some core cycles after the core has left its reset.
 An access to the core's blocks that arrives in that time is held at the tile
