@@ -936,7 +936,9 @@ With input gating on, the host is done for the step after it takes the
 end-of-step marker from its input stream. With gating off the input stream is
 not read and the host is done at each release. ``s_axis_tready`` is low from
 the moment the host is done until the next release reaches the host, so no
-participant injects after it reported done.
+participant injects after it reported done. The host clears its done flag while it
+sees the mesh down, as a core does on a mesh reset, because the root starts
+again from step 0 and a record left done could match a step of the next run.
 
 Core enable
 -----------
