@@ -26,9 +26,9 @@ if {![catch {get_name $design} name]} {
 
 # Domains of each top
 # A domain is {clock period clock_port port_patterns}. A port goes to the first domain with a pattern
-# that fits its name, and the last domain takes every other port. Reset inputs that reach only a
-# reset synchronizer are listed in async_resets, and a tile's ports toward its neighbours in
-# neighbour_ports.
+# that fits its name, and the last domain takes every other port. Reset inputs of the array that
+# reach only a reset synchronizer are listed in async_resets, and a tile's ports toward its
+# neighbours in neighbour_ports.
 set async_resets {}
 set neighbour_ports {}
 switch -- $design {
@@ -55,10 +55,12 @@ switch -- $design {
     set input_min_delay 400
   }
   chw_tile {
+    # The raw resets keep the delays of their domains and no exception, so the tile's abstract has
+    # recovery and removal arcs at their pins, and the array's limits on its resets reach the
+    # reset synchronizer and the reset stage inside the tile.
     set domains [list \
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
         [list clk_mesh $mesh_period clk_mesh {*}]]
-    set async_resets {rst_core_n rst_mesh_n}
     # Every link and barrier wire of a tile runs from a register of one tile to a register of its
     # neighbour, or of the host's logic at tile (0,0), and the array's layout times each such path
     # whole. The hardened tile must close wherever it is placed, so these ports get budgets that
@@ -128,11 +130,14 @@ proc neighbour_share {name direction widths} {
   }
   return [expr {$direction eq "output" ? 0.8 : 0.5}]
 }
-# Hold at these ports depends on the neighbour's tree at the same corner, which one latency of the
-# virtual clock for both corners cannot give, and the hold repair padded every port path by about
-# the tree's spread between the corners (200 ps). The tile's run leaves hold at these ports out,
-# and the array's layout checks it on every link and barrier wire with both tiles' trees in place.
-set neighbour_hold_reason "hold at a tile port toward a neighbour, checked in the array's layout"
+# Hold at these ports is checked whole in the array's layout, through both tiles' abstracts at each
+# corner, and the abstract has a hold arc at every such pin only if the tile's run times hold there.
+# The virtual clock has one latency for both corners, and the tile's tree reaches its registers
+# about 200 ps later at WC than at BC, while the neighbour's tree is at the same corner. With zero
+# minimum delays the tile's hold repair padded every port path by that spread, so the tile takes
+# it back as minimum delays: an input changes no earlier than 200 ps after the virtual edge, and
+# an output may change up to 200 ps before it.
+set neighbour_min_delay 200
 if {[llength $neighbour_ports] > 0} {
   create_clock -name clk_mesh_neighbour -period $mesh_period
   set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_mesh_neighbour]
@@ -149,9 +154,7 @@ if {[llength $neighbour_ports] > 0} {
         if {[string match $pattern $name]} {
           set share [neighbour_share $name $direction $widths]
           set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh_neighbour $port
-          set_${direction}_delay -min 0 -clock clk_mesh_neighbour $port
-          set_false_path -hold -comment $neighbour_hold_reason \
-              [expr {$direction eq "input" ? "-from" : "-to"}] $port
+          set_${direction}_delay -min $neighbour_min_delay -clock clk_mesh_neighbour $port
           set assigned_port($name) clk_mesh_neighbour
           break
         }
@@ -246,19 +249,19 @@ if {[lsearch -exact $clocks clk_host] >= 0} {
 }
 
 # Reset inputs
-# A raw reset input reaches only asynchronous clear pins: those of its domain's reset synchronizer,
-# which asserts the reset at once and releases it two clock edges later, and in a tile those of the
-# mesh reset stage, whose data input is that synchronizer's output. Neither has timing to its pins.
-# The port delays above stay for the tools that need them.
+# A raw host or core reset input of the array reaches only the asynchronous clear pins of its
+# domain's reset synchronizer, which asserts the reset at once and releases it two clock edges
+# later, so the path needs no timing. The port delays above stay for the tools that need them.
 if {[llength $async_resets] > 0} {
-  set_false_path -comment "asynchronous reset into a reset synchronizer or reset stage" \
+  set_false_path -comment "asynchronous reset into a reset synchronizer" \
       -from [get_ports $async_resets]
 }
 
 # The raw mesh reset of the array also clears the reset stage of every tile and of the logic beside
 # the tiles. A stage takes the central synchronizer's output as data, which stays low for two mesh
 # edges after the release, so each stage's clear must be released within two mesh periods of the
-# synchronizer's, wherever the stage is placed.
+# synchronizer's, wherever the stage is placed. A tile's stage is reached through the recovery arc
+# at the tile's rst_mesh_n pin.
 if {[info exists staged_resets]} {
   set_max_delay [expr {2 * $mesh_period}] -ignore_clock_latency \
       -comment "raw mesh reset into the reset stages, released within two mesh periods" \
