@@ -102,6 +102,32 @@ def block_line(run):
                 misses.append(f"{corner} {kind} {value:.1f} ps")
         slack_text.append(f"{corner} {pair[0]} / {pair[1]}")
 
+    # Hold on the wires between hard blocks and the bound on a raw reset into every reset stage,
+    # where the block's settings name them (PNR_LINK_PINS, PNR_STAGED_RESETS)
+    check_text = []
+    if "link_pins" in figures:
+        inputs, outputs = (int(count) for count in figures["link_pins"].split("\t"))
+        pair = []
+        for corner in ("WC", "BC"):
+            slack, ends = figures[f"link_hold\t{corner}"].split("\t")
+            pair.append(f"{corner} {slack if slack == 'none' else f'{float(slack):+.1f}'} ({ends} ends)")
+            if slack == "none" or int(ends) == 0:
+                misses.append(f"{corner} link hold not timed ({inputs} input and {outputs} output link pins)")
+            elif float(slack) < 0:
+                misses.append(f"{corner} link hold {float(slack):.1f} ps")
+        check_text.append(f"link hold ps {', '.join(pair)}")
+    if any(key.startswith("reset_bound\t") for key in figures):
+        pair = []
+        for corner in ("WC", "BC"):
+            slack, ends, hard_ends = figures[f"reset_bound\t{corner}"].split("\t")
+            pair.append(f"{corner} {slack if slack == 'none' else f'{float(slack):+.1f}'} "
+                        f"({ends} ends, {hard_ends} in hard blocks)")
+            if slack == "none" or int(hard_ends) == 0:
+                misses.append(f"{corner} reset bound reaches no hard block")
+            elif float(slack) < 0:
+                misses.append(f"{corner} reset bound {float(slack):.1f} ps")
+        check_text.append(f"reset bound ps {', '.join(pair)}")
+
     # Router violations: the count after the last pass and the entries of the last report agree
     drc = json.loads((logs / "5_2_route.json").read_text())["detailedroute__route__drc_errors"]
     entries = len(re.findall(r"^\s*violation type", (reports / "5_route_drc.rpt").read_text(), re.M))
@@ -129,7 +155,8 @@ def block_line(run):
     eq_seconds = eq_time.read_text().splitlines()[-1].split()[0].split(".")[0] if eq_time.is_file() else "-"
 
     text = (f"{top} {block['params']}, cells {cells:,}, macros {macros}, area {area:,.0f} um2, "
-            f"setup / hold ps {', '.join(slack_text)}, nets {nets - unrouted:,} of {nets:,} routed, "
+            f"setup / hold ps {', '.join(slack_text)}, {''.join(text + ', ' for text in check_text)}"
+            f"nets {nets - unrouted:,} of {nets:,} routed, "
             f"DRC {drc}, limit violations {' / '.join(limit_text)}, "
             f"eqcheck {equivalence} ({eq_seconds} s), flow {block['flow_seconds']} s")
     return misses, text
