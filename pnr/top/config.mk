@@ -37,3 +37,8 @@ export PLACE_DENSITY       = 0.55
 # (PSM-0021) and stops the final report. It is left out of the array's run.
 export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
+
+# Pins of the tiles toward their neighbours, whose hold the figures give over every link and barrier
+# wire, and the raw reset whose bound into every reset stage they give, tiles included
+export PNR_LINK_PINS     = link_* parent_node_* node_parent_* node_child_* east_node_* north_node_*
+export PNR_STAGED_RESETS = rst_mesh_n
