@@ -141,20 +141,29 @@ Barrier inputs                      50%
 A link has a north or east end in one tile and a south or west end in the
 other, so the two tiles' shares of a link add up to the period. A barrier
 wire keeps 30% of the period for the wire that the array runs along a row or
-down column 0. Every such path is timed whole in the array's run, through the
-tile's abstract, with both tiles' trees in place.
+down column 0. Every such path is timed whole in the array's run, setup and
+hold, through the abstracts of both tiles at the same corner.
 
 The virtual clock has one latency for both corners, with the earliest
 arrival of the tree (at BC) as its early value and the latest (at WC) as its
 late value, and the tile's tree is about 200 ps slower at WC than at BC. The
 tile's run therefore checks setup at every port against a neighbour whose
 clock comes about 200 ps earlier or later than its own, whichever is worse.
-For hold the same spread made the repair pad every port path by about
-200 ps: in one run it added over 15,800 hold buffers, and the global route
-then failed on congestion. Hold at these ports is therefore left out of the
-tile's run, with its reason in the constraints, and the array's run checks
-it on every link and barrier wire. A mode for each corner would take the
-spread out, and the flow has one mode.
+With minimum delays of zero, the same spread made the hold repair pad every
+port path by about 200 ps: it added over 15,800 hold buffers, and the global
+route then failed on congestion. The ports therefore take minimum delays of
+200 ps, so that an input changes no earlier than 200 ps after the virtual
+edge and an output may change up to 200 ps before it. The tile's run checks
+hold at its ports against that budget, and its abstract has a hold arc at
+every such pin, which the array's run needs. A mode for each corner would
+take the spread out, and the flow has one mode.
+
+The tile's raw resets (``rst_mesh_n``, ``rst_core_n``) are timed as inputs
+of their domains, with no exception, so the abstract has recovery and
+removal arcs there. The array's limit of two mesh periods on the raw mesh
+reset into every reset stage, and its limit on the array reset into a
+core's reset synchronizer, thereby reach the stage and the synchronizer
+inside each tile.
 
 Array
 -----
@@ -169,6 +178,16 @@ every link crosses only the channel between two neighbours. The tiles keep
 M7 for their own stripes, so the array's M8 stripes run over the whole die
 and meet the tiles' M7 pins, and its cells take M1, M2, M5, M6 and M7 in the
 margins and channels (``pnr/top/pdn.tcl``).
+
+Besides the worst slack of each corner, the array's figures give two checks
+that run through the tiles' abstracts. Link hold is the worst hold slack of
+the paths into the tiles' link and barrier pins and out of them, which takes
+in every tile-to-tile wire and those between tile (0,0) and the host's
+logic. The reset bound is the worst slack of the paths from ``rst_mesh_n``
+under its limit of two mesh periods, with the count of its ends at the
+tiles' pins, one a tile. ``pnr/top/config.mk`` names the pins and the reset
+(``PNR_LINK_PINS``, ``PNR_STAGED_RESETS``), and ``make pnr`` fails the
+array on a negative slack in either, or on a check with no timed end.
 
 Repair
 ------
