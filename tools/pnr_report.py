@@ -105,21 +105,29 @@ def block_line(run):
     # Hold on the wires between hard blocks and the bound on a raw reset into every reset stage,
     # where the block's settings name them (PNR_LINK_PINS, PNR_STAGED_RESETS)
     check_text = []
-    if "link_pins" in figures:
-        inputs, outputs = (int(count) for count in figures["link_pins"].split("\t"))
+    # These rows carry several figures, so they are keyed by name and corner alone.
+    rows = {}
+    for line in (run / "figures.tsv").read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] == "link_pins":
+            rows["link_pins"] = fields[1:]
+        elif fields[0] in ("link_hold", "reset_bound"):
+            rows["\t".join(fields[:2])] = fields[2:]
+    if "link_pins" in rows:
+        inputs, outputs = (int(count) for count in rows["link_pins"])
         pair = []
         for corner in ("WC", "BC"):
-            slack, ends = figures[f"link_hold\t{corner}"].split("\t")
+            slack, ends = rows[f"link_hold\t{corner}"]
             pair.append(f"{corner} {slack if slack == 'none' else f'{float(slack):+.1f}'} ({ends} ends)")
             if slack == "none" or int(ends) == 0:
                 misses.append(f"{corner} link hold not timed ({inputs} input and {outputs} output link pins)")
             elif float(slack) < 0:
                 misses.append(f"{corner} link hold {float(slack):.1f} ps")
         check_text.append(f"link hold ps {', '.join(pair)}")
-    if any(key.startswith("reset_bound\t") for key in figures):
+    if any(key.startswith("reset_bound\t") for key in rows):
         pair = []
         for corner in ("WC", "BC"):
-            slack, ends, hard_ends = figures[f"reset_bound\t{corner}"].split("\t")
+            slack, ends, hard_ends = rows[f"reset_bound\t{corner}"]
             pair.append(f"{corner} {slack if slack == 'none' else f'{float(slack):+.1f}'} "
                         f"({ends} ends, {hard_ends} in hard blocks)")
             if slack == "none" or int(hard_ends) == 0:
