@@ -55,12 +55,13 @@ switch -- $design {
     set input_min_delay 400
   }
   chw_tile {
-    # The raw resets keep the delays of their domains and no exception, so the tile's abstract has
-    # recovery and removal arcs at their pins, and the array's limits on its resets reach the
-    # reset synchronizer and the reset stage inside the tile.
+    # The raw resets keep the delays of their domains, so the tile's abstract has recovery arcs at
+    # their pins, and the array's limits on its resets reach the reset synchronizer and the reset
+    # stage inside the tile. Only their removal is left out (unchecked_resets below).
     set domains [list \
         [list clk_core $core_period clk_core {rst_core_n tile_core_in_reset}] \
         [list clk_mesh $mesh_period clk_mesh {*}]]
+    set unchecked_resets {rst_core_n rst_mesh_n}
     # Every link and barrier wire of a tile runs from a register of one tile to a register of its
     # neighbour, or of the host's logic at tile (0,0), and the array's layout times each such path
     # whole. The hardened tile must close wherever it is placed, so these ports get budgets that
@@ -255,6 +256,16 @@ if {[lsearch -exact $clocks clk_host] >= 0} {
 if {[llength $async_resets] > 0} {
   set_false_path -comment "asynchronous reset into a reset synchronizer" \
       -from [get_ports $async_resets]
+}
+
+# A tile's raw reset clears a reset synchronizer, whose first flop takes a constant and whose second
+# flop waits out a metastable first one, or the mesh reset stage, whose data input is still low at
+# the release. A release right at a clock edge is therefore harmless, and removal is not checked.
+# With it checked, the tile's hold repair padded the raw mesh reset by about the tile's tree
+# latency, which then took that much of the array's bound below.
+set removal_reason "removal at a reset synchronizer, or at a stage whose data input holds the reset"
+if {[info exists unchecked_resets]} {
+  set_false_path -hold -comment $removal_reason -from [get_ports $unchecked_resets]
 }
 
 # The raw mesh reset of the array also clears the reset stage of every tile and of the logic beside
