@@ -158,12 +158,17 @@ hold at its ports against that budget, and its abstract has a hold arc at
 every such pin, which the array's run needs. A mode for each corner would
 take the spread out, and the flow has one mode.
 
-The tile's raw resets (``rst_mesh_n``, ``rst_core_n``) are timed as inputs
-of their domains, with no exception, so the abstract has recovery and
-removal arcs there. The array's limit of two mesh periods on the raw mesh
-reset into every reset stage, and its limit on the array reset into a
-core's reset synchronizer, thereby reach the stage and the synchronizer
-inside each tile.
+The recovery of the tile's raw resets (``rst_mesh_n``, ``rst_core_n``) is
+timed as for inputs of their domains, so the abstract has a recovery arc at
+each. The array's limit of two mesh periods on the raw mesh reset into
+every reset stage, and its limit on the array reset into a core's reset
+synchronizer, thereby reach the stage and the synchronizer inside each
+tile. Removal at these pins is left out, with its reason in the
+constraints. The
+arc counts from the tile's clock pin, while the array's bound leaves clock
+latency out, so through the abstract the path inside a tile gets that
+tile's clock latency as extra time, and only a flat timing of the array
+gives the bound exactly.
 
 Array
 -----
