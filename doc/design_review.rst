@@ -290,7 +290,7 @@ Second review
        is reset and enabled, and the next release carries 0; a host reset in
        mid-step gives the host's next release 0 as well.
        ``ni_ratio_*``: delivered counts restart at 0 when a crossing reopens.
-       ``core``: init after a stop drops the needed count with the buffers.
+       ``core_init_during_run``: an init keeps the needed and accepted counts.
        ``host_if``: host reset while stopped, then a word of count 0.
        Participant reset in the termination model. ``top_core_reset_held``: a
        core reset while stopped after a step in which the host's spikes were
@@ -713,3 +713,88 @@ bound.
      - ``refmodel_selftest`` (the 94-compartment tree overflows when listed
        deepest first and not when listed largest first), ``lane_trees`` (the
        same tree in one lane), ``top_trees_overflow``
+
+Disabled cores, run start and init
+==================================
+
+Top-level tests written from the Interface document found three cases in
+which the documented rules did not hold at the array's ports. The rules and
+their mends were then reviewed by a reviewer who had no part in them, who
+worked each case through the changed Specification and RTL and found the
+three document faults of row 46. Row 45 was found by the node checker that
+came with the mend of row 42.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - A disabled core at 1:4 walks its buffer after each release. The node
+       counted it done once the release crossing had taken the release, and
+       the crossing holds one release at each end, so the root closed two
+       more steps during the walk. A first release of a run then overwrote a
+       stop still waiting at the node, and an enable that came into force
+       while the core lagged let the new step's flits into the buffer the
+       walk was about to clear, so integrate waited for ever.
+     - critical
+     - A disabled tile counts as done only once the record of the step shows
+       its release taken and the walk ended (Specification, Leaves). A
+       run's first release can still enter the leaf's crossing behind a stop
+       whose walk has not ended. It waits there, and the stop's walk clears
+       the other parity's buffer.
+     - ``barrier_disabled_lag_r1_4``, ``_r1_3`` and ``_r1_1`` (fail on the
+       old node), ``top_enable_while_behind_s4`` and ``_s5``,
+       ``top_disabled_runs_1_3_1_4``, ``top_disabled_runs_1_2``, the node
+       checker's ``a_done_after_walk`` and ``a_release_after_walk``, and
+       ``make model`` with the new rule
+   * - 43
+     - ``REG_RUN`` written in the first host cycles after a mesh reset. The
+       host saw the mesh up while its crossings and the cores' crossings
+       still reopened, the nodes gave those participants no release of
+       step 1 and counted them done, and step 1 ended without the host's
+       end-of-step beat, or a core enabled just before took step 1 disabled.
+     - critical
+     - A ``REG_RUN`` write that finds no run active is held until the
+       crossings of the host and of every core whose ``rst_core_n`` is high
+       are open (Interface, REG_RUN).
+     - ``top_run_hold_fast_host``, ``top_run_hold_slow_host``,
+       ``top_run_after_mesh_reset_1760`` and ``_3450``,
+       ``top_enable_after_mesh_reset``
+   * - 44
+     - An init command during a run cleared the inbox's accepted counts and
+       the needed count. Flits of the step already accepted were also in the
+       delivered count that the next release added, so integrate waited for
+       ever.
+     - critical
+     - The init clears the buffers and keeps the accepted and needed counts
+       (Specification, Management engine).
+     - ``core_init_during_run`` and ``core_init_during_run_learning``,
+       ``top_init_during_run``, ``top_init_during_run_1_4``,
+       ``top_init_phases``
+   * - 45
+     - After a mesh reset the root starts again from step 0. The host's
+       record kept the step and done flag of the run before, so after a
+       run that ended at step 1 the host's node counted the host done at
+       step 1 of the next run before it took the release.
+     - major
+     - The host clears its done flag while it sees the mesh down, as a core
+       does (Specification, Host leaf).
+     - ``top_run_after_mesh_reset_3450`` (the node checker's
+       ``a_done_after_walk`` at the host's node)
+   * - 46
+     - The documents of the mends said that ``REG_STATUS.draining`` shows
+       every host crossing, where it shows the management crossings, that
+       the run hold follows a mesh or array reset, where it follows every
+       reset that closes a participant's crossings, and gave a model run
+       time over the model's own limit.
+     - minor
+     - The Interface document's REG_RUN, REG_STATUS and Ports during and
+       after reset now say so, with the bound after a core reset, and the
+       Termination model document gives the run of this version.
+     - Document change. The bound after a core reset is derived, not
+       measured.
