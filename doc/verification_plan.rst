@@ -321,9 +321,10 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - exists
    * - ``syn_bench``
      - Full synapse memory of 8-bit weights and 4-bit delays, every axon
-       spiking, random targets, into the accumulators
-       (``FIGURE synapse_events_per_cycle``, target >= 3.2), and the
-       release-to-release rate beside it.
+       spiking, random targets, into the accumulators. It reports the events
+       per cycle over the step's delivery and integrate
+       (``FIGURE synapse_step_events_per_cycle``, target >= 3.2) and over
+       integrate alone (``FIGURE synapse_integrate_events_per_cycle``).
      - Synapse target
      - exists
    * - ``syn_bench_sparse``
@@ -399,7 +400,8 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
      - new
    * - ``syn_bench_trees``
      - ``syn_bench`` with every list aimed at consecutive compartments of one
-       lane (``FIGURE synapse_events_per_cycle_trees``, target >= 3.2).
+       lane (``FIGURE synapse_step_events_per_cycle_trees``, target >= 3.2,
+       and ``FIGURE synapse_integrate_events_per_cycle_trees``).
      - Synapse target with trees
      - new
    * - ``lif_float_bound``

@@ -138,6 +138,7 @@ module tb_synapse_bench;
   // Accumulator side
   logic [LANES-1:0][$clog2(MODEL_FIFO_DEPTH+1)-1:0] model_fill_q;
   logic [2:0] model_taken;
+  logic acc_idle;
 
   if (REAL_ACC) begin : g_real_acc
     logic acc_seq_idle;
@@ -172,8 +173,11 @@ module tb_synapse_bench;
         .mgmt_acc_init       (1'b0),
         .acc_mgmt_init_busy  (acc_mgmt_init_busy)
     );
+
+    assign acc_idle = acc_seq_idle;
   end else begin : g_model_acc
     assign acc_syn_taken = model_taken;
+    assign acc_idle = (model_fill_q == '0);
   end
 
   // Acceptance model: the longest prefix in which no bank gets more than two entries or more
@@ -346,9 +350,11 @@ module tb_synapse_bench;
     longint delivery_cycles;
     longint integrate_start;
     longint integrate_cycles;
+    longint drain_cycles;
+    longint step_cycles;
     event_queue_t expected;
     real rate;
-    real release_rate;
+    real step_rate;
     int unsigned stride;
     int unsigned spikes;
     int unsigned trees;
@@ -417,6 +423,8 @@ module tb_synapse_bench;
     seq_syn_start = 1'b0;
     while (!syn_seq_done) @(posedge clk);
     integrate_cycles = cycle - integrate_start;
+    while (!acc_idle) @(posedge clk);
+    drain_cycles = cycle - integrate_start - integrate_cycles;
     repeat (2) @(negedge clk);
 
     // Event stream against the list model
@@ -441,28 +449,25 @@ module tb_synapse_bench;
       $error("counters: events %0d spikes %0d", syn_seq_events, syn_seq_spikes);
     end
 
+    // Rates over integrate and over the step. The step here is the delivery of its flits at one a
+    // cycle and its integrate up to the accumulators' drain, as the sequencer ends the phase. Update,
+    // emit and the barrier are not in this bench, and in the array they only lengthen the step.
+    step_cycles = delivery_cycles + integrate_cycles + drain_cycles;
     rate = real'(syn_seq_events) / real'(integrate_cycles);
-    release_rate = real'(syn_seq_events) / real'(delivery_cycles + integrate_cycles);
-    $display("%0d events in %0d integrate cycles, %0d stall cycles, %0d delivery cycles",
-             syn_seq_events, integrate_cycles, syn_seq_stalls, delivery_cycles);
+    step_rate = real'(syn_seq_events) / real'(step_cycles);
+    $display(
+        "%0d events in %0d integrate cycles, %0d stall cycles, %0d drain cycles, %0d delivery cycles",
+        syn_seq_events, integrate_cycles, syn_seq_stalls, drain_cycles, delivery_cycles);
     $display("accumulators: %s", REAL_ACC ? "chw_dendrite_acc" : "acceptance model");
     if (stride != 1) begin
-      $display("FIGURE synapse_events_per_cycle_stride_%0d %0.3f events/cycle", stride, rate);
-    end else if (rate >= TARGET_RATE) begin
-      $display("FIGURE synapse_events_per_cycle%s %0.3f events/cycle target >= %0.1f", figure,
-               rate, TARGET_RATE);
+      $display("FIGURE synapse_integrate_events_per_cycle_stride_%0d %0.3f events/cycle", stride,
+               rate);
+      $display("FIGURE synapse_step_events_per_cycle_stride_%0d %0.3f events/cycle", stride,
+               step_rate);
     end else begin
-      $display("FIGURE synapse_events_per_cycle%s %0.3f events/cycle target >= %0.1f MISS", figure,
-               rate, TARGET_RATE);
-    end
-    $display(
-        "release rate: delivery at one flit a cycle plus integrate, without update and barrier");
-    if (stride != 1) begin
-      $display("FIGURE synapse_release_events_per_cycle_stride_%0d %0.3f events/cycle", stride,
-               release_rate);
-    end else begin
-      $display("FIGURE synapse_release_events_per_cycle%s %0.3f events/cycle", figure,
-               release_rate);
+      $display("FIGURE synapse_integrate_events_per_cycle%s %0.3f events/cycle", figure, rate);
+      $display("FIGURE synapse_step_events_per_cycle%s %0.3f events/cycle target >= %0.1f%s",
+               figure, step_rate, TARGET_RATE, (step_rate >= TARGET_RATE) ? "" : " MISS");
     end
     if (errors != 0) begin
       $fatal(1, "FAIL %s: %0d errors", test_name, errors);
