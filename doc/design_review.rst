@@ -183,9 +183,11 @@ First review
        per cycle, because integrate cannot overlap delivery and the fixed
        order needs the whole step's input first.
      - major
-     - The target is the synapse engine's own rate: the synapse events of a
-       step over the core cycles of its integrate phase. The
-       release-to-release rate is reported beside it.
+     - None. The target is measured over the step as written and is
+       missed. ``syn_bench`` gives 2.859 synapse events per core cycle, in
+       the simulator and in Verilator, over a step of delivery and
+       integrate, which leaves out update, emit and the barrier. The
+       integrate phase alone reaches 3.793, a figure of its own.
      - ``syn_bench`` reports both.
    * - 10
      - The credit loop at the local port crosses the clock boundary twice and

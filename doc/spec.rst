@@ -1057,21 +1057,23 @@ never changed.
 Throughput target
 ~~~~~~~~~~~~~~~~~
 
-The engine produces 3.2 or more synapse events per core cycle, averaged over
-the integrate phase of a step (events of the step divided by the core cycles of
-its integrate phase). It is measured with a full synapse memory of single-group
-lists with 8-bit weights and 4-bit delays, every axon spiking and random
-targets, by ``make test``, test ``syn_bench``. The benchmark places 47,600
-entries in 1,047,200 of the 1,048,576 bits. It also reports the
-release-to-release rate, which has no target because integrate cannot overlap
-delivery (the flits arrive at one per cycle before integrate starts).
+The target is 3.2 or more synapse events per core cycle, averaged over a step,
+with random targets, 8-bit weights and 4-bit delays, and the design misses it.
+It is measured by ``make test``, test ``syn_bench``, with a full synapse memory
+of single-group lists of such entries and every axon spiking. The benchmark
+places 47,600 entries in 1,047,200 of the 1,048,576 bits. Its step is the
+delivery of the step's flits at one per cycle and the integrate phase up to
+the accumulators' drain, because integrate cannot overlap delivery. Update,
+emit and the barrier are not in the benchmark, and in the array they make the
+step longer, so the rate over a whole step is lower still. The rate over the
+integrate phase alone is reported beside it.
 
-=================================================  =========  ======================================
+=================================================  =========  ===============================================
 Figure                                             Target     Measured, events per core cycle
-=================================================  =========  ======================================
-synapse events over the integrate phase            >= 3.2     3.806 (Verilator), 3.775 (simulator)
-synapse events from release to release             none       2.867 (Verilator), 2.849 (simulator)
-=================================================  =========  ======================================
+=================================================  =========  ===============================================
+synapse events over a step                         >= 3.2     2.859 (Verilator), 2.859 (simulator), missed
+synapse events over the integrate phase            none       3.793 (Verilator), 3.793 (simulator)
+=================================================  =========  ===============================================
 
 Sparse spiking makes most lists start away from the one before, and there the
 lead slots and the descriptor look-ahead carry the rate. ``syn_bench_sparse``
@@ -1474,8 +1476,8 @@ The two phase lengths are counted the way the ``syn_bench`` and
 ``neuron_lanes`` figures are measured. If a phase starts in cycle S and its
 engine reports done in cycle D, the phase counts D - S cycles. The wait for
 the accumulators to drain after the synapse engine's done, and for the emitter
-after the lanes' done, is not counted. The synapse event rate of a step is
-therefore ``CCNT_SYN_EVENTS / CCNT_INTEGRATE_CYCLES``, and
+after the lanes' done, is not counted. The synapse event rate of the integrate
+phase is therefore ``CCNT_SYN_EVENTS / CCNT_INTEGRATE_CYCLES``, and
 ``CCNT_UPDATE_CYCLES`` is the update time that the lanes' bound applies to.
 The stall count and the two phase lengths depend on timing, so the reference
 model cannot predict them.
