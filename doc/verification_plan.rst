@@ -1723,8 +1723,11 @@ SymbiYosys proves at small sizes, with one-expression assertions that are also
 written as concurrent SVA in the checkers.
 
 ``make formal`` runs every proof, and the Formal proofs document gives each
-proof's properties, invariants, engine and measured time. An undecided proof
-fails the target like a failed one.
+proof's properties, invariants, engine and measured time. An undecided proof,
+one stopped at its time limit with no counterexample, fails the target like a
+failed one. The known-failures list can excuse a proof only while it is
+undecided, and a counterexample or any other error fails the target even for
+a listed proof.
 
 The router proof is unbounded (k-induction at depth 2, with the invariants it
 needs stated as assertions) on a router at 2x2 coordinates with 2-deep FIFOs
@@ -1776,8 +1779,8 @@ filling. The task ``prove_present`` shows by induction that each candidate's
 registered match, from which the pick starts, equals the match of its row
 against the slots as they stand.
 
-Each proof is a test named ``formal_<proof>_<task>``, and the known-failures
-list holds those that do not finish.
+Each proof is a test named ``formal_<proof>_<task>``. The known-failures list
+names one of them, as undecided.
 
 .. list-table::
    :header-rows: 1
@@ -1799,7 +1802,10 @@ list holds those that do not finish.
      - Passes in ``make formal`` with the FIFO proofs alone (``abc pdr``,
        82 s), after the flush request went to three steps.
    * - ``formal_async_fifo_prove_any``
-     - Undecided within the 600 s limit, listed as a known failure.
+     - Runs in ``make formal`` with a limit of its own of 1,500 s, and is
+       listed as a known failure while undecided. ``abc pdr`` proved it on
+       one job in three runs, in 1,309 s, 2,023 s and 1,463 s, the last
+       within the limit.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its

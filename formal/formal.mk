@@ -7,9 +7,10 @@ FORMAL_DIR        ?= $(BUILD)/formal
 FORMAL_TIME_LIMIT ?= 600
 KNOWN_FAILURES    ?= dv/known_failures.txt
 
-# Each proof is a task of formal/<name>/<name>.sby, written <name>/<task>
-FORMAL_PROOFS ?= router/prove router/cover async_fifo/prove_start async_fifo/prove_running async_fifo/prove_restart \
-	async_fifo/prove_any async_fifo/cover async_fifo/cover_running learn_cache/prove learn_cache/prove_present \
+# Each proof is a task of formal/<name>/<name>.sby, written <name>/<task>. The longest proof comes
+# first, so that with two jobs or more it starts at once and the others run beside it.
+FORMAL_PROOFS ?= async_fifo/prove_any router/prove router/cover async_fifo/prove_start async_fifo/prove_running \
+	async_fifo/prove_restart async_fifo/cover async_fifo/cover_running learn_cache/prove learn_cache/prove_present \
 	hs_cross/prove hs_cross/prove_flush \
 	hs_cross/cover hs_cross/cover_flush
 
@@ -19,9 +20,16 @@ FORMAL_MAKE_JOBS := $(if $(findstring -j,$(MAKEFLAGS)),,-j$(JOBS))
 
 .PHONY: formal formal-results formal-force
 
-# A result file holds one line: PASS or FAIL, the proof, what was shown and the run time. A proof
-# passes only when the solver finished with PASS. A prove task must be unbounded, a cover task must
-# reach every cover, and a bmc task passes as bounded at the depth its .sby file states.
+# Per-task time limits, which override FORMAL_TIME_LIMIT. The FIFO proof with resets at any time
+# gets what CI's half hour on eight cores leaves it, which is not always enough to decide.
+formal_async_fifo_prove_any_TIME_LIMIT ?= 1500
+
+formal_limit = $(or $($(call formal_name,$(1))_TIME_LIMIT),$(FORMAL_TIME_LIMIT))
+
+# A result file holds one line: PASS, FAIL or UNDECIDED, the proof, what was shown and the run time.
+# A proof passes only when the solver finished with PASS. A prove task must be unbounded, a cover
+# task must reach every cover, and a bmc task passes as bounded at the depth its .sby file states.
+# A run stopped at its limit is undecided unless its log already holds a counterexample.
 define formal_rule
 $(FORMAL_DIR)/$(call formal_name,$(1))/result: formal-force
 	@name=$(call formal_name,$(1)); work=$(FORMAL_DIR)/$$$$name/sby; \
@@ -29,7 +37,7 @@ $(FORMAL_DIR)/$(call formal_name,$(1))/result: formal-force
 	mkdir -p $$(@D); rm -rf $$$$work; \
 	test -f $$$$sby_file || { echo "FAIL $$$$name: $$$$sby_file is missing" | tee $$@; exit 0; }; \
 	start=$$$$(date +%s); \
-	timeout --kill-after=10 $(FORMAL_TIME_LIMIT) $(SBY) -f $$$$sby_file -d $$$$work $(notdir $(1)) \
+	timeout --kill-after=10 $(call formal_limit,$(1)) $(SBY) -f $$$$sby_file -d $$$$work $(notdir $(1)) \
 	  > $$(@D)/sby.log 2>&1; status=$$$$?; \
 	seconds=$$$$(( $$$$(date +%s) - start )); \
 	verdict=$$$$(cat $$$$work/status 2> /dev/null | awk '{print $$$$1}'); \
@@ -42,8 +50,9 @@ $(FORMAL_DIR)/$(call formal_name,$(1))/result: formal-force
 	  bmc) shown="bounded, no counterexample within depth $$$$depth";; \
 	  *) shown="unknown mode '$$$$mode'"; verdict=UNKNOWN;; \
 	esac; \
-	if [ $$$$status -eq 124 -o $$$$status -eq 137 ]; then \
-	  line="FAIL $$$$name: no result within $(FORMAL_TIME_LIMIT) s"; \
+	if [ $$$$status -eq 124 -o $$$$status -eq 137 ] && \
+	  ! grep -Eq 'was asserted in frame|Writing CEX|failed assertion|Assert failed' $$(@D)/sby.log; then \
+	  line="UNDECIDED $$$$name: no result within $(call formal_limit,$(1)) s"; \
 	elif [ $$$$status -ne 0 -o "$$$$verdict" != PASS ]; then \
 	  line="FAIL $$$$name: $$$${verdict:-no status}, exit $$$$status, $$$$seconds s, see $$(@D)/sby.log"; \
 	else \
@@ -60,7 +69,8 @@ formal-results: $(formal_results)
 
 formal-force:
 
-# Proofs named in the known-failure list are reported but do not fail the target
+# A proof in the known-failure list whose reason there begins with "undecided" is reported as known
+# when it is undecided, and fails the target like any other proof on every other result
 formal:
 	@rm -f $(formal_results)
 	@$(MAKE) --no-print-directory -f formal/formal.mk $(FORMAL_MAKE_JOBS) formal-results \
@@ -69,11 +79,15 @@ formal:
 	for proof in $(FORMAL_PROOFS); do \
 	  name=formal_$${proof//\//_}; result=$(FORMAL_DIR)/$$name/result; \
 	  line=$$(cat $$result 2> /dev/null || echo "FAIL $$name: no result"); \
-	  known=$$(grep -Eq "^$$name([[:space:]]|$$)" $(KNOWN_FAILURES) 2> /dev/null && echo yes || true); \
+	  reason=$$(awk -v name=$$name '$$1 == name { print $$2 }' $(KNOWN_FAILURES) 2> /dev/null); \
 	  case "$$line" in \
-	    PASS*) echo "$$line";; \
-	    *) if [ -n "$$known" ]; then echo "KNOWN $$line"; else echo "$$line"; status=1; fi; \
-	       sed 's/^/  /' $(FORMAL_DIR)/$$name/summary.txt 2> /dev/null || true;; \
+	    PASS*) echo "$$line"; [ -z "$$reason" ] || echo "  listed as a known failure";; \
+	    UNDECIDED*) if [ "$${reason%%:*}" = undecided ]; then echo "KNOWN $$line"; else echo "$$line"; status=1; fi;; \
+	    *) echo "$$line"; status=1; [ -z "$$reason" ] || echo "  listed, but the list excuses only an undecided proof";; \
+	  esac; \
+	  case "$$line" in \
+	    PASS*) ;; \
+	    *) sed 's/^/  /' $(FORMAL_DIR)/$$name/summary.txt 2> /dev/null || true;; \
 	  esac; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "formal: FAIL"; exit 1; fi; \
