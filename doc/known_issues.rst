@@ -9,7 +9,45 @@ and this version has no open defect and no known data corruption or hang.
 Defects
 =======
 
-None is open. This version's CI run found one defect, now fixed:
+None is open. This version fixes five defects of version 1.1, which
+top-level tests written from the Interface document found, each with the
+test that fails without its fix:
+
+* A disabled core slower than the mesh was counted done once its release
+  crossing had taken the release, so the root could close two more steps
+  while the core still walked its buffer. A release could then overwrite a
+  stop waiting at the barrier node, and a core enabled while it lagged lost
+  the new step's flits to its walk and hung the run
+  (``barrier_disabled_lag_r1_4``, ``_r1_3`` and ``_r1_1``,
+  ``top_enable_while_behind_s4`` and ``_s5``, ``top_disabled_runs_1_3_1_4``,
+  ``top_disabled_runs_1_2``). A disabled tile is now done only once the record
+  of the step shows the walk ended (Specification, Leaves).
+* A ``REG_RUN`` written in the first host cycles after a mesh or array reset
+  started the run while the crossings of the host or of a core still
+  reopened, so step 1 ended without the host's end-of-step beat, or a core
+  enabled just before took step 1 disabled and dropped its spikes
+  (``top_run_hold_fast_host``, ``top_run_hold_slow_host``,
+  ``top_run_after_mesh_reset_1760`` and ``_3450``,
+  ``top_enable_after_mesh_reset``). The write is now held until every
+  participant's crossings are open (Interface, REG_RUN).
+* An init command during a run cleared the inbox's accepted counts and the
+  needed count, and integrate then waited for ever for flits already counted
+  (``core_init_during_run``, ``core_init_during_run_learning``,
+  ``top_init_during_run``, ``top_init_during_run_1_4``, ``top_init_phases``).
+  The init now keeps both counts (Specification, Management engine).
+* The high word of a profile read back the power-up values of its spare bits
+  63:31 (``core_profile_spare``, ``top_profile_spare_bits``,
+  ``top_spare_bits``, ``top_spare_bits_learning``). The read now clears them.
+  Every other block that answers a read was read for the same fault, and
+  ``top_spare_bits``, ``top_spare_bits_learning`` and ``top_spare_bits_inbox``
+  read every spare bit of the Interface document before any write.
+* The host kept its done flag across a mesh reset, so after a run that ended
+  at step 1 its record matched step 1 of the next run and its node counted
+  it done before it took the release (the node checker's
+  ``a_done_after_walk`` in ``top_run_after_mesh_reset_3450``). The host now
+  clears the flag while it sees the mesh down, as a core does.
+
+Version 1.1's CI run found one defect, fixed in that version:
 
 * ``REG_STATUS`` took ``timeout`` through a two-flop synchronizer and
   ``running`` through the root's status record, which crosses more slowly.
@@ -317,6 +355,37 @@ Limitations
      - A ``REG_RUN`` write that finds the mesh restarting after its reset is
        held and served like a tile access (``host_run_restart``), and the
        writes behind it wait for at most 4 mesh cycles and 3 host cycles.
+   * - A run's first release can wait in a leaf behind a stop
+     - The node learns that a disabled core has ended the walk of a release
+       from the core's record, and a stop leaves the record as it was, so the
+       node hands a run's first release to the leaf while the core may still
+       walk after the stop. The release waits in the leaf's crossing and is
+       taken after the walk. Nothing is lost, because the step cannot close
+       before the core has taken that release, and the stop's walk clears the
+       buffer of the other parity. Holding the release in the node would need
+       a walk count in the record.
+   * - A core whose clock is stopped holds ``REG_RUN``
+     - A ``REG_RUN`` write waits for the crossings of every core whose
+       ``rst_core_n`` is high. A core with its pin high and its clock stopped
+       never reopens them after a reset, so the write is never answered. A
+       core must have its clock running or be held in reset.
+   * - A run written just after a core's reset can start without the core
+     - The mesh tells a core held by its pin from a reopening one by a
+       synchronized copy of the pin, so a ``REG_RUN`` that reaches the host
+       interface within 5 mesh cycles and 3 host cycles of the pin's rise can
+       start the run before the core is seen reopening. The core joins at a
+       later release, disabled, as after any core reset. No test writes a run
+       in that window, and the bound of the hold after a core reset in the
+       Interface document is derived, not measured.
+   * - Flits in a core's crossing at an init land after it
+     - The init keeps the accepted and needed counts, so flits that were
+       delivered but had not yet reached the inbox when the init cleared it
+       are integrated at the next walk. For an init written to restart a
+       stopped array, every flit has landed and nothing changes.
+   * - A window write to the inbox is not counted
+     - A management write that sets an inbox entry's ``valid`` bit adds no
+       accepted count, so the entry is integrated at the buffer's next walk
+       but ``CCNT_SPIKES_IN`` does not count it.
    * - The 16x16 array is linted by slang alone
      - Verilator's lint of the inference build at 16x16 had not finished after
        23 minutes at 6.9 GB. ``make lint`` runs slang on it, and ``make elab``
@@ -348,11 +417,23 @@ Limitations
        2x2 array (six clocks) in ``make pnr`` run with their clock-crossing
        and glitch rule off, because that rule cannot judge several clocks
        together, and without the synthesis stages as hints.
-   * - Hold at a tile's ports toward its neighbours is checked in the array
+   * - A tile's neighbour ports take 200 ps minimum delays
      - The tile's layout times its link and barrier ports against a virtual
-       copy of the mesh clock with one latency for both corners, which would
-       make the tile's hold repair pad every port path by about 200 ps. Hold
-       on those paths is checked whole in the array's layout instead.
+       copy of the mesh clock with one latency for both corners, so its hold
+       check at those ports runs against a budget of 200 ps, the spread of
+       its tree between the corners. The array's layout checks hold on every
+       link and barrier wire whole, through both tiles' abstracts.
+   * - Removal at a tile's raw resets is not checked
+     - The tile's ``rst_mesh_n`` and ``rst_core_n`` clear only a reset
+       synchronizer or the mesh reset stage, whose data input still holds
+       the reset at the release. Recovery is timed, and the array's bound on
+       the raw mesh reset reaches each tile's stage through it.
+   * - The array's reset bound through a tile includes the tile's clock
+       latency
+     - The tile's recovery arc counts from its clock pin, while the array's
+       limit of two mesh periods leaves clock latency out, so inside a tile
+       the path gets that tile's clock latency as extra time. Only a flat
+       timing of the array gives the bound exactly, and none was run.
    * - The array's layout runs no IR-drop analysis
      - The platform gives M8, which carries the array's supply stripes, no
        resistance, and the flow's analysis stops on it.
@@ -392,6 +473,21 @@ Gaps in the tests
        range. The bound is of the size of the error, so it cannot tell the
        floor of the join shift from truncation toward zero. The model's
        self-test checks that case directly.
+   * - The spare-bit tests start from X in the simulator
+     - ``core_profile_spare``, ``top_profile_spare_bits`` and the
+       ``top_spare_bits`` tests take an unknown bit as set, and Verilator
+       runs them from random values. The simulator's runs start from X,
+       because the test flow gives it no random start state.
+   * - The run-hold tests check counts for the cores
+     - The core rounds of ``top_run_hold_fast_host`` and
+       ``top_run_hold_slow_host`` check ``TCTL_DROP_SPIKES`` and
+       ``CCNT_SPIKES_IN`` from the Interface document, not the neuron state
+       against the model. ``top_enable_after_mesh_reset`` checks both.
+   * - One case of the run-start defect never showed
+     - With gating off, a run written just after a mesh reset was reported
+       to lose its end-of-step word of step 1 in about one run in six. The
+       sweeps of ``top_run_after_mesh_reset_1760`` and ``_3450`` never saw
+       it on version 1.1, so no test shows that case failing before the fix.
    * - The synchronizer model varies ``chw_sync2`` alone
      - The jitter builds delay the changes of every two-flop synchronizer by
        two or three edges, but the reset synchronizers (``chw_reset_sync``)
@@ -456,20 +552,22 @@ Gaps in the tests
        ``rtl/``, with every cover point of the plan hit. Tests that run in
        the simulator alone add nothing to it.
    * - Proof undecided
-     - ``async_fifo/prove_any`` (resets of either side at any time) does not
-       finish within the 600 s limit (``abc pdr`` proves 7 of its 14
-       properties) and is listed under Failing tests. The two flush checks,
-       the settling property, the order, no underflow, no overflow and the
-       mark helper stay open. The handshake itself is proved with resets at
-       any time (``async_fifo/prove_restart``): a side drops its flush
-       request only on an answer to a word of its present attempt, and runs
-       again only once the other side has settled on such a word. The
-       episode invariants that close the other FIFO proofs fail with resets
-       at any time, and invariants that follow each attempt are not
-       written. Assuming the proved handshake properties, and even the
-       settling property and flush checks, did not let pdr close the order,
-       underflow, overflow and mark properties (Formal proofs, Resets at any
-       time).
+     - ``async_fifo/prove_any`` (resets of either side at any time) has a
+       time limit of its own, 1,500 s, and runs first in ``make formal`` on a
+       job of its own, so that CI on eight cores keeps to half an hour. On
+       one job it passed in 1,309 s alone, and in ``make formal`` in 2,023 s
+       with the limit raised and in 1,463 s at the limit, on a loaded
+       machine, so it can end undecided, which the known-failures list
+       excuses. A counterexample or any other error fails the target. The
+       handshake itself is proved with resets at any time
+       (``async_fifo/prove_restart``), and ``make regress`` runs the bounded
+       search ``async_fifo/bmc_any`` (Formal proofs, Resets at any time).
+   * - An undecided proof can hide a fault
+     - On a copy outside the repository, ``push_has_room`` weakened to a
+       reachable wrong value left ``async_fifo/prove_any`` undecided at
+       1,500 s, so ``make formal`` passed. ``abc pdr`` did not find that
+       shallow counterexample in time, and the bounded search was not run on
+       it.
    * - The FIFO's wait for a settled quiet word is checked by no proof
      - A side of ``chw_async_fifo`` runs again only when two samples in a
        row of the other side's flush word are quiet. With that wait taken
@@ -818,4 +916,5 @@ The known-failures list of the test suite (``dv/known_failures.txt``) holds:
    * - Test
      - Reason
    * - ``formal_async_fifo_prove_any``
-     - No result within the 600 s limit (see Gaps in the tests).
+     - Excused only when it ends with no result within its 1,500 s limit
+       (see Gaps in the tests).
