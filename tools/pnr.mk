@@ -103,6 +103,19 @@ PNR_EQ = rm -rf $(pnr_eq) && mkdir -p $(pnr_eq)/in; \
 	  *) echo "refused or failed (exit $$status)" ;; \
 	esac > $(pnr_eq)/result.txt
 
+# $(call PNR_FLAT,block): link hold and the reset bound of a block that pnr_<block>_FLAT marks, timed
+# with its hard blocks flat from their routed netlists and parasitics, by the flow's run target with
+# the block's settings. A failed run leaves no flat.tsv, which fails the block in the report.
+PNR_FLAT = rm -f $(call pnr_out,$(1))/flat.tsv; \
+	(cd $(call pnr_out,$(1)) && $(MAKE) $(call PNR_FLOW_ARGS,$(1)) RUN_SCRIPT=$(abspath tools/pnr_flat.tcl) \
+	  RUN_LOG_NAME_STEM=flat PNR_FLAT_FIGURES=$(call pnr_out,$(1))/flat.tsv \
+	  PNR_FLAT_RESULTS="$(foreach hard,$(pnr_$(1)_HARD),$(call pnr_results,$(hard)))" \
+	  PNR_FLAT_TOPS="$(foreach hard,$(pnr_$(1)_HARD),$(call pnr_top,$(hard)))" \
+	  PNR_FLAT_LIBS_WC="$(foreach hard,$(pnr_$(1)_HARD),$(call pnr_hard,$(hard),TOP_WC.lib))" \
+	  PNR_FLAT_LIBS_BC="$(foreach hard,$(pnr_$(1)_HARD),$(call pnr_hard,$(hard),TOP_BC.lib))" \
+	  PNR_FLAT_MACROS="$$(grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(call pnr_hard,$(1),6_final.v) | tr -d ' ' | sort -u | tr '\n' ' ')" run) \
+	  > $(call pnr_out,$(1))/flat.log 2>&1 || true
+
 comma := ,
 
 .PHONY: pnr
@@ -116,7 +129,7 @@ pnr: FORCE
 	$(foreach block,$(PNR_BLOCKS),if [ $$built = 1 ]; then \
 	  echo "pnr: $(block) ($(call pnr_top,$(block)) $(synth_$(pnr_$(block)_UNIT)_PARAMS))"; \
 	  $(if $(filter 1,$(PNR_FLOW)),$(call PNR_SYNTH,$(block)) > /dev/null && ($(call PNR_RUN,$(block))) &&) \
-	  ($(call PNR_EQ,$(block))) || built=0; \
+	  ($(call PNR_EQ,$(block))) $(if $(pnr_$(block)_FLAT),&& ($(call PNR_FLAT,$(block)))) || built=0; \
 	fi;) \
 	tools/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
 	echo "pnr: wall-clock time $$(($$(date +%s) - start)) s"; \

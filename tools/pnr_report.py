@@ -7,6 +7,9 @@ import sys
 from pathlib import Path
 
 
+TAB = "\t"
+
+
 def read_tsv(path):
     rows = {}
     for line in path.read_text().splitlines():
@@ -103,38 +106,56 @@ def block_line(run):
         slack_text.append(f"{corner} {pair[0]} / {pair[1]}")
 
     # Hold on the wires between hard blocks and the bound on a raw reset into every reset stage,
-    # where the block's settings name them (PNR_LINK_PINS, PNR_STAGED_RESETS)
+    # where the block's settings name them (PNR_LINK_PINS, PNR_STAGED_RESETS). The flow's figures
+    # time the hard blocks by their abstracts and are only shown, and the timing with the hard blocks
+    # flat (flat.tsv) decides.
     check_text = []
     # These rows carry several figures, so they are keyed by name and corner alone.
     rows = {}
     for line in (run / "figures.tsv").read_text().splitlines():
         fields = line.split("\t")
-        if fields[0] == "link_pins":
-            rows["link_pins"] = fields[1:]
-        elif fields[0] in ("link_hold", "reset_bound"):
+        if fields[0] in ("link_hold", "reset_bound"):
             rows["\t".join(fields[:2])] = fields[2:]
-    if "link_pins" in rows:
-        inputs, outputs = (int(count) for count in rows["link_pins"])
+    checks = {key.split("\t")[0] for key in rows}
+    flat = {}
+    if checks:
+        flat_file = run / "flat.tsv"
+        if not flat_file.is_file():
+            misses.append("no flat timing of link hold and the reset bound (flat.log)")
+        else:
+            for line in flat_file.read_text().splitlines():
+                fields = line.split("\t")
+                if fields[0] in ("flat_link_hold", "flat_reset_bound"):
+                    flat["\t".join(fields[:2])] = fields[2:]
+                else:
+                    flat[fields[0]] = fields[1:]
+            if flat["hard_newer"] != [""]:
+                misses.append(f"{flat['hard_newer'][0]} laid out again after this block")
+            check_text.append(f"flat with {flat['hard_cells'][0]} hard blocks")
+    if "link_hold" in checks and flat:
         pair = []
         for corner in ("WC", "BC"):
-            slack, ends = rows[f"link_hold\t{corner}"]
+            slack, ends = flat[f"flat_link_hold\t{corner}"]
             pair.append(f"{corner} {slack if slack == 'none' else f'{float(slack):+.1f}'} ({ends} ends)")
             if slack == "none" or int(ends) == 0:
-                misses.append(f"{corner} link hold not timed ({inputs} input and {outputs} output link pins)")
+                misses.append(f"{corner} link hold not timed ({flat['flat_link_pins'][0]} link pins)")
             elif float(slack) < 0:
                 misses.append(f"{corner} link hold {float(slack):.1f} ps")
-        check_text.append(f"link hold ps {', '.join(pair)}")
-    if any(key.startswith("reset_bound\t") for key in rows):
+        abstract = ", ".join(f"{corner} {rows['link_hold' + TAB + corner][0]}" for corner in ("WC", "BC"))
+        check_text.append(f"link hold ps {', '.join(pair)} (abstract {abstract})")
+    if "reset_bound" in checks and flat:
         pair = []
         for corner in ("WC", "BC"):
-            slack, ends, hard_ends = rows[f"reset_bound\t{corner}"]
+            slack, ends, hard_ends, reached, hard_slack = flat[f"flat_reset_bound\t{corner}"]
             pair.append(f"{corner} {slack if slack == 'none' else f'{float(slack):+.1f}'} "
-                        f"({ends} ends, {hard_ends} in hard blocks)")
-            if slack == "none" or int(hard_ends) == 0:
-                misses.append(f"{corner} reset bound reaches no hard block")
+                        f"({ends} ends, {hard_ends} in {reached} hard blocks at "
+                        f"{hard_slack if hard_slack == 'none' else f'{float(hard_slack):+.1f}'})")
+            if slack == "none" or int(reached) < int(flat["hard_cells"][0]):
+                misses.append(f"{corner} reset bound reaches {reached} of {flat['hard_cells'][0]} hard blocks")
             elif float(slack) < 0:
                 misses.append(f"{corner} reset bound {float(slack):.1f} ps")
-        check_text.append(f"reset bound ps {', '.join(pair)}")
+        abstract = ", ".join(f"{corner} {rows['reset_bound' + TAB + corner][0]}" for corner in ("WC", "BC"))
+        check_text.append(f"reset bound ps {', '.join(pair)} (abstract {abstract})")
 
     # Router violations: the count after the last pass and the entries of the last report agree
     drc = json.loads((logs / "5_2_route.json").read_text())["detailedroute__route__drc_errors"]
