@@ -142,7 +142,8 @@ A link has a north or east end in one tile and a south or west end in the
 other, so the two tiles' shares of a link add up to the period. A barrier
 wire keeps 30% of the period for the wire that the array runs along a row or
 down column 0. Every such path is timed whole in the array's run, setup and
-hold, through the abstracts of both tiles at the same corner.
+hold, through the abstracts of both tiles at the same corner, and hold
+again with the tiles flat (Array, below).
 
 The virtual clock has one latency for both corners, with the earliest
 arrival of the tree (at BC) as its early value and the latest (at WC) as its
@@ -167,8 +168,8 @@ tile. Removal at these pins is left out, with its reason in the
 constraints. The
 arc counts from the tile's clock pin, while the array's bound leaves clock
 latency out, so through the abstract the path inside a tile gets that
-tile's clock latency as extra time, and only a flat timing of the array
-gives the bound exactly.
+tile's clock latency as extra time. The array's figures therefore take the
+bound from a flat timing (Array, below).
 
 Array
 -----
@@ -184,15 +185,23 @@ M7 for their own stripes, so the array's M8 stripes run over the whole die
 and meet the tiles' M7 pins, and its cells take M1, M2, M5, M6 and M7 in the
 margins and channels (``pnr/top/pdn.tcl``).
 
-Besides the worst slack of each corner, the array's figures give two checks
-that run through the tiles' abstracts. Link hold is the worst hold slack of
-the paths into the tiles' link and barrier pins and out of them, which takes
-in every tile-to-tile wire and those between tile (0,0) and the host's
-logic. The reset bound is the worst slack of the paths from ``rst_mesh_n``
-under its limit of two mesh periods, with the count of its ends at the
-tiles' pins, one a tile. ``pnr/top/config.mk`` names the pins and the reset
-(``PNR_LINK_PINS``, ``PNR_STAGED_RESETS``), and ``make pnr`` fails the
-array on a negative slack in either, or on a check with no timed end.
+Besides the worst slack of each corner, the array's figures give link hold
+and the reset bound from a timing of the routed array with the four tiles
+flat, each from its routed netlist and parasitics, at both corners. The
+flow extracts one set of parasitics for both corners, and the flat timing
+takes it as the flow's own figures do. Link hold is the worst hold slack of
+the paths through the tiles' link and barrier pins, which takes in every
+tile-to-tile wire and those between tile (0,0) and the host's logic. The
+reset bound is the worst slack of the paths from ``rst_mesh_n`` under its
+limit of two mesh periods, into the reset stages of the array and of every
+tile. ``pnr/top/config.mk`` names the pins and the reset (``PNR_LINK_PINS``,
+``PNR_STAGED_RESETS``), and ``pnr_top_2x2_FLAT`` in ``pnr/pnr.mk`` asks for
+the flat timing. ``make pnr`` fails the array on a negative slack in either
+check, on a check with no timed end, on a reset bound that reaches the
+stages of fewer than all four tiles, and on a tile laid out again after the
+array. The same checks through the tiles' abstracts are printed beside them
+and do not decide, because the abstract gives the reset path inside each
+tile that tile's clock latency as extra time.
 
 Repair
 ------

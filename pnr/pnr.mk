@@ -12,7 +12,9 @@ PNR_BLOCKS ?= $(pnr_$(PNR_BUILD)_BLOCKS)
 
 # Each block is a unit of make synth (_UNIT), with its layout settings (_CONFIG), the clock ports
 # for the equivalence check (_CLOCKS), the block hardened before it that it places (_HARD) and the
-# module that this stands for (_BOXES), which the equivalence check compares at its pins.
+# module that this stands for (_BOXES), which the equivalence check compares at its pins. A block
+# with _FLAT is timed again with its hard blocks flat, and that timing gives its link hold and reset
+# bound.
 pnr_core_UNIT   := core
 pnr_core_CONFIG := pnr/core/config.mk
 pnr_core_CLOCKS := clk
@@ -32,6 +34,7 @@ pnr_top_2x2_CONFIG := pnr/top/config.mk
 pnr_top_2x2_CLOCKS := clk_mesh clk_core[0] clk_core[1] clk_core[2] clk_core[3] clk_host
 pnr_top_2x2_HARD   := tile
 pnr_top_2x2_BOXES  := chw_tile
+pnr_top_2x2_FLAT   := 1
 
 # The tile of the 2x2 array with the core as a cell of the core's routed abstract at the slow corner.
 # It takes its place from straps, so the one netlist serves all four places.
