@@ -1207,6 +1207,20 @@ small arrays into gates.
        its sweep at the first point that fails.
      - Core enable, resets
      - exists
+   * - ``top_run_hold_fast_host``, ``top_run_hold_slow_host``
+     - The mesh at 1.70 ns, the cores at 1:4 and the host at 1.78 ns or
+       3.45 ns, on a random network whose neurons have no targets. In 22
+       rounds ``rst_mesh_n`` is held low for 1 to 20 mesh cycles and a
+       ``REG_RUN`` write goes out 0 to 10 host cycles after the pin rises,
+       with gating on and off. Step 1 must take the end-of-step beat, exactly
+       one end-of-step word must come for each step, ``REG_STEP`` must show
+       the run's last step, and no ``REG_STATUS`` read issued after the
+       Interface document's bound may show ``draining``. In 4 more rounds
+       core (0,0) is enabled in the first host cycle after the rise and a
+       run takes 8 spikes to it in step 1: ``TCTL_DROP_SPIKES`` must read 0
+       and exactly 8 spikes must come in at step 2.
+     - Run control, resets
+     - exists
    * - ``top_stop_during_run``
      - Three runs of four steps, each with ``REG_STOP`` written a random number
        of host cycles after ``REG_RUN``. The last step of the run must lie
