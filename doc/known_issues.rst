@@ -422,18 +422,18 @@ Limitations
        copy of the mesh clock with one latency for both corners, so its hold
        check at those ports runs against a budget of 200 ps, the spread of
        its tree between the corners. The array's layout checks hold on every
-       link and barrier wire whole, through both tiles' abstracts.
+       link and barrier wire whole, with the tiles flat.
    * - Removal at a tile's raw resets is not checked
      - The tile's ``rst_mesh_n`` and ``rst_core_n`` clear only a reset
        synchronizer or the mesh reset stage, whose data input still holds
        the reset at the release. Recovery is timed, and the array's bound on
        the raw mesh reset reaches each tile's stage through it.
-   * - The array's reset bound through a tile includes the tile's clock
-       latency
-     - The tile's recovery arc counts from its clock pin, while the array's
-       limit of two mesh periods leaves clock latency out, so inside a tile
-       the path gets that tile's clock latency as extra time. Only a flat
-       timing of the array gives the bound exactly, and none was run.
+   * - The flat timing of the array keeps the core as a model
+     - ``make pnr`` times the routed array's link hold and reset bound with
+       the tiles flat, because the tile's abstract gives the reset path inside
+       a tile that tile's clock latency as extra time. The core inside each
+       tile is still timed through its abstract, and both corners use the
+       flow's one extraction.
    * - The array's layout runs no IR-drop analysis
      - The platform gives M8, which carries the array's supply stripes, no
        resistance, and the flow's analysis stops on it.
