@@ -170,11 +170,12 @@ Timing
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
 with a setup uncertainty of 30 ps), and the arrays from the units' timing
 abstracts. Every figure below comes from the version's run of ``make synth``
-(commit 2fc3b5a, two synthesis threads beside other runs, 684 s of
-wall-clock time). It ends in FAIL, because the 8x8 tile misses the mesh clock
-by 15.1 ps and the 2x2 tile by 108.8 ps, and the arrays through them. Both
-cores meet the core clock with the join loop in, and so does everything else.
-The arrays' own paths meet every clock, and the boundary check passes.
+(commit dba9951, three synthesis threads beside the layout run and CI,
+1,620 s of wall-clock time), whose RTL is the version's. It ends in FAIL,
+because the learning build's core misses the core clock by 147.8 ps and the
+8x8 tile misses the mesh clock by 4.5 ps, and the 8x8 array through it. The
+inference core, the 2x2 tile, every other unit and the arrays' own paths
+meet, and the boundary check passes.
 
 The slack columns give the worst slack of the netlist for each kind of clock
 that the unit captures on (``mesh_neighbour`` is the tile's ports toward its
@@ -197,8 +198,7 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - +157.0 ps (mesh)
      - +26 ps
      - 32,423
-     - Met, at the router counters' adder. The allocator path, which met by
-       58.4 ps in the release, now starts at registered requests.
+     - Met, at the router counters' adder.
    * - ``chw_ni`` (core role)
      - +169.9 ps (mesh), +863.4 ps (core)
      - +215 ps
@@ -210,10 +210,10 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 9,403
      - Met, at an input buffer's registered head.
    * - ``chw_barrier_node``
-     - +394.6 ps (mesh)
-     - +365 ps
-     - 2,149
-     - Met.
+     - +394.5 ps (mesh)
+     - +363 ps
+     - 2,157
+     - Met, with the flag of a disabled core's open release.
    * - ``chw_barrier_root``
      - +476.1 ps (mesh)
      - +458 ps
@@ -225,59 +225,58 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 1,151
      - Met.
    * - ``chw_core`` (inference)
-     - +114.3 ps (core)
+     - +11.6 ps (core)
      - +20 ps
-     - 235,437
-     - Met, at a lane's result register behind the join loop. The synapse
-       engine's output queue now takes the accumulators' take a cycle late
-       through a registered skip, and each bank keeps registered room flags,
-       so the loop that missed by 39.4 ps in the last version's run has
-       about 296 ps to spare.
+     - 236,896
+     - Met, at a lane's result register behind the join loop, the same
+       path that met by 114.3 ps in version 1.1's run. The lane's RTL is
+       unchanged, and the inbox's kept counts and the profile read's mask
+       are elsewhere in the core.
    * - ``chw_core`` (learning build)
-     - +137.0 ps (core)
-     - +4 ps
-     - 369,940
-     - Met, at a bank FIFO's count. The fetch queue's head list is a
-       register of its own and the sweep's read hazard compares only the
-       low bits of a row, so the path that missed by 35.6 ps no longer
-       limits.
+     - **-147.8 ps (core)**
+     - +11 ps
+     - 357,469
+     - Missed, from a lane's stage-6 register into its stack, through nets
+       of fanout 101, 78 and 86 that synthesis drives with single small
+       cells. The lane's RTL is unchanged since version 1.1, whose run met
+       the learning core by 137.0 ps at a bank FIFO's count, and the
+       learning core's layout in that version met by 526.5 ps.
    * - ``chw_host_if`` (8x8)
-     - +182.5 ps (mesh), +312.1 ps (host)
-     - +232 ps
-     - 10,645
-     - Met.
+     - +103.1 ps (mesh), +311.4 ps (host)
+     - +143 ps
+     - 10,670
+     - Met, at the register of the mesh's drops.
    * - ``chw_host_if`` (2x2)
-     - +223.4 ps (mesh), +323.0 ps (host)
-     - +264 ps
-     - 10,443
+     - +231.5 ps (mesh), +321.5 ps (host)
+     - +274 ps
+     - 10,453
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - **-15.1 ps (mesh)**, +33.7 ps (mesh_neighbour), +753.2 ps (core)
-     - -83 ps
-     - 43,509
-     - Missed, from a link's VC input to a router FIFO's head flag, with
-       1,166.2 ps of the period budgeted outside the tile for the link. The
-       router is the same RTL as in the last version's run (-36.2 ps).
+     - **-4.5 ps (mesh)**, +17.2 ps (mesh_neighbour), +732.7 ps (core)
+     - -70 ps
+     - 43,641
+     - Missed, from a link's VC input to a router FIFO's slot tag. The
+       router is the same RTL as in version 1.1's run (-15.1 ps).
    * - ``chw_tile`` (2x2)
-     - **-108.8 ps (mesh)**, +18.0 ps (mesh_neighbour), +768.9 ps (core)
-     - -76 ps
-     - 43,908
-     - Missed, on the same kind of path into a FIFO's slot tag (-25.0 ps in
-       the last version's run, on the same router RTL).
+     - +0.8 ps (mesh), +22.7 ps (mesh_neighbour), +738.9 ps (core)
+     - -80 ps
+     - 43,815
+     - Met, on the same kind of path (-108.8 ps in version 1.1's run).
    * - ``chw_top`` 8x8, paths outside the units
-     - +286.8 ps (mesh), +669.9 ps (host)
-     - +433 ps
-     - 15,456
-     - Met, at the host NI's flit register toward the router.
+     - +282.1 ps (mesh), +728.9 ps (host)
+     - +313 ps
+     - 15,782
+     - Met, at the host NI's response FIFO.
    * - ``chw_top`` 2x2, paths outside the units
-     - +276.7 ps (mesh), +738.7 ps (host)
-     - +352 ps
-     - 14,513
-     - Met, at the host NI's flit register toward the router.
+     - +351.2 ps (mesh), +762.2 ps (host)
+     - +417 ps
+     - 14,912
+     - Met, at the host NI's response FIFO.
 
 With the units inside each array taken into account, both arrays meet the
-core clock (+114.3 ps, the core) and the host clock, and the 8x8 array misses
-the mesh clock by 15.1 ps and the 2x2 array by 108.8 ps (the tiles).
+core clock (+11.6 ps, the inference core) and the host clock, the 8x8 array
+misses the mesh clock by 4.5 ps (the tile), and the 2x2 array meets it by
+0.8 ps.
 
 The boundary check of the same run reads the abstracts of the 12 units other
 than the arrays and passes. No unit has a combinational arc from an input to
@@ -868,12 +867,14 @@ after the first layout runs), so each miss is recorded with its figure:
    * - Target
      - Miss and reason
    * - Setup in ``make synth``
-     - The 8x8 tile misses the mesh clock by 15.1 ps and the 2x2 tile by
-       108.8 ps on a link input into a router FIFO (see Timing), and the
-       arrays miss through them. The router had its two attempts in version
-       1.0.1 and has not changed since, so the miss stands with this run's
-       figures, which moved from -36.2 ps and -25.0 ps with changes elsewhere
-       in the tile. Both cores, which missed in version 1.0.1, now meet.
+     - The learning build's core misses the core clock by 147.8 ps inside a
+       lane, and the 8x8 tile misses the mesh clock by 4.5 ps on a link input
+       into a router FIFO, and the 8x8 array through it (see Timing). Neither
+       path's RTL changed in this version: the lane and the router had their
+       two attempts in versions 1.0.1 and 1.1, and the misses come from the
+       drivers that synthesis picks for wide nets, so they stand with this
+       run's figures. The best figures of the attempts are version 1.1's
+       (learning core +137.0 ps) and this run's (8x8 tile -4.5 ps).
    * - Setup of the tile in ``make pnr``
      - WC setup misses by 1,319.7 ps and BC setup by 402.3 ps (WC total
        -297,124.9 ps), from the router's sent-flit and sent-VC registers to
