@@ -853,9 +853,9 @@ fail to elaborate (m54).
 Missed targets
 ==============
 
-The synapse, neuron update, barrier, router, NI, sweep and AXI figures meet
-their targets in both simulators (README, Measured results). The version's
-runs missed these. Each clock and each layout had its two attempts in version
+The neuron update, barrier, router, NI, sweep and AXI figures meet their
+targets in both simulators (README, Measured results). The version's runs
+missed these. Each clock and each layout had its two attempts in version
 1.0.1 (the registered macro ports, allocator, NI head and root totals after
 the first synthesis runs, and the hardened tile with the pipelined mesh reset
 after the first layout runs), so each miss is recorded with its figure:
@@ -866,6 +866,16 @@ after the first layout runs), so each miss is recorded with its figure:
 
    * - Target
      - Miss and reason
+   * - Synapse events averaged over a step
+     - The requirement asks for 3.2 synapse events per core cycle averaged
+       over a step. ``syn_bench`` measures 2.859 over the step from the
+       delivery of its flits to the accumulators' drain, and
+       ``syn_bench_trees`` 2.972, in both simulators. Over the integrate
+       phase alone the same runs give 3.793 and 3.995. The bench has no
+       update, emit or barrier, so a step of the array is longer still.
+       The phases of a step run one after another (Specification, Phases),
+       so meeting the target over the step needs a faster integrate or
+       phases that overlap, and this version has neither.
    * - Setup in ``make synth``
      - The learning build's core misses the core clock by 147.8 ps inside a
        lane, and the 8x8 tile misses the mesh clock by 4.5 ps on a link input

@@ -114,11 +114,11 @@ meshes, checked against a C reference model:
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Synapse events per core cycle over integrate | >= 3.2 | 3.793 | `make test`, `syn_bench` |
-| Synapse events per core cycle at the top, core (1,1) of a 2x2 run, sparse spiking | >= 3.2 | 3.232 | `make test`, `top_core_figures` |
+| Synapse events per core cycle averaged over a step, random targets, 8-bit weights, 4-bit delays | >= 3.2 | missed: 2.859 over the step (3.793 over the integrate phase alone, a figure of its own) | `make test`, `syn_bench` |
+| Synapse events per core cycle over the integrate phase at the top, core (1,1) of a 2x2 run, sparse spiking (the test's own bound, not the requirement) | >= 3.2 | 3.232 | `make test`, `top_core_figures` |
 | Neuron update, 1,024 neurons | <= 140 core cycles | 137 in both builds, and 137 at the top | `make test`, `neuron_lanes`, `neuron_lanes_learning`, `top_core_figures` |
 | Neuron update, every neuron in a tree (121-compartment ternary trees among them) | <= 140 core cycles | 137 in both builds, and 137 at the top | `make test`, `lane_trees`, `lane_trees_learning`, `top_tree_figure` |
-| Synapse events per core cycle over integrate, every list aimed at consecutive compartments of one tree | >= 3.2 | 3.995 | `make test`, `syn_bench_trees` |
+| Synapse events per core cycle averaged over a step, every list aimed at consecutive compartments of one tree | >= 3.2 | missed: 2.972 over the step (3.995 over the integrate phase alone) | `make test`, `syn_bench_trees` |
 | Barrier, last delivered spike to last release, 4x4, 2:3 and 1:3 | <= 128 mesh cycles | 81 and 92 | `make test`, `barrier_4x4_r2_3`, `barrier_4x4_r1_3` |
 | Barrier, same, 8x8, 2:3 and 1:3 | <= 176 mesh cycles | 162 and 165 | `make test`, `barrier_8x8_r2_3`, `barrier_8x8_r1_3` |
 | Router throughput, uniform random unicast, 4x4 | >= 0.4 flits/node/cycle | 0.583 | `make test`, `router_mesh` |
