@@ -987,7 +987,7 @@ module tb_barrier
       back_to_back_run(STEPS);
       begin
         wait (released_step == base + 2);
-        repeat ($urandom_range(20, 1)) @(posedge clk_mesh);
+        repeat ($urandom_range(20, 1)) @(negedge clk_mesh);
         pending_enable[5] = 1'b1;
       end
     join
