@@ -209,10 +209,11 @@ catch them. The copies are not kept.
 Size and run time
 -----------------
 
-``make model`` explores 5,265,288 states and fires 36,245,730 rules. It
-took 371 seconds with the verifier held to two threads on a shared
-eight-core machine, of which about ten seconds are spent generating and
-compiling the verifier. The make target
+``make model`` explores 5,265,288 states and fires 36,245,730 rules. In
+this version's run the verifier took 65 seconds on eight threads of a
+shared eight-core machine, and the whole target 77 seconds, of which about
+ten are spent generating and compiling the verifier. The time depends on
+the machine's load. The make target
 fails if the verifier reports an error, a deadlock or a cover not reached,
 if its summary is missing, or if it runs past five minutes.
 
