@@ -221,15 +221,15 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The version's blocks were built by one call, ``make pnr PNR_CORES=4
-SYNTH_THREADS=3``, on commit 2fc3b5a, beside the version's synthesis and CI
-runs on the same machine. It built the core, the tile on that core and the
-array on that tile in 2,716 s of wall-clock time, and failed on the tile's and
-the array's setup. ``make pnr PNR_BUILD=learning PNR_CORES=2
-SYNTH_THREADS=2`` ran earlier on commit 985a42e, whose core RTL is that of
-2fc3b5a (the commits between them change the host interface), in 2,086 s. Area counts the
-cells and the macros, with the core and the tiles at their full dies. The run
-time is that of the flow alone.
+The version's blocks were built by one call, ``make pnr JOBS=4``, on commit
+dba9951, beside the version's synthesis and CI runs on the same machine, in
+4,649 s of wall-clock time. It built the core and failed on the tile, so the
+array was not laid out, and the array's flat timing did not run. ``make pnr
+PNR_BUILD=learning`` was not run for this version. The learning core's row is
+version 1.1's run (commit 985a42e), whose core differs from this version's in
+the inbox's kept counts and the profile read's mask. Area counts the cells
+and the macros, with the core at its full die. The run time is that of the
+flow alone.
 
 .. list-table::
    :header-rows: 1
@@ -245,15 +245,15 @@ time is that of the flow alone.
      - Equivalence
      - Flow
    * - core
-     - 271,286
-     - 121,427
+     - 270,705
+     - 121,369
      - 86
-     - +445.0 / +51.5
-     - +1,312.9 / +17.1
+     - +501.1 / +54.8
+     - +1,433.8 / +15.8
      - 0
-     - equal (296 s)
-     - 1,109 s
-   * - learning build's core
+     - equal (306 s)
+     - 2,000 s
+   * - learning build's core (version 1.1)
      - 405,647
      - 142,986
      - 87
@@ -263,51 +263,43 @@ time is that of the flow alone.
      - equal (670 s)
      - 1,310 s
    * - tile
-     - 74,579
-     - 412,025
+     - not routed
+     - 
      - 1 core, 5 register files
-     - **-1,319.7** / +66.3
-     - **-402.3** / +29.2
-     - 0
-     - equal (106 s)
-     - 747 s
+     - 
+     - 
+     - 
+     - not run
+     - 2,239 s
    * - 2x2 array
-     - 37,666
-     - 1,880,249
+     - not run
+     - 
      - 4 tiles
-     - **-1,118.7** / +56.6
-     - +206.7 / +21.8
-     - 0
-     - equal (5 s)
-     - 339 s
+     - 
+     - 
+     - 
+     - not run
+     - 
 
-Every net is routed and the router reports no violation in every block. Both
-cores meet at both corners with the join loop in and every macro input from
-a register. The core grew from 241,748 to 271,286 cells with the trees and
-the accumulator skew.
+Every net of the core is routed with no router violation, and the core
+meets at both corners.
 
-The tile misses WC setup by 1,319.7 ps and BC setup by 402.3 ps (WC total
--297,124.9 ps). The worst paths again run from the router's sent-flit and
-sent-VC registers to the link pins (worst ``link_out_flit[272]`` from
-``sent_vc_q[4]``, arriving at 1,951.4 ps against 631.8 ps, which the 70% share
-outside the tile leaves), through repeater chains across the tile. A path
-inside the router now misses too, from an input's eligibility register to a
-credit register (-472.1 ps). The router and the tile's floorplan and budgets
-are those of version 1.0.1, whose run missed by 652.7 ps, and its first
-layout of the tile, with the release's router, missed by 115.9 ps. The core
-abstract inside the tile is the only input that changed, and we have not
-traced why the same router paths now miss by more. Hold meets at both
-corners on every path that the tile checks.
+The tile's detailed route ended with 1,332 violations left (shorts and
+end-of-line spacing among them), so the flow stopped on unrouted nets. After
+the global route the timing repair found 1,005 ends that missed hold, the
+worst by 185.0 ps at an input register of the router behind a link pin, and
+at the barrier wires toward the children, and it added 11,090 hold buffers,
+which left the global route with an overflow of about 2,200.
 
-The array misses WC setup by 1,118.7 ps (total -200,717.1 ps), on the links
-between neighbouring tiles, where the tiles' late link outputs arrive. In
-version 1.0.1's run it missed by 837.5 ps from its central mesh reset
-synchronizer, which now meets. Hold meets at both corners, BC setup by
-206.7 ps, and no pin is past a limit.
+Two trials on version 1.1's RTL ran before the release run. The first, with removal still checked at the tile's raw resets, laid out the
+tile (WC setup -1,002.7 ps) and the array on it (WC setup -777.2 ps, hold
+met at both corners, link hold through the abstracts +59.6 ps at BC). The
+second, with this version's constraints, found 8 hold ends after the
+global route, added 918 hold buffers and routed the tile (WC setup
+-1,006.7 ps, hold +55.7 ps, BC setup -259.6 ps, hold +31.1 ps). Its array
+was not laid out. We have not traced why the hold ends at the tile's
+neighbour ports grew from 8 to 1,005 between that trial and the release run,
+whose tiles differ in the barrier node's flag of an open release, the
+reopening flag that the tile now passes to the array, and the core inside.
 
-``make netlist-smoke`` ran the routed array of these runs (the array's
-netlist with the routed tile for its four tile cells and the routed core for
-the tile's core cell) from X in the simulator through the directed
-``top_multicast`` case, compared it with the model and checked that every
-control output of the top is known after reset. It passed in 221 s (3 steps,
-9 neurons fired, 6 output spikes, 52,589 mesh cycles).
+{SMOKE_PARAGRAPH}

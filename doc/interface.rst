@@ -432,7 +432,7 @@ write to a read-only register is answered OK and ignored.
 
 The stall count and the two phase lengths (k = 4, 6 and 7) depend on timing,
 and the reference model cannot predict them. They measure the engines in the
-array: the synapse event rate of a step is ``CCNT_SYN_EVENTS`` over
+array: the synapse event rate of the integrate phase is ``CCNT_SYN_EVENTS`` over
 ``CCNT_INTEGRATE_CYCLES``, and ``CCNT_UPDATE_CYCLES`` is the update time.
 
 Writing 1 to ``CREG_COMMAND`` bit 0 runs the init command, which is served

@@ -546,8 +546,8 @@ Gaps in the tests
        window (``+backdoor=0``).
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
-       ``make test`` write. In this version's CI run it gave 96.5% of the
-       lines (2,077 of 2,152) and 93.9% of the branches (14,544 of 15,477) of
+       ``make test`` write. In this version's CI run it gave 96.8% of the
+       lines (2,279 of 2,354) and 93.8% of the branches (16,318 of 17,383) of
        ``rtl/``, with every cover point of the plan hit. Tests that run in
        the simulator alone add nothing to it.
    * - Proof undecided
@@ -885,35 +885,40 @@ after the first layout runs), so each miss is recorded with its figure:
        drivers that synthesis picks for wide nets, so they stand with this
        run's figures. The best figures of the attempts are version 1.1's
        (learning core +137.0 ps) and this run's (8x8 tile -4.5 ps).
-   * - Setup of the tile in ``make pnr``
-     - WC setup misses by 1,319.7 ps and BC setup by 402.3 ps (WC total
-       -297,124.9 ps), from the router's sent-flit and sent-VC registers to
-       the link outputs, which run through repeater chains across the tile to
-       the edge of the neighbour they face, against a budget of 30 or 70% of
-       the period outside the tile, and inside the router from an input's
-       eligibility register to a credit register (-472.1 ps). The best
-       figure of the attempts is the first layout of the tile in version
-       1.0.1 (-115.9 ps, with the release's router). Hold meets at both
-       corners, every net is routed with no router violation, no pin is past
-       a limit, and the routed netlist is equal to its RTL.
-   * - Setup of the 2x2 array in ``make pnr``
-     - WC setup misses by 1,118.7 ps (total -200,717.1 ps), on the links
-       between neighbouring tiles, behind the tiles' late link outputs. The
-       best figure of the attempts is version 1.0.1's run (-837.5 ps, from
-       the central mesh reset synchronizer, which now meets). BC setup meets
-       by 206.7 ps and hold at both corners, every net is routed with no
-       router violation, no pin is past a limit, the routed netlist is equal
-       to its RTL, and the routed array passes ``make netlist-smoke``.
+   * - Layout of the tile in ``make pnr``
+     - The tile of this version did not route. After the global route the
+       timing repair found 1,005 ends that missed hold, the worst by
+       185.0 ps at the router's inputs behind the link pins and at the
+       barrier wires toward the children, and added 11,090 hold buffers,
+       which congested the route so that 1,332 violations were left. The
+       mesh clock's tree in the tile came out about 90 ps longer than in the
+       trial before it (434 to 448 ps against 343 to 358 ps at WC), which
+       widens its spread between the corners past the 200 ps minimum delays
+       of the neighbour ports. That is our reading of the logs, not a traced
+       cause. The two attempts with these constraints are the trial on
+       version 1.1's RTL, which routed the tile with WC setup -1,006.7 ps
+       (its best figure), and this run, so the miss stands.
+   * - Layout of the 2x2 array in ``make pnr``
+     - Not laid out in this version, because its tile did not route, so
+       the flat timing of link hold and the reset bound did not run on this
+       version's layout either. The trial array on version 1.1's RTL, with
+       removal still checked at the tile's resets, gave WC setup -777.2 ps
+       (the best figure of the attempts, against -1,118.7 ps in version
+       1.1's run) and met hold at both corners.
 
    * - CI in half an hour on eight cores
-     - ``.ci/run`` on a clean clone of this version passed in 2,208 s on eight
+     - ``.ci/run`` on a clean clone of this version took 4,699 s on eight
        cores, with the layout and synthesis runs beside it on the same
-       machine, and used 13,104 s of processor time. ``make mutants`` was the
-       longest chain (2,181 s on two jobs) and ``make test`` took 1,912 s.
-       The run was not repeated on a quiet machine, so the figure alone does
-       not show whether the half hour holds there. On two cores the same
-       processor time gives at least 6,552 s, within CI's two hours but with
-       little to spare. It was not run on two cores.
+       machine, and used 26,720 s of processor time. ``make test`` took
+       4,638 s and ``make mutants`` 4,628 s on two niced jobs. The run was
+       not repeated on a quiet machine. On two cores the same processor
+       time would take over 13,000 s, past CI's two hours, so unless the
+       processor time is far lower on a quiet machine, CI does not fit two
+       cores. It was not run on two cores. The run also failed one test,
+       ``barrier_disabled_lag_r1_1`` in Verilator, whose testbench wrote
+       an enable at the same edge at which it sampled it; the test was
+       mended and passes in both simulators, and the whole run was not
+       repeated after that.
 
 Failing tests
 =============

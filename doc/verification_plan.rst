@@ -2794,6 +2794,16 @@ writes once for each tile, took 612 s, and the rest 444 s.
 Time budget
 -----------
 
+Version 1.1.1's ``.ci/run``, on a fresh clone of commit 731f2da with an empty
+home folder, took 4,699 s on eight cores, with ``make synth`` of three threads
+and a ``make pnr`` of four running beside it, and its processes used 26,720 s
+of processor time. ``make test`` took 4,638 s for 632 passing results and one
+failure (``barrier_disabled_lag_r1_1`` in Verilator, a testbench race mended
+after the run), ``make formal`` 1,511 s with ``async_fifo/prove_any`` ended
+at its 1,500 s limit, ``make elab`` 95 s, and ``make mutants`` 4,628 s on two
+niced jobs. The load was far above that of earlier runs, and the run was not
+repeated on a quiet machine or on two cores (Known issues, Missed targets).
+
 Version 1.0.1's ``.ci/run``, on a fresh clone of commit 77382b9 with an empty
 home folder, passed in 1,800 s on eight cores, with ``make synth`` and a
 ``make pnr`` of four threads running beside it on the same machine, and its
