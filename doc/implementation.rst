@@ -302,4 +302,10 @@ neighbour ports grew from 8 to 1,005 between that trial and the release run,
 whose tiles differ in the barrier node's flag of an open release, the
 reopening flag that the tile now passes to the array, and the core inside.
 
-{SMOKE_PARAGRAPH}
+No routed array was made in this version, so ``make netlist-smoke
+NETLIST_SMOKE_FROM=synth`` ran the synthesized 2x2 array (the units of
+``make synth`` for that size) from X in the simulator through the directed
+``top_multicast`` case, compared it with the model and checked that every
+control output of the top is known after reset. It passed in 294 s (3 steps,
+9 neurons fired, 6 output spikes, 52,589 mesh cycles), 467 s with its
+synthesis.

@@ -73,7 +73,9 @@ runs:
   (WC setup -1,006.7 ps).
 - `make pnr PNR_BUILD=learning` was not run for this version, so the
   learning core's layout figures are version 1.1's.
-- {SMOKE}
+- `make netlist-smoke NETLIST_SMOKE_FROM=synth` on the synthesized 2x2 array,
+  because no routed array was made: passed (294 s of simulation, 467 s with
+  its synthesis).
 
 ## Features
 
@@ -134,7 +136,7 @@ meshes, checked against a C reference model:
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
 | Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: learning core -147.8 ps on the core clock, 8x8 tile -4.5 ps on the mesh clock and the 8x8 array through it; every other unit met (inference core +11.6 ps, 2x2 tile +0.8 ps, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +282.1 ps and +351.2 ps) | `make synth` |
 | Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | missed: the core met (WC setup +501.1 ps, hold +54.8 ps, no violation, equal to RTL); the tile did not route (1,332 violations) and the 2x2 array was not laid out; the learning core was not laid out in this version | `make pnr` |
-{SMOKEROW}
+| 2x2 array in gates, directed multicast case against the model | passes | passes on the synthesized array (294 s); no routed array in this version | `make netlist-smoke NETLIST_SMOKE_FROM=synth` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
