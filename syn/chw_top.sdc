@@ -65,7 +65,7 @@ switch -- $design {
     # Every link and barrier wire of a tile runs from a register of one tile to a register of its
     # neighbour, or of the host's logic at tile (0,0), and the array's layout times each such path
     # whole. The hardened tile must close wherever it is placed, so these ports get budgets that
-    # two tiles share (neighbour_share below).
+    # two tiles share (Tile ports toward the neighbours, below).
     set neighbour_ports {link_* parent_node_* node_parent_* node_child_* east_node_* north_node_*}
   }
   chw_ni {
@@ -115,15 +115,22 @@ foreach domain $domains {
 }
 
 # Tile ports toward the neighbours
-# These ports are timed against a virtual copy of the mesh clock, which layout gives the latency of
-# the tile's own tree, because the neighbour's registers sit behind the same tree. The router sits
-# in the tile's south-west corner, so the north and east links (the first two slices of each link
-# bus) cross the tile before they leave it, and the south and west links leave it at once. A link
-# leaves through one of each kind, so outside logic takes 30% of the period at a north or east
-# port and 70% at a south or west port, and the two tiles' shares of one link add up to the period.
-# A barrier wire runs between the tiles along a row or down column 0, for which the array keeps 30%
-# of the period. The tile takes 20% at a barrier output, which leaves a register, and 50% at a
-# barrier input, which passes the node's logic (a release clears the NI's counts).
+# Every tile of the array is the same hard block, so the register at the far end of a link or
+# barrier wire sits behind the same tree as the tile's own register at the near end. Each such
+# port is therefore timed from the clock's arrival at its own register (-reference_pin): an input
+# from the first register that it feeds, an output from the register that drives it. That arrival
+# is the tree's at each corner, and hold and setup at these ports follow the tree at both corners.
+# The array's layout times each such path whole, through both tiles at the same corner.
+#
+# The router sits in the tile's south-west corner, so the north and east links (the first two
+# slices of each link bus) cross the tile before they leave it, and the south and west links
+# leave it at once. A link leaves through one of each kind, so outside logic takes 30% of the
+# period at a north or east port and 70% at a south or west port, and the two tiles' shares of one
+# link add up to the period. A barrier wire runs between the tiles along a row or down column 0,
+# for which the array keeps 30% of the period. The tile takes 20% at a barrier output, which
+# leaves a register, and 50% at a barrier input, which passes the node's logic (a release clears
+# the NI's counts). Hold needs the data to stay until the far register's edge, so both minimum
+# delays are zero.
 proc neighbour_share {name direction widths} {
   if {[regexp {^(link_[a-z_]+)\[([0-9]+)\]$} $name -> port bit]} {
     set link [expr {$bit / ([dict get $widths $port] / 4)}]
@@ -131,17 +138,26 @@ proc neighbour_share {name direction widths} {
   }
   return [expr {$direction eq "output" ? 0.8 : 0.5}]
 }
-# Hold at these ports is checked whole in the array's layout, through both tiles' abstracts at each
-# corner, and the abstract has a hold arc at every such pin only if the tile's run times hold there.
-# The virtual clock has one latency for both corners, and the tile's tree reaches its registers
-# about 200 ps later at WC than at BC, while the neighbour's tree is at the same corner. With zero
-# minimum delays the tile's hold repair padded every port path by that spread, so the tile takes
-# it back as minimum delays: an input changes no earlier than 200 ps after the virtual edge, and
-# an output may change up to 200 ps before it.
-set neighbour_min_delay 200
+
+# Clock pin of the register behind a port, or nothing where the tool finds none. Synthesis
+# follows the text here and times every clock as ideal, so the pin changes nothing there.
+proc neighbour_register_clock {port direction} {
+  if {$direction eq "input"} {
+    set ends [get_fanout -from $port -endpoints_only -flat]
+  } else {
+    set ends [get_fanin -to $port -startpoints_only -flat]
+  }
+  foreach end $ends {
+    foreach pin [get_pins -quiet -of_objects [get_cells -quiet -of_objects $end]] {
+      if {[get_property $pin direction] eq "input" && [get_property $pin is_clock]} {
+        return $pin
+      }
+    }
+  }
+  return {}
+}
+
 if {[llength $neighbour_ports] > 0} {
-  create_clock -name clk_mesh_neighbour -period $mesh_period
-  set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_mesh_neighbour]
   set widths {}
   foreach port [concat [all_inputs] [all_outputs]] {
     if {[regexp {^(link_[a-z_]+)\[[0-9]+\]$} [get_full_name $port] -> bus]} {
@@ -154,9 +170,14 @@ if {[llength $neighbour_ports] > 0} {
       foreach pattern $neighbour_ports {
         if {[string match $pattern $name]} {
           set share [neighbour_share $name $direction $widths]
-          set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh_neighbour $port
-          set_${direction}_delay -min $neighbour_min_delay -clock clk_mesh_neighbour $port
-          set assigned_port($name) clk_mesh_neighbour
+          set reference {}
+          set clock_pin [neighbour_register_clock $port $direction]
+          if {$clock_pin ne ""} {
+            set reference [list -reference_pin $clock_pin]
+          }
+          set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh {*}$reference $port
+          set_${direction}_delay -min 0 -clock clk_mesh {*}$reference $port
+          set assigned_port($name) clk_mesh
           break
         }
       }
@@ -194,11 +215,7 @@ foreach domain $domains {
 # OpenROAD drops a set_max_delay between clocks of asynchronous groups, and the limits below must hold.
 set group_options {}
 foreach clock $clocks {
-  if {$clock eq "clk_mesh" && [llength $neighbour_ports] > 0} {
-    lappend group_options -group [get_clocks {clk_mesh clk_mesh_neighbour}]
-  } else {
-    lappend group_options -group [get_clocks $clock]
-  }
+  lappend group_options -group [get_clocks $clock]
 }
 if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -allow_paths {*}$group_options
