@@ -30,12 +30,8 @@ pnr_hard = $(foreach hard,$(pnr_$(1)_HARD),$(foreach view,$(2),$(call pnr_result
 PNR_SYNTH = $(let SYNTH_DIR SYNTH_MODELS,$(PNR_DIR)/synth 0,$(call SYN_SYNTH,$(pnr_$(1)_UNIT)))
 
 # $(call PNR_FLOW_ARGS,block): the stock flow with the synthesized netlist in place of its own
-# synthesis, the figures hook after its final report, and the hard blocks' views. The virtual clocks
-# of the constraints (a tile's ports toward its neighbours) follow the latency of the block's own
-# tree from the clock tree on. The flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 left them at zero, so the hook
-# before the clock tree sets it.
+# synthesis, the figures hook after its final report, and the hard blocks' views
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(pnr_$(1)_CONFIG)) WORK_HOME=$(call pnr_out,$(1)) \
-	PRE_CTS_TCL=$(abspath tools/pnr_align_clocks.tcl) \
 	PNR_BLOCK=$(1) PNR_NETLIST=$(call pnr_synth,$(1))/netlist.v PNR_SDC=$(abspath $(PNR_SDC)) \
 	PNR_MACROS="$(call pnr_macros,$(1))" PNR_HARD_LEFS="$(call pnr_hard,$(1),TOP.lef)" \
 	PNR_WC_LIBS="$(call pnr_hard,$(1),TOP_WC.lib)" PNR_BC_LIBS="$(call pnr_hard,$(1),TOP_BC.lib)" \

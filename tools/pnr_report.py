@@ -83,6 +83,14 @@ def block_line(run):
         if not (results / view).is_file() or (results / view).stat().st_size == 0:
             misses.append(f"no {view}")
 
+    # Port delays timed from a register's clock pin: a step that removes the register drops the
+    # reference and times the port from the clock's edge, so every stage must keep all of them.
+    references = [(stage, (results / f"{stage}.sdc").read_text().count("-reference_pin"))
+                  for stage in ("2_floorplan", "6_final")]
+    if references[0][1] != references[1][1]:
+        misses.append(f"{references[0][1]} port delays from a reference pin after the floorplan, "
+                      f"{references[1][1]} in the final constraints")
+
     figures = read_tsv(run / "figures.tsv")
     cells = int(figures["cells"])
     macros = int(figures["macros"])
