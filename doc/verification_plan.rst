@@ -379,6 +379,17 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        updates.
      - Neuron lanes, trees
      - new
+   * - ``lif_lane_trees_gaps``, ``lif_lane_trees_overflow``
+     - The same lane and model with idle cycles (valid low for 1 to 12
+       cycles, the other inputs random) before 40 or 20 percent of the
+       neurons and between updates, and updates back to back. The overflow
+       test adds layouts that fill the stack: pops of 1 to 3 with a push at a
+       full stack, dropped pushes, pops past the bottom, a dropped push at the
+       last neuron, refractory pops, the complete ternary tree of 121
+       compartments (no error) and the 94-compartment tree listed deepest
+       first (10 entries needed).
+     - Neuron lanes, trees
+     - new
    * - ``lane_trees``, ``lane_trees_random``
      - The lanes against the testbench's own compartment model and the
        reference model's lane update, step by step: every fire join with the

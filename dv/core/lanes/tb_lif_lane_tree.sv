@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 
 // One LIF lane against a model of dendritic trees written from the specification: random
-// updates of pushing and popping neurons, with the joins, rails and stack errors.
+// updates of pushing and popping neurons, with the joins, rails, stack errors and idle cycles.
 
 module tb_lif_lane_tree;
   import chw_pkg::*;
@@ -61,6 +61,19 @@ module tb_lif_lane_tree;
   int cover_dropped_push = 0;
   int cover_left = 0;
   int cover_low_rail_fire = 0;
+  int cover_full_pop_push = 0;
+  int cover_partial_pop = 0;
+  int cover_last_dropped = 0;
+  int cover_first_after_left = 0;
+  int cover_refractory_pop = 0;
+  int cover_rail_entry = 0;
+  int cover_gap_push_pop = 0;
+  int cover_gap_first = 0;
+  int cover_gap_last = 0;
+  int cover_back_to_back = 0;
+  int cover_single = 0;
+  int cover_legal_deep = 0;
+  int cover_tree_overflow = 0;
 
   task automatic fail_check(string what);
     errors++;
@@ -74,6 +87,7 @@ module tb_lif_lane_tree;
   } entry_t;
 
   entry_t stack[$];
+  bit left_previous = 1'b0;
 
   function automatic int sat24(longint value);
     if (value > MAX24) return MAX24;
@@ -108,6 +122,11 @@ module tb_lif_lane_tree;
     int refractory_next;
 
     if (first) stack.delete();
+    if (first && last) cover_single++;
+    if (first && left_previous && s.pop != 0) cover_first_after_left++;
+    if (stack.size() == TREE_STACK_DEPTH && s.pop != 0 && s.push) cover_full_pop_push++;
+    if (stack.size() != 0 && stack.size() < int'(s.pop)) cover_partial_pop++;
+    if (refractory != 0 && stack.size() != 0 && s.pop != 0) cover_refractory_pop++;
     for (int k = 0; k < int'(s.pop); k++) begin
       entry_t e;
       if (stack.size() == 0) begin
@@ -116,6 +135,7 @@ module tb_lif_lane_tree;
         cover_empty_pop++;
       end else begin
         e = stack.pop_front();
+        if (p.hi.voltage_join && (e.voltage == MAX24 || e.voltage == MIN24)) cover_rail_entry++;
       end
       if (p.hi.voltage_join) join_sum += longint'(e.voltage >>> p.hi.join_shift);
       all_fired &= e.fired;
@@ -165,11 +185,13 @@ module tb_lif_lane_tree;
       if (stack.size() == TREE_STACK_DEPTH) begin
         errors_here++;
         cover_dropped_push++;
+        if (last) cover_last_dropped++;
       end else begin
         stack.push_front('{voltage: pushed, fired: fire});
       end
     end
     if (last) begin
+      left_previous = (stack.size() != 0);
       if (stack.size() != 0) cover_left++;
       errors_here += stack.size();
       stack.delete();
@@ -229,28 +251,165 @@ module tb_lif_lane_tree;
     end
   endfunction
 
-  // Pops follow the pushes before them, so most updates are trees listed in post-order, and
-  // some pop an empty stack, push onto a full one or leave entries at the end
-  function automatic chw_neuron_state_t random_state(ref int depth, input bit last, input int mode);
+  function automatic chw_neuron_state_t random_fields();
     chw_neuron_state_t s;
     s.spare = 1'b0;
     s.profile = PROFILE_W'($urandom_range(0, PROFILES - 1));
     s.refractory = ($urandom_range(0, 5) == 0) ? REFRACT_W'($urandom_range(1, 3)) : '0;
     s.voltage = STATE_W'(pick24());
     s.current = STATE_W'(pick24());
-    if (mode == 1) begin
+    s.pop = '0;
+    s.push = 1'b0;
+    return s;
+  endfunction
+
+  // Deep mode: runs of fills, of pops with a push at the top, of drains and of free mixes
+  typedef enum int {
+    RUN_FILL,
+    RUN_CHURN,
+    RUN_DRAIN,
+    RUN_MIX
+  } run_kind_e;
+
+  run_kind_e run_kind = RUN_FILL;
+  int run_left = 0;
+
+  function automatic void deep_bits(ref chw_neuron_state_t s, input int depth);
+    if (run_left == 0) begin
+      run_kind = run_kind_e'($urandom_range(0, 3));
+      run_left = $urandom_range(2, 20);
+    end
+    run_left--;
+    case (run_kind)
+      RUN_FILL: begin
+        s.pop  = '0;
+        s.push = 1'b1;
+      end
+      RUN_CHURN: begin
+        if (depth == TREE_STACK_DEPTH) begin
+          s.pop = POP_W'(($urandom_range(0, 9) < 6) ? 1 : $urandom_range(2, 3));
+        end else begin
+          s.pop = '0;
+        end
+        s.push = 1'b1;
+      end
+      RUN_DRAIN: begin
+        s.pop  = POP_W'($urandom_range(1, 3));
+        s.push = 1'b0;
+      end
+      default: begin
+        s.pop  = POP_W'($urandom_range(0, 3));
+        s.push = 1'($urandom_range(0, 1));
+      end
+    endcase
+  endfunction
+
+  // Pops follow the pushes before them, so most updates are trees listed in post-order, and
+  // some pop an empty stack, push onto a full one or leave entries at the end
+  function automatic chw_neuron_state_t random_state(ref int depth, input bit last, input int mode);
+    chw_neuron_state_t s = random_fields();
+    if (mode == 3) begin
+      deep_bits(s, depth);
+    end else if (mode == 1) begin
       s.pop = POP_W'($urandom_range(0, 3));
     end else begin
       s.pop = POP_W'($urandom_range(0, (depth < 3) ? depth : 3));
     end
     depth = (depth > int'(s.pop)) ? depth - int'(s.pop) : 0;
     if (mode == 2) s.pop = '0;
-    s.push = (mode == 2) ? 1'b1 : ((last && mode == 0) ? 1'b0 : 1'($urandom_range(0, 1)));
+    if (mode != 3) begin
+      s.push = (mode == 2) ? 1'b1 : ((last && mode == 0) ? 1'b0 : 1'($urandom_range(0, 1)));
+    end
     if (s.push && depth < TREE_STACK_DEPTH) depth++;
     return s;
   endfunction
 
   int x_next;
+
+  // Idle cycles: with +gaps the lane's inputs other than valid take random values
+  int gap_percent = -1;
+  bit idle_before = 1'b0;
+  bit pushed_before = 1'b0;
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      lanes_lane_valid <= 1'b0;
+      lanes_lane_state <= chw_neuron_state_t'({$urandom(), $urandom()});
+      if (gap_percent >= 0) begin
+        lanes_lane_first <= 1'($urandom_range(0, 1));
+        lanes_lane_last  <= 1'($urandom_range(0, 1));
+      end
+      x_next <= int'($urandom_range(0, 65535)) - 32768;
+      idle_before = 1'b1;
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic int gap_length();
+    return ($urandom_range(0, 7) == 0) ? $urandom_range(5, 12) : $urandom_range(1, 4);
+  endfunction
+
+  // Tree layouts in post-order, each a pop count and a push bit per compartment
+  typedef struct {
+    int pop;
+    bit push;
+  } tree_bits_t;
+
+  tree_bits_t layout[$];
+
+  function automatic void add_ternary(int levels, bit push);
+    if (levels > 1) for (int k = 0; k < 3; k++) add_ternary(levels - 1, 1'b1);
+    layout.push_back('{pop: (levels > 1) ? 3 : 0, push: push});
+  endfunction
+
+  function automatic void add_chain(int length, bit push);
+    for (int k = 0; k < length; k++) begin
+      layout.push_back('{pop: (k == 0) ? 0 : 1, push: (k == length - 1) ? push : 1'b1});
+    end
+  endfunction
+
+  // The stack the layout needs without a depth limit, and its entries left at the end
+  function automatic int layout_needs(output int left);
+    int depth = 0;
+    int peak = 0;
+    foreach (layout[k]) begin
+      depth = (depth > layout[k].pop) ? depth - layout[k].pop : 0;
+      if (layout[k].push) depth++;
+      if (depth > peak) peak = depth;
+    end
+    left = depth;
+    return peak;
+  endfunction
+
+  // 0: the complete ternary tree of 121 compartments, which needs all 9 entries. 1: the
+  // 94-compartment tree with its children listed deepest first, which needs 10
+  task automatic run_tree(int shape);
+    int points = $urandom_range(0, 7);
+    int peak;
+    int left;
+    layout.delete();
+    repeat (points) layout.push_back('{pop: 0, push: 1'b0});
+    if (shape == 0) begin
+      add_ternary(5, 1'b0);
+    end else begin
+      add_chain(6, 1'b1);
+      add_chain(6, 1'b1);
+      add_ternary(4, 1'b1);
+      add_ternary(4, 1'b1);
+      layout.push_back('{pop: 2, push: 1'b1});
+      layout.push_back('{pop: 3, push: 1'b0});
+    end
+    repeat ($urandom_range(0, 128 - layout.size())) layout.push_back('{pop: 0, push: 1'b0});
+    peak = layout_needs(left);
+    if (left != 0 || peak != ((shape == 0) ? TREE_STACK_DEPTH : TREE_STACK_DEPTH + 1)) begin
+      fail_check($sformatf("layout %0d needs %0d entries and leaves %0d", shape, peak, left));
+    end
+    if (shape == 0) cover_legal_deep++;
+    else cover_tree_overflow++;
+    run_update(layout.size(), 4, 1'b0);
+  endtask
+
+  bit previous_last = 1'b0;
 
   task automatic run_update(int count, int mode, bit gaps);
     int depth = 0;
@@ -259,15 +418,28 @@ module tb_lif_lane_tree;
       int x;
       bit first = (n == 0);
       bit last = (n == count - 1);
-      while (gaps && $urandom_range(
-          0, 7
-      ) == 0) begin
-        lanes_lane_valid <= 1'b0;
-        lanes_lane_state <= chw_neuron_state_t'({$urandom(), $urandom()});
-        x_next <= int'($urandom_range(0, 65535)) - 32768;
-        @(posedge clk);
+      if (gap_percent >= 0) begin
+        if ($urandom_range(0, 99) < gap_percent) idle(gap_length());
+      end else begin
+        while (gaps && ($urandom_range(0, 7) == 0)) idle(1);
       end
-      s = random_state(depth, last, mode);
+      if (mode == 4) begin
+        s = random_fields();
+        s.pop = POP_W'(layout[n].pop);
+        s.push = layout[n].push;
+      end else begin
+        s = random_state(depth, last, mode);
+      end
+      if (idle_before) begin
+        if (first) cover_gap_first++;
+        if (last && !first) cover_gap_last++;
+        if (!first && pushed_before && s.pop != 0) cover_gap_push_pop++;
+      end else if (first && previous_last) begin
+        cover_back_to_back++;
+      end
+      idle_before = 1'b0;
+      pushed_before = s.push;
+      previous_last = last;
       x = ($urandom_range(0, 3) == 0) ? (($urandom_range(0, 1) == 0) ? 32767 : -32768) :
           int'($urandom_range(0, 2000)) - 1000;
       expected.push_back(model_update(s, x, first, last));
@@ -278,7 +450,10 @@ module tb_lif_lane_tree;
       x_next <= x;
       @(posedge clk);
     end
-    lanes_lane_valid <= 1'b0;
+
+    // With +gaps every idle cycle comes from idle(). Verilator kept the first of two nonblocking
+    // assignments to valid made in one time step, which lost the next update's first neuron.
+    if (gap_percent < 0) lanes_lane_valid <= 1'b0;
   endtask
 
   // Slot value one cycle after the state
@@ -312,11 +487,17 @@ module tb_lif_lane_tree;
     end
   end
 
+  int overflow = 0;
+
   initial begin
     int unsigned seed;
     int updates;
+    string name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("updates=%d", updates)) updates = 200;
+    if (!$value$plusargs("test=%s", name)) name = "lif_lane_trees";
+    if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = -1;
+    if (!$value$plusargs("overflow=%d", overflow)) overflow = 0;
     void'($urandom(seed));
     lanes_lane_valid = 1'b0;
     lanes_lane_first = 1'b0;
@@ -352,30 +533,71 @@ module tb_lif_lane_tree;
     end
 
     for (int update = 0; update < updates; update++) begin
-      // The lane reads the profiles as it takes a state, so they change between updates
-      @(posedge clk);
+      // The lane reads the profiles as it takes a state, so they change between updates, after
+      // an idle cycle. Otherwise, with +gaps, an update can follow the last one without a gap.
+      if (gap_percent < 0) begin
+        @(posedge clk);
+        idle_before = 1'b1;
+      end else if (update % 10 == 0) begin
+        idle(1);
+      end
       if (update % 10 == 0) random_profiles();
-      run_update($urandom_range(1, 130), (update % 7 == 3) ? 1 : ((update % 11 == 5) ? 2 : 0),
-                 (update % 4 == 1));
-      repeat ($urandom_range(0, 3)) @(posedge clk);
+      if (overflow != 0) begin
+        case (update % 6)
+          0: run_tree(0);
+          1: run_tree(1);
+          2, 3, 4: run_update($urandom_range(20, 128), 3, 1'b0);
+          default: run_update($urandom_range(1, 128), 1, 1'b0);
+        endcase
+      end else if (gap_percent >= 0) begin
+        run_update(($urandom_range(0, 7) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 130),
+                   (update % 7 == 3) ? 1 : ((update % 11 == 5) ? 2 : 0), 1'b0);
+      end else begin
+        run_update($urandom_range(1, 130), (update % 7 == 3) ? 1 : ((update % 11 == 5) ? 2 : 0),
+                   (update % 4 == 1));
+      end
+      if (gap_percent >= 0) begin
+        if ($urandom_range(0, 3) != 0) idle(gap_length());
+      end else begin
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        idle_before = 1'b1;
+      end
     end
-    repeat (12) @(posedge clk);
+    idle(12);
 
     $display("INFO %0d results checked", checked);
     $display("INFO cover: OR-forced %0d, AND blocked %0d, join past a rail %0d, low-rail fire %0d",
              cover_or_forced, cover_and_blocked, cover_join_rail, cover_low_rail_fire);
     $display("INFO cover: empty pops %0d, dropped pushes %0d, left at the end %0d",
              cover_empty_pop, cover_dropped_push, cover_left);
+    $display("INFO cover: pop and push at a full stack %0d, pops past the bottom %0d",
+             cover_full_pop_push, cover_partial_pop);
+    $display("INFO cover: dropped push at the last neuron %0d, first pops after leftovers %0d",
+             cover_last_dropped, cover_first_after_left);
+    $display("INFO cover: refractory pops %0d, rail entries joined %0d, single-neuron updates %0d",
+             cover_refractory_pop, cover_rail_entry, cover_single);
+    $display("INFO cover: gap before a first %0d, a last %0d, a pop after a push %0d, no gap %0d",
+             cover_gap_first, cover_gap_last, cover_gap_push_pop, cover_back_to_back);
+    $display("INFO cover: ternary tree of 121 %0d, tree of 94 listed deepest first %0d",
+             cover_legal_deep, cover_tree_overflow);
     if (expected.size() != 0) fail_check($sformatf("%0d results missing", expected.size()));
     if (cover_or_forced == 0 || cover_and_blocked == 0 || cover_join_rail == 0 ||
         cover_low_rail_fire == 0 ||
         cover_empty_pop == 0 || cover_dropped_push == 0 || cover_left == 0)
       fail_check("a tree case was not reached");
+    if (gap_percent >= 0 && (cover_gap_first == 0 || cover_gap_last == 0 ||
+        cover_gap_push_pop == 0 || cover_back_to_back == 0 || cover_single == 0 ||
+        cover_first_after_left == 0))
+      fail_check("an idle-cycle case was not reached");
+    if (overflow != 0 && (cover_full_pop_push == 0 || cover_partial_pop == 0 ||
+        cover_last_dropped == 0 || cover_first_after_left == 0 || cover_refractory_pop == 0 ||
+        cover_rail_entry == 0 || cover_legal_deep == 0 || cover_tree_overflow == 0))
+      fail_check("a full-stack case was not reached");
     if (errors != 0) begin
-      $display("FAIL lif_lane_trees: %0d mismatches", errors);
+      $display("FAIL %s: %0d mismatches", name, errors);
       $fatal(1, "mismatches");
     end
-    $display("PASS lif_lane_trees");
+    $display("PASS %s", name);
     $finish;
   end
 
