@@ -104,6 +104,17 @@ module chw_lif_lane
     return result;
   endfunction
 
+  // Offset from entry k of the entry that it takes after a pop of pop entries, with one pushed
+  // above them when push is set, clamped to the bottom of the stack
+  function automatic int entry_offset(input int k, input logic push, input logic [POP_W-1:0] pop);
+    int source;
+    source = k - int'(push) + int'(pop);
+    if (source > DEPTH - 1) begin
+      source = DEPTH - 1;
+    end
+    return source - k;
+  endfunction
+
   // Synthesis maps a plain add to a ripple chain, which misses the clock in the join loop, so the
   // loop's two adds are written as Kogge-Stone prefix adders.
   function automatic logic [SUM_W-1:0] prefix_add(input logic [SUM_W-1:0] a,
@@ -310,6 +321,10 @@ module chw_lif_lane
     end
   end
 
+  logic [POPS-1:0] join_mask_s5;
+
+  assign join_mask_s5 = (join_s5.voltage_join && !refractory_s5) ? pop_mask_s5 : '0;
+
   logic valid_s6;
   join_t join_s6;
   late_t late_s6;
@@ -318,8 +333,6 @@ module chw_lif_lane
   logic [SUM_W-1:0] own_s6;
   logic [SUM_W-1:0] own_over_s6;
   logic [POPS-1:0] pop_mask_s6;
-  logic [POPS-1:0] join_mask_s6;
-  logic [JOIN_SHIFTS-1:0] shift_select_s6;
   logic [SUM_W-1:0] rail_high_term_s6;
   logic [SUM_W-1:0] rail_low_term_s6;
   logic threshold_min_s6;
@@ -341,9 +354,7 @@ module chw_lif_lane
       own_s6 <= own_s5;
       own_over_s6 <= own_over_s5;
       pop_mask_s6 <= pop_mask_s5;
-      join_mask_s6 <= (join_s5.voltage_join && !refractory_s5) ? pop_mask_s5 : '0;
       threshold_min_s6 <= (late_s5.threshold == STATE_MIN);
-      shift_select_s6 <= JOIN_SHIFTS'(1) << join_s5.join_shift;
       rail_high_term_s6 <= SUM_W'(STATE_MAX >>> join_s5.join_shift);
       rail_low_term_s6 <= SUM_W'(STATE_MIN >>> join_s5.join_shift);
     end
@@ -367,20 +378,20 @@ module chw_lif_lane
   logic unused_join_fields;
   assign unused_join_fields = ^{join_s6.first, join_s6.voltage_join, join_s6.join_shift};
 
-  // Each popped entry gates its own copy of the shift select, so no select fans out to all
-  // three shifters, and a railed entry selects the rail's shifted value instead.
+  // Each popped entry has its own registered shift select, already gated by whether the entry
+  // joins, so neither the valid bits nor the select fan out into the shifters in the loop's
+  // cycle. An entry's rail flags then choose between its shifted voltage and the rail's term.
   logic [POPS-1:0] joined_s6;
-  logic [POPS-1:0] in_range_s6;
   logic [POPS-1:0][JOIN_SHIFTS-1:0] entry_select_s6;
+  logic [POPS-1:0] railed_s6;
 
   always_comb begin
     for (int k = 0; k < POPS; k++) begin
       taken_s6[k] = pop_mask_s6[k] && held_s6[k];
       child_fired_s6[k] = taken_s6[k] && stack_q[k].fired;
-      joined_s6[k] = join_mask_s6[k] && held_s6[k];
-      in_range_s6[k] = joined_s6[k] && !stack_q[k].high && !stack_q[k].low;
-      entry_select_s6[k] = in_range_s6[k] ? shift_select_s6 : '0;
-      term_s6[k] = shift_one_hot(stack_q[k].voltage, entry_select_s6[k]) |
+      railed_s6[k] = stack_q[k].high || stack_q[k].low;
+      term_s6[k] =
+          ({SUM_W{!railed_s6[k]}} & shift_one_hot(stack_q[k].voltage, entry_select_s6[k])) |
           ({SUM_W{joined_s6[k] && stack_q[k].high}} & rail_high_term_s6) |
           ({SUM_W{joined_s6[k] && stack_q[k].low}} & rail_low_term_s6);
     end
@@ -432,20 +443,24 @@ module chw_lif_lane
   end
 
   // Pop, then push onto what is left
-  entry_t [DEPTH-1:0] popped_stack_s6;
+  // The valid bits follow the pop and push here. The entries take their next value through a
+  // select that stage 5 works out for each entry and registers, because the pop and push fields
+  // and the full flag would otherwise fan out to every bit of the stack through two decodes in
+  // the loop's cycle. Source 0 is the pushed entry, and source 1 + d is the entry d - 1 below.
+  localparam int unsigned SOURCES = POPS + 3;
+
   logic [DEPTH-1:0] popped_valid_s6;
   entry_t pushed_s6;
   logic push_kept_s6;
+  logic [DEPTH-1:0][SOURCES-1:0] entry_source_s6;
   entry_t [DEPTH-1:0] stack_next_s6;
   logic [DEPTH-1:0] stack_valid_next_s6;
 
   always_comb begin
-    popped_stack_s6 = stack_q;
     popped_valid_s6 = held_s6;
     for (int k = 0; k < DEPTH; k++) begin
       for (int p = 1; p <= POPS; p++) begin
         if (late_s6.pop == POP_W'(p)) begin
-          popped_stack_s6[k] = (k + p < DEPTH) ? stack_q[k+p] : stack_q[DEPTH-1];
           popped_valid_s6[k] = (k + p < DEPTH) ? held_s6[k+p] : 1'b0;
         end
       end
@@ -458,37 +473,89 @@ module chw_lif_lane
           low: rail_low_s6,
           voltage: sum_s6[STATE_W-1:0]
       };
-  assign push_kept_s6 = late_s6.push && !popped_valid_s6[DEPTH-1];
 
   always_comb begin
-    stack_next_s6 = popped_stack_s6;
     stack_valid_next_s6 = popped_valid_s6;
     if (push_kept_s6) begin
-      stack_next_s6[0] = pushed_s6;
       stack_valid_next_s6[0] = 1'b1;
       for (int k = 1; k < DEPTH; k++) begin
-        stack_next_s6[k] = popped_stack_s6[k-1];
         stack_valid_next_s6[k] = popped_valid_s6[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      stack_next_s6[k] = '0;
+      for (int s = 1; s < SOURCES; s++) begin
+        if (entry_source_s6[k][s] && k + s >= 2 && k + s - 2 < DEPTH) begin
+          stack_next_s6[k] = stack_next_s6[k] | stack_q[k+s-2];
+        end
+      end
+      if (entry_source_s6[k][0]) begin
+        stack_next_s6[k] = pushed_s6;
       end
     end
   end
 
   // The stack is emptied as the update's first neuron enters the stage before the loop. That
   // drops only what the previous update's last neuron left, and keeps the clear out of the loop.
+  logic [DEPTH-1:0] stack_valid_d;
+
+  always_comb begin
+    if (valid_s5 && join_s5.first) begin
+      stack_valid_d = '0;
+    end else if (valid_s6) begin
+      stack_valid_d = stack_valid_next_s6;
+    end else begin
+      stack_valid_d = stack_valid_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stack_valid_q <= '0;
-    end else if (valid_s5 && join_s5.first) begin
-      stack_valid_q <= '0;
-    end else if (valid_s6) begin
-      stack_valid_q <= stack_valid_next_s6;
+    end else begin
+      stack_valid_q <= stack_valid_d;
+    end
+  end
+
+  // Selects of the neuron entering the loop, from the stack that it will find there
+  // A push is dropped only when it pops nothing from a full stack. The entry that a push leaves
+  // at k is the one the pops leave at k - 1, and a pop past the bottom repeats the bottom entry.
+  // With no neuron entering, every entry keeps its value.
+  logic push_kept_s5;
+  logic [DEPTH-1:0][SOURCES-1:0] entry_source_s5;
+
+  assign push_kept_s5 = late_s5.push && !(late_s5.pop == '0 && stack_valid_d[DEPTH-1]);
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      entry_source_s5[k] = SOURCES'(1) << 2;
+      if (valid_s5) begin
+        if (push_kept_s5 && k == 0) begin
+          entry_source_s5[k] = SOURCES'(1);
+        end else begin
+          entry_source_s5[k] = SOURCES'(1) << (2 + entry_offset(k, push_kept_s5, late_s5.pop));
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      stack_q <= stack_next_s6;
+    entry_source_s6 <= entry_source_s5;
+    if (valid_s5) begin
+      push_kept_s6 <= push_kept_s5;
+      for (int k = 0; k < POPS; k++) begin
+        joined_s6[k] <= join_mask_s5[k] && stack_valid_d[k];
+        entry_select_s6[k] <= (join_mask_s5[k] && stack_valid_d[k]) ?
+            JOIN_SHIFTS'(1) << join_s5.join_shift : '0;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    stack_q <= stack_next_s6;
   end
 
   // Compartment errors: empty pops, a dropped push, and the entries left after the lane's last
