@@ -13,8 +13,8 @@ estimate_parasitics -global_routing
 pnr_repair_limits
 
 # Resizing a hold buffer for slew can take back some of the delay it was added for. Hold is repaired
-# again only where an end now misses the margin, because the repair also pads ends that already
-# meet it, with buffers that lengthen input paths and take setup slack.
+# again only if an end misses the margin after the slew repair, because the repair also pads ends
+# that meet it, with buffers that lengthen input paths and take setup slack.
 if {[worst_slack -min] < $::env(HOLD_SLACK_MARGIN)} {
   repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 -verbose
   global_route -start_incremental

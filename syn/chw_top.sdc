@@ -261,8 +261,8 @@ if {[llength $async_resets] > 0} {
 # A tile's raw reset clears a reset synchronizer, whose first flop takes a constant and whose second
 # flop waits out a metastable first one, or the mesh reset stage, whose data input is still low at
 # the release. A release right at a clock edge is therefore harmless, and removal is not checked.
-# With it checked, the tile's hold repair padded the raw mesh reset by about the tile's tree
-# latency, which then took that much of the array's bound below.
+# With it checked, the tile's hold repair would pad the raw mesh reset by about the tile's tree
+# latency and take that much of the array's bound below.
 set removal_reason "removal at a reset synchronizer, or at a stage whose data input holds the reset"
 if {[info exists unchecked_resets]} {
   set_false_path -hold -comment $removal_reason -from [get_ports $unchecked_resets]

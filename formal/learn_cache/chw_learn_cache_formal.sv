@@ -111,7 +111,7 @@ module chw_learn_cache_formal
 
 `else
   // The candidates' registered match is a word-level invariant that is one step inductive, so
-  // its own task proves it by induction, where the bit-level engine of the main task took minutes.
+  // its own task proves it by induction, where the bit-level engine of the main task takes minutes.
   for (genvar i = 0; i < 2 + 2 * SWEEP_AHEAD; i++) begin : g_candidate
     always_ff @(posedge clk) begin
       if (!start_q && rst_n) begin

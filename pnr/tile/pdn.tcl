@@ -1,8 +1,8 @@
 # Power grid of the tile
 # The cells' rails and the M5 and M6 stripes run beside the core, which keeps M7 free, and M7
 # stripes over the whole tile meet the core's M6 pins. The M7 stripes alone are the tile's supply
-# pins, which the array's M8 stripes meet. With every shape of the grid as a pin, the tile's LEF
-# carried 23,000 via arrays, and the array's grid step grew past 4 GB on them and was killed.
+# pins, which the array's M8 stripes meet. Every shape of the grid as a pin would put about 23,000
+# via arrays in the tile's LEF, and the array's grid step would need more than 4 GB for them.
 # The register files take their M4 rails to the M5 stripes.
 
 add_global_connection -net VDD -pin_pattern {^VDD$} -power

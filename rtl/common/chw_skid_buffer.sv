@@ -2,7 +2,7 @@
 // flop, and so do the valid and data it offers, unless the bypass is on, so no path runs through
 // it from one side to the other. It passes one transfer a cycle while the far side takes every
 // cycle. With the bypass an entry offered to an empty buffer goes out in the same cycle, which
-// keeps the latency of the handshake as it was, and only the ready is registered.
+// adds no latency to the handshake, and only the ready is registered.
 
 module chw_skid_buffer #(
     parameter int unsigned WIDTH  = 8,

@@ -285,7 +285,7 @@ module chw_learning_engine
     end
   end
 
-  // With no profile flagged the sweep starts in the sequencer's start cycle, as it always has
+  // With no profile flagged the sweep starts in the sequencer's start cycle
   assign learn_lanes_reverse_start = (state_q == SWEEP_IDLE) && seq_learn_sweep_start &&
       lanes_learn_any_from_root;
   assign learn_syn_sweep_start = ((state_q == SWEEP_IDLE) && seq_learn_sweep_start &&

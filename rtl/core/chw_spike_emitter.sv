@@ -345,8 +345,9 @@ module chw_spike_emitter
 
   // Output buffer
   // The interface's ready steers only the two entries of this buffer, whose own ready is a flop,
-  // because through the load decision it reached the row buffer and the picks, and the array's
-  // layout missed setup at that pin. A flit counts as sent when the interface takes it from here.
+  // because through the load decision it would reach the row buffer and the picks, and the
+  // array's layout would miss setup at that pin. A flit counts as sent when the interface takes it
+  // from here.
   logic out_valid;
 
   assign head_selected = head.targets[head_target];

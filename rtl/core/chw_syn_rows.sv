@@ -288,7 +288,7 @@ module chw_syn_rows
   end
 
   // Row landing, one cycle in the port stage and one in the macros
-  // A buffer row in the port stage when the buffer jumps or restarts is no longer counted, so it
+  // A buffer row in the port stage when the buffer jumps or restarts has left the count, so it
   // is dropped rather than landed, where it could overwrite a lead row copied in that cycle. A
   // lead row in the port stage when the lead is taken lands in the buffer instead.
   logic fill_dropped;

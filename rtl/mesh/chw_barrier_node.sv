@@ -274,7 +274,7 @@ module chw_barrier_node
   // Children answers
   // An answer's sums stay in the input register for the one cycle after it arrives and are 0
   // in every other cycle, so both children are added in every cycle with no choice between them.
-  // A choice of child ahead of the adder fanned out to every operand bit and missed the period.
+  // A choice of child ahead of the adder would fan out to every operand bit and miss the period.
   always_ff @(posedge clk_mesh) begin
     if (east_node_valid) begin
       east_done_q <= east_node_done;
@@ -292,7 +292,7 @@ module chw_barrier_node
   // The running sum starts from the tile's own sample and is the answer itself, and the valid
   // flag is the completion of the round, decoded from flops. Each byte of the counts is summed
   // apart, in a partial sum of PART_W bits that cannot wrap on the largest mesh, because a
-  // carry chain much longer than PART_W bits missed the period once synthesis built it as a
+  // carry chain much longer than PART_W bits misses the period when synthesis builds it as a
   // ripple adder.
   function automatic logic [SUM_W-1:0] split_count(input logic [COUNT_W-1:0] count);
     logic [SUM_W-1:0] parts;

@@ -126,7 +126,7 @@ module chw_barrier_root
   // is never started or changed in the middle of a stop, and the step counts it changes have
   // settled when a step closes. The ready is a flop set from the
   // round's flags a cycle ahead, because a ready decoded from the close and a command applied
-  // from the ports both missed the period. A command is taken no earlier than its second cycle
+  // from the ports would both miss the period. A command is taken no earlier than its second cycle
   // of valid, so the zero test and the decrement of its value come from flops.
   logic command_take;
   logic command_q;
@@ -180,8 +180,8 @@ module chw_barrier_root
   // The bytes are then combined in pairs, in the cycle after that into the totals, and the
   // registered totals are compared in the next cycle, where the whole close decision is made
   // and registered. The step closes from that flop. A compare behind the total's carry chain,
-  // and a close decoded from several flops that then enabled every run register, both missed
-  // the period.
+  // and a close decoded from several flops that then enabled every run register, would both
+  // miss the period.
   always_ff @(posedge clk_mesh or negedge rst_mesh_n) begin
     if (!rst_mesh_n) begin
       tile_seen_q <= 1'b0;
@@ -320,9 +320,9 @@ module chw_barrier_root
 
   // Release, stop and sample
   // The next step number, the steps left after a release and whether none are left are
-  // worked out ahead, in 16-bit halves registered apart, because an increment or a zero test
-  // behind the late release decision, and later a whole 32-bit one from flops, was built as a
-  // ripple chain that missed the period. The registered halves lag one cycle behind a change,
+  // worked out ahead, in 16-bit halves registered apart, because synthesis builds an increment
+  // or a zero test of 32 bits as a ripple chain that misses the period, behind the late release
+  // decision and from flops alike. The registered halves lag one cycle behind a change,
   // which no release can follow that closely, and no command comes in the cycle before a close.
   logic [HALF_STEP_W:0] step_low_next_q;
   logic [STEP_W-1:HALF_STEP_W] step_high_next_q;
@@ -450,7 +450,7 @@ module chw_barrier_root
 
   // Watchdog
   // It counts mesh cycles since the last release against the limit set by the host. The count is
-  // kept in 16-bit halves, because a whole 32-bit saturating count missed the period.
+  // kept in 16-bit halves, because a whole 32-bit saturating count misses the period.
   // The low half's wrap and the high half's last step are flagged a cycle ahead, so the high half
   // steps in the same cycle the low half wraps and the count is exact in every cycle. The compare
   // with the limit is made on the halves too.

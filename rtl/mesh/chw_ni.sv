@@ -226,7 +226,7 @@ module chw_ni
   // A flit is counted one cycle after it is taken or drained, from flops, because both decisions
   // settle late in the cycle and the drained flit's destination count comes from the FIFO's read
   // port. Each count's high half takes the carry of its low half one cycle later still, because
-  // a 32-bit carry chain was built as a ripple chain that missed the period. A taken flit
+  // synthesis builds a 32-bit carry chain as a ripple chain that misses the period. A taken flit
   // counted late, or a received count whose carry is pending, only makes a sampled received
   // sum smaller. A drained flit not yet counted, or a pending carry of expected or drained, is
   // flagged to the node, which does not count its tile as done meanwhile, so the counts it

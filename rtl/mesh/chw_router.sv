@@ -296,8 +296,8 @@ module chw_router
 
   // Counters
   // The events of a cycle are registered before they are summed, because the pops and output
-  // grants settle late in the cycle and a sum behind them missed the period. A counter therefore
-  // takes an event two cycles after it.
+  // grants settle late in the cycle and a sum behind them would miss the period. A counter
+  // therefore takes an event two cycles after it.
   logic [          PORTS-1:0]                            in_valid_q;
   logic [          PORTS-1:0]                            output_valid_q;
   logic [          PORTS-1:0][ROUTER_ERROR_COUNTERS-1:0] pop_error_q;
