@@ -20,7 +20,7 @@ inference_TOPS   := chw_top
 inference_PARAMS := LEARNING=0
 
 # The inference build at the largest mesh, where the destination count is widest. Verilator's
-# lint of the 256-core array ran for over 20 minutes, so slang alone lints it, which elaborates
+# lint of the 256-core array takes over 20 minutes, so slang alone lints it, which elaborates
 # the whole array, with the destination-count check, in seconds.
 inference_16x16_FILES   := rtl/chw_inference.f
 inference_16x16_TOPS    := chw_top
@@ -109,9 +109,9 @@ REGRESS_FORMAL_TIME_LIMIT ?= 3600
 
 # Verilator test builds
 # We keep -march=native out and the C++ at -O1, because at -O2 the array
-# testbench took twice as long to build and ran no faster. Code that runs once
+# testbench takes twice as long to build and runs no faster. Code that runs once
 # (constructors and the registration of coverage points) is compiled at -O0,
-# because at -O1 gcc took over twenty minutes on the coverage registration of
+# because at -O1 gcc takes over twenty minutes on the coverage registration of
 # the 8x8 barrier testbench alone. Each build compiles on half the make jobs,
 # because the two top-level builds start together and hold up their tests.
 #
@@ -122,12 +122,13 @@ REGRESS_FORMAL_TIME_LIMIT ?= 3600
 #
 # Verilator inlines every task that a testbench's initial block calls into one
 # function, 57,000 lines in the learning core testbench, and gcc's points-to
-# analysis took 206 of the 320 s that file took at -O1. Without it
-# (-fno-tree-pta) the file took 112 s, and the tests ran as fast.
+# analysis takes about two thirds of that file's compile time at -O1. The builds
+# leave it out (-fno-tree-pta), which cuts that time to about a third, and the
+# tests run as fast.
 #
 # Verilator would join its C++ files into as many groups as there are compile
-# jobs. The top-level testbench's first group then held every initial block of
-# the tests, about 390 s of compiling in one job, so the builds keep the files
+# jobs. The top-level testbench's first group would then hold every initial block
+# of the tests, about 390 s of compiling in one job, so the builds keep the files
 # apart (--output-groups 0).
 VERILATOR_BUILD_JOBS ?= $(HALF_JOBS)
 VERILATOR_TEST = $(VERILATOR) --binary --timing --assert -Wno-fatal --threads 1 \

@@ -1,8 +1,7 @@
 # Resets in a chosen phase and AXI bursts, for the reset and AXI cover points
 # A reset test names the domain and the phases of core (1,0) it resets in, and tests_cover.svh holds
 # the scenarios. Verilator's runs give the coverage, and the simulator runs them too. They run at
-# 1:2, because at 1:4 the reload after an array reset met the core's access window and answered
-# SLVERR.
+# 1:2, and one core reset also runs at 1:4.
 COVER_TOP_TESTS := top_reset_core_wait top_reset_mesh_phases top_reset_array_phases top_host_reset_update \
 	top_axi_bursts top_reset_core_wait_1_4
 
@@ -11,7 +10,8 @@ COVER_RESET_KNOBS := +scenario=reset_in_phase +ratio=1_2 +gen_axons=128 +gen_bea
 top_reset_core_wait_ARGS    := $(COVER_RESET_KNOBS) +reset_domain=core +reset_phases=0 +steps=10
 top_reset_core_wait_SEED    := 51
 
-# The same at 1:4, where the reload after the array reset answered SLVERR
+# The same at 1:4, where the reload after the array reset meets the core's crossing while it
+# reopens, so the reload's accesses must wait for the core and not be refused
 top_reset_core_wait_1_4_ARGS := $(subst +ratio=1_2,+ratio=1_4,$(COVER_RESET_KNOBS)) +reset_domain=core +reset_phases=0 \
 	+steps=10
 top_reset_core_wait_1_4_SEED := 51
@@ -20,9 +20,8 @@ top_reset_mesh_phases_SEED  := 52
 top_reset_array_phases_ARGS := $(COVER_RESET_KNOBS) +reset_domain=array +reset_phases=12 +steps=18
 top_reset_array_phases_SEED := 53
 
-# Each reset round reloads the state twice and runs three clean steps. Through the window that took
-# 1.1 to 1.3 million mesh cycles, and with the backdoor these three took 9,027 to 26,726 in the
-# simulator.
+# Each reset round reloads the state twice and runs three clean steps, which makes these the
+# longest tests of the group.
 top_reset_mesh_phases_TIMEOUT  := 1500
 top_reset_array_phases_TIMEOUT := 1500
 top_host_reset_update_TIMEOUT  := 1500

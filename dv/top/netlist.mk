@@ -4,13 +4,13 @@
 # comparison as on RTL decides, and the bound port checkers require every control output to be known
 # once the resets are done. The netlist has no router monitor, so the per-router delivery check is
 # off.
-# The array in gates ran 60 to 140 mesh cycles a second on a loaded machine. A random network of
+# The array in gates runs 60 to 140 mesh cycles a second on a loaded machine. A random network of
 # two steps needs about 770,000 cycles, its configuration alone 190,000, which is one and a half to
-# three hours, so the test is the directed multicast case (100,046 cycles, 12 to 13 minutes with its
-# build), which runs all four cores, multicast trees and the host port. It writes and reads the
-# memories through the window (+backdoor=0), because synthesis flattens the RAM wrappers that the
-# backdoor binds to and turns the small arrays (profiles, fired bitmap, the inbox's valid bits) into
-# gates.
+# three hours, so the test is the directed multicast case (about 100,000 cycles, under a quarter
+# of an hour with its build), which runs all four cores, multicast trees and the host port. It
+# writes and reads the memories through the window (+backdoor=0), because synthesis flattens the
+# RAM wrappers that the backdoor binds to and turns the small arrays (profiles, fired bitmap, the
+# inbox's valid bits) into gates.
 NETLIST_SMOKE_UNITS   := core host_if_2x2 tile_2x2 top_2x2
 NETLIST_SMOKE_TEST    := top_netlist_smoke
 NETLIST_SMOKE_DIR     := $(BUILD)/netlist

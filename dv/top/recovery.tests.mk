@@ -8,9 +8,8 @@ top_watchdog_array_reset_SEED := 41
 top_reset_stopped_core_ARGS   := +scenario=reset_stopped_core +ratio=1_3 +steps=6
 top_reset_stopped_core_SEED   := 42
 
-# A dense network, so the core integrates long enough to hold a read over both resets. At 1:4 the
-# configuration writes to tile (0,0) answer SLVERR (dv/known_failures.txt), so the same test also runs
-# at 2:3.
+# A dense network, so the core integrates long enough to hold a read over both resets. The test
+# runs at 2:3 and at 1:4.
 RECOVERY_TOP_TESTS += top_host_double_reset_1_4
 DOUBLE_RESET_KNOBS := +gen_axons=1024 +gen_list_percent=100 +gen_share_percent=0 +gen_groups_max=2 \
 	+gen_entries_max=40 +gen_beats_per_step=200

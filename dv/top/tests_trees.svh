@@ -436,7 +436,7 @@ import "DPI-C" function int gen_comp_errors(
 );
 
 // Random tree networks name the compartment errors they aim at, +comp_errors=none or some. The array's
-// counters were compared with the model after every run. Here the model's count of the last step is
+// counters are compared with the model after every run. Here the model's count of the last step is
 // held to the generator's own walk of each core's stacks, and the totals to the aim.
 function automatic void check_comp_error_aim();
   string aim;
