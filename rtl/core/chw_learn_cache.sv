@@ -161,7 +161,7 @@ module chw_learn_cache
   // A valid slot holds a row of its own slot number, so an earlier candidate holds slot s exactly
   // when it is present and its slot is s, and we compare slot numbers rather than rows. Every
   // candidate's access is formed side by side, and a one-hot pick of the first that may go
-  // selects it, because a chain of priority multiplexers did not meet the core clock.
+  // selects it, because a chain of priority multiplexers does not meet the core clock.
   logic [CANDIDATES-1:0][CACHE_SLOTS-1:0] cand_slot_hot;
   logic [CANDIDATES-1:0][CACHE_SLOTS-1:0] claimed_before;
   logic [CANDIDATES-1:0] cand_go;

@@ -329,8 +329,7 @@ module tb_lif_lane_tree;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Point neuron at the negative rail, threshold and v at the minimum and u' = -10: it fires,
-    // as it did before trees
+    // Point neuron at the negative rail, threshold and v at the minimum and u' = -10: it fires
     begin
       chw_neuron_state_t s;
       lanes_lane_profiles[0] = '0;
