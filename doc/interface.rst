@@ -714,12 +714,8 @@ mesh cycles and 20 host cycles after the rise, which bounds the hold.
 ``draining`` reads 0 at most 3 host cycles later. A ``REG_RUN`` write that
 finds no run active also waits for the crossings of every core whose ``rst_core_n`` is
 high, and is taken at most 27 mesh cycles, 20 cycles of the slowest clock among
-the host and those cores, and 3 host cycles after the rise. For example, with
-the mesh at 1.70 ns, the host at 1.78 ns and every core at 6.80 ns, ``make
-test``, test ``top_run_hold_fast_host``, saw ``draining`` read 1 at most 24 host
-cycles after the rise (the bound is 47) and every ``REG_RUN`` answered within
-68 (the bound is 105). Each beat of a burst is held or refused on its
-own. In an array reset a tile access or a ``REG_RUN`` write is held in the same
+the host and those cores, and 3 host cycles after the rise. Each beat of a
+burst is held or refused on its own. In an array reset a tile access or a ``REG_RUN`` write is held in the same
 way once every domain has entered the reset, and an access to a core's blocks
 answers SLVERR until that core has left its reset, which is before
 ``REG_ARRAY_RESET`` reads 0. A run written in that time starts once the mesh is
