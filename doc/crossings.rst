@@ -108,7 +108,7 @@ resets come in a row, since each reset starts the count again. Three steps need 
 steps, a side reset again during its own handshake can match both on stale answers and drop its
 request while the other side has its reset still to answer. The proof ``async_fifo/prove_restart``
 shows that with three steps a side drops its request only on an answer to a word of its present
-attempt, and on a copy with two steps it finds such a stale drop (Formal proofs, Resets at any time).
+attempt (Formal proofs, Resets at any time).
 
 The request, step and acknowledgement bits can change together, and the synchronizer may then show a
 mix of old and new bits for one sample, for example neither a request nor an acknowledgement. Each bit
@@ -299,13 +299,9 @@ inside the setup window of that edge can leave the output register undecided for
 cycle, as it can leave the first flop of a synchronizer.
 
 The proof ``formal/hs_cross`` shows these rules between two free clocks with resets of either side at
-any time (see the Formal proofs document). Before both synchronizers were cleared by either reset, it
-found two failures: after a source reset, a request from before it that was still in the destination's
-synchronizer was answered with the data of the next record, and after a destination reset, an
-acknowledgement from before it was taken for that of the next record.
-Its tasks ``prove_flush`` and ``cover_flush`` take a crossing with ``FLUSH_ON_SOURCE_RESET`` set and
-show that a record held when the source's reset is asserted is never delivered after the next
-destination edge.
+any time (see the Formal proofs document). Its tasks ``prove_flush`` and ``cover_flush`` take a
+crossing with ``FLUSH_ON_SOURCE_RESET`` set and show that a record held when the source's reset is
+asserted is never delivered after the next destination edge.
 
 Settling after a reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -359,9 +355,7 @@ At the source, ``src_ready`` also needs the settled flag. Every order is safe:
 
 The proof ``hs_cross`` shows these rules with a synchronizer model in which each change of each bit
 takes 2 or 3 edges, and with reset synchronizers that release on the second or third edge (Formal
-proofs, Four-phase crossing). On a copy of the crossing without the destination's extra flop the
-same proof finds a record from before a destination reset delivered after it, and on one without the
-source's settle count it finds a record lost with no reset after it.
+proofs, Four-phase crossing).
 
 Status of the barrier root
 --------------------------
