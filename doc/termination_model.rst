@@ -96,8 +96,7 @@ the specification must follow them, or the model must change with them.
 - A disabled core counts as done only when its handshake holds no release
   that the leaf has not taken, and, if the node gave it the release of the
   step, once its record at the node shows that step done. A reset of the core
-  lifts the second condition. The first condition is the fix of the fault
-  below.
+  lifts the second condition. The first condition is explained below.
 - A disabled core still takes every release, accepts the delivered flits of
   the previous step from its FIFO and reports done, but emits nothing.
 - A core may accept a flit of step s before it has taken release s, because
@@ -112,13 +111,13 @@ the specification must follow them, or the model must change with them.
 - The run starts with release 0, which carries delivered 0.
 - On each downward link a token never overtakes a release.
 
-Fault found in the protocol as decided
---------------------------------------
+Why a disabled core waits for its handshake
+-------------------------------------------
 
-With the rule "a tile counts as done at step s when its participant is in
-reset or disabled", a disabled core that is slow to take its release lets the
-next release overrun the handshake. The shortest case the model gives has no
-traffic at all.
+With the simpler rule "a tile counts as done at step s when its participant is
+in reset or disabled", a disabled core that is slow to take its release lets
+the next release overrun the handshake. The shortest case has no traffic at
+all.
 
 1. The run starts and the root sends release 0 down the tree.
 2. Core (1,1) is reset (or the host writes its enable to 0, which takes effect
@@ -138,11 +137,10 @@ delivered count of a step in which it was disabled at the boundary. The flits
 of that step would then stay in the inbox buffer that a later integrate of
 the same parity reads.
 
-The fix taken in the model: a disabled participant counts as done only when
-its release handshake is idle. A core in reset has an idle handshake, so it
-still counts as done at once. A disabled core that keeps its clock holds the
-barrier for the few cycles it needs to take each release. With the fix the
-run passes.
+A disabled participant therefore counts as done only when its release
+handshake is idle. A core in reset has an idle handshake, so it still counts
+as done at once. A disabled core that keeps its clock holds the barrier for
+the few cycles it needs to take each release.
 
 The design's release crossing holds a release at each of its ends, so there an
 idle handshake at the node does not show that the core has taken the release.
@@ -150,7 +148,7 @@ The design and the model therefore also wait for the disabled core's record
 of the step with done set, which the core sends once its discard walk has
 ended.
 
-The test that follows from it disables a core (by reset and by a write of its
+The test for this case disables a core (by reset and by a write of its
 enable) at a step boundary at the slowest core clock ratio, with stalls on
 the core's release handshake, and runs at least three steps with no traffic.
 
@@ -202,26 +200,24 @@ catch them. The copies are not kept.
    * - integrate without waiting for delivered
      - yes
      - assertion, integrate started with a flit still on its way
-   * - disabled counted as done at once (as decided)
+   * - disabled counted as done at once
      - yes
-     - release overrun, the fault above
+     - release overrun, the case above
 
 Size and run time
 -----------------
 
-``make model`` explores 5,265,288 states and fires 36,245,730 rules. In
-this version's run the verifier took 65 seconds on eight threads of a
-shared eight-core machine, and the whole target 77 seconds, of which about
-ten are spent generating and compiling the verifier. The time depends on
-the machine's load. The make target
+``make model`` explores 5,265,288 states and fires 36,245,730 rules. The
+verifier takes 65 seconds on eight threads of a shared eight-core machine,
+and the whole target 77 seconds, of which about ten are spent generating and
+compiling the verifier. The time depends on the machine's load. The target
 fails if the verifier reports an error, a deadlock or a cover not reached,
 if its summary is missing, or if it runs past five minutes.
 
 What the model leaves out
 -------------------------
 
-The full model did not finish within five minutes, so it was cut down as
-follows.
+The model is cut down as follows so that it finishes within five minutes.
 
 - Only the host and core (1,1) send flits, one per step each, to a fixed set
   of two destinations. The other cores receive and report. No flit goes to
