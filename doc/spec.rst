@@ -1002,9 +1002,7 @@ Mesh   Ratio  Target     Measured in the simulator, mesh cycles
 Verilator measures 82, 90, 143 and 158 on the same tests. Each of the root's
 pipeline stages lengthens every round by a mesh cycle, and a close needs two
 rounds after the last flit has landed. Where that flit falls in a round moves
-a figure by several cycles more, so the root's separate total stage moved
-the four figures by -3 to +8 cycles in the simulator and by -14 to +4 in
-Verilator.
+a figure by several cycles more.
 
 
 Core
@@ -1362,7 +1360,7 @@ Words left at the end are discarded, and the pass counts no errors (update
 counts the errors of the same bits every step). A tree listed under the rule
 needs no more than 9 entries in this pass either. The pass takes about 130
 core cycles and belongs to the sweep phase. With no profile flagged it does not
-run, and the sweep starts as before.
+run, and the sweep starts at once.
 
 Spike emitter
 -------------
@@ -1401,8 +1399,8 @@ write data from flops. A unit chooses an access in one cycle, holds it in a
 port register in the next while the macro reads or writes, and has the read
 data in the cycle after that, two cycles after the choice. The macros' pins
 then see no logic but the wrapper's bank decode. We pay the cycle because
-synthesis does not buffer nets, and a select that fanned out to the sixteen
-synapse macros through a small gate set the core's slack.
+synthesis does not buffer nets, so a select that fans out to the sixteen
+synapse macros through a small gate would set the core's slack.
 
 Each unit allows for the port register as follows.
 
@@ -1657,10 +1655,9 @@ later read, so lists that share bits (two axons with one list, or a list
 starting inside another) give the same weights as rewriting one synapse at a
 time in that order.
 
-Worked example (the case that showed the earlier rule wrong): bump 128, decay
-128 (one half per step), an axon spiking at epoch step 2 and its target firing
-at step 4. P(4) = 32, so LTP = 32, and the post trace before step 2 is 0, so
-LTD = 0. The synapse is strengthened. With the order reversed, LTP = 0 and
+Worked example: bump 128, decay 128 (one half per step), an axon spiking at
+epoch step 2 and its target firing at step 4. P(4) = 32, so LTP = 32, and the
+post trace before step 2 is 0, so LTD = 0. The synapse is strengthened. With the order reversed, LTP = 0 and
 LTD = 32, and it is weakened.
 
 Epochs
@@ -1995,8 +1992,8 @@ interface takes it. The core's view of the mesh-side reset is one core cycle
 late, which changes no outcome, since the crossing's own ready and valid are
 low while it is in reset. A table write reaches the router one mesh cycle
 after the agent makes it. The AXI write data buffer passes a beat that finds
-it empty on in the same cycle, so write bursts keep their latency and the next
-address is taken as early as before. No buffer changes a rate: each passes one
+it empty on in the same cycle, so it adds no latency to a write burst or to
+the taking of the next address. No buffer changes a rate: each passes one
 transfer a cycle.
 
 
