@@ -4,164 +4,12 @@ Known issues
 
 Each line is a defect, a missed target, a limitation, a gap in the tests or
 a failing test, with its reason. Every feature of the requirements is built,
-and this version has no open defect and no known data corruption or hang.
+and no defect, data corruption or hang is known.
 
 Defects
 =======
 
-None is open. This version fixes five defects of version 1.1, which
-top-level tests written from the Interface document found, each with the
-test that fails without its fix:
-
-* A disabled core slower than the mesh was counted done once its release
-  crossing had taken the release, so the root could close two more steps
-  while the core still walked its buffer. A release could then overwrite a
-  stop waiting at the barrier node, and a core enabled while it lagged lost
-  the new step's flits to its walk and hung the run
-  (``barrier_disabled_lag_r1_4``, ``_r1_3`` and ``_r1_1``,
-  ``top_enable_while_behind_s4`` and ``_s5``, ``top_disabled_runs_1_3_1_4``,
-  ``top_disabled_runs_1_2``). A disabled tile is now done only once the record
-  of the step shows the walk ended (Specification, Leaves).
-* A ``REG_RUN`` written in the first host cycles after a mesh or array reset
-  started the run while the crossings of the host or of a core still
-  reopened, so step 1 ended without the host's end-of-step beat, or a core
-  enabled just before took step 1 disabled and dropped its spikes
-  (``top_run_hold_fast_host``, ``top_run_hold_slow_host``,
-  ``top_run_after_mesh_reset_1760`` and ``_3450``,
-  ``top_enable_after_mesh_reset``). The write is now held until every
-  participant's crossings are open (Interface, REG_RUN).
-* An init command during a run cleared the inbox's accepted counts and the
-  needed count, and integrate then waited for ever for flits already counted
-  (``core_init_during_run``, ``core_init_during_run_learning``,
-  ``top_init_during_run``, ``top_init_during_run_1_4``, ``top_init_phases``).
-  The init now keeps both counts (Specification, Management engine).
-* The high word of a profile read back the power-up values of its spare bits
-  63:31 (``core_profile_spare``, ``top_profile_spare_bits``,
-  ``top_spare_bits``, ``top_spare_bits_learning``). The read now clears them.
-  Every other block that answers a read was read for the same fault, and
-  ``top_spare_bits``, ``top_spare_bits_learning`` and ``top_spare_bits_inbox``
-  read every spare bit of the Interface document before any write.
-* The host kept its done flag across a mesh reset, so after a run that ended
-  at step 1 its record matched step 1 of the next run and its node counted
-  it done before it took the release (the node checker's
-  ``a_done_after_walk`` in ``top_run_after_mesh_reset_3450``). The host now
-  clears the flag while it sees the mesh down, as a core does.
-
-Version 1.1's CI run found one defect, fixed in that version:
-
-* ``REG_STATUS`` took ``timeout`` through a two-flop synchronizer and
-  ``running`` through the root's status record, which crosses more slowly.
-  When a timed-out run ended, ``timeout`` cleared some host cycles before
-  ``running`` did, so a read could show the run active with no timeout
-  (``top_irq_host_reset`` in both simulators, reads 10 and 16 host cycles
-  after a host reset, as the run ended). The flaw was there in version 1.0.1,
-  whose run of the same test read the status at other moments. The root's
-  timeout flag now rides in the status record beside ``running``, a register
-  behind it as the record's other fields are, and the test passes.
-
-Those of the version 1.0.1 defects that the synchronizer model of the
-jitter tests found (Verification plan, Synchronizer jitter) showed only when
-a synchronizer takes a third edge, which silicon can do and the RTL's own
-synchronizer never does in simulation.
-
-The defects fixed in version 1.0.1, each with the test that found it:
-
-* The network interface checker's ``a_link_flit_granted`` compared the flit
-  on the link with the granted VC's flit in two states, so unknown bits of a
-  field that the flit does not use failed it in the simulator's four-state
-  runs (``top_barrier_mgmt``, and the simulator's runs of
-  ``jitter_top_mesh_reset_mgmt`` and ``jitter_top_host_reset_mid_step``).
-  The check now compares in four states, and those runs pass.
-* ``TCTL_STATUS`` bit 32, which the Interface document gives as the core in
-  reset, showed the state of the core's crossings instead, so it read 1 for
-  about 20 host cycles after a mesh reset at 1:4 while they reopened, though
-  no core was reset (``top_mesh_reset_delivery_1_4``). The bit now takes the
-  core's own reset as its live flag shows it in the mesh clock (Interface,
-  Tile control).
-* A four-phase crossing whose destination was reset could capture a record
-  a second time after the reset, because the destination ended its discard
-  as soon as its reset synchronizer released, one edge before a late
-  request synchronizer showed the request that was up all along
-  (``jitter_hs_cross_dst_reset_ratio_1_4_s1``, record 78). The source side
-  had the same race: after a short source reset it could see the live bit
-  before an acknowledgement from before the reset, take a record and drop
-  its request on that acknowledgement. The jitter copies of the crossing,
-  barrier, host and top-level tests saw the first as records delivered
-  twice, releases from before a participant's reset, and
-  ``REG_ERROR_COUNT`` at 2^32 - 1 after a host reset. The last was not
-  traced in a waveform. The error total crosses in such a crossing, and a
-  total from before the host reset taken after it, followed by the restarted
-  total, saturates the count at exactly that value. Each side now waits for
-  a settle count one edge longer than the synchronizer before it trusts the
-  other side's bits (Clock-domain crossings and RAM wrappers, Settling after
-  a reset), and the crossing's proof, with synchronizer bits of 2 or 3
-  edges, shows both races and their fix. Every test listed for these
-  defects passes its crossing checks in both simulators, and all but the
-  four simulator runs of the open defect above pass.
-* The FIFO checker's ``words_sent`` rejected a sample of the flush word that
-  mixed the synchronizer's reset value with the first request, which the
-  crossing is specified to take (``jitter_fifo_in_ratio_1_4``,
-  ``jitter_fifo_in_ratio_1_3`` and the double-reset copies at 1:4). The
-  checker now accepts in the second flop and the view exactly the words whose
-  every bit comes from one of the last two words of the first flop, and it
-  still requires a request in the first flop's words.
-* The synchronizer model first drew the extra edge of every bit of a word on
-  its own, so a sample of a Gray pointer that moved twice between two edges
-  of the other side could mix the second change without the first, a value
-  the pointer never had, and the FIFO's read side then dropped ``rd_valid``
-  with its entry not taken (``jitter_fifo_in_ratio_2_3``,
-  ``jitter_fifo_double_*_reset_ratio_1_4``). A flop resolves late only for
-  the change nearest its edge, and the crossing constraints keep two changes
-  of a pointer from reaching the flops within one aperture (Clock-domain
-  crossings and RAM wrappers, Normal operation). The model now delays only
-  the latest change among those its first flop takes at one edge, and lets
-  bits that changed at the same time draw apart. These tests pass with it.
-* The network interface testbench's core took a management request while
-  another of its crossings still showed the mesh side in reset, and then
-  dropped it, as it drops what it holds at a mesh reset
-  (``jitter_ni_reopen_hold``). The crossings reopen one by one after a core
-  reset. The core's management engine takes no request while its copy of
-  the flag is up, and the testbench's core now does the same. The tile
-  agent pairs core responses with its tracking queue in order, so after the
-  lost request the queue kept the entry of the last tag, and the drain at
-  the next core reset answered that tag a second time. The simulator's run
-  reported it as a response with no request outstanding.
-* A release that reached a core while it walked its buffer after a stop that
-  had found it disabled stayed in the release crossing through a mesh reset.
-  The core took it after the reset, ran a step of the aborted run and hung
-  the next run, which only an array reset recovered
-  (``top_release_held_mesh_reset``). The barrier leaf now drops a release or
-  stop that it still holds at the first core edge of a mesh reset, and the
-  core takes none while it sees the reset (specification, Reset of the mesh).
-* When a mesh reset cut an integrate short, ``CCNT_SYN_EVENTS`` and its total
-  counted every event of the walk, also the dropped ones. The synapse
-  engine's event count now takes the accumulators' own take, which is zero
-  while the discard runs (``core_mesh_reset_integrate`` and
-  ``core_mesh_reset_integrate_learning``).
-* The tile management agent answered a request with a reserved operation
-  code (2 or 3) at its own words with ``MGMT_OK`` instead of
-  ``MGMT_ERR_ADDR`` (``ni_agent_reserved_op``). The host interface sends
-  only reads and writes, so the case could not arise from the array's ports.
-* The four-phase crossing (``chw_hs_cross``) could deliver a record twice or
-  lose it when a request or an acknowledgement from before a reset of one side
-  arrived after it. Its proof found both, and a reset of either side now
-  clears both of the crossing's synchronizers (Clock-domain crossings and RAM
-  wrappers, Four-phase handshake crossing).
-* The same crossing showed ``src_ready`` high for a moment at power-on in a
-  Verilator run started from random values (``top_learning_off``), before the
-  cleared synchronizer had been seen. ``src_ready`` now also takes the
-  source's reset directly.
-* A core access in the first cycles after a core's reset ended (the power-on
-  reset, a core reset or an array reset) answered SLVERR while the core's
-  crossing reopened. The tile agent now holds such a request until the core
-  is up (``ni_reopen_hold``, ``top_power_on``, ``top_array_reset_first_access``).
-
-The reference model expected a count-0 end-of-step word after a host reset
-followed by an array reset, after which the first word counts its spikes.
-``top_host_reset_array_reset`` found it, and the model is fixed. The interface
-document gave phase 0 for a disabled core after a stop, where the core reads
-phase 1 while it walks its buffer; the document now says so, and
-``top_release_held_mesh_reset`` checks it.
+None is open.
 
 Timing
 ======
@@ -320,8 +168,7 @@ Limitations
        again within 15 of its own and 16 of the other side's cycles of the
        release, and up to 19 and 16 after several resets (Clock-domain
        crossings and RAM wrappers, Reset of one side). At 1:1 a reset side
-       runs again 23 to 25 cycles after the release, 7 more than with the
-       one-bit identifier the handshake had before (``fifo_out_ratio_1_1``).
+       runs again 23 to 25 cycles after the release (``fifo_out_ratio_1_1``).
    * - Two arcs run through a unit
      - The barrier node passes the parent's release to its NI's count clear
        as a wire, and the barrier leaf holds a ready low in its own side's
@@ -386,8 +233,8 @@ Limitations
        accepted count, so the entry is integrated at the buffer's next walk
        but ``CCNT_SPIKES_IN`` does not count it.
    * - The 16x16 array is linted by slang alone
-     - Verilator's lint of the inference build at 16x16 had not finished after
-       23 minutes at 6.9 GB. ``make lint`` runs slang on it, and ``make elab``
+     - Verilator's lint of the inference build at 16x16 runs past 23 minutes
+       and 6.9 GB. ``make lint`` runs slang on it, and ``make elab``
        elaborates it in synthesis.
    * - A core disabled in mid-epoch falls out of step
      - A disabled step runs no update, so the core's epoch position stops
@@ -402,8 +249,8 @@ Limitations
        the list ahead of it was popped in the cycle before, or when it does
        not start between the end of the last plan of the list ahead and one
        plan past that plan's start (specification, Sweep). Lists packed back
-       to back never wait. ``learn_overlap`` took 31,239 cycles against 31,059 with
-       the exact test, ``learn_sweep`` 26,518 against 26,497, and
+       to back never wait. ``learn_overlap`` takes 31,239 cycles against
+       31,059 with the exact test, ``learn_sweep`` 26,518 against 26,497, and
        ``learn_sweep_bench`` one cycle more (13,582).
    * - Router drop counters lag by two cycles
      - A router counter takes an event two cycles after it, because the
@@ -482,11 +329,13 @@ Gaps in the tests
        ``top_run_hold_slow_host`` check ``TCTL_DROP_SPIKES`` and
        ``CCNT_SPIKES_IN`` from the Interface document, not the neuron state
        against the model. ``top_enable_after_mesh_reset`` checks both.
-   * - One case of the run-start defect never showed
-     - With gating off, a run written just after a mesh reset was reported
-       to lose its end-of-step word of step 1 in about one run in six. The
-       sweeps of ``top_run_after_mesh_reset_1760`` and ``_3450`` never saw
-       it on version 1.1, so no test shows that case failing before the fix.
+   * - No test is known to reach a run started just after a mesh reset with
+       gating off
+     - The run hold (Interface, REG_RUN) keeps step 1 of such a run from
+       ending without the host's end-of-step word. The sweeps of
+       ``top_run_after_mesh_reset_1760`` and ``_3450`` pass, but they were
+       never seen to fail on that case with the hold taken out, so they may
+       not reach it.
    * - The synchronizer model varies ``chw_sync2`` alone
      - The jitter builds delay the changes of every two-flop synchronizer by
        two or three edges, but the reset synchronizers (``chw_reset_sync``)
@@ -495,9 +344,9 @@ Gaps in the tests
    * - The release tests under the model force the other request synchronizers
      - ``jitter_top_release_held_slow_release`` and ``_slow_flag`` force every
        request synchronizer of a four-phase crossing but the two they study
-       to no extra edge, which was needed before the crossing's discard was
-       fixed and is no longer. They also see whether the release has passed
-       its synchronizer, not whether the leaf had offered it to the core.
+       to no extra edge, so the late bits of the others are not exercised
+       there. They also see whether the release has passed its synchronizer,
+       not whether the leaf had offered it to the core.
    * - The flush crossing has no jitter copy
      - ``hs_cross_flush_ratio_1_4`` and ``_1_1`` run with the RTL's
        synchronizer only. The flush is proved with synchronizer bits of two or
@@ -518,10 +367,10 @@ Gaps in the tests
        top-level test runs in both (Regression run time, Tests in one
        simulator).
    * - The longest learning runs are in the simulator only in ``make regress``
-     - To bring ``.ci/run`` nearer two hours on two cores, the simulator's
-       runs of ``top_learning_2_3``, ``top_learning_race_1_3`` and
-       ``top_learning_race_1_1``, and the whole of ``top_learning_3x2``, moved
-       to ``make regress``. The Verilator runs of the first three stay in
+     - The simulator's runs of ``top_learning_2_3``, ``top_learning_race_1_3``
+       and ``top_learning_race_1_1``, and the whole of ``top_learning_3x2``,
+       are in ``make regress``, to bring ``.ci/run`` nearer two hours on two
+       cores. The Verilator runs of the first three stay in
        ``make test``, so CI runs the learning build's front door and race
        cases in Verilator alone, and no learning test on a mesh that is not
        square.
@@ -546,7 +395,7 @@ Gaps in the tests
        window (``+backdoor=0``).
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
-       ``make test`` write. In this version's CI run it gave 96.8% of the
+       ``make test`` write. In CI it gives 96.8% of the
        lines (2,279 of 2,354) and 93.8% of the branches (16,318 of 17,383) of
        ``rtl/``, with every cover point of the plan hit. Tests that run in
        the simulator alone add nothing to it.
@@ -554,45 +403,40 @@ Gaps in the tests
      - ``async_fifo/prove_any`` (resets of either side at any time) has a
        time limit of its own, 1,500 s, and runs first in ``make formal`` on a
        job of its own, so that CI on eight cores keeps to half an hour. On
-       one job it passed in 1,309 s alone, and in ``make formal`` in 2,023 s
-       with the limit raised and in 1,463 s at the limit, on a loaded
-       machine, so it can end undecided, which the known-failures list
-       excuses. A counterexample or any other error fails the target. The
+       one job it takes from about 1,300 s to over 2,000 s with the
+       machine's load, so it can end undecided, which the known-failures
+       list excuses. A counterexample or any other error fails the target. The
        handshake itself is proved with resets at any time
        (``async_fifo/prove_restart``), and ``make regress`` runs the bounded
        search ``async_fifo/bmc_any`` (Formal proofs, Resets at any time).
    * - An undecided proof can hide a fault
-     - On a copy outside the repository, ``push_has_room`` weakened to a
-       reachable wrong value left ``async_fifo/prove_any`` undecided at
-       1,500 s, so ``make formal`` passed. ``abc pdr`` did not find that
-       shallow counterexample in time, and the bounded search was not run on
-       it.
+     - With ``push_has_room`` weakened to a reachable wrong value, on a copy
+       outside the repository, ``async_fifo/prove_any`` ends undecided at
+       1,500 s and ``make formal`` passes, because ``abc pdr`` does not find
+       that shallow counterexample in time. The bounded search was not run on
+       that copy.
    * - The FIFO's wait for a settled quiet word is checked by no proof
      - A side of ``chw_async_fifo`` runs again only when two samples in a
        row of the other side's flush word are quiet. With that wait taken
        out of the write side, on a copy outside the repository, the plain
        FIFO tests in the simulator and ``async_fifo/prove_restart`` still
        pass, because the RTL's synchronizer never shows a mixed sample. The
-       jitter tests catch it in the simulator: ``jitter_fifo_out_ratio_1_4``,
-       ``jitter_fifo_in_ratio_2_3`` and
-       ``jitter_fifo_double_wr_reset_ratio_1_1`` fail at both seeds on
-       ``running_words_settled`` or ``handshake_done_when_running``. That
-       was run before the model held only the latest change of a word late,
-       and was not run again since. The
-       bounded search ``async_fifo/bmc_any``, which ``make formal`` does not
-       run, fails ``running_words_settled`` at step 60.
+       jitter tests were not run on that copy with the present synchronizer
+       model, so whether they catch it is not known. The bounded search
+       ``async_fifo/bmc_any``, which ``make formal`` does not run, fails
+       ``running_words_settled`` at step 60.
    * - The FIFO's restart bound after several resets is argued, not proved
      - The restart bound after a reset of both sides or a second reset
        during a restart (19 own and 16 other cycles, Clock-domain crossings
        and RAM wrappers) rests on the longest handshake chain found, nine
        hops, not on a proof. The soak (``fifo_soak_*``) checks it and every
-       other row of that table, and found no restart past them.
+       other row of that table, and sees no restart past them.
    * - Enable after an array reset
-     - Once, in an early debug run, 38 neuron state words moved when a core was
-       enabled after an array reset. ``top_array_reset_enable`` now enables
-       every core first, reloads the state and then writes one core's enable
-       alone, at 0, 2, 5 and 9 host cycles after the run's end. It passes,
-       and the change has not been seen again.
+     - A change of 38 neuron state words, seen once in a debug run when a
+       core was enabled after an array reset, has no known cause and has not
+       been reproduced. ``top_array_reset_enable`` enables every core first,
+       reloads the state and then writes one core's enable alone, at 0, 2, 5
+       and 9 host cycles after the run's end, and passes.
    * - ``CCNT_STALLS``, ``CCNT_INTEGRATE_CYCLES`` and ``CCNT_UPDATE_CYCLES``
      - The reference model does not predict them. ``top_power_on``,
        ``top_learning_midrun_*`` and ``top_learning_traces`` hold them to the
@@ -617,7 +461,7 @@ Gaps in the tests
        reaches the accumulators in the integrate start cycle. The first is
        offered 12 cycles after the start in both simulators, and the discard
        holds from the cycle after the core first sees the reset.
-       ``top_reset_mesh_phases`` no longer reaches either cycle at the
+       ``top_reset_mesh_phases`` does not reach either cycle at the
        backdoor's timing.
    * - A case of the third design review with no test
      - The FIFO's in-reset outputs follow the two-equal-samples rule (case
@@ -642,13 +486,13 @@ Gaps in the tests
      - The Interface document gives no cycle count for taking the next write
        address, so ``top_axi_write_rate`` prints it and holds it to no
        bound. With the next address offered as soon as the last one was
-       taken, the second of two 16-beat register bursts had its address taken
+       taken, the second of two 16-beat register bursts has its address taken
        1 host cycle after the first burst's last beat and its first beat 2
        cycles after it, so such bursts pass 16 beats in 18 host cycles.
-       Between two synapse bursts it was 12 and 13 cycles, because the last
+       Between two synapse bursts it is 12 and 13 cycles, because the last
        beats wait for tags. The rate of one beat a cycle within a burst is
        held only on the global registers, which take no tag. Sixteen synapse
-       beats took 56 host cycles at 2:3. All figures are the same in both
+       beats take 56 host cycles at 2:3. All figures are the same in both
        simulators (``top_axi_write_rate`` in ``make test``).
    * - Gate-level test of a random network
      - ``make netlist-smoke`` runs the directed ``top_multicast`` case on the
@@ -686,7 +530,7 @@ Gaps in the tests
    * - The synapse memory's management wait is checked against 16 cycles
      - The synapse testbench and its checker hold both table ports to 16
        cycles, twice the specification's bound of 8. The input axon table's
-       wait is now checked exactly (``syn_mgmt_wait``), the synapse memory's
+       wait is checked exactly (``syn_mgmt_wait``), the synapse memory's
        is not.
    * - A package row's fault also reaches the testbenches
      - The testbenches import ``chw_pkg``, and the NI, router and host
@@ -698,11 +542,9 @@ Review findings left in the RTL
 ===============================
 
 Two reads covered every file of ``rtl/`` with its checkers, except the pre
-traces (read once) and the second half of the FIFO's checker. Their findings
-and the register-map audit were then fixed, each with the tests of its unit in
-both simulators, and the RTL of this release was frozen before the release's
-synthesis, layout and CI runs. The items below were left, each with its
-reason. None changes what the block does at its ports.
+traces (read once) and the second half of the FIFO's checker. The items below
+are left, each with its reason. None changes what the block does at its
+ports.
 
 .. list-table::
    :header-rows: 1
@@ -712,21 +554,19 @@ reason. None changes what the block does at its ports.
      - Reason it is left
    * - The NI writes its split-carry barrier counter four times, and its
        output link does not use ``chw_rr_arbiter``
-     - Both were rewritten (one generate loop, the shared arbiter) and
-       synthesized. With the generate loop the 8x8 tile missed the mesh
-       clock by 107.9 ps, and with the shared arbiter the NI met by only
-       2.8 ps against 180.7 ps, although each netlist does the same. Both
-       were taken back.
+     - In synthesis the generate loop makes the 8x8 tile miss the mesh clock
+       by 107.9 ps, and the shared arbiter leaves the NI 2.8 ps of slack
+       against 180.7 ps, although each netlist does the same.
    * - The pre and post traces keep their own init and close sweep counters
        and epoch trace-step chains
      - With them on the shared ``chw_sweep_count`` and a shared chain, the
-       learning core missed its clock in synthesis (-52.9 ps, then -7.6 ps)
-       on unpacker and sweep paths that the change did not touch. The
+       learning core misses its clock in synthesis (-52.9 ps and -7.6 ps in
+       two runs) on unpacker and sweep paths that the change does not touch. The
        accumulators and the neuron lanes use the shared counter.
    * - The emitter counts its management wait with its own counter
      - Its bound is ``MGMT_WAIT_MAX - 1``, one less than the fetch's and
        the row buffer's, which use ``chw_mgmt_wait``. The module would take
-       the emitter's bound as a parameter; it was left for lack of time.
+       the emitter's bound as a parameter, which is not yet done.
    * - Logic kept in the RTL for a checker
      - ``chw_core``'s ``acc_lanes_read_valid`` is also the accumulator
        bench's scoreboard strobe and the base of two accumulator checks, and
@@ -734,7 +574,7 @@ reason. None changes what the block does at its ports.
        ``alloc_input_valid`` for its bound checker. Moving them needs those
        checks rewritten.
    * - The sweep's pending lists are written out entry by entry
-     - ``PENDING`` and ``AHEAD`` are now built from named stage counts, but
+     - ``PENDING`` and ``AHEAD`` are built from named stage counts, but
        the lists at the end of ``chw_learn_sweep`` are written out by hand,
        tied to ``PENDING`` only by lint's width check. Only the chain and
        field stages carry a batch as ``batch_t``; the read, decode and write
@@ -748,101 +588,73 @@ reason. None changes what the block does at its ports.
        and its 4-bit counter, and the checkers' parameter defaults the
        design's values, which every bind overrides. The synapse benches
        write the taken count as 3 bits. The synthesis settings still set
-       the host units' ``ERROR_INC_W``, which now defaults to the package's
+       the host units' ``ERROR_INC_W``, which defaults to the package's
        function and agrees with it.
    * - Port lists repeated between ``chw_top``, ``chw_host_if`` and
        ``chw_host_axi``
      - They are the two ends of one bus, as they are without interfaces.
    * - Checks removed rather than rewritten
      - Checks that only restated their RTL line were rewritten as end-to-end
-       properties where one fitted, and removed otherwise. The arbiter
-       checker no longer checks ``passed``, the host checker no longer checks
+       properties where one fitted, and removed otherwise, so the arbiter
+       checker does not check ``passed``, the host checker does not check
        ``irq`` or the stability of the testbench's AXI and stream inputs,
-       and the tile agent checker no longer checks its tracking queue, which
+       and the tile agent checker does not check its tracking queue, which
        cannot fill because its depth is the host's tag count. Each rewritten
        check was shown to fire on a one-line fault in a copy of the RTL.
    * - The lanes' state read address is written as four copies, one for
        each pair of lanes, and synthesis merges them into one register
      - The copies have the same input and enable. The merged register loads
        the eight state macros' read address pins, which still meet the core
-       clock by more than 1.7 ns, so the copies were left as they are rather
+       clock by more than 1.7 ns, so the copies are left as they are rather
        than kept apart with a synthesis attribute.
    * - The inbox's walk output queue has three entries behind a two-bit
        index
      - Synthesis warns that a read of the queue could pass its end, which
        the pointers, wrapping at 2, never do. A fourth entry would silence
-       the warning and change nothing else. It was found in the last
-       synthesis run of the memory port work and left.
+       the warning and change nothing else.
    * - ``MGMT_ERR_ABORT`` is never sent
      - The specification reserves the code (Formats, Management response),
        and the package says so.
-
-The earlier finding that ``ready_after_room`` (two-entry buffer) repeats its
-disable condition was wrong: ``disable iff`` reads the reset's present value
-and the antecedent its sampled value, and without the term
-``core_inbox_clear`` fails in the four-state simulator just after reset.
 
 Register map
 ============
 
 A read of the register map compared every register and window of
-``sw/chw_regs.h``, the interface document and the specification with the
-RTL. Every register and window of the header agrees with the RTL in address,
-field and width. The register and window descriptions of the documents agree
-with it in these and in reset value, access type and side effect, except for
-five places that are now corrected: the error total's crossing and
-``MGMT_ERR_ABORT`` in the specification, and in the interface document the
-table read bound, the answer to a write to a read-only global register and
-the stop that also clears ``REG_STATUS.timeout``. The timing figures of the
-interface document (the interrupt window across a host reset, the hold after
-a mesh reset and the watchdog's count) were not worked out from the RTL. The
-header gained masks for the fields that had only a shift, and macros for the
-fired bitmap, the accumulator slots and the inbox entries. ``host_reg_map``
-now compares every field of the header with the packed types of ``chw_pkg``,
-and ``top_header_network`` configures, runs and reads a 2x2 array with
-addresses and fields taken from the header alone. In this release the
-package's constants replaced the widths that the host and tile units wrote as
-numbers, and the interface document gained the time after a host reset from
-which ``REG_STATUS``, ``REG_STEP`` and ``REG_STEPS_LEFT`` are valid, which
-``top_irq_host_reset`` now waits for.
+``sw/chw_regs.h``, the interface document and the specification with the RTL
+in address, field, width, reset value, access type and side effect, and the
+header and the documents follow the RTL wherever it found them apart. The
+timing figures of the interface document (the interrupt window across a host
+reset, the hold after a mesh reset and the watchdog's count) were not worked
+out from the RTL.
 
 Mutants
 =======
 
-``make mutants`` ran 32 rows in the release's CI run: 31 were caught and one
-(m09, four-phase crossing) survives and is waived as equivalent, with its
-reason in ``dv/mutants/waivers.tsv``. Rows m01, m18, m20, m21, m25, m28, m29,
-m30, m32, m36, m37, m39 and m40 left the table because their lines were
-rewritten after the draw. In this release m01's output register became the
-emitter's output buffer, and m28's byte merge and m40's width mask moved into
-package functions, which the release's draw did not take. Row m35 follows its line, which now carries the whole
-batch down the sweep's chain, and m06 was moved by hand onto the read queue's
-head pointer in the new AXI channel module, which serves both channels, so
-that row now faults the write queue too. The router rows m41 to m44 were
-chosen by hand. No row was drawn to replace those that left.
-
-Rows m46 to m57 were drawn for the shared modules, the package's functions and
-the emitter, and run alone (verification plan, Mutants). Row m54 does not
-elaborate and left the table. Row m51 survived every test that its drawn row
-named, because the synapse engine's weight stage, the only caller of
-``sat_acc``, never goes below -32,704, and it is now caught by
-``pkg_functions``, which checks the package's functions on their own. Row
-m56 sets the output axon table's answer data to all ones after a management
-write. The management engine answers every write with data 0, so the fault
-does not reach the core's ports. The specification now states that every unit
-answers a write with zero data (Management engine), and the emitter's checker
-holds its port to that rule (``a_mgmt_write_answer``), which catches m56 in
-``neuron_lanes``. The rule is checked at the emitter's port alone. An eqy run
-that tried to prove m56 equivalent at the engine's ports before that check
-existed did not decide it and is not kept. The waiver list allows two and
-holds one (m09).
-
-Rows m58 to m85 were drawn for version 1.0.1 from the files of its four RTL
-changes (verification plan, Mutants). Rows m67 and m82 survive every test,
+Row m09 (four-phase crossing) survives and is waived as equivalent, with its
+reason in ``dv/mutants/waivers.tsv``. Rows m67 and m82 survive every test,
 because each is equivalent in every state the design can reach, and eqy
 proves both, so ``make mutants`` counts them as proved. The two proofs add
-384 s and 133 s of one job each to ``make mutants``. The waiver list still
-allows two and holds one (m09).
+384 s and 133 s of one job each to ``make mutants``. The waiver list allows
+two and holds one (m09).
+
+Eighteen rows are marked removed in the table, m54 because it does not
+elaborate and the others because their lines were rewritten after the draw.
+No row was drawn to replace them. Some rows were not drawn: the router rows
+m41 to m44, the FIFO checker's row m45 and the tree rows m86 to m97 were
+chosen by hand, m98 puts m84's fault on its rewritten line, and m06 was moved
+by hand onto the read queue's head pointer in the AXI channel module, which
+serves both channels, so that row faults the write queue too. Row m35 follows
+its line, which carries the whole batch down the sweep's chain.
+
+Row m51 is caught only by ``pkg_functions``, which checks the package's
+functions on their own, because the synapse engine's weight stage, the only
+caller of ``sat_acc``, never goes below -32,704. Row m56 sets the output axon
+table's answer data to all ones after a management write. The management
+engine answers every write with data 0, so the fault does not reach the
+core's ports. The emitter's checker holds its port to the specification's
+rule that every unit answers a write with zero data (``a_mgmt_write_answer``),
+which catches m56 in ``neuron_lanes``, and the rule is checked at the
+emitter's port alone.
 
 The draw takes one statement a line, so statements written over several lines
 (the emitter's ``head_spike`` fields, for example) are never drawn. The
