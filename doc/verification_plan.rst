@@ -1343,10 +1343,8 @@ small arrays into gates.
    * - ``top_irq_host_reset_double``
      - The same polling across two host resets, the second falling 1, 3 and 6
        host cycles after the first ends, with the array stopped, and 2 cycles
-       after a first reset in which a run of four steps ended. The slave took
-       its first address 3 host cycles after a reset on version 1.0, so few
-       or no reads complete before the second reset, and any that do must
-       show ``invalid`` set. After the second reset the checks of
+       after a first reset in which a run of four steps ended. A read that
+       completes before the second reset must show ``invalid`` set. After the second reset the checks of
        ``top_irq_host_reset`` apply.
      - Resets, run control
      - exists
@@ -1909,12 +1907,7 @@ synchronizers that release on the second or third edge. It checks that no
 record is captured or delivered twice, that none from before a reset of
 either side is delivered after it, and that, with no reset after a record was
 accepted, the source sees its acknowledgement only once the record was
-captured and the record is then held until taken. It found a record delivered
-twice or lost after a source reset in the middle of a handshake, which the
-clear of both synchronizers on a reset of either side fixed, and then, with
-the late bits of the present model, a record captured again after a
-destination reset and one lost after a source reset, which the settle counts
-of both sides fixed.
+captured and the record is then held until taken.
 
 The sweep's row cache proof (``formal/learn_cache``) holds the learning
 engine's row cache with its inputs free and shows that a slot holds only a row
@@ -1947,7 +1940,7 @@ names one of them, as undecided.
        96). It shows that the running task has resets after the start in it.
    * - ``formal_async_fifo_prove_restart``
      - Passes in ``make formal`` with the FIFO proofs alone (``abc pdr``,
-       82 s), after the flush request went to three steps.
+       82 s).
    * - ``formal_async_fifo_prove_any``
      - Runs in ``make formal`` with a limit of its own of 1,500 s, and is
        listed as a known failure while undecided. ``abc pdr`` proved it on
@@ -1956,8 +1949,8 @@ names one of them, as undecided.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its
-results are in `Termination model <termination_model.rst>`_. Each counterexample
-it found becomes a directed test in the list above.
+results are in `Termination model <termination_model.rst>`_. Each of its
+counterexamples is a directed test in the list above.
 
 
 Coverage
@@ -1991,16 +1984,8 @@ that was not hit, unless it is listed with a reason in
 instance hit it.
 
 ``verilator_coverage`` prints a summary of its own, which counts every point
-of every instance. ``make coverage`` after a ``make test`` of the unit tests
-alone (``TEST_FRAGMENTS`` without ``dv/top``, 88 Verilator runs) took 6 s.
-Leaving out the 25 points of the std package that comes with Verilator, which
-builds made before that exclusion still held, lcov gave 96.3% of the lines
-(1,983 of 2,060) and 92.5% of the branches (8,362 of 9,042). Counted as the
-tool's summary counts, the same runs gave 80.9% of the line points (3,005 of
-3,713) and 90.4% of the branch points (4,353 of 4,814), and counted once per
-source location, as ``make coverage`` did before, 95.0% (918 of 966) and
-97.5% (1,332 of 1,366). No whole ``make test`` was run with the present
-settings, so its totals are not known.
+of every instance, and its percentages are not the ones the target is held
+to.
 
 Only Verilator's runs count, so a test that runs in the simulator alone adds
 nothing, and each cover point must be hit by a test that runs in Verilator.
