@@ -631,9 +631,10 @@ Mutants
 =======
 
 Row m09 (four-phase crossing) survives and is waived as equivalent, with its
-reason in ``dv/mutants/waivers.tsv``. Rows m67 and m82 survive every test,
-because each is equivalent in every state the design can reach, and eqy
-proves both, so ``make mutants`` counts them as proved. The two proofs add
+reason in ``dv/mutants/waivers.tsv``. Row m67 survives every test, because
+it is equivalent in every state the design can reach, and eqy proves it, so
+``make mutants`` counts it as proved. Row m82 is caught by
+``barrier_disable_boundary_r1_4`` and has an eqy proof as well. The two proofs add
 384 s and 133 s of one job each to ``make mutants``. The waiver list allows
 two and holds one (m09).
 

@@ -2101,16 +2101,12 @@ Rows m41 to m44 were chosen by hand for the credit return of the router's
 local input, which no draw had reached: the registered pop stuck at 0, a pop
 passed over while credits are held back and never returned, the held count's
 subtraction turned round, and a dequeue's credit passed to the held count and
-returned a cycle late. The first three were caught at once, m41 by the router
-checker in both tests its row names, and m42 and m43 by
-``router_table_read_bound`` alone, because only it keeps the local link busy
-while table reads wait past the point where credits are held (``router_unit``
-passes with either). Row m44 survived every router test. The router input
-checker now asserts the credit timing of the specification, and ``make
-mutants MUTANT_UNITS=router`` then caught every router row (m26 and m41 to
-m44) in the simulator, m44 in ``router_unit`` and ``router_table_read_bound``.
-Run in Verilator (``MUTANT_SIM=verilator``, rows m41 to m44 alone), the same
-tests caught m41 to m44.
+returned a cycle late. The router checker catches m41 in both tests its row
+names, and ``router_table_read_bound`` alone catches m42 and m43, because only
+it keeps the local link busy while table reads wait past the point where
+credits are held (``router_unit`` passes with either). The router input
+checker asserts the credit timing of the specification, which catches m44 in
+``router_unit`` and ``router_table_read_bound``, in both simulators.
 
 The network interface rows (m04, m07, m14, m15, m17, m18) are all caught, m04
 and m14 by the checks of ``ni_contention``. Row m09 of the four-phase crossing
@@ -2124,16 +2120,13 @@ row applied passes ``hs_cross/prove`` and ``hs_cross/prove_flush``.
 Row m45 was chosen by hand for the FIFO checker's ``runs_after_answer``, not
 drawn. It cuts the flush request of ``chw_async_fifo`` to a single step, so a
 side reset again during its restart can drop its request on the other side's
-answer to its earlier attempt. ``make mutant-m45`` reports it killed by
-``fifo_double_wr_reset_ratio_1_4``, first through the checker's
-``rd_drop_on_last_step``. On a copy of the checker with every other assertion
-disabled the same test still fails, through ``runs_after_answer`` alone, and
-the test's own scoreboard finds nothing. With two steps in place of three,
-``runs_after_answer`` alone catches nothing in these tests, because the stale
-answers that this fault needs take a late synchronizer bit, which simulation
-does not produce. The proofs see it, and the checker's step checks catch the
-changed count.
-``make mutants`` runs the row with the unit ``async_fifo``, and it is killed.
+answer to its earlier attempt. ``fifo_double_wr_reset_ratio_1_4`` catches
+it, first through the checker's ``rd_drop_on_last_step``, and with every other
+assertion of the checker disabled through ``runs_after_answer`` alone, while
+the test's own scoreboard finds nothing. The stale answers that the fault
+needs take a late synchronizer bit, which simulation does not produce, so the
+proofs see that fault and the checker's step checks catch the changed count.
+``make mutants`` runs the row with the unit ``async_fifo``.
 
 Rows m46 to m57 cover the shared modules and the package's functions, which
 had no row, and the spike emitter, which had one. Each shared module and the
@@ -2143,19 +2136,15 @@ package is a unit of its own, and each was drawn with seed 12 from its own file
 ``chw_rr_arbiter``, four in ``chw_pkg`` and two in the emitter. The five
 shared modules hold control lines alone, and the emitter's one datapath line
 that an operator applies to is its management read data, so eight rows are
-control and three datapath. Row m56 was not caught by its tests at first, so
-row m57 was drawn from the emitter alone, again with seed 12.
+control and three datapath. Row m57 was drawn from the emitter alone, again
+with seed 12.
 
-No drawn test reached the negative rail of ``sat_acc`` (m51), because its
-only caller never goes below -32,704. We now check the package's logic
-functions on their own in ``pkg_functions`` (Unit tests), and every package
-row names that test beside the tests of the units that call its function.
-Run with a copy of the table that names that test alone,
-``make mutant-<id>`` caught m51, m52 and m53 in the simulator and in
-Verilator.
+No drawn test reaches the negative rail of ``sat_acc`` (m51), because its
+only caller never goes below -32,704. ``pkg_functions`` (Unit tests) checks
+the package's logic functions on their own, and every package row names that
+test beside the tests of the units that call its function.
 
-``make mutants`` with ``MUTANT_ROWS`` set to rows m46 to m57, on two jobs,
-gave these results in the simulator:
+The rows m46 to m57 are caught as follows in the simulator:
 
 .. list-table::
    :header-rows: 1
@@ -2228,32 +2217,19 @@ gave these results in the simulator:
      - logic_swap
      - caught by ``neuron_lanes`` (emitter checker), 12 s
 
-The run took 586 s, most of it the base copy's 44 tests (582 s). The rows took
-460 s between them, beside the base copy, on a machine loaded to about 34 jobs
-on eight cores. The package rows name the tests of the units that call their
-function and ``pkg_functions``, so m51 and m54 name the synapse tests and m52
-and m53 the learning tests. A row stops at its first failing test, so m52 and
-m53 were caught by ``learn_sweep`` before ``pkg_functions`` ran. A later
-constant in the package moved the lines of m51 to m53 down by three, and the
-rows follow them. Run again after that change, with ``MUTANT_ROWS`` set to
-m51, m52, m53, m55, m56 and m57, every row had the same outcome and test as
-above, in 72 s.
+The package rows name the tests of the units that call their function and
+``pkg_functions``, so m51 and m54 name the synapse tests and m52 and m53 the
+learning tests. A row stops at its first failing test, so ``learn_sweep``
+catches m52 and m53 before ``pkg_functions`` runs.
 
-Row m56 first survived its three tests, because the management engine
-answers every write with data 0 whatever the emitter returns. The
-specification now states that every unit answers a write with zero data
-(Management engine), and the emitter's checker holds its port to that rule, so
-``neuron_lanes`` catches m56. Rows m55 to m57 were run again on the RTL with
-the registered memory ports, and each was caught by ``neuron_lanes``.
+The management engine answers every write with data 0 whatever the emitter
+returns, so m56 reaches no port of the core. The specification states that
+every unit answers a write with zero data (Management engine), and the
+emitter's checker holds its port to that rule, so ``neuron_lanes`` catches
+m56.
 
-A whole ``make mutants`` on two jobs, with the package in ``MUTANT_UNITS``,
-took 1,391 s on the same loaded machine. The base copy ran its 58 tests in
-955 s, and the 43 rows took 1,700 s between them. 41 rows were caught, m09
-counted as waived, and the target failed on m56, which was then caught as
-above.
-
-Rows m58 to m85 were drawn for version 1.0.1, one draw of ``draw.py --files``
-for each of its four RTL changes, from the files that change touched: the
+Rows m58 to m85 come from one draw of ``draw.py --files`` for each of four RTL
+changes, from the files that change touched: the
 core's registered memory ports, the router's registered allocation, the flush
 of a held release at a mesh reset, and the host's status request. A draw from
 whole files can land on their older lines, so where every row of a draw did,
@@ -2266,11 +2242,9 @@ m73) before m72 landed on the crossing's live gate, and its files hold so few
 datapath lines that all six rows are control. The status request took seeds 13
 to 18 (m74 to m85) before m84 landed on ``REG_STATUS`` bit 3, which the new
 logic holds low while the status is invalid. Of the 28 rows, 17 are control
-and 11 datapath, and a line marked new below was written for version 1.0.1.
+and 11 datapath, and a line marked new below holds the change's new logic.
 
-``make mutants`` with ``MUTANT_ROWS`` set to the 28 rows, on three jobs, gave
-these results in the simulator. A later result is from a second run after the
-new test or check was added.
+The rows m58 to m85 are caught as follows in the simulator:
 
 .. list-table::
    :header-rows: 1
@@ -2295,7 +2269,7 @@ new test or check was added.
      - neuron_lanes
      - ``chw_neuron_lanes.sv:284``
      - const_swap
-     - survived 3 tests in 11 s, now ``neuron_lanes`` (lanes checker), 13 s
+     - ``neuron_lanes`` (lanes checker), 13 s
    * - m61
      - learning
      - ``chw_learn_cache.sv:75``
@@ -2330,12 +2304,12 @@ new test or check was added.
      - router
      - ``chw_router.sv:290`` (new)
      - drop_term
-     - survived 4 tests in 55 s, proved equivalent by eqy in 384 s
+     - survives its 4 tests, proved equivalent by eqy in 384 s
    * - m68
      - core
      - ``chw_core_seq.sv:166``
      - stuck_enable
-     - survived 8 tests in 82 s, now ``learn_sweep_hold`` (management checker), 59 s
+     - ``learn_sweep_hold`` (management checker), 59 s
    * - m69
      - core
      - ``chw_core_seq.sv:206``
@@ -2345,7 +2319,7 @@ new test or check was added.
      - core
      - ``chw_core_seq.sv:400``
      - logic_swap
-     - survived 8 tests in 76 s, now ``learn_epoch_8`` (synapse memory mismatch), 93 s
+     - ``learn_epoch_8`` (synapse memory mismatch), 93 s
    * - m71
      - core
      - ``chw_core_seq.sv:332``
@@ -2370,7 +2344,7 @@ new test or check was added.
      - barrier
      - ``chw_barrier_root.sv:147``
      - sub_swap
-     - survived 7 tests in 58 s, now ``barrier_4x4_r2_3`` (root checker), 57 s
+     - ``barrier_4x4_r2_3`` (root checker), 57 s
    * - m76
      - barrier
      - ``chw_barrier_root.sv:456``
@@ -2405,7 +2379,7 @@ new test or check was added.
      - barrier
      - ``chw_barrier_root.sv:205``
      - const_swap
-     - survived 7 tests in 118 s, proved equivalent by eqy in 133 s
+     - ``barrier_disable_boundary_r1_4``, and proved equivalent at the root's ports by eqy in 133 s
    * - m83
      - barrier
      - ``chw_barrier_root.sv:284``
@@ -2420,17 +2394,14 @@ new test or check was added.
      - host
      - ``chw_host_regs.sv:721``
      - const_swap
-     - survived 14 tests in 157 s, now ``host_error_saturation``, 74 s
+     - ``host_error_saturation``, 74 s
 
-The run took 665 s on a machine loaded to about 25 jobs on eight cores. The
-base copy ran the rows' 64 tests in 476 s, and the rows took 1,307 s between
-them. Five rows survived, and each now has a test that catches it, new or of
-the learning build. The new tests and checks hold the rule that the fault
-breaks:
+Five rows are caught only by a test or check that holds the rule the fault
+breaks, beyond the drawn tests:
 
 * m60 sets the lanes' done flag in reset, so a done pulse leaves the lanes
-  before any start. No drawn test saw it, and the lanes' checker now requires
-  that every done answers a start.
+  before any start. The lanes' checker requires that every done answers a
+  start.
 * m68 moves the sequencer into the sweep without the start pulse when a
   management access holds it. The drawn core tests run no sweep.
   ``learn_sweep_hold`` sends a profile read that waits out the update of an
@@ -2440,21 +2411,17 @@ breaks:
   tests run no epoch, and ``learn_epoch_8`` finds the wrong synapse memory.
   The row names the core tests of the learning build.
 * m75 takes 1 - H in place of H - 1 for the high half of a run count whose
-  low half is zero, which no test had sent. The barrier testbench now holds
+  low half is zero. The barrier testbench holds
   runs of 0x2_0000 and 0x8000_0000 steps in their first step and checks the
   steps left. The root checker reports the stale count first.
 * m85 lets ``REG_ERROR_COUNT`` wrap to 0 at its limit, which a 9-bit drop
   input cannot reach in a test's time. ``host_error_saturation`` builds the
   host interface with a 31-bit drop input and drives the count past
-  2^32 - 1.
+  2^32 - 1. The row names that test ahead of the drawn ones.
 
-A second ``make mutants`` with ``MUTANT_ROWS`` set to m60, m68, m70, m75 and
-m85 caught each of them in 440 s, 433 s of it the base copy's 29 tests. Row
-m85 then named its new test after the drawn ones, and with the new test first
-``make mutant-m85`` caught it in 74 s, as the table gives.
-
-Two rows survive every test, and each is equivalent in every state the design
-can reach:
+Row m67 survives every test, and both m67 and m82 are equivalent at their
+unit's ports in every state the design can reach. A checker of
+``barrier_disable_boundary_r1_4`` still catches m82.
 
 * In m67 the switch takes the output VC of the last matching input in place
   of an OR over all of them. The registered input and VC grants are one-hot
@@ -2474,22 +2441,11 @@ unmatched, so they share the partition of ``out_vc``. eqy proved all 110
 partitions with the PDR engine in 384 s on one job. For m82 the config leaves
 the round end, the previous-round flag and the running flag unmatched, so
 every partition that reads one of them holds both designs' copies of all
-three, and eqy proved all 146 partitions in 133 s. Two earlier configs are
-not kept. One for m82 left every internal signal unmatched and had not
-decided the running flag's partition after 9 minutes. One for m67 kept the
-router inputs as black boxes, so the allocator's grants that feed them became
-free partition inputs, and it found the two designs different.
-
-``make mutants MUTANT_UNITS=router MUTANT_ROWS=m67`` then passed with m67
-proved (its tests 130 s, eqy 247 s), and ``make mutants MUTANT_UNITS=barrier``
-with ``MUTANT_ROWS`` set to m75, m76, m82 and m83 passed with three caught and
-m82 proved (its tests 50 s, eqy 90 s), both on three jobs.
-
-The table holds 85 rows: 80 drawn, m41 to m45 chosen by hand, and 14 removed,
-all of them drawn. Of the 71 active rows, 68 are caught, m67 and m82 are
-proved equivalent, and m09 is waived as equivalent. Every active row is in a
-unit of ``MUTANT_UNITS``, which now takes the barrier too. ``make mutants``
-runs the two proofs beside the rows, one job each.
+three, and eqy proved all 146 partitions in 133 s. A config that keeps the
+router inputs as black boxes does not serve for m67, because the allocator's
+grants that feed them become free partition inputs and the two designs then
+differ. Every active row is in a unit of ``MUTANT_UNITS``, and ``make
+mutants`` runs the two proofs beside the rows, one job each.
 
 Rows m86 to m97 were chosen by hand for the tree logic: the lane's push
 onto a full stack (m86), the shift of a pop (m87), a join of an entry that
@@ -2497,9 +2453,7 @@ was not there (m88), the join shift (m89), the AND join (m90), the fire
 decision at the minimum threshold (m91), the reset of a spike below
 threshold (m92), the count of leftovers (m93), the rotator (m94), the
 management map of the skewed banks (m95) and the reverse pass's stack (m96,
-m97). Row m03 left the table, because the skew rewrote its line in the
-accumulator bank. ``make mutants`` with ``MUTANT_ROWS`` set to m86 to m97
-caught all twelve in 230 s on three jobs:
+m97). They are caught as follows:
 
 .. list-table::
    :header-rows: 1
@@ -2571,16 +2525,13 @@ caught all twelve in 230 s on three jobs:
      - drop_term
      - ``lane_trees_learning``, 61 s
 
-Row m84 left the table when the fix of the status timeout bit rewrote its
-line, and m98 holds the same fault on the new line. ``make mutants`` with
-``MUTANT_ROWS=m98`` caught it with ``host_reg_map_learning`` in 88 s.
+Row m98 holds m84's fault on the rewritten line of the status timeout bit,
+and ``host_reg_map_learning`` catches it.
 
-The unmutated copy now runs after the rows, and only the tests that caught
-one, because a test that caught nothing decides no verdict. The table holds
-98 rows: 80 drawn, m41 to m45 and m86 to m98 chosen by hand, and 18 removed.
-In this version's CI run, 78 of the 80 active rows were caught, m67 was
-proved equivalent and m09 is waived. Row m82, which an earlier run proved
-equivalent, is now caught by ``barrier_disable_boundary_r1_4``.
+The unmutated copy runs after the rows, and only the tests that caught one,
+because a test that caught nothing decides no verdict. The table holds 98
+rows: 80 drawn, m41 to m45 and m86 to m98 chosen by hand, and 18 marked
+removed, each with its reason.
 
 Regression run time
 ===================
