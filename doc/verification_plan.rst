@@ -1757,12 +1757,10 @@ reports at the end of each passing run (192 s, of which the two release
 tests took 80 s and 79 s), and the elapsed seconds of the five failing runs,
 0 s to 4 s each. The top-level Verilator build is the largest part of the
 set, and the two release tests the next. The simulator's 392 s were measured
-with each release test taking 668 s elapsed under that load. In a later run
-on a lighter load they took 123 s and 409 s.
+with each release test taking 668 s elapsed under that load.
 
 CI must stay within half an hour on eight cores and two hours on two, and the
-release's ``.ci/run`` took 862 s and 2,692 s, so the set was given about
-2,500 processor-seconds. It takes about 1,550 s as measured, and about
+set is given about 2,500 processor-seconds of that. It takes about 1,550 s as measured, and about
 100 s more once the failing top-level copies run to their end, going by
 their originals' times.
 
@@ -2420,7 +2418,7 @@ breaks, beyond the drawn tests:
   2^32 - 1. The row names that test ahead of the drawn ones.
 
 Row m67 survives every test, and both m67 and m82 are equivalent at their
-unit's ports in every state the design can reach. A checker of
+unit's ports in every state the design can reach.
 ``barrier_disable_boundary_r1_4`` still catches m82.
 
 * In m67 the switch takes the output VC of the last matching input in place
@@ -2567,18 +2565,18 @@ time or less, so the shared cache saves about 20 core-seconds of a
 took 20% to 36% less processor time than the default threads in the
 top-level runs that were measured (Tools, Simulation).
 
-With the backdoor, a network test is mostly its run. ``top_ratio_1_1`` went
-from 373,028 mesh cycles to 4,064 and ``top_ratio_1_4`` from 695,608 to
-10,812, while ``top_ratio_2_3``, which keeps the window, took 454,497. The
-management test takes 94,149 with its map check. These are the simulator's
+With the backdoor, a network test is mostly its run. ``top_ratio_1_1`` takes
+4,064 mesh cycles and ``top_ratio_1_4`` 10,812, while ``top_ratio_2_3``, which
+keeps the window, takes 454,497. The management test takes 94,149 with its map
+check. These are the simulator's
 runs of each test's own result target of ``make test``, on a machine loaded
 to 30 to 40 jobs on eight cores, so their seconds are not comparable with
 ``dv/test_seconds.txt``, while the mesh cycles do not depend on the load. The
 backdoor's work runs in one process of the testbench, because Verilator
-inlines a task that waits with everything it calls at each call, and the
-checks at every call site had grown the top-level build's C++ from 65 MB to
-117 MB, its largest file from 3.6 MB to 26.8 MB. With the server it is 76 MB
-and 3.6 MB (Verilator's output alone, without the C++ build).
+inlines a task that waits with everything it calls at each call. With the
+checks at every call site the top-level build's C++ would be 117 MB with a
+largest file of 26.8 MB, and with the server it is 76 MB and 3.6 MB
+(Verilator's output alone, without the C++ build).
 
 Regression set
 --------------
@@ -2611,14 +2609,13 @@ last run that measured them.
      - The longest learning runs in the simulator. Their Verilator runs stay
        in ``make test``, so the AXI path of the learning build and the race
        cases keep their coverage.
-     - 400 s, 299 s and 169 s (``make test`` of an earlier CI run on a
-       loaded machine, ``dv/test_seconds.txt``)
+     - 400 s, 299 s and 169 s (``make test`` on a loaded machine,
+       ``dv/test_seconds.txt``)
    * - ``top_learning_3x2``
      - The learning build on a 3x2 mesh, which runs in the simulator alone
        (Tests in one simulator). The inference build's ``top_mesh_3x2`` keeps
        a mesh that is not square in ``make test``.
-     - 260 s (``make test`` of an earlier CI run on a loaded machine,
-       ``dv/test_seconds.txt``)
+     - 260 s (``make test`` on a loaded machine, ``dv/test_seconds.txt``)
    * - ``top_trees_soak``, ``top_trees_learning_3x2``
      - Sixteen steps of trees in every neuron, up to 128 compartments, at
        1:3 on 2x2, and the learning build with trees on 3x2, which runs in
@@ -2628,17 +2625,15 @@ last run that measured them.
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)
-     - 17 minutes of processor time, 18 elapsed, run alone by hand before
-       ``make regress`` existed (Formal proofs)
+     - 17 minutes of processor time, 18 elapsed, run alone by hand (Formal
+       proofs)
 
 Tests in one simulator
 ----------------------
 
 Coverage counts Verilator's runs alone, so every top-level test runs in both
 simulators, except the ones below, which would each need a top-level Verilator
-build of their own. A build took 499 s and 535 s for the 2x2 builds in the
-last ``.ci/run``, and the 3x2 build and run ended the last run that had them
-on their own. The 3x2 and 4x4 meshes are built from the same
+build of their own, and a 2x2 top-level build alone takes about 500 s. The 3x2 and 4x4 meshes are built from the same
 modules as the 2x2 one, and their runs in the simulator check the tiles on the
 east and north edges away from the origin and the longer trees.
 
@@ -2659,142 +2654,43 @@ east and north edges away from the origin and the longer trees.
      - native
      - A program of its own, not a testbench.
 
-The Verilator set was checked with the testbench as it was before its
-accesses went to all tiles at once, and only in part, because the machine was
-too loaded to run it whole. The Verilator runs of the 77 unit tests and of 15
-top-level tests of the set (the short directed ones, ``top_axi_bursts``,
-``top_reset_core_wait``, ``top_core_reset_integrate``, ``top_core_reset_emit``,
-``top_mesh_reset_mgmt``, ``top_ratio_1_1`` and ``top_range_formats``) gave
-94.9% of the lines (876 of 923) and 97.7% of the branches (1,317 of 1,348),
-against 876 and 1,318 for the whole set of the last run. Every cover point of
-the weight format, exponent, delay, slots, list shape, payload, decay,
-profile, saturation, multicast mask, route, AXI and streams groups was hit.
-The 15 points still missing from that part are the clock ratios 1:2, 1:3 and
-1:4, the reset phases of the host and of some array and mesh cases, the
-barrier watchdog, the stop in a run and the array reset during traffic. Each
-is sampled by a test that keeps its Verilator run and was not run here: the
-ratio test at that ratio, the reset tests, ``top_watchdog_array_reset`` and
-``top_stop_during_run``.
-
 Verilator build time
 --------------------
 
 A build spends little of its time in Verilator itself (8 s for the learning
 core testbench, 71 s for the top-level testbench) and the rest in gcc. Most of
-gcc's time went into the initial blocks of the testbenches: Verilator inlines
+gcc's time goes into the initial blocks of the testbenches: Verilator inlines
 every task and function that an initial block calls, at each call, into one
-C++ function, which reached 57,000 lines in the learning core testbench and
-47,000 in the top-level management tests. Compiled by hand with
-``-ftime-report``, the learning core testbench's file took 320 s at -O1, of
-which gcc's points-to analysis took 206 s. Without it (``-fno-tree-pta``) the
-file took 112 s, and ``learn_decays`` ran as fast (22.3 s of processor time
-with the earlier build and 21.5 s with every file built so, side by side). At
--O0 the file took about 20 s, but ``learn_decays`` took 23.4 s against 21.3 s,
-so we kept -O1. Turning line and branch coverage off for the sources under
-``dv/`` also shortens the testbench code that gcc compiles.
+C++ function, which reaches 57,000 lines in the learning core testbench and
+47,000 in the top-level management tests. The builds compile at -O1 with
+gcc's points-to analysis off (``-fno-tree-pta``), which took 206 of the 320 s
+of the learning core testbench's file at -O1 and does not speed up its tests.
+At -O0 that file compiles in about 20 s, but ``learn_decays`` runs about 10%
+slower. Turning line and branch coverage off for the sources under ``dv/``
+also shortens the testbench code that gcc compiles.
 
-The table gives the builds of ``make TESTS=learn_decays`` and
-``make TESTS=router_mesh`` on one compile job, with the earlier settings and
-with the present ones, one after the other, on a machine that other work kept
-loaded (load average 35 to 43 on eight cores), so processor time is the figure
-to compare.
+With these settings, on one compile job of a loaded machine (load average 35
+to 43 on eight cores), the learning core testbench of ``learn_decays`` builds
+in 207 s of processor time and the 4x4 router mesh testbench of
+``router_mesh`` in 400 s. The router mesh testbench's time goes into the
+design's own evaluation, written once for each of its 16 routers, and into the
+sampling of their checkers' assertions (a function of 12,000 lines), not into
+its initial block. Its files spread over the compile jobs.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Build
-     - Earlier settings
-     - Present settings
-   * - Learning core testbench (``learn_decays``)
-     - 429 s of processor time, 1,129 s elapsed
-     - 207 s of processor time, 472 s elapsed
-   * - 4x4 router mesh testbench (``router_mesh``)
-     - 443 s of processor time, 1,460 s elapsed
-     - 400 s of processor time, 1,456 s elapsed
-
-The router mesh testbench gained little, because its time goes into the
-design's own evaluation, written once for each of its 16 routers, and into
-the sampling of their checkers' assertions (a function of 12,000 lines), not
-into its initial block. Its files now spread over the compile jobs, where the
-earlier settings joined them into as many groups as there were jobs.
-
-The inference build of the top-level testbench, by hand with the present
-settings, took 71 s to verilate and 1,058 s to compile on two jobs under the
-same load. Of the 2,093 s that its
-files took one by one, the testbench module's took 1,036 s, the longest being
+The inference build of the top-level testbench takes 71 s to verilate and
+1,058 s to compile on two jobs under the same load. Of the 2,093 s that its
+files take one by one, the testbench module's take 1,036 s, the longest being
 the initial blocks of ``tb_top.sv`` (33,000 lines, 355 s) and of the
 management tests (47,000 lines, 226 s). The four tiles, whose code Verilator
-writes once for each tile, took 612 s, and the rest 444 s.
+writes once for each tile, take 612 s, and the rest 444 s.
 
 Time budget
 -----------
 
-Version 1.1.1's ``.ci/run``, on a fresh clone of commit 731f2da with an empty
-home folder, took 4,699 s on eight cores, with ``make synth`` of three threads
-and a ``make pnr`` of four running beside it, and its processes used 26,720 s
-of processor time. ``make test`` took 4,638 s for 632 passing results and one
-failure (``barrier_disabled_lag_r1_1`` in Verilator, a testbench race mended
-after the run), ``make formal`` 1,511 s with ``async_fifo/prove_any`` ended
-at its 1,500 s limit, ``make elab`` 95 s, and ``make mutants`` 4,628 s on two
-niced jobs. The load was far above that of earlier runs, and the run was not
-repeated on a quiet machine or on two cores (Known issues, Missed targets).
-
-Version 1.0.1's ``.ci/run``, on a fresh clone of commit 77382b9 with an empty
-home folder, passed in 1,800 s on eight cores, with ``make synth`` and a
-``make pnr`` of four threads running beside it on the same machine, and its
-processes used 10,315 s of processor time. ``make test`` took 1,505 s for 542
-passing results, ``make formal`` 699 s and ``make elab`` 41 s on two jobs, and
-``make mutants`` 1,778 s on two jobs, so the mutants' chain ended last. The
-jitter set, the new tests and the 28 new mutant rows account for most of the
-doubled processor time. It was not run on two cores. At the same processor
-time a two-core run needs at least 5,200 s, which leaves CI's two hours a
-margin of about a quarter.
-
-The release's ``.ci/run``, on a fresh clone of commit 6b74fd1 with an empty
-home folder, passed in 862 s on eight cores, and its processes used 5,407 s of
-processor time (``/usr/bin/time`` around ``.ci/run``). Two layout runs of
-three threads each ran beside it. On two cores of the same machine
-(``taskset``, so that ``nproc`` gave two) the same commit passed in 2,692 s
-with 4,964 s of processor time: test 2,670 s, and beside it formal 960 s,
-elab 60 s and mutants 1,425 s, each on one job. The table gives the
-eight-core run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 74
-
-   * - Target
-     - Wall time
-     - Where the time went
-   * - ``make lint``
-     - 10 s
-     - Alone, before the tests.
-   * - ``make test``
-     - 847 s
-     - 332 results passing and none failing. The two top-level Verilator
-       builds took 316 s and 342 s with four compile jobs each.
-   * - ``make formal``
-     - 688 s
-     - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to its
-       600 s limit and is a known failure.
-   * - ``make elab``
-     - 38 s
-     - Beside the tests, after the proofs.
-   * - ``make mutants``
-     - 773 s
-     - Beside the tests on two jobs, niced.
-   * - ``make coverage``
-     - 5 s
-     - After the tests.
-
-The runs before took 39 to 82 minutes on eight cores. Three changes brought
-the time down. Verilator leaves out its own ``-j`` when it finds make's
-jobserver, so the builds had compiled one file at a time, and the build
-command now clears ``MAKEFLAGS``. The mutants' rows run their tests shortest
-first and stop at the first kill, and the host and top rows run
-``top_ratio_1_1``. The simulator compiles on one thread beside each run.
-Before this run, the work of ``.ci/run`` had been estimated at about 18,000
-core-seconds from the seconds of runs on a machine loaded to 30 to 45 jobs on
-eight cores, which counted the waiting of every job as its work.
-
+CI must finish in half an hour on eight cores and within two hours on two.
+The measured time of ``.ci/run`` and its miss are in Known issues, Missed
+targets. Three things keep the time down. Verilator leaves out its own ``-j``
+when it finds make's jobserver, so the build command clears ``MAKEFLAGS``
+and each build compiles its files in parallel. The mutants' rows run their
+tests shortest first and stop at the first kill, and the host and top rows
+run ``top_ratio_1_1``. The simulator compiles on one thread beside each run.
