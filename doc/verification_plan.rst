@@ -1354,10 +1354,8 @@ small arrays into gates.
    * - ``top_irq_host_reset_double``
      - The same polling across two host resets, the second falling 1, 3 and 6
        host cycles after the first ends, with the array stopped, and 2 cycles
-       after a first reset in which a run of four steps ended. The slave took
-       its first address 3 host cycles after a reset on version 1.0, so few
-       or no reads complete before the second reset, and any that do must
-       show ``invalid`` set. After the second reset the checks of
+       after a first reset in which a run of four steps ended. A read that
+       completes before the second reset must show ``invalid`` set. After the second reset the checks of
        ``top_irq_host_reset`` apply.
      - Resets, run control
      - exists
@@ -1770,12 +1768,10 @@ reports at the end of each passing run (192 s, of which the two release
 tests took 80 s and 79 s), and the elapsed seconds of the five failing runs,
 0 s to 4 s each. The top-level Verilator build is the largest part of the
 set, and the two release tests the next. The simulator's 392 s were measured
-with each release test taking 668 s elapsed under that load. In a later run
-on a lighter load they took 123 s and 409 s.
+with each release test taking 668 s elapsed under that load.
 
 CI must stay within half an hour on eight cores and two hours on two, and the
-release's ``.ci/run`` took 862 s and 2,692 s, so the set was given about
-2,500 processor-seconds. It takes about 1,550 s as measured, and about
+set is given about 2,500 processor-seconds of that. It takes about 1,550 s as measured, and about
 100 s more once the failing top-level copies run to their end, going by
 their originals' times.
 
@@ -1920,12 +1916,7 @@ synchronizers that release on the second or third edge. It checks that no
 record is captured or delivered twice, that none from before a reset of
 either side is delivered after it, and that, with no reset after a record was
 accepted, the source sees its acknowledgement only once the record was
-captured and the record is then held until taken. It found a record delivered
-twice or lost after a source reset in the middle of a handshake, which the
-clear of both synchronizers on a reset of either side fixed, and then, with
-the late bits of the present model, a record captured again after a
-destination reset and one lost after a source reset, which the settle counts
-of both sides fixed.
+captured and the record is then held until taken.
 
 The sweep's row cache proof (``formal/learn_cache``) holds the learning
 engine's row cache with its inputs free and shows that a slot holds only a row
@@ -1958,7 +1949,7 @@ names one of them, as undecided.
        96). It shows that the running task has resets after the start in it.
    * - ``formal_async_fifo_prove_restart``
      - Passes in ``make formal`` with the FIFO proofs alone (``abc pdr``,
-       82 s), after the flush request went to three steps.
+       82 s).
    * - ``formal_async_fifo_prove_any``
      - Runs in ``make formal`` with a limit of its own of 1,500 s, and is
        listed as a known failure while undecided. ``abc pdr`` proved it on
@@ -1967,8 +1958,8 @@ names one of them, as undecided.
 
 The termination protocol is model-checked with rumur on a 2x2 mesh with the
 host by ``make model``, outside CI. Its contents, what it leaves out and its
-results are in `Termination model <termination_model.rst>`_. Each counterexample
-it found becomes a directed test in the list above.
+results are in `Termination model <termination_model.rst>`_. Each of its
+counterexamples is a directed test in the list above.
 
 
 Coverage
@@ -2002,16 +1993,8 @@ that was not hit, unless it is listed with a reason in
 instance hit it.
 
 ``verilator_coverage`` prints a summary of its own, which counts every point
-of every instance. ``make coverage`` after a ``make test`` of the unit tests
-alone (``TEST_FRAGMENTS`` without ``dv/top``, 88 Verilator runs) took 6 s.
-Leaving out the 25 points of the std package that comes with Verilator, which
-builds made before that exclusion still held, lcov gave 96.3% of the lines
-(1,983 of 2,060) and 92.5% of the branches (8,362 of 9,042). Counted as the
-tool's summary counts, the same runs gave 80.9% of the line points (3,005 of
-3,713) and 90.4% of the branch points (4,353 of 4,814), and counted once per
-source location, as ``make coverage`` did before, 95.0% (918 of 966) and
-97.5% (1,332 of 1,366). No whole ``make test`` was run with the present
-settings, so its totals are not known.
+of every instance, and its percentages are not the ones the target is held
+to.
 
 Only Verilator's runs count, so a test that runs in the simulator alone adds
 nothing, and each cover point must be hit by a test that runs in Verilator.
@@ -2127,16 +2110,12 @@ Rows m41 to m44 were chosen by hand for the credit return of the router's
 local input, which no draw had reached: the registered pop stuck at 0, a pop
 passed over while credits are held back and never returned, the held count's
 subtraction turned round, and a dequeue's credit passed to the held count and
-returned a cycle late. The first three were caught at once, m41 by the router
-checker in both tests its row names, and m42 and m43 by
-``router_table_read_bound`` alone, because only it keeps the local link busy
-while table reads wait past the point where credits are held (``router_unit``
-passes with either). Row m44 survived every router test. The router input
-checker now asserts the credit timing of the specification, and ``make
-mutants MUTANT_UNITS=router`` then caught every router row (m26 and m41 to
-m44) in the simulator, m44 in ``router_unit`` and ``router_table_read_bound``.
-Run in Verilator (``MUTANT_SIM=verilator``, rows m41 to m44 alone), the same
-tests caught m41 to m44.
+returned a cycle late. The router checker catches m41 in both tests its row
+names, and ``router_table_read_bound`` alone catches m42 and m43, because only
+it keeps the local link busy while table reads wait past the point where
+credits are held (``router_unit`` passes with either). The router input
+checker asserts the credit timing of the specification, which catches m44 in
+``router_unit`` and ``router_table_read_bound``, in both simulators.
 
 The network interface rows (m04, m07, m14, m15, m17, m18) are all caught, m04
 and m14 by the checks of ``ni_contention``. Row m09 of the four-phase crossing
@@ -2150,16 +2129,13 @@ row applied passes ``hs_cross/prove`` and ``hs_cross/prove_flush``.
 Row m45 was chosen by hand for the FIFO checker's ``runs_after_answer``, not
 drawn. It cuts the flush request of ``chw_async_fifo`` to a single step, so a
 side reset again during its restart can drop its request on the other side's
-answer to its earlier attempt. ``make mutant-m45`` reports it killed by
-``fifo_double_wr_reset_ratio_1_4``, first through the checker's
-``rd_drop_on_last_step``. On a copy of the checker with every other assertion
-disabled the same test still fails, through ``runs_after_answer`` alone, and
-the test's own scoreboard finds nothing. With two steps in place of three,
-``runs_after_answer`` alone catches nothing in these tests, because the stale
-answers that this fault needs take a late synchronizer bit, which simulation
-does not produce. The proofs see it, and the checker's step checks catch the
-changed count.
-``make mutants`` runs the row with the unit ``async_fifo``, and it is killed.
+answer to its earlier attempt. ``fifo_double_wr_reset_ratio_1_4`` catches
+it, first through the checker's ``rd_drop_on_last_step``, and with every other
+assertion of the checker disabled through ``runs_after_answer`` alone, while
+the test's own scoreboard finds nothing. The stale answers that the fault
+needs take a late synchronizer bit, which simulation does not produce, so the
+proofs see that fault and the checker's step checks catch the changed count.
+``make mutants`` runs the row with the unit ``async_fifo``.
 
 Rows m46 to m57 cover the shared modules and the package's functions, which
 had no row, and the spike emitter, which had one. Each shared module and the
@@ -2169,19 +2145,15 @@ package is a unit of its own, and each was drawn with seed 12 from its own file
 ``chw_rr_arbiter``, four in ``chw_pkg`` and two in the emitter. The five
 shared modules hold control lines alone, and the emitter's one datapath line
 that an operator applies to is its management read data, so eight rows are
-control and three datapath. Row m56 was not caught by its tests at first, so
-row m57 was drawn from the emitter alone, again with seed 12.
+control and three datapath. Row m57 was drawn from the emitter alone, again
+with seed 12.
 
-No drawn test reached the negative rail of ``sat_acc`` (m51), because its
-only caller never goes below -32,704. We now check the package's logic
-functions on their own in ``pkg_functions`` (Unit tests), and every package
-row names that test beside the tests of the units that call its function.
-Run with a copy of the table that names that test alone,
-``make mutant-<id>`` caught m51, m52 and m53 in the simulator and in
-Verilator.
+No drawn test reaches the negative rail of ``sat_acc`` (m51), because its
+only caller never goes below -32,704. ``pkg_functions`` (Unit tests) checks
+the package's logic functions on their own, and every package row names that
+test beside the tests of the units that call its function.
 
-``make mutants`` with ``MUTANT_ROWS`` set to rows m46 to m57, on two jobs,
-gave these results in the simulator:
+The rows m46 to m57 are caught as follows in the simulator:
 
 .. list-table::
    :header-rows: 1
@@ -2254,32 +2226,19 @@ gave these results in the simulator:
      - logic_swap
      - caught by ``neuron_lanes`` (emitter checker), 12 s
 
-The run took 586 s, most of it the base copy's 44 tests (582 s). The rows took
-460 s between them, beside the base copy, on a machine loaded to about 34 jobs
-on eight cores. The package rows name the tests of the units that call their
-function and ``pkg_functions``, so m51 and m54 name the synapse tests and m52
-and m53 the learning tests. A row stops at its first failing test, so m52 and
-m53 were caught by ``learn_sweep`` before ``pkg_functions`` ran. A later
-constant in the package moved the lines of m51 to m53 down by three, and the
-rows follow them. Run again after that change, with ``MUTANT_ROWS`` set to
-m51, m52, m53, m55, m56 and m57, every row had the same outcome and test as
-above, in 72 s.
+The package rows name the tests of the units that call their function and
+``pkg_functions``, so m51 and m54 name the synapse tests and m52 and m53 the
+learning tests. A row stops at its first failing test, so ``learn_sweep``
+catches m52 and m53 before ``pkg_functions`` runs.
 
-Row m56 first survived its three tests, because the management engine
-answers every write with data 0 whatever the emitter returns. The
-specification now states that every unit answers a write with zero data
-(Management engine), and the emitter's checker holds its port to that rule, so
-``neuron_lanes`` catches m56. Rows m55 to m57 were run again on the RTL with
-the registered memory ports, and each was caught by ``neuron_lanes``.
+The management engine answers every write with data 0 whatever the emitter
+returns, so m56 reaches no port of the core. The specification states that
+every unit answers a write with zero data (Management engine), and the
+emitter's checker holds its port to that rule, so ``neuron_lanes`` catches
+m56.
 
-A whole ``make mutants`` on two jobs, with the package in ``MUTANT_UNITS``,
-took 1,391 s on the same loaded machine. The base copy ran its 58 tests in
-955 s, and the 43 rows took 1,700 s between them. 41 rows were caught, m09
-counted as waived, and the target failed on m56, which was then caught as
-above.
-
-Rows m58 to m85 were drawn for version 1.0.1, one draw of ``draw.py --files``
-for each of its four RTL changes, from the files that change touched: the
+Rows m58 to m85 come from one draw of ``draw.py --files`` for each of four RTL
+changes, from the files that change touched: the
 core's registered memory ports, the router's registered allocation, the flush
 of a held release at a mesh reset, and the host's status request. A draw from
 whole files can land on their older lines, so where every row of a draw did,
@@ -2292,11 +2251,9 @@ m73) before m72 landed on the crossing's live gate, and its files hold so few
 datapath lines that all six rows are control. The status request took seeds 13
 to 18 (m74 to m85) before m84 landed on ``REG_STATUS`` bit 3, which the new
 logic holds low while the status is invalid. Of the 28 rows, 17 are control
-and 11 datapath, and a line marked new below was written for version 1.0.1.
+and 11 datapath, and a line marked new below holds the change's new logic.
 
-``make mutants`` with ``MUTANT_ROWS`` set to the 28 rows, on three jobs, gave
-these results in the simulator. A later result is from a second run after the
-new test or check was added.
+The rows m58 to m85 are caught as follows in the simulator:
 
 .. list-table::
    :header-rows: 1
@@ -2321,7 +2278,7 @@ new test or check was added.
      - neuron_lanes
      - ``chw_neuron_lanes.sv:284``
      - const_swap
-     - survived 3 tests in 11 s, now ``neuron_lanes`` (lanes checker), 13 s
+     - ``neuron_lanes`` (lanes checker), 13 s
    * - m61
      - learning
      - ``chw_learn_cache.sv:75``
@@ -2356,12 +2313,12 @@ new test or check was added.
      - router
      - ``chw_router.sv:290`` (new)
      - drop_term
-     - survived 4 tests in 55 s, proved equivalent by eqy in 384 s
+     - survives its 4 tests, proved equivalent by eqy in 384 s
    * - m68
      - core
      - ``chw_core_seq.sv:166``
      - stuck_enable
-     - survived 8 tests in 82 s, now ``learn_sweep_hold`` (management checker), 59 s
+     - ``learn_sweep_hold`` (management checker), 59 s
    * - m69
      - core
      - ``chw_core_seq.sv:206``
@@ -2371,7 +2328,7 @@ new test or check was added.
      - core
      - ``chw_core_seq.sv:400``
      - logic_swap
-     - survived 8 tests in 76 s, now ``learn_epoch_8`` (synapse memory mismatch), 93 s
+     - ``learn_epoch_8`` (synapse memory mismatch), 93 s
    * - m71
      - core
      - ``chw_core_seq.sv:332``
@@ -2396,7 +2353,7 @@ new test or check was added.
      - barrier
      - ``chw_barrier_root.sv:147``
      - sub_swap
-     - survived 7 tests in 58 s, now ``barrier_4x4_r2_3`` (root checker), 57 s
+     - ``barrier_4x4_r2_3`` (root checker), 57 s
    * - m76
      - barrier
      - ``chw_barrier_root.sv:456``
@@ -2431,7 +2388,7 @@ new test or check was added.
      - barrier
      - ``chw_barrier_root.sv:205``
      - const_swap
-     - survived 7 tests in 118 s, proved equivalent by eqy in 133 s
+     - ``barrier_disable_boundary_r1_4``, and proved equivalent at the root's ports by eqy in 133 s
    * - m83
      - barrier
      - ``chw_barrier_root.sv:284``
@@ -2446,17 +2403,14 @@ new test or check was added.
      - host
      - ``chw_host_regs.sv:721``
      - const_swap
-     - survived 14 tests in 157 s, now ``host_error_saturation``, 74 s
+     - ``host_error_saturation``, 74 s
 
-The run took 665 s on a machine loaded to about 25 jobs on eight cores. The
-base copy ran the rows' 64 tests in 476 s, and the rows took 1,307 s between
-them. Five rows survived, and each now has a test that catches it, new or of
-the learning build. The new tests and checks hold the rule that the fault
-breaks:
+Five rows are caught only by a test or check that holds the rule the fault
+breaks, beyond the drawn tests:
 
 * m60 sets the lanes' done flag in reset, so a done pulse leaves the lanes
-  before any start. No drawn test saw it, and the lanes' checker now requires
-  that every done answers a start.
+  before any start. The lanes' checker requires that every done answers a
+  start.
 * m68 moves the sequencer into the sweep without the start pulse when a
   management access holds it. The drawn core tests run no sweep.
   ``learn_sweep_hold`` sends a profile read that waits out the update of an
@@ -2466,21 +2420,17 @@ breaks:
   tests run no epoch, and ``learn_epoch_8`` finds the wrong synapse memory.
   The row names the core tests of the learning build.
 * m75 takes 1 - H in place of H - 1 for the high half of a run count whose
-  low half is zero, which no test had sent. The barrier testbench now holds
+  low half is zero. The barrier testbench holds
   runs of 0x2_0000 and 0x8000_0000 steps in their first step and checks the
   steps left. The root checker reports the stale count first.
 * m85 lets ``REG_ERROR_COUNT`` wrap to 0 at its limit, which a 9-bit drop
   input cannot reach in a test's time. ``host_error_saturation`` builds the
   host interface with a 31-bit drop input and drives the count past
-  2^32 - 1.
+  2^32 - 1. The row names that test ahead of the drawn ones.
 
-A second ``make mutants`` with ``MUTANT_ROWS`` set to m60, m68, m70, m75 and
-m85 caught each of them in 440 s, 433 s of it the base copy's 29 tests. Row
-m85 then named its new test after the drawn ones, and with the new test first
-``make mutant-m85`` caught it in 74 s, as the table gives.
-
-Two rows survive every test, and each is equivalent in every state the design
-can reach:
+Row m67 survives every test, and both m67 and m82 are equivalent at their
+unit's ports in every state the design can reach.
+``barrier_disable_boundary_r1_4`` still catches m82.
 
 * In m67 the switch takes the output VC of the last matching input in place
   of an OR over all of them. The registered input and VC grants are one-hot
@@ -2500,22 +2450,11 @@ unmatched, so they share the partition of ``out_vc``. eqy proved all 110
 partitions with the PDR engine in 384 s on one job. For m82 the config leaves
 the round end, the previous-round flag and the running flag unmatched, so
 every partition that reads one of them holds both designs' copies of all
-three, and eqy proved all 146 partitions in 133 s. Two earlier configs are
-not kept. One for m82 left every internal signal unmatched and had not
-decided the running flag's partition after 9 minutes. One for m67 kept the
-router inputs as black boxes, so the allocator's grants that feed them became
-free partition inputs, and it found the two designs different.
-
-``make mutants MUTANT_UNITS=router MUTANT_ROWS=m67`` then passed with m67
-proved (its tests 130 s, eqy 247 s), and ``make mutants MUTANT_UNITS=barrier``
-with ``MUTANT_ROWS`` set to m75, m76, m82 and m83 passed with three caught and
-m82 proved (its tests 50 s, eqy 90 s), both on three jobs.
-
-The table holds 85 rows: 80 drawn, m41 to m45 chosen by hand, and 14 removed,
-all of them drawn. Of the 71 active rows, 68 are caught, m67 and m82 are
-proved equivalent, and m09 is waived as equivalent. Every active row is in a
-unit of ``MUTANT_UNITS``, which now takes the barrier too. ``make mutants``
-runs the two proofs beside the rows, one job each.
+three, and eqy proved all 146 partitions in 133 s. A config that keeps the
+router inputs as black boxes does not serve for m67, because the allocator's
+grants that feed them become free partition inputs and the two designs then
+differ. Every active row is in a unit of ``MUTANT_UNITS``, and ``make
+mutants`` runs the two proofs beside the rows, one job each.
 
 Rows m86 to m97 were chosen by hand for the tree logic: the lane's push
 onto a full stack (m86), the shift of a pop (m87), a join of an entry that
@@ -2523,9 +2462,7 @@ was not there (m88), the join shift (m89), the AND join (m90), the fire
 decision at the minimum threshold (m91), the reset of a spike below
 threshold (m92), the count of leftovers (m93), the rotator (m94), the
 management map of the skewed banks (m95) and the reverse pass's stack (m96,
-m97). Row m03 left the table, because the skew rewrote its line in the
-accumulator bank. ``make mutants`` with ``MUTANT_ROWS`` set to m86 to m97
-caught all twelve in 230 s on three jobs:
+m97). They are caught as follows:
 
 .. list-table::
    :header-rows: 1
@@ -2597,16 +2534,13 @@ caught all twelve in 230 s on three jobs:
      - drop_term
      - ``lane_trees_learning``, 61 s
 
-Row m84 left the table when the fix of the status timeout bit rewrote its
-line, and m98 holds the same fault on the new line. ``make mutants`` with
-``MUTANT_ROWS=m98`` caught it with ``host_reg_map_learning`` in 88 s.
+Row m98 holds m84's fault on the rewritten line of the status timeout bit,
+and ``host_reg_map_learning`` catches it.
 
-The unmutated copy now runs after the rows, and only the tests that caught
-one, because a test that caught nothing decides no verdict. The table holds
-98 rows: 80 drawn, m41 to m45 and m86 to m98 chosen by hand, and 18 removed.
-In this version's CI run, 78 of the 80 active rows were caught, m67 was
-proved equivalent and m09 is waived. Row m82, which an earlier run proved
-equivalent, is now caught by ``barrier_disable_boundary_r1_4``.
+The unmutated copy runs after the rows, and only the tests that caught one,
+because a test that caught nothing decides no verdict. The table holds 98
+rows: 80 drawn, m41 to m45 and m86 to m98 chosen by hand, and 18 marked
+removed, each with its reason.
 
 Regression run time
 ===================
@@ -2642,18 +2576,18 @@ time or less, so the shared cache saves about 20 core-seconds of a
 took 20% to 36% less processor time than the default threads in the
 top-level runs that were measured (Tools, Simulation).
 
-With the backdoor, a network test is mostly its run. ``top_ratio_1_1`` went
-from 373,028 mesh cycles to 4,064 and ``top_ratio_1_4`` from 695,608 to
-10,812, while ``top_ratio_2_3``, which keeps the window, took 454,497. The
-management test takes 94,149 with its map check. These are the simulator's
+With the backdoor, a network test is mostly its run. ``top_ratio_1_1`` takes
+4,064 mesh cycles and ``top_ratio_1_4`` 10,812, while ``top_ratio_2_3``, which
+keeps the window, takes 454,497. The management test takes 94,149 with its map
+check. These are the simulator's
 runs of each test's own result target of ``make test``, on a machine loaded
 to 30 to 40 jobs on eight cores, so their seconds are not comparable with
 ``dv/test_seconds.txt``, while the mesh cycles do not depend on the load. The
 backdoor's work runs in one process of the testbench, because Verilator
-inlines a task that waits with everything it calls at each call, and the
-checks at every call site had grown the top-level build's C++ from 65 MB to
-117 MB, its largest file from 3.6 MB to 26.8 MB. With the server it is 76 MB
-and 3.6 MB (Verilator's output alone, without the C++ build).
+inlines a task that waits with everything it calls at each call. With the
+checks at every call site the top-level build's C++ would be 117 MB with a
+largest file of 26.8 MB, and with the server it is 76 MB and 3.6 MB
+(Verilator's output alone, without the C++ build).
 
 Regression set
 --------------
@@ -2686,14 +2620,13 @@ last run that measured them.
      - The longest learning runs in the simulator. Their Verilator runs stay
        in ``make test``, so the AXI path of the learning build and the race
        cases keep their coverage.
-     - 400 s, 299 s and 169 s (``make test`` of an earlier CI run on a
-       loaded machine, ``dv/test_seconds.txt``)
+     - 400 s, 299 s and 169 s (``make test`` on a loaded machine,
+       ``dv/test_seconds.txt``)
    * - ``top_learning_3x2``
      - The learning build on a 3x2 mesh, which runs in the simulator alone
        (Tests in one simulator). The inference build's ``top_mesh_3x2`` keeps
        a mesh that is not square in ``make test``.
-     - 260 s (``make test`` of an earlier CI run on a loaded machine,
-       ``dv/test_seconds.txt``)
+     - 260 s (``make test`` on a loaded machine, ``dv/test_seconds.txt``)
    * - ``top_trees_soak``, ``top_trees_learning_3x2``
      - Sixteen steps of trees in every neuron, up to 128 compartments, at
        1:3 on 2x2, and the learning build with trees on 3x2, which runs in
@@ -2703,17 +2636,15 @@ last run that measured them.
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)
-     - 17 minutes of processor time, 18 elapsed, run alone by hand before
-       ``make regress`` existed (Formal proofs)
+     - 17 minutes of processor time, 18 elapsed, run alone by hand (Formal
+       proofs)
 
 Tests in one simulator
 ----------------------
 
 Coverage counts Verilator's runs alone, so every top-level test runs in both
 simulators, except the ones below, which would each need a top-level Verilator
-build of their own. A build took 499 s and 535 s for the 2x2 builds in the
-last ``.ci/run``, and the 3x2 build and run ended the last run that had them
-on their own. The 3x2 and 4x4 meshes are built from the same
+build of their own, and a 2x2 top-level build alone takes about 500 s. The 3x2 and 4x4 meshes are built from the same
 modules as the 2x2 one, and their runs in the simulator check the tiles on the
 east and north edges away from the origin and the longer trees.
 
@@ -2734,142 +2665,43 @@ east and north edges away from the origin and the longer trees.
      - native
      - A program of its own, not a testbench.
 
-The Verilator set was checked with the testbench as it was before its
-accesses went to all tiles at once, and only in part, because the machine was
-too loaded to run it whole. The Verilator runs of the 77 unit tests and of 15
-top-level tests of the set (the short directed ones, ``top_axi_bursts``,
-``top_reset_core_wait``, ``top_core_reset_integrate``, ``top_core_reset_emit``,
-``top_mesh_reset_mgmt``, ``top_ratio_1_1`` and ``top_range_formats``) gave
-94.9% of the lines (876 of 923) and 97.7% of the branches (1,317 of 1,348),
-against 876 and 1,318 for the whole set of the last run. Every cover point of
-the weight format, exponent, delay, slots, list shape, payload, decay,
-profile, saturation, multicast mask, route, AXI and streams groups was hit.
-The 15 points still missing from that part are the clock ratios 1:2, 1:3 and
-1:4, the reset phases of the host and of some array and mesh cases, the
-barrier watchdog, the stop in a run and the array reset during traffic. Each
-is sampled by a test that keeps its Verilator run and was not run here: the
-ratio test at that ratio, the reset tests, ``top_watchdog_array_reset`` and
-``top_stop_during_run``.
-
 Verilator build time
 --------------------
 
 A build spends little of its time in Verilator itself (8 s for the learning
 core testbench, 71 s for the top-level testbench) and the rest in gcc. Most of
-gcc's time went into the initial blocks of the testbenches: Verilator inlines
+gcc's time goes into the initial blocks of the testbenches: Verilator inlines
 every task and function that an initial block calls, at each call, into one
-C++ function, which reached 57,000 lines in the learning core testbench and
-47,000 in the top-level management tests. Compiled by hand with
-``-ftime-report``, the learning core testbench's file took 320 s at -O1, of
-which gcc's points-to analysis took 206 s. Without it (``-fno-tree-pta``) the
-file took 112 s, and ``learn_decays`` ran as fast (22.3 s of processor time
-with the earlier build and 21.5 s with every file built so, side by side). At
--O0 the file took about 20 s, but ``learn_decays`` took 23.4 s against 21.3 s,
-so we kept -O1. Turning line and branch coverage off for the sources under
-``dv/`` also shortens the testbench code that gcc compiles.
+C++ function, which reaches 57,000 lines in the learning core testbench and
+47,000 in the top-level management tests. The builds compile at -O1 with
+gcc's points-to analysis off (``-fno-tree-pta``), which took 206 of the 320 s
+of the learning core testbench's file at -O1 and does not speed up its tests.
+At -O0 that file compiles in about 20 s, but ``learn_decays`` runs about 10%
+slower. Turning line and branch coverage off for the sources under ``dv/``
+also shortens the testbench code that gcc compiles.
 
-The table gives the builds of ``make TESTS=learn_decays`` and
-``make TESTS=router_mesh`` on one compile job, with the earlier settings and
-with the present ones, one after the other, on a machine that other work kept
-loaded (load average 35 to 43 on eight cores), so processor time is the figure
-to compare.
+With these settings, on one compile job of a loaded machine (load average 35
+to 43 on eight cores), the learning core testbench of ``learn_decays`` builds
+in 207 s of processor time and the 4x4 router mesh testbench of
+``router_mesh`` in 400 s. The router mesh testbench's time goes into the
+design's own evaluation, written once for each of its 16 routers, and into the
+sampling of their checkers' assertions (a function of 12,000 lines), not into
+its initial block. Its files spread over the compile jobs.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Build
-     - Earlier settings
-     - Present settings
-   * - Learning core testbench (``learn_decays``)
-     - 429 s of processor time, 1,129 s elapsed
-     - 207 s of processor time, 472 s elapsed
-   * - 4x4 router mesh testbench (``router_mesh``)
-     - 443 s of processor time, 1,460 s elapsed
-     - 400 s of processor time, 1,456 s elapsed
-
-The router mesh testbench gained little, because its time goes into the
-design's own evaluation, written once for each of its 16 routers, and into
-the sampling of their checkers' assertions (a function of 12,000 lines), not
-into its initial block. Its files now spread over the compile jobs, where the
-earlier settings joined them into as many groups as there were jobs.
-
-The inference build of the top-level testbench, by hand with the present
-settings, took 71 s to verilate and 1,058 s to compile on two jobs under the
-same load. Of the 2,093 s that its
-files took one by one, the testbench module's took 1,036 s, the longest being
+The inference build of the top-level testbench takes 71 s to verilate and
+1,058 s to compile on two jobs under the same load. Of the 2,093 s that its
+files take one by one, the testbench module's take 1,036 s, the longest being
 the initial blocks of ``tb_top.sv`` (33,000 lines, 355 s) and of the
 management tests (47,000 lines, 226 s). The four tiles, whose code Verilator
-writes once for each tile, took 612 s, and the rest 444 s.
+writes once for each tile, take 612 s, and the rest 444 s.
 
 Time budget
 -----------
 
-Version 1.1.1's ``.ci/run``, on a fresh clone of commit 731f2da with an empty
-home folder, took 4,699 s on eight cores, with ``make synth`` of three threads
-and a ``make pnr`` of four running beside it, and its processes used 26,720 s
-of processor time. ``make test`` took 4,638 s for 632 passing results and one
-failure (``barrier_disabled_lag_r1_1`` in Verilator, a testbench race mended
-after the run), ``make formal`` 1,511 s with ``async_fifo/prove_any`` ended
-at its 1,500 s limit, ``make elab`` 95 s, and ``make mutants`` 4,628 s on two
-niced jobs. The load was far above that of earlier runs, and the run was not
-repeated on a quiet machine or on two cores (Known issues, Missed targets).
-
-Version 1.0.1's ``.ci/run``, on a fresh clone of commit 77382b9 with an empty
-home folder, passed in 1,800 s on eight cores, with ``make synth`` and a
-``make pnr`` of four threads running beside it on the same machine, and its
-processes used 10,315 s of processor time. ``make test`` took 1,505 s for 542
-passing results, ``make formal`` 699 s and ``make elab`` 41 s on two jobs, and
-``make mutants`` 1,778 s on two jobs, so the mutants' chain ended last. The
-jitter set, the new tests and the 28 new mutant rows account for most of the
-doubled processor time. It was not run on two cores. At the same processor
-time a two-core run needs at least 5,200 s, which leaves CI's two hours a
-margin of about a quarter.
-
-The release's ``.ci/run``, on a fresh clone of commit 6b74fd1 with an empty
-home folder, passed in 862 s on eight cores, and its processes used 5,407 s of
-processor time (``/usr/bin/time`` around ``.ci/run``). Two layout runs of
-three threads each ran beside it. On two cores of the same machine
-(``taskset``, so that ``nproc`` gave two) the same commit passed in 2,692 s
-with 4,964 s of processor time: test 2,670 s, and beside it formal 960 s,
-elab 60 s and mutants 1,425 s, each on one job. The table gives the
-eight-core run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 74
-
-   * - Target
-     - Wall time
-     - Where the time went
-   * - ``make lint``
-     - 10 s
-     - Alone, before the tests.
-   * - ``make test``
-     - 847 s
-     - 332 results passing and none failing. The two top-level Verilator
-       builds took 316 s and 342 s with four compile jobs each.
-   * - ``make formal``
-     - 688 s
-     - Beside the tests on two jobs. ``async_fifo/prove_any`` ran to its
-       600 s limit and is a known failure.
-   * - ``make elab``
-     - 38 s
-     - Beside the tests, after the proofs.
-   * - ``make mutants``
-     - 773 s
-     - Beside the tests on two jobs, niced.
-   * - ``make coverage``
-     - 5 s
-     - After the tests.
-
-The runs before took 39 to 82 minutes on eight cores. Three changes brought
-the time down. Verilator leaves out its own ``-j`` when it finds make's
-jobserver, so the builds had compiled one file at a time, and the build
-command now clears ``MAKEFLAGS``. The mutants' rows run their tests shortest
-first and stop at the first kill, and the host and top rows run
-``top_ratio_1_1``. The simulator compiles on one thread beside each run.
-Before this run, the work of ``.ci/run`` had been estimated at about 18,000
-core-seconds from the seconds of runs on a machine loaded to 30 to 45 jobs on
-eight cores, which counted the waiting of every job as its work.
-
+CI must finish in half an hour on eight cores and within two hours on two.
+The measured time of ``.ci/run`` and its miss are in Known issues, Missed
+targets. Three things keep the time down. Verilator leaves out its own ``-j``
+when it finds make's jobserver, so the build command clears ``MAKEFLAGS``
+and each build compiles its files in parallel. The mutants' rows run their
+tests shortest first and stop at the first kill, and the host and top rows
+run ``top_ratio_1_1``. The simulator compiles on one thread beside each run.
