@@ -123,11 +123,14 @@ core's M6 pins (``pnr/tile/pdn.tcl``).
 
 The tile must close wherever it is placed, so its ports toward the
 neighbours have budgets that two tiles share (``syn/chw_top.sdc``, the
-tile's case). They are timed against a virtual copy of the mesh clock, which
-layout gives the latency of the tile's own tree (a hook of the layout tool,
-described in Tools, Place and route), since the neighbour's registers sit
-behind the same tree. The share of the mesh period that logic outside the tile takes at
-each port is:
+tile's case). Each such port is timed from the mesh clock's arrival at the
+register behind it: the first register that an input feeds, and the
+register that drives an output. The constraints find that register by
+tracing the port's fan-in or fan-out and give its clock pin as the port
+delay's reference pin. Every tile is the same hard block, so the register at
+the far end of a link or barrier wire sits behind the same tree, and the
+port's timing follows that tree at each corner on its own. The share of the
+mesh period that logic outside the tile takes at each port is:
 
 ==================================  ==============
 Ports                               Outside share
@@ -141,23 +144,20 @@ Barrier inputs                      50%
 A link has a north or east end in one tile and a south or west end in the
 other, so the two tiles' shares of a link add up to the period. A barrier
 wire keeps 30% of the period for the wire that the array runs along a row or
-down column 0. Every such path is timed whole in the array's run, setup and
-hold, through the abstracts of both tiles at the same corner, and hold
-again with the tiles flat (Array, below).
+down column 0. The minimum delays are zero: an input may change at its own
+register's edge, and hold at an input asks only for that register's hold
+time. Every such path is timed whole in the array's run, setup and hold,
+through the abstracts of both tiles at the same corner, and hold again with
+the tiles flat (Array, below). ``make pnr`` fails a block whose final
+constraints hold fewer reference pins than its floorplan's, because a step
+that removed such a register would leave its port timed from the clock's
+edge.
 
-The virtual clock has one latency for both corners, with the earliest
-arrival of the tree (at BC) as its early value and the latest (at WC) as its
-late value, and the tile's tree is about 200 ps slower at WC than at BC. The
-tile's run therefore checks setup at every port against a neighbour whose
-clock comes about 200 ps earlier or later than its own, whichever is worse.
-With minimum delays of zero, the same spread made the hold repair pad every
-port path by about 200 ps: it added over 15,800 hold buffers, and the global
-route then failed on congestion. The ports therefore take minimum delays of
-200 ps, so that an input changes no earlier than 200 ps after the virtual
-edge and an output may change up to 200 ps before it. The tile's run checks
-hold at its ports against that budget, and its abstract has a hold arc at
-every such pin, which the array's run needs. A mode for each corner would
-take the spread out, and the flow has one mode.
+A virtual clock with the tree's latency could not stand in for the far
+register. It has one latency for both corners, and the tile's tree reaches
+its registers up to about 450 ps later at WC than at BC once the global
+route's wires are estimated, so a hold budget fixed in the constraints
+would have to cover that spread at every port.
 
 The recovery of the tile's raw resets (``rst_mesh_n``, ``rst_core_n``) is
 timed as for inputs of their domains, so the abstract has a recovery arc at

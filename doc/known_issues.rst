@@ -263,12 +263,15 @@ Limitations
        2x2 array (six clocks) in ``make pnr`` run with their clock-crossing
        and glitch rule off, because that rule cannot judge several clocks
        together, and without the synthesis stages as hints.
-   * - A tile's neighbour ports take 200 ps minimum delays
-     - The tile's layout times its link and barrier ports against a virtual
-       copy of the mesh clock with one latency for both corners, so its hold
-       check at those ports runs against a budget of 200 ps, the spread of
-       its tree between the corners. The array's layout checks hold on every
-       link and barrier wire whole, with the tiles flat.
+   * - A tile's neighbour ports are timed from one register each
+     - Each link and barrier port of the tile is timed from the clock's
+       arrival at one register behind it (the first that an input feeds).
+       Where an input feeds several registers, the others differ from it by
+       the tree's skew, and the tile's timing gives no common-path credit
+       between that register and the one that captures, which makes its hold
+       check at inputs pessimistic by the tree's early and late spread
+       there. The array's layout times each wire whole, with the tiles flat,
+       and decides.
    * - Removal at a tile's raw resets is not checked
      - The tile's ``rst_mesh_n`` and ``rst_core_n`` clear only a reset
        synchronizer or the mesh reset stage, whose data input still holds
