@@ -1877,7 +1877,7 @@ SymbiYosys proves at small sizes, with one-expression assertions that are also
 written as concurrent SVA in the checkers.
 
 ``make formal`` runs every proof, and the Formal proofs document gives each
-proof's properties, invariants, engine and measured time. An undecided proof,
+proof's properties, invariants and engine. An undecided proof,
 one stopped at its time limit with no counterexample, fails the target like a
 failed one. The known-failures list can excuse a proof only while it is
 undecided, and a counterexample or any other error fails the target even for
@@ -2636,8 +2636,7 @@ last run that measured them.
    * - ``async_fifo/bmc_any``
      - Bounded search of the FIFO properties with resets at any time, to
        depth 64 (Formal proofs)
-     - 17 minutes of processor time, 18 elapsed, run alone by hand (Formal
-       proofs)
+     - 17 minutes of processor time, 18 elapsed, run alone by hand
 
 Tests in one simulator
 ----------------------
