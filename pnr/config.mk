@@ -14,6 +14,10 @@ export ADDITIONAL_LEFS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS += $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake(ram|regfile).*
 
+# A tile's ports toward its neighbours are timed from the clock pins of their own registers
+# (syn/chw_top.sdc), which only a layout with its clock trees can do.
+export CHW_PORT_REFERENCE_PINS = 1
+
 # Slow and fast corners, as the requirements time them
 export CORNER       = WC
 export CORNERS      = WC BC

@@ -139,8 +139,14 @@ proc neighbour_share {name direction widths} {
   return [expr {$direction eq "output" ? 0.8 : 0.5}]
 }
 
-# Clock pin of the register behind a port, or nothing where the tool finds none. Synthesis
-# follows the text here and times every clock as ideal, so the pin changes nothing there.
+# Synthesis counts a port delay on a real clock from the clock's source, ahead of the tree that its
+# estimate puts behind every register, and one on a virtual clock from the edge at the registers. So
+# a synthesis run takes these budgets on a virtual copy of the mesh clock. Layout has the real tree,
+# and its settings set CHW_PORT_REFERENCE_PINS, which times each port from its register instead.
+set port_reference_pins [expr {[info exists ::env(CHW_PORT_REFERENCE_PINS)] &&
+                               $::env(CHW_PORT_REFERENCE_PINS) == 1}]
+
+# Clock pin of the register behind a port
 proc neighbour_register_clock {port direction} {
   if {$direction eq "input"} {
     set ends [get_fanout -from $port -endpoints_only -flat]
@@ -154,10 +160,14 @@ proc neighbour_register_clock {port direction} {
       }
     }
   }
-  return {}
+  error "chw_top.sdc: no register behind the port [get_full_name $port]"
 }
 
 if {[llength $neighbour_ports] > 0} {
+  if {!$port_reference_pins} {
+    create_clock -name clk_mesh_neighbour -period $mesh_period
+    set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_mesh_neighbour]
+  }
   set widths {}
   foreach port [concat [all_inputs] [all_outputs]] {
     if {[regexp {^(link_[a-z_]+)\[[0-9]+\]$} [get_full_name $port] -> bus]} {
@@ -170,13 +180,13 @@ if {[llength $neighbour_ports] > 0} {
       foreach pattern $neighbour_ports {
         if {[string match $pattern $name]} {
           set share [neighbour_share $name $direction $widths]
-          set reference {}
-          set clock_pin [neighbour_register_clock $port $direction]
-          if {$clock_pin ne ""} {
-            set reference [list -reference_pin $clock_pin]
+          if {$port_reference_pins} {
+            set clock [list -clock clk_mesh -reference_pin [neighbour_register_clock $port $direction]]
+          } else {
+            set clock [list -clock clk_mesh_neighbour]
           }
-          set_${direction}_delay -max [expr {$share * $mesh_period}] -clock clk_mesh {*}$reference $port
-          set_${direction}_delay -min 0 -clock clk_mesh {*}$reference $port
+          set_${direction}_delay -max [expr {$share * $mesh_period}] {*}$clock $port
+          set_${direction}_delay -min 0 {*}$clock $port
           set assigned_port($name) clk_mesh
           break
         }
@@ -215,7 +225,11 @@ foreach domain $domains {
 # OpenROAD drops a set_max_delay between clocks of asynchronous groups, and the limits below must hold.
 set group_options {}
 foreach clock $clocks {
-  lappend group_options -group [get_clocks $clock]
+  if {$clock eq "clk_mesh" && [llength [get_clocks -quiet clk_mesh_neighbour]] > 0} {
+    lappend group_options -group [get_clocks {clk_mesh clk_mesh_neighbour}]
+  } else {
+    lappend group_options -group [get_clocks $clock]
+  }
 }
 if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -allow_paths {*}$group_options

@@ -16,5 +16,9 @@ export MAX_ROUTING_LAYER = M6
 
 export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))output_limits.tcl
 
+# The routed wires at the SRAM macros' data pins take up to about 10 ps more hold than the global
+# route's estimate, on which hold is repaired, so the core's repair keeps 20 ps in hand.
+export HOLD_SLACK_MARGIN = 20
+
 # Every pin on the south edge, which faces the router and NI of the tile that places the core
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:*
