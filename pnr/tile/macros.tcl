@@ -23,8 +23,10 @@ if {$cores != 1} {
 }
 
 # Router register files
-# One row at the foot of the strip, east of the column, in the order of the router's inputs, with a
-# gap between them for pin access. The router's own logic gathers around them in the corner.
+# One row at the foot of the strip, in the order of the router's inputs, with a gap between them
+# for pin access. The router's own logic gathers around them in the corner. The row starts 21.6 um
+# east of the column, because the logic in the column reaches the strip only through the corner
+# between the first file and the core, which a file at the column's edge leaves too narrow.
 set gap 8.64
 set files {}
 foreach inst [$block getInsts] {
@@ -36,7 +38,7 @@ foreach inst [$block getInsts] {
   }
   lappend files [list $input $inst]
 }
-set x $left
+set x [grid_up [expr {$left + 21.6}]]
 foreach entry [lsort -integer -index 0 $files] {
   set inst [lindex $entry 1]
   place_macro -macro_name [$inst getName] -location [list $x 2.16] -orientation R0
