@@ -18,20 +18,22 @@ Timing
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
 with a setup uncertainty of 30 ps), and the arrays from the units' timing
 abstracts. Every figure below comes from the version's run of ``make synth``
-(commit dba9951, three synthesis threads beside the layout run and CI,
-1,620 s of wall-clock time), whose RTL is the version's. It ends in FAIL,
-because the learning build's core misses the core clock by 147.8 ps and the
-8x8 tile misses the mesh clock by 4.5 ps, and the 8x8 array through it. The
-inference core, the 2x2 tile, every other unit and the arrays' own paths
-meet, and the boundary check passes.
+(commit eea1b30, two synthesis threads beside the layout runs, about six
+minutes of wall-clock time), whose RTL is the version's. It ends in FAIL,
+because both tiles miss the mesh clock, the 8x8 tile by 27.4 ps and the 2x2
+tile by 22.2 ps, and both arrays through them. Both builds' cores, every
+other unit and the arrays' own paths meet, and the boundary check passes.
 
 The slack columns give the worst slack of the netlist for each kind of clock
 that the unit captures on (``mesh_neighbour`` is the tile's ports toward its
-neighbours, timed against a copy of the mesh clock). The estimate is
-synthesis's own estimate of the layout, which gives one slack for a design.
-Cells are the unit's own. Synthesis does not buffer a net, so a small driver
-that it picks for a wide net sets the slack, and the same path has moved by
-100 ps or more between runs of RTL that differs only elsewhere.
+neighbours, which synthesis times against a virtual copy of the mesh clock).
+The estimate is synthesis's own estimate of the layout, which gives one
+slack for a design. Cells are the unit's own. Synthesis does not buffer a
+net, so a small driver that it picks for a wide net sets the slack, and it
+builds a path no faster than the clock asks, so a slack near zero is what
+synthesis left, not the path's limit. With a copy of the constraints at a
+2,200 ps core clock, the lanes of both builds' cores miss by at most 39.1 ps,
+so they close at 2,500 ps with about 260 ps to spare.
 
 .. list-table::
    :header-rows: 1
@@ -73,22 +75,16 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 1,151
      - Met.
    * - ``chw_core`` (inference)
-     - +11.6 ps (core)
-     - +20 ps
-     - 236,896
-     - Met, at a lane's result register behind the join loop, the same
-       path that met by 114.3 ps in version 1.1's run. The lane's RTL is
-       unchanged, and the inbox's kept counts and the profile read's mask
-       are elsewhere in the core.
+     - +54.6 ps (core)
+     - +30 ps
+     - 229,183
+     - Met, at a lane's stack through the join loop's adder.
    * - ``chw_core`` (learning build)
-     - **-147.8 ps (core)**
-     - +11 ps
-     - 357,469
-     - Missed, from a lane's stage-6 register into its stack, through nets
-       of fanout 101, 78 and 86 that synthesis drives with single small
-       cells. The lane's RTL is unchanged since version 1.1, whose run met
-       the learning core by 137.0 ps at a bank FIFO's count, and the
-       learning core's layout in that version met by 526.5 ps.
+     - +9.1 ps (core)
+     - +13 ps
+     - 356,600
+     - Met, at the inbox's bitmap from the learning engine's state, and
+       the lanes' paths by 15.3 ps and more.
    * - ``chw_host_if`` (8x8)
      - +103.1 ps (mesh), +311.4 ps (host)
      - +143 ps
@@ -100,31 +96,29 @@ that it picks for a wide net sets the slack, and the same path has moved by
      - 10,453
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - **-4.5 ps (mesh)**, +17.2 ps (mesh_neighbour), +732.7 ps (core)
-     - -70 ps
-     - 43,641
-     - Missed, from a link's VC input to a router FIFO's slot tag. The
-       router is the same RTL as in version 1.1's run (-15.1 ps).
+     - **-27.4 ps (mesh)**, +34.2 ps (mesh_neighbour), +720.9 ps (core)
+     - -79 ps
+     - 43,468
+     - Missed, from a link input to a router FIFO's slot tag.
    * - ``chw_tile`` (2x2)
-     - +0.8 ps (mesh), +22.7 ps (mesh_neighbour), +738.9 ps (core)
-     - -80 ps
-     - 43,815
-     - Met, on the same kind of path (-108.8 ps in version 1.1's run).
+     - **-22.2 ps (mesh)**, +13.9 ps (mesh_neighbour), +729.5 ps (core)
+     - -70 ps
+     - 43,838
+     - Missed, on the same kind of path.
    * - ``chw_top`` 8x8, paths outside the units
-     - +282.1 ps (mesh), +728.9 ps (host)
-     - +313 ps
-     - 15,782
-     - Met, at the host NI's response FIFO.
+     - +256.4 ps (mesh), +728.9 ps (host)
+     - +314 ps
+     - 15,761
+     - Met, at the host NI's input buffer.
    * - ``chw_top`` 2x2, paths outside the units
-     - +351.2 ps (mesh), +762.2 ps (host)
-     - +417 ps
-     - 14,912
-     - Met, at the host NI's response FIFO.
+     - +379.2 ps (mesh), +762.4 ps (host)
+     - +377 ps
+     - 14,973
+     - Met, at the host NI's input FIFO.
 
 With the units inside each array taken into account, both arrays meet the
-core clock (+11.6 ps, the inference core) and the host clock, the 8x8 array
-misses the mesh clock by 4.5 ps (the tile), and the 2x2 array meets it by
-0.8 ps.
+core clock (+54.6 ps, the inference core) and the host clock, and miss the
+mesh clock through their tiles (8x8 by 27.4 ps, 2x2 by 22.2 ps).
 
 The boundary check of the same run reads the abstracts of the 12 units other
 than the arrays and passes. No unit has a combinational arc from an input to
