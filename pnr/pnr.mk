@@ -12,7 +12,9 @@ PNR_BLOCKS ?= $(pnr_$(PNR_BUILD)_BLOCKS)
 
 # Each block is a unit of make synth (_UNIT), with its layout settings (_CONFIG), the clock ports
 # for the equivalence check (_CLOCKS), the block hardened before it that it places (_HARD) and the
-# module that this stands for (_BOXES), which the equivalence check compares at its pins. A block
+# module that this stands for (_BOXES), which the equivalence check compares at its pins, and the
+# active-low resets from which the check compares the block, where synthesis joined registers
+# that are equal only from the reset on (_RESETS). A block
 # with _FLAT is timed again with its hard blocks flat, and that timing gives its link hold and reset
 # bound.
 pnr_core_UNIT   := core
@@ -28,6 +30,7 @@ pnr_tile_CONFIG := pnr/tile/config.mk
 pnr_tile_CLOCKS := clk_mesh clk_core
 pnr_tile_HARD   := core
 pnr_tile_BOXES  := chw_core
+pnr_tile_RESETS := rst_core_n rst_mesh_n
 
 pnr_top_2x2_UNIT   := top_2x2_hard
 pnr_top_2x2_CONFIG := pnr/top/config.mk

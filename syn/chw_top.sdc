@@ -94,6 +94,7 @@ switch -- $design {
     lappend domains [list clk_host $host_period clk_host {*}]
     set async_resets {rst_host_n rst_core_n*}
     set staged_resets {rst_mesh_n}
+    set unchecked_resets {rst_mesh_n}
   }
   default {
     error "chw_top.sdc: no constraints for the top $design"
@@ -289,11 +290,12 @@ if {[llength $async_resets] > 0} {
       -from [get_ports $async_resets]
 }
 
-# A tile's raw reset clears a reset synchronizer, whose first flop takes a constant and whose second
-# flop waits out a metastable first one, or the mesh reset stage, whose data input is still low at
-# the release. A release right at a clock edge is therefore harmless, and removal is not checked.
-# With it checked, the tile's hold repair would pad the raw mesh reset by about the tile's tree
-# latency and take that much of the array's bound below.
+# A raw reset of a tile, and the array's raw mesh reset, clears a reset synchronizer, whose first
+# flop takes a constant and whose second flop waits out a metastable first one, or a mesh reset
+# stage, whose data input is still low at the release, and the array's also enters a status
+# synchronizer of the host interface. A release right at a clock edge is therefore harmless, and
+# removal (hold) is not checked. With it checked, the hold repair would pad the raw mesh reset by
+# about the clock tree's latency and take that much of the array's bound below.
 set removal_reason "removal at a reset synchronizer, or at a stage whose data input holds the reset"
 if {[info exists unchecked_resets]} {
   set_false_path -hold -comment $removal_reason -from [get_ports $unchecked_resets]
