@@ -5,6 +5,8 @@ EQ        ?= eqcheck
 PNR_DIR   ?= $(BUILD)/pnr
 PNR_CORES ?= $(JOBS)
 PNR_EQ_BUDGET ?= 1800
+# Clock ticks for which the resets of a block that names them are held, past its synchronizers
+PNR_EQ_RESET_CYCLES ?= 8
 # PNR_FLOW=0 keeps each block's layout from an earlier run and only checks it again.
 PNR_FLOW ?= 1
 
@@ -81,6 +83,8 @@ PNR_EQ = rm -rf $(pnr_eq) && mkdir -p $(pnr_eq)/in; \
 	  printf "liberty_files: [%s]\n" "$$(printf "'%s', " $$libs | sed 's/, $$//')"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$golden_x"; \
+	  $(if $(pnr_$(1)_RESETS),echo "reset: {$(subst $(space),$(comma)$(space),$(addsuffix :0,$(pnr_$(1)_RESETS)))}" | sed 's/:0/: 0/g'; \
+	    echo "reset_cycles: $(PNR_EQ_RESET_CYCLES)";) \
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$(subst $(space),$(comma) ,$(foreach clock,$(pnr_$(1)_CLOCKS),'$(clock)'))]"; \
 	  $(if $(word 2,$(pnr_$(1)_CLOCKS)),echo "control_rule: off";) \
