@@ -99,9 +99,12 @@ a strip of 51.8 um below it and a column of 43.2 um to its west, each on the
 2.16 um grid of the rows, the sites and the M4 and M5 tracks, so the core's
 pins land on the tile's tracks and the tile's pins on the array's
 (``pnr/tile/config.mk``, ``pnr/tile/macros.tcl``). The five register files
-of the router stand in one row at the foot of the strip, east of the column,
-and the router, NI, tile agent and barrier node are placed in the strip and
-the column, with the router in the south-west corner where they meet. Each
+of the router stand in one row at the foot of the strip, starting 21.6 um
+east of the column, and the router, NI, tile agent and barrier node are
+placed in the strip and the column, with the router in the south-west corner
+where they meet. The column reaches the rest of the tile only through that
+corner, between the core and the first register file, so the gap keeps room
+for its wires. Each
 link's pins share one stretch of the edge that faces its neighbour
 (``pnr/tile/pins.tcl``):
 
@@ -203,6 +206,13 @@ array. The same checks through the tiles' abstracts are printed beside them
 and do not decide, because the abstract gives the reset path inside each
 tile that tile's clock latency as extra time.
 
+Removal is not checked at the array's raw mesh reset, as at the tile's raw
+resets, because every end of ``rst_mesh_n`` is a reset synchronizer, a stage
+whose data input still holds the reset at the release, or a status
+synchronizer. With removal checked, the hold repair would pad the reset's
+trunk by about the clock tree's latency, and the bound into the tiles'
+stages would miss.
+
 Repair
 ------
 
@@ -221,15 +231,17 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The version's blocks were built by one call, ``make pnr JOBS=4``, on commit
-dba9951, beside the version's synthesis and CI runs on the same machine, in
-4,649 s of wall-clock time. It built the core and failed on the tile, so the
-array was not laid out, and the array's flat timing did not run. ``make pnr
-PNR_BUILD=learning`` was not run for this version. The learning core's row is
-version 1.1's run (commit 985a42e), whose core differs from this version's in
-the inbox's kept counts and the profile read's mask. Area counts the cells
-and the macros, with the core at its full die. The run time is that of the
-flow alone.
+The version's blocks were built by ``make pnr`` calls on one machine, beside
+the version's synthesis run and each other. The core (``make pnr JOBS=4``)
+and the learning build's core (``make pnr PNR_BUILD=learning JOBS=3``) ran on
+commit eea1b30. The tile and the array ran on that core with ``make pnr
+PNR_BLOCKS="tile top_2x2"``: the tile on commit f080f68, which moves its
+register files, and the array on commit 446f8d0, which leaves removal at the
+array's raw mesh reset unchecked (Array, above). The
+tile's equivalence check ran again on its routed netlist with its resets
+named (``make pnr PNR_FLOW=0 PNR_BLOCKS=tile``, commit 59965ab). None of these
+commits changes the RTL. Area counts the cells and the macros, with the core
+at its full die. The run time is that of the flow alone.
 
 .. list-table::
    :header-rows: 1
@@ -245,67 +257,65 @@ flow alone.
      - Equivalence
      - Flow
    * - core
-     - 270,705
-     - 121,369
+     - 266,703
+     - 121,277
      - 86
-     - +501.1 / +54.8
-     - +1,433.8 / +15.8
+     - +406.4 / +51.2
+     - +1,268.9 / +8.8
      - 0
-     - equal (306 s)
-     - 2,000 s
-   * - learning build's core (version 1.1)
-     - 405,647
-     - 142,986
+     - equal (103 s)
+     - 382 s
+   * - learning build's core
+     - 400,376
+     - 142,956
      - 87
-     - +526.5 / +49.6
-     - +1,301.3 / +9.1
+     - +477.6 / +50.6
+     - +1,317.5 / +14.0
      - 0
-     - equal (670 s)
-     - 1,310 s
+     - equal (144 s)
+     - 684 s
    * - tile
-     - not routed
-     - 
+     - 73,839
+     - 411,163
      - 1 core, 5 register files
-     - 
-     - 
-     - 
-     - not run
-     - 2,239 s
+     - **-914.4** / +20.3
+     - **-202.6** / +6.5
+     - 0
+     - no answer (1,406 s)
+     - 429 s
    * - 2x2 array
-     - not run
-     - 
+     - 37,959
+     - 1,880,256
      - 4 tiles
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - **-1,057.1** / +58.2
+     - +199.6 / +25.2
+     - 0
+     - equal (11 s)
+     - 413 s
 
-Every net of the core is routed with no router violation, and the core
-meets at both corners.
+Every net of every block is routed with no router violation. Both cores meet
+at both corners. The tile and the array miss setup at WC, and the tile at BC
+too (known issues, Missed targets).
 
-The tile's detailed route ended with 1,332 violations left (shorts and
-end-of-line spacing among them), so the flow stopped on unrouted nets. After
-the global route the timing repair found 1,005 ends that missed hold, the
-worst by 185.0 ps at an input register of the router behind a link pin, and
-at the barrier wires toward the children, and it added 11,090 hold buffers,
-which left the global route with an overflow of about 2,200.
+The array's flat timing, with the four tiles from their routed netlists and
+parasitics, gives:
 
-Two trials on version 1.1's RTL ran before the release run. The first, with removal still checked at the tile's raw resets, laid out the
-tile (WC setup -1,002.7 ps) and the array on it (WC setup -777.2 ps, hold
-met at both corners, link hold through the abstracts +59.6 ps at BC). The
-second, with this version's constraints, found 8 hold ends after the
-global route, added 918 hold buffers and routed the tile (WC setup
--1,006.7 ps, hold +55.7 ps, BC setup -259.6 ps, hold +31.1 ps). Its array
-was not laid out. We have not traced why the hold ends at the tile's
-neighbour ports grew from 8 to 1,005 between that trial and the release run,
-whose tiles differ in the barrier node's flag of an open release, the
-reopening flag that the tile now passes to the array, and the core inside.
+=====================================  ==============  ==============
+Check                                  WC              BC
+=====================================  ==============  ==============
+Link hold, 12,095 ends                 +167.4 ps       +77.0 ps
+Raw mesh reset into every reset stage  +1,367.3 ps     +2,223.9 ps
+=====================================  ==============  ==============
 
-No routed array was made in this version, so ``make netlist-smoke
-NETLIST_SMOKE_FROM=synth`` ran the synthesized 2x2 array (the units of
-``make synth`` for that size) from X in the simulator through the directed
-``top_multicast`` case, compared it with the model and checked that every
-control output of the top is known after reset. It passed in 294 s (3 steps,
-9 neurons fired, 6 output spikes, 52,589 mesh cycles), 467 s with its
-synthesis.
+Link hold covers every tile-to-tile link and barrier wire and the wires
+between tile (0,0) and the host's logic (its west link and its barrier
+wires). The reset bound's 14 ends include 8 inside the tiles, the two flops
+of each tile's mesh reset stage. Through the tiles'
+abstracts the same checks give +171.4 and +75.2 ps for link hold and
++1,757.3 and +2,452.4 ps for the reset bound.
+
+``make netlist-smoke`` ran the routed 2x2 array (the array's routed netlist
+with the routed tile and core inside) from X in the simulator through the
+directed ``top_multicast`` case, compared it with the model and checked that
+every control output of the top is known after reset. It passed in 240 s (3
+steps, 9 neurons fired, 6 output spikes, 52,589 mesh cycles).

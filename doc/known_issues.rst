@@ -266,11 +266,12 @@ Limitations
        check at inputs pessimistic by the tree's early and late spread
        there. The array's layout times each wire whole, with the tiles flat,
        and decides.
-   * - Removal at a tile's raw resets is not checked
-     - The tile's ``rst_mesh_n`` and ``rst_core_n`` clear only a reset
-       synchronizer or the mesh reset stage, whose data input still holds
-       the reset at the release. Recovery is timed, and the array's bound on
-       the raw mesh reset reaches each tile's stage through it.
+   * - Removal at the raw resets of the tile and the array is not checked
+     - The tile's ``rst_mesh_n`` and ``rst_core_n`` and the array's
+       ``rst_mesh_n`` clear only a reset synchronizer or a mesh reset stage,
+       whose data input still holds the reset at the release, or enter a
+       status synchronizer. Recovery is timed, and the array's bound on the
+       raw mesh reset reaches each tile's stage through it.
    * - The flat timing of the array keeps the core as a model
      - ``make pnr`` times the routed array's link hold and reset bound with
        the tiles flat, because the tile's abstract gives the reset path inside
@@ -687,35 +688,36 @@ after the first layout runs), so each miss is recorded with its figure:
        so meeting the target over the step needs a faster integrate or
        phases that overlap, and this version has neither.
    * - Setup in ``make synth``
-     - The learning build's core misses the core clock by 147.8 ps inside a
-       lane, and the 8x8 tile misses the mesh clock by 4.5 ps on a link input
-       into a router FIFO, and the 8x8 array through it (see Timing). Neither
-       path's RTL changed in this version: the lane and the router had their
-       two attempts in versions 1.0.1 and 1.1, and the misses come from the
-       drivers that synthesis picks for wide nets, so they stand with this
-       run's figures. The best figures of the attempts are version 1.1's
-       (learning core +137.0 ps) and this run's (8x8 tile -4.5 ps).
-   * - Layout of the tile in ``make pnr``
-     - The tile of this version did not route. After the global route the
-       timing repair found 1,005 ends that missed hold, the worst by
-       185.0 ps at the router's inputs behind the link pins and at the
-       barrier wires toward the children, and added 11,090 hold buffers,
-       which congested the route so that 1,332 violations were left. The
-       mesh clock's tree in the tile came out about 90 ps longer than in the
-       trial before it (434 to 448 ps against 343 to 358 ps at WC), which
-       widens its spread between the corners past the 200 ps minimum delays
-       of the neighbour ports. That is our reading of the logs, not a traced
-       cause. The two attempts with these constraints are the trial on
-       version 1.1's RTL, which routed the tile with WC setup -1,006.7 ps
-       (its best figure), and this run, so the miss stands.
-   * - Layout of the 2x2 array in ``make pnr``
-     - Not laid out in this version, because its tile did not route, so
-       the flat timing of link hold and the reset bound did not run on this
-       version's layout either. The trial array on version 1.1's RTL, with
-       removal still checked at the tile's resets, gave WC setup -777.2 ps
-       (the best figure of the attempts, against -1,118.7 ps in version
-       1.1's run) and met hold at both corners.
-
+     - Both tiles miss the mesh clock on a link input into a router FIFO's
+       slot tag, the 8x8 tile by 27.4 ps and the 2x2 tile by 22.2 ps, and
+       both arrays through them (see Timing). The router's RTL had its two
+       attempts at this path in versions 1.0.1 and 1.1, and the figure
+       moves with the drivers that synthesis picks for wide nets (8x8 tile
+       -15.1 ps in version 1.1 and -4.5 ps in version 1.1.1), so the miss
+       stands with this run's figures.
+   * - Setup of the tile in ``make pnr``
+     - The tile misses setup by 914.4 ps at WC and by 202.6 ps at BC, on
+       paths from the router's registers through long wires to the output
+       ports of a link, whose budget leaves 30% of the mesh period to the
+       tile. This is the tile's floorplan, with the router in one corner
+       and the links on four edges. Hold, routing, limits and the
+       equivalence check are as in the implementation document (Runs).
+       The layout's attempts were the two of version 1.0.1, and the figure
+       is better than version 1.1's (-1,319.7 ps at WC).
+   * - Setup of the 2x2 array in ``make pnr``
+     - The array misses setup at WC by 1,057.1 ps, through the same tile
+       paths seen from the array (version 1.1: -1,118.7 ps). BC setup,
+       hold at both corners, link hold and the reset bound with the tiles
+       flat, routing, limits and the equivalence check pass.
+   * - Equivalence of the routed tile in ``make pnr``
+     - The check of the routed tile against its RTL ended with no answer
+       twice, in 847 s as the flow runs it and in 1,406 s with the tile's
+       resets named, both at the budget's share for finding a relation
+       between the registers. It cannot read the synthesis stages as hints,
+       because they name the core, which is a black box defined nowhere in
+       them, and without them it paired none of some 1,500 registers that
+       synthesis joined or renamed. The array's check, with the tile as a
+       box, and the core's pass.
    * - CI in half an hour on eight cores
      - ``.ci/run`` on a clean clone of this version took 4,699 s on eight
        cores, with the layout and synthesis runs beside it on the same

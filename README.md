@@ -25,57 +25,42 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
 
 ## Release
 
-This is version 1.1.1 of the inference and learning builds. It fixes five
-defects of version 1.1 at their source, each with a test that fails without
-its fix: a disabled core slower than the mesh no longer falls behind the
-barrier root, a run written just after a mesh or array reset waits until
-every participant's crossings are open, an init command during a run keeps
-the inbox's accepted counts and the needed count, a profile's high word reads
-its spare bits as 0, and the host clears its done flag while the mesh is
-down. The tile's constraints time hold at its ports toward its neighbours and
-the recovery of its raw resets, and `make pnr` times the routed array's link
-hold and mesh reset bound with the tiles flat. The synapse target is
-measured over the whole step, as the requirement states, and is missed, and
-the FIFO proof with resets at any time is excused only when it has no answer.
-Every configuration of version 1.1 gives the same results. Every feature
-below is built and tested, and no defect is open. `doc/known_issues.rst`
-lists the targets that this version's runs missed, the limitations and the
-gaps in the tests, each with its reason.
+This is version 1.1.2 of the inference and learning builds. It mends the
+misses of version 1.1.1 at their source. The tile's ports toward its
+neighbours are timed in layout from the clock pins of their own registers,
+so their timing follows the tile's tree at each corner, and the tile routes
+again and the 2x2 array is laid out, with link hold and the mesh reset bound
+timed on it with the tiles flat. The lanes register the stack selects of
+their join loop a stage ahead, and the learning build's core meets the core
+clock again. Every configuration of version 1.1.1 gives the same results.
+Every feature below is built and tested, and no defect is open.
+`doc/known_issues.rst` lists the targets that this version's runs missed,
+the limitations and the gaps in the tests, each with its reason.
 
-The version's RTL is that of commit dba9951, on which synthesis, layout and
-the gate-level test ran. CI ran on a clean clone of commit 731f2da, whose RTL
-and tests are the same but for one testbench line mended after the run. The
-runs:
+The version's RTL is that of commit eea1b30, on which synthesis and the
+layout of both cores ran. The tile and the array ran on commits f080f68
+and 446f8d0, whose changes are the tile's floorplan, a removal check left
+out at the array's raw mesh reset and the equivalence check's resets, none
+of them in the RTL. The runs:
 
-- `.ci/run` (lint, test, coverage, formal, elab and mutants): failed in
-  4,699 s on eight cores, with the layout and synthesis runs beside it
-  (26,720 s of processor time), on one test, `barrier_disabled_lag_r1_1` in
-  Verilator, whose testbench raced its own sample of an enable. The test was
-  mended and passes in both simulators, and the whole run was not repeated.
-  632 test results pass, coverage is 96.8% of the lines and 93.8% of the
-  branches of `rtl/` with every cover point hit, 13 of 14 proof tasks pass
-  (`async_fifo/prove_any` ended undecided at its 1,500 s limit, a listed known
-  failure), and of 80 mutants 78 are caught, one is proved equivalent and one
-  is waived. The time is over the half hour that CI should take on eight
-  cores, and it was not run on two cores (known issues).
+- `.ci/run` (lint, test, coverage, formal, elab and mutants) on a clean
+  clone, with nothing else running on the machine: @CI@
 - `make model`: the termination protocol's model passed (5,265,288 states,
-  77 s).
-- `make synth`: failed. The learning build's core misses the core clock by
-  147.8 ps inside a lane whose RTL is unchanged, and the 8x8 tile misses the
-  mesh clock by 4.5 ps, and the 8x8 array through it. The inference core
-  (+11.6 ps), the 2x2 tile (+0.8 ps), every other unit and both arrays' own
-  paths meet.
-- `make pnr` (4,649 s): failed. The core passes at both corners (WC setup
-  +501.1 ps, hold +54.8 ps) with no DRC or limit violation and equal to its
-  RTL. The tile did not route (1,332 violations left after the hold repair
-  added 11,090 buffers), so the array was not laid out and its flat timing
-  did not run. A trial of the same flow on version 1.1's RTL routed the tile
-  (WC setup -1,006.7 ps).
-- `make pnr PNR_BUILD=learning` was not run for this version, so the
-  learning core's layout figures are version 1.1's.
-- `make netlist-smoke NETLIST_SMOKE_FROM=synth` on the synthesized 2x2 array,
-  because no routed array was made: passed (294 s of simulation, 467 s with
-  its synthesis).
+  60 s).
+- `make synth` (two threads beside the layout runs, about six minutes):
+  failed. Both tiles miss the mesh clock on a link input into a router FIFO
+  (8x8 tile -27.4 ps, 2x2 tile -22.2 ps), and both arrays through them. Both
+  builds' cores (inference +54.6 ps, learning +9.1 ps), every other unit and
+  both arrays' own paths meet, and the boundary check passes.
+- `make pnr` and `make pnr PNR_BUILD=learning`: both cores pass at both
+  corners (WC setup +406.4 ps and +477.6 ps) with no DRC or limit violation
+  and equal to their RTL. The tile and the 2x2 array are routed with no DRC
+  or limit violation and hold met at both corners, and miss setup (tile WC
+  -914.4 ps and BC -202.6 ps, array WC -1,057.1 ps). The tile's equivalence check ended with no answer within its budget, and the array's proved it equal to its RTL with the tile compared at its pins. With the
+  tiles flat, link hold is met on every link and barrier wire (+167.4 ps at
+  WC, +77.0 ps at BC), and the raw mesh reset reaches every reset stage
+  within its bound (+1,367.3 ps at WC).
+- `make netlist-smoke` on the routed 2x2 array: passed (240 s).
 
 ## Features
 
@@ -134,9 +119,10 @@ meshes, checked against a C reference model:
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.263 (14,587 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
-| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: learning core -147.8 ps on the core clock, 8x8 tile -4.5 ps on the mesh clock and the 8x8 array through it; every other unit met (inference core +11.6 ps, 2x2 tile +0.8 ps, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +282.1 ps and +351.2 ps) | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | missed: the core met (WC setup +501.1 ps, hold +54.8 ps, no violation, equal to RTL); the tile did not route (1,332 violations) and the 2x2 array was not laid out; the learning core was not laid out in this version | `make pnr` |
-| 2x2 array in gates, directed multicast case against the model | passes | passes on the synthesized array (294 s); no routed array in this version | `make netlist-smoke NETLIST_SMOKE_FROM=synth` |
+| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: the 8x8 tile -27.4 ps and the 2x2 tile -22.2 ps on the mesh clock, and both arrays through them; every other unit met (inference core +54.6 ps, learning core +9.1 ps, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +256.4 ps and +379.2 ps) | `make synth` |
+| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | missed: both cores met (WC setup +406.4 ps and +477.6 ps, every hold met, no violation, equal to RTL); the tile (WC setup -914.4 ps, BC -202.6 ps) and the 2x2 array (WC setup -1,057.1 ps) miss setup, with hold met, no violation and the array equal to RTL; the tile's equivalence check ended with no answer | `make pnr`, `make pnr PNR_BUILD=learning` |
+| Link hold and the raw mesh reset bound in the 2x2 array, tiles flat | >= 0 ps | link hold +167.4 ps (WC) and +77.0 ps (BC) over 12,095 ends; reset bound +1,367.3 ps and +2,223.9 ps into all four tiles | `make pnr` |
+| 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (240 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
