@@ -719,18 +719,16 @@ after the first layout runs), so each miss is recorded with its figure:
        synthesis joined or renamed. The array's check, with the tile as a
        box, and the core's pass.
    * - CI in half an hour on eight cores
-     - ``.ci/run`` on a clean clone of this version took 4,699 s on eight
-       cores, with the layout and synthesis runs beside it on the same
-       machine, and used 26,720 s of processor time. ``make test`` took
-       4,638 s and ``make mutants`` 4,628 s on two niced jobs. The run was
-       not repeated on a quiet machine. On two cores the same processor
-       time would take over 13,000 s, past CI's two hours, so unless the
-       processor time is far lower on a quiet machine, CI does not fit two
-       cores. It was not run on two cores. The run also failed one test,
-       ``barrier_disabled_lag_r1_1`` in Verilator, whose testbench wrote
-       an enable at the same edge at which it sampled it; the test was
-       mended and passes in both simulators, and the whole run was not
-       repeated after that.
+     - ``.ci/run`` on a clean clone of commit 0647272, with nothing else
+       running on the machine, took 2,503 s on eight cores and 18,204 s of
+       processor time. ``make test`` took 2,308 s, and the side chains
+       beside it 1,410 s (``make formal``, with ``async_fifo/prove_any``
+       deciding in 1,409 s) and 2,467 s (``make mutants``). On two cores
+       the same processor time would take over 9,000 s, past CI's two
+       hours. It was not run on two cores. That run failed ``make
+       mutants`` alone, on four emitter rows whose lines a comment had
+       moved; the rows were moved and are caught when run alone,
+       and the whole run was not repeated.
 
 Failing tests
 =============
