@@ -349,6 +349,8 @@ bind chw_router_input chw_router_input_checker #(
     .residual_q   (residual_q),
     .drop_q       (drop_q),
     .head_error   (head_error),
-    .head_mask    ({g_vc[2].head_tagged.mask, g_vc[1].head_tagged.mask, g_vc[0].head_tagged.mask}),
+    .head_mask    ({g_vc[2].fifo_head[chw_pkg::FLIT_W+:chw_pkg::PORTS],
+                    g_vc[1].fifo_head[chw_pkg::FLIT_W+:chw_pkg::PORTS],
+                    g_vc[0].fifo_head[chw_pkg::FLIT_W+:chw_pkg::PORTS]}),
     .credit_idle  (credit_idle)
 );

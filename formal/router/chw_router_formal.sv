@@ -215,11 +215,14 @@ module chw_router_formal
         end
       end
 
+      logic [TAG_W-1:0] head_tag;
+
+      assign head_tag = dut.g_input[port].router_input.g_vc[vc].fifo.head_data[TAG_W+FLIT_W-1-:TAG_W];
+
       always_ff @(posedge clk) begin
         if (rst_n && dut.g_input[port].router_input.g_vc[vc].fifo.head_valid) begin
           dropped_head_requests_nothing :
-          assert (dut.g_input[port].router_input.g_vc[vc].fifo.head_tag[TAG_W-1-:ROUTER_ERROR_COUNTERS] == '0
-              || dut.g_input[port].router_input.g_vc[vc].fifo.head_tag[PORTS-1:0] == '0);
+          assert (head_tag[TAG_W-1-:ROUTER_ERROR_COUNTERS] == '0 || head_tag[PORTS-1:0] == '0);
         end
       end
     end
@@ -230,7 +233,7 @@ module chw_router_formal
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
       logic [TAG_W-1:0] head_tag;
 
-      assign head_tag = dut.g_input[port].router_input.g_vc[vc].fifo.head_tag;
+      assign head_tag = dut.g_input[port].router_input.g_vc[vc].fifo.head_data[TAG_W+FLIT_W-1-:TAG_W];
 
       always_ff @(posedge clk) begin
         if (rst_n && dut.g_input[port].router_input.g_vc[vc].fifo.head_valid) begin

@@ -6,6 +6,10 @@
 // of the allocator (the outputs still to serve, the drop flag and the eligibility), with this
 // cycle's pop as the last select. On the local input the table read port can be lent to
 // management for one cycle.
+//
+// A flit on the link arrives late in the cycle. Its fields reach the registers through the route
+// and the few gates that place it, and every select and load enable that does not depend on the
+// flit itself comes from registered state.
 
 module chw_router_input
   import chw_pkg::*;
@@ -185,21 +189,26 @@ module chw_router_input
       || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)))
       || ((PORT != int'(PORT_L)) && arrive_route_mask[PORT]);
 
+  // The four compares run side by side and each port's bit is a product of their results
+  logic arrive_east;
+  logic arrive_west;
+  logic arrive_north;
+  logic arrive_south;
+  logic arrive_here;
+
+  assign arrive_east  = (arrive_dest.x > my_x);
+  assign arrive_west  = (arrive_dest.x < my_x);
+  assign arrive_north = (arrive_dest.y > my_y);
+  assign arrive_south = (arrive_dest.y < my_y);
+  assign arrive_here  = !arrive_east && !arrive_west && !arrive_north && !arrive_south;
+
   always_comb begin
     arrive_route_mask = '0;
-    if (arrive_dest.x > my_x) begin
-      arrive_route_mask[PORT_E] = 1'b1;
-    end else if (arrive_dest.x < my_x) begin
-      arrive_route_mask[PORT_W] = 1'b1;
-    end else if (arrive_dest.y > my_y) begin
-      arrive_route_mask[PORT_N] = 1'b1;
-    end else if (arrive_dest.y < my_y) begin
-      arrive_route_mask[PORT_S] = 1'b1;
-    end else if (arrive_dest.host) begin
-      arrive_route_mask[PORT_W] = 1'b1;
-    end else begin
-      arrive_route_mask[PORT_L] = 1'b1;
-    end
+    arrive_route_mask[PORT_E] = arrive_east;
+    arrive_route_mask[PORT_W] = arrive_west || (arrive_here && arrive_dest.host);
+    arrive_route_mask[PORT_N] = !arrive_east && !arrive_west && arrive_north;
+    arrive_route_mask[PORT_S] = !arrive_east && !arrive_west && arrive_south;
+    arrive_route_mask[PORT_L] = arrive_here && !arrive_dest.host;
   end
 
   entry_t direct_entry;
@@ -277,11 +286,11 @@ module chw_router_input
     end
   end
 
+  // The lookup stage's flit and VC load in every cycle, so the link drives no wide load enable.
+  // They are read only while lookup_valid_q is set.
   always_ff @(posedge clk) begin
-    if (arrive_valid && arrive_flit.route.mcast) begin
-      lookup_vc_q   <= arrive_vc;
-      lookup_flit_q <= arrive_flit;
-    end
+    lookup_vc_q   <= arrive_vc;
+    lookup_flit_q <= arrive_flit;
   end
 
   assign lookup_entry = looked_up_row[lookup_flit_q.route.id[MCAST_ENTRY_W-1:0]];
@@ -300,41 +309,19 @@ module chw_router_input
   end
 
   // Eligibility of arriving entries in the next cycle
-  // A dropped entry is eligible whatever its mask. The unicast case picks the credit of its port
-  // by the same compares as the route, so the link reaches the eligibility flags through a few
-  // gates beyond them.
-  chw_port_mask_t arrive_credit;
+  // A dropped entry is eligible whatever its mask. A unicast entry takes the credit flag of its
+  // route's port on its own VC, which each VC below reads from its own credit flags, so the link's
+  // VC selects no credit.
   chw_port_mask_t lookup_credit;
-  logic           route_credit;
-  logic           direct_eligible;
   logic           lookup_eligible;
 
   always_comb begin
-    arrive_credit = '0;
     lookup_credit = '0;
     for (int vc = 0; vc < VCS; vc++) begin
-      arrive_credit = arrive_credit | (credit_idle[vc] & {PORTS{arrive_vc == VC_W'(vc)}});
       lookup_credit = lookup_credit | (credit_idle[vc] & {PORTS{lookup_vc_q == VC_W'(vc)}});
     end
   end
 
-  always_comb begin
-    if (arrive_dest.x > my_x) begin
-      route_credit = arrive_credit[PORT_E];
-    end else if (arrive_dest.x < my_x) begin
-      route_credit = arrive_credit[PORT_W];
-    end else if (arrive_dest.y > my_y) begin
-      route_credit = arrive_credit[PORT_N];
-    end else if (arrive_dest.y < my_y) begin
-      route_credit = arrive_credit[PORT_S];
-    end else if (arrive_dest.host) begin
-      route_credit = arrive_credit[PORT_W];
-    end else begin
-      route_credit = arrive_credit[PORT_L];
-    end
-  end
-
-  assign direct_eligible = arrive_off_mesh || route_credit;
   assign lookup_eligible = !lookup_entry.valid || lookup_illegal
       || ((lookup_entry.mask & lookup_credit) != '0);
 
@@ -361,10 +348,10 @@ module chw_router_input
     localparam int unsigned DEPTH = (vc == VC_SPIKE) ? SPIKE_DEPTH : MGMT_DEPTH;
     logic [$clog2(DEPTH+1)-1:0] fifo_count;
     logic [ENTRY_W-1:0] fifo_head;
-    logic [HEAD_TAG_W-1:0] fifo_tag;
+    logic [ROUTER_ERROR_COUNTERS-1:0] fifo_tag;
     logic next_stored;
+    logic [ENTRY_W-1:0] fifo_next;
     head_tag_t next_tag;
-    entry_t head_tagged;
     logic push_first;
     logic push_second;
 
@@ -374,7 +361,7 @@ module chw_router_input
     chw_router_vc_fifo #(
         .DEPTH(DEPTH),
         .WIDTH(ENTRY_W),
-        .TAG_W(HEAD_TAG_W)
+        .TAG_W(ROUTER_ERROR_COUNTERS)
     ) fifo (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -387,19 +374,18 @@ module chw_router_input
         .head_data       (fifo_head),
         .head_tag        (fifo_tag),
         .next_stored     (next_stored),
-        .next_tag        (next_tag),
+        .next_data       (fifo_next),
         .count           (fifo_count)
     );
 
-    // The error flags come from the FIFO's head tag register, the flit through its mux
+    // The error flags come from the FIFO's head tag registers, the flit through its mux. The mask
+    // of the head is read from the registered request, and of the entry behind it from storage.
     logic unused_head;
-    logic unused_mask;
 
-    assign head_tagged = entry_t'({fifo_tag, fifo_head[FLIT_W-1:0]});
-    assign unused_head = ^fifo_head[ENTRY_W-1:FLIT_W];
-    assign unused_mask = ^head_tagged.mask;
-    assign head_flit[vc] = head_tagged.flit;
-    assign head_error[vc] = head_tagged.error;
+    assign unused_head = ^{fifo_head[ENTRY_W-1:FLIT_W], fifo_next[FLIT_W-1:0]};
+    assign head_flit[vc] = fifo_head[FLIT_W-1:0];
+    assign head_error[vc] = fifo_tag;
+    assign next_tag = head_tag_t'(fifo_next[ENTRY_W-1-:HEAD_TAG_W]);
 
     // Requests of the next cycle
     // The head of the next cycle is the kept head, the stored entry behind a popped one, or an
@@ -437,10 +423,12 @@ module chw_router_input
     // does not move the VC priority.
     logic kept_eligible;
     logic stored_eligible;
+    logic direct_eligible;
     logic pushed_eligible;
 
     assign kept_eligible   = drop_q[vc] || ((kept_request & credit_idle[vc]) != '0);
     assign stored_eligible = (next_tag.error != '0) || ((next_tag.mask & credit_idle[vc]) != '0);
+    assign direct_eligible = arrive_off_mesh || ((arrive_route_mask & credit_idle[vc]) != '0);
     assign pushed_eligible = push_first ? lookup_eligible : (push_second && direct_eligible);
 
     always_ff @(posedge clk or negedge rst_n) begin

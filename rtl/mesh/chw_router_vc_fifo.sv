@@ -2,8 +2,12 @@
 // stage). The top TAG_W bits of the head come from registers of their own (head_tag), for the
 // allocators. They hold the tags of the head and of the entry behind it as they stood before the
 // last cycle's pop, and a popped flag picks one, so the late pop from the allocators drives no tag
-// multiplexer. The input also takes the tag of the entry behind the head, which a pop makes the
-// head, to register its requests a cycle ahead.
+// multiplexer. The input also takes the entry behind the head, which a pop makes the head, to
+// register its requests a cycle ahead.
+//
+// The second push comes straight from the link, late in the cycle. It therefore selects nothing
+// but the write pointer's step and the head's valid flag: every other select and load enable is
+// taken from registered state and the first push, which comes from the lookup stage's register.
 
 module chw_router_vc_fifo #(
     parameter int unsigned DEPTH = 4,
@@ -21,7 +25,7 @@ module chw_router_vc_fifo #(
     output logic [          WIDTH-1:0] head_data,
     output logic [          TAG_W-1:0] head_tag,
     output logic                       next_stored,
-    output logic [          TAG_W-1:0] next_tag,
+    output logic [          WIDTH-1:0] next_data,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -40,13 +44,9 @@ module chw_router_vc_fifo #(
   logic popped_q;
 
   // Either push alone takes the first free slot
-  logic both_push;
-  logic any_push;
   logic [WIDTH-1:0] single_data;
   logic [POINTER_W-1:0] second_pointer;
 
-  assign both_push = push_first && push_second;
-  assign any_push = push_first || push_second;
   assign single_data = push_first ? push_first_data : push_second_data;
   assign second_pointer = write_pointer_q[POINTER_W-1:0] + POINTER_W'(1);
 
@@ -66,10 +66,13 @@ module chw_router_vc_fifo #(
   // Pointers and occupancy
   // The pointers carry a wrap bit and the count is their difference. The read pointer takes a pop
   // one cycle late, from popped_q, and until then the head is the entry after it. The late pop from
-  // the allocators therefore reaches only popped_q and the head valid flag.
+  // the allocators therefore reaches only popped_q and the head valid flag. The write pointer's
+  // next values with and without the second push are formed first, and the push picks one.
   logic [WRAP_W-1:0] head_pointer;
+  logic [WRAP_W-1:0] write_pointer_first;
 
   assign head_pointer = read_pointer_q + WRAP_W'(popped_q);
+  assign write_pointer_first = write_pointer_q + WRAP_W'(push_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,34 +80,43 @@ module chw_router_vc_fifo #(
       read_pointer_q  <= '0;
       popped_q        <= 1'b0;
     end else begin
-      if (any_push) begin
-        write_pointer_q <= write_pointer_q + (both_push ? WRAP_W'(2) : WRAP_W'(1));
-      end
-      read_pointer_q <= head_pointer;
-      popped_q <= pop;
+      write_pointer_q <= push_second ? write_pointer_first + WRAP_W'(1) : write_pointer_first;
+      read_pointer_q  <= head_pointer;
+      popped_q        <= pop;
     end
   end
 
   assign stored = COUNT_W'(write_pointer_q - head_pointer);
 
   // The allocators start from the head's valid flag, so it is a flop of its own and not a compare
-  // of the pointers. Its values after a pop and after none are ready before the pop picks one.
-  logic [COUNT_W-1:0] stored_pushed;
-  logic               head_valid_q;
+  // of the pointers. Its next value is formed from the entries stored and the first push, and the
+  // second push and the pop pick it last.
+  logic [COUNT_W:0] stored_first;
+  logic             first_some;
+  logic             first_one;
+  logic             first_more;
+  logic             head_valid_q;
 
-  assign stored_pushed = stored + COUNT_W'(push_first) + COUNT_W'(push_second);
+  assign stored_first = (COUNT_W + 1)'(stored) + (COUNT_W + 1)'(push_first);
+  assign first_some = (stored_first != '0);
+  assign first_one = (stored_first == (COUNT_W + 1)'(1));
+  assign first_more = (stored_first > (COUNT_W + 1)'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
+    end else if (pop) begin
+      head_valid_q <= first_more || (first_one && push_second);
     end else begin
-      head_valid_q <= pop ? (stored_pushed > COUNT_W'(1)) : (stored_pushed != '0);
+      head_valid_q <= first_some || push_second;
     end
   end
 
   // Head tags
   // tag_q and next_tag_q hold the tags of the entries at read_pointer_q and after it, so popped_q
-  // picks next_tag_q when the head left in the last cycle.
+  // picks next_tag_q when the head left in the last cycle. Both load in every cycle. A value they
+  // take for a slot that holds no entry is never read: the head tag is read only while the head is
+  // valid, and the entry after read_pointer_q exists only if two entries were stored or pushed.
   logic [TAG_W-1:0] tag_q;
   logic [TAG_W-1:0] next_tag_q;
   logic [TAG_W-1:0] single_tag;
@@ -113,27 +125,22 @@ module chw_router_vc_fifo #(
 
   assign single_tag = single_data[WIDTH-1-:TAG_W];
   assign second_tag = push_second_data[WIDTH-1-:TAG_W];
-  assign stored_next_tag = storage_q[head_pointer[POINTER_W-1:0]+POINTER_W'(1)][WIDTH-1-:TAG_W];
+  assign next_data = storage_q[head_pointer[POINTER_W-1:0]+POINTER_W'(1)];
+  assign stored_next_tag = next_data[WIDTH-1-:TAG_W];
   assign head_tag = popped_q ? next_tag_q : tag_q;
 
   // Entry after the head, which a pop makes the head
   assign next_stored = (stored > COUNT_W'(1));
-  assign next_tag = stored_next_tag;
 
+  // With no entry stored the head is the first entry pushed. With one stored, the entry after the
+  // head is the first pushed, and with none, the second of two pushed.
   always_ff @(posedge clk) begin
-    if (stored != '0) begin
-      tag_q <= head_tag;
-    end else if (any_push) begin
-      tag_q <= single_tag;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+    tag_q <= (stored != '0) ? head_tag : single_tag;
     if (stored > COUNT_W'(1)) begin
       next_tag_q <= stored_next_tag;
-    end else if (stored == COUNT_W'(1) && any_push) begin
+    end else if (stored == COUNT_W'(1)) begin
       next_tag_q <= single_tag;
-    end else if (both_push) begin
+    end else begin
       next_tag_q <= second_tag;
     end
   end
