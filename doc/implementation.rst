@@ -54,6 +54,9 @@ The settings are the flow's own variables and hooks: ``pnr/config.mk`` for
 all blocks, and ``pnr/<block>/config.mk`` with the block's floorplan hooks.
 Each routed netlist is checked against its RTL by the equivalence checker,
 with the SRAM macros and the hardened block inside compared at their pins.
+The tile is compared from ``rst_core_n`` and ``rst_mesh_n`` held low
+(``pnr_tile_RESETS`` in ``pnr/pnr.mk``), because synthesis joins some of its
+registers that are equal only from the reset on.
 The report prints one line a block and fails on a missing GDS or abstract, an
 unplaced instance, an unrouted net, a router violation, a negative slack, a
 pin past its maximum transition, capacitance or fanout in the flow's final
@@ -86,7 +89,7 @@ outputs take the cells' 320 ps limit in its own run
 The core's own run takes its inputs to change no earlier than 400 ps after
 the clock edge (``syn/chw_top.sdc``), a little less than the latency of its
 clock tree (about 480 to 520 ps). With a minimum input delay of zero, its
-hold repair padded every input path by about that latency. In the tile every
+hold repair would pad every input path by about that latency. In the tile every
 input of the core comes from a register of the NI or the leaf, and the
 tile's run checks hold at the core's pins through its abstract with both
 clock trees in place.
@@ -220,9 +223,9 @@ The flow's slew and load repair keeps 20% of each limit in hand
 (``SLEW_MARGIN`` and ``CAP_MARGIN``), because the extracted wires after
 routing load a net more than the estimates that the repair works on. The
 flow's last slew repair runs before its timing repair after the global route,
-and the buffers that the timing repair adds there were left unchecked, so
+and would leave the buffers that the timing repair adds there unchecked, so
 ``pnr/post_grt.tcl`` repairs the limits once more after it. Where resizing
-took enough delay from a hold buffer that an end misses the hold margin, it
+takes enough delay from a hold buffer that an end misses the hold margin, it
 repairs hold again and checks the limits of that pass's buffers. It does not
 call the hold repair otherwise, because that repair also pads ends that
 already meet the margin, which lengthens input paths. ``pnr/post_cts.tcl``
@@ -232,16 +235,16 @@ Runs
 ----
 
 The version's blocks were built by ``make pnr`` calls on one machine, beside
-the version's synthesis run and each other. The core (``make pnr JOBS=4``)
-and the learning build's core (``make pnr PNR_BUILD=learning JOBS=3``) ran on
+the version's synthesis run and each other. The core (``make pnr JOBS=4``) and
+the learning build's core (``make pnr PNR_BUILD=learning JOBS=3``) ran on
 commit eea1b30. The tile and the array ran on that core with ``make pnr
-PNR_BLOCKS="tile top_2x2"``: the tile on commit f080f68, which moves its
-register files, and the array on commit 446f8d0, which leaves removal at the
-array's raw mesh reset unchecked (Array, above). The
-tile's equivalence check ran again on its routed netlist with its resets
-named (``make pnr PNR_FLOW=0 PNR_BLOCKS=tile``, commit 59965ab). None of these
-commits changes the RTL. Area counts the cells and the macros, with the core
-at its full die. The run time is that of the flow alone.
+PNR_BLOCKS="tile top_2x2"``: the tile on commit f080f68, which gives its
+floorplan (Tile, above), and the array on commit 446f8d0, which leaves removal
+at the array's raw mesh reset unchecked (Array, above). None of these commits
+changes the RTL. The tile's equivalence check in its run compared it without
+its resets held low, and the check from its resets (Layout, above) was not run
+on this tile. Area counts the cells and the macros, with the core at its full
+die. The run time is that of the flow alone.
 
 .. list-table::
    :header-rows: 1
@@ -281,7 +284,7 @@ at its full die. The run time is that of the flow alone.
      - **-914.4** / +20.3
      - **-202.6** / +6.5
      - 0
-     - no answer (1,406 s)
+     - no answer (847 s)
      - 429 s
    * - 2x2 array
      - 37,959

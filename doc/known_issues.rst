@@ -666,10 +666,7 @@ Missed targets
 
 The neuron update, barrier, router, NI, sweep and AXI figures meet their
 targets in both simulators (README, Measured results). The version's runs
-missed these. Each clock and each layout had its two attempts in version
-1.0.1 (the registered macro ports, allocator, NI head and root totals after
-the first synthesis runs, and the hardened tile with the pipelined mesh reset
-after the first layout runs), so each miss is recorded with its figure:
+missed these:
 
 .. list-table::
    :header-rows: 1
@@ -690,11 +687,9 @@ after the first layout runs), so each miss is recorded with its figure:
    * - Setup in ``make synth``
      - Both tiles miss the mesh clock on a link input into a router FIFO's
        slot tag, the 8x8 tile by 27.4 ps and the 2x2 tile by 22.2 ps, and
-       both arrays through them (see Timing). The router's RTL had its two
-       attempts at this path in versions 1.0.1 and 1.1, and the figure
-       moves with the drivers that synthesis picks for wide nets (8x8 tile
-       -15.1 ps in version 1.1 and -4.5 ps in version 1.1.1), so the miss
-       stands with this run's figures.
+       both arrays through them (see Timing). The slack of this path moves
+       with the drivers that synthesis picks for wide nets, which it does
+       not buffer.
    * - Setup of the tile in ``make pnr``
      - The tile misses setup by 914.4 ps at WC and by 202.6 ps at BC, on
        paths from the router's registers through long wires to the output
@@ -702,22 +697,22 @@ after the first layout runs), so each miss is recorded with its figure:
        tile. This is the tile's floorplan, with the router in one corner
        and the links on four edges. Hold, routing, limits and the
        equivalence check are as in the implementation document (Runs).
-       The layout's attempts were the two of version 1.0.1, and the figure
-       is better than version 1.1's (-1,319.7 ps at WC).
    * - Setup of the 2x2 array in ``make pnr``
      - The array misses setup at WC by 1,057.1 ps, through the same tile
-       paths seen from the array (version 1.1: -1,118.7 ps). BC setup,
-       hold at both corners, link hold and the reset bound with the tiles
-       flat, routing, limits and the equivalence check pass.
+       paths seen from the array. BC setup, hold at both corners, link hold
+       and the reset bound with the tiles flat, routing, limits and the
+       equivalence check pass.
    * - Equivalence of the routed tile in ``make pnr``
      - The check of the routed tile against its RTL ended with no answer
-       twice, in 847 s as the flow runs it and in 1,406 s with the tile's
-       resets named, both at the budget's share for finding a relation
-       between the registers. It cannot read the synthesis stages as hints,
-       because they name the core, which is a black box defined nowhere in
-       them, and without them it paired none of some 1,500 registers that
-       synthesis joined or renamed. The array's check, with the tile as a
-       box, and the core's pass.
+       in 847 s, at the budget's share for finding a relation between the
+       registers. That run compared the tile without its resets named, and
+       the check with ``rst_core_n`` and ``rst_mesh_n`` held low, as the
+       layout settings give it, was not run on this version's tile. The
+       check cannot read the synthesis stages as hints, because they name
+       the core, which is a black box defined nowhere in them, and without
+       them it paired none of some 1,500 registers that synthesis joined or
+       renamed. The array's check, with the tile as a box, and the core's
+       pass.
    * - CI in half an hour on eight cores
      - ``.ci/run`` on a clean clone of commit 0647272, with nothing else
        running on the machine, took 2,503 s on eight cores and 18,204 s of
@@ -726,9 +721,9 @@ after the first layout runs), so each miss is recorded with its figure:
        deciding in 1,409 s) and 2,467 s (``make mutants``). On two cores
        the same processor time would take over 9,000 s, past CI's two
        hours. It was not run on two cores. That run failed ``make
-       mutants`` alone, on four emitter rows whose lines a comment had
-       moved; the rows were moved and are caught when run alone,
-       and the whole run was not repeated.
+       mutants`` alone, on four emitter rows that pointed one line above
+       their text. With the rows on their lines all four are caught when
+       run alone, and the whole run was not repeated.
 
 Failing tests
 =============
