@@ -246,13 +246,13 @@ module chw_router
   );
 
   // Switch and output registers
-  // The switch sits after the registers. Each input registers the head flit of every VC and the VC
-  // it was granted, and each output the input it takes, so the late grants drive single flops and
-  // neither the flit multiplexers nor their enables. The flit still crosses the link in the cycle
-  // after its grant.
-  chw_flit_t [PORTS-1:0][  VCS-1:0] sent_flit_q;
-  logic      [PORTS-1:0][  VCS-1:0] sent_vc_q;
-  logic      [PORTS-1:0][PORTS-1:0] switch_q;
+  // The switch sits after the registers. Each input registers the head flit of every VC, and each
+  // output registers one select per input and VC, the product of its grant and the input's VC
+  // grant, so the late grants drive single flops and neither the flit multiplexers nor their
+  // enables. A select drives the switch with no gate in front, because the link ports leave the
+  // tile only part of the period. The flit still crosses the link in the cycle after its grant.
+  chw_flit_t [PORTS-1:0][  VCS-1:0]            sent_flit_q;
+  logic      [PORTS-1:0][PORTS-1:0][VCS-1:0] select_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_select
     for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
@@ -262,30 +262,29 @@ module chw_router
         end
       end
     end
-
-    always_ff @(posedge clk) begin
-      sent_vc_q[port] <= alloc_input_grant[port];
-    end
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_output
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_valid[port] <= 1'b0;
-        switch_q[port]  <= '0;
+        select_q[port]  <= '0;
       end else begin
         out_valid[port] <= alloc_output_valid[port];
-        switch_q[port]  <= alloc_output_input[port];
+        for (int source = 0; source < PORTS; source++) begin
+          select_q[port][source] <= alloc_input_grant[source]
+              & {VCS{alloc_output_input[port][source]}};
+        end
       end
     end
 
-    // The registered grants are one-hot or empty, so the switch is an OR of their terms
+    // The selects of an output are one-hot or empty, so the switch is an OR of their terms
     always_comb begin
       out_flit[port] = '0;
       out_vc[port]   = '0;
       for (int source = 0; source < PORTS; source++) begin
         for (int vc = 0; vc < VCS; vc++) begin
-          if (switch_q[port][source] && sent_vc_q[source][vc]) begin
+          if (select_q[port][source][vc]) begin
             out_flit[port] = out_flit[port] | sent_flit_q[source][vc];
             out_vc[port]   = out_vc[port] | VC_W'(vc);
           end

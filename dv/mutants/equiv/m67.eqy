@@ -19,20 +19,18 @@ expose -input w:pop_valid w:pop_error w:occupancy w:port_read_ready w:port_read_
 delete t:chw_router_input
 opt_clean -purge
 
-# The output VC is an OR over the registered grants, which are one-hot only because the arbiters
-# make them so, so the allocator, the credit counts it reads and the switch registers stay in the
+# The output VC is an OR over the registered selects, which are one-hot only because the arbiters
+# make them so, so the allocator, the credit counts it reads and the select registers stay in the
 # partition of out_vc.
 [match chw_router]
 gold-nomatch router_alloc.*
 gold-nomatch alloc_*
 gold-nomatch credit_*
-gold-nomatch switch_q
-gold-nomatch sent_vc_q
+gold-nomatch select_q
 gate-nomatch router_alloc.*
 gate-nomatch alloc_*
 gate-nomatch credit_*
-gate-nomatch switch_q
-gate-nomatch sent_vc_q
+gate-nomatch select_q
 
 [strategy pdr]
 use sby
