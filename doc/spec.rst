@@ -542,14 +542,17 @@ flops:
   next cycle. Their next values are formed for the kept head, for the stored
   entry behind a popped head and for an arriving entry, and the pop picks one
   at the end of the cycle. An arriving unicast flit's eligibility comes from
-  the same compares as its route, so the link gains only a few gates.
-* Each input registers the head flit of every VC and the VC it was granted,
-  and each output registers the input it takes. The switch is after these
-  registers, so a grant drives a few flops rather than the data multiplexers
-  and load enables of a whole flit.
+  the same compares as its route and from its own VC's credit flags, so the
+  link gains only a few gates.
+* Each input registers the head flit of every VC, and each output registers
+  one select per input and VC, set when the output takes that input and the
+  input was granted that VC. The switch is after these registers, so a grant
+  drives a few flops rather than the data multiplexers and load enables of a
+  whole flit, and a select drives the switch directly, because the link ports
+  leave the tile only part of the period (Implementation, Tile).
 * The FIFO's read pointer takes a pop one cycle late, from a registered popped
   flag, and while the flag is set the head is the entry after the pointer. The
-  tags of the entry at the pointer and of the one after it are kept in
+  error flags of the entry at the pointer and of the one after it are kept in
   registers, and the flag picks one. The count is the difference of the
   pointers, so the pop itself only reaches the popped flag and the next head
   valid flag.
@@ -559,7 +562,11 @@ flops:
   not, so their wide load enables come from the pointers and not from the link
   or the lookup stage. The slot of the previous cycle's pop counts as free,
   because its flit is already registered for the switch and the read pointer
-  passes it at the same edge.
+  passes it at the same edge. The error flag registers and the lookup stage's
+  flit also load in every cycle.
+* A flit on the link arrives late in the cycle, so it selects only the write
+  pointer's step and the next head valid flag. Every other select of the FIFO
+  comes from its count and the lookup stage's register.
 * The count of credits that the local input holds back takes the last cycle's
   dequeue and return from flops.
 

@@ -2308,12 +2308,12 @@ The rows m58 to m85 are caught as follows in the simulator:
      - router
      - ``chw_router_input.sv:201``
      - const_swap
-     - ``router_table_read_bound`` (router checker), 36 s
+     - line rewritten, removed (m99 holds its fault)
    * - m67
      - router
-     - ``chw_router.sv:290`` (new)
+     - ``chw_router.sv:289`` (new)
      - drop_term
-     - survives its 4 tests, proved equivalent by eqy in 384 s
+     - survives its 4 tests, proved equivalent by eqy in 123 s
    * - m68
      - core
      - ``chw_core_seq.sv:166``
@@ -2433,7 +2433,7 @@ unit's ports in every state the design can reach.
 ``barrier_disable_boundary_r1_4`` still catches m82.
 
 * In m67 the switch takes the output VC of the last matching input in place
-  of an OR over all of them. The registered input and VC grants are one-hot
+  of an OR over all of them. The registered selects of an output are one-hot
   or empty, because an arbiter grants at most one request whatever its
   priority state, so at most one term ever matches.
 * In m82 the barrier root's round end is set in reset. In the first cycle
@@ -2445,9 +2445,9 @@ and ``make mutants`` runs the proof of every selected row that has one and
 counts a survivor whose proof passes as proved. For m67 the config cuts the
 router inputs out of both designs, so their outputs are free inputs and the
 proof covers any value of them, keeps only ``out_vc`` as an output, and
-leaves the allocator, the credit counts it reads and the switch registers
+leaves the allocator, the credit counts it reads and the select registers
 unmatched, so they share the partition of ``out_vc``. eqy proved all 110
-partitions with the PDR engine in 384 s on one job. For m82 the config leaves
+partitions with the PDR engine in 123 s on one job. For m82 the config leaves
 the round end, the previous-round flag and the running flag unmatched, so
 every partition that reads one of them holds both designs' copies of all
 three, and eqy proved all 146 partitions in 133 s. A config that keeps the
@@ -2535,11 +2535,14 @@ m97). They are caught as follows:
      - ``lane_trees_learning``, 61 s
 
 Row m98 holds m84's fault on the rewritten line of the status timeout bit,
-and ``host_reg_map_learning`` catches it.
+and ``host_reg_map_learning`` catches it. Row m99 holds m66's fault on the
+rewritten line of the router's local route bit, and
+``router_table_read_bound`` catches it (its first latency after reset is not
+the specification's two cycles).
 
 The unmutated copy runs after the rows, and only the tests that caught one,
-because a test that caught nothing decides no verdict. The table holds 98
-rows: 80 drawn, m41 to m45 and m86 to m98 chosen by hand, and 18 marked
+because a test that caught nothing decides no verdict. The table holds 99
+rows: 80 drawn, m41 to m45 and m86 to m99 chosen by hand, and 19 marked
 removed, each with its reason.
 
 Regression run time
