@@ -26,3 +26,11 @@ router_mesh_FILES := dv/mesh/router_mesh/tb_router_mesh.f
 router_mesh_TOP   := tb_router_mesh
 router_mesh_ARGS  :=
 router_mesh_SEED  := 1
+
+# Directed and random corners of the input FIFOs: a multicast and a unicast entering one VC together at
+# every occupancy, drops at and behind the head, stalled outputs, and table reads on the local input
+TESTS += router_fifo_corners
+router_fifo_corners_FILES := dv/mesh/router/tb_router.f
+router_fifo_corners_TOP   := tb_router
+router_fifo_corners_ARGS  :=
+router_fifo_corners_SEED  := 1
