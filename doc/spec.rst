@@ -601,8 +601,11 @@ At router (cx, cy), a unicast flit to ``dest {host, y, x}`` leaves on:
 A unicast flit whose destination is outside the mesh (x >= ``MESH_X`` or
 y >= ``MESH_Y``, or ``host`` = 1 with a tile other than (0,0)) is off-mesh. It is
 dropped whole by the first router it enters and counted in ``RCNT_OFF_MESH``.
-So is a unicast flit that enters router (0,0) from the host port addressed to
-the host port, because it would turn back on itself.
+So is a unicast flit whose route would send it back out of the port it
+entered by. Between tiles that route X then Y this cannot happen, so in a
+running array it is only a flit that enters router (0,0) from the host port
+addressed to the host port. A single router driven on its own links can see
+it from any neighbour port.
 
 Multicast routing
 ~~~~~~~~~~~~~~~~~
