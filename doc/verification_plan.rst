@@ -162,6 +162,20 @@ unless the `Known issues <known_issues.rst>`_ list says otherwise.
        coordinates.
      - Router
      - exists
+   * - ``router_fifo_corners``
+     - The input FIFOs of one router at their corners: on every input and
+       VC, at every occupancy from empty to two short of full, a multicast
+       flit leaving the lookup stage and a unicast flit from the link enter
+       in the same cycle (each good or dropped for each error kind), with the
+       outputs stalled by withheld credits and released fast or slow, then
+       all three VCs of an input stalled at once, table reads on a busy local
+       link, and random bursts and stalls at four places in the mesh. The
+       testbench keeps its own copy of every FIFO and checks that copies leave
+       from its head, that each credit returns in the cycle of its flit's last
+       copy, and the counters at 323 settle points against the routing model.
+       It fails if any of its 62 corner tallies stays at zero.
+     - Router
+     - exists
    * - ``router_table_read_bound``
      - Table reads at the local copy while the local link carries a flit in
        every cycle that has a credit: every read answers within the bound of
