@@ -67,9 +67,10 @@ Hierarchy
 ---------
 
 The tile is hardened with the core inside it as a macro, rather than flat.
-The core runs on one clock and holds 86 SRAM macros and 208,000 of the
-tile's 267,000 routed cells, so as a macro it closes once in its own run,
-and the tile's run places only some 40,000 synthesized cells around it. Its
+The core runs on one clock and holds 86 SRAM macros and some 229,000 of the
+tile's 271,000 synthesized cells (``make synth``), so as a macro it closes
+once in its own run, and the tile's run places only some 41,000 synthesized
+cells around it. Its
 pins all face the tile's router and NI, which a flat tile would have to find
 again on every run. The array is then built from four copies of one tile
 netlist, since each tile takes its coordinates and tree position from
@@ -234,17 +235,12 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The version's blocks were built by ``make pnr`` calls on one machine, beside
-the version's synthesis run and each other. The core (``make pnr JOBS=4``) and
-the learning build's core (``make pnr PNR_BUILD=learning JOBS=3``) ran on
-commit eea1b30. The tile and the array ran on that core with ``make pnr
-PNR_BLOCKS="tile top_2x2"``: the tile on commit f080f68, which gives its
-floorplan (Tile, above), and the array on commit 446f8d0, which leaves removal
-at the array's raw mesh reset unchecked (Array, above). None of these commits
-changes the RTL. The tile's equivalence check in its run compared it without
-its resets held low, and the check from its resets (Layout, above) was not run
-on this tile. Area counts the cells and the macros, with the core at its full
-die. The run time is that of the flow alone.
+The core, the tile and the array were built by one ``make pnr`` call on commit
+d97c6ef (1,550 s of wall-clock time, beside the version's synthesis run), and
+the learning build's core by ``make pnr PNR_BUILD=learning`` on commit
+eea1b30, whose core RTL is the version's. Area counts the cells and the
+macros, with the core at its full die. The run time is that of the flow
+alone, and the equivalence check's time is its own.
 
 .. list-table::
    :header-rows: 1
@@ -266,8 +262,8 @@ die. The run time is that of the flow alone.
      - +406.4 / +51.2
      - +1,268.9 / +8.8
      - 0
-     - equal (103 s)
-     - 382 s
+     - equal (118 s)
+     - 481 s
    * - learning build's core
      - 400,376
      - 142,956
@@ -278,23 +274,23 @@ die. The run time is that of the flow alone.
      - equal (144 s)
      - 684 s
    * - tile
-     - 73,839
-     - 411,163
+     - 73,420
+     - 410,572
      - 1 core, 5 register files
-     - **-914.4** / +20.3
-     - **-202.6** / +6.5
+     - **-613.6** / +9.3
+     - **-123.3** / +2.2
      - 0
-     - no answer (847 s)
-     - 429 s
+     - equal (18 s)
+     - 454 s
    * - 2x2 array
-     - 37,959
-     - 1,880,256
+     - 38,412
+     - 1,880,308
      - 4 tiles
-     - **-1,057.1** / +58.2
-     - +199.6 / +25.2
+     - **-831.7** / +60.2
+     - +375.6 / +25.7
      - 0
-     - equal (11 s)
-     - 413 s
+     - equal (7 s)
+     - 395 s
 
 Every net of every block is routed with no router violation. Both cores meet
 at both corners. The tile and the array miss setup at WC, and the tile at BC
@@ -306,19 +302,19 @@ parasitics, gives:
 =====================================  ==============  ==============
 Check                                  WC              BC
 =====================================  ==============  ==============
-Link hold, 12,095 ends                 +167.4 ps       +77.0 ps
-Raw mesh reset into every reset stage  +1,367.3 ps     +2,223.9 ps
+Link hold, 12,003 ends                 +125.1 ps       +66.5 ps
+Raw mesh reset into every reset stage  +1,194.7 ps     +2,131.2 ps
 =====================================  ==============  ==============
 
 Link hold covers every tile-to-tile link and barrier wire and the wires
 between tile (0,0) and the host's logic (its west link and its barrier
 wires). The reset bound's 14 ends include 8 inside the tiles, the two flops
 of each tile's mesh reset stage. Through the tiles'
-abstracts the same checks give +171.4 and +75.2 ps for link hold and
-+1,757.3 and +2,452.4 ps for the reset bound.
+abstracts the same checks give +126.7 and +67.6 ps for link hold and
++1,484.5 and +2,305.3 ps for the reset bound.
 
 ``make netlist-smoke`` ran the routed 2x2 array (the array's routed netlist
 with the routed tile and core inside) from X in the simulator through the
 directed ``top_multicast`` case, compared it with the model and checked that
-every control output of the top is known after reset. It passed in 240 s (3
+every control output of the top is known after reset. It passed in 276 s (3
 steps, 9 neurons fired, 6 output spikes, 52,589 mesh cycles).

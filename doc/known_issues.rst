@@ -18,11 +18,11 @@ Timing
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
 with a setup uncertainty of 30 ps), and the arrays from the units' timing
 abstracts. Every figure below comes from the version's run of ``make synth``
-(commit eea1b30, two synthesis threads beside the layout runs, about six
-minutes of wall-clock time), whose RTL is the version's. It ends in FAIL,
-because both tiles miss the mesh clock, the 8x8 tile by 27.4 ps and the 2x2
-tile by 22.2 ps, and both arrays through them. Both builds' cores, every
-other unit and the arrays' own paths meet, and the boundary check passes.
+(commit d97c6ef, two synthesis threads beside the layout run, about twenty
+minutes of wall-clock time), whose RTL is the version's. Every unit and both
+arrays meet every clock, and the boundary check passes. The run ends in
+FAIL, because the layout estimate of both tiles misses, by 19 ps (8x8) and
+23 ps (2x2) (Missed targets).
 
 The slack columns give the worst slack of the netlist for each kind of clock
 that the unit captures on (``mesh_neighbour`` is the tile's ports toward its
@@ -45,9 +45,9 @@ so they close at 2,500 ps with about 260 ps to spare.
      - Cells
      - Worst path and note
    * - ``chw_router`` (8x8)
-     - +157.0 ps (mesh)
-     - +26 ps
-     - 32,423
+     - +123.7 ps (mesh)
+     - +53 ps
+     - 30,231
      - Met, at the router counters' adder.
    * - ``chw_ni`` (core role)
      - +169.9 ps (mesh), +863.4 ps (core)
@@ -96,29 +96,32 @@ so they close at 2,500 ps with about 260 ps to spare.
      - 10,453
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - **-27.4 ps (mesh)**, +34.2 ps (mesh_neighbour), +720.9 ps (core)
-     - -79 ps
-     - 43,468
-     - Missed, from a link input to a router FIFO's slot tag.
+     - +75.6 ps (mesh), +109.1 ps (mesh_neighbour), +724.9 ps (core)
+     - **-19 ps**
+     - 41,464
+     - Met, from a link input to a router input's registered eligibility.
+       The estimate misses at the switch's path to a link output.
    * - ``chw_tile`` (2x2)
-     - **-22.2 ps (mesh)**, +13.9 ps (mesh_neighbour), +729.5 ps (core)
-     - -70 ps
-     - 43,838
-     - Missed, on the same kind of path.
+     - +51.6 ps (mesh), +119.6 ps (mesh_neighbour), +725.0 ps (core)
+     - **-23 ps**
+     - 41,526
+     - Met, on the same kind of path, and the estimate misses on the same
+       kind of path.
    * - ``chw_top`` 8x8, paths outside the units
-     - +256.4 ps (mesh), +728.9 ps (host)
-     - +314 ps
-     - 15,761
+     - +233.1 ps (mesh), +735.6 ps (host)
+     - +305 ps
+     - 16,175
      - Met, at the host NI's input buffer.
    * - ``chw_top`` 2x2, paths outside the units
-     - +379.2 ps (mesh), +762.4 ps (host)
-     - +377 ps
-     - 14,973
-     - Met, at the host NI's input FIFO.
+     - +179.3 ps (mesh), +762.2 ps (host)
+     - +251 ps
+     - 14,928
+     - Met, at the host NI's flit register toward the router.
 
 With the units inside each array taken into account, both arrays meet the
-core clock (+54.6 ps, the inference core) and the host clock, and miss the
-mesh clock through their tiles (8x8 by 27.4 ps, 2x2 by 22.2 ps).
+core clock (+54.6 ps, the inference core), the host clock (+311.4 ps and
++321.5 ps) and the mesh clock through their tiles (8x8 +75.6 ps, 2x2
++51.6 ps).
 
 The boundary check of the same run reads the abstracts of the 12 units other
 than the arrays and passes. No unit has a combinational arc from an input to
@@ -685,34 +688,29 @@ missed these:
        so meeting the target over the step needs a faster integrate or
        phases that overlap, and this version has neither.
    * - Setup in ``make synth``
-     - Both tiles miss the mesh clock on a link input into a router FIFO's
-       slot tag, the 8x8 tile by 27.4 ps and the 2x2 tile by 22.2 ps, and
-       both arrays through them (see Timing). The slack of this path moves
-       with the drivers that synthesis picks for wide nets, which it does
-       not buffer.
+     - Every unit and both arrays meet every clock, and the run fails on
+       synthesis's estimate of the layout of both tiles, -19 ps (8x8) and
+       -23 ps (2x2) (see Timing). The estimate's worst path runs from a
+       router's switch select register through the fanout tree that the
+       select drives across a flit (some 110 loads) and the switch's three
+       gates to a link output, whose budget leaves the tile 30% of the mesh
+       period. The estimate also counts the clock tree's latency ahead of
+       that register, while the layout times such a port from the register's
+       own clock pin. The link inputs miss the estimate too, by at most
+       2.8 ps (8x8) and 5.7 ps (2x2), through the route's compares and the
+       credit flags into the inputs' registered requests and eligibility.
    * - Setup of the tile in ``make pnr``
-     - The tile misses setup by 914.4 ps at WC and by 202.6 ps at BC, on
-       paths from the router's registers through long wires to the output
-       ports of a link, whose budget leaves 30% of the mesh period to the
-       tile. This is the tile's floorplan, with the router in one corner
+     - The tile misses setup by 613.6 ps at WC and by 123.3 ps at BC, on
+       paths from the router's flit registers through long wires to the
+       output ports of a link, whose budget leaves 30% of the mesh period to
+       the tile. This is the tile's floorplan, with the router in one corner
        and the links on four edges. Hold, routing, limits and the
-       equivalence check are as in the implementation document (Runs).
+       equivalence check pass (implementation document, Runs).
    * - Setup of the 2x2 array in ``make pnr``
-     - The array misses setup at WC by 1,057.1 ps, through the same tile
+     - The array misses setup at WC by 831.7 ps, through the same tile
        paths seen from the array. BC setup, hold at both corners, link hold
        and the reset bound with the tiles flat, routing, limits and the
        equivalence check pass.
-   * - Equivalence of the routed tile in ``make pnr``
-     - The check of the routed tile against its RTL ended with no answer
-       in 847 s, at the budget's share for finding a relation between the
-       registers. That run compared the tile without its resets named, and
-       the check with ``rst_core_n`` and ``rst_mesh_n`` held low, as the
-       layout settings give it, was not run on this version's tile. The
-       check cannot read the synthesis stages as hints, because they name
-       the core, which is a black box defined nowhere in them, and without
-       them it paired none of some 1,500 registers that synthesis joined or
-       renamed. The array's check, with the tile as a box, and the core's
-       pass.
    * - CI in half an hour on eight cores
      - ``.ci/run`` on a clean clone of commit 0647272, with nothing else
        running on the machine, took 2,503 s on eight cores and 18,204 s of

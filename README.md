@@ -25,20 +25,20 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
 
 ## Release
 
-This is version 1.1.2 of the inference and learning builds. It times the
-tile's ports toward its neighbours in layout from the clock pins of their own
-registers, so their timing follows the tile's tree at each corner, and the
-lanes register the stack selects of their join loop a stage ahead. Every
-configuration of version 1.1.1 gives the same results. Every feature below
-is built and tested, and no defect is open.
+This is version 1.1.3 of the inference and learning builds. The router's
+input FIFOs take every select but the write pointer's step and the head's
+valid flag from registered state rather than from the link, and each output
+registers its switch selects. Both tiles meet the mesh clock in synthesis,
+and the routed tile is proved equal to its RTL. Every configuration of
+version 1.1.2 gives the same results. Every feature below is built and
+tested, and no defect is open.
 `doc/known_issues.rst` lists the targets that this version's runs missed,
 the limitations and the gaps in the tests, each with its reason.
 
-The version's RTL is that of commit eea1b30, on which synthesis and the
-layout of both cores ran. The tile and the array ran on commits f080f68
-and 446f8d0, whose changes are the tile's floorplan, a removal check left
-out at the array's raw mesh reset and the equivalence check's resets, none
-of them in the RTL. The runs:
+The version's RTL is that of commit d97c6ef, on which synthesis and the
+layout of the core, the tile and the 2x2 array ran. The learning build's
+core, whose RTL is unchanged, was laid out on commit eea1b30. No ECO script
+or metal patch exists, so none is kept. The runs:
 
 - `.ci/run` (lint, test, coverage, formal, elab and mutants) on a clean
   clone of commit 0647272, with nothing else running on the machine: failed
@@ -53,23 +53,23 @@ of them in the RTL. The runs:
   and one is waived. The time is over the half hour that CI should take on
   eight cores, and it was not run on two cores (known issues).
 - `make model`: the termination protocol's model passed (5,265,288 states,
-  60 s).
-- `make synth` (two threads beside the layout runs, about six minutes):
-  failed. Both tiles miss the mesh clock on a link input into a router FIFO
-  (8x8 tile -27.4 ps, 2x2 tile -22.2 ps), and both arrays through them. Both
-  builds' cores (inference +54.6 ps, learning +9.1 ps), every other unit and
-  both arrays' own paths meet, and the boundary check passes.
-- `make pnr` and `make pnr PNR_BUILD=learning`: both cores pass at both
-  corners (WC setup +406.4 ps and +477.6 ps) with no DRC or limit violation
-  and equal to their RTL. The tile and the 2x2 array are routed with no DRC
-  or limit violation and hold met at both corners, and miss setup (tile WC
-  -914.4 ps and BC -202.6 ps, array WC -1,057.1 ps). The tile's equivalence
-  check ended with no answer within its budget, and the array's proved it
-  equal to its RTL with the tile compared at its pins. With the tiles flat,
-  link hold is met on every link and barrier wire (+167.4 ps at WC, +77.0 ps
-  at BC), and the raw mesh reset reaches every reset stage within its bound
-  (+1,367.3 ps at WC).
-- `make netlist-smoke` on the routed 2x2 array: passed (240 s).
+  34 s).
+- `make synth` (two threads beside the layout run, about twenty minutes):
+  failed on synthesis's estimate of the tiles' layout alone (8x8 tile
+  -19 ps, 2x2 tile -23 ps). Every unit and both arrays meet every clock:
+  the tiles meet the mesh clock by +75.6 ps (8x8) and +51.6 ps (2x2) and
+  their link outputs by +109.1 ps and +119.6 ps, both builds' cores meet
+  the core clock (inference +54.6 ps, learning +9.1 ps), and the boundary
+  check passes.
+- `make pnr` (one call, 1,550 s) and `make pnr PNR_BUILD=learning`: both
+  cores pass at both corners (WC setup +406.4 ps and +477.6 ps) with no DRC
+  or limit violation and equal to their RTL. The tile and the 2x2 array are
+  routed with no DRC or limit violation, hold met at both corners and equal
+  to their RTL, and miss setup (tile WC -613.6 ps and BC -123.3 ps, array
+  WC -831.7 ps). With the tiles flat, link hold is met on every link and
+  barrier wire (+125.1 ps at WC, +66.5 ps at BC), and the raw mesh reset
+  reaches every reset stage within its bound (+1,194.7 ps at WC).
+- `make netlist-smoke` on the routed 2x2 array: passed (276 s).
 
 ## Features
 
@@ -128,10 +128,10 @@ meshes, checked against a C reference model:
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.263 (14,587 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
-| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | missed: the 8x8 tile -27.4 ps and the 2x2 tile -22.2 ps on the mesh clock, and both arrays through them; every other unit met (inference core +54.6 ps, learning core +9.1 ps, router +157.0 ps, barrier root +476.1 ps, arrays' own paths +256.4 ps and +379.2 ps) | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | missed: both cores met (WC setup +406.4 ps and +477.6 ps, every hold met, no violation, equal to RTL); the tile (WC setup -914.4 ps, BC -202.6 ps) and the 2x2 array (WC setup -1,057.1 ps) miss setup, with hold met, no violation and the array equal to RTL; the tile's equivalence check ended with no answer | `make pnr`, `make pnr PNR_BUILD=learning` |
-| Link hold and the raw mesh reset bound in the 2x2 array, tiles flat | >= 0 ps | link hold +167.4 ps (WC) and +77.0 ps (BC) over 12,095 ends; reset bound +1,367.3 ps and +2,223.9 ps into all four tiles | `make pnr` |
-| 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (240 s) | `make netlist-smoke` |
+| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | met by every unit and both arrays (tiles +75.6 ps and +51.6 ps on the mesh clock, inference core +54.6 ps, learning core +9.1 ps, router +123.7 ps, arrays' own paths +233.1 ps and +179.3 ps); missed: synthesis's layout estimate of the 8x8 tile (-19 ps) and the 2x2 tile (-23 ps) | `make synth` |
+| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | missed: both cores met (WC setup +406.4 ps and +477.6 ps, every hold met, no violation, equal to RTL); the tile (WC setup -613.6 ps, BC -123.3 ps) and the 2x2 array (WC setup -831.7 ps) miss setup, with hold met, no violation and both equal to RTL | `make pnr`, `make pnr PNR_BUILD=learning` |
+| Link hold and the raw mesh reset bound in the 2x2 array, tiles flat | >= 0 ps | link hold +125.1 ps (WC) and +66.5 ps (BC) over 12,003 ends; reset bound +1,194.7 ps and +2,131.2 ps into all four tiles | `make pnr` |
+| 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (276 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught (74 in the CI run and four rows run alone on their lines), 1 proved equivalent, 1 waived | `make mutants` |
