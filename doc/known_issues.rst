@@ -397,7 +397,7 @@ Gaps in the tests
    * - Coverage excludes the simulator's runs
      - ``make coverage`` merges the data that the Verilator runs of
        ``make test`` write. In CI it gives 96.8% of the
-       lines (2,279 of 2,354) and 93.8% of the branches (16,318 of 17,383) of
+       lines (2,280 of 2,355) and 93.8% of the branches (16,274 of 17,341) of
        ``rtl/``, with every cover point of the plan hit. Tests that run in
        the simulator alone add nothing to it.
    * - Proof undecided
@@ -712,16 +712,14 @@ missed these:
        and the reset bound with the tiles flat, routing, limits and the
        equivalence check pass.
    * - CI in half an hour on eight cores
-     - ``.ci/run`` on a clean clone of commit 0647272, with nothing else
-       running on the machine, took 2,503 s on eight cores and 18,204 s of
-       processor time. ``make test`` took 2,308 s, and the side chains
-       beside it 1,410 s (``make formal``, with ``async_fifo/prove_any``
-       deciding in 1,409 s) and 2,467 s (``make mutants``). On two cores
-       the same processor time would take over 9,000 s, past CI's two
-       hours. It was not run on two cores. That run failed ``make
-       mutants`` alone, on four emitter rows that pointed one line above
-       their text. With the rows on their lines all four are caught when
-       run alone, and the whole run was not repeated.
+     - ``.ci/run`` on a clean clone of commit 435e45a, with nothing else
+       running on the machine, passed in 1,959 s on eight cores, 159 s over
+       the half hour, with 14,211 s of processor time. ``make test`` took
+       1,757 s, and the side chains beside it 936 s (``make formal``, with
+       ``async_fifo/prove_any`` deciding in 936 s) and 1,936 s (``make
+       mutants``). On two cores the same processor time would take at least
+       7,106 s, within CI's two hours only if both cores stayed busy
+       throughout. It was not run on two cores.
 
 Failing tests
 =============

@@ -41,17 +41,15 @@ core, whose RTL is unchanged, was laid out on commit eea1b30. No ECO script
 or metal patch exists, so none is kept. The runs:
 
 - `.ci/run` (lint, test, coverage, formal, elab and mutants) on a clean
-  clone of commit 0647272, with nothing else running on the machine: failed
-  in 2,503 s on eight cores (18,204 s of processor time), on `make mutants`
-  alone. Four mutant rows of the emitter pointed one line above their text.
-  With the rows on their lines all four are caught when run alone
-  (`make mutants MUTANT_ROWS="m05 m55 m56 m57"`), and the whole run was not
-  repeated. 637 test results pass, coverage is 96.8% of the lines and 93.8%
-  of the branches of `rtl/` with every cover point hit, all 14 proof tasks
-  pass (`async_fifo/prove_any` decided in 1,409 s), and of the 80 mutants 74
-  are caught in that run and the four rows alone, one is proved equivalent
-  and one is waived. The time is over the half hour that CI should take on
-  eight cores, and it was not run on two cores (known issues).
+  clone of commit 435e45a, with nothing else running on the machine: passed
+  in 1,959 s on eight cores (14,211 s of processor time). 639 test results
+  pass, coverage is 96.8% of the lines and 93.8% of the branches of `rtl/`
+  with every cover point hit, all 14 proof tasks pass
+  (`async_fifo/prove_any` decided in 936 s), and of the 80 mutants 78 are
+  caught, one is proved equivalent and one is waived. The later commits
+  change only the README, the known issues and the table of test times.
+  The time is over the half hour that CI should take on eight cores, and it
+  was not run on two cores (known issues).
 - `make model`: the termination protocol's model passed (5,265,288 states,
   34 s).
 - `make synth` (two threads beside the layout run, about twenty minutes):
@@ -134,8 +132,8 @@ meshes, checked against a C reference model:
 | 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (276 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
-| Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught (74 in the CI run and four rows run alone on their lines), 1 proved equivalent, 1 waived | `make mutants` |
-| Proofs | every one decided | 14 of 14 pass (`async_fifo/prove_any` in 1,409 s of its 1,500 s limit) | `make formal` |
+| Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
+| Proofs | every one decided | 14 of 14 pass (`async_fifo/prove_any` in 936 s of its 1,500 s limit) | `make formal` |
 
 The test figures are the simulator's, from the `make test` of the version's
 CI run. Verilator measures the same tests, and its figures differ where stalls
