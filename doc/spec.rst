@@ -536,7 +536,7 @@ decoded ahead of the requests, so a grant is about two gates deep and no adder
 lies on the path. A head leaves its FIFO when none of its requested outputs
 lacks a credit or went to another input, which is read from the output
 arbiters' passed-over flags. The late pops and grants then reach only a few
-flops:
+flops and the switch:
 
 * Each input registers its eligibility, residual mask and drop flag for the
   next cycle. Their next values are formed for the kept head, for the stored
@@ -544,12 +544,12 @@ flops:
   at the end of the cycle. An arriving unicast flit's eligibility comes from
   the same compares as its route and from its own VC's credit flags, so the
   link gains only a few gates.
-* Each input registers the head flit of every VC, and each output registers
-  one select per input and VC, set when the output takes that input and the
-  input was granted that VC. The switch is after these registers, so a grant
-  drives a few flops rather than the data multiplexers and load enables of a
-  whole flit, and a select drives the switch directly, because the link ports
-  leave the tile only part of the period (Implementation, Tile).
+* The switch sits ahead of the output registers, which drive the links. Each
+  input first takes the head flit of the VC it was granted, whose grant comes
+  early from the registered eligibility, and each output then picks one of the
+  five inputs by its own grant. A link therefore leaves the tile straight from
+  a flop and keeps the whole of its share of the period (Implementation,
+  Tile).
 * The FIFO's read pointer takes a pop one cycle late, from a registered popped
   flag, and while the flag is set the head is the entry after the pointer. The
   error flags of the entry at the pointer and of the one after it are kept in
@@ -561,7 +561,7 @@ flops:
 * The FIFO writes the free slots at its write pointer in every cycle, pushed or
   not, so their wide load enables come from the pointers and not from the link
   or the lookup stage. The slot of the previous cycle's pop counts as free,
-  because its flit is already registered for the switch and the read pointer
+  because its flit is already in an output register and the read pointer
   passes it at the same edge. The error flag registers and the lookup stage's
   flit also load in every cycle.
 * A flit on the link arrives late in the cycle, so it selects only the write

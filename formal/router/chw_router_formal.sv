@@ -128,7 +128,8 @@ module chw_router_formal
               + 32'(downstream_held_q) == DEPTH);
           // The count takes a send one cycle late, as the flit leaves on the link
           send_counted_late : assert (dut.credit_taken_q[port][vc] == receive);
-          switch_set_when_valid : assert (out_valid[port] == (dut.select_q[port] != '0));
+          switch_clear_when_idle :
+          assert (out_valid[port] || (out_flit[port] == '0 && out_vc[port] == '0));
           input_credit_conserved :
           assert (32'(upstream_credits_q) + 32'(dut.occupancy[port][vc]) + 32'(input_held)
               + 32'(in_credit[port][vc]) == DEPTH);

@@ -1,8 +1,8 @@
 // Five-port, three-VC mesh router with credit flow control and multicast by table. A flit enters an
 // input FIFO (multicast flits after a table lookup stage), the separable allocator grants outputs
-// from registered masks and credits, and the granted flit and the switch setting are registered.
-// The flit crosses the switch and the link in the next cycle, so a unicast hop takes two cycles and
-// a multicast hop three. Coordinates are inputs so that one netlist serves every tile.
+// from registered masks and credits, and the granted flit crosses the switch into the output
+// register. It crosses the link in the next cycle, so a unicast hop takes two cycles and a multicast
+// hop three. Coordinates are inputs so that one netlist serves every tile.
 
 module chw_router
   import chw_pkg::*;
@@ -246,49 +246,52 @@ module chw_router
   );
 
   // Switch and output registers
-  // The switch sits after the registers. Each input registers the head flit of every VC, and each
-  // output registers one select per input and VC, the product of its grant and the input's VC
-  // grant, so the late grants drive single flops and neither the flit multiplexers nor their
-  // enables. A select drives the switch with no gate in front, because the link ports leave the
-  // tile only part of the period. The flit still crosses the link in the cycle after its grant.
-  chw_flit_t [PORTS-1:0][  VCS-1:0]            sent_flit_q;
-  logic      [PORTS-1:0][PORTS-1:0][VCS-1:0] select_q;
+  // The switch sits ahead of the output registers, which drive the links, so a link leaves the tile
+  // straight from a flop and keeps its whole wire budget. Each input first takes the head flit of
+  // its granted VC, whose grant comes early from the registered eligibility, and the late output
+  // grants then pick among the five inputs. The flit crosses the link in the cycle after its grant.
+  chw_flit_t [PORTS-1:0]           granted_flit;
+  chw_flit_t [PORTS-1:0]           switch_flit;
+  logic      [PORTS-1:0][VC_W-1:0] switch_vc;
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_select
-    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
-      always_ff @(posedge clk) begin
-        if (head_valid[port][vc]) begin
-          sent_flit_q[port][vc] <= head_flit[port][vc];
+  for (genvar port = 0; port < PORTS; port++) begin : g_granted
+    always_comb begin
+      granted_flit[port] = '0;
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (alloc_input_grant[port][vc]) begin
+          granted_flit[port] = granted_flit[port] | head_flit[port][vc];
         end
       end
     end
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_output
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        out_valid[port] <= 1'b0;
-        select_q[port]  <= '0;
-      end else begin
-        out_valid[port] <= alloc_output_valid[port];
-        for (int source = 0; source < PORTS; source++) begin
-          select_q[port][source] <= alloc_input_grant[source]
-              & {VCS{alloc_output_input[port][source]}};
+    // The grants of an output and of an input's VCs are one-hot or empty, so the switch is an OR
+    // of their terms
+    always_comb begin
+      switch_flit[port] = '0;
+      switch_vc[port]   = '0;
+      for (int source = 0; source < PORTS; source++) begin
+        if (alloc_output_input[port][source]) begin
+          switch_flit[port] = switch_flit[port] | granted_flit[source];
+          for (int vc = 0; vc < VCS; vc++) begin
+            if (alloc_input_grant[source][vc]) begin
+              switch_vc[port] = switch_vc[port] | VC_W'(vc);
+            end
+          end
         end
       end
     end
 
-    // The selects of an output are one-hot or empty, so the switch is an OR of their terms
-    always_comb begin
-      out_flit[port] = '0;
-      out_vc[port]   = '0;
-      for (int source = 0; source < PORTS; source++) begin
-        for (int vc = 0; vc < VCS; vc++) begin
-          if (select_q[port][source][vc]) begin
-            out_flit[port] = out_flit[port] | sent_flit_q[source][vc];
-            out_vc[port]   = out_vc[port] | VC_W'(vc);
-          end
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid[port] <= 1'b0;
+        out_vc[port]    <= '0;
+        out_flit[port]  <= '0;
+      end else begin
+        out_valid[port] <= alloc_output_valid[port];
+        out_vc[port]    <= switch_vc[port];
+        out_flit[port]  <= switch_flit[port];
       end
     end
   end
