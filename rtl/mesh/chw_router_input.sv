@@ -174,6 +174,7 @@ module chw_router_input
 
   // Unicast route, X then Y
   chw_dest_t      arrive_dest;
+  logic           arrive_outside;
   logic           arrive_off_mesh;
   chw_port_mask_t arrive_route_mask;
 
@@ -184,38 +185,46 @@ module chw_router_input
 
   // The extra bit keeps a 16-wide mesh from comparing against zero. A route back out of the
   // port it came in by can only be the host addressing itself, and counts as off the mesh.
-  assign arrive_off_mesh = ({1'b0, arrive_dest.x} >= (COORD_W + 1)'(MESH_X))
+  assign arrive_outside = ({1'b0, arrive_dest.x} >= (COORD_W + 1)'(MESH_X))
       || ({1'b0, arrive_dest.y} >= (COORD_W + 1)'(MESH_Y))
-      || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)))
+      || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)));
+  assign arrive_off_mesh = arrive_outside
       || ((PORT != int'(PORT_L)) && arrive_route_mask[PORT]);
 
-  // The four compares run side by side and each port's bit is a product of their results
+  // The compares run side by side and each port's bit is a product of their results
   logic arrive_east;
   logic arrive_west;
   logic arrive_north;
   logic arrive_south;
+  logic arrive_column;
   logic arrive_here;
 
-  assign arrive_east  = (arrive_dest.x > my_x);
-  assign arrive_west  = (arrive_dest.x < my_x);
-  assign arrive_north = (arrive_dest.y > my_y);
-  assign arrive_south = (arrive_dest.y < my_y);
-  assign arrive_here  = !arrive_east && !arrive_west && !arrive_north && !arrive_south;
+  assign arrive_east   = (arrive_dest.x > my_x);
+  assign arrive_west   = (arrive_dest.x < my_x);
+  assign arrive_north  = (arrive_dest.y > my_y);
+  assign arrive_south  = (arrive_dest.y < my_y);
+  assign arrive_column = (arrive_dest.x == my_x);
+  assign arrive_here   = arrive_column && (arrive_dest.y == my_y);
 
   always_comb begin
     arrive_route_mask = '0;
     arrive_route_mask[PORT_E] = arrive_east;
     arrive_route_mask[PORT_W] = arrive_west || (arrive_here && arrive_dest.host);
-    arrive_route_mask[PORT_N] = !arrive_east && !arrive_west && arrive_north;
-    arrive_route_mask[PORT_S] = !arrive_east && !arrive_west && arrive_south;
+    arrive_route_mask[PORT_N] = arrive_column && arrive_north;
+    arrive_route_mask[PORT_S] = arrive_column && arrive_south;
     arrive_route_mask[PORT_L] = arrive_here && !arrive_dest.host;
   end
 
+  // The route mask has exactly one bit set, so a route back out of this port leaves no other bit
+  // and its own bit is cleared directly, without waiting for the off-mesh flag.
   entry_t direct_entry;
 
   always_comb begin
     direct_entry.flit = arrive_flit;
-    direct_entry.mask = arrive_off_mesh ? '0 : arrive_route_mask;
+    direct_entry.mask = arrive_outside ? '0 : arrive_route_mask;
+    if (PORT != int'(PORT_L)) begin
+      direct_entry.mask[PORT] = 1'b0;
+    end
     direct_entry.error = '0;
     direct_entry.error[RCNT_OFF_MESH] = arrive_off_mesh;
   end
