@@ -1,11 +1,13 @@
-# Hard blocks of make pnr: the core, the tile with the hardened core inside it, and the 2x2 array of
-# four hardened tiles
+# Hard blocks of make pnr: the core of each build, the tile with the hardened core inside it, and the
+# 2x2 array of four hardened tiles
 
 PNR_SDC ?= syn/chw_top.sdc
 
-# PNR_BUILD=learning takes the learning build's core instead, on its own. The tile and the array are
-# the inference build's.
-PNR_BUILD ?= inference
+# The two builds differ only in the core, so the learning build's core is laid out on its own and the
+# tile and the array are the inference build's. PNR_BUILD=inference or PNR_BUILD=learning lays out
+# one build's blocks alone.
+PNR_BUILD ?= both
+pnr_both_BLOCKS      := core core_learning tile top_2x2
 pnr_inference_BLOCKS := core tile top_2x2
 pnr_learning_BLOCKS  := core_learning
 PNR_BLOCKS ?= $(pnr_$(PNR_BUILD)_BLOCKS)
