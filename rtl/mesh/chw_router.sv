@@ -154,10 +154,11 @@ module chw_router
     );
   end
 
-  // Dequeues, occupancy and head errors are also watched by the bound checker
+  // Dequeues, occupancy and the heads' valid flags and errors are also watched by the bound checker
   logic unused_observed;
 
-  assign unused_observed = ^{alloc_input_valid, alloc_input_vc, pop_valid, occupancy, head_error,
+  assign unused_observed = ^{alloc_input_valid, alloc_input_vc, pop_valid, occupancy, head_valid,
+      head_error,
       port_read_ready[PORT_W:PORT_N], port_read_valid[PORT_W:PORT_N],
       port_read_data[PORT_W:PORT_N]};
 

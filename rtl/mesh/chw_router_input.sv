@@ -188,8 +188,7 @@ module chw_router_input
   assign arrive_outside = ({1'b0, arrive_dest.x} >= (COORD_W + 1)'(MESH_X))
       || ({1'b0, arrive_dest.y} >= (COORD_W + 1)'(MESH_Y))
       || (arrive_dest.host && ((arrive_dest.x != '0) || (arrive_dest.y != '0)));
-  assign arrive_off_mesh = arrive_outside
-      || ((PORT != int'(PORT_L)) && arrive_route_mask[PORT]);
+  assign arrive_off_mesh = arrive_outside || ((PORT != int'(PORT_L)) && arrive_route_mask[PORT]);
 
   // The compares run side by side and each port's bit is a product of their results
   logic arrive_east;
