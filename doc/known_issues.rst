@@ -632,18 +632,18 @@ Mutants
 =======
 
 Row m09 (four-phase crossing) survives and is waived as equivalent, with its
-reason in ``dv/mutants/waivers.tsv``. Row m67 survives every test, because
+reason in ``dv/mutants/waivers.tsv``. Row m100 survives every test, because
 it is equivalent in every state the design can reach, and eqy proves it, so
 ``make mutants`` counts it as proved. Row m82 is caught by
 ``barrier_disable_boundary_r1_4`` and has an eqy proof as well. The two proofs add
-about 123 s and 133 s of one job each to ``make mutants``. The waiver list allows
+about 170 s and 133 s of processor time to ``make mutants``. The waiver list allows
 two and holds one (m09).
 
-Nineteen rows are marked removed in the table, m54 because it does not
+Twenty rows are marked removed in the table, m54 because it does not
 elaborate and the others because their lines were rewritten after the draw.
 No row was drawn to replace them. Some rows were not drawn: the router rows
 m41 to m44, the FIFO checker's row m45 and the tree rows m86 to m97 were
-chosen by hand, m98 and m99 put the faults of m84 and m66 on their rewritten lines, and m06 was moved
+chosen by hand, m98, m99 and m100 put the faults of m84, m66 and m67 on their rewritten lines, and m06 was moved
 by hand onto the read queue's head pointer in the AXI channel module, which
 serves both channels, so that row faults the write queue too. Row m35 follows
 its line, which carries the whole batch down the sweep's chain.

@@ -2327,7 +2327,7 @@ The rows m58 to m85 are caught as follows in the simulator:
      - router
      - ``chw_router.sv:289`` (new)
      - drop_term
-     - survives its 4 tests, proved equivalent by eqy in 123 s
+     - line rewritten, removed (m100 holds its fault)
    * - m68
      - core
      - ``chw_core_seq.sv:166``
@@ -2442,30 +2442,31 @@ breaks, beyond the drawn tests:
   host interface with a 31-bit drop input and drives the count past
   2^32 - 1. The row names that test ahead of the drawn ones.
 
-Row m67 survives every test, and both m67 and m82 are equivalent at their
+Row m100 survives every test, and both m100 and m82 are equivalent at their
 unit's ports in every state the design can reach.
 ``barrier_disable_boundary_r1_4`` still catches m82.
 
-* In m67 the switch takes the output VC of the last matching input in place
-  of an OR over all of them. The registered selects of an output are one-hot
-  or empty, because an arbiter grants at most one request whatever its
-  priority state, so at most one term ever matches.
+* In m100 the switch takes the output VC of the last matching input and VC
+  in place of an OR over all of them. The grants of an output and of an
+  input's VCs are one-hot or empty, because an arbiter grants at most one
+  request whatever its priority state, so at most one term ever matches.
 * In m82 the barrier root's round end is set in reset. In the first cycle
   after reset it only loads the previous-round flag, which nothing reads
   before a run starts, and a run start clears it.
 
 A row is proved with eqy from a config of its own (``dv/mutants/equiv/``),
 and ``make mutants`` runs the proof of every selected row that has one and
-counts a survivor whose proof passes as proved. For m67 the config cuts the
+counts a survivor whose proof passes as proved. For m100 the config cuts the
 router inputs out of both designs, so their outputs are free inputs and the
 proof covers any value of them, keeps only ``out_vc`` as an output, and
-leaves the allocator, the credit counts it reads and the select registers
-unmatched, so they share the partition of ``out_vc``. eqy proved all 110
-partitions with the PDR engine in 123 s on one job. For m82 the config leaves
+leaves the allocator and the credit counts it reads unmatched, so they share
+the partition of the ``out_vc`` register's input. eqy proved all 115
+partitions with the PDR engine in 170 s of processor time (``make
+mutant-equiv-m100``). For m82 the config leaves
 the round end, the previous-round flag and the running flag unmatched, so
 every partition that reads one of them holds both designs' copies of all
 three, and eqy proved all 146 partitions in 133 s. A config that keeps the
-router inputs as black boxes does not serve for m67, because the allocator's
+router inputs as black boxes does not serve for m100, because the allocator's
 grants that feed them become free partition inputs and the two designs then
 differ. Every active row is in a unit of ``MUTANT_UNITS``, and ``make
 mutants`` runs the two proofs beside the rows, one job each.
@@ -2552,11 +2553,13 @@ Row m98 holds m84's fault on the rewritten line of the status timeout bit,
 and ``host_reg_map_learning`` catches it. Row m99 holds m66's fault on the
 rewritten line of the router's local route bit, and
 ``router_table_read_bound`` catches it (its first latency after reset is not
-the specification's two cycles).
+the specification's two cycles). Row m100 holds m67's fault on the rewritten
+line of the switch's output VC, which now feeds the output register, and is
+proved equivalent as above.
 
 The unmutated copy runs after the rows, and only the tests that caught one,
-because a test that caught nothing decides no verdict. The table holds 99
-rows: 80 drawn, m41 to m45 and m86 to m99 chosen by hand, and 19 marked
+because a test that caught nothing decides no verdict. The table holds 100
+rows: 80 drawn, m41 to m45 and m86 to m100 chosen by hand, and 20 marked
 removed, each with its reason.
 
 Regression run time

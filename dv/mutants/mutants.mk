@@ -51,7 +51,7 @@ mutant-%: FORCE
 	+@$(MUTANT_RUN) --id $* --dir $(MUTANT_DIR)/$* --keep 1
 
 # A survivor's equivalence with the RTL by eqy, from dv/mutants/equiv/<id>.eqy and the sources in
-# <id>.f beside it (make mutant-equiv-m67). The target passes only when eqy proves every partition.
+# <id>.f beside it (make mutant-equiv-m100). The target passes only when eqy proves every partition.
 MUTANT_EQUIV_TIMEOUT ?= 1800
 
 MUTANT_EQUIV = dv/mutants/equiv.sh --table $(MUTANT_TABLE) --timeout $(MUTANT_EQUIV_TIMEOUT)

@@ -1,4 +1,4 @@
-# Row m67 against the RTL at the router's output VC. The router inputs are cut out of both
+# Row m100 against the RTL at the router's output VC. The router inputs are cut out of both
 # designs, so their registered heads and eligibility flags are free inputs and the proof holds for
 # any of their values. The other outputs are dropped.
 [gold]
@@ -19,18 +19,15 @@ expose -input w:pop_valid w:pop_error w:occupancy w:port_read_ready w:port_read_
 delete t:chw_router_input
 opt_clean -purge
 
-# The output VC is an OR over the registered selects, which are one-hot only because the arbiters
-# make them so, so the allocator, the credit counts it reads and the select registers stay in the
-# partition of out_vc.
+# The output VC register takes an OR over the grants, which are one-hot only because the arbiters
+# make them so, so the allocator and the credit counts it reads stay in the partition of out_vc.
 [match chw_router]
 gold-nomatch router_alloc.*
 gold-nomatch alloc_*
 gold-nomatch credit_*
-gold-nomatch select_q
 gate-nomatch router_alloc.*
 gate-nomatch alloc_*
 gate-nomatch credit_*
-gate-nomatch select_q
 
 [strategy pdr]
 use sby
