@@ -2086,14 +2086,15 @@ is lost. The multicast tables keep their contents. When the reset ends:
 The whole mesh domain leaves reset in one mesh cycle. The array's reset
 synchronizer releases the reset on the second rising edge of ``clk_mesh``
 after ``rst_mesh_n`` rises, and two more flops in the mesh clock pass the
-release on to its consumers: a pair in each tile, a pair beside the barrier
-root for the root and the host's NI mesh side, node and leaf, and a pair for
-the mesh side of the host interface. Every mesh register is therefore
+release on to its consumers: a pair for each tile, whose first flop sits in
+the array beside the tile and whose second is inside it, a pair beside the
+barrier root for the root and the host's NI mesh side, node and leaf, and a
+pair for the mesh side of the host interface. Every mesh register is therefore
 released on the fourth rising edge of ``clk_mesh`` after ``rst_mesh_n``
 rises, and the fifth edge is the first at which it can change. The stages are
 there for timing. The synchronizer's output reaches only the first flop of
-each pair, as data within one mesh cycle, and each tile's reset tree starts at
-its own stages. The mesh reset before the synchronizer, which the array reset
+each pair, as data within one mesh cycle, a tile's first flop drives only that
+tile, and each tile's reset tree starts at its own stage. The mesh reset before the synchronizer, which the array reset
 joins, clears every stage asynchronously, so the assertion is not delayed and
 no stage depends on the state it powers up in.
 

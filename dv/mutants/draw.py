@@ -41,6 +41,7 @@ UNITS = [
     # Shared modules, each with the tests of the units that instantiate it
     ("reset_flag", ["rtl/common/chw_reset_flag.sv"],
      ["host_if", "host_if_slow_mesh", "host_errors_across_reset", "top_ratio_1_1"]),
+    ("reset_stage", ["rtl/common/chw_reset_stage.sv"], ["top_ratio_1_1"]),
     ("mgmt_wait", ["rtl/common/chw_mgmt_wait.sv"], ["syn_*", "core", "core_*"]),
     ("sweep_count", ["rtl/common/chw_sweep_count.sv"], ["dendrite_acc*", "neuron_lanes*", "core", "core_*"]),
     ("skid_buffer", ["rtl/common/chw_skid_buffer.sv"],

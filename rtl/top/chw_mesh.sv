@@ -92,9 +92,13 @@ module chw_mesh
   end
 
   // Mesh reset stages
-  // Each tile stages the release in flops of its own, so the root, the host's network interface,
-  // node and leaf and the drop sums take it through the same stages to leave reset with them.
+  // Each tile stages the release in two flops of its own, so the root, the host's network
+  // interface, node and leaf and the drop sums take it through two stages as well, to leave reset
+  // with them. A tile's first flop is here, one for each tile, because the synchronizer's output
+  // cannot reach every tile of the array and pass a tile's own input logic in one cycle. Each
+  // such flop gets a full cycle from the synchronizer and then drives only its own tile.
   logic mesh_rst_n;
+  logic [CORES-1:0] tile_stage_rst_n;
 
   chw_sync2 u_mesh_reset (
       .clk     (clk_mesh),
@@ -102,6 +106,15 @@ module chw_mesh
       .in_async(rst_mesh_sync_n),
       .out_sync(mesh_rst_n)
   );
+
+  for (genvar tile = 0; tile < CORES; tile++) begin : g_tile_reset
+    chw_reset_stage u_stage (
+        .clk        (clk_mesh),
+        .rst_n      (rst_mesh_n),
+        .in_release (rst_mesh_sync_n),
+        .out_release(tile_stage_rst_n[tile])
+    );
+  end
 
   // Links, index port - 1
   logic              [ CORES-1:0][       LINKS-1:0]           link_in_valid;
@@ -220,7 +233,7 @@ module chw_mesh
       ) u_tile (
           .clk_mesh            (clk_mesh),
           .rst_mesh_n          (rst_mesh_n),
-          .rst_mesh_sync_n     (rst_mesh_sync_n),
+          .rst_mesh_stage_n    (tile_stage_rst_n[TILE]),
           .tile_x              (COORD_W'(x)),
           .tile_y              (COORD_W'(y)),
           .link_in_valid       (link_in_valid[TILE]),

@@ -19,11 +19,11 @@ module chw_tile
     localparam int unsigned LINKS = PORTS - 1,
     localparam int unsigned ERROR_INC_W = TILE_ERROR_W
 ) (
-    // Mesh clock domain, with the mesh reset before its synchronizer and the synchronizer's
-    // release
+    // Mesh clock domain, with the mesh reset before its synchronizer and the release from the
+    // first flop of the tile's reset stage
     input logic clk_mesh,
     input logic rst_mesh_n,
-    input logic rst_mesh_sync_n,
+    input logic rst_mesh_stage_n,
 
     input logic [COORD_W-1:0] tile_x,
     input logic [COORD_W-1:0] tile_y,
@@ -103,18 +103,18 @@ module chw_tile
       .rst_n_sync (core_rst_n)
   );
 
-  // Mesh reset stages
-  // The release crosses the die from the array's synchronizer, so it lands on one flop here as
-  // data, and the tile's own reset tree starts behind these stages. The mesh reset clears them at
+  // Mesh reset stage
+  // The first flop of the tile's stage sits beside the tile in the array, and this is the second,
+  // so the tile's own reset tree starts from a flop of its own. The mesh reset clears both at
   // once, so the assertion is not delayed, and they enter reset with it whatever state they
   // power up in.
   logic mesh_rst_n;
 
-  chw_sync2 u_mesh_reset (
-      .clk     (clk_mesh),
-      .rst_n   (rst_mesh_n),
-      .in_async(rst_mesh_sync_n),
-      .out_sync(mesh_rst_n)
+  chw_reset_stage u_mesh_reset (
+      .clk        (clk_mesh),
+      .rst_n      (rst_mesh_n),
+      .in_release (rst_mesh_stage_n),
+      .out_release(mesh_rst_n)
   );
 
   // Reset state for the array-reset handshake
