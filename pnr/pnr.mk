@@ -49,8 +49,11 @@ synth_tile_2x2_hard_PARAMS         := $(synth_tile_2x2_PARAMS)
 synth_tile_2x2_hard_ABSTRACT_LIBS   = $(PNR_DIR)/core/results/asap7/core/base/chw_core_WC.lib
 
 # The 2x2 array with the tile as a cell of the tile's routed abstract, and the host interface, the
-# host's NI, node and leaf and the barrier root in gates
+# host's NI, node and leaf and the barrier root in gates. Each tile's first reset stage flop is kept
+# in a module of its own, because synthesis would otherwise join the equal flops into one, which
+# cannot sit beside every tile.
 synth_top_2x2_hard_TOP            := chw_top
 synth_top_2x2_hard_FILES          := $(synth_top_2x2_FILES)
 synth_top_2x2_hard_PARAMS         := $(synth_top_2x2_PARAMS)
+synth_top_2x2_hard_KEEP           := chw_reset_stage
 synth_top_2x2_hard_ABSTRACT_LIBS   = $(PNR_DIR)/tile/results/asap7/tile/base/chw_tile_WC.lib

@@ -15,8 +15,11 @@ export ADDITIONAL_GDS  += $(PNR_HARD_GDS)
 # carries the north link. The router sits where the two meet, by the west and south links. The
 # core's corner is on the 2.16 um grid of the rows, the sites and the M4 and M5 tracks, so its
 # pins land on the tile's tracks, and so is the die, so that the tile's pins land on the array's.
-export PNR_TILE_STRIP  = 51.84
-export PNR_TILE_COLUMN = 43.20
+# The strip and the column each give the south-west corner's first 10.8 um to the barrier tree's
+# pins (pnr/tile/pins.tcl), and the links take the 43.2 um and 51.84 um beyond it.
+export PNR_TILE_CORNER = 10.80
+export PNR_TILE_STRIP  = 64.80
+export PNR_TILE_COLUMN = 56.16
 pnr_tile_die := $(shell awk -v strip=$(PNR_TILE_STRIP) -v column=$(PNR_TILE_COLUMN) \
 	'function up(value) { return 2.16 * int((value + 2.159) / 2.16) } \
 	 /^ *SIZE/ { printf "%.2f %.2f", up(up(2.16 + column) + $$2 + 2.16), up(up(2.16 + strip) + $$4 + 2.16); exit }' \

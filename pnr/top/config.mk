@@ -31,6 +31,7 @@ export CORE_AREA = 2.16 2.16 $(foreach size,$(pnr_top_die),$(shell awk 'BEGIN { 
 
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export PDN_TCL             = $(dir $(DESIGN_CONFIG))pdn.tcl
+export POST_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))stages.tcl
 export PLACE_DENSITY       = 0.55
 
 # The platform gives M8 no resistance, so the flow's IR drop analysis refuses the array's M8 grid
