@@ -74,10 +74,13 @@ synth_tile_PARAMS    := MESH_X=8 MESH_Y=8 WEST_SPIKE_CREDITS=4 WEST_MGMT_CREDITS
 synth_tile_ABSTRACTS := core
 synth_tile_MODEL     := 1
 
+# Each tile's first reset stage flop stays a module of its own, so that synthesis does not join the
+# equal flops of all tiles into one
 synth_top_TOP       := chw_top
 synth_top_FILES     := rtl/common.f rtl/macros.f rtl/mesh.f rtl/mesh/ni_barrier.f rtl/host/host.f rtl/top.f
 synth_top_PARAMS    := MESH_X=8 MESH_Y=8 LEARNING=0
 synth_top_ABSTRACTS := tile host_if
+synth_top_KEEP      := chw_reset_stage
 
 # The 2x2 array shares the core, and its tile and host interface are built for its size
 synth_host_if_2x2_TOP    := chw_host_if
@@ -95,6 +98,7 @@ synth_top_2x2_TOP       := chw_top
 synth_top_2x2_FILES     := $(synth_top_FILES)
 synth_top_2x2_PARAMS    := MESH_X=2 MESH_Y=2 LEARNING=0
 synth_top_2x2_ABSTRACTS := tile_2x2 host_if_2x2
+synth_top_2x2_KEEP      := chw_reset_stage
 
 # $(call SYN_SYNTH,unit)
 # A unit may also take abstracts by path (_ABSTRACT_LIBS), and SYNTH_MODELS=0 skips every unit's own
