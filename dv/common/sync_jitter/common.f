@@ -4,6 +4,7 @@ dv/common/sync_jitter/chw_sync_jitter_pkg.sv
 dv/common/sync_jitter/chw_sync2.sv
 rtl/common/chw_reset_sync.sv
 rtl/common/chw_reset_flag.sv
+rtl/common/chw_reset_stage.sv
 rtl/common/chw_mgmt_wait.sv
 rtl/common/chw_sweep_count.sv
 rtl/common/chw_ram_sp.sv
