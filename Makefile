@@ -267,12 +267,14 @@ test-seconds:
 	@rm -f $(TEST_SECONDS).new
 	@echo "test-seconds: $(TEST_SECONDS) written from $(BUILD)/test"
 
+# Once a build has linked its simulation, its precompiled headers (about 235 MB for the
+# top-level testbench, 6.0 of the 7.3 GB that the builds of make test left) are of no further use.
 define verilator_build
 $(call verilator_dir,$(1))/status: FORCE
 	@dv/run_tests.sh build --dir $$(@D) --files "$($(1)_FILES)" --top "$($(1)_TOP)" --timeout $(BUILD_TIMEOUT) \
 	  --command "MAKEFLAGS= $(VERILATOR_TEST) $(VERILATOR_COVERAGE_FLAGS) -Mdir $$(@D)/obj -o sim \
 	  --top-module $($(1)_TOP) \
-	  $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS))"
+	  $(addprefix -f ,$($(1)_FILES)) $(addprefix -G,$($(1)_PARAMS)) && rm -f $$(@D)/obj/*.gch"
 
 endef
 
