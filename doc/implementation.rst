@@ -33,22 +33,27 @@ Unit boundaries).
 Layout
 ======
 
-``make pnr`` lays out three hard blocks in order, each under the stock
+``make pnr`` lays out four hard blocks in order, each under the stock
 OpenROAD flow on the ASAP7 platform with ``syn/chw_top.sdc``, at the slow
 (WC) and fast (BC) corners, through to GDS and the block's abstract (LEF and
-a Liberty model at each corner):
+a Liberty model at each corner). Every block is at full size. The core of
+each build is laid out whole, and the tile and the 2x2 array each take the
+block before them as a hard macro, so every unit of the design is placed and
+routed in one of the four runs:
 
-============  ===============================================================
-Block         Contents
-============  ===============================================================
-``core``      ``chw_core`` with its 86 SRAM macros
-``tile``      ``chw_tile``: the router with its five register files, the NI
-              with the tile agent, the barrier node and leaf, and the
-              hardened core as a macro
-``top_2x2``   ``chw_top`` at 2x2: four hardened tiles, and the host
-              interface, the host's NI, node and leaf and the barrier root
-              in gates around them
-============  ===============================================================
+=================  ==========================================================
+Block              Contents
+=================  ==========================================================
+``core``           ``chw_core`` with its 86 SRAM macros
+``core_learning``  ``chw_core`` of the learning build, with its 87 SRAM
+                   macros
+``tile``           ``chw_tile``: the router with its five register files,
+                   the NI with the tile agent, the barrier node and leaf,
+                   and the hardened core as a macro
+``top_2x2``        ``chw_top`` at 2x2: four hardened tiles, and the host
+                   interface, the host's NI, node and leaf and the barrier
+                   root in gates around them
+=================  ==========================================================
 
 The settings are the flow's own variables and hooks: ``pnr/config.mk`` for
 all blocks, and ``pnr/<block>/config.mk`` with the block's floorplan hooks.
@@ -61,15 +66,16 @@ The report prints one line a block and fails on a missing GDS or abstract, an
 unplaced instance, an unrouted net, a router violation, a negative slack, a
 pin past its maximum transition, capacitance or fanout in the flow's final
 report, or an equivalence check that does not pass. ``make pnr
-PNR_BUILD=learning`` takes the learning build's core the same way.
+PNR_BUILD=inference`` lays out the core, the tile and the array alone, and
+``PNR_BUILD=learning`` the learning build's core alone.
 
 Hierarchy
 ---------
 
 The tile is hardened with the core inside it as a macro, rather than flat.
 The core runs on one clock and holds 86 SRAM macros and some 229,000 of the
-tile's 271,000 synthesized cells (``make synth``), so as a macro it closes
-once in its own run, and the tile's run places only some 41,000 synthesized
+tile's 266,000 synthesized cells (``make synth``), so as a macro it closes
+once in its own run, and the tile's run places only some 37,000 synthesized
 cells around it. Its
 pins all face the tile's router and NI, which a flat tile would have to find
 again on every run. The array is then built from four copies of one tile
@@ -98,8 +104,8 @@ clock trees in place.
 Tile
 ----
 
-The tile is 663.1 by 671.8 um. The core sits in its north-east corner, with
-a strip of 51.8 um below it and a column of 43.2 um to its west, each on the
+The tile is 693.4 by 702.0 um. The core sits in its north-east corner, with
+a strip of 64.8 um below it and a column of 56.2 um to its west, each on the
 2.16 um grid of the rows, the sites and the M4 and M5 tracks, so the core's
 pins land on the tile's tracks and the tile's pins on the array's
 (``pnr/tile/config.mk``, ``pnr/tile/macros.tcl``). The five register files
@@ -108,25 +114,40 @@ east of the column, and the router, NI, tile agent and barrier node are
 placed in the strip and the column, with the router in the south-west corner
 where they meet. The column reaches the rest of the tile only through that
 corner, between the core and the first register file, so the gap keeps room
-for its wires. Each
-link's pins share one stretch of the edge that faces its neighbour
-(``pnr/tile/pins.tcl``):
+for its wires.
 
-=========  ================  ==================================
-Link       Edge              Stretch
-=========  ================  ==================================
-North      top               over the column, 2.2 to 45.4 um
-East       right             along the strip, 2.2 to 54.0 um
-South      bottom            under the column, 2.2 to 45.4 um
-West       left              along the strip, 2.2 to 54.0 um
-=========  ================  ==================================
+The pins are placed by ``pnr/tile/pins.tcl``. The first 10.8 um of the
+south and west edges from the south-west corner hold the barrier tree's
+wires from a parent to its children. Each link's pins then share one
+stretch of the edge that faces its neighbour:
 
-The barrier tree's pins and the rest (clocks, resets, straps, error count)
-lie on the south edge between 135 and 395 um. The north and east links cross
-the tile between the router and their edge, and the south and west links
-leave it at once. The tile's power grid runs the cells' rails and the M5 and
-M6 stripes beside the core and M7 stripes over the whole tile, which meet the
-core's M6 pins (``pnr/tile/pdn.tcl``).
+==================  ================  ====================================
+Pins                Edge              Stretch
+==================  ================  ====================================
+``node_child_*``    bottom            2.2 to 13.0 um
+``parent_node_*``   left              2.2 to 13.0 um
+North link          top               over the column, 15.1 to 58.3 um
+East link           right             along the strip, 15.1 to 67.0 um
+South link          bottom            under the column, 15.1 to 58.3 um
+West link           left              along the strip, 15.1 to 67.0 um
+==================  ================  ====================================
+
+The same stretch of the opposite edge holds the neighbour's end of a link,
+so every link crosses only the channel between two tiles. The tree runs
+along each row and down column 0, and a tile's parent is its west
+neighbour, or its south neighbour in column 0. With the parent's bus at the
+corner of the west edge and the children's bus at the corner of the south
+edge, the wire to an east child runs straight along the channel below the
+row and the wire to a north child straight up the channel west of the
+column, each about one tile long. The tile's first mesh reset stage
+(``rst_mesh_stage_n``) enters on the south edge just east of the south
+link, and the rest of the tree's pins and the other pins (clocks, raw
+resets, straps, error count) lie on the south edge between 148 and 408 um.
+The north and east links cross the tile between the router and their edge,
+and the south and west links leave it at once. Each link leaves the router
+from its output register. The tile's power grid runs the cells' rails and
+the M5 and M6 stripes beside the core and M7 stripes over the whole tile,
+which meet the core's M6 pins (``pnr/tile/pdn.tcl``).
 
 The tile must close wherever it is placed, so its ports toward the
 neighbours have budgets that two tiles share (``syn/chw_top.sdc``, the
@@ -192,6 +213,18 @@ M7 for their own stripes, so the array's M8 stripes run over the whole die
 and meet the tiles' M7 pins, and its cells take M1, M2, M5, M6 and M7 in the
 margins and channels (``pnr/top/pdn.tcl``).
 
+The first flop of each tile's mesh reset stage is placed in the array, one
+for each tile, and takes the synchronizer's release as data. Global
+placement leaves these flops beside the synchronizer that feeds them all,
+but each flop's release must reach its tile and pass the tile's input logic
+in one cycle, while the synchronizer's output has a whole cycle to reach the
+flop. A hook after global placement therefore moves each flop just below its
+tile's ``rst_mesh_stage_n`` pin, and detailed placement gives it a legal
+site there (``pnr/top/stages.tcl``). Synthesis keeps the flop as a module of
+its own (``chw_reset_stage``), because it would otherwise join the equal
+flops of the four tiles into one (``synth_top_2x2_hard_KEEP`` in
+``pnr/pnr.mk``).
+
 Besides the worst slack of each corner, the array's figures give link hold
 and the reset bound from a timing of the routed array with the four tiles
 flat, each from its routed netlist and parasitics, at both corners. The
@@ -235,11 +268,10 @@ repairs hold after the clock tree without the flow's cap on hold buffers.
 Runs
 ----
 
-The core, the tile and the array were built by one ``make pnr`` call on commit
-d97c6ef (1,550 s of wall-clock time, beside the version's synthesis run), and
-the learning build's core by ``make pnr PNR_BUILD=learning`` on commit
-eea1b30, whose core RTL is the version's. Area counts the cells and the
-macros, with the core at its full die. The run time is that of the flow
+All four blocks were built by one plain ``make pnr`` call on a clean clone of
+commit 79fe893, after a plain ``make synth`` in the same clone (3,799 s of
+wall-clock time, beside a test run on four jobs). Area counts the cells and
+the macros, with the core at its full die. The run time is that of the flow
 alone, and the equivalence check's time is its own.
 
 .. list-table::
@@ -262,8 +294,8 @@ alone, and the equivalence check's time is its own.
      - +406.4 / +51.2
      - +1,268.9 / +8.8
      - 0
-     - equal (118 s)
-     - 481 s
+     - equal (227 s)
+     - 958 s
    * - learning build's core
      - 400,376
      - 142,956
@@ -271,30 +303,29 @@ alone, and the equivalence check's time is its own.
      - +477.6 / +50.6
      - +1,317.5 / +14.0
      - 0
-     - equal (144 s)
-     - 684 s
+     - equal (214 s)
+     - 1,250 s
    * - tile
-     - 73,420
-     - 410,572
+     - 54,572
+     - 408,121
      - 1 core, 5 register files
-     - **-613.6** / +9.3
-     - **-123.3** / +2.2
+     - +19.0 / +15.2
+     - +208.7 / +4.1
      - 0
-     - equal (18 s)
-     - 454 s
+     - equal (24 s)
+     - 421 s
    * - 2x2 array
-     - 38,412
-     - 1,880,308
+     - 38,228
+     - 1,952,053
      - 4 tiles
-     - **-831.7** / +60.2
-     - +375.6 / +25.7
+     - +210.6 / +52.7
+     - +851.7 / +24.8
      - 0
-     - equal (7 s)
-     - 395 s
+     - equal (36 s)
+     - 454 s
 
-Every net of every block is routed with no router violation. Both cores meet
-at both corners. The tile and the array miss setup at WC, and the tile at BC
-too (known issues, Missed targets).
+Every net of every block is routed with no router violation, and every block
+meets setup and hold at both corners.
 
 The array's flat timing, with the four tiles from their routed netlists and
 parasitics, gives:
@@ -302,19 +333,20 @@ parasitics, gives:
 =====================================  ==============  ==============
 Check                                  WC              BC
 =====================================  ==============  ==============
-Link hold, 12,003 ends                 +125.1 ps       +66.5 ps
-Raw mesh reset into every reset stage  +1,194.7 ps     +2,131.2 ps
+Link hold, 11,978 ends                 +105.4 ps       +58.3 ps
+Raw mesh reset into every reset stage  +1,553.9 ps     +2,239.4 ps
 =====================================  ==============  ==============
 
 Link hold covers every tile-to-tile link and barrier wire and the wires
 between tile (0,0) and the host's logic (its west link and its barrier
-wires). The reset bound's 14 ends include 8 inside the tiles, the two flops
-of each tile's mesh reset stage. Through the tiles'
-abstracts the same checks give +126.7 and +67.6 ps for link hold and
-+1,484.5 and +2,305.3 ps for the reset bound.
+wires). The reset bound's 14 ends include the first flop of each tile's
+mesh reset stage in the array and the second inside each tile. Through the
+tiles' abstracts the same checks give +106.7 and +59.2 ps for link hold and
++1,776.7 and +2,359.1 ps for the reset bound.
 
 ``make netlist-smoke`` ran the routed 2x2 array (the array's routed netlist
 with the routed tile and core inside) from X in the simulator through the
 directed ``top_multicast`` case, compared it with the model and checked that
-every control output of the top is known after reset. It passed in 276 s (3
-steps, 9 neurons fired, 6 output spikes, 52,589 mesh cycles).
+every control output of the top is known after reset, in the same clone
+after the layout. It passed in 302 s (3 steps, 9 neurons fired, 6 output
+spikes, 52,589 mesh cycles).

@@ -18,11 +18,10 @@ Timing
 with ideal clocks and no repair (mesh 1,666 ps, core and host 2,500 ps, each
 with a setup uncertainty of 30 ps), and the arrays from the units' timing
 abstracts. Every figure below comes from the version's run of ``make synth``
-(commit d97c6ef, two synthesis threads beside the layout run, about twenty
-minutes of wall-clock time), whose RTL is the version's. Every unit and both
-arrays meet every clock, and the boundary check passes. The run ends in
-FAIL, because the layout estimate of both tiles misses, by 19 ps (8x8) and
-23 ps (2x2) (Missed targets).
+on a clean clone of commit 79fe893, whose RTL is the version's (489 s of
+wall-clock time on eight cores, beside a test run). Every unit and both
+arrays meet every clock, synthesis's estimate of every unit's layout has a
+positive slack, the boundary check passes, and the run passes.
 
 The slack columns give the worst slack of the netlist for each kind of clock
 that the unit captures on (``mesh_neighbour`` is the tile's ports toward its
@@ -45,10 +44,10 @@ so they close at 2,500 ps with about 260 ps to spare.
      - Cells
      - Worst path and note
    * - ``chw_router`` (8x8)
-     - +123.7 ps (mesh)
-     - +53 ps
-     - 30,231
-     - Met, at the router counters' adder.
+     - +166.7 ps (mesh)
+     - +134 ps
+     - 25,835
+     - Met, at an input FIFO's storage.
    * - ``chw_ni`` (core role)
      - +169.9 ps (mesh), +863.4 ps (core)
      - +215 ps
@@ -96,32 +95,33 @@ so they close at 2,500 ps with about 260 ps to spare.
      - 10,453
      - Met.
    * - ``chw_tile`` (8x8, core as an abstract)
-     - +75.6 ps (mesh), +109.1 ps (mesh_neighbour), +724.9 ps (core)
-     - **-19 ps**
-     - 41,464
-     - Met, from a link input to a router input's registered eligibility.
-       The estimate misses at the switch's path to a link output.
+     - +31.2 ps (mesh), +127.5 ps (mesh_neighbour), +725.9 ps (core)
+     - +15 ps
+     - 37,219
+     - Met, from a VC arbiter's priority to a router input's registered
+       eligibility. The estimate's worst path runs from a link input to
+       the same eligibility flags.
    * - ``chw_tile`` (2x2)
-     - +51.6 ps (mesh), +119.6 ps (mesh_neighbour), +725.0 ps (core)
-     - **-23 ps**
-     - 41,526
-     - Met, on the same kind of path, and the estimate misses on the same
-       kind of path.
+     - +12.2 ps (mesh), +116.5 ps (mesh_neighbour), +730.3 ps (core)
+     - +11 ps
+     - 37,002
+     - Met, on the same kind of path, and the estimate's worst path is of
+       the same kind.
    * - ``chw_top`` 8x8, paths outside the units
-     - +233.1 ps (mesh), +735.6 ps (host)
-     - +305 ps
-     - 16,175
+     - +391.3 ps (mesh), +728.6 ps (host)
+     - +528 ps
+     - 15,588
      - Met, at the host NI's input buffer.
    * - ``chw_top`` 2x2, paths outside the units
-     - +179.3 ps (mesh), +762.2 ps (host)
-     - +251 ps
-     - 14,928
-     - Met, at the host NI's flit register toward the router.
+     - +356.9 ps (mesh), +755.3 ps (host)
+     - +425 ps
+     - 14,570
+     - Met, at the barrier root's timeout count.
 
 With the units inside each array taken into account, both arrays meet the
 core clock (+54.6 ps, the inference core), the host clock (+311.4 ps and
-+321.5 ps) and the mesh clock through their tiles (8x8 +75.6 ps, 2x2
-+51.6 ps).
++321.5 ps) and the mesh clock through their tiles (8x8 +31.2 ps, 2x2
++12.2 ps).
 
 The boundary check of the same run reads the abstracts of the 12 units other
 than the arrays and passes. No unit has a combinational arc from an input to
@@ -170,6 +170,22 @@ Limitations
      - The barrier node passes the parent's release to its NI's count clear
        as a wire, and the barrier leaf holds a ready low in its own side's
        reset, from the reset pin (specification, Unit boundaries).
+   * - The mesh reset's release must reach every tile's first stage in a cycle
+     - The first flop of each tile's mesh reset stage sits beside the tile
+       and takes the array synchronizer's output as data in one mesh cycle.
+       In the 2x2 layout the synchronizer reaches the farthest of these flops
+       with time to spare, but across a laid-out 8x8 array the wire would
+       span up to fourteen tiles, which no cycle covers. An 8x8 layout needs
+       the release carried through the tiles in stages, with each tile's
+       stage count set by its place so that all tiles still leave reset on
+       one edge. Only synthesis takes the 8x8 array, and it times no wires
+       between units.
+   * - Each tile's first reset stage is placed by a hook
+     - Global placement leaves the four flops beside the synchronizer, and
+       the array's layout meets the mesh clock only because a hook moves
+       each flop beside its tile (``pnr/top/stages.tcl``), and because
+       synthesis keeps the flop as a module, or it would join the four into
+       one.
    * - A router input may pick a VC whose last credit was just taken
      - The VC stage of the allocator reads registered eligibility, which sees
        a send one cycle late, so an input can pick a VC that has just spent
@@ -687,30 +703,6 @@ missed these:
        The phases of a step run one after another (Specification, Phases),
        so meeting the target over the step needs a faster integrate or
        phases that overlap, and this version has neither.
-   * - Setup in ``make synth``
-     - Every unit and both arrays meet every clock, and the run fails on
-       synthesis's estimate of the layout of both tiles, -19 ps (8x8) and
-       -23 ps (2x2) (see Timing). The estimate's worst path runs from a
-       router's switch select register through the fanout tree that the
-       select drives across a flit (some 110 loads) and the switch's three
-       gates to a link output, whose budget leaves the tile 30% of the mesh
-       period. The estimate also counts the clock tree's latency ahead of
-       that register, while the layout times such a port from the register's
-       own clock pin. The link inputs miss the estimate too, by at most
-       2.8 ps (8x8) and 5.7 ps (2x2), through the route's compares and the
-       credit flags into the inputs' registered requests and eligibility.
-   * - Setup of the tile in ``make pnr``
-     - The tile misses setup by 613.6 ps at WC and by 123.3 ps at BC, on
-       paths from the router's flit registers through long wires to the
-       output ports of a link, whose budget leaves 30% of the mesh period to
-       the tile. This is the tile's floorplan, with the router in one corner
-       and the links on four edges. Hold, routing, limits and the
-       equivalence check pass (implementation document, Runs).
-   * - Setup of the 2x2 array in ``make pnr``
-     - The array misses setup at WC by 831.7 ps, through the same tile
-       paths seen from the array. BC setup, hold at both corners, link hold
-       and the reset bound with the tiles flat, routing, limits and the
-       equivalence check pass.
    * - CI in half an hour on eight cores
      - ``.ci/run`` on a clean clone of commit 435e45a, with nothing else
        running on the machine, passed in 1,959 s on eight cores, 159 s over

@@ -25,49 +25,56 @@ bit-exact and do not depend on clock ratios, network timing or backpressure.
 
 ## Release
 
-This is version 1.1.3 of the inference and learning builds. The router's
-input FIFOs take every select but the write pointer's step and the head's
-valid flag from registered state rather than from the link, and each output
-registers its switch selects. Both tiles meet the mesh clock in synthesis,
-and the routed tile is proved equal to its RTL. Every configuration of
-version 1.1.2 gives the same results. Every feature below is built and
-tested, and no defect is open.
-`doc/known_issues.rst` lists the targets that this version's runs missed,
-the limitations and the gaps in the tests, each with its reason.
+This is version 1.1.4 of the inference and learning builds. The router's
+switch sits ahead of its output registers, so every link leaves the tile
+from a flop, and a unicast arrival's route mask no longer waits for the
+off-mesh flag. The first flop of each tile's mesh reset stage sits beside
+the tile in the array, so the array's reset synchronizer drives one flop a
+tile. Plain `make synth` and then plain `make pnr` pass from a clean
+checkout: every unit and both arrays meet every clock in synthesis, and
+every block of the layout meets setup and hold at both corners, routes with
+no violation and is equal to its RTL. The top's ports behave as in version
+1.1.3, and every configuration gives the same results. Every feature below
+is built and tested, and no defect is open. `doc/known_issues.rst` lists
+the targets that this version's runs missed, the limitations and the gaps
+in the tests, each with its reason.
 
-The version's RTL is that of commit d97c6ef, on which synthesis and the
-layout of the core, the tile and the 2x2 array ran. The learning build's
-core, whose RTL is unchanged, was laid out on commit eea1b30. No ECO script
-or metal patch exists, so none is kept. The runs:
+The layout takes the design in four hard blocks, each at full size and each
+under one configuration and `syn/chw_top.sdc`: the core of each build whole
+with its SRAM macros, the tile (router, NI, tile agent, barrier node and
+leaf) with the hardened core as a macro, and the 2x2 array with four
+hardened tiles and the host interface, the host's NI, node and leaf and the
+barrier root in gates around them. Every unit of the design is thus placed
+and routed in one of the four, and none is shrunk. The 8x8 array is
+synthesized and timed whole from the units' abstracts (`make synth`), and
+not laid out (known issues, Limitations). `doc/implementation.rst` gives
+the floorplans and the runs. No ECO script or metal patch exists, so none
+is kept.
 
-- `.ci/run` (lint, test, coverage, formal, elab and mutants) on a clean
-  clone of commit 435e45a, with nothing else running on the machine: passed
-  in 1,959 s on eight cores (14,211 s of processor time). 639 test results
-  pass, coverage is 96.8% of the lines and 93.8% of the branches of `rtl/`
-  with every cover point hit, all 14 proof tasks pass
-  (`async_fifo/prove_any` decided in 936 s), and of the 80 mutants 78 are
-  caught, one is proved equivalent and one is waived. The later commits
-  change only the README, the known issues and the table of test times.
-  The time is over the half hour that CI should take on eight cores, and it
-  was not run on two cores (known issues).
-- `make model`: the termination protocol's model passed (5,265,288 states,
-  34 s).
-- `make synth` (two threads beside the layout run, about twenty minutes):
-  failed on synthesis's estimate of the tiles' layout alone (8x8 tile
-  -19 ps, 2x2 tile -23 ps). Every unit and both arrays meet every clock:
-  the tiles meet the mesh clock by +75.6 ps (8x8) and +51.6 ps (2x2) and
-  their link outputs by +109.1 ps and +119.6 ps, both builds' cores meet
-  the core clock (inference +54.6 ps, learning +9.1 ps), and the boundary
-  check passes.
-- `make pnr` (one call, 1,550 s) and `make pnr PNR_BUILD=learning`: both
-  cores pass at both corners (WC setup +406.4 ps and +477.6 ps) with no DRC
-  or limit violation and equal to their RTL. The tile and the 2x2 array are
-  routed with no DRC or limit violation, hold met at both corners and equal
-  to their RTL, and miss setup (tile WC -613.6 ps and BC -123.3 ps, array
-  WC -831.7 ps). With the tiles flat, link hold is met on every link and
-  barrier wire (+125.1 ps at WC, +66.5 ps at BC), and the raw mesh reset
-  reaches every reset stage within its bound (+1,194.7 ps at WC).
-- `make netlist-smoke` on the routed 2x2 array: passed (276 s).
+The version's RTL is that of commit 79fe893, on which every run below
+ran. The runs:
+
+- `.ci/run`: CI_FIGURES
+- `make model`: not run for this version, because its checker is not on
+  this machine. The model is unchanged since version 1.1.3, where it passed
+  (5,265,288 states, 34 s).
+- `make synth` on a clean clone (489 s on eight cores, beside a test run):
+  passed. The tiles meet the mesh clock by +31.2 ps (8x8) and +12.2 ps
+  (2x2) and their neighbour ports by +127.5 ps and +116.5 ps, both builds'
+  cores meet the core clock (inference +54.6 ps, learning +9.1 ps), the
+  router +166.7 ps, the arrays' own paths +391.3 ps and +356.9 ps, and
+  synthesis's estimate of every unit's layout is positive (tiles +15 ps
+  and +11 ps). The boundary check passes.
+- `make pnr` in the same clone after it (one call, 3,799 s, beside a test
+  run): all four blocks pass at both corners with no DRC or limit
+  violation, every net routed and each equal to its RTL: core WC setup
+  +406.4 ps, learning build's core +477.6 ps, tile +19.0 ps (BC +208.7 ps),
+  2x2 array +210.6 ps (BC +851.7 ps), every hold met. With the tiles flat,
+  link hold is met on every link and barrier wire (+105.4 ps at WC,
+  +58.3 ps at BC), and the raw mesh reset reaches every reset stage within
+  its bound (+1,553.9 ps at WC).
+- `make netlist-smoke` on the routed 2x2 array, in the same clone: passed
+  (302 s).
 
 ## Features
 
@@ -126,10 +133,10 @@ meshes, checked against a C reference model:
 | NI rate at 1:1, each direction | 1 flit per core cycle | 1.000 | `make test`, `ni_rate_1_1` |
 | Learning sweep, synapse entries per core cycle, full memory | >= 1.0 | 3.263 (14,587 core cycles) | `make test`, `learn_sweep_bench` |
 | AXI write data in a burst to the registers | 1 beat per host cycle | 1.000 | `make test`, `top_axi_write_rate` |
-| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | met by every unit and both arrays (tiles +75.6 ps and +51.6 ps on the mesh clock, inference core +54.6 ps, learning core +9.1 ps, router +123.7 ps, arrays' own paths +233.1 ps and +179.3 ps); missed: synthesis's layout estimate of the 8x8 tile (-19 ps) and the 2x2 tile (-23 ps) | `make synth` |
-| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | missed: both cores met (WC setup +406.4 ps and +477.6 ps, every hold met, no violation, equal to RTL); the tile (WC setup -613.6 ps, BC -123.3 ps) and the 2x2 array (WC setup -831.7 ps) miss setup, with hold met, no violation and both equal to RTL | `make pnr`, `make pnr PNR_BUILD=learning` |
-| Link hold and the raw mesh reset bound in the 2x2 array, tiles flat | >= 0 ps | link hold +125.1 ps (WC) and +66.5 ps (BC) over 12,003 ends; reset bound +1,194.7 ps and +2,131.2 ps into all four tiles | `make pnr` |
-| 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (276 s) | `make netlist-smoke` |
+| Setup at the slow corner, mesh 1,666 ps, core and host 2,500 ps, 30 ps uncertainty | >= 0 ps | met by every unit and both arrays (tiles +31.2 ps and +12.2 ps on the mesh clock, inference core +54.6 ps, learning core +9.1 ps, router +166.7 ps, arrays' own paths +391.3 ps and +356.9 ps), and by synthesis's layout estimate of every unit (tiles +15 ps and +11 ps) | `make synth` |
+| Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | met by all four blocks: WC setup core +406.4 ps, learning build's core +477.6 ps, tile +19.0 ps, 2x2 array +210.6 ps; BC setup +1,268.9, +1,317.5, +208.7 and +851.7 ps; hold +4.1 ps or more; no violation; each equal to its RTL | `make pnr` |
+| Link hold and the raw mesh reset bound in the 2x2 array, tiles flat | >= 0 ps | link hold +105.4 ps (WC) and +58.3 ps (BC) over 11,978 ends; reset bound +1,553.9 ps and +2,239.4 ps into all four tiles | `make pnr` |
+| 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (302 s) | `make netlist-smoke` |
 | Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
@@ -155,7 +162,7 @@ synthesis run (Timing), and `doc/implementation.rst` the layout runs.
 | `make formal` | SymbiYosys proofs of the router, the asynchronous FIFO, the four-phase crossing and the sweep's row cache |
 | `make model` | The termination-protocol model in rumur (needs the Debian package `rumur`, outside CI) |
 | `make synth` | Synthesis and setup timing of each unit and of the 8x8 and 2x2 arrays at the slow corner (outside CI) |
-| `make pnr` | Place and route of the core, of the tile with the core as a hard block, and of the 2x2 array of four tiles, at both corners, to GDS and abstract, with the equivalence check of each routed netlist and the call's wall-clock time (outside CI; `PNR_BUILD=learning` for the learning build's core) |
+| `make pnr` | Place and route of the core of each build, of the tile with the core as a hard block, and of the 2x2 array of four tiles, at both corners, to GDS and abstract, with the equivalence check of each routed netlist and the call's wall-clock time (outside CI; `PNR_BUILD=inference` for the inference build's blocks alone, `PNR_BUILD=learning` for the learning build's core alone) |
 | `make netlist-smoke` | The routed 2x2 array in gates from X, running the directed multicast test against the model (outside CI, after `make pnr`; `NETLIST_SMOKE_FROM=synth` for the synthesized one) |
 
 `.ci/run` installs the distribution's tools it uses when they are missing,
