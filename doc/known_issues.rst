@@ -704,14 +704,23 @@ missed these:
        so meeting the target over the step needs a faster integrate or
        phases that overlap, and this version has neither.
    * - CI in half an hour on eight cores
-     - ``.ci/run`` on a clean clone of commit 435e45a, with nothing else
-       running on the machine, passed in 1,959 s on eight cores, 159 s over
-       the half hour, with 14,211 s of processor time. ``make test`` took
-       1,757 s, and the side chains beside it 936 s (``make formal``, with
-       ``async_fifo/prove_any`` deciding in 936 s) and 1,936 s (``make
-       mutants``). On two cores the same processor time would take at least
-       7,106 s, within CI's two hours only if both cores stayed busy
-       throughout. It was not run on two cores.
+     - ``.ci/run`` on a clean clone of commit 68b55fe, with nothing else
+       running on the machine, passed in 2,987 s on eight cores, 1,187 s
+       over the half hour, with 22,454 s of processor time. ``make test``
+       took 2,792 s, and the side chains beside it 1,501 s (``make formal``,
+       with ``async_fifo/prove_any`` ending undecided at its 1,500 s limit)
+       and 2,955 s (``make mutants``). The processor time is 58% above the
+       14,211 s of the last version's run on this kind of machine; the cause
+       was not traced. Two top-level tests run alone in the simulator took
+       about the same time on this version as on the last (110 s and 44 s
+       against 122 s and 46 s), so the RTL change is not the cause in the
+       simulator; Verilator was not compared. On two cores the same processor
+       time would take at least 11,227 s, over CI's two hours. It was not
+       run on two cores.
+   * - Every proof decided
+     - In the same CI run ``async_fifo/prove_any`` ended with no result at
+       its 1,500 s limit, which the known-failures list excuses (Gaps in the
+       tests, Proof undecided). The other 13 proof tasks pass.
 
 Failing tests
 =============

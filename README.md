@@ -51,14 +51,24 @@ not laid out (known issues, Limitations). `doc/implementation.rst` gives
 the floorplans and the runs. No ECO script or metal patch exists, so none
 is kept.
 
-The version's RTL is that of commit 79fe893, on which every run below
-ran. The runs:
+The version's RTL is that of commit 79fe893. The runs:
 
-- `.ci/run`: CI_FIGURES
+- `.ci/run` (lint, test, coverage, formal, elab and mutants) on a clean
+  clone of commit 68b55fe, whose RTL is the version's, with nothing else
+  running on the machine: passed in 2,987 s on eight cores (22,454 s of
+  processor time). 639 test results pass, coverage is 96.8% of the lines
+  and 93.7% of the branches of `rtl/` with every cover point hit, 13 of the
+  14 proof tasks pass and `async_fifo/prove_any` ended with no result at
+  its 1,500 s limit (listed, known issues), and of the 80 mutants 78 are
+  caught, one is proved equivalent and one is waived. The later commits
+  change only the README, the known issues and the table of test times.
+  The time is over the half hour that CI should take on eight cores, and it
+  was not run on two cores (known issues).
 - `make model`: not run for this version, because its checker is not on
   this machine. The model is unchanged since version 1.1.3, where it passed
   (5,265,288 states, 34 s).
-- `make synth` on a clean clone (489 s on eight cores, beside a test run):
+- `make synth` on a clean clone of commit 79fe893 (489 s on eight cores,
+  beside a test run):
   passed. The tiles meet the mesh clock by +31.2 ps (8x8) and +12.2 ps
   (2x2) and their neighbour ports by +127.5 ps and +116.5 ps, both builds'
   cores meet the core clock (inference +54.6 ps, learning +9.1 ps), the
@@ -137,10 +147,10 @@ meshes, checked against a C reference model:
 | Layout at WC and BC, setup and hold, no DRC, no slew, load or fanout violation, equal to RTL | met | met by all four blocks: WC setup core +406.4 ps, learning build's core +477.6 ps, tile +19.0 ps, 2x2 array +210.6 ps; BC setup +1,268.9, +1,317.5, +208.7 and +851.7 ps; hold +4.1 ps or more; no violation; each equal to its RTL | `make pnr` |
 | Link hold and the raw mesh reset bound in the 2x2 array, tiles flat | >= 0 ps | link hold +105.4 ps (WC) and +58.3 ps (BC) over 11,978 ends; reset bound +1,553.9 ps and +2,239.4 ps into all four tiles | `make pnr` |
 | 2x2 array in gates, directed multicast case against the model | passes | passes on the routed array (302 s) | `make netlist-smoke` |
-| Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.8% branches | `make coverage` |
+| Line and branch coverage of `rtl/` | >= 90% | 96.8% lines, 93.7% branches | `make coverage` |
 | Cover points of the verification plan | all hit | all hit | `make coverage` |
 | Mutants, one-line faults drawn across the units and chosen for the tree logic | every one caught, at most two waived | 78 of 80 caught, 1 proved equivalent, 1 waived | `make mutants` |
-| Proofs | every one decided | 14 of 14 pass (`async_fifo/prove_any` in 936 s of its 1,500 s limit) | `make formal` |
+| Proofs | every one decided | missed: 13 of 14 pass, and `async_fifo/prove_any` ended with no result at its 1,500 s limit (excused as a known failure, known issues) | `make formal` |
 
 The test figures are the simulator's, from the `make test` of the version's
 CI run. Verilator measures the same tests, and its figures differ where stalls
