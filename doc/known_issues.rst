@@ -186,6 +186,18 @@ Limitations
        each flop beside its tile (``pnr/top/stages.tcl``), and because
        synthesis keeps the flop as a module, or it would join the four into
        one.
+   * - A router input overrun by its sender is neither caught nor contained
+     - A link's sender sends only with a credit (specification, Router link),
+       which the router proof shows for a router and the NI's checker
+       asserts for an NI in simulation. A
+       flit sent with no credit left wraps the input FIFO's pointers, and the
+       router then forwards what the wrapped slots hold, with no count or
+       flag. A random simulation that compared this version's router with
+       version 1.1.3's, outside the repository, found their ports equal cycle
+       for cycle over 84 million cycles of traffic that keeps to the credits
+       (resets, table reads and writes, drops and multicasts among it), and
+       different after such an overrun, where the last version re-sent the
+       granted VC's last flit.
    * - A router input may pick a VC whose last credit was just taken
      - The VC stage of the allocator reads registered eligibility, which sees
        a send one cycle late, so an input can pick a VC that has just spent
