@@ -723,10 +723,12 @@ missed these:
        with ``async_fifo/prove_any`` ending undecided at its 1,500 s limit)
        and 2,955 s (``make mutants``). The processor time is 58% above the
        14,211 s of the last version's run on this kind of machine; the cause
-       was not traced. Two top-level tests run alone in the simulator took
-       about the same time on this version as on the last (110 s and 44 s
-       against 122 s and 46 s), so the RTL change is not the cause in the
-       simulator; Verilator was not compared. On two cores the same processor
+       was not traced. Run beside each other on the same machine, the two
+       versions took about the same time: two top-level tests in the
+       simulator 110 s and 44 s on this version against 122 s and 46 s, and
+       in Verilator ``top_ratio_2_3`` 249 s against 258 s, ``router_mesh``
+       13 s on both, and the top-level build 536 s against 540 s. So the RTL
+       change is not the cause in these runs. On two cores the same processor
        time would take at least 11,227 s, over CI's two hours. It was not
        run on two cores.
    * - Every proof decided
